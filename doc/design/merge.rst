@@ -1,0 +1,131 @@
+Time-ordered merge
+==================
+
+Design
+------
+
+The merge (``sgt_merge``) keeps an 8-entry window per source and starts at most one reference
+per cycle, in time order. Every entry that the reference source loads into its window is a
+reference. Loaded references wait in an 8-entry reference queue, and the oldest one sits in the
+next-reference register together with its precomputed bounds per source: ``T + hw``, ``T - hw``
+and the cutoff ``T - hwmax``. The bounds are added in the cycle the register is loaded, so every
+compare in the window logic is a single 48-bit compare against a register.
+
+Each window (``sgt_merge_window``) stores its entries in order, oldest at index 0. In one cycle a
+window drops every entry older than the cutoff, optionally evicts its oldest entry, and appends up
+to two FIFO heads. Heads older than the cutoff are popped without loading and counted as
+discards. Other heads are loaded while the window has room, also beyond ``T + hw``, so that the
+next references are already loaded when a backlog drains. The threshold flags are computed when an
+entry is loaded and recomputed for the whole window when the source's thresholds change.
+
+A source is ready for the next reference T when any of the following holds:
+
+- the source is disabled;
+- it is late and its watermark is invalid or ``T + hw >= W``;
+- ``W > T + hw`` and the entries up to ``T + hw`` are loaded (a loaded entry or the first FIFO head
+  lies beyond ``T + hw``, or the FIFO holds no committed entry);
+- the window is full and every entry lies inside ``[T - hw, T + hw]``.
+
+Readiness is combined over all sources in the cycle it is computed. When all sources are ready,
+the pin queue has room, and no setting changed, the reference moves to the start register. The
+next cycle drives the coincidence engine directly from the start register and the window
+registers, so the window contents seen by the engine are the snapshot for that reference.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``merge_fifo_pop_o[s]``
+     - Entries popped this cycle (0 to 2), never more than the valid heads
+   * - ``merge_fifo_hold_o[s]``, ``merge_fifo_hold_valid_o[s]``
+     - Oldest sequence number the FIFO must keep
+   * - ``merge_fifo_retire_o``
+     - Frontier minus 768 fine steps, for gap retirement
+   * - ``merge_horizon_frontier_o``
+     - Time of the next reference to be started
+   * - ``merge_coinc_valid_o``, ``merge_coinc_ref_time_o``, ``merge_coinc_tag_o``
+     - Started reference, one cycle after the start decision
+   * - ``merge_coinc_window_o[s]``
+     - Window entries, valid entries first, in time order and contiguous in sequence
+   * - ``merge_coinc_late_o``, ``merge_coinc_truncated_o``
+     - Per-source late view and truncation of the started reference
+   * - ``merge_ctrl_discard_o[s]``
+     - Entries popped without loading in the previous cycle
+   * - ``merge_ctrl_ref_skipped_o``
+     - One reference-source entry discarded in the previous cycle
+
+The FIFO read side is expected to show the oldest committed unpopped entries on its heads in every
+cycle (valid bits as a prefix), and its committed watermark and empty flag must describe the same
+commit. A pop takes effect at the clock edge where it is driven.
+
+Pins and hold
+-------------
+
+A started reference takes the tail slot of the 32-entry pin queue, and its tag is the slot
+number. The slot stores, per source, the sequence number of the oldest window entry at start, or
+the next sequence number to pop when the window is empty. Sequence numbers are counted by the
+merge from 0 at run start. The three resolve ports set a resolved bit in any order. The queue pops
+one resolved slot per cycle at its head, and resolves for slots not in use are ignored.
+
+The hold is the head slot's range start while the queue is not empty, and otherwise the range start
+of the window. Entries already loaded into a window have left the FIFO read pointer, and a later
+reference pins them, so the hold must cover them as well. The hold therefore never moves backwards,
+and ``merge_fifo_hold_valid_o[s]`` is asserted while the queue or the window of s is not empty.
+
+Truncation and deadlock
+-----------------------
+
+A window that is full, has nothing to drop, and needs its next FIFO head (the head is at or before
+``T + hw``) evicts its oldest entry. The time of the last evicted entry is kept, and a reference
+whose ``T - hw`` is at or before it gets the truncated flag for that source. A start caused by a full
+in-range window also sets truncated unless the source is complete without it. The reference
+source never evicts the next reference itself. When no reference is loaded, it evicts to load the
+next one, so nine or more references inside one half-width start one per cycle.
+
+Discard and frontier
+--------------------
+
+With a reference loaded, the discard cutoff of source s is ``T - hwmax_s``. Without one, the merge
+uses a base time registered from the frontier logic and subtracts ``hwmax_s`` one cycle later:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition, first match
+     - Frontier and discard base
+   * - Next-reference register or reference queue holds a reference
+     - Its time
+   * - Reference source late
+     - Horizon
+   * - Reference-source FIFO head valid
+     - Head time
+   * - Reference-source FIFO empty
+     - min(reference watermark, horizon)
+   * - Otherwise
+     - Unchanged, no discard
+
+The reference source discards at most one entry per cycle, and each discarded entry gives one
+``merge_ctrl_ref_skipped_o`` pulse and also counts as a discard. When the reference source is late
+and its unloaded entries lie between ``horizon - hwmax_ref`` and the horizon, they still start, and
+entries of other sources older than ``horizon - hwmax_s`` may already have been discarded for them.
+
+Settings and run start
+----------------------
+
+A change of any half-width, maximum half-width or threshold blocks starts in the cycle of the
+change and the cycle after, while the window flags and the bounds of the next reference are
+recomputed. Run start clears the windows, the reference queue, the next-reference and start
+registers, the pins and the sequence counters. The reference source select must be stable during
+a run.
+
+Timing
+------
+
+The longest path runs from the bound registers through one 48-bit compare per window entry, the
+16-source readiness AND and the enables of the start, next-reference and pin registers.
+``merge_fifo_pop_o`` leaves after one compare and the load arithmetic, so the FIFO should use it
+in a short path.

@@ -1,0 +1,252 @@
+// Bound assertions for the time-ordered merge.
+module sgt_merge_checker
+  import sgt_pkg::*;
+#(
+    parameter int unsigned NUM_SOURCES = 16
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic run_start_i,
+    input logic [NUM_SOURCES-1:0] cfg_enable_i,
+    input logic [HALF_WIDTH_W-1:0] cfg_half_width_i[NUM_SOURCES],
+    input fifo_entry_t [1:0] fifo_merge_head_i[NUM_SOURCES],
+    input logic [1:0] fifo_merge_head_valid_i[NUM_SOURCES],
+    input logic [NUM_SOURCES-1:0] fifo_merge_empty_i,
+    input sgt_time_t fifo_merge_watermark_i[NUM_SOURCES],
+    input logic [NUM_SOURCES-1:0] fifo_merge_watermark_valid_i,
+    input logic [1:0] merge_fifo_pop_o[NUM_SOURCES],
+    input fifo_seq_t merge_fifo_hold_o[NUM_SOURCES],
+    input logic [NUM_SOURCES-1:0] merge_fifo_hold_valid_o,
+    input logic cond_merge_resolve_i,
+    input pin_tag_t cond_merge_resolve_tag_i,
+    input logic sched_merge_resolve_i,
+    input pin_tag_t sched_merge_resolve_tag_i,
+    input logic record_merge_resolve_i,
+    input pin_tag_t record_merge_resolve_tag_i,
+    input logic merge_coinc_valid_o,
+    input sgt_time_t merge_coinc_ref_time_o,
+    input pin_tag_t merge_coinc_tag_o,
+    input win_entry_t [WINDOW_DEPTH-1:0] merge_coinc_window_o[NUM_SOURCES],
+    input logic [NUM_SOURCES-1:0] merge_coinc_late_o,
+    input logic [NUM_SOURCES-1:0] merge_coinc_truncated_o,
+    input logic [1:0] merge_ctrl_discard_o[NUM_SOURCES],
+    input logic [PIN_TAG_W:0] pin_count,
+    input logic [PIN_DEPTH-1:0] pin_used,
+    input fifo_seq_t pin_range[PIN_DEPTH][NUM_SOURCES],
+    input logic [$clog2(WINDOW_DEPTH):0] queue_count
+);
+
+  typedef logic signed [FIFO_SEQ_W-1:0] seq_diff_t;
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+
+  /* verilator lint_off SYNCASYNCNET */  // assertions sample the asynchronous reset as a disable
+  default disable iff (!rst_ni);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // RUN AGE
+  logic run_settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_settled_q <= 1'b0;
+    end else begin
+      run_settled_q <= !run_start_i;
+    end
+  end
+
+  // START ORDER
+  logic      last_valid_q;
+  sgt_time_t last_time_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_valid_q <= 1'b0;
+      last_time_q  <= '0;
+    end else if (run_start_i) begin
+      last_valid_q <= 1'b0;
+    end else if (merge_coinc_valid_o) begin
+      last_valid_q <= 1'b1;
+      last_time_q  <= merge_coinc_ref_time_o;
+    end
+  end
+
+  a_start_order :
+  assert property (merge_coinc_valid_o && last_valid_q |-> !time_after(
+      last_time_q, merge_coinc_ref_time_o
+  ));
+
+  // START ONLY WHEN COMPLETE
+  // A started reference was decided one cycle earlier, so the FIFO state is taken from that cycle.
+  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source
+    sgt_time_t                    window_high;
+    sgt_time_t                    window_low;
+    logic                         full_in_range;
+    logic                         entry_beyond;
+    logic                         head_beyond;
+    logic                         enable_q;
+    logic      [HALF_WIDTH_W-1:0] half_width_q;
+    logic                         head_valid_q;
+    sgt_time_t                    head_stamp_q;
+    logic                         empty_q;
+    logic                         watermark_valid_q;
+    sgt_time_t                    watermark_q;
+    logic      [             1:0] pop_q;
+    logic                         hold_valid_q;
+    fifo_seq_t                    hold_q;
+
+    // PREVIOUS CYCLE
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        enable_q <= 1'b0;
+        half_width_q <= '0;
+        head_valid_q <= 1'b0;
+        head_stamp_q <= '0;
+        empty_q <= 1'b1;
+        watermark_valid_q <= 1'b0;
+        watermark_q <= '0;
+        pop_q <= '0;
+        hold_valid_q <= 1'b0;
+        hold_q <= '0;
+      end else begin
+        enable_q <= cfg_enable_i[s];
+        half_width_q <= cfg_half_width_i[s];
+        head_valid_q <= fifo_merge_head_valid_i[s][0];
+        head_stamp_q <= fifo_merge_head_i[s][0].prim.stamp;
+        empty_q <= fifo_merge_empty_i[s];
+        watermark_valid_q <= fifo_merge_watermark_valid_i[s];
+        watermark_q <= fifo_merge_watermark_i[s];
+        pop_q <= merge_fifo_pop_o[s];
+        hold_valid_q <= merge_fifo_hold_valid_o[s];
+        hold_q <= merge_fifo_hold_o[s];
+      end
+    end
+
+    assign window_high = merge_coinc_ref_time_o + TIME_W'(half_width_q);
+    assign window_low  = merge_coinc_ref_time_o - TIME_W'(half_width_q);
+
+    always_comb begin
+      full_in_range = 1'b1;
+      entry_beyond  = 1'b0;
+      for (int e = 0; e < WINDOW_DEPTH; e++) begin
+        full_in_range &= merge_coinc_window_o[s][e].valid && !time_after(
+            window_low, merge_coinc_window_o[s][e].stamp
+        ) && !time_after(
+            merge_coinc_window_o[s][e].stamp, window_high
+        );
+        entry_beyond |= merge_coinc_window_o[s][e].valid && time_after(
+            merge_coinc_window_o[s][e].stamp, window_high
+        );
+      end
+    end
+
+    assign head_beyond = head_valid_q ? time_after(
+        head_stamp_q, window_high
+    ) : (empty_q || entry_beyond);
+
+    a_watermark_passed :
+    assert property (merge_coinc_valid_o && enable_q && !merge_coinc_late_o[s] |->
+                     (watermark_valid_q && time_after(
+        watermark_q, window_high
+    )) || full_in_range);
+
+    a_window_loaded :
+    assert property (merge_coinc_valid_o && enable_q && !merge_coinc_late_o[s] &&
+                     !merge_coinc_truncated_o[s] |-> head_beyond || full_in_range);
+
+    a_pop_within_heads :
+    assert property (merge_fifo_pop_o[s] <= 2'(fifo_merge_head_valid_i[s][0]) +
+                     2'(fifo_merge_head_valid_i[s][1]));
+
+    a_discard_within_pop :
+    assert property (merge_ctrl_discard_o[s] <= pop_q);
+
+    // Window entries form a valid prefix, in time order and contiguous in FIFO sequence.
+    for (genvar e = 1; e < WINDOW_DEPTH; e++) begin : g_entry
+      a_window_order :
+      assert property (merge_coinc_window_o[s][e].valid |->
+                       merge_coinc_window_o[s][e-1].valid &&
+                       !time_after(
+          merge_coinc_window_o[s][e-1].stamp, merge_coinc_window_o[s][e].stamp
+      ) && merge_coinc_window_o[s][e].seq == merge_coinc_window_o[s][e-1].seq + 1'b1);
+    end
+
+    // HOLD
+    for (genvar t = 0; t < PIN_DEPTH; t++) begin : g_pin
+      a_hold_behind_pin :
+      assert property (pin_used[t] |-> merge_fifo_hold_valid_o[s] &&
+                       seq_diff_t'(pin_range[t][s] - merge_fifo_hold_o[s]) >= 0);
+    end
+
+    a_hold_forward :
+    assert property (run_settled_q && !run_start_i && hold_valid_q && merge_fifo_hold_valid_o[s] |->
+                     seq_diff_t'(merge_fifo_hold_o[s] - hold_q) >= 0);
+  end
+
+  // PIN QUEUE
+  a_pin_no_overflow :
+  assert property (merge_coinc_valid_o |-> pin_count < (PIN_TAG_W + 1)'(PIN_DEPTH));
+
+  a_pin_tag_free :
+  assert property (merge_coinc_valid_o |-> !pin_used[merge_coinc_tag_o]);
+
+  a_cond_resolve_pinned :
+  assert property (cond_merge_resolve_i && run_settled_q |-> pin_used[cond_merge_resolve_tag_i]);
+
+  a_sched_resolve_pinned :
+  assert property (sched_merge_resolve_i && run_settled_q |-> pin_used[sched_merge_resolve_tag_i]);
+
+  a_record_resolve_pinned :
+  assert property (record_merge_resolve_i && run_settled_q |->
+                   pin_used[record_merge_resolve_tag_i]);
+
+  a_reference_queue_bound :
+  assert property (queue_count <= ($clog2(WINDOW_DEPTH) + 1)'(WINDOW_DEPTH));
+
+  // COVERAGE
+  c_truncated :
+  cover property (merge_coinc_valid_o && merge_coinc_truncated_o != '0);
+
+  c_back_to_back :
+  cover property (merge_coinc_valid_o [* 4]);
+
+  c_pins_full :
+  cover property (pin_count == (PIN_TAG_W + 1)'(PIN_DEPTH));
+
+endmodule
+
+bind sgt_merge sgt_merge_checker #(
+    .NUM_SOURCES(NUM_SOURCES)
+) u_merge_checker (
+    .clk_i                       (clk_i),
+    .rst_ni                      (rst_ni),
+    .run_start_i                 (run_start_i),
+    .cfg_enable_i                (cfg_enable_i),
+    .cfg_half_width_i            (cfg_half_width_i),
+    .fifo_merge_head_i           (fifo_merge_head_i),
+    .fifo_merge_head_valid_i     (fifo_merge_head_valid_i),
+    .fifo_merge_empty_i          (fifo_merge_empty_i),
+    .fifo_merge_watermark_i      (fifo_merge_watermark_i),
+    .fifo_merge_watermark_valid_i(fifo_merge_watermark_valid_i),
+    .merge_fifo_pop_o            (merge_fifo_pop_o),
+    .merge_fifo_hold_o           (merge_fifo_hold_o),
+    .merge_fifo_hold_valid_o     (merge_fifo_hold_valid_o),
+    .cond_merge_resolve_i        (cond_merge_resolve_i),
+    .cond_merge_resolve_tag_i    (cond_merge_resolve_tag_i),
+    .sched_merge_resolve_i       (sched_merge_resolve_i),
+    .sched_merge_resolve_tag_i   (sched_merge_resolve_tag_i),
+    .record_merge_resolve_i      (record_merge_resolve_i),
+    .record_merge_resolve_tag_i  (record_merge_resolve_tag_i),
+    .merge_coinc_valid_o         (merge_coinc_valid_o),
+    .merge_coinc_ref_time_o      (merge_coinc_ref_time_o),
+    .merge_coinc_tag_o           (merge_coinc_tag_o),
+    .merge_coinc_window_o        (merge_coinc_window_o),
+    .merge_coinc_late_o          (merge_coinc_late_o),
+    .merge_coinc_truncated_o     (merge_coinc_truncated_o),
+    .merge_ctrl_discard_o        (merge_ctrl_discard_o),
+    .pin_count                   (pin_count),
+    .pin_used                    (u_pins.used_q),
+    .pin_range                   (u_pins.range_q),
+    .queue_count                 (queue_count)
+);

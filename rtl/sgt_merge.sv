@@ -1,0 +1,477 @@
+// Time-ordered merge: reference sequencer, per-source windows, discard and hold pins.
+module sgt_merge
+  import sgt_pkg::*;
+#(
+    parameter int unsigned NUM_SOURCES = 16
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           run_start_i,
+    // decision settings
+    input  logic        [    SOURCE_W-1:0] cfg_ref_source_i,
+    input  logic        [ NUM_SOURCES-1:0] cfg_enable_i,
+    input  logic        [HALF_WIDTH_W-1:0] cfg_half_width_i            [NUM_SOURCES],
+    input  logic        [HALF_WIDTH_W-1:0] cfg_half_width_max_i        [NUM_SOURCES],
+    input  logic        [   PAYLOAD_W-1:0] cfg_thresh0_i               [NUM_SOURCES],
+    input  logic        [   PAYLOAD_W-1:0] cfg_thresh1_i               [NUM_SOURCES],
+    // source FIFO read sides
+    input  fifo_entry_t [             1:0] fifo_merge_head_i           [NUM_SOURCES],
+    input  logic        [             1:0] fifo_merge_head_valid_i     [NUM_SOURCES],
+    input  logic        [ NUM_SOURCES-1:0] fifo_merge_empty_i,
+    input  sgt_time_t                      fifo_merge_watermark_i      [NUM_SOURCES],
+    input  logic        [ NUM_SOURCES-1:0] fifo_merge_watermark_valid_i,
+    output logic        [             1:0] merge_fifo_pop_o            [NUM_SOURCES],
+    output fifo_seq_t                      merge_fifo_hold_o           [NUM_SOURCES],
+    output logic        [ NUM_SOURCES-1:0] merge_fifo_hold_valid_o,
+    output sgt_time_t                      merge_fifo_retire_o,
+    // horizon
+    input  sgt_time_t                      horizon_merge_time_i,
+    input  logic                           horizon_merge_valid_i,
+    input  logic        [ NUM_SOURCES-1:0] horizon_merge_late_i,
+    output sgt_time_t                      merge_horizon_frontier_o,
+    // pin releases, one port per resolving stage
+    input  logic                           cond_merge_resolve_i,
+    input  pin_tag_t                       cond_merge_resolve_tag_i,
+    input  logic                           sched_merge_resolve_i,
+    input  pin_tag_t                       sched_merge_resolve_tag_i,
+    input  logic                           record_merge_resolve_i,
+    input  pin_tag_t                       record_merge_resolve_tag_i,
+    // started reference to the coincidence engine
+    output logic                           merge_coinc_valid_o,
+    output sgt_time_t                      merge_coinc_ref_time_o,
+    output pin_tag_t                       merge_coinc_tag_o,
+    output win_entry_t  [WINDOW_DEPTH-1:0] merge_coinc_window_o        [NUM_SOURCES],
+    output logic        [ NUM_SOURCES-1:0] merge_coinc_late_o,
+    output logic        [ NUM_SOURCES-1:0] merge_coinc_truncated_o,
+    // counter events
+    output logic        [             1:0] merge_ctrl_discard_o        [NUM_SOURCES],
+    output logic                           merge_ctrl_ref_skipped_o
+);
+  localparam int unsigned REF_PTR_W = $clog2(WINDOW_DEPTH) + 1;
+  localparam sgt_time_t RETIRE_MARGIN = sgt_time_t'(HALF_WIDTH_MAX);
+
+  typedef logic [REF_PTR_W-1:0] ref_pointer_t;
+
+  // SETTINGS CHANGE
+  // A changed half-width or threshold blocks starts for two cycles: one to update the window
+  // threshold flags and one to recompute the precomputed bounds of the next reference.
+  logic [HALF_WIDTH_W-1:0] half_width_q    [NUM_SOURCES];
+  logic [HALF_WIDTH_W-1:0] half_width_max_q[NUM_SOURCES];
+  logic [   PAYLOAD_W-1:0] thresh0_q       [NUM_SOURCES];
+  logic [   PAYLOAD_W-1:0] thresh1_q       [NUM_SOURCES];
+  logic [ NUM_SOURCES-1:0] thresh_update;
+  logic [ NUM_SOURCES-1:0] width_update;
+  logic                    settings_change;
+  logic                    recompute_q;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      thresh_update[s] = (cfg_thresh0_i[s] != thresh0_q[s]) || (cfg_thresh1_i[s] != thresh1_q[s]);
+      width_update[s] = (cfg_half_width_i[s] != half_width_q[s]) ||
+          (cfg_half_width_max_i[s] != half_width_max_q[s]);
+    end
+  end
+
+  assign settings_change = (|thresh_update) || (|width_update);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        half_width_q[s] <= '0;
+        half_width_max_q[s] <= '0;
+        thresh0_q[s] <= '0;
+        thresh1_q[s] <= '0;
+      end
+      recompute_q <= 1'b1;
+    end else begin
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        half_width_q[s] <= cfg_half_width_i[s];
+        half_width_max_q[s] <= cfg_half_width_max_i[s];
+        thresh0_q[s] <= cfg_thresh0_i[s];
+        thresh1_q[s] <= cfg_thresh1_i[s];
+      end
+      recompute_q <= settings_change;
+    end
+  end
+
+  // SIGNAL DECLARATIONS
+  logic ref_valid_q;  // next reference, bounds precomputed
+  sgt_time_t ref_stamp_q;
+  fifo_seq_t ref_seq_q;
+  sgt_time_t ref_high_q[NUM_SOURCES];  // T + hw
+  sgt_time_t ref_low_q[NUM_SOURCES];  // T - hw
+  sgt_time_t ref_cutoff_q[NUM_SOURCES];  // T - hwmax
+  logic ref_take;
+  logic ref_advance;
+  sgt_time_t ref_base;
+
+  logic start_valid_q;  // started reference
+  sgt_time_t start_stamp_q;
+  logic [NUM_SOURCES-1:0] start_late_q;
+  logic [NUM_SOURCES-1:0] start_truncated_q;
+
+  sgt_time_t queue_stamp_q[WINDOW_DEPTH];
+  fifo_seq_t queue_seq_q[WINDOW_DEPTH];
+  ref_pointer_t queue_read_q;
+  ref_pointer_t queue_write_q;
+  ref_pointer_t queue_count;
+  logic queue_empty;
+  sgt_time_t queue_head_stamp;
+  logic [REF_PTR_W-2:0] queue_slot[2];
+  fifo_seq_t queue_head_seq;
+
+  logic [1:0] window_load[NUM_SOURCES];
+  fifo_entry_t [1:0] window_load_entry[NUM_SOURCES];
+  logic [1:0] window_discard[NUM_SOURCES];
+  logic [NUM_SOURCES-1:0] window_ready;
+  logic [NUM_SOURCES-1:0] window_late;
+  logic [NUM_SOURCES-1:0] window_truncated;
+  logic [NUM_SOURCES-1:0] window_occupied;
+  fifo_seq_t window_range_start[NUM_SOURCES];
+  logic [NUM_SOURCES-1:0] window_reference;
+  logic [NUM_SOURCES-1:0] window_need_head;
+  logic window_next_valid;
+  logic window_cutoff_valid;
+  sgt_time_t window_cutoff[NUM_SOURCES];
+
+  logic pin_room;
+  logic [PIN_TAG_W:0] pin_count;
+  logic pin_head_valid;
+  fifo_seq_t pin_head_range[NUM_SOURCES];
+  pin_tag_t pin_alloc_tag;
+
+  sgt_time_t front_time;
+  logic front_known;
+  logic front_loaded;
+  sgt_time_t frontier_q;
+  sgt_time_t retire_q;
+  sgt_time_t low_water_q;  // min(reference watermark, horizon)
+  logic low_water_valid_q;
+  sgt_time_t alt_base_q;
+  logic alt_base_valid_q;
+  sgt_time_t alt_cutoff_q[NUM_SOURCES];
+  logic alt_cutoff_valid_q;
+
+  logic [1:0] discard_q[NUM_SOURCES];
+  logic skipped_q;
+
+  // REFERENCE SOURCE VIEW
+  logic ref_late;
+  logic ref_head_valid;
+  sgt_time_t ref_head_stamp;
+  logic ref_fifo_empty;
+  sgt_time_t ref_watermark;
+  logic ref_watermark_valid;
+  logic [1:0] ref_load;
+  fifo_entry_t [1:0] ref_load_entry;
+
+  assign ref_late = horizon_merge_late_i[cfg_ref_source_i];
+  assign ref_head_valid = fifo_merge_head_valid_i[cfg_ref_source_i][0];
+  assign ref_head_stamp = fifo_merge_head_i[cfg_ref_source_i][0].prim.stamp;
+  assign ref_fifo_empty = fifo_merge_empty_i[cfg_ref_source_i];
+  assign ref_watermark = fifo_merge_watermark_i[cfg_ref_source_i];
+  assign ref_watermark_valid = fifo_merge_watermark_valid_i[cfg_ref_source_i];
+  assign ref_load = window_load[cfg_ref_source_i];
+  assign ref_load_entry = window_load_entry[cfg_ref_source_i];
+
+  // REFERENCE QUEUE
+  // Every loaded entry of the reference source is a reference. They wait here until the
+  // next-reference register takes them, and their window entries stay loaded until then.
+  assign queue_count = queue_write_q - queue_read_q;
+  assign queue_slot[0] = queue_write_q[REF_PTR_W-2:0];
+  assign queue_slot[1] = queue_write_q[REF_PTR_W-2:0] + 1'b1;
+  assign queue_empty = (queue_count == '0);
+  assign queue_head_stamp = queue_stamp_q[queue_read_q[REF_PTR_W-2:0]];
+  assign queue_head_seq = queue_seq_q[queue_read_q[REF_PTR_W-2:0]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_read_q  <= '0;
+      queue_write_q <= '0;
+    end else if (run_start_i) begin
+      queue_read_q  <= '0;
+      queue_write_q <= '0;
+    end else begin
+      if (ref_take) begin
+        queue_read_q <= queue_read_q + 1'b1;
+      end
+      if (ref_load != 2'd0) begin
+        queue_write_q <= queue_write_q + REF_PTR_W'(ref_load);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < WINDOW_DEPTH; i++) begin
+        queue_stamp_q[i] <= '0;
+        queue_seq_q[i]   <= '0;
+      end
+    end else begin
+      for (int k = 0; k < 2; k++) begin
+        if (ref_load > 2'(k)) begin
+          queue_stamp_q[queue_slot[k]] <= ref_load_entry[k].prim.stamp;
+          queue_seq_q[queue_slot[k]]   <= ref_load_entry[k].seq;
+        end
+      end
+    end
+  end
+
+  // NEXT REFERENCE
+  assign pin_room = (32'(pin_count) + 32'(start_valid_q)) < PIN_DEPTH;
+  assign ref_advance = ref_valid_q && (&window_ready) && pin_room && !settings_change &&
+      !recompute_q && !run_start_i;
+  assign ref_take = !queue_empty && !recompute_q && !run_start_i && (!ref_valid_q || ref_advance);
+  assign ref_base = recompute_q ? ref_stamp_q : queue_head_stamp;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_valid_q <= 1'b0;
+    end else if (run_start_i) begin
+      ref_valid_q <= 1'b0;
+    end else if (ref_take || ref_advance) begin
+      ref_valid_q <= ref_take;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_stamp_q <= '0;
+      ref_seq_q   <= '0;
+    end else if (ref_take) begin
+      ref_stamp_q <= queue_head_stamp;
+      ref_seq_q   <= queue_head_seq;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        ref_high_q[s] <= '0;
+        ref_low_q[s] <= '0;
+        ref_cutoff_q[s] <= '0;
+      end
+    end else if (ref_take || recompute_q) begin
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        ref_high_q[s] <= ref_base + TIME_W'(cfg_half_width_i[s]);
+        ref_low_q[s] <= ref_base - TIME_W'(cfg_half_width_i[s]);
+        ref_cutoff_q[s] <= ref_base - TIME_W'(cfg_half_width_max_i[s]);
+      end
+    end
+  end
+
+  // STARTED REFERENCE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_valid_q <= 1'b0;
+    end else if (run_start_i) begin
+      start_valid_q <= 1'b0;
+    end else begin
+      start_valid_q <= ref_advance;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_stamp_q <= '0;
+      start_late_q <= '0;
+      start_truncated_q <= '0;
+    end else if (ref_advance) begin
+      start_stamp_q <= ref_stamp_q;
+      start_late_q <= window_late;
+      start_truncated_q <= window_truncated;
+    end
+  end
+
+  // FRONTIER
+  // Loaded references come first. A late reference source hands the frontier to the horizon, and
+  // an undelivered reference-source head freezes it.
+  always_comb begin
+    front_time   = frontier_q;
+    front_known  = 1'b0;
+    front_loaded = 1'b0;
+    if (ref_valid_q) begin
+      front_time   = ref_stamp_q;
+      front_known  = 1'b1;
+      front_loaded = 1'b1;
+    end else if (!queue_empty) begin
+      front_time   = queue_head_stamp;
+      front_known  = 1'b1;
+      front_loaded = 1'b1;
+    end else if (ref_late) begin
+      front_time  = horizon_merge_time_i;
+      front_known = horizon_merge_valid_i;
+    end else if (ref_head_valid) begin
+      front_time  = ref_head_stamp;
+      front_known = 1'b1;
+    end else if (ref_fifo_empty) begin
+      front_time  = low_water_q;
+      front_known = low_water_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_water_q <= '0;
+      low_water_valid_q <= 1'b0;
+    end else begin
+      low_water_valid_q <= ref_watermark_valid || horizon_merge_valid_i;
+      if (ref_watermark_valid && horizon_merge_valid_i) begin
+        low_water_q <= time_after(ref_watermark, horizon_merge_time_i) ? horizon_merge_time_i :
+            ref_watermark;
+      end else if (ref_watermark_valid) begin
+        low_water_q <= ref_watermark;
+      end else begin
+        low_water_q <= horizon_merge_time_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frontier_q <= '0;
+    end else if (run_start_i) begin
+      frontier_q <= '0;
+    end else if (front_known) begin
+      frontier_q <= front_time;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_q <= '0;
+    end else begin
+      retire_q <= frontier_q - RETIRE_MARGIN;
+    end
+  end
+
+  // DISCARD CUTOFF WITHOUT A LOADED REFERENCE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alt_base_q <= '0;
+      alt_base_valid_q <= 1'b0;
+      alt_cutoff_valid_q <= 1'b0;
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        alt_cutoff_q[s] <= '0;
+      end
+    end else if (run_start_i) begin
+      alt_base_valid_q   <= 1'b0;
+      alt_cutoff_valid_q <= 1'b0;
+    end else begin
+      alt_base_q <= front_time;
+      alt_base_valid_q <= front_known && !front_loaded;
+      alt_cutoff_valid_q <= alt_base_valid_q;
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        alt_cutoff_q[s] <= alt_base_q - TIME_W'(cfg_half_width_max_i[s]);
+      end
+    end
+  end
+
+  // WINDOWS
+  assign window_next_valid = ref_valid_q && !recompute_q;
+  assign window_cutoff_valid = !settings_change && !recompute_q &&
+      (ref_valid_q || (alt_cutoff_valid_q && queue_empty));
+
+  always_comb begin
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      window_reference[s] = (SOURCE_W'(s) == cfg_ref_source_i);
+      window_need_head[s] = window_reference[s] && !ref_valid_q && queue_empty;
+      window_cutoff[s] = ref_valid_q ? ref_cutoff_q[s] : alt_cutoff_q[s];
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_window
+    sgt_merge_window u_window (
+        .clk_i                 (clk_i),
+        .rst_ni                (rst_ni),
+        .clear_i               (run_start_i),
+        .enable_i              (cfg_enable_i[s]),
+        .reference_i           (window_reference[s]),
+        .late_i                (horizon_merge_late_i[s]),
+        .thresh0_i             (cfg_thresh0_i[s]),
+        .thresh1_i             (cfg_thresh1_i[s]),
+        .thresh_update_i       (thresh_update[s]),
+        .fifo_head_i           (fifo_merge_head_i[s]),
+        .fifo_head_valid_i     (fifo_merge_head_valid_i[s]),
+        .fifo_empty_i          (fifo_merge_empty_i[s]),
+        .fifo_watermark_i      (fifo_merge_watermark_i[s]),
+        .fifo_watermark_valid_i(fifo_merge_watermark_valid_i[s]),
+        .fifo_pop_o            (merge_fifo_pop_o[s]),
+        .discard_o             (window_discard[s]),
+        .next_valid_i          (window_next_valid),
+        .next_seq_i            (ref_seq_q),
+        .next_high_i           (ref_high_q[s]),
+        .next_low_i            (ref_low_q[s]),
+        .need_head_i           (window_need_head[s]),
+        .cutoff_valid_i        (window_cutoff_valid),
+        .cutoff_i              (window_cutoff[s]),
+        .ready_o               (window_ready[s]),
+        .late_o                (window_late[s]),
+        .truncated_o           (window_truncated[s]),
+        .load_o                (window_load[s]),
+        .load_entry_o          (window_load_entry[s]),
+        .window_o              (merge_coinc_window_o[s]),
+        .range_start_o         (window_range_start[s]),
+        .occupied_o            (window_occupied[s])
+    );
+  end
+
+  // PINS
+  sgt_merge_pins #(
+      .NUM_SOURCES(NUM_SOURCES)
+  ) u_pins (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (run_start_i),
+      .alloc_i         (start_valid_q),
+      .alloc_range_i   (window_range_start),
+      .alloc_tag_o     (pin_alloc_tag),
+      .cond_resolve_i  (cond_merge_resolve_i),
+      .cond_tag_i      (cond_merge_resolve_tag_i),
+      .sched_resolve_i (sched_merge_resolve_i),
+      .sched_tag_i     (sched_merge_resolve_tag_i),
+      .record_resolve_i(record_merge_resolve_i),
+      .record_tag_i    (record_merge_resolve_tag_i),
+      .count_o         (pin_count),
+      .head_valid_o    (pin_head_valid),
+      .head_range_o    (pin_head_range)
+  );
+
+  // The hold also covers entries loaded into a window, because a later reference pins them
+  // as its range start and the FIFO must not overwrite them before that.
+  always_comb begin
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      merge_fifo_hold_o[s] = pin_head_valid ? pin_head_range[s] : window_range_start[s];
+      merge_fifo_hold_valid_o[s] = pin_head_valid || window_occupied[s];
+    end
+  end
+
+  assign merge_fifo_retire_o = retire_q;
+  assign merge_horizon_frontier_o = frontier_q;
+
+  // COUNTER EVENTS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        discard_q[s] <= '0;
+      end
+      skipped_q <= 1'b0;
+    end else begin
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        discard_q[s] <= window_discard[s];
+      end
+      skipped_q <= (window_discard[cfg_ref_source_i] != 2'd0);
+    end
+  end
+
+  assign merge_ctrl_discard_o = discard_q;
+  assign merge_ctrl_ref_skipped_o = skipped_q;
+
+  // COINCIDENCE OUTPUT
+  assign merge_coinc_valid_o = start_valid_q;
+  assign merge_coinc_ref_time_o = start_stamp_q;
+  assign merge_coinc_tag_o = pin_alloc_tag;
+  assign merge_coinc_late_o = start_late_q;
+  assign merge_coinc_truncated_o = start_truncated_q;
+
+endmodule

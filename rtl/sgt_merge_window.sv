@@ -1,0 +1,222 @@
+// One source's merge window with load, drop, eviction, discard and readiness for the next reference.
+module sgt_merge_window
+  import sgt_pkg::*;
+(
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           clear_i,
+    input  logic                           enable_i,
+    input  logic                           reference_i,
+    input  logic                           late_i,
+    input  logic        [   PAYLOAD_W-1:0] thresh0_i,
+    input  logic        [   PAYLOAD_W-1:0] thresh1_i,
+    input  logic                           thresh_update_i,
+    // source FIFO
+    input  fifo_entry_t [             1:0] fifo_head_i,
+    input  logic        [             1:0] fifo_head_valid_i,
+    input  logic                           fifo_empty_i,
+    input  sgt_time_t                      fifo_watermark_i,
+    input  logic                           fifo_watermark_valid_i,
+    output logic        [             1:0] fifo_pop_o,
+    output logic        [             1:0] discard_o,
+    // next reference
+    input  logic                           next_valid_i,
+    input  fifo_seq_t                      next_seq_i,
+    input  sgt_time_t                      next_high_i,
+    input  sgt_time_t                      next_low_i,
+    input  logic                           need_head_i,
+    input  logic                           cutoff_valid_i,
+    input  sgt_time_t                      cutoff_i,
+    output logic                           ready_o,
+    output logic                           late_o,
+    output logic                           truncated_o,
+    // loaded entries and window contents
+    output logic        [             1:0] load_o,
+    output fifo_entry_t [             1:0] load_entry_o,
+    output win_entry_t  [WINDOW_DEPTH-1:0] window_o,
+    output fifo_seq_t                      range_start_o,
+    output logic                           occupied_o
+);
+
+  localparam int unsigned DEPTH_W = $clog2(WINDOW_DEPTH + 1);
+  localparam int unsigned SHIFT_W = DEPTH_W + 1;
+  localparam logic [DEPTH_W-1:0] FULL = DEPTH_W'(WINDOW_DEPTH);
+
+  typedef logic [DEPTH_W-1:0] depth_t;
+
+  win_entry_t  [WINDOW_DEPTH-1:0] entry_q;
+  win_entry_t  [WINDOW_DEPTH-1:0] entry_d;
+  depth_t                         count_q;
+  depth_t                         count_d;
+  fifo_seq_t                      next_seq_q;
+  logic                           evicted_q;
+  sgt_time_t                      evicted_stamp_q;
+
+  logic        [WINDOW_DEPTH-1:0] entry_old;
+  logic        [WINDOW_DEPTH-1:0] entry_beyond;
+  depth_t                         drop_count;
+  logic        [             1:0] head_old;
+  logic                           head_beyond;
+  logic                           watermark_beyond;
+  logic                           oldest_in_range;
+  logic        [             1:0] discard;
+  logic                           evict;
+  depth_t                         room;
+  logic        [             1:0] load;
+  fifo_entry_t [             1:0] load_entry;
+  logic        [     SHIFT_W-1:0] shift;
+  logic        [     SHIFT_W-1:0] kept;
+  logic                           entry_enable;
+
+  logic                           covered;
+  logic                           seen_late;
+  logic                           complete;
+  logic                           full_in_range;
+  logic                           eviction_seen;
+
+  // ENTRY COMPARES
+  always_comb begin
+    drop_count = '0;
+    for (int i = 0; i < WINDOW_DEPTH; i++) begin
+      entry_old[i] = entry_q[i].valid && cutoff_valid_i && time_after(cutoff_i, entry_q[i].stamp);
+      entry_beyond[i] = entry_q[i].valid && time_after(entry_q[i].stamp, next_high_i);
+      drop_count = drop_count + depth_t'(entry_old[i]);
+    end
+  end
+
+  assign oldest_in_range = !time_after(next_low_i, entry_q[0].stamp);
+
+  // HEAD COMPARES
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      head_old[k] = fifo_head_valid_i[k] && cutoff_valid_i &&
+          time_after(cutoff_i, fifo_head_i[k].prim.stamp);
+    end
+  end
+
+  assign head_beyond = time_after(fifo_head_i[0].prim.stamp, next_high_i);
+  assign watermark_beyond = fifo_watermark_valid_i && time_after(fifo_watermark_i, next_high_i);
+
+  // DISCARD AND LOAD
+  // The reference source discards one entry per cycle, so every skipped reference gets its own pulse.
+  always_comb begin
+    discard = 2'd0;
+    if (head_old[0]) begin
+      discard = (head_old[1] && fifo_head_valid_i[1] && !reference_i) ? 2'd2 : 2'd1;
+    end
+  end
+
+  // A full window never waits for room, except that the reference source keeps its next reference.
+  assign evict = (count_q == FULL) && (drop_count == '0) && (discard == 2'd0) &&
+      fifo_head_valid_i[0] && ((next_valid_i && !head_beyond) || need_head_i) &&
+      (!reference_i || !next_valid_i || (entry_q[0].seq != next_seq_i));
+
+  assign room = FULL - count_q + drop_count + depth_t'(evict);
+
+  always_comb begin
+    load = 2'(fifo_head_valid_i[0] && !head_old[0]) +
+        2'(fifo_head_valid_i[0] && fifo_head_valid_i[1] && !head_old[1]);
+    if (depth_t'(load) > room) begin
+      load = room[1:0];
+    end
+  end
+
+  assign load_entry[0] = head_old[0] ? fifo_head_i[1] : fifo_head_i[0];
+  assign load_entry[1] = fifo_head_i[1];
+
+  // WINDOW UPDATE
+  assign shift = SHIFT_W'(drop_count) + SHIFT_W'(evict);
+  assign kept = SHIFT_W'(count_q) - shift;
+
+  always_comb begin
+    for (int i = 0; i < WINDOW_DEPTH; i++) begin
+      entry_d[i] = '0;
+      for (int j = 0; j < WINDOW_DEPTH; j++) begin
+        if ((shift == SHIFT_W'(j)) && (i + j < WINDOW_DEPTH)) begin
+          entry_d[i] = entry_q[i+j];
+        end
+      end
+      if (SHIFT_W'(i) >= kept) begin
+        entry_d[i] = '0;
+        if ((SHIFT_W'(i) == kept) && (load != 2'd0)) begin
+          entry_d[i].valid = 1'b1;
+          entry_d[i].seq = load_entry[0].seq;
+          entry_d[i].stamp = load_entry[0].prim.stamp;
+          entry_d[i].payload = load_entry[0].prim.payload;
+        end
+        if ((SHIFT_W'(i) == kept + 1'b1) && (load == 2'd2)) begin
+          entry_d[i].valid = 1'b1;
+          entry_d[i].seq = load_entry[1].seq;
+          entry_d[i].stamp = load_entry[1].prim.stamp;
+          entry_d[i].payload = load_entry[1].prim.payload;
+        end
+      end
+      entry_d[i].thresh0 = entry_d[i].valid && (entry_d[i].payload >= thresh0_i);
+      entry_d[i].thresh1 = entry_d[i].valid && (entry_d[i].payload >= thresh1_i);
+      if (clear_i) begin
+        entry_d[i] = '0;
+      end
+    end
+  end
+
+  assign count_d = clear_i ? '0 : depth_t'(kept) + depth_t'(load);
+  assign entry_enable = clear_i || (shift != '0) || (load != 2'd0) || thresh_update_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_q <= '0;
+      count_q <= '0;
+    end else if (entry_enable) begin
+      entry_q <= entry_d;
+      count_q <= count_d;
+    end
+  end
+
+  // SEQUENCE AND EVICTION TRACKING
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_seq_q <= '0;
+    end else if (clear_i) begin
+      next_seq_q <= '0;
+    end else if (fifo_pop_o != 2'd0) begin
+      next_seq_q <= next_seq_q + FIFO_SEQ_W'(fifo_pop_o);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evicted_q <= 1'b0;
+      evicted_stamp_q <= '0;
+    end else if (clear_i) begin
+      evicted_q <= 1'b0;
+      evicted_stamp_q <= '0;
+    end else if (evict) begin
+      evicted_q <= 1'b1;
+      evicted_stamp_q <= entry_q[0].stamp;
+    end
+  end
+
+  // READINESS
+  assign covered = (|entry_beyond) || (fifo_head_valid_i[0] && head_beyond) ||
+      (!fifo_head_valid_i[0] && fifo_empty_i);
+  assign seen_late = late_i && !watermark_beyond;
+  assign complete = watermark_beyond && covered;
+  assign full_in_range = (count_q == FULL) && oldest_in_range && !entry_beyond[WINDOW_DEPTH-1];
+  assign eviction_seen = (evicted_q && !time_after(
+      next_low_i, evicted_stamp_q
+  )) || (evict && oldest_in_range);
+
+  assign ready_o = !enable_i || seen_late || complete || full_in_range;
+  assign late_o = enable_i && seen_late;
+  assign truncated_o = enable_i && !seen_late && (eviction_seen || (full_in_range && !complete));
+
+  // OUTPUTS
+  assign fifo_pop_o = clear_i ? 2'd0 : discard + load;
+  assign discard_o = clear_i ? 2'd0 : discard;
+  assign load_o = clear_i ? 2'd0 : load;
+  assign load_entry_o = load_entry;
+  assign window_o = entry_q;
+  assign range_start_o = (count_q != '0) ? entry_q[0].seq : next_seq_q;
+  assign occupied_o = (count_q != '0);
+
+endmodule
