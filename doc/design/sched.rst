@@ -1,0 +1,154 @@
+Scheduler
+=========
+
+The scheduler (``sgt_sched``) places every candidate of the condition stage on the strobe timeline at
+slot S = coarse(T) + L, keeps the reservations in a pending queue ordered by slot, and releases each one
+in its slot. It is built as a short pipeline around one admission stage that owns the timeline state. The
+pending queue sits in its own module (``sgt_sched_pending``).
+
+================  ==================  ===========================================================
+Stage             Cycle               Work
+================  ==================  ===========================================================
+pre-stage         candidate input     slot S, record length, candidate registered
+admission         input + 1           late, spacing and full checks, capture, push or death
+push register     input + 2           entry written to the prefetch or to an SRAM bank
+due compare       S - 2               head slot compared with now + 2
+release           S - 1               release checks, fire, release-log entry, outcome
+strobe            S                   ``strobe_o`` and lane frame cycle 0 (in ``sgt_dist``)
+================  ==================  ===========================================================
+
+Admission
+---------
+
+The pre-stage adds L (``cfg_latency_i``) to the coarse part of the reference time and sums the sixteen
+4-bit range counts in an adder tree. The record length is 4 header beats plus that sum, at most 132
+beats, in the ``record_len`` field.
+
+The admission stage checks the candidate in the order below, and the first failing check gives its cause.
+All differences are taken modulo 2^40 and read as signed numbers.
+
+=========  ================================================================================
+Cause      Condition
+=========  ================================================================================
+late       S - now <= 8 (the release margin)
+spacing    S - last < ``cfg_spacing_i``, with a last slot on the timeline
+full       pending queue holds 2048 entries, or ``record_sched_capture_ready_i`` is low, or
+           ``record_sched_free_beats_i`` is below the record length
+=========  ================================================================================
+
+Last is the slot of the latest reservation. Run start and reset clear it, so the first candidate of a
+run never fails spacing. It is stored as a slot plus a 16-bit saturating age that counts cycles since the
+slot was stored. A saturated age reads as a slot far in the past, so spacing passes and a long quiet
+period never lets the modular difference wrap. Because the check is one-sided, admitted slots strictly
+increase. When L is lowered, candidates whose new slot falls at or before the last reservation die with
+cause spacing, and the queue stays in slot order.
+
+An admitted candidate is pushed onto the pending queue and, in the same cycle, ``sched_record_capture_o``
+carries the candidate, ``record_sched_alloc_addr_i`` as its record address, and its length. The record
+builder advances its allocation pointer on that pulse. ``record_sched_capture_ready_i``,
+``record_sched_free_beats_i`` and ``record_sched_alloc_addr_i`` must come from registers that already
+include every earlier capture, and must not depend on ``sched_record_capture_o`` in the same cycle.
+
+Pending queue
+-------------
+
+Each entry is a ``pending_t`` of 64 bits (low 24 bits of the slot, accepted vector, record address and
+length, epoch). The queue holds 2048 entries in two ``sgt_sram_1p`` macros of 1024 x 64, interleaved so
+that even positions live in bank 0 and odd positions in bank 1. A head prefetch of four entries in flops
+feeds the release logic.
+
+- A push is registered once and then goes straight into the prefetch when the SRAM holds nothing and no
+  read is in flight. Otherwise it is written to the bank of the write pointer.
+- The prefetch is refilled from the SRAM whenever its entries plus the reads in flight leave room. A read
+  returns two cycles after its request.
+- A write has priority over a read of the same bank. The read waits one cycle, by which time the next
+  write, if any, goes to the other bank.
+
+An entry admitted into an empty queue with S = now + 9 is in the prefetch two cycles after admission,
+five cycles before its due compare. Consecutive slots are at least 6 cycles apart, which leaves time for
+an SRAM refill (at most four cycles) between two releases. The full check uses the total entry count, so
+the SRAM never holds more than its 2048 entries.
+
+Release
+-------
+
+Two cycles before its slot the head entry is compared with now + 2 on the low 24 bits, and the result is
+registered. In the release cycle (coarse time S - 1) the release checks run in this order:
+
+1. ``throttle_sched_drop_i`` drops the trigger with the cause on ``throttle_sched_cause_i``.
+2. ``record_sched_backpressure_i`` or ``record_sched_log_full_i`` drops it with cause backpressure.
+
+Both inputs are sampled in the release cycle and apply to the trigger released in that cycle. A trigger
+that passes raises ``sched_dist_fire_o`` (type physics, current event number), ``sched_ctrl_strobe_o``,
+a release-log entry with dropped = 0 and the outcome accepted. A trigger that fails gives the release-log
+entry with dropped = 1, the outcome of its cause, no fire and no event number. The distribution encoder
+registers the fire, so the strobe is high in the cycle whose coarse time is S. Reserved triggers are never
+moved.
+
+======================================  ==============================================================
+Release-log field                       Value
+======================================  ==============================================================
+``sched_record_release_addr_o``         record address of the reservation
+``sched_record_release_len_o``          record length of the reservation
+``sched_record_release_type_o``         physics
+``sched_record_release_event_o``        event number of the strobe (valid when not dropped)
+``sched_record_release_dead_count_o``   candidates lost since the previous strobe, saturating at 65535
+``sched_record_release_dead_causes_o``  OR of their causes, bit k for outcome code 3 + k
+``sched_record_release_dropped_o``      the trigger failed a release check
+======================================  ==============================================================
+
+The event number counts strobes since run start, and the first strobe carries 0. The dead count and dead
+causes collect every admission death and every release drop since the previous strobe, go out with the
+next strobe's release entry and then clear. A death decided in the same cycle as a strobe counts toward
+the following strobe.
+
+Outcomes
+--------
+
+The outcome port carries one event per cycle, and a release owns it in its cycle. Admission deaths are
+therefore reported from a register one cycle after the admission decision, together with
+``sched_merge_resolve_o`` and the tag. A death that meets a release waits in a 32-entry queue and is
+reported in the next free cycle, in order. Every waiting death still holds its pin, and the merge starts
+no reference without a free pin, so 32 entries cannot overflow.
+
+============================  ===========================  ======================================
+Event                         Cycle                        Outcome
+============================  ===========================  ======================================
+death at admission            admission + 1 or later       late, spacing or full, with the tag
+passing release               S - 1                        accepted, with ``sched_ctrl_strobe_o``
+dropped release               S - 1                        cause of the failing release check
+============================  ===========================  ======================================
+
+Run start
+---------
+
+In the cycle where ``run_start_i`` is high the scheduler flushes the pre-stage, the pending queue and
+the death queue, suppresses any admission or release of that cycle, and clears last, the event number
+and the dead count. The flushed candidates and reservations get no outcome event here. Counting them
+per condition as flush belongs to the statistics step. Candidates that arrive after run start must
+carry references of the new time base.
+
+Later joins
+-----------
+
+The throttle connects to the release checks without changes here, because its drop and cause inputs are
+already sampled in the release cycle. Special placement joins the admission stage, which is the only
+writer of last, so a special placed in a cycle is seen by the admission of that cycle. The release
+register then takes either the pending head or a special.
+
+Checker
+-------
+
+``sgt_sched_checker`` is bound to every instance and keeps its own copy of the timeline.
+
+- Admitted slots lie more than 8 cycles ahead of now and at least the spacing after the previous one.
+- Every reservation is released in the cycle before its slot, in order, with its own address, length,
+  accepted vector and epoch, and no slot passes without its release.
+- Strobes are at least 6 cycles apart.
+- The pending queue never exceeds 2048 entries, the death queue never overflows, and a release never
+  pops an empty prefetch.
+- Every candidate leaves exactly once, by admission or by a death report with its tag, and every
+  admission gets exactly one release outcome.
+- Event numbers count strobes from 0 after run start, and the dead count and causes match the deaths and
+  drops since the previous strobe.
+- The record length is 4 plus the sum of the range counts.

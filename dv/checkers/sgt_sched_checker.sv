@@ -1,0 +1,307 @@
+// Invariants of the scheduler, bound into every sgt_sched instance.
+module sgt_sched_checker
+  import sgt_pkg::*;
+(
+    input logic                                clk_i,
+    input logic                                rst_ni,
+    input logic                                run_start_i,
+    input coarse_t                             now_i,
+    input logic          [      LATENCY_W-1:0] cfg_latency_i,
+    input logic          [      SPACING_W-1:0] cfg_spacing_i,
+    input logic                                cond_sched_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // only tags, times, vectors and counts are checked
+    input candidate_t                          cond_sched_cand_i,
+    input logic                                record_sched_capture_ready_i,
+    input logic          [    RECORD_ADDR_W:0] record_sched_free_beats_i,
+    input logic          [  RECORD_ADDR_W-1:0] record_sched_alloc_addr_i,
+    input logic                                sched_record_capture_o,
+    input candidate_t                          sched_record_capture_cand_o,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic          [  RECORD_ADDR_W-1:0] sched_record_capture_addr_o,
+    input logic          [   RECORD_LEN_W-1:0] sched_record_capture_len_o,
+    input logic                                throttle_sched_drop_i,
+    input outcome_e                            throttle_sched_cause_i,
+    input logic                                record_sched_backpressure_i,
+    input logic                                record_sched_log_full_i,
+    input logic                                sched_record_release_o,
+    input logic                                sched_record_release_dropped_o,
+    input logic          [  RECORD_ADDR_W-1:0] sched_record_release_addr_o,
+    input logic          [   RECORD_LEN_W-1:0] sched_record_release_len_o,
+    input trigger_type_e                       sched_record_release_type_o,
+    input logic          [        EVENT_W-1:0] sched_record_release_event_o,
+    input logic          [               15:0] sched_record_release_dead_count_o,
+    input cause_mask_t                         sched_record_release_dead_causes_o,
+    input logic                                sched_dist_fire_o,
+    input trigger_type_e                       sched_dist_type_o,
+    input logic          [        EVENT_W-1:0] sched_dist_event_o,
+    input logic                                sched_merge_resolve_o,
+    input pin_tag_t                            sched_merge_resolve_tag_o,
+    input logic                                sched_ctrl_outcome_valid_o,
+    input outcome_e                            sched_ctrl_outcome_o,
+    input logic          [ NUM_CONDITIONS-1:0] sched_ctrl_accepted_o,
+    input logic                                sched_ctrl_epoch_o,
+    input logic                                sched_ctrl_strobe_o,
+    // internal
+    input logic                                death,
+    input outcome_e                            death_cause,
+    input logic                                death_push,
+    input logic          [$clog2(PIN_DEPTH):0] death_count_q,
+    input logic                                head_valid,
+    input logic                                release_active
+);
+
+  localparam int RELEASE_MARGIN = 8;
+  localparam int unsigned DEAD_MAX = 2 ** 16 - 1;
+
+  typedef struct {
+    coarse_t                   slot;
+    logic [NUM_CONDITIONS-1:0] accepted;
+    logic [RECORD_ADDR_W-1:0]  record_addr;
+    logic [RECORD_LEN_W-1:0]   record_len;
+    logic                      epoch;
+  } reservation_t;
+
+  function automatic logic is_release_cause(outcome_e cause);
+    return cause inside {OUT_EMULATOR, OUT_LOCK, OUT_ERROR, OUT_CHOKE, OUT_AUTOCHOKE};
+  endfunction
+
+  // CONFIGURATION
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_spacing_i >= SPACING_W'(SPACING_MIN))
+  else $error("spacing below the minimum");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cfg_latency_i >= LATENCY_W'(LATENCY_MIN) && cfg_latency_i <= LATENCY_W'(LATENCY_MAX))
+  else $error("latency outside its range");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      throttle_sched_drop_i |-> is_release_cause(
+      throttle_sched_cause_i
+  ))
+  else $error("throttle drop without a release cause");
+
+  // PORT RULES
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_ctrl_outcome_valid_o == (sched_record_release_o || sched_merge_resolve_o))
+  else $error("outcome event without a release or a death");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(sched_record_release_o && sched_merge_resolve_o))
+  else $error("release and death share the outcome port");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_merge_resolve_o |-> sched_ctrl_outcome_o inside {OUT_LATE, OUT_SPACING, OUT_FULL})
+  else $error("admission death with a cause that admission does not check");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_dist_fire_o == (sched_record_release_o && !sched_record_release_dropped_o))
+  else $error("fire does not match a passing release");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sched_ctrl_strobe_o == sched_dist_fire_o)
+  else $error("strobe event does not follow the fire");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_dist_fire_o |-> sched_ctrl_outcome_o == OUT_ACCEPTED &&
+      sched_dist_type_o == TYPE_PHYSICS && sched_record_release_type_o == TYPE_PHYSICS &&
+      sched_dist_event_o == sched_record_release_event_o)
+  else $error("passing release with a wrong outcome, type or event");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_record_release_o && sched_record_release_dropped_o |->
+      sched_ctrl_outcome_o == (throttle_sched_drop_i ? throttle_sched_cause_i : OUT_BACKPRESSURE))
+  else $error("dropped release with a wrong cause");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_record_release_o && !sched_record_release_dropped_o |->
+      !throttle_sched_drop_i && !record_sched_backpressure_i && !record_sched_log_full_i)
+  else $error("release passed a failing check");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_record_capture_o |-> record_sched_capture_ready_i &&
+      record_sched_free_beats_i >= (RECORD_ADDR_W + 1)'(sched_record_capture_len_o) &&
+      sched_record_capture_addr_o == record_sched_alloc_addr_i)
+  else $error("capture without room");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (sched_record_capture_o || sched_record_release_o) |-> !run_start_i)
+  else $error("capture or release in the run-start cycle");
+
+  // QUEUES
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(death_push && death_count_q == ($clog2(
+      PIN_DEPTH
+  ) + 1)'(PIN_DEPTH)))
+  else $error("death queue overflow");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_active |-> head_valid)
+  else $error("release from an empty pending queue");
+
+  // RECORD LENGTH
+  logic [RECORD_LEN_W-1:0] expected_len;
+
+  always_comb begin
+    expected_len = RECORD_LEN_W'(RECORD_HEADER_BEATS);
+    for (int s = 0; s < MAX_SOURCES; s++) begin
+      expected_len += RECORD_LEN_W'(sched_record_capture_cand_o.ranges[s].count);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_record_capture_o |-> sched_record_capture_len_o == expected_len)
+  else $error("record length is not the header plus the range counts");
+
+  // DEAD COUNT
+  // Deaths are taken at the admission decision, drops at release, and a death in a strobe cycle
+  // counts toward the next strobe.
+  int unsigned dead_count_q;
+  cause_mask_t dead_causes_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dead_count_q  <= 0;
+      dead_causes_q <= '0;
+    end else if (run_start_i) begin
+      dead_count_q  <= 0;
+      dead_causes_q <= '0;
+    end else begin
+      automatic int unsigned count = dead_count_q;
+      automatic cause_mask_t causes = dead_causes_q;
+      if (sched_dist_fire_o) begin
+        assert (sched_record_release_dead_count_o == 16'(dead_count_q) &&
+                sched_record_release_dead_causes_o == dead_causes_q)
+        else
+          $error(
+              "dead count %0d causes %0h, expected %0d and %0h",
+              sched_record_release_dead_count_o,
+              sched_record_release_dead_causes_o,
+              dead_count_q,
+              dead_causes_q
+          );
+        count  = 0;
+        causes = '0;
+      end
+      if (sched_record_release_o && sched_record_release_dropped_o) begin
+        count++;
+        causes[int'(sched_ctrl_outcome_o)-CAUSE_BASE] = 1'b1;
+      end
+      if (death) begin
+        count++;
+        causes[int'(death_cause)-CAUSE_BASE] = 1'b1;
+      end
+      dead_count_q  <= count > DEAD_MAX ? DEAD_MAX : count;
+      dead_causes_q <= causes;
+    end
+  end
+
+  // SHADOW TIMELINE
+  // Admitted slots are rebuilt from the captured candidate and the latency of its input cycle.
+  reservation_t                 shadow_q      [$];
+  logic         [PIN_DEPTH-1:0] outstanding_q;
+  logic         [LATENCY_W-1:0] latency_q;
+  coarse_t                      last_slot_q;
+  logic                         last_valid_q;
+  logic         [  EVENT_W-1:0] strobes_q;
+  int unsigned                  since_fire_q;
+
+  always_ff @(posedge clk_i) begin
+    latency_q <= cfg_latency_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_q.delete();
+      outstanding_q <= '0;
+      last_valid_q <= 1'b0;
+      last_slot_q <= '0;
+      strobes_q <= '0;
+      since_fire_q <= 32'hffff;
+    end else begin
+      automatic logic [PIN_DEPTH-1:0] outstanding = outstanding_q;
+
+      // strobe spacing in cycles, across run start too
+      if (sched_dist_fire_o) begin
+        assert (since_fire_q >= SPACING_MIN)
+        else $error("two strobes %0d cycles apart", since_fire_q);
+        since_fire_q <= 1;
+      end else if (since_fire_q != 32'hffff) begin
+        since_fire_q <= since_fire_q + 1;
+      end
+
+      if (run_start_i) begin
+        shadow_q.delete();
+        outstanding_q <= '0;
+        last_valid_q <= 1'b0;
+        strobes_q <= '0;
+      end else begin
+        // release in the cycle before the slot, in queue order
+        if (sched_record_release_o) begin
+          assert (shadow_q.size() != 0)
+          else $fatal(1, "release with no reservation");
+          if (shadow_q.size() != 0) begin
+            assert (shadow_q[0].slot == now_i + 1'b1)
+            else $error("release at now %0h for slot %0h", now_i, shadow_q[0].slot);
+            assert (shadow_q[0].record_addr == sched_record_release_addr_o &&
+                    shadow_q[0].record_len == sched_record_release_len_o &&
+                    shadow_q[0].accepted == sched_ctrl_accepted_o &&
+                    shadow_q[0].epoch == sched_ctrl_epoch_o)
+            else $error("release entry differs from its reservation");
+            void'(shadow_q.pop_front());
+          end
+        end else if (shadow_q.size() != 0) begin
+          assert (shadow_q[0].slot != now_i + 1'b1)
+          else $error("slot %0h passed without a release", shadow_q[0].slot);
+        end
+
+        if (sched_dist_fire_o) begin
+          assert (sched_dist_event_o == strobes_q)
+          else $error("event number %0d, expected %0d", sched_dist_event_o, strobes_q);
+          strobes_q <= strobes_q + 1'b1;
+        end
+
+        // deaths
+        if (sched_merge_resolve_o) begin
+          assert (outstanding[sched_merge_resolve_tag_o])
+          else $error("death of tag %0d that is not in the scheduler", sched_merge_resolve_tag_o);
+          outstanding[sched_merge_resolve_tag_o] = 1'b0;
+        end
+
+        // admissions
+        if (sched_record_capture_o) begin
+          automatic
+          coarse_t
+          slot = sched_record_capture_cand_o.ref_time[TIME_W-1:FINE_W] + coarse_t'(latency_q);
+          assert (outstanding[sched_record_capture_cand_o.tag])
+          else
+            $error(
+                "admission of tag %0d that is not in the scheduler", sched_record_capture_cand_o.tag
+            );
+          outstanding[sched_record_capture_cand_o.tag] = 1'b0;
+          assert ($signed(slot - now_i) > 40'(RELEASE_MARGIN))
+          else $error("admitted slot %0h inside the release margin of %0h", slot, now_i);
+          if (last_valid_q) begin
+            assert ($signed(slot - last_slot_q) >= $signed(40'(cfg_spacing_i)))
+            else $error("admitted slot %0h after %0h breaks the spacing", slot, last_slot_q);
+          end
+          assert (shadow_q.size() < PENDING_DEPTH)
+          else $error("pending queue overflow");
+          shadow_q.push_back('{slot: slot, accepted: sched_record_capture_cand_o.accepted,
+                             record_addr: sched_record_capture_addr_o,
+                             record_len: sched_record_capture_len_o,
+                             epoch: sched_record_capture_cand_o.epoch});
+          last_slot_q  <= slot;
+          last_valid_q <= 1'b1;
+        end
+
+        // arrivals
+        if (cond_sched_valid_i) begin
+          assert (!outstanding[cond_sched_cand_i.tag])
+          else $error("tag %0d arrives twice", cond_sched_cand_i.tag);
+          outstanding[cond_sched_cand_i.tag] = 1'b1;
+        end
+
+        outstanding_q <= outstanding;
+      end
+    end
+  end
+
+endmodule
+
+bind sgt_sched sgt_sched_checker u_sched_checker (.*);
