@@ -1,0 +1,176 @@
+Record builder
+==============
+
+The record builder (``sgt_record``) turns every admitted candidate into a record in the record
+buffer and sends one record per strobe on the AXI4-Stream output, in strobe order. The record format
+is given in the interface specification (section Records). The unit has five blocks:
+
+==========================  ===================================================================
+Module                      Job
+==========================  ===================================================================
+``sgt_record_capture``      capture queue of admitted candidates, buffer allocation
+``sgt_record_assembler``    header beats 1 to 3, primitive copy from the source FIFOs
+``sgt_record_buffer``       8192 x 64 record buffer in eight 1024x64 macros
+``sgt_record_log``          release log, one entry per release from the scheduler
+``sgt_record_output``       log walk, buffer reads, stream output, unsent count
+==========================  ===================================================================
+
+Types shared by these blocks are in ``sgt_record_pkg``.
+
+Capture and allocation
+----------------------
+
+The scheduler admits a candidate by pulsing ``sched_record_capture_i`` with the candidate, its
+address and its length. The address must equal ``record_sched_alloc_addr_o`` of that cycle and the
+length must be 4 plus the sum of the sixteen range counts. The candidate's header fields, ranges, pin
+tag and address go into the capture queue (8 entries of flops), and the allocation pointer moves on by
+the length. ``record_sched_capture_ready_o`` is registered from the next queue count, so a capture in
+any cycle in which it is high always fits. ``record_sched_free_beats_o`` is registered from the next
+values of the allocation and free pointers, so it already counts a capture made in the previous cycle.
+
+The allocation, free and release pointers are 14 bits wide (address plus wrap bit), so a full buffer
+(8192 beats) and an empty one are told apart. Space is given back when a record has left on the
+stream or when a dropped record is skipped.
+
+Every captured record also gets a 12-bit record number in capture order. Numbers are handed out like
+buffer space, so no more than 2048 are live and a modular compare orders them.
+
+Assembler
+---------
+
+The assembler takes capture entries in order. For each record it writes header beats 1, 2 and 3 and
+then, for every source with a nonzero count in source order, requests sequence numbers first to
+first + count - 1 on that source's capture port. The request is held until ``fifo_record_gnt_i``. The
+next source and its range are chosen from a register of sources still to do, so there is no gap
+between sources or between records.
+
+Every header beat and every granted request takes one slot of an 8-entry ring in beat order. Returned
+data fills the oldest waiting slot of its source, because each source returns in grant order. Returns
+of different sources may arrive in the same cycle and in any order between sources. The ring drains
+in order into a write-combining register that holds one 128-bit row. A row is written when both
+halves are in, when the record ends there, or when the next beat belongs to another row. Partial rows
+are written with only the macro of the filled half enabled. Beat 0 of a physics record is never
+written, because the output stage builds it from the log entry.
+
+With grants in every cycle the assembler moves one beat per cycle. A record is copied when the row
+holding its last beat has been written. Then ``record_merge_resolve_o`` pulses one cycle later with
+the record's pin tag, and the copy-done record number advances.
+
+Record buffer
+-------------
+
+The buffer is 4096 rows of two beats. Row bit 0 selects one of two banks and the top row bit one of
+two macro pairs in the bank, so each bank has two pairs of 1024x64 macros (even beat, odd beat).
+
+=================  ======================================================
+Beat address bits  Use
+=================  ======================================================
+[0]                half of the row (macro of the pair)
+[1]                bank
+[11:2]             macro address
+[12]               macro pair inside the bank
+=================  ======================================================
+
+The assembler write port and the output read port each ask for one row per cycle at most, and at
+the rate of one beat per cycle each needs a row every other cycle. They meet only when both want the
+same bank in the same cycle. The winner of such a conflict then alternates, so neither port waits
+more than one cycle. Read data is registered in the SRAM wrapper and once more after the 4:1 row
+select, so it is available three cycles after the read is granted.
+
+Release log
+-----------
+
+Every release from the scheduler, physics or special, dropped or not, is written into a 32-entry log
+of flops. The entry keeps the beat 0 fields, the slot (for specials), the length, the first and last
+rows of the record and its record number. ``record_sched_log_full_o`` is high while fewer than 4
+entries are free. A dropped physics release that follows a dropped entry still in the log (and not at
+its head) is merged into it, adding its length and taking its record number. A run of drops under
+backpressure therefore takes one entry, and drops never overflow the log.
+
+The log also counts released space and released record numbers. Run start uses them to reclaim the
+space of every record that was captured but not released.
+
+Output stage
+------------
+
+The output stage takes log entries in order.
+
+================================  ===========================================================
+Entry                             Action
+================================  ===========================================================
+physics, not dropped              wait for its copy, send beat 0 from the entry, then read the
+                                  record's rows from the buffer
+physics, dropped                  wait for its copy (or its abandonment), then skip it and
+                                  give its space back
+special                           send four beats: beat 0 from the entry, beat 1 with
+                                  reference time {slot, 8'h00}, beats 2 and 3 zero
+physics, copy cut by run start    send four beats: beat 0 from the entry, beat 1 with truncated
+                                  mask 0xFFFF and reference time 0, beats 2 and 3 zero
+================================  ===========================================================
+
+The wait compares the entry's record number with the copy-done number. A dropped record waits as
+well, so its space is never reused while the assembler may still write into it.
+
+Beats leave through a three-stage pipeline that matches the buffer read latency, so beats built from
+the entry keep their place between beats read from the buffer. An 8-beat FIFO with credits takes the
+pipeline output, and the stream register is loaded from it. ``m_axis_tdata_o`` and ``m_axis_tlast_o``
+are held while ``m_axis_tvalid_o`` is high and ``m_axis_tready_i`` low, and ``m_axis_tvalid_o`` is low
+during reset. ``record_ctrl_record_o`` pulses one cycle after the last beat of each record is taken.
+
+Backpressure
+------------
+
+The unsent count adds the length of every physics release that is not dropped and subtracts it when
+the record's last beat leaves (or when the four-beat form of a record whose copy was cut short
+leaves). Special records are not counted, because they hold no buffer space.
+``record_sched_backpressure_o`` is set when the count is above ``cfg_high_mark_i`` and cleared when it
+is below ``cfg_low_mark_i``. It is registered from the count, so it follows one cycle late.
+
+Run start
+---------
+
+Run start clears the capture queue and the assembler ring, drops the row being combined and resolves
+no pin. The allocation pointer goes back to the end of the last released record, and capture numbers
+restart at the next release number, so the reclaimed space and numbers are handed out again. Log
+entries and the record being sent are kept. A released physics record whose copy had not finished is
+marked in the log and leaves in the four-beat form above. The strobe went out, so the record is kept,
+but its primitives are gone from the source FIFOs.
+
+For 15 cycles after run start the assembler makes no capture request. Returns of requests granted
+before run start can still arrive and find no waiting slot. The source FIFO capture read latency must
+therefore stay below 15 cycles.
+
+Port rules
+----------
+
+=====================================  ===========================================================
+Rule                                   Reason
+=====================================  ===========================================================
+no capture in the run start cycle      the capture queue is being cleared
+capture address is the allocation      the release entry's address must point at the record
+address of the same cycle
+capture length is 4 + sum of counts    the assembler walks the counts, the output stage the length
+releases of physics records come in    the output stage and the reclaim at run start follow the
+capture order                          allocation order
+FIFO capture read latency below 15     see Run start
+=====================================  ===========================================================
+
+``sched_record_release_slot_i`` carries the coarse slot of a release. Only special records use it.
+
+Checks
+------
+
+The bound checker ``sgt_record_checker`` holds these properties:
+
+- the stream holds data and TLAST while TVALID is high and TREADY low, and TVALID is low in reset;
+- a capture happens only while ready, never in a run start cycle, at the allocation address, with a
+  length of 4 plus the counts and no more than the free beats;
+- the capture queue never holds more than 8 entries, and the free beats never exceed 8192;
+- every release finds room in the log;
+- pin resolutions come in capture order with the captured tags;
+- records leave in release order (beat 0 equal to the release), every physics record only after its
+  copy (or in the four-beat form after its copy was cut short), with TLAST on the beat that the
+  counts of beat 3 give.
+
+Lint (Verilator ``-Wall`` with the project waivers, and slang) is clean. The unit has no committed
+testbench yet.

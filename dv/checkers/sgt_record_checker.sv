@@ -1,0 +1,244 @@
+// Bound checks of the record builder: stream handshake, queue limits, record order and copy order.
+module sgt_record_checker
+  import sgt_pkg::*;
+#(
+    parameter int unsigned NUM_SOURCES = 16
+) (
+    input logic                              clk_i,
+    input logic                              rst_ni,
+    input logic                              run_start_i,
+    input logic                              record_sched_capture_ready_o,
+    input logic          [  RECORD_ADDR_W:0] record_sched_free_beats_o,
+    input logic          [RECORD_ADDR_W-1:0] record_sched_alloc_addr_o,
+    input logic                              sched_record_capture_i,
+    input candidate_t                        sched_record_capture_cand_i,
+    input logic          [RECORD_ADDR_W-1:0] sched_record_capture_addr_i,
+    input logic          [ RECORD_LEN_W-1:0] sched_record_capture_len_i,
+    input logic                              record_merge_resolve_o,
+    input pin_tag_t                          record_merge_resolve_tag_o,
+    input logic                              sched_record_release_i,
+    input logic                              sched_record_release_dropped_i,
+    input logic          [ RECORD_LEN_W-1:0] sched_record_release_len_i,
+    input trigger_type_e                     sched_record_release_type_i,
+    input logic          [      EVENT_W-1:0] sched_record_release_event_i,
+    input logic          [             15:0] sched_record_release_dead_count_i,
+    input cause_mask_t                       sched_record_release_dead_causes_i,
+    input logic                              record_sched_log_full_o,
+    input logic                              m_axis_tvalid_o,
+    input logic                              m_axis_tready_i,
+    input logic          [             63:0] m_axis_tdata_o,
+    input logic                              m_axis_tlast_o,
+    input logic                              log_taken,
+    input logic          [              3:0] capture_count
+);
+
+  localparam int unsigned ID_SPACE = 4096;
+  localparam logic [15:0] ALL_TRUNCATED = '1;
+
+  typedef struct {
+    logic [63:0] beat0;
+    bit physics;
+    int id;
+    int len;
+  } expected_t;
+
+  function automatic int record_length(candidate_t cand);
+    int length;
+    length = RECORD_HEADER_BEATS;
+    for (int s = 0; s < MAX_SOURCES; s++) begin
+      length += int'(cand.ranges[s].count);
+    end
+    return length;
+  endfunction
+
+  function automatic int beat3_length(logic [63:0] beat3);
+    int length;
+    length = RECORD_HEADER_BEATS;
+    for (int s = 0; s < MAX_SOURCES; s++) begin
+      length += int'(beat3[COUNT_W*s+:COUNT_W]);
+    end
+    return length;
+  endfunction
+
+  // STREAM
+  a_axis_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axis_tvalid_o && !m_axis_tready_i |=>
+      m_axis_tvalid_o && $stable(
+      m_axis_tdata_o
+  ) && $stable(
+      m_axis_tlast_o
+  ));
+
+  a_axis_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !m_axis_tvalid_o);
+
+  // CAPTURE AND ALLOCATION
+  a_capture_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_record_capture_i |-> record_sched_capture_ready_o);
+
+  a_capture_depth :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) capture_count <= 4'(CAPTURE_DEPTH));
+
+  a_capture_not_at_run_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sched_record_capture_i |-> !run_start_i);
+
+  a_capture_address :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_record_capture_i |-> sched_record_capture_addr_i == record_sched_alloc_addr_o);
+
+  a_capture_space :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_record_capture_i |->
+      (RECORD_ADDR_W + 1)'(sched_record_capture_len_i) <= record_sched_free_beats_o);
+
+  a_capture_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_record_capture_i |->
+      int'(sched_record_capture_len_i) == record_length(
+      sched_record_capture_cand_i
+  ));
+
+  a_free_beats_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      record_sched_free_beats_o <= (RECORD_ADDR_W + 1)'(RECORD_DEPTH));
+
+  // RELEASE LOG
+  a_log_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sched_record_release_i |-> log_taken);
+
+  // RECORD ORDER
+  // Copies finish in capture order and records leave in release order, so two queues of record
+  // identities follow the builder from its ports alone.
+  bit        copied         [ID_SPACE];
+  bit        abandoned      [ID_SPACE];
+  pin_tag_t  tag            [ID_SPACE];
+  int        unreleased     [       $];
+  int        uncopied       [       $];
+  expected_t expected       [       $];
+  int        next_id;
+  int        beat_index;
+  int        beats_expected;
+  bit        short_record;
+  bit        short_physics;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unreleased.delete();
+      uncopied.delete();
+      expected.delete();
+      next_id = 0;
+      beat_index = 0;
+      beats_expected = 0;
+      short_record = 0;
+      short_physics = 0;
+    end else begin
+      if (record_merge_resolve_o) begin
+        a_resolve_expected : assert (uncopied.size() != 0);
+        if (uncopied.size() != 0) begin
+          a_resolve_tag : assert (record_merge_resolve_tag_o == tag[uncopied[0]]);
+          copied[uncopied[0]] = 1;
+          void'(uncopied.pop_front());
+        end
+      end
+
+      if (sched_record_release_i) begin
+        expected_t entry;
+        entry.beat0 = {
+          sched_record_release_event_i,
+          sched_record_release_type_i,
+          1'b0,
+          sched_record_release_dead_causes_i,
+          sched_record_release_dead_count_i
+        };
+        entry.physics = sched_record_release_type_i == TYPE_PHYSICS;
+        entry.id = -1;
+        entry.len = RECORD_HEADER_BEATS;
+        if (entry.physics) begin
+          a_release_captured : assert (unreleased.size() != 0);
+          if (unreleased.size() != 0) begin
+            entry.id  = unreleased.pop_front();
+            entry.len = int'(sched_record_release_len_i);
+          end
+        end
+        if (!(entry.physics && sched_record_release_dropped_i)) begin
+          expected.push_back(entry);
+        end
+      end
+
+      if (sched_record_capture_i && !run_start_i) begin
+        copied[next_id] = 0;
+        abandoned[next_id] = 0;
+        tag[next_id] = sched_record_capture_cand_i.tag;
+        unreleased.push_back(next_id);
+        uncopied.push_back(next_id);
+        next_id = (next_id + 1) % ID_SPACE;
+      end
+
+      if (run_start_i) begin
+        foreach (uncopied[i]) abandoned[uncopied[i]] = 1;
+        uncopied.delete();
+        unreleased.delete();
+      end
+
+      if (m_axis_tvalid_o && m_axis_tready_i) begin
+        if (beat_index == 0) begin
+          a_record_expected : assert (expected.size() != 0);
+          if (expected.size() != 0) begin
+            a_record_order : assert (m_axis_tdata_o == expected[0].beat0);
+            short_physics = 0;
+            if (expected[0].physics) begin
+              a_copy_before_send : assert (copied[expected[0].id] || abandoned[expected[0].id]);
+              short_physics = abandoned[expected[0].id];
+            end
+            short_record   = !expected[0].physics || short_physics;
+            beats_expected = short_record ? RECORD_HEADER_BEATS : expected[0].len;
+            void'(expected.pop_front());
+          end
+        end
+        if (beat_index == 1 && short_record) begin
+          a_short_truncated :
+          assert (m_axis_tdata_o[63:48] == (short_physics ? ALL_TRUNCATED : '0));
+        end
+        if (beat_index == 3) begin
+          a_record_length : assert (beat3_length(m_axis_tdata_o) == beats_expected);
+        end
+        a_record_last : assert (m_axis_tlast_o == (beat_index == beats_expected - 1));
+        beat_index = m_axis_tlast_o ? 0 : beat_index + 1;
+      end
+    end
+  end
+
+endmodule
+
+bind sgt_record sgt_record_checker #(
+    .NUM_SOURCES(NUM_SOURCES)
+) u_record_checker (
+    .clk_i                             (clk_i),
+    .rst_ni                            (rst_ni),
+    .run_start_i                       (run_start_i),
+    .record_sched_capture_ready_o      (record_sched_capture_ready_o),
+    .record_sched_free_beats_o         (record_sched_free_beats_o),
+    .record_sched_alloc_addr_o         (record_sched_alloc_addr_o),
+    .sched_record_capture_i            (sched_record_capture_i),
+    .sched_record_capture_cand_i       (sched_record_capture_cand_i),
+    .sched_record_capture_addr_i       (sched_record_capture_addr_i),
+    .sched_record_capture_len_i        (sched_record_capture_len_i),
+    .record_merge_resolve_o            (record_merge_resolve_o),
+    .record_merge_resolve_tag_o        (record_merge_resolve_tag_o),
+    .sched_record_release_i            (sched_record_release_i),
+    .sched_record_release_dropped_i    (sched_record_release_dropped_i),
+    .sched_record_release_len_i        (sched_record_release_len_i),
+    .sched_record_release_type_i       (sched_record_release_type_i),
+    .sched_record_release_event_i      (sched_record_release_event_i),
+    .sched_record_release_dead_count_i (sched_record_release_dead_count_i),
+    .sched_record_release_dead_causes_i(sched_record_release_dead_causes_i),
+    .record_sched_log_full_o           (record_sched_log_full_o),
+    .m_axis_tvalid_o                   (m_axis_tvalid_o),
+    .m_axis_tready_i                   (m_axis_tready_i),
+    .m_axis_tdata_o                    (m_axis_tdata_o),
+    .m_axis_tlast_o                    (m_axis_tlast_o),
+    .log_taken                         (u_log.push || u_log.merge),
+    .capture_count                     (u_capture.count_q)
+);
