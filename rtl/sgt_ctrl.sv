@@ -1,0 +1,560 @@
+// APB4 register port, shadow and active settings, run control and the coarse counter.
+module sgt_ctrl
+  import sgt_pkg::*;
+#(
+    parameter int unsigned NUM_SOURCES = 16,
+    parameter logic        LOCAL_BUILD = 1'b0
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                run_start_i,
+    // APB4
+    input  logic                                psel_i,
+    input  logic                                penable_i,
+    input  logic                                pwrite_i,
+    input  logic        [15:0]                  paddr_i,
+    input  logic        [31:0]                  pwdata_i,
+    input  logic        [3:0]                   pstrb_i,
+    output logic        [31:0]                  prdata_o,
+    output logic                                pready_o,
+    output logic                                pslverr_o,
+    // run control and time
+    output logic                                ctrl_run_start_o,
+    output coarse_t                             ctrl_now_o,
+    // static settings
+    output logic        [SOURCE_W-1:0]          cfg_ref_source_o,
+    output logic        [CYCLES_W-1:0]          cfg_arrival_window_o,
+    output logic        [CYCLES_W-1:0]          cfg_link_timeout_o,
+    output logic signed [OFFSET_W-1:0]          cfg_offset_o [NUM_SOURCES],
+    // active decision settings
+    output logic                                cfg_trigger_enable_o,
+    output logic        [NUM_SOURCES-1:0]       cfg_enable_o,
+    output logic        [COUNT_W-1:0]           cfg_mult_o [NUM_SOURCES],
+    output logic        [HALF_WIDTH_W-1:0]      cfg_half_width_o [NUM_SOURCES],
+    output logic        [HALF_WIDTH_W-1:0]      cfg_half_width_max_o [NUM_SOURCES],
+    output logic        [PAYLOAD_W-1:0]         cfg_thresh0_o [NUM_SOURCES],
+    output logic        [PAYLOAD_W-1:0]         cfg_thresh1_o [NUM_SOURCES],
+    output logic        [CYCLES_W-1:0]          cfg_late_timeout_o [NUM_SOURCES],
+    output logic        [NUM_CONDITIONS-1:0]    cfg_cond_enable_o,
+    output logic        [PRESCALE_W-1:0]        cfg_prescale_o [NUM_CONDITIONS],
+    output logic        [NUM_CONDITIONS-1:0]    cfg_prescale_clear_o,
+    output logic        [2*NUM_FLAGS-1:0]       cfg_codes_o [NUM_CONDITIONS],
+    output logic        [LATENCY_W-1:0]         cfg_latency_o,
+    output logic        [SPACING_W-1:0]         cfg_spacing_o,
+    output logic        [RECORD_ADDR_W:0]       cfg_high_mark_o,
+    output logic        [RECORD_ADDR_W:0]       cfg_low_mark_o,
+    // status
+    input  logic        [NUM_SOURCES-1:0]       status_late_i,
+    input  logic        [NUM_SOURCES-1:0]       status_link_down_i,
+    input  logic        [NUM_SOURCES-1:0]       status_watermark_valid_i,
+    input  logic        [NUM_SOURCES-1:0]       status_gap_open_i,
+    input  logic        [FIFO_ADDR_W:0]         status_level_i [NUM_SOURCES],
+    // counter read port
+    output logic        [15:0]                  ctrl_stats_addr_o,
+    input  logic        [31:0]                  stats_ctrl_data_i,
+    input  logic                                stats_ctrl_hit_i
+);
+
+  // ADDRESS MAP
+  localparam logic [31:0] ID_VALUE = 32'h5347_5401;
+  localparam logic [15:0] ADDR_ID = 16'h000;
+  localparam logic [15:0] ADDR_BUILD = 16'h004;
+  localparam logic [15:0] ADDR_CONTROL = 16'h008;
+  localparam logic [15:0] ADDR_COMMAND = 16'h00C;
+  localparam logic [15:0] ADDR_STATUS = 16'h010;
+  localparam logic [15:0] ADDR_NOW_LO = 16'h014;
+  localparam logic [15:0] ADDR_NOW_HI = 16'h018;
+  localparam logic [15:0] ADDR_PRESET_LO = 16'h020;
+  localparam logic [15:0] ADDR_PRESET_HI = 16'h024;
+  localparam logic [15:0] ADDR_REF_SOURCE = 16'h028;
+  localparam logic [15:0] ADDR_ARRIVAL_WINDOW = 16'h02C;
+  localparam logic [15:0] ADDR_LINK_TIMEOUT = 16'h030;
+  localparam logic [15:0] ADDR_TX_SOURCE_ID = 16'h034;
+  localparam logic [15:0] ADDR_LATENCY = 16'h040;
+  localparam logic [15:0] ADDR_SPACING = 16'h044;
+  localparam logic [15:0] ADDR_RECORD_MARKS = 16'h048;
+  localparam logic [15:0] SOURCE_BASE = 16'h100;
+  localparam logic [15:0] COND_BASE = 16'h200;
+  localparam logic [15:0] STATUS_BASE = 16'h800;
+  localparam logic [15:0] COUNTER_BASE = 16'h1000;
+  localparam logic [15:0] COUNTER_END = 16'h2000;
+
+  localparam int unsigned SOURCE_INDEX_W = $clog2(NUM_SOURCES);
+  localparam logic [CYCLES_W-1:0] ARRIVAL_WINDOW_RESET = 24'd16384;
+  localparam logic [CYCLES_W-1:0] LINK_TIMEOUT_RESET = 24'd4096;
+  localparam logic [CYCLES_W-1:0] LATE_TIMEOUT_RESET = 24'd4096;
+  localparam logic [CYCLES_W-1:0] LATE_TIMEOUT_MIN = 24'd192;
+  localparam logic [RECORD_ADDR_W:0] HIGH_MARK_RESET = 14'd6144;
+  localparam logic [RECORD_ADDR_W:0] LOW_MARK_RESET = 14'd4096;
+  localparam logic signed [OFFSET_W-1:0] OFFSET_HIGH = 24'sd2457600;
+  localparam logic signed [OFFSET_W-1:0] OFFSET_LOW = -24'sd2457600;
+
+  // SETTING TYPES
+  typedef struct packed {
+    logic                    enable;
+    logic [COUNT_W-1:0]      mult;
+    logic [HALF_WIDTH_W-1:0] half_width;
+    logic [PAYLOAD_W-1:0]    thresh0;
+    logic [PAYLOAD_W-1:0]    thresh1;
+    logic [CYCLES_W-1:0]     late_timeout;
+  } source_cfg_t;
+
+  typedef struct packed {
+    logic                   enable;
+    logic [PRESCALE_W-1:0]  prescale;
+    logic [2*NUM_FLAGS-1:0] codes;
+  } cond_cfg_t;
+
+  typedef struct packed {
+    logic [LATENCY_W-1:0]     latency;
+    logic [SPACING_W-1:0]     spacing;
+    logic [RECORD_ADDR_W:0]   high_mark;
+    logic [RECORD_ADDR_W:0]   low_mark;
+  } global_cfg_t;
+
+  localparam source_cfg_t SOURCE_CFG_RESET = '{
+      enable: 1'b0,
+      mult: 4'd1,
+      half_width: '0,
+      thresh0: '0,
+      thresh1: '0,
+      late_timeout: LATE_TIMEOUT_RESET
+  };
+  localparam cond_cfg_t COND_CFG_RESET = '{enable: 1'b0, prescale: 24'd1, codes: '0};
+  localparam global_cfg_t GLOBAL_CFG_RESET = '{
+      latency: 14'(LATENCY_MIN),
+      spacing: 8'(SPACING_DEFAULT),
+      high_mark: HIGH_MARK_RESET,
+      low_mark: LOW_MARK_RESET
+  };
+
+  typedef enum logic [1:0] {
+    APB_IDLE,
+    APB_DECODE,
+    APB_RESPOND
+  } apb_state_e;
+
+  // STATE
+  apb_state_e               apb_state_q;
+  logic        [15:0]       apb_addr_q;
+  logic        [31:0]       apb_wdata_q;
+  logic                     apb_write_q;
+  logic                     apb_strobe_ok_q;
+  logic        [31:0]       apb_rdata_q;
+  logic                     apb_error_q;
+  logic                     apb_from_stats_q;
+
+  logic                     run_q;
+  logic                     trigger_enable_q;
+  logic                     commit_pending_q;
+  logic                     run_start_q;
+  coarse_t                  now_q;
+  logic        [7:0]        now_high_q;
+
+  logic        [COARSE_W-1:0] preset_q;
+  logic        [SOURCE_W-1:0] ref_source_q;
+  logic        [CYCLES_W-1:0] arrival_window_q;
+  logic        [CYCLES_W-1:0] link_timeout_q;
+  logic        [LINK_ID_W-1:0] tx_source_id_q;
+  logic signed [OFFSET_W-1:0] offset_q [NUM_SOURCES];
+
+  source_cfg_t              source_shadow_q [NUM_SOURCES];
+  source_cfg_t              source_active_q [NUM_SOURCES];
+  cond_cfg_t                cond_shadow_q [NUM_CONDITIONS];
+  cond_cfg_t                cond_active_q [NUM_CONDITIONS];
+  logic [NUM_CONDITIONS-1:0] prescale_written_q;
+  logic [NUM_CONDITIONS-1:0] prescale_clear_q;
+  global_cfg_t              global_shadow_q;
+  global_cfg_t              global_active_q;
+
+  // DECODE
+  logic                     access_start;
+  logic                     decode_write;
+  logic                     decode_error;
+  logic        [31:0]       decode_rdata;
+  logic                     decode_stats;
+  logic                     commit_now;
+  logic                     command_run_start;
+  // Offsets are word aligned and their upper bits are range-checked on the full address.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [15:0]       source_offset;
+  logic        [15:0]       cond_offset;
+  logic        [15:0]       status_offset;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [SOURCE_INDEX_W-1:0] source_index;
+  logic        [3:0]        cond_index;
+  logic        [2:0]        cond_word;
+  logic                     is_source;
+  logic                     is_cond;
+  logic                     is_status;
+  logic                     is_counter;
+  logic signed [OFFSET_W-1:0] wdata_offset;
+  logic        [COUNT_W-1:0] wdata_mult;
+  logic        [HALF_WIDTH_W-1:0] wdata_half_width;
+
+  logic                     commit_apply;
+
+  assign access_start = (apb_state_q == APB_IDLE) && psel_i && penable_i;
+  // A commit while the run is active waits for the spill boundary, which this build does not
+  // generate yet, so it stays pending until the run is stopped and committed again.
+  assign commit_apply = commit_now && !decode_error && !run_q;
+  assign decode_write = (apb_state_q == APB_DECODE) && apb_write_q;
+
+  assign source_offset = apb_addr_q - SOURCE_BASE;
+  assign cond_offset = apb_addr_q - COND_BASE;
+  assign status_offset = apb_addr_q - STATUS_BASE;
+  assign source_index = source_offset[4+:SOURCE_INDEX_W];
+  assign cond_index = cond_offset[8:5];
+  assign cond_word = cond_offset[4:2];
+  assign is_source = apb_addr_q >= SOURCE_BASE && apb_addr_q < SOURCE_BASE + 16'(16 * NUM_SOURCES);
+  assign is_cond = apb_addr_q >= COND_BASE && apb_addr_q < COND_BASE + 16'h200 && cond_word < 3'd6;
+  assign is_status = apb_addr_q >= STATUS_BASE && apb_addr_q < STATUS_BASE + 16'(4 * NUM_SOURCES);
+  assign is_counter = apb_addr_q >= COUNTER_BASE && apb_addr_q < COUNTER_END;
+  assign wdata_offset = apb_wdata_q[OFFSET_W-1:0];
+  assign wdata_mult = apb_wdata_q[7:4];
+  assign wdata_half_width = apb_wdata_q[25:16];
+
+  // Read data, access errors and command decode of the registered access.
+  always_comb begin
+    decode_rdata = '0;
+    decode_error = 1'b0;
+    decode_stats = 1'b0;
+    commit_now = 1'b0;
+    command_run_start = 1'b0;
+
+    if (apb_addr_q[1:0] != 2'b00 || (apb_write_q && !apb_strobe_ok_q)) begin
+      decode_error = 1'b1;
+    end else if (is_counter) begin
+      decode_stats = 1'b1;
+      decode_error = apb_write_q;
+    end else if (is_source) begin
+      unique case (source_offset[3:2])
+        2'd0: begin
+          decode_rdata = 32'(offset_q[source_index]);
+          decode_error = apb_write_q && (run_q || wdata_offset > OFFSET_HIGH ||
+                                         wdata_offset < OFFSET_LOW);
+        end
+        2'd1: begin
+          decode_rdata = {
+            6'd0,
+            source_shadow_q[source_index].half_width,
+            8'd0,
+            source_shadow_q[source_index].mult,
+            3'd0,
+            source_shadow_q[source_index].enable
+          };
+          decode_error = apb_write_q && (wdata_mult == '0 || wdata_mult > 4'(WINDOW_DEPTH) ||
+                                         wdata_half_width > 10'(HALF_WIDTH_MAX));
+        end
+        2'd2: begin
+          decode_rdata = {source_shadow_q[source_index].thresh1, source_shadow_q[source_index].thresh0};
+        end
+        default: begin
+          decode_rdata = 32'(source_shadow_q[source_index].late_timeout);
+          decode_error = apb_write_q && apb_wdata_q[CYCLES_W-1:0] < LATE_TIMEOUT_MIN;
+        end
+      endcase
+    end else if (is_cond) begin
+      unique case (cond_word)
+        3'd0: decode_rdata = 32'(cond_shadow_q[cond_index].enable);
+        3'd1: decode_rdata = 32'(cond_shadow_q[cond_index].prescale);
+        3'd2: decode_rdata = cond_shadow_q[cond_index].codes[31:0];
+        3'd3: decode_rdata = cond_shadow_q[cond_index].codes[63:32];
+        3'd4: decode_rdata = cond_shadow_q[cond_index].codes[95:64];
+        default: decode_rdata = cond_shadow_q[cond_index].codes[127:96];
+      endcase
+    end else if (is_status) begin
+      decode_error = apb_write_q;
+      decode_rdata = {
+        5'd0,
+        status_level_i[status_offset[2+:SOURCE_INDEX_W]],
+        12'd0,
+        status_gap_open_i[status_offset[2+:SOURCE_INDEX_W]],
+        status_watermark_valid_i[status_offset[2+:SOURCE_INDEX_W]],
+        status_link_down_i[status_offset[2+:SOURCE_INDEX_W]],
+        status_late_i[status_offset[2+:SOURCE_INDEX_W]]
+      };
+    end else begin
+      unique case (apb_addr_q)
+        ADDR_ID: begin
+          decode_rdata = ID_VALUE;
+          decode_error = apb_write_q;
+        end
+        ADDR_BUILD: begin
+          decode_rdata = {23'd0, LOCAL_BUILD, 8'(NUM_SOURCES)};
+          decode_error = apb_write_q;
+        end
+        ADDR_CONTROL: decode_rdata = {30'd0, trigger_enable_q, run_q};
+        ADDR_COMMAND: begin
+          commit_now = apb_write_q && apb_wdata_q[0];
+          command_run_start = apb_write_q && apb_wdata_q[1];
+        end
+        ADDR_STATUS: begin
+          decode_rdata = {30'd0, commit_pending_q, run_q};
+          decode_error = apb_write_q;
+        end
+        ADDR_NOW_LO: begin
+          decode_rdata = now_q[31:0];
+          decode_error = apb_write_q;
+        end
+        ADDR_NOW_HI: begin
+          decode_rdata = {24'd0, now_high_q};
+          decode_error = apb_write_q;
+        end
+        ADDR_PRESET_LO: begin
+          decode_rdata = preset_q[31:0];
+          decode_error = apb_write_q && run_q;
+        end
+        ADDR_PRESET_HI: begin
+          decode_rdata = {24'd0, preset_q[39:32]};
+          decode_error = apb_write_q && run_q;
+        end
+        ADDR_REF_SOURCE: begin
+          decode_rdata = 32'(ref_source_q);
+          decode_error = apb_write_q && (run_q || apb_wdata_q[31:0] >= NUM_SOURCES);
+        end
+        ADDR_ARRIVAL_WINDOW: begin
+          decode_rdata = 32'(arrival_window_q);
+          decode_error = apb_write_q && run_q;
+        end
+        ADDR_LINK_TIMEOUT: begin
+          decode_rdata = 32'(link_timeout_q);
+          decode_error = apb_write_q && run_q;
+        end
+        ADDR_TX_SOURCE_ID: begin
+          decode_rdata = 32'(tx_source_id_q);
+          decode_error = apb_write_q && run_q;
+        end
+        ADDR_LATENCY: begin
+          decode_rdata = 32'(global_shadow_q.latency);
+          decode_error = apb_write_q && (apb_wdata_q < LATENCY_MIN || apb_wdata_q > LATENCY_MAX);
+        end
+        ADDR_SPACING: begin
+          decode_rdata = 32'(global_shadow_q.spacing);
+          decode_error = apb_write_q && (apb_wdata_q < SPACING_MIN || apb_wdata_q > 32'd255);
+        end
+        ADDR_RECORD_MARKS: begin
+          decode_rdata = {2'd0, global_shadow_q.low_mark, 2'd0, global_shadow_q.high_mark};
+          decode_error = apb_write_q && (32'(apb_wdata_q[13:0]) > RECORD_DEPTH ||
+                                         32'(apb_wdata_q[29:16]) > RECORD_DEPTH);
+        end
+        default: decode_error = 1'b1;
+      endcase
+    end
+  end
+
+  // APB PROTOCOL
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apb_state_q <= APB_IDLE;
+      apb_addr_q <= '0;
+      apb_wdata_q <= '0;
+      apb_write_q <= 1'b0;
+      apb_strobe_ok_q <= 1'b0;
+      apb_rdata_q <= '0;
+      apb_error_q <= 1'b0;
+      apb_from_stats_q <= 1'b0;
+    end else begin
+      unique case (apb_state_q)
+        APB_IDLE: begin
+          if (access_start) begin
+            apb_state_q <= APB_DECODE;
+            apb_addr_q <= paddr_i;
+            apb_wdata_q <= pwdata_i;
+            apb_write_q <= pwrite_i;
+            apb_strobe_ok_q <= pstrb_i == 4'hF;
+          end
+        end
+        APB_DECODE: begin
+          apb_state_q <= APB_RESPOND;
+          apb_rdata_q <= decode_rdata;
+          apb_from_stats_q <= decode_stats;
+          apb_error_q <= decode_error;
+        end
+        default: begin
+          apb_state_q <= APB_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // The counter block registers its read, so its data and hit arrive in the response cycle.
+  assign ctrl_stats_addr_o = apb_addr_q;
+  assign pready_o = apb_state_q == APB_RESPOND;
+  assign pslverr_o = pready_o && (apb_error_q || (apb_from_stats_q && !stats_ctrl_hit_i));
+  assign prdata_o = !pready_o ? '0 : (apb_from_stats_q ? stats_ctrl_data_i : apb_rdata_q);
+
+  // RUN CONTROL AND TIME
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+      trigger_enable_q <= 1'b0;
+      run_start_q <= 1'b0;
+      now_q <= '0;
+      now_high_q <= '0;
+    end else begin
+      run_start_q <= run_start_i || (decode_write && !decode_error && command_run_start);
+      if (run_start_q) begin
+        now_q <= preset_q;
+      end else begin
+        now_q <= now_q + 1'b1;
+      end
+      if (decode_write && !decode_error && apb_addr_q == ADDR_CONTROL) begin
+        run_q <= apb_wdata_q[0];
+        trigger_enable_q <= apb_wdata_q[1];
+      end
+      if (apb_state_q == APB_DECODE && !apb_write_q && apb_addr_q == ADDR_NOW_LO) begin
+        now_high_q <= now_q[39:32];
+      end
+    end
+  end
+
+  // STATIC SETTINGS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      preset_q <= '0;
+      ref_source_q <= '0;
+      arrival_window_q <= ARRIVAL_WINDOW_RESET;
+      link_timeout_q <= LINK_TIMEOUT_RESET;
+      tx_source_id_q <= '0;
+    end else if (decode_write && !decode_error) begin
+      unique case (apb_addr_q)
+        ADDR_PRESET_LO: preset_q[31:0] <= apb_wdata_q;
+        ADDR_PRESET_HI: preset_q[39:32] <= apb_wdata_q[7:0];
+        ADDR_REF_SOURCE: ref_source_q <= apb_wdata_q[SOURCE_W-1:0];
+        ADDR_ARRIVAL_WINDOW: arrival_window_q <= apb_wdata_q[CYCLES_W-1:0];
+        ADDR_LINK_TIMEOUT: link_timeout_q <= apb_wdata_q[CYCLES_W-1:0];
+        ADDR_TX_SOURCE_ID: tx_source_id_q <= apb_wdata_q[LINK_ID_W-1:0];
+        default: ;
+      endcase
+    end
+  end
+
+  // SOURCE SETTINGS
+  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source
+    logic source_write;
+
+    assign source_write = decode_write && !decode_error && is_source &&
+        source_index == SOURCE_INDEX_W'(s);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        offset_q[s] <= '0;
+        source_shadow_q[s] <= SOURCE_CFG_RESET;
+        source_active_q[s] <= SOURCE_CFG_RESET;
+      end else begin
+        if (source_write) begin
+          unique case (source_offset[3:2])
+            2'd0: offset_q[s] <= wdata_offset;
+            2'd1: begin
+              source_shadow_q[s].enable <= apb_wdata_q[0];
+              source_shadow_q[s].mult <= wdata_mult;
+              source_shadow_q[s].half_width <= wdata_half_width;
+            end
+            2'd2: begin
+              source_shadow_q[s].thresh0 <= apb_wdata_q[15:0];
+              source_shadow_q[s].thresh1 <= apb_wdata_q[31:16];
+            end
+            default: source_shadow_q[s].late_timeout <= apb_wdata_q[CYCLES_W-1:0];
+          endcase
+        end
+        if (commit_apply) begin
+          source_active_q[s] <= source_shadow_q[s];
+        end
+      end
+    end
+
+    assign cfg_offset_o[s] = offset_q[s];
+    assign cfg_enable_o[s] = source_active_q[s].enable;
+    assign cfg_mult_o[s] = source_active_q[s].mult;
+    assign cfg_half_width_o[s] = source_active_q[s].half_width;
+    assign cfg_half_width_max_o[s] =
+        source_shadow_q[s].half_width > source_active_q[s].half_width ?
+        source_shadow_q[s].half_width : source_active_q[s].half_width;
+    assign cfg_thresh0_o[s] = source_active_q[s].thresh0;
+    assign cfg_thresh1_o[s] = source_active_q[s].thresh1;
+    assign cfg_late_timeout_o[s] = source_active_q[s].late_timeout;
+  end
+
+  // CONDITION SETTINGS
+  for (genvar c = 0; c < NUM_CONDITIONS; c++) begin : g_cond
+    logic cond_write;
+
+    assign cond_write = decode_write && !decode_error && is_cond && cond_index == 4'(c);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cond_shadow_q[c] <= COND_CFG_RESET;
+        cond_active_q[c] <= COND_CFG_RESET;
+        prescale_written_q[c] <= 1'b0;
+        prescale_clear_q[c] <= 1'b0;
+      end else begin
+        prescale_clear_q[c] <= commit_apply && prescale_written_q[c];
+        if (commit_apply) begin
+          cond_active_q[c] <= cond_shadow_q[c];
+          prescale_written_q[c] <= 1'b0;
+        end
+        if (cond_write) begin
+          unique case (cond_word)
+            3'd0: cond_shadow_q[c].enable <= apb_wdata_q[0];
+            3'd1: begin
+              cond_shadow_q[c].prescale <= apb_wdata_q[PRESCALE_W-1:0];
+              prescale_written_q[c] <= 1'b1;
+            end
+            3'd2: cond_shadow_q[c].codes[31:0] <= apb_wdata_q;
+            3'd3: cond_shadow_q[c].codes[63:32] <= apb_wdata_q;
+            3'd4: cond_shadow_q[c].codes[95:64] <= apb_wdata_q;
+            default: cond_shadow_q[c].codes[127:96] <= apb_wdata_q;
+          endcase
+        end
+      end
+    end
+
+    assign cfg_cond_enable_o[c] = cond_active_q[c].enable;
+    assign cfg_prescale_o[c] = cond_active_q[c].prescale;
+    assign cfg_codes_o[c] = cond_active_q[c].codes;
+  end
+
+  assign cfg_prescale_clear_o = prescale_clear_q;
+
+  // GLOBAL DECISION SETTINGS AND COMMIT
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      global_shadow_q <= GLOBAL_CFG_RESET;
+      global_active_q <= GLOBAL_CFG_RESET;
+      commit_pending_q <= 1'b0;
+    end else begin
+      if (decode_write && !decode_error) begin
+        unique case (apb_addr_q)
+          ADDR_LATENCY: global_shadow_q.latency <= apb_wdata_q[LATENCY_W-1:0];
+          ADDR_SPACING: global_shadow_q.spacing <= apb_wdata_q[SPACING_W-1:0];
+          ADDR_RECORD_MARKS: begin
+            global_shadow_q.high_mark <= apb_wdata_q[RECORD_ADDR_W:0];
+            global_shadow_q.low_mark <= apb_wdata_q[16+:RECORD_ADDR_W+1];
+          end
+          default: ;
+        endcase
+      end
+      if (commit_apply) begin
+        global_active_q <= global_shadow_q;
+        commit_pending_q <= 1'b0;
+      end else if (commit_now && run_q) begin
+        commit_pending_q <= 1'b1;
+      end
+    end
+  end
+
+  // OUTPUTS
+  assign ctrl_run_start_o = run_start_q;
+  assign ctrl_now_o = now_q;
+  assign cfg_ref_source_o = ref_source_q;
+  assign cfg_arrival_window_o = arrival_window_q;
+  assign cfg_link_timeout_o = link_timeout_q;
+  assign cfg_trigger_enable_o = run_q && trigger_enable_q;
+  assign cfg_latency_o = global_active_q.latency;
+  assign cfg_spacing_o = global_active_q.spacing;
+  assign cfg_high_mark_o = global_active_q.high_mark;
+  assign cfg_low_mark_o = global_active_q.low_mark;
+
+endmodule
