@@ -1,0 +1,118 @@
+Design review
+=============
+
+The plan was reviewed before design work by readers who had no part in it. They worked concrete cases
+through it and reported only faults they could show. A second reading of the plan added cases 12 to 15.
+Each row gives the failing case, its severity, the change made, and the test or run that covers it. A
+row without a test says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Nine or more reference primitives inside one half-width fill the window, the ninth never loads
+       and the merge stops.
+     - high
+     - A full window that needs an unloaded entry evicts its oldest entry and sets truncated. Windows
+       are compare caches and never wait for room.
+     - decision bench: ``equal_times_ref``, ``equal_times_other``, ``pending_half_width``
+   * - 2
+     - A reference admitted a few cycles after it started asks for an entry that the next reference
+       already dropped from the window, so its record misses the primitive that fired it.
+     - high
+     - The record builder reads the source FIFO by sequence range. Each FIFO keeps a hold pointer at the
+       range start of the oldest unresolved reference, pinned from the cycle the merge starts it.
+     - top bench: ``record_contents``
+   * - 3
+     - Pinning captured entries in the windows holds the merge to the assembler's speed, so a backlog
+       of 500 references drains in about 30,000 cycles.
+     - high
+     - Windows drop entries freely, the assembler uses spare FIFO cycles and a full capture queue kills
+       the candidate with cause full.
+     - decision bench: ``backlog_rate``
+   * - 4
+     - At L = 9600 and 5.5 MHz of accepted triggers the reserved record space stays above the high mark
+       and every release is dropped as backpressure while the stream idles.
+     - high
+     - Backpressure counts released but unsent beats only. Record buffer of 8192 beats, pending queue of
+       2048 entries.
+     - top bench: ``accept_all_9600``, ``accept_all_backpressure``
+   * - 5
+     - Lowering L at a commit queues a new slot behind an older, later one, the head slot passes and the
+       queue freezes.
+     - high
+     - The spacing check is one-sided and signed, so admitted slots strictly increase and a candidate
+       before the last reservation dies with cause spacing.
+     - top bench: ``latency_change``
+   * - 6
+     - After a run start, frames of the old run commit, a watermark reads as far in the future and the
+       old last-strobe and emulator times block the new run.
+     - high
+     - Run start resets every stored time, and compensated times outside the arrival window abort the
+       frame as range errors.
+     - frontend bench: ``run_start_old_frames``; top bench: ``run_start_traffic``
+   * - 7
+     - A source silent for more than 2^39 cycles, or a run without strobes as long, makes stored times
+       compare the wrong way.
+     - high
+     - Late and link-down are sticky, a watermark is invalid after ARRIVAL_WINDOW cycles without a
+       commit and is never compared again, the last strobe is kept with a saturating age.
+     - frontend bench: ``watermark_invalid``; no formal check of the age counters yet
+   * - 8
+     - A source silent near spill end lets the statistics bank be flagged ready before the last outcome
+       of that spill is counted.
+     - medium
+     - Ready only when the merge frontier has passed spill end and no candidate of that spill remains.
+     - not built yet (statistics banks)
+   * - 9
+     - The Local build's heartbeat passes an accepted candidate still in the decision pipeline, and the
+       Central build aborts the next frame as an order error.
+     - high
+     - The outbound watermark is the minimum of the merge frontier, the oldest reference in the decision
+       pipeline and the head of the outbound FIFO.
+     - not built yet (Local build)
+   * - 10
+     - The tail of a 64-primitive burst is discarded one entry per cycle after the next reference starts,
+       which then dies late at L = 192.
+     - medium
+     - Discard runs ahead against the next committed reference and reads two entries per cycle.
+     - top bench: ``burst_64``
+   * - 11
+     - The record header fields need more than four beats.
+     - medium
+     - The reference payload is left out of the header and the lost-candidate count is 16 bits.
+     - every top bench test parses records field by field
+   * - 12
+     - A source silent for more than 1.6 hours is shown as healthy and every frame it sends on return
+       is aborted as an order error.
+     - high
+     - The watermark becomes invalid after ARRIVAL_WINDOW cycles without a commit. An invalid watermark
+       is never compared, the source counts as late, and the next frame inside the arrival window loads
+       a new one.
+     - frontend bench: ``watermark_invalid``; decision bench: ``late_source``
+   * - 13
+     - A dead reference source freezes the discard limit, the other FIFOs fill and every healthy source
+       is declared late. The frontier never passes spill end.
+     - high
+     - With the reference source late, the frontier is the horizon, and discard, gap retirement and the
+       settings switch use it. Reference primitives discarded while late are counted.
+     - decision bench: ``dead_reference``
+   * - 14
+     - The minimum late timeout lets a healthy source with an open frame after 31 idle cycles be
+       declared late, so a true coincidence is lost.
+     - medium
+     - LATE_TIMEOUT below 192 cycles is refused. The bound covers idle time, frame time and the backlog
+       of a 64-primitive burst.
+     - top bench: ``apb_refused``
+   * - 15
+     - A trigger dropped at release with no later reservation leaves the emulator projection high, so
+       candidates die with cause emulator although the derandomizer is empty.
+     - medium
+     - After a drop with nothing pending the projection takes the exact state.
+     - not built yet (emulators); the rule is in the specification

@@ -1,0 +1,554 @@
+Suir-GT interface specification
+===============================
+
+Suir-GT is one synchronous block clocked by the experiment's 96 MHz timing reference. Sixteen sources
+(eight in the Local build) send time-stamped primitives on framed links. The block corrects each source
+for its time-stamp offset, waits until every enabled source has covered a reference primitive's
+coincidence window, evaluates sixteen trigger conditions on the window contents and reserves a strobe
+at reference coarse time + L. The strobe, a serial frame on four distribution lanes and a record on
+AXI4-Stream follow from each reservation. This document gives what is seen at the ports and registers.
+The unit notes in ``doc/design/`` describe how it is built.
+
+Throughout, a cycle is one period of ``clk_i`` (10.417 ns) and a fine step is 1/256 of a cycle
+(40.69 ps).
+
+Ports
+-----
+
+Central build (``sgt_central``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=========================  =====  =========  ==========================================================
+Port                       Dir    Width      Meaning
+=========================  =====  =========  ==========================================================
+``clk_i``                  in     1          96 MHz timing reference
+``rst_ni``                 in     1          asynchronous reset, active low
+``run_start_i``            in     1          run start from the timing system, synchronous to ``clk_i``
+``link_valid_i``           in     16         per source, word valid
+``link_ctrl_i``            in     16         per source, control flag of the word
+``link_data_i``            in     16 x 32    per source, word
+``choke_i``                in     16         detector choke, asynchronous
+``error_i``                in     16         detector error, asynchronous
+``spill_start_i``          in     1          spill start from the accelerator, asynchronous pulse
+``spill_stop_i``           in     1          spill stop from the accelerator, asynchronous pulse
+``eb_release_i``           in     1          event-builder lock release, asynchronous pulse
+``psel_i``                 in     1          APB4 select
+``penable_i``              in     1          APB4 enable
+``pwrite_i``               in     1          APB4 write
+``paddr_i``                in     16         APB4 byte address
+``pwdata_i``               in     32         APB4 write data
+``pstrb_i``                in     4          APB4 write strobes
+``pprot_i``                in     3          APB4 protection (ignored)
+``prdata_o``               out    32         APB4 read data
+``pready_o``               out    1          APB4 ready
+``pslverr_o``              out    1          APB4 error
+``m_axis_tvalid_o``        out    1          record stream valid
+``m_axis_tready_i``        in     1          record stream ready
+``m_axis_tdata_o``         out    64         record stream data
+``m_axis_tlast_o``         out    1          last beat of a record
+``strobe_o``               out    1          trigger strobe, one cycle
+``lane_o``                 out    4          distribution lanes
+``calib_pulse_o``          out    1          calibration pre-pulse, one cycle
+=========================  =====  =========  ==========================================================
+
+Asynchronous inputs pass through two-flop synchronizers, so a level or pulse is seen two cycles after
+it settles. Pulses on asynchronous inputs must be at least two cycles long.
+
+Local build (``sgt_local``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The Local build has the clock, reset, run start, APB4, spill inputs and eight links of the Central
+build, and in place of the strobe, lanes, record stream, choke, error and lock inputs it has one
+outbound link.
+
+=========================  =====  =========  ==========================================================
+Port                       Dir    Width      Meaning
+=========================  =====  =========  ==========================================================
+``tx_valid_o``             out    1          outbound word valid
+``tx_ctrl_o``              out    1          outbound control flag
+``tx_data_o``              out    32         outbound word
+=========================  =====  =========  ==========================================================
+
+Reset
+-----
+
+There is one clock domain, so a reset resets the whole block. ``rst_ni`` is asserted asynchronously and
+released through a synchronizer, and the logic leaves reset two cycles after ``rst_ni`` rises. While in
+reset the block accepts nothing: ``pready_o``, ``pslverr_o``, ``m_axis_tvalid_o``, ``strobe_o``,
+``lane_o``, ``calib_pulse_o`` and ``tx_valid_o`` are low and link words are ignored. Every register
+returns to its reset value, the coarse counter restarts at 0, the run is stopped and every queue, FIFO
+and record is emptied. In the first cycle after reset every port is ready: a link header, an APB access
+and a stream beat offered in that cycle are taken as usual.
+
+Time
+----
+
+A time is 48 bits: coarse[39:0], a count of cycles, and fine[7:0]. The coarse counter ``now`` counts
+every cycle. A run start loads it with the preset (PRESET_LO and PRESET_HI). When ``run_start_i`` is
+high in cycle c, ``now`` equals the preset in cycle c + 2, and every unit has been cleared for the new
+run by then. When the APB access that writes the RUN_START command completes in cycle c, ``now`` equals
+the preset in cycle c + 1. The time at
+the start of a cycle is {``now``, 8'h00}.
+
+Every comparison of two times is made on their 48-bit modular difference taken as a signed number, so
+the coarse counter may wrap inside a window. Stored times are never left old enough for this to fail,
+as described under watermarks and the scheduler.
+
+Link framing
+------------
+
+Each link carries one word per cycle as {valid, ctrl, data[31:0]}. Words with valid low are idle.
+Control words (ctrl high) carry a kind in data[31:28].
+
+===================  ======  ==============================================================================
+Element              ctrl    data
+===================  ======  ==============================================================================
+header               1       [31:28] 0x1, [27:24] 0, [23:16] source ID, [15:0] frame sequence number
+primitive word A     0       time[47:16]
+primitive word B     0       time[15:0], payload[15:0]
+heartbeat            1       [31:28] 0x2, [27:16] 0, [15:0] watermark[47:32]
+heartbeat data       0       watermark[31:0]
+trailer              1       CRC-32
+===================  ======  ==============================================================================
+
+A frame is a header, 0 to 14 primitives in non-decreasing time order, a heartbeat with its data word,
+and a trailer, at most 32 words. The trailer is the control word that follows the heartbeat data word
+and has no kind field.
+
+The CRC is the CRC-32 of Ethernet and zlib (reflected polynomial 0xEDB88320, initial value 0xFFFFFFFF,
+final XOR 0xFFFFFFFF). It covers the data of every word from the header through the heartbeat data word,
+each word taken least significant byte first. The ctrl flag is not covered.
+
+A source must close a frame within 32 cycles of its header, send a heartbeat frame after at most 32 idle
+cycles, and give in each heartbeat its watermark as of the cycle the heartbeat is sent. The watermark W
+promises that every later primitive of that source has time >= W. Equal times may follow, so a primitive
+at time t alone promises only W = t.
+
+Worked example (source ID 3, sequence 1, one primitive at time 0x000000123456 with payload 0xBEEF,
+watermark 0x000000123456):
+
+=====  ======  ============
+Word   ctrl    data
+=====  ======  ============
+0      1       0x10030001
+1      0       0x00000012
+2      0       0x3456BEEF
+3      1       0x20000000
+4      0       0x00123456
+5      1       0x72F81301
+=====  ======  ============
+
+Receiver
+--------
+
+Each primitive time and heartbeat watermark is compensated by adding the source's OFFSET (signed, in
+fine steps, limited to +-2,457,600, which is +-100 us). All times below are compensated.
+
+Primitives are written into the source's FIFO as they arrive and become visible to the decision logic
+when the frame commits at a good trailer. A frame commits with its primitives and moves the committed
+watermark to the largest of the old committed watermark, the heartbeat watermark and the frame's last
+primitive time. A heartbeat watermark below the frame's own primitives is legal.
+
+The checks below are made in this order, and the first failure decides the frame and is the only error
+counted for it.
+
+===========  ===============================================================================================
+Error        Condition
+===========  ===============================================================================================
+malformed    a header with nonzero reserved bits or a source ID other than the source's index; inside a
+             frame, a control word of unknown kind or with nonzero reserved bits, a header, a heartbeat
+             after word A of a primitive, a data word where the trailer is expected, a 15th primitive
+range        a compensated time t with t < {now, 0} - ARRIVAL_WINDOW x 256 or t > {now, 0} + 64 x 256
+order        a primitive older than the previous primitive of the frame or than the valid committed
+             watermark, or a heartbeat watermark below the valid committed watermark
+overflow     no room in the source FIFO for a primitive
+crc          the trailer does not match the CRC
+sequence     a good frame whose sequence number is not the previous committed frame's plus one, modulo 2^16
+===========  ===============================================================================================
+
+A sequence error commits the frame and opens a gap. Every other error aborts the frame: its primitives
+are removed from the FIFO, a gap is opened and the receiver hunts, dropping every word without counting
+it until the next header. A header inside a frame aborts the frame as malformed and is itself dropped.
+The receiver also hunts after reset and run start, so a frame in progress at a run start is dropped
+without a count. The first frame after reset, run start or link-down sets the expected sequence number.
+
+A source is link-down when no frame has committed for more than LINK_TIMEOUT cycles. Link-down is
+declared once, counted and opens a gap. It ends with the next good frame.
+
+A gap is the range from the committed watermark at the time of the error (or, when the watermark is
+invalid, {now, 0} - ARRIVAL_WINDOW x 256) to the first time of the next good frame (its first primitive,
+or its watermark if it has none), both inclusive. A gap stays open until that frame arrives. Each source
+keeps four gaps, and a fifth extends the last one, which can mark too much but never too little. A
+gap is removed once the merge frontier minus 768 fine steps has passed its end.
+
+Watermarks and late sources
+---------------------------
+
+Run start sets every committed watermark to {preset, 0}. A watermark becomes invalid when no frame has
+committed for ARRIVAL_WINDOW cycles and valid again at the next commit. An invalid watermark is never
+compared. Every time that a valid watermark can be compared with therefore lies within ARRIVAL_WINDOW
+cycles of ``now``, far inside the 2^39-cycle range of the modular comparison.
+
+An enabled source is declared late when its watermark is invalid or {now, 0} - W > LATE_TIMEOUT x 256.
+The state is sticky. A late source is left out of the horizon and flagged. It rejoins when a frame has
+committed after the declaration and its watermark is valid and later than the merge frontier. Its entries
+older than the frontier minus the half-width are then discarded and counted.
+
+LATE_TIMEOUT must cover the source's arrival skew plus the worst watermark lag of a healthy source: 32
+idle cycles, a frame of 32 cycles and the backlog of a 64-primitive burst (about 150 cycles in all).
+Values below 192 are refused.
+
+The merge frontier is the time of the next reference to be started. When the reference source has no
+committed reference, it is the smaller of the reference source's watermark and the horizon, and when
+the reference source is late it is the horizon. The horizon is the minimum of the watermarks of the
+enabled, non-late sources.
+
+Coincidences
+------------
+
+The references are the primitives of the source named by REF_SOURCE, taken in time order. A reference at
+time T is decided only when, for every enabled source s that is not seen as late, W_s > T + hw_s and
+every committed primitive of s with time <= T + hw_s is in its window, where hw_s is the source's
+HALF_WIDTH in fine steps (0 to 768). A source is seen as late by a reference when it is late and its
+watermark is invalid or T + hw_s >= W_s. Entries of a late source that were complete before it fell
+silent are still used.
+
+A primitive of source s at time t is in the window of reference T when -hw_s <= t - T <= +hw_s, both
+edges included. The reference itself is in its own source's window. Each source holds at most eight
+entries per reference: when more than eight of its primitives fall in one window, only eight are used
+and its truncated bit is set.
+
+For every source the coincidence engine gives four flags:
+
+==========  =====  ===========================================================================
+Flag        Index  Set when
+==========  =====  ===========================================================================
+presence    4s     at least one primitive in the window
+multiple    4s+1   the number in the window is at least MULT (1 to 8)
+threshold0  4s+2   a primitive in the window has payload >= THRESHOLD0 (unsigned)
+threshold1  4s+3   a primitive in the window has payload >= THRESHOLD1 (unsigned)
+==========  =====  ===========================================================================
+
+A source that is disabled or seen as late gives four zero flags, and a late one sets its late bit. A
+source whose window [T - hw_s, T + hw_s] overlaps one of its gaps sets its incomplete bit.
+
+Conditions and outcomes
+-----------------------
+
+Each of the 16 conditions has an enable, a 2-bit code per flag (0 ignore, 1 require, 2 veto, 3 ignore)
+and a 24-bit prescale N (0 acts as 1). An enabled condition matches when every required flag is set and
+every vetoed flag is clear, so a condition of all ignore codes matches every reference. Each match
+advances the condition's prescaler, and the match passes when the count reaches N, after which the count
+restarts. Writing PRESCALE clears the count, and so does a run start.
+
+Every reference that reaches the condition stage gets exactly one outcome, in this order:
+
+==============  ===========================================================  ================
+Outcome         Condition                                                    Decided at
+==============  ===========================================================  ================
+no match        no condition matched                                         condition stage
+prescaled       no matched condition passed its prescaler                    condition stage
+inhibit         run not active or triggers disabled (CONTROL)                condition stage
+late            slot S <= now + 8 at admission                               admission
+spacing         S - last slot < SPACING, or too near a calibration slot      admission
+emulator        an emulator would overflow at S                              admission, release
+full            pending queue, capture queue or record buffer full           admission
+lock            event-builder lock set at S                                  release
+error           an enabled detector error input set at S                     release
+choke           an enabled detector choke input set at S                     release
+autochoke       autochoke bucket above its high mark at S                    release
+backpressure    record output above its high mark or release log full at S   release
+flush           run start while admitted and not released                    run start
+accepted        strobe sent at S                                             release
+==============  ===========================================================  ================
+
+Prescalers advance under inhibit as they do otherwise. Every matched condition counts raw, and every
+matched condition whose prescaler passed shares the reference's outcome, so for every condition raw
+equals prescaled plus accepted plus the dead counts of all causes. References in flight before the
+condition stage at a run start are dropped without an outcome.
+
+Scheduler
+---------
+
+A reference that passes its prescalers is a candidate for slot S = coarse(T) + L, with L from LATENCY
+(192 to 9,600 cycles). Candidates are admitted in reference order. The spacing check is one-sided and
+signed, so admitted slots strictly increase, and a candidate whose slot falls before the last
+reservation (for example after L is lowered) dies with cause spacing. An admitted trigger is never moved.
+At S it is released with its strobe or dropped, counted with the cause of the first failing release
+check, and its record is skipped.
+
+The strobe of a trigger released at S is high for the one cycle in which ``now`` equals S. No two
+strobes are closer than SPACING cycles (6 to 255).
+
+The event number is the count of strobes since run start, the first strobe carrying 0. Records carry all
+32 bits and lanes the low 14.
+
+Special triggers
+~~~~~~~~~~~~~~~~
+
+Special triggers go out at once, without latency, in a free slot: a cycle whose distance to the last
+strobe and to the next reserved or claimed slot is at least SPACING in both directions. A special placed
+in a cycle is seen by the admission of that cycle. Each type has one pending request, and a second
+request of a pending type is merged and counted. When several are pending the order is choke and error
+on/off, spill start/stop, scaler, calibration, periodic A, periodic B, random. Choke and error
+announcements follow the state: when the announced state differs from the actual one, the next free
+slot carries the actual state, so fast toggling collapses. Periodic, random and calibration requests are
+suppressed and counted while choke or error is set.
+
+Periodic streams A and B fire every PERIOD cycles from START to STOP cycles after spill start. The random
+stream fires in a cycle when a 32-bit pseudo-random number is below RANDOM_THRESHOLD. A calibration (the
+CALIBRATE command or every CALIB_PERIOD cycles) claims slot C = max(now + CALIB_OFFSET + 8, last reserved
+slot + SPACING), fires ``calib_pulse_o`` at C - CALIB_OFFSET and its strobe at C. It is never moved, and
+only one is in flight. Spill start and stop come from the inputs, or from an internal generator
+(SPILL_PERIOD, SPILL_LENGTH) when SPILL_MODE selects it.
+
+Throttle and emulators
+~~~~~~~~~~~~~~~~~~~~~~
+
+Choke and error inputs each have an enable bit. The autochoke bucket gains one token per released
+physics strobe and loses one every AUTOCHOKE_PERIOD cycles. Above the high mark it chokes, and below the
+low mark it stops.
+
+Emulator k models a derandomizer of depth D_k events read out in R_k cycles per event. Its state is the
+finish time F of the last event's readout, and F follows max(F, now) every cycle. An event at t is
+admissible when F - t <= (D_k - 1) x R_k, and admitting it sets F = max(F, t) + R_k. Admission checks a
+projection over every reservation, and release and every special check the exact state of the strobes
+that went out, so no emulator ever overflows. A trigger dropped at release corrects the projection: with
+a later reservation still pending the projection becomes max(F_proj - R_k, last reserved slot + R_k), and
+with none pending it becomes the exact state.
+
+With the lock enabled every strobe sets the lock, and ``eb_release_i`` or the LOCK_RELEASE command clears
+it. Physics releases under lock are dropped with cause lock, and specials stay pending until it clears.
+
+Distribution lanes
+------------------
+
+A strobe starts a 20-bit frame on the four lanes in the same cycle. Frame bit 0 is the start bit (1),
+bits 1 to 4 are the trigger type (most significant bit first), bits 5 to 18 are event number bits 13 to 0
+(most significant first), and bit 19 is even parity, so the 20 bits hold an even number of ones. In
+frame cycle k (0 to 4, cycle 0 being the strobe cycle) lane j carries frame bit 4k + j. Idle lanes are 0.
+
+============  ======  ============  ======  ============  ======
+Type          Code    Type          Code    Type          Code
+============  ======  ============  ======  ============  ======
+physics       0x1     calibration   0x5     choke on      0x9
+periodic A    0x2     spill start   0x6     choke off     0xA
+periodic B    0x3     spill stop    0x7     error on      0xB
+random        0x4     scaler        0x8     error off     0xC
+============  ======  ============  ======  ============  ======
+
+Records
+-------
+
+Every strobe has a record, and records leave in strobe order on the 64-bit stream, with TLAST on the last
+beat. Data is held stable while TVALID is high and TREADY low.
+
+======  ==========  ===================================================================================
+Beat    Bits        Field
+======  ==========  ===================================================================================
+0       [63:32]     event number
+0       [31:28]     trigger type
+0       [27]        0
+0       [26:16]     causes of the candidates lost since the previous record, bit k for cause k of the
+                    outcome table (0 inhibit ... 10 flush)
+0       [15:0]      number of candidates lost since the previous record, saturating
+1       [63:48]     truncated mask
+1       [47:0]      reference time (compensated)
+2       [63:48]     matched conditions
+2       [47:32]     accepted conditions
+2       [31:16]     late mask
+2       [15:0]      incomplete mask
+3       [4s+3:4s]   number of primitives of source s that follow (0 to 8)
+4 ...   [63:16]     primitive time (compensated), grouped by source in source order, in time order
+4 ...   [15:0]      primitive payload
+======  ==========  ===================================================================================
+
+A candidate is lost when it dies at admission or is dropped at release. Records of special triggers have
+four beats: beat 1 carries the slot as reference time, and the other fields of beats 1 to 3 are 0.
+
+Records are never lost. Admission reserves a record's buffer space, and a release is dropped with cause
+backpressure while the released but unsent beats are above the high mark of RECORD_MARKS, until they fall
+below the low mark.
+
+Registers
+---------
+
+The register port is APB4 with 32-bit registers at word addresses. Every access takes two wait states
+(PREADY rises in the third cycle of the access phase), which masters must not rely on. Settings come in three kinds:
+
+- Static settings can be written only while the run is stopped. A write while the run is active is
+  refused.
+- Decision settings are written to a shadow copy. The COMMIT command applies the whole shadow set at once
+  while the run is stopped, and at the next spill start while it is active. A shadow write between that
+  spill start and the moment the decision pipeline switches is refused. Reads return the shadow value.
+- Status and counters are read-only.
+
+An access gets PSLVERR, and a write changes nothing, when the address is unmapped or not word aligned, a
+write has a strobe other than 4'b1111, a read-only register is written, a static setting is written while
+the run is active, a decision setting is refused as above, or a value is outside its range.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+=======  ==============  ========  ============  ================================================================
+Address  Name            Kind      Reset         Fields
+=======  ==============  ========  ============  ================================================================
+0x000    ID              RO        0x53475401    block identifier
+0x004    BUILD           RO        build         [7:0] number of sources, [8] Local build
+0x008    CONTROL         RW        0             [0] RUN (run active), [1] TRIGGER_ENABLE
+0x00C    COMMAND         WO        0             [0] COMMIT, [1] RUN_START, [2] LOCK_RELEASE, [3] CALIBRATE,
+                                                 [4] SCALER; reads 0
+0x010    STATUS          RO        0             [0] run active, [1] commit pending, [2] spill active,
+                                                 [3] bank ready, [4] bank overwritten before read
+0x014    NOW_LO          RO        0             now[31:0]; a read captures now[39:32] for NOW_HI
+0x018    NOW_HI          RO        0             [7:0] now[39:32] as captured
+0x020    PRESET_LO       static    0             preset[31:0]
+0x024    PRESET_HI       static    0             [7:0] preset[39:32]
+0x028    REF_SOURCE      static    0             [3:0] reference source
+0x02C    ARRIVAL_WINDOW  static    16384         [23:0] cycles
+0x030    LINK_TIMEOUT    static    4096          [23:0] cycles
+0x034    TX_SOURCE_ID    static    0             [7:0] source ID of the outbound link (Local build)
+0x040    LATENCY         decision  192           [13:0] L, 192 to 9600
+0x044    SPACING         decision  8             [7:0] 6 to 255
+0x048    RECORD_MARKS    decision  see fields    [13:0] high mark 6144, [29:16] low mark 4096 (beats)
+=======  ==============  ========  ============  ================================================================
+
+Writing 1 to a COMMAND bit starts the command. RUN_START acts as ``run_start_i``. COMMIT while a commit
+is pending is merged with it.
+
+Source registers
+~~~~~~~~~~~~~~~~
+
+Source s (0 to 15) has four registers at 0x100 + 0x10 x s. The registers of sources the build does not
+have are unmapped.
+
+=======  ==============  ========  ======  ============================================================
+Offset   Name            Kind      Reset   Fields
+=======  ==============  ========  ======  ============================================================
+0x0      OFFSET          static    0       [23:0] signed offset in fine steps, +-2,457,600
+0x4      SOURCE_CFG      decision  0x10    [0] ENABLE, [7:4] MULT 1 to 8, [25:16] HALF_WIDTH 0 to 768
+0x8      THRESHOLDS      decision  0       [15:0] THRESHOLD0, [31:16] THRESHOLD1
+0xC      LATE_TIMEOUT    decision  4096    [23:0] cycles, 192 or more
+=======  ==============  ========  ======  ============================================================
+
+Condition registers
+~~~~~~~~~~~~~~~~~~~
+
+Condition c (0 to 15) has six decision registers at 0x200 + 0x20 x c. Offsets 0x18 and 0x1C are
+unmapped.
+
+=======  ==============  ======  ================================================================
+Offset   Name            Reset   Fields
+=======  ==============  ======  ================================================================
+0x00     COND_CFG        0       [0] ENABLE
+0x04     PRESCALE        1       [23:0] N
+0x08     CODE0           0       code of flag f (0 to 15) in bits [2f+1:2f]
+0x0C     CODE1           0       flags 16 to 31
+0x10     CODE2           0       flags 32 to 47
+0x14     CODE3           0       flags 48 to 63
+=======  ==============  ======  ================================================================
+
+Throttle and special registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+All are decision settings. Emulator k (0 to 3) has two registers at 0x420 + 8 x k.
+
+=======  ===================  ======  ==========================================================
+Address  Name                 Reset   Fields
+=======  ===================  ======  ==========================================================
+0x400    CHOKE_ENABLE         0       [15:0]
+0x404    ERROR_ENABLE         0       [15:0]
+0x408    AUTOCHOKE_PERIOD     0       [23:0] leak period in cycles, 0 disables
+0x40C    AUTOCHOKE_MARKS      0       [7:0] high mark, [15:8] low mark
+0x410    LOCK                 0       [0] lock enable
+0x420    EMU_DEPTH            0       [6:0] D, 1 to 64, 0 disables the emulator
+0x424    EMU_READOUT          1       [15:0] R, 1 to 65535
+0x480    PERIODIC_A_PERIOD    0       [23:0] cycles, 0 disables
+0x484    PERIODIC_A_START     0       cycles after spill start
+0x488    PERIODIC_A_STOP      0       cycles after spill start
+0x490    PERIODIC_B_PERIOD    0       as A
+0x494    PERIODIC_B_START     0       as A
+0x498    PERIODIC_B_STOP      0       as A
+0x4A0    RANDOM_THRESHOLD     0       probability per cycle x 2^32, 0 disables
+0x4A4    CALIB_OFFSET         0       [15:0] cycles from pre-pulse to strobe
+0x4A8    CALIB_PERIOD         0       [23:0] cycles, 0 disables
+0x4AC    SPILL_MODE           0       [0] internal spill generator
+0x4B0    SPILL_PERIOD         0       cycles
+0x4B4    SPILL_LENGTH         0       cycles
+0x4B8    SCALER_PERIOD        0       [23:0] cycles, 0 disables
+=======  ===================  ======  ==========================================================
+
+Status and counters
+~~~~~~~~~~~~~~~~~~~
+
+Counters are 32 bits, wrap, and clear at run start. SOURCE_STATUS of source s is at 0x800 + 4 x s.
+
+=======  =================  ===============================================================================
+Address  Name               Fields
+=======  =================  ===============================================================================
+0x800    SOURCE_STATUS      [0] late, [1] link-down, [2] watermark valid, [3] gap open, [26:16] FIFO level
+=======  =================  ===============================================================================
+
+Source counters of source s are at 0x1000 + 0x40 x s.
+
+=======  ===============================================
+Offset   Counter
+=======  ===============================================
+0x00     primitives committed
+0x04     crc errors
+0x08     malformed frames
+0x0C     order errors
+0x10     range errors
+0x14     overflow errors
+0x18     sequence errors
+0x1C     link-down declarations
+0x20     late declarations
+0x24     rejoins
+0x28     entries discarded
+=======  ===============================================
+
+Outcome counters are at 0x1800.
+
+=========  ======================================================
+Address    Counter
+=========  ======================================================
+0x1800     references that reached the condition stage
+0x1804     no match
+0x1808     prescaled
+0x180C     accepted
+0x1810+4k  dead by cause k (0 inhibit ... 10 flush)
+0x1840     references skipped while the reference source is late
+0x1844     strobes
+0x1848     records sent
+=========  ======================================================
+
+Condition c's counters are at 0x1C00 + 0x40 x c.
+
+=========  ======================================================
+Offset     Counter
+=========  ======================================================
+0x00       raw
+0x04       prescaled
+0x08       accepted
+0x0C+4k    dead by cause k (0 inhibit ... 10 flush)
+=========  ======================================================
+
+References skipped while the reference source is late never reach the condition stage and are counted
+only at 0x1840.
+
+Requests that meet
+------------------
+
+The outcome where two requests meet on one resource in one cycle:
+
+- Special placement and admission: the special is placed first and the admission sees it.
+- Release and admission: both take effect. The admission compares with the last reserved slot, which a
+  release does not change.
+- A shadow write and a commit: a commit while stopped takes effect at the end of the COMMAND write, so no
+  other access can meet it. A shadow write in the cycle of a spill start that applies a commit is refused.
+- Run start and a frame on a link: the frame is dropped and the receiver hunts for the next header.
+- Run start and an APB write: the write takes effect. Run start does not change registers.
+- Run start and a record on the stream: records already released are delivered. Admitted triggers that
+  were not released count as flush and their records are discarded.
+- COMMIT and RUN_START in one write: the run start happens first.
+- A second calibration request while one is in flight is merged and counted.
