@@ -1,0 +1,42 @@
+# Suir-GT build and check targets.
+SHELL       := /bin/bash
+JOBS        ?= 2
+BUILD       := build
+CENTRAL_F   := rtl/sgt_central.f
+VERILATOR   ?= verilator
+VFLAGS_SIM  := --cc --exe --build --assert --timing -O2 --x-assign unique --x-initial unique \
+               -Wno-fatal -Wno-lint -Wno-style -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/sw" \
+               -LDFLAGS -lz --prefix Vtb
+
+.PHONY: all check lint test elab model bench mutants synth clean
+
+all: check
+
+check:
+	bash syn/check.sh
+
+lint:
+	bash syn/lint.sh
+
+elab:
+	bash syn/elab.sh
+
+test:
+	bash dv/run_tests.sh
+
+# One Verilator bench: dv/tb/$(BENCH)/bench.f names its top, RTL lists, checkers and C++ files.
+bench:
+	@mkdir -p $(BUILD)/tb_$(BENCH)
+	$(VERILATOR) $(VFLAGS_SIM) -j $(JOBS) -Mdir $(BUILD)/tb_$(BENCH) -o Vtb -f dv/tb/$(BENCH)/bench.f
+
+model:
+	bash dv/formal/run_model.sh
+
+mutants:
+	bash dv/mutants/run_mutants.sh
+
+synth:
+	bash syn/synth.sh
+
+clean:
+	rm -rf $(BUILD)
