@@ -44,6 +44,7 @@ module sgt_core
   );
 
   // SETTINGS
+  coarse_t                          cfg_preset;
   logic        [SOURCE_W-1:0]       cfg_ref_source;
   logic        [CYCLES_W-1:0]       cfg_arrival_window;
   logic        [CYCLES_W-1:0]       cfg_link_timeout;
@@ -137,6 +138,7 @@ module sgt_core
         .rst_ni                    (rst_n),
         .run_start_i               (run_start),
         .now_i                     (now),
+        .cfg_preset_i              (cfg_preset),
         .cfg_arrival_window_i      (cfg_arrival_window),
         .rx_fifo_write_i           (rx_fifo_write[s]),
         .rx_fifo_prim_i            (rx_fifo_prim[s]),
@@ -488,6 +490,7 @@ module sgt_core
       .pslverr_o               (pslverr_o),
       .ctrl_run_start_o        (run_start),
       .ctrl_now_o              (now),
+      .cfg_preset_o            (cfg_preset),
       .cfg_ref_source_o        (cfg_ref_source),
       .cfg_arrival_window_o    (cfg_arrival_window),
       .cfg_link_timeout_o      (cfg_link_timeout),

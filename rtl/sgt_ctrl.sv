@@ -22,6 +22,7 @@ module sgt_ctrl
     output logic                                ctrl_run_start_o,
     output coarse_t                             ctrl_now_o,
     // static settings
+    output coarse_t                             cfg_preset_o,
     output logic        [SOURCE_W-1:0]          cfg_ref_source_o,
     output logic        [CYCLES_W-1:0]          cfg_arrival_window_o,
     output logic        [CYCLES_W-1:0]          cfg_link_timeout_o,
@@ -548,6 +549,7 @@ module sgt_ctrl
   // OUTPUTS
   assign ctrl_run_start_o = run_start_q;
   assign ctrl_now_o = now_q;
+  assign cfg_preset_o = preset_q;
   assign cfg_ref_source_o = ref_source_q;
   assign cfg_arrival_window_o = arrival_window_q;
   assign cfg_link_timeout_o = link_timeout_q;

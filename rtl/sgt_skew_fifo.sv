@@ -6,6 +6,7 @@ module sgt_skew_fifo
     input  logic                              rst_ni,
     input  logic                              run_start_i,
     input  coarse_t                           now_i,
+    input  coarse_t                           cfg_preset_i,
     input  logic        [       CYCLES_W-1:0] cfg_arrival_window_i,
     // frame stream from the link receiver
     input  logic                              rx_fifo_write_i,
@@ -44,8 +45,7 @@ module sgt_skew_fifo
   localparam int unsigned PRIM_W = $bits(prim_t);
   localparam int unsigned QUEUE_DEPTH = 8;  // two row reads in flight plus two rows queued
   localparam int unsigned QUEUE_COUNT_W = 5;
-  localparam int unsigned WRITE_RESERVE = WINDOW_DEPTH;
-  localparam fifo_seq_t WRITE_LIMIT = fifo_seq_t'(FIFO_DEPTH - WRITE_RESERVE);
+  localparam fifo_seq_t WRITE_LIMIT = fifo_seq_t'(FIFO_DEPTH);
 
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [QUEUE_COUNT_W-1:0] queue_count_t;
@@ -69,7 +69,6 @@ module sgt_skew_fifo
   sgt_time_t commit_watermark;
   sgt_time_t last_stamp_q;
   logic last_valid_q;
-  logic run_load_q;
   logic [CYCLES_W-1:0] idle_left_q;
   logic keep_watermark;
   logic keep_last;
@@ -200,24 +199,18 @@ module sgt_skew_fifo
     end
   end
 
-  // The coarse counter holds the preset in the cycle after run start, and the watermark is
-  // loaded from it then. The arrival window restarts at every commit and at that load.
+  // The arrival window restarts at every commit and at run start.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       watermark_q       <= '0;
       watermark_valid_q <= 1'b0;
-      run_load_q        <= 1'b0;
       idle_left_q       <= '0;
     end else if (run_start_i) begin
-      watermark_valid_q <= 1'b0;
-      run_load_q        <= 1'b1;
+      watermark_q       <= coarse_to_time(cfg_preset_i);
+      watermark_valid_q <= 1'b1;
+      idle_left_q       <= cfg_arrival_window_i;
     end else begin
-      run_load_q <= 1'b0;
-      if (run_load_q) begin
-        watermark_q       <= coarse_to_time(now_i);
-        watermark_valid_q <= 1'b1;
-        idle_left_q       <= cfg_arrival_window_i;
-      end else if (rx_fifo_commit_i) begin
+      if (rx_fifo_commit_i) begin
         watermark_q       <= commit_watermark;
         watermark_valid_q <= 1'b1;
         idle_left_q       <= cfg_arrival_window_i;
@@ -438,8 +431,8 @@ module sgt_skew_fifo
 
   // FULL AND LEVEL
   // Full is computed from the pointers after this cycle's write, so a write in the cycle it is
-  // seen low always fits. A margin of one window is kept because the merge can pin entries it
-  // already popped into its window, which moves the hold back by up to WINDOW_DEPTH.
+  // seen low always fits. The merge holds every entry it has loaded into a window, so the hold
+  // never moves back and the whole depth can be used.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       full_q  <= 1'b0;
