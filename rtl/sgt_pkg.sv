@@ -166,7 +166,7 @@ package sgt_pkg;
     logic [RECORD_ADDR_W-1:0] record_addr;
     logic [RECORD_LEN_W-1:0] record_len;
     logic epoch;
-    logic [0:0] spare;
+    logic [1:0] spare;
   } pending_t;
 
   // TRIGGER TYPES (lane frames and records)

@@ -200,7 +200,7 @@ module sgt_sched
   // PENDING QUEUE
   pending_t pending_entry;
   logic     head_valid;
-  /* verilator lint_off UNUSEDSIGNAL */  // the spare bit of the head entry is never read
+  /* verilator lint_off UNUSEDSIGNAL */  // the spare bits of the head entry are never read
   pending_t head;
   /* verilator lint_on UNUSEDSIGNAL */
   logic     release_active;
@@ -211,7 +211,7 @@ module sgt_sched
           record_addr: record_sched_alloc_addr_i,
           record_len: len_s1,
           epoch: cand_s1.epoch,
-          spare: 1'b0
+          spare: '0
       };
 
   sgt_sched_pending u_pending (
