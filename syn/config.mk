@@ -6,6 +6,8 @@ export SYN_DIR         := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 export PROJECT_DIR     := $(abspath $(SYN_DIR)/..)
 export VERILOG_FILES   = $(addprefix $(PROJECT_DIR)/,$(shell grep -v '^\s*$$' $(PROJECT_DIR)/rtl/sgt_central.f))
 export VERILOG_DEFINES = -DSGT_IHP_SRAM
+# Macro port views, black-boxed by the flow in favour of their Liberty models
+export VERILOG_FILES  += $(SYN_DIR)/sram_macros.v
 export SDC_FILE        = $(SYN_DIR)/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang

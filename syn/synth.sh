@@ -1,0 +1,23 @@
+#!/usr/bin/env bash
+# Synthesizes the full Central build with the IHP macros in the OpenROAD flow and times the netlist
+# at the slow corner with OpenSTA.
+set -u
+cd "$(dirname "$0")/.."
+export TMPDIR=/tmp
+work=$PWD/build/orfs
+mkdir -p "$work"
+if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
+  echo "FAIL synth: FLOW_HOME does not point at the OpenROAD flow"
+  exit 1
+fi
+make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk" WORK_HOME="$work" \
+  NUM_CORES="${NUM_CORES:-4}" synth >"$work/synth.log" 2>&1 || {
+  echo "FAIL synth: flow stopped, see $work/synth.log"
+  tail -n 20 "$work/synth.log"
+  exit 1
+}
+netlist=$(find "$work/results" -name 1_synth.v -o -name 1_2_yosys.v | head -n 1)
+[ -n "$netlist" ] || { echo "FAIL synth: no netlist"; exit 1; }
+NETLIST="$netlist" sta -no_init -exit syn/sta_slow.tcl >"$work/sta_slow.log" 2>&1
+grep -E "cells|slack|wns|tns" "$work/sta_slow.log" | head -n 20
+grep -q "^wns" "$work/sta_slow.log" || { echo "FAIL synth: no timing summary"; exit 1; }
