@@ -16,6 +16,9 @@ is_known() {
 
 while read -r bench test seed args; do
   case "$bench" in ''|\#*) continue ;; esac
+  if [ -n "${BENCHES:-}" ] && ! grep -qw "$bench" <<<"$BENCHES"; then
+    continue
+  fi
   if [ -z "${built[$bench]:-}" ]; then
     if make -s bench BENCH="$bench" JOBS="$jobs" >"build/bench_$bench.log" 2>&1; then
       built[$bench]=ok
