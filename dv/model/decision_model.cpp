@@ -1,0 +1,289 @@
+#include "decision_model.h"
+
+#include <algorithm>
+#include <cstdio>
+
+namespace sgt_model {
+
+const char* decision_outcome_name(DecisionOutcome outcome) {
+  switch (outcome) {
+    case DecisionOutcome::kNoMatch:
+      return "no match";
+    case DecisionOutcome::kPrescaled:
+      return "prescaled";
+    case DecisionOutcome::kCandidate:
+      return "candidate";
+    case DecisionOutcome::kInhibit:
+      return "inhibit";
+  }
+  return "?";
+}
+
+std::string decision_hex(uint64_t value, int digits) {
+  char text[32];
+  std::snprintf(text, sizeof text, "0x%0*llx", digits, static_cast<unsigned long long>(value));
+  return text;
+}
+
+void DecisionModel::configure(const DecisionSettings& settings) { settings_ = settings; }
+
+// FIFO SIDE
+
+void DecisionModel::run_start(uint64_t preset_coarse, uint64_t cycle) {
+  for (int s = 0; s < kDecisionSources; ++s) {
+    committed_[s].clear();
+    gaps_[s].clear();
+    episodes_[s].clear();
+    watermark_[s] = (preset_coarse << 8) & kDecisionTimeMask;
+    history_[s].assign(1, {cycle, watermark_[s]});
+    last_commit_cycle_[s] = cycle;
+    gap_open_[s] = false;
+    late_[s] = false;
+  }
+}
+
+bool DecisionModel::watermark_valid(int source, uint64_t cycle) const {
+  return cycle - last_commit_cycle_[source] < settings_.arrival_window;
+}
+
+void DecisionModel::open_gap(int source, uint64_t now_coarse, uint64_t cycle) {
+  if (gap_open_[source]) return;
+  uint64_t start = watermark_[source];
+  if (!watermark_valid(source, cycle)) {
+    start = decision_time_add(now_coarse << 8, -static_cast<int64_t>(settings_.arrival_window) * 256);
+  }
+  gaps_[source].push_back({start, 0, true});
+  gap_open_[source] = true;
+}
+
+void DecisionModel::commit(int source, const std::vector<DecisionPrim>& prims,
+                           uint64_t heartbeat_watermark, bool sequence_gap, uint64_t now_coarse,
+                           uint64_t cycle) {
+  (void)now_coarse;
+  uint64_t first = prims.empty() ? heartbeat_watermark : prims.front().time;
+  if (gap_open_[source]) {
+    gaps_[source].back().stop = first;
+    gaps_[source].back().open = false;
+    gap_open_[source] = false;
+  } else if (sequence_gap) {
+    gaps_[source].push_back({watermark_[source], first, false});
+  }
+
+  uint64_t mark = watermark_[source];
+  if (!watermark_valid(source, cycle)) mark = heartbeat_watermark;
+  if (decision_time_diff(heartbeat_watermark, mark) > 0) mark = heartbeat_watermark;
+  if (!prims.empty() && decision_time_diff(prims.back().time, mark) > 0) mark = prims.back().time;
+  watermark_[source] = mark;
+  history_[source].push_back({cycle, mark});
+  last_commit_cycle_[source] = cycle;
+  for (const DecisionPrim& prim : prims) committed_[source].push_back(prim);
+}
+
+void DecisionModel::abort(int source, uint64_t now_coarse, uint64_t cycle) {
+  open_gap(source, now_coarse, cycle);
+}
+
+void DecisionModel::link_down(int source, uint64_t now_coarse, uint64_t cycle) {
+  open_gap(source, now_coarse, cycle);
+}
+
+// LATE SOURCES
+
+void DecisionModel::tick(uint64_t now_coarse, uint64_t cycle) {
+  for (int s = 0; s < settings_.num_sources; ++s) {
+    if (!((settings_.enable >> s) & 1u) || late_[s]) continue;
+    bool valid = watermark_valid(s, cycle);
+    int64_t age = decision_time_diff(now_coarse << 8, watermark_[s]);
+    if (!valid || age > static_cast<int64_t>(settings_.late_timeout[s]) * 256) {
+      late_[s] = true;
+      episodes_[s].push_back({cycle, watermark_[s], valid, false, 0});
+    }
+  }
+}
+
+void DecisionModel::rejoin(int source, uint64_t boundary) {
+  if (!late_[source] || episodes_[source].empty()) return;
+  episodes_[source].back().rejoined = true;
+  episodes_[source].back().rejoin_boundary = boundary;
+  late_[source] = false;
+}
+
+// First commit cycle at which the source's watermark passed the given time.
+uint64_t DecisionModel::ready_cycle(int source, uint64_t limit) const {
+  for (const auto& [cycle, mark] : history_[source]) {
+    if (decision_time_diff(mark, limit) > 0) return cycle;
+  }
+  return UINT64_MAX;
+}
+
+bool DecisionModel::seen_late(int source, uint64_t ref_time, bool* ambiguous) const {
+  uint64_t high = decision_time_add(ref_time, settings_.half_width[source]);
+  for (const DecisionLateEpisode& episode : episodes_[source]) {
+    if (episode.rejoined && decision_time_diff(ref_time, episode.rejoin_boundary) >= 0) continue;
+    if (decision_time_diff(high, episode.watermark) >= 0) return true;
+    if (episode.watermark_valid) return false;
+    uint64_t ready = 0;
+    for (int s = 0; s < settings_.num_sources; ++s) {
+      if (s == source || !((settings_.enable >> s) & 1u)) continue;
+      ready = std::max(ready, ready_cycle(s, decision_time_add(ref_time, settings_.half_width[s])));
+    }
+    if (ready + kDecisionLateMargin > episode.declared_cycle &&
+        ready < episode.declared_cycle + kDecisionLateMargin) {
+      *ambiguous = true;
+    }
+    return ready > episode.declared_cycle;
+  }
+  return false;
+}
+
+bool DecisionModel::overlaps_gap(int source, uint64_t low, uint64_t high) const {
+  for (const DecisionGap& gap : gaps_[source]) {
+    if (decision_time_diff(gap.start, high) > 0) continue;
+    if (!gap.open && decision_time_diff(gap.stop, low) < 0) continue;
+    return true;
+  }
+  return false;
+}
+
+// DECISIONS
+
+std::vector<DecisionResult> DecisionModel::decide(DecisionCounts* counts,
+                                                 const DecisionTruncationChoice* choice) const {
+  std::vector<DecisionResult> results;
+  const int ref = settings_.ref_source;
+  const std::vector<DecisionPrim>& refs = committed_[ref];
+  std::array<size_t, kDecisionSources> low_index{};
+  std::array<size_t, kDecisionSources> high_index{};
+  std::array<uint32_t, kDecisionConditions> prescale_count{};
+
+  for (size_t i = 0; i < refs.size(); ++i) {
+    DecisionResult result;
+    const uint64_t t = refs[i].time;
+    result.ref_time = t;
+
+    for (int s = 0; s < settings_.num_sources; ++s) {
+      const int64_t hw = settings_.half_width[s];
+      const std::vector<DecisionPrim>& prims = committed_[s];
+      size_t& low = low_index[s];
+      size_t& high = high_index[s];
+      while (low < prims.size() && decision_time_diff(prims[low].time, t) < -hw) ++low;
+      if (high < low) high = low;
+      while (high < prims.size() && decision_time_diff(prims[high].time, t) <= hw) ++high;
+
+      if (!((settings_.enable >> s) & 1u)) continue;
+      if (overlaps_gap(s, decision_time_add(t, -hw), decision_time_add(t, hw))) {
+        result.incomplete |= static_cast<uint16_t>(1u << s);
+      }
+      bool ambiguous = false;
+      bool late = seen_late(s, t, &ambiguous);
+      if (ambiguous) result.late_ambiguous |= static_cast<uint16_t>(1u << s);
+      if (late) {
+        result.late |= static_cast<uint16_t>(1u << s);
+        continue;
+      }
+
+      // Eight entries at most: the oldest in range, slid forward on the reference source so that
+      // the reference itself stays in its own window.
+      size_t count = high - low;
+      size_t first = low;
+      if (count > kDecisionWindowDepth) {
+        result.truncated |= static_cast<uint16_t>(1u << s);
+        size_t first_min = low;
+        size_t first_max = high - kDecisionWindowDepth;
+        if (s == ref) {
+          first_min = std::max(first_min, i >= kDecisionWindowDepth - 1 ? i - (kDecisionWindowDepth - 1) : 0);
+          first_max = std::min(first_max, i);
+        }
+        first = first_min;
+        int32_t given = (choice != nullptr && i < choice->size()) ? (*choice)[i][s] : -1;
+        if (given >= 0) {
+          bool legal = false;
+          for (size_t k = first_min; k <= first_max; ++k) {
+            if (k % kDecisionSeqModulo == static_cast<size_t>(given)) {
+              first = k;
+              legal = true;
+              break;
+            }
+          }
+          if (!legal) result.choice_illegal |= static_cast<uint16_t>(1u << s);
+        }
+        count = kDecisionWindowDepth;
+      }
+      bool over0 = false;
+      bool over1 = false;
+      for (size_t k = first; k < first + count; ++k) {
+        over0 = over0 || prims[k].payload >= settings_.thresh0[s];
+        over1 = over1 || prims[k].payload >= settings_.thresh1[s];
+      }
+      uint32_t mult = settings_.mult[s] == 0 ? 1 : settings_.mult[s];
+      uint64_t source_flags = (count > 0 ? 1u : 0u) | (count >= mult ? 2u : 0u) |
+                              (count > 0 && over0 ? 4u : 0u) | (count > 0 && over1 ? 8u : 0u);
+      result.flags |= source_flags << (4 * s);
+      result.range_count[s] = static_cast<uint8_t>(count);
+      result.range_first[s] = count > 0 ? static_cast<uint16_t>(first % kDecisionSeqModulo) : 0;
+    }
+
+    // Conditions and prescalers
+    bool any_passed = false;
+    for (int c = 0; c < kDecisionConditions; ++c) {
+      if (!((settings_.cond_enable >> c) & 1u)) continue;
+      bool match = true;
+      for (int f = 0; f < 64 && match; ++f) {
+        uint32_t code = static_cast<uint32_t>(settings_.codes[c][f / 32] >> (2 * (f % 32))) & 3u;
+        bool flag = (result.flags >> f) & 1u;
+        if (code == 1 && !flag) match = false;
+        if (code == 2 && flag) match = false;
+      }
+      if (!match) continue;
+      result.matched |= static_cast<uint16_t>(1u << c);
+      uint32_t n = settings_.prescale[c] == 0 ? 1 : settings_.prescale[c];
+      if (++prescale_count[c] >= n) {
+        prescale_count[c] = 0;
+        result.accepted |= static_cast<uint16_t>(1u << c);
+        any_passed = true;
+      }
+    }
+    if (result.matched == 0) {
+      result.outcome = DecisionOutcome::kNoMatch;
+    } else if (!any_passed) {
+      result.outcome = DecisionOutcome::kPrescaled;
+    } else if (!settings_.trigger_enable) {
+      result.outcome = DecisionOutcome::kInhibit;
+    } else {
+      result.outcome = DecisionOutcome::kCandidate;
+    }
+
+    if (counts != nullptr) {
+      ++counts->references;
+      for (int c = 0; c < kDecisionConditions; ++c) {
+        if (!((result.matched >> c) & 1u)) continue;
+        ++counts->raw[c];
+        if (!((result.accepted >> c) & 1u)) {
+          ++counts->prescaled[c];
+        } else if (result.outcome == DecisionOutcome::kInhibit) {
+          ++counts->inhibit[c];
+        } else {
+          ++counts->accepted[c];
+        }
+      }
+      switch (result.outcome) {
+        case DecisionOutcome::kNoMatch:
+          ++counts->no_match;
+          break;
+        case DecisionOutcome::kPrescaled:
+          ++counts->all_prescaled;
+          break;
+        case DecisionOutcome::kCandidate:
+          ++counts->candidates;
+          break;
+        case DecisionOutcome::kInhibit:
+          ++counts->inhibited;
+          break;
+      }
+    }
+    results.push_back(result);
+  }
+  return results;
+}
+
+}  // namespace sgt_model

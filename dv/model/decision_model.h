@@ -1,0 +1,157 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <string>
+#include <vector>
+
+namespace sgt_model {
+
+// TIME
+constexpr uint64_t kDecisionTimeMask = (uint64_t{1} << 48) - 1;
+
+inline uint64_t decision_time_add(uint64_t time, int64_t delta) {
+  return (time + static_cast<uint64_t>(delta)) & kDecisionTimeMask;
+}
+
+inline int64_t decision_time_diff(uint64_t a, uint64_t b) {
+  uint64_t raw = (a - b) & kDecisionTimeMask;
+  if (raw & (uint64_t{1} << 47)) return static_cast<int64_t>(raw) - (int64_t{1} << 48);
+  return static_cast<int64_t>(raw);
+}
+
+// LIMITS
+constexpr int kDecisionSources = 16;
+constexpr int kDecisionConditions = 16;
+constexpr int kDecisionWindowDepth = 8;
+constexpr uint32_t kDecisionSeqModulo = 2048;
+
+enum class DecisionOutcome : int { kNoMatch = 0, kPrescaled = 1, kCandidate = 2, kInhibit = 3 };
+
+const char* decision_outcome_name(DecisionOutcome outcome);
+
+struct DecisionPrim {
+  uint64_t time;
+  uint16_t payload;
+};
+
+struct DecisionGap {
+  uint64_t start;
+  uint64_t stop;
+  bool open;
+};
+
+struct DecisionSettings {
+  int num_sources = kDecisionSources;
+  int ref_source = 0;
+  uint32_t enable = 0;
+  std::array<uint32_t, kDecisionSources> half_width{};
+  std::array<uint32_t, kDecisionSources> mult{};
+  std::array<uint16_t, kDecisionSources> thresh0{};
+  std::array<uint16_t, kDecisionSources> thresh1{};
+  std::array<uint32_t, kDecisionSources> late_timeout{};
+  uint32_t arrival_window = 16384;
+  bool trigger_enable = true;
+  uint32_t cond_enable = 0;
+  std::array<uint32_t, kDecisionConditions> prescale{};
+  // Two bits per flag, flag f in bits [2f+1:2f].
+  std::array<std::array<uint64_t, 2>, kDecisionConditions> codes{};
+};
+
+struct DecisionResult {
+  uint64_t ref_time = 0;
+  uint64_t flags = 0;
+  uint16_t late = 0;
+  uint16_t incomplete = 0;
+  uint16_t truncated = 0;
+  std::array<uint16_t, kDecisionSources> range_first{};
+  std::array<uint8_t, kDecisionSources> range_count{};
+  uint16_t matched = 0;
+  uint16_t accepted = 0;
+  DecisionOutcome outcome = DecisionOutcome::kNoMatch;
+  uint16_t choice_illegal = 0;  // truncated sources whose given eight are not a legal choice
+  uint16_t late_ambiguous = 0;  // ready too close to a late declaration to call
+};
+
+// Sequence number of the first of the eight entries used by a truncated source, as reported by
+// the design under test, per reference and source; negative when none is reported.
+using DecisionTruncationChoice = std::vector<std::array<int32_t, kDecisionSources>>;
+
+struct DecisionCounts {
+  std::array<uint64_t, kDecisionConditions> raw{};
+  std::array<uint64_t, kDecisionConditions> prescaled{};
+  std::array<uint64_t, kDecisionConditions> accepted{};
+  std::array<uint64_t, kDecisionConditions> inhibit{};
+  uint64_t references = 0;
+  uint64_t no_match = 0;
+  uint64_t all_prescaled = 0;
+  uint64_t candidates = 0;
+  uint64_t inhibited = 0;
+};
+
+// One late declaration of a source, with the first reference time that sees it rejoined. A
+// reference is taken as decided while the source is late when it waited for the declaration, or,
+// with an invalid watermark, when the other sources' watermarks passed its window only after it.
+constexpr uint64_t kDecisionLateMargin = 64;  // cycles of pipeline either side of a declaration
+
+struct DecisionLateEpisode {
+  uint64_t declared_cycle;
+  uint64_t watermark;
+  bool watermark_valid;
+  bool rejoined;
+  uint64_t rejoin_boundary;
+};
+
+// Source FIFOs as the decision path sees them, and the reference decisions that follow.
+class DecisionModel {
+ public:
+  void configure(const DecisionSettings& settings);
+  const DecisionSettings& settings() const { return settings_; }
+
+  // FIFO side
+  void run_start(uint64_t preset_coarse, uint64_t cycle);
+  void commit(int source, const std::vector<DecisionPrim>& prims, uint64_t heartbeat_watermark,
+              bool sequence_gap, uint64_t now_coarse, uint64_t cycle);
+  void abort(int source, uint64_t now_coarse, uint64_t cycle);
+  void link_down(int source, uint64_t now_coarse, uint64_t cycle);
+
+  // Late declarations are found from `now` every cycle; rejoins are given by the test.
+  void tick(uint64_t now_coarse, uint64_t cycle);
+  void rejoin(int source, uint64_t boundary);
+  bool is_late(int source) const { return late_[source]; }
+
+  uint64_t watermark(int source) const { return watermark_[source]; }
+  bool watermark_valid(int source, uint64_t cycle) const;
+  const std::vector<DecisionPrim>& committed(int source) const { return committed_[source]; }
+  const std::vector<DecisionGap>& gaps(int source) const { return gaps_[source]; }
+  const std::vector<DecisionLateEpisode>& late_episodes(int source) const {
+    return episodes_[source];
+  }
+
+  // Decisions for every committed reference, in reference order.
+  // Without a choice, a truncated source uses its oldest eight in-window entries (the reference
+  // source slides forward to keep the reference itself). With a choice, any eight consecutive
+  // in-window entries are legal, and the flags follow the eight given.
+  std::vector<DecisionResult> decide(DecisionCounts* counts,
+                                     const DecisionTruncationChoice* choice = nullptr) const;
+
+ private:
+  bool seen_late(int source, uint64_t ref_time, bool* ambiguous) const;
+  uint64_t ready_cycle(int source, uint64_t limit) const;
+  bool overlaps_gap(int source, uint64_t low, uint64_t high) const;
+  void open_gap(int source, uint64_t now_coarse, uint64_t cycle);
+
+  DecisionSettings settings_;
+  std::array<std::vector<DecisionPrim>, kDecisionSources> committed_;
+  std::array<std::vector<DecisionGap>, kDecisionSources> gaps_;
+  std::array<std::vector<DecisionLateEpisode>, kDecisionSources> episodes_;
+  std::array<std::vector<std::pair<uint64_t, uint64_t>>, kDecisionSources> history_;
+  std::array<uint64_t, kDecisionSources> watermark_{};
+  std::array<uint64_t, kDecisionSources> last_commit_cycle_{};
+  std::array<bool, kDecisionSources> gap_open_{};
+  std::array<bool, kDecisionSources> late_{};
+};
+
+std::string decision_hex(uint64_t value, int digits);
+
+}  // namespace sgt_model

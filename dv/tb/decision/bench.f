@@ -1,0 +1,11 @@
+--top-module tb_decision
+-y rtl
+-f rtl/sgt_central.f
+dv/checkers/sgt_skew_fifo_checker.sv
+dv/checkers/sgt_horizon_checker.sv
+dv/checkers/sgt_merge_checker.sv
+dv/checkers/sgt_coinc_checker.sv
+dv/checkers/sgt_cond_checker.sv
+dv/tb/decision/tb_decision.sv
+dv/tb/decision/tb_decision.cpp
+dv/model/decision_model.cpp
