@@ -88,8 +88,16 @@ void LinkPhy::generate(uint64_t now) {
   if (silence_left_ > 0) return;
   std::poisson_distribution<int> poisson(config_.rate);
   unsigned count = config_.rate > 0 ? static_cast<unsigned>(poisson(rng_)) : 0;
-  if (config_.burst_probability > 0 && std::uniform_real_distribution<double>(0, 1)(rng_) < config_.burst_probability)
-    count += config_.burst_length;
+  if (config_.burst_probability > 0 && std::uniform_real_distribution<double>(0, 1)(rng_) < config_.burst_probability) {
+    if (config_.burst_spread)
+      burst_left_ += config_.burst_length;
+    else
+      count += config_.burst_length;
+  }
+  if (burst_left_ > 0) {
+    ++count;
+    --burst_left_;
+  }
   std::vector<uint64_t> fine;
   for (unsigned i = 0; i < count; ++i) fine.push_back(draw(256));
   std::sort(fine.begin(), fine.end());

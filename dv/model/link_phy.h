@@ -45,6 +45,7 @@ struct PhyConfig {
   double rate = 0.1;             // primitives per cycle
   double burst_probability = 0;  // per cycle
   unsigned burst_length = 64;
+  bool burst_spread = false;  // burst primitives one per cycle instead of all in one cycle
   double equal_time_probability = 0.05;
   double idle_in_frame = 0;  // per word, within the 32-cycle frame limit
   double lazy_watermark = 0;
@@ -132,6 +133,7 @@ class LinkPhy {
   uint16_t seq_ = 0;
   unsigned idle_cycles_ = 0;
   unsigned silence_left_ = 0;
+  unsigned burst_left_ = 0;
   unsigned silence_queued_ = 0;
   bool force_start_ = false;
   bool good_valid_ = false;

@@ -1,0 +1,106 @@
+// Scheduler timeline model: admission, release, event numbers, lane frames and record marks.
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <string>
+#include <vector>
+
+namespace sgt_model {
+namespace sched {
+
+constexpr uint64_t kCoarseMask = (uint64_t{1} << 40) - 1;
+constexpr uint64_t kTimeMask = (uint64_t{1} << 48) - 1;
+constexpr uint32_t kLatencyMin = 192;
+constexpr uint32_t kLatencyMax = 9600;
+constexpr uint32_t kSpacingMin = 6;
+constexpr uint32_t kSpacingMax = 255;
+constexpr uint64_t kLateGuard = 8;  // a slot at or before now + 8 is late
+constexpr unsigned kFrameBits = 20;
+constexpr unsigned kLanes = 4;
+constexpr unsigned kFrameCycles = kFrameBits / kLanes;
+constexpr unsigned kTypePhysics = 0x1;
+
+// Causes in the order of the outcome table
+enum Cause : int {
+  kInhibit = 0,
+  kLate = 1,
+  kSpacing = 2,
+  kEmulator = 3,
+  kFull = 4,
+  kLock = 5,
+  kError = 6,
+  kChoke = 7,
+  kAutochoke = 8,
+  kBackpressure = 9,
+  kFlush = 10,
+  kNumCauses = 11
+};
+const char* cause_name(int cause);
+
+inline int64_t coarse_diff(uint64_t a, uint64_t b) {
+  uint64_t raw = (a - b) & kCoarseMask;
+  if (raw & (uint64_t{1} << 39)) return static_cast<int64_t>(raw) - (int64_t{1} << 40);
+  return static_cast<int64_t>(raw);
+}
+
+inline uint64_t slot_of(uint64_t ref_time, uint32_t latency) { return ((ref_time >> 8) + latency) & kCoarseMask; }
+
+struct Admission {
+  bool admitted = false;
+  int cause = -1;  // cause of death when not admitted
+  uint64_t slot = 0;
+};
+
+// Admission in reference order against the last reserved slot.
+class Timeline {
+ public:
+  void configure(uint32_t spacing) { spacing_ = spacing; }
+  void run_start() { have_last_ = false; }
+
+  // admission_now is the coarse time of the admission when the caller knows it, else null.
+  Admission admit(uint64_t ref_time, uint32_t latency, const uint64_t* admission_now = nullptr);
+
+  // Takes back the last admission, for a candidate found to have died at admission for a cause the model
+  // does not predict.
+  void restore(bool have_last, uint64_t last_slot) {
+    have_last_ = have_last;
+    last_slot_ = last_slot;
+  }
+
+  bool have_last() const { return have_last_; }
+  uint64_t last_slot() const { return last_slot_; }
+
+ private:
+  uint32_t spacing_ = 8;
+  bool have_last_ = false;
+  uint64_t last_slot_ = 0;
+};
+
+// Twenty frame bits of one strobe, bit k at position k.
+uint32_t lane_frame(unsigned type, uint32_t event);
+// Lane nibble of frame cycle k (0 to 4): lane j carries frame bit 4k + j.
+unsigned lane_nibble(uint32_t frame, unsigned k);
+// Type and event number from a frame; false when the start bit or parity is wrong.
+bool lane_decode(uint32_t frame, unsigned* type, uint32_t* event);
+
+// Release choke on released but unsent beats with hysteresis. The exact count the design compares
+// may trail the port by a few cycles, so two bounds are kept: `certain` is set only when the design
+// must be choking, and `possible` is clear only when it cannot be.
+class RecordMarks {
+ public:
+  RecordMarks(uint32_t high, uint32_t low, uint32_t tolerance) : high_(high), low_(low), tolerance_(tolerance) {}
+  void update(int64_t unsent);
+  bool certain() const { return certain_; }
+  bool possible() const { return possible_; }
+
+ private:
+  int64_t high_;
+  int64_t low_;
+  int64_t tolerance_;
+  bool certain_ = false;
+  bool possible_ = false;
+};
+
+}  // namespace sched
+}  // namespace sgt_model
