@@ -166,6 +166,9 @@ crc          the trailer does not match the CRC
 sequence     a good frame whose sequence number is not the previous committed frame's plus one, modulo 2^16
 ===========  ===============================================================================================
 
+The range check of a primitive or heartbeat uses the value of ``now`` two cycles after the cycle in
+which the element's last word is on the link.
+
 A sequence error commits the frame and opens a gap. Every other error aborts the frame: its primitives
 are removed from the FIFO, a gap is opened and the receiver hunts, dropping every word without counting
 it until the next header. A header inside a frame aborts the frame as malformed and is itself dropped.
@@ -216,7 +219,8 @@ silent are still used.
 A primitive of source s at time t is in the window of reference T when -hw_s <= t - T <= +hw_s, both
 edges included. The reference itself is in its own source's window. Each source holds at most eight
 entries per reference: when more than eight of its primitives fall in one window, only eight are used
-and its truncated bit is set.
+and its truncated bit is set. The eight are consecutive in time order, and on the reference source they
+include the reference. Which eight they are is otherwise not specified.
 
 For every source the coincidence engine gives four flags:
 
@@ -239,7 +243,8 @@ Each of the 16 conditions has an enable, a 2-bit code per flag (0 ignore, 1 requ
 and a 24-bit prescale N (0 acts as 1). An enabled condition matches when every required flag is set and
 every vetoed flag is clear, so a condition of all ignore codes matches every reference. Each match
 advances the condition's prescaler, and the match passes when the count reaches N, after which the count
-restarts. Writing PRESCALE clears the count, and so does a run start.
+restarts. A committed PRESCALE write clears the count, and so does a run start. A match in the cycle of
+the clear is the first match after it.
 
 Every reference that reaches the condition stage gets exactly one outcome, in this order:
 
@@ -363,12 +368,18 @@ Beat    Bits        Field
 4 ...   [15:0]      primitive payload
 ======  ==========  ===================================================================================
 
-A candidate is lost when it dies at admission or is dropped at release. Records of special triggers have
+A candidate is lost when it dies at admission or is dropped at release. A run start can cut the copy of
+a record that was released but not yet copied. Such a record is sent with four beats, a truncated mask
+of 0xFFFF and a reference time of 0, because its primitives have been flushed. Records of special triggers have
 four beats: beat 1 carries the slot as reference time, and the other fields of beats 1 to 3 are 0.
 
 Records are never lost. Admission reserves a record's buffer space, and a release is dropped with cause
 backpressure while the released but unsent beats are above the high mark of RECORD_MARKS, until they fall
-below the low mark.
+below the low mark. The buffer is a ring of 8,192 beats. A physics record takes 4 beats plus one per
+primitive at admission, and its space returns when the output stage has sent its last beat or, for a
+dropped record, has skipped it. The output stage takes records in strobe order, so the space of a dropped
+record waits behind the records released before it. A candidate dies with cause full when its record
+does not fit, when the 8-entry capture queue is full, or when the 2,048-entry pending queue is full.
 
 Registers
 ---------
