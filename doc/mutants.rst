@@ -1,0 +1,130 @@
+Planted faults
+==============
+
+The tests are checked by planting deliberate bugs in the RTL and showing that a test fails. Each bug
+is a one-line change to a logic line of a unit, and it is made in a copy of the tree under
+``build/mutants/``, never in the product. Thirty such faults are kept in ``dv/mutants/mutants.tsv``,
+half on control lines and half on data lines, each with the test that should catch it.
+
+Drawing the lines
+-----------------
+
+``dv/mutants/draw.py`` reads every ``rtl/sgt_*.sv`` unit file except the packages, the behavioural
+SRAM model and the pin-only top. A candidate line is a logic line on which one of the operators below
+applies. Comments, declarations, module and instance port lists, loop and generate headers, reset
+conditions (any line naming ``rst_ni``) and code under a preprocessor condition are not candidates. The
+operators are tried in the order of the table, and the first one found is applied at its leftmost place
+on the line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30
+
+   * - Found
+     - Becomes
+   * - ``==``
+     - ``!=``
+   * - ``!=``
+     - ``==``
+   * - ``<``
+     - ``<=``
+   * - ``<=`` (a comparison, not the assignment)
+     - ``<``
+   * - ``>``
+     - ``>=``
+   * - ``>=``
+     - ``>``
+   * - ``&&``
+     - ``||``
+   * - ``||``
+     - ``&&``
+   * - ``+ 1`` or ``+ 1'b1`` (an increment, not an index or a cast width)
+     - ``- 1`` or ``- 1'b1``
+   * - ``~`` or ``!``
+     - removed
+   * - ``1'b1``
+     - ``1'b0``
+   * - ``1'b0``
+     - ``1'b1``
+
+A line is control when it holds ``if`` or ``case``, a logical operator (``&&``, ``||``, ``!``), a flag
+set or cleared to ``1'b0`` or ``1'b1``, or an identifier with one of these words between its
+underscores: valid, ready, enable, state, ptr, pointer, count, full, empty, pop, push, commit, abort,
+late, load, write, fail, fire, hold, grant, req, seq, level, head, tail, read. Every other line is data.
+Fifteen lines of each class are drawn across all units with ``shuf``, whose random source is SHA-256 of
+a fixed seed string in counter mode, so the draw does not depend on the host.
+
+The draw is made once. ``draw.py`` refuses to overwrite an existing table, and later draws only add
+rows. A row leaves the table only when its fault does not build or its line is gone.
+
+Table columns
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48
+
+   * - Column
+     - Meaning
+   * - ``id``
+     - Row name (``m01`` and on), also the copy's folder under ``build/mutants/``
+   * - ``unit``
+     - Unit that owns the file; a shared leaf counts with the unit that instantiates it
+       (``sgt_crc32`` with ``sgt_link_rx``)
+   * - ``file``, ``line``
+     - Place of the fault
+   * - ``class``
+     - ``control`` or ``data``
+   * - ``old``, ``new``
+     - Whole line before and after the change, without its indentation
+   * - ``bench``, ``test``
+     - Test that should catch the fault, named as in ``dv/tests.list``; ``-`` while no test on that
+       bench fits
+   * - ``status``
+     - ``pending`` until run, then the last result
+
+Running
+-------
+
+``make mutants`` runs ``dv/mutants/run_mutants.sh``. A row runs once its unit is listed in
+``dv/mutants/ci_units.txt``, which names the units whose own tests pass. Row ids given as arguments run
+regardless of that list. For each row the script copies ``rtl/``, ``dv/``, ``sw/``, ``syn/`` and the
+``Makefile`` into ``build/mutants/<id>/``, checks that the old text is still on its line, applies the
+change, builds the row's bench there and runs the test with the seed of its first line in
+``dv/tests.list``. Rows run in parallel, ``JOBS`` at a time (4 by default). Each named test is first
+run on the unchanged RTL, and a kill counts only when that run passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48
+
+   * - Result
+     - Meaning
+   * - ``KILLED``
+     - The test failed: a non-zero exit, its own cycle watchdog or a missing PASS line
+   * - ``SURVIVED``
+     - The test passed with the fault in place
+   * - ``WAIVED``
+     - A survivor listed in ``dv/mutants/waivers.tsv``
+   * - ``NOBUILD``
+     - The copy did not build; not a kill, and the row leaves the table
+   * - ``GONE``
+     - The old text is no longer on that line; the row leaves the table
+   * - ``TIMEOUT``
+     - The wall-clock limit (``MUTANT_TIMEOUT``, 900 s) ran out; not a kill
+   * - ``NOTEST``
+     - The row names no test, or a test missing from ``dv/tests.list``
+   * - ``BASEFAIL``
+     - The test also fails on the unchanged RTL, so its failure proves nothing
+
+The script ends with ``mutants: N passed, N failed``. Killed and waived rows pass and every other
+result fails, so a row that cannot be judged keeps the run red until the table is settled. With
+``UPDATE=1`` the script writes each result into the ``status`` column.
+
+Survivors
+---------
+
+A survivor gets a new test that fails with the fault in place and passes without it, and the row's
+``test`` column is changed to name it. When no stimulus can tell the two designs apart, the fault is
+shown to be equivalent with eqy or mcy and the proof is kept with the table. At most two survivors may
+be waived in ``dv/mutants/waivers.tsv``, one line each with the id and the reason.
