@@ -15,6 +15,7 @@ constexpr uint32_t kKindHeartbeat = 0x2;
 constexpr unsigned kMaxPrims = 14;
 constexpr unsigned kGapQueue = 4;
 constexpr uint64_t kAheadCycles = 64;
+constexpr uint64_t kRangeDelay = 2;  // cycles from an element's last word to the now its range check uses
 constexpr uint16_t kSeqMask = 0x7FF;
 constexpr uint64_t kFreeWindow = 32;  // cycles in which a freed entry may not yet be seen as room
 
@@ -170,14 +171,16 @@ bool FrontendModel::watermark_compared(uint64_t cycle) {
   return watermark_.valid;
 }
 
+// A run start or reset between the last word and the check drops the frame, so now plus the delay is the
+// value of now in the cycle of every check that can decide a frame.
 bool FrontendModel::range_error(uint64_t cycle, uint64_t now, uint64_t time) {
-  uint64_t start = coarse_time(now);
+  uint64_t start = coarse_time(now + kRangeDelay);
   uint64_t lower = time_wrap(start - static_cast<uint64_t>(config_.arrival_window) * kFine);
   uint64_t upper = time_wrap(start + kAheadCycles * kFine);
   int64_t below = time_diff(time, lower);
   int64_t above = time_diff(time, upper);
-  int64_t margin = static_cast<int64_t>(config_.margin_cycles * kFine);
-  if (std::llabs(below) <= margin || std::llabs(above) <= margin) {
+  int64_t margin = static_cast<int64_t>(config_.range_margin);
+  if (margin > 0 && (std::llabs(below) <= margin || std::llabs(above) <= margin)) {
     std::ostringstream text;
     text << "time 0x" << std::hex << time << " within the margin of the range limits at now 0x" << now;
     ambiguous(cycle, text.str());

@@ -43,6 +43,7 @@ struct FrontConfig {
   uint32_t link_timeout = 4096;
   uint32_t capacity = 1024;
   uint32_t margin_cycles = 8;  // timing slack that makes a stimulus ambiguous
+  uint64_t range_margin = 8 * kFine;  // fine steps around a range limit that make a time ambiguous, 0 for none
 };
 
 struct FrontInputs {

@@ -1238,6 +1238,289 @@ void test_gap_queue(Bench& bench) {
   bench.pass();
 }
 
+// RANGE EDGE STIMULUS
+
+enum class EdgeBound { Early, Late };
+enum class EdgeOutcome { Commit, Range, Order };
+enum class EdgeWrap { None, EarlyLimit, LateLimit, FirstFrames };  // where the coarse count wraps
+
+struct EdgeElement {
+  EdgeBound bound;
+  int64_t delta;  // fine steps from the bound, negative is earlier
+};
+
+struct EdgeFrame {
+  std::vector<EdgeElement> prims;
+  EdgeElement heartbeat;
+};
+
+const char* edge_outcome_name(EdgeOutcome outcome) {
+  switch (outcome) {
+    case EdgeOutcome::Commit: return "commit";
+    case EdgeOutcome::Range: return "range error";
+    case EdgeOutcome::Order: return "order error";
+  }
+  return "?";
+}
+
+// Frames on the range limits, each checked against the outcome it was built for
+class EdgeSender {
+ public:
+  explicit EdgeSender(Bench& bench) : bench_(bench) {}
+
+  static constexpr uint64_t kSlot = 48;  // cycles from one header to the next
+
+  // The preset watermark stays valid for the arrival window after a run start
+  void run_start(uint64_t preset) {
+    bench_.run_start(preset);
+    watermark_valid_ = true;
+    watermark_ = coarse_time(preset);
+    seq_ = static_cast<uint16_t>(bench_.rng());
+  }
+
+  // Silence past the arrival window
+  void expire_watermark() {
+    bench_.run(bench_.config.arrival_window + 40);
+    watermark_valid_ = false;
+  }
+
+  void send(const EdgeFrame& frame) {
+    // Word positions with idle cycles, all within 32 cycles of the header
+    const size_t count = frame.prims.size();
+    unsigned spare = 31 - static_cast<unsigned>(2 * count + 4);
+    auto idle = [&]() {
+      unsigned cycles = 0;
+      while (spare > 0 && bench_.rng() % 10 < 3) {
+        ++cycles;
+        --spare;
+      }
+      return cycles;
+    };
+    std::vector<unsigned> position_a(count);
+    std::vector<unsigned> position_b(count);
+    unsigned position = 0;
+    for (size_t i = 0; i < count; ++i) {
+      position += 1 + idle();
+      position_a[i] = position;
+      position += 1 + idle();
+      position_b[i] = position;
+    }
+    const unsigned position_heartbeat = position + 1 + idle();
+    const unsigned position_data = position_heartbeat + 1 + idle();
+    const unsigned position_trailer = position_data + 1 + idle();
+
+    // Times from the now of two cycles after each element's last word
+    const uint64_t base = bench_.now;
+    auto element_time = [&](const EdgeElement& element, unsigned last_word) {
+      uint64_t start = coarse_time(base + last_word + 2);
+      uint64_t bound = element.bound == EdgeBound::Early
+                           ? start - static_cast<uint64_t>(bench_.config.arrival_window) * kFine
+                           : start + 64 * kFine;
+      return time_wrap(bound + static_cast<uint64_t>(element.delta));
+    };
+    std::vector<PhyPrim> prims;
+    for (size_t i = 0; i < count; ++i)
+      prims.push_back({element_time(frame.prims[i], position_b[i]), static_cast<uint16_t>(bench_.rng())});
+    const uint64_t heartbeat = element_time(frame.heartbeat, position_data);
+
+    // Intended outcome, element by element in link order
+    EdgeOutcome outcome = EdgeOutcome::Commit;
+    auto judge = [&](const EdgeElement& element, uint64_t time) {
+      if (outcome != EdgeOutcome::Commit) return;
+      bool beyond = element.bound == EdgeBound::Early ? element.delta < 0 : element.delta > 0;
+      if (beyond)
+        outcome = EdgeOutcome::Range;
+      else if (watermark_valid_ && time_diff(time, watermark_) < 0)
+        outcome = EdgeOutcome::Order;
+    };
+    for (size_t i = 0; i < count; ++i) {
+      if (i > 0 && time_diff(prims[i].time, prims[i - 1].time) < 0)
+        bench_.failure("stimulus", "primitives of a frame in time order", "primitive " + std::to_string(i) + " older");
+      judge(frame.prims[i], prims[i].time);
+    }
+    judge(frame.heartbeat, heartbeat);
+
+    std::vector<uint32_t> words = bench_.frame(seq_, prims, heartbeat);
+    // The trailer of an aborted frame is dropped while hunting, so it is kept from looking like a header.
+    if (outcome != EdgeOutcome::Commit && (words.back() >> 28) == 0x1) words.back() ^= 0x80000000u;
+
+    std::vector<PhyWord> script(position_trailer + 1);
+    std::vector<unsigned> positions = {0};
+    for (size_t i = 0; i < count; ++i) {
+      positions.push_back(position_a[i]);
+      positions.push_back(position_b[i]);
+    }
+    positions.insert(positions.end(), {position_heartbeat, position_data, position_trailer});
+    for (size_t i = 0; i < words.size(); ++i) {
+      PhyWord& word = script[positions[i]];
+      word.valid = true;
+      word.ctrl = i == 0 || i + 3 == words.size() || i + 1 == words.size();
+      word.data = words[i];
+    }
+
+    if (!bench_.script.empty()) bench_.failure("stimulus", "an empty link script before a frame", "words left");
+    const size_t errors_before = bench_.model.errors.size();
+    const size_t commits_before = bench_.model.commits.size();
+    bench_.script.insert(bench_.script.end(), script.begin(), script.end());
+    bench_.run(kSlot);
+
+    // The model must decide the frame as it was built
+    std::string decided;
+    for (size_t i = errors_before; i < bench_.model.errors.size(); ++i)
+      decided += std::string(decided.empty() ? "" : ", ") + link_err_name(bench_.model.errors[i].code) + " error";
+    for (size_t i = commits_before; i < bench_.model.commits.size(); ++i)
+      decided += std::string(decided.empty() ? "" : ", ") + "commit of " +
+                 std::to_string(bench_.model.commits[i].prims);
+    const std::string intended =
+        outcome == EdgeOutcome::Commit ? "commit of " + std::to_string(count) : edge_outcome_name(outcome);
+    if (decided != intended)
+      bench_.failure("stimulus intent", "model decides the frame of cycle " + std::to_string(bench_.cycle - kSlot) +
+                                            " as " + intended,
+                     decided.empty() ? "nothing" : decided);
+
+    if (outcome == EdgeOutcome::Commit) {
+      uint64_t watermark = heartbeat;
+      if (count > 0) watermark = time_max(watermark, prims.back().time);
+      if (watermark_valid_) watermark = time_max(watermark, watermark_);
+      watermark_ = watermark;
+      watermark_valid_ = true;
+      seq_ = static_cast<uint16_t>(seq_ + 1);
+      ++commits;
+      committed_prims += count;
+    } else if (outcome == EdgeOutcome::Range) {
+      ++range_errors;
+    } else {
+      ++order_errors;
+    }
+  }
+
+  uint64_t commits = 0;
+  uint64_t committed_prims = 0;
+  uint64_t range_errors = 0;
+  uint64_t order_errors = 0;
+
+ private:
+  Bench& bench_;
+  uint16_t seq_ = 0;
+  bool watermark_valid_ = true;
+  uint64_t watermark_ = 0;
+};
+
+EdgeFrame edge_frame(std::initializer_list<EdgeElement> prims, EdgeElement heartbeat) {
+  return EdgeFrame{std::vector<EdgeElement>(prims), heartbeat};
+}
+
+// Up to four primitives and the heartbeat on one limit, each on it or one step to either side
+EdgeFrame edge_random(Bench& bench, EdgeBound bound) {
+  const int64_t steps[4] = {0, 0, -1, 1};
+  EdgeFrame frame;
+  unsigned count = static_cast<unsigned>(bench.rng() % 5);
+  for (unsigned i = 0; i < count; ++i) frame.prims.push_back({bound, steps[bench.rng() % 4]});
+  frame.heartbeat = {bound, steps[bench.rng() % 4]};
+  return frame;
+}
+
+void test_range_edge(Bench& bench) {
+  const EdgeBound early = EdgeBound::Early;
+  const EdgeBound late = EdgeBound::Late;
+  const uint32_t kMaxWindow = 0xFFFFFF;
+  constexpr unsigned kEarlyFrames = 14;
+  constexpr unsigned kLateFrames = 16;
+  constexpr uint64_t kPreFrames = 4;
+
+  struct Round {
+    uint32_t window;
+    int64_t offset;
+    EdgeWrap wrap;
+  };
+  std::vector<Round> rounds = {
+      {1000, 0, EdgeWrap::None},
+      {1001, kOffsetLimit - 1, EdgeWrap::EarlyLimit},
+      {4097, -kOffsetLimit, EdgeWrap::LateLimit},
+      {16384, -1, EdgeWrap::None},
+      {777, kOffsetLimit, EdgeWrap::FirstFrames},
+      {65535, -kOffsetLimit + 1, EdgeWrap::EarlyLimit},
+      {kMaxWindow, 12345, EdgeWrap::None},
+      {kMaxWindow - 1, -54321, EdgeWrap::FirstFrames},
+  };
+  for (int i = 0; i < 3; ++i) {
+    int64_t offset = static_cast<int64_t>(bench.rng() % (2 * kOffsetLimit + 1)) - kOffsetLimit;
+    if (i == 0 && offset % 2 == 0) offset += offset > 0 ? -1 : 1;  // odd, inside the limits
+    rounds.push_back(
+        {500 + static_cast<uint32_t>(bench.rng() % 30000), offset, static_cast<EdgeWrap>(bench.rng() % 4)});
+  }
+
+  EdgeSender sender(bench);
+  bench.reset(4);
+  bench.run(3);
+  for (const Round& round : rounds) {
+    FrontConfig config;
+    config.arrival_window = round.window;
+    config.offset = round.offset;
+    config.link_timeout = 0xFFFFFF;  // no link-down in the silences
+    config.range_margin = 0;
+    bench.configure(config);
+    // A window near 2^24 cycles is too long to wait out, so its early limit meets only the preset watermark.
+    const bool full = round.window < kMaxWindow - 1;
+
+    // Preset that puts a wrap of the coarse count inside the chosen phase
+    const uint64_t pre = kPreFrames * EdgeSender::kSlot;
+    const uint64_t early_start = pre + round.window + 40;
+    const uint64_t late_start = full ? early_start + (kEarlyFrames + 1) * EdgeSender::kSlot : pre;
+    const uint64_t jitter = bench.rng() % (6 * EdgeSender::kSlot);
+    uint64_t preset = 20000 + bench.rng() % 1000000;
+    if (round.wrap == EdgeWrap::EarlyLimit) preset = (1ULL << 40) - (full ? early_start - round.window : 0) - jitter;
+    if (round.wrap == EdgeWrap::LateLimit) preset = (1ULL << 40) - late_start - 66 - jitter;
+    if (round.wrap == EdgeWrap::FirstFrames) preset = (1ULL << 40) - 2 * EdgeSender::kSlot;
+    sender.run_start(preset & kCoarseMask);
+
+    // Early limit against the valid preset watermark, where a time on the limit is an order error
+    sender.send(edge_frame({{early, -1}}, {early, 0}));
+    sender.send(edge_frame({{early, 0}}, {early, 0}));
+    sender.send(edge_frame({}, {early, -1}));
+    sender.send(edge_frame({}, {early, 0}));
+
+    if (full) {
+      // Early limit with the watermark expired
+      sender.expire_watermark();
+      sender.send(edge_frame({{early, 0}}, {early, 0}));
+      sender.send(edge_frame({{early, -1}}, {early, 0}));
+      sender.send(edge_frame({{early, 0}, {early, 0}}, {early, -1}));
+      sender.send(edge_frame({}, {early, 0}));
+      sender.send(edge_frame({{early, 0}, {early, -1}, {early, 0}}, {early, 0}));
+      sender.send(edge_frame({}, {early, -1}));
+      sender.send(edge_frame({{early, 1}, {early, 0}}, {early, 1}));
+      for (unsigned i = 7; i < kEarlyFrames; ++i) sender.send(edge_random(bench, early));
+      sender.send(edge_frame({{early, 0}, {late, 0}}, {late, 0}));
+    }
+
+    // Late limit, and the early limit below a valid watermark
+    sender.send(edge_frame({{late, 1}}, {late, 0}));
+    sender.send(edge_frame({{late, 0}, {late, 0}}, {late, 0}));
+    sender.send(edge_frame({{late, 0}}, {late, 1}));
+    sender.send(edge_frame({}, {late, 0}));
+    sender.send(edge_frame({{early, -1}}, {late, 0}));
+    sender.send(edge_frame({{late, 0}, {late, 1}}, {late, 0}));
+    sender.send(edge_frame({{late, -1}}, {late, -1}));
+    sender.send(edge_frame({{early, 0}}, {late, 0}));
+    sender.send(edge_frame({}, {late, 1}));
+    for (unsigned i = 9; i < kLateFrames; ++i) sender.send(edge_random(bench, late));
+    bench.run(40);
+  }
+  bench.drain(200);
+
+  bench.expect_count(LinkErr::Range, sender.range_errors);
+  bench.expect_count(LinkErr::Order, sender.order_errors);
+  for (LinkErr code : {LinkErr::Crc, LinkErr::Malformed, LinkErr::Overflow, LinkErr::Sequence, LinkErr::Down})
+    bench.expect_count(code, 0);
+  if (bench.model.committed_prims != sender.committed_prims)
+    bench.failure("stimulus intent", std::to_string(sender.committed_prims) + " primitives committed in the model",
+                  std::to_string(bench.model.committed_prims));
+  std::printf("range edge: %zu rounds, %" PRIu64 " commits, %" PRIu64 " range errors, %" PRIu64 " order errors\n",
+              rounds.size(), sender.commits, sender.range_errors, sender.order_errors);
+  bench.pass();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1276,6 +1559,7 @@ int main(int argc, char** argv) {
       {"random_init", test_random_init},
       {"wm_invalid", test_wm_invalid},
       {"gap_queue", test_gap_queue},
+      {"range_edge", test_range_edge},
   };
   auto found = tests.find(test);
   if (found == tests.end()) {
