@@ -21,28 +21,29 @@ row without a test says so.
      - high
      - A full window that needs an unloaded entry evicts its oldest entry and sets truncated. Windows
        are compare caches and never wait for room.
-     - decision bench: ``equal_times_ref``, ``equal_times_other``, ``pending_half_width``
+     - decision bench: ``burst9_ref``, ``burst64_ref``, ``burst9_other``, ``burst64_other``,
+       ``hw_pending``
    * - 2
      - A reference admitted a few cycles after it started asks for an entry that the next reference
        already dropped from the window, so its record misses the primitive that fired it.
      - high
      - The record builder reads the source FIFO by sequence range. Each FIFO keeps a hold pointer at the
        range start of the oldest unresolved reference, pinned from the cycle the merge starts it.
-     - top bench: ``record_contents``
+     - top bench: ``record_close``
    * - 3
      - Pinning captured entries in the windows holds the merge to the assembler's speed, so a backlog
        of 500 references drains in about 30,000 cycles.
      - high
      - Windows drop entries freely, the assembler uses spare FIFO cycles and a full capture queue kills
        the candidate with cause full.
-     - decision bench: ``backlog_rate``
+     - decision bench: ``backlog`` (1.000 references per cycle)
    * - 4
      - At L = 9600 and 5.5 MHz of accepted triggers the reserved record space stays above the high mark
        and every release is dropped as backpressure while the stream idles.
      - high
      - Backpressure counts released but unsent beats only. Record buffer of 8192 beats, pending queue of
        2048 entries.
-     - top bench: ``accept_all_9600``, ``accept_all_backpressure``
+     - top bench: ``accept_all_free``; ``accept_all_choke`` is a listed known issue
    * - 5
      - Lowering L at a commit queues a new slot behind an older, later one, the head slot passes and the
        queue freezes.
@@ -56,14 +57,14 @@ row without a test says so.
      - high
      - Run start resets every stored time, and compensated times outside the arrival window abort the
        frame as range errors.
-     - frontend bench: ``run_start_old_frames``; top bench: ``run_start_traffic``
+     - frontend bench: ``run_start_old``; top bench: ``run_start``
    * - 7
      - A source silent for more than 2^39 cycles, or a run without strobes as long, makes stored times
        compare the wrong way.
      - high
      - Late and link-down are sticky, a watermark is invalid after ARRIVAL_WINDOW cycles without a
        commit and is never compared again, the last strobe is kept with a saturating age.
-     - frontend bench: ``watermark_invalid``; no formal check of the age counters yet
+     - frontend bench: ``wm_invalid``; no formal check of the age counters yet
    * - 8
      - A source silent near spill end lets the statistics bank be flagged ready before the last outcome
        of that spill is counted.
@@ -82,7 +83,7 @@ row without a test says so.
        which then dies late at L = 192.
      - medium
      - Discard runs ahead against the next committed reference and reads two entries per cycle.
-     - top bench: ``burst_64``
+     - top bench: ``bursts``
    * - 11
      - The record header fields need more than four beats.
      - medium
@@ -95,21 +96,21 @@ row without a test says so.
      - The watermark becomes invalid after ARRIVAL_WINDOW cycles without a commit. An invalid watermark
        is never compared, the source counts as late, and the next frame inside the arrival window loads
        a new one.
-     - frontend bench: ``watermark_invalid``; decision bench: ``late_source``
+     - frontend bench: ``wm_invalid``; decision bench: ``late_invalid``
    * - 13
      - A dead reference source freezes the discard limit, the other FIFOs fill and every healthy source
        is declared late. The frontier never passes spill end.
      - high
      - With the reference source late, the frontier is the horizon, and discard, gap retirement and the
        settings switch use it. Reference primitives discarded while late are counted.
-     - decision bench: ``dead_reference``
+     - decision bench: ``dead_ref``
    * - 14
      - The minimum late timeout lets a healthy source with an open frame after 31 idle cycles be
        declared late, so a true coincidence is lost.
      - medium
      - LATE_TIMEOUT below 192 cycles is refused. The bound covers idle time, frame time and the backlog
        of a 64-primitive burst.
-     - top bench: ``apb_refused``
+     - top bench: ``apb``
    * - 15
      - A trigger dropped at release with no later reservation leaves the emulator projection high, so
        candidates die with cause emulator although the derandomizer is empty.
