@@ -88,9 +88,12 @@ void LinkPhy::generate(uint64_t now) {
   if (silence_left_ > 0) return;
   std::poisson_distribution<int> poisson(config_.rate);
   unsigned count = config_.rate > 0 ? static_cast<unsigned>(poisson(rng_)) : 0;
+  unsigned equal = 0;
   if (config_.burst_probability > 0 && std::uniform_real_distribution<double>(0, 1)(rng_) < config_.burst_probability) {
     if (config_.burst_spread)
       burst_left_ += config_.burst_length;
+    else if (config_.burst_equal)
+      equal = config_.burst_length;
     else
       count += config_.burst_length;
   }
@@ -100,11 +103,15 @@ void LinkPhy::generate(uint64_t now) {
   }
   std::vector<uint64_t> fine;
   for (unsigned i = 0; i < count; ++i) fine.push_back(draw(256));
+  const uint64_t equal_fine = equal > 0 ? draw(256) : 256;
+  fine.insert(fine.end(), equal, equal_fine);
   std::sort(fine.begin(), fine.end());
+  count += equal;
   for (unsigned i = 0; i < count; ++i) {
     PhyPrim prim;
     prim.time = coarse_time(now) + fine[i];
-    if (i > 0 && std::uniform_real_distribution<double>(0, 1)(rng_) < config_.equal_time_probability)
+    if (i > 0 && fine[i] != equal_fine &&
+        std::uniform_real_distribution<double>(0, 1)(rng_) < config_.equal_time_probability)
       prim.time = pending_.back().time;
     prim.payload = static_cast<uint16_t>(draw(1u << 16));
     pending_.push_back(prim);

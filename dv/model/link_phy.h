@@ -46,6 +46,7 @@ struct PhyConfig {
   double burst_probability = 0;  // per cycle
   unsigned burst_length = 64;
   bool burst_spread = false;  // burst primitives one per cycle instead of all in one cycle
+  bool burst_equal = false;   // burst primitives in one cycle all at one time
   double equal_time_probability = 0.05;
   double idle_in_frame = 0;  // per word, within the 32-cycle frame limit
   double lazy_watermark = 0;

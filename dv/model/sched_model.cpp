@@ -1,6 +1,8 @@
 // Scheduler timeline model: admission, release, event numbers, lane frames and record marks.
 #include "sched_model.h"
 
+#include <algorithm>
+
 namespace sgt_model {
 namespace sched {
 
@@ -60,6 +62,52 @@ void RecordMarks::update(int64_t unsent) {
   if (unsent - tolerance_ < low_) certain_ = false;
   if (unsent + tolerance_ > high_) possible_ = true;
   if (unsent + tolerance_ < low_) possible_ = false;
+}
+
+// RECORD SPACE
+
+void RecordSpace::admit(uint32_t beats, uint64_t release_cycle) {
+  entries_.push_back({beats, release_cycle, ~0ULL, ~0ULL});
+}
+
+void RecordSpace::set_return(uint64_t low, uint64_t high, uint64_t step) {
+  Entry& entry = entries_.back();
+  if (entries_.size() > 1) {
+    const Entry& before = entries_[entries_.size() - 2];
+    low = std::max(low, before.return_low);
+    if (before.return_high != ~0ULL) high = std::max(high, before.return_high + step);
+    else high = ~0ULL;
+  }
+  entry.return_low = low;
+  entry.return_high = std::max(low, high);
+}
+
+uint64_t RecordSpace::held_upper(uint64_t cycle) const {
+  uint64_t beats = 0;
+  for (auto it = entries_.rbegin(); it != entries_.rend() && it->return_high >= cycle; ++it) beats += it->beats;
+  return beats;
+}
+
+uint64_t RecordSpace::held_lower(uint64_t cycle) const {
+  uint64_t beats = 0;
+  for (auto it = entries_.rbegin(); it != entries_.rend() && it->return_low > cycle; ++it) beats += it->beats;
+  return beats;
+}
+
+RecordSpace::Answer RecordSpace::check(uint32_t beats, uint64_t admit_low, uint64_t admit_high) const {
+  // Pending entries leave at their slot, which admitted slots reach in order.
+  uint64_t pending_upper = 0;
+  uint64_t pending_lower = 0;
+  for (auto it = entries_.rbegin(); it != entries_.rend() && it->release_cycle >= admit_low; ++it) {
+    ++pending_upper;
+    if (it->release_cycle > admit_high) ++pending_lower;
+  }
+  const bool full_certain =
+      held_lower(admit_high) + beats > kRecordRingBeats || pending_lower >= kPendingDepth;
+  const bool full_possible =
+      held_upper(admit_low) + beats > kRecordRingBeats || pending_upper >= kPendingDepth;
+  if (full_certain) return kFull;
+  return full_possible ? kEither : kFits;
 }
 
 }  // namespace sched

@@ -102,5 +102,36 @@ class RecordMarks {
   bool possible_ = false;
 };
 
+// Record buffer ring and pending queue held by admitted triggers. The output stage returns space in
+// slot order, so the bounds of every entry's return cycle do not decrease from one entry to the next.
+// An admission whose cycle is known only within bounds is answered fits, full or either.
+constexpr uint32_t kRecordRingBeats = 8192;
+constexpr uint32_t kPendingDepth = 2048;
+
+class RecordSpace {
+ public:
+  enum Answer { kFits, kFull, kEither };
+
+  void clear() { entries_.clear(); }
+  Answer check(uint32_t beats, uint64_t admit_low, uint64_t admit_high) const;
+  // An admitted record; release_cycle is the cycle of its slot.
+  void admit(uint32_t beats, uint64_t release_cycle);
+  // Bounds of the cycle the last admitted record's space returns. They are raised to those of the entry
+  // before, the upper one by step cycles more.
+  void set_return(uint64_t low, uint64_t high, uint64_t step);
+  // Beats held at a cycle, counting entries whose return may be later (upper) or must be later (lower).
+  uint64_t held_upper(uint64_t cycle) const;
+  uint64_t held_lower(uint64_t cycle) const;
+
+ private:
+  struct Entry {
+    uint32_t beats;
+    uint64_t release_cycle;
+    uint64_t return_low;
+    uint64_t return_high;
+  };
+  std::vector<Entry> entries_;
+};
+
 }  // namespace sched
 }  // namespace sgt_model

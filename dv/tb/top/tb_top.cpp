@@ -54,6 +54,12 @@ constexpr uint64_t kLogTolerance = 2;      // records the design's release log c
 constexpr int64_t kSkewLimit = 1228800;    // 50 us in fine steps
 constexpr unsigned kArrivalLimit = 4800;   // 50 us in cycles
 constexpr double kRate10MHz = 10.0 / 96.0;
+constexpr uint64_t kAdmissionSlack = 64;  // cycles from a reference's window coverage to its admission
+constexpr uint64_t kReturnSlack = 8;      // cycles from a record's last beat to the return of its space
+constexpr uint64_t kDropSlack = 16;       // cycles from a dropped release to the output stage seeing it
+constexpr uint64_t kSkipCycles = 4;       // cycles the output stage may take to skip one dropped record
+constexpr uint64_t kReleaseLead = 4;      // cycles the design may count a release before its strobe
+constexpr uint64_t kSendLag = 8;          // cycles the design may count a sent beat after its handshake
 
 std::string hex(uint64_t value) {
   char text[32];
@@ -195,12 +201,19 @@ struct Run {
   std::array<std::vector<record::Prim>, kSources> committed;
   std::vector<uint64_t> horizon_cycle;  // per reference, the cycle every window was covered
   std::vector<std::pair<uint64_t, uint32_t>> latency_from;  // reference time from which L applies
+  std::vector<std::pair<uint64_t, bool>> inhibit_from;      // reference time from which CONTROL inhibits
   uint64_t cycle_of(uint64_t slot) const { return start_cycle + ((slot - preset) & kCoarseMask); }
   uint32_t latency_for(uint64_t ref_time) const {
     uint32_t latency = latency_from.front().second;
     for (const auto& entry : latency_from)
       if (tdiff(ref_time, entry.first) >= 0) latency = entry.second;
     return latency;
+  }
+  bool inhibited(uint64_t ref_time) const {
+    bool inhibit = false;
+    for (const auto& entry : inhibit_from)
+      if (tdiff(ref_time, entry.first) >= 0) inhibit = entry.second;
+    return inhibit;
   }
 };
 
@@ -442,6 +455,20 @@ class Bench {
   void set_latency_phase(uint64_t ref_time_from, uint32_t latency) {
     runs_.back().latency_from.push_back({ref_time_from & kTimeMask, latency});
   }
+  void set_inhibit_phase(uint64_t ref_time_from, bool inhibit) {
+    runs_.back().inhibit_from.push_back({ref_time_from & kTimeMask, inhibit});
+  }
+
+  // Largest model delay from a reference's coarse time to the coverage of its window, over every run
+  uint64_t worst_coverage() const {
+    uint64_t worst = 0;
+    for (const Run& run : runs_) {
+      const auto& refs = run.committed[run.settings.ref_source];
+      for (size_t i = 0; i < run.horizon_cycle.size(); ++i)
+        worst = std::max(worst, run.horizon_cycle[i] - run.cycle_of(refs[i].time >> 8));
+    }
+    return worst;
+  }
 
   // Quiet reference source for the given cycles (other sources go on).
   void quiet_reference(uint64_t cycles, double resume_rate) {
@@ -484,6 +511,7 @@ class Bench {
   std::vector<Loss> losses_;
   uint64_t released_beats_ = 0;
   uint64_t most_outstanding_at_strobe_ = 0;
+  uint64_t full_either_ = 0;  // admissions the record space bounds left open, decided by the strobe
   uint64_t fewest_outstanding_at_log_drop_ = ~0ULL;
 
   // Strobes before the cycle whose records have not yet ended on the stream
@@ -495,6 +523,26 @@ class Bench {
     return strobes - ended;
   }
   uint64_t worst_coverage_ = 0;  // largest model delay from a reference's coarse time to its window coverage
+
+  // Whether the design may drop a release at the cycle for unsent beats. Its count of released but unsent
+  // beats is taken to lie between the port's count with releases up to kReleaseLead cycles later and sends
+  // up to kSendLag cycles earlier, so the choke is certainly off once that upper bound fell below the low mark
+  // after it last rose above the high mark.
+  bool choke_possible(uint64_t at, const Settings& set) const {
+    std::vector<uint64_t> released(at + kReleaseLead + 2, 0);
+    for (size_t k = 0; k < strobes_.size(); ++k) {
+      if (strobes_[k].cycle >= released.size()) break;
+      released[strobes_[k].cycle] += k < records_.size() ? records_[k].size() : record::kHeaderBeats + 8 * kSources;
+    }
+    for (size_t c = 1; c < released.size(); ++c) released[c] += released[c - 1];
+    for (uint64_t c = at + 1; c-- > 0;) {
+      const uint64_t sent = c >= kSendLag && c - kSendLag < sent_beats_.size() ? sent_beats_[c - kSendLag] : 0;
+      const int64_t upper = static_cast<int64_t>(released[c + kReleaseLead]) - static_cast<int64_t>(sent);
+      if (upper > static_cast<int64_t>(set.mark_high)) return true;
+      if (upper < static_cast<int64_t>(set.mark_low)) return false;
+    }
+    return false;
+  }
 
   void step();
 
@@ -778,6 +826,10 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
   std::set<uint64_t> strobe_cycles;
   for (const StrobeSeen& strobe : strobes) strobe_cycles.insert(strobe.cycle);
   uint64_t last_admitted_slot = 0;
+  sched::RecordSpace space;
+  uint64_t most_outstanding_in_run = 0;
+  for (const StrobeSeen& strobe : strobes)
+    most_outstanding_in_run = std::max(most_outstanding_in_run, outstanding_records(strobe.cycle));
 
   for (size_t i = 0; i < results.size(); ++i) {
     const DecisionResult& result = results[i];
@@ -797,31 +849,65 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
     if (decided) worst_coverage_ = std::max(worst_coverage_, run.horizon_cycle[i] - run.cycle_of(t >> 8));
     int cause = -1;
     bool strobe = false;
+    bool admitted = false;
     if (result.outcome == DecisionOutcome::kNoMatch) {
       outcome_counts_[0]++;
     } else if (result.outcome == DecisionOutcome::kPrescaled) {
       outcome_counts_[1]++;
+    } else if (run.inhibited(t)) {
+      cause = sched::kInhibit;
+      dead_[cause]++;
     } else {
       const bool had_last = timeline.have_last();
       const uint64_t previous_last = timeline.last_slot();
       sched::Admission admission = timeline.admit(t, latency);
-      if (admission.admitted && !expect_no_drops && !strobe_cycles.count(slot_cycle)) {
-        // Record buffer space is not given by the interface, so a death with cause full is taken when a later
-        // strobe shows that this candidate left no reservation.
-        for (size_t j = i + 1; j < results.size(); ++j) {
-          if (results[j].outcome != DecisionOutcome::kCandidate) continue;
-          const uint64_t later = sched::slot_of(results[j].ref_time, run.latency_for(results[j].ref_time));
-          if (sched::coarse_diff(later, slot) >= static_cast<int64_t>(set.spacing)) break;
-          bool fits = !had_last || sched::coarse_diff(later, previous_last) >= static_cast<int64_t>(set.spacing);
-          if (fits && strobe_cycles.count(run.cycle_of(later))) {
-            timeline.restore(had_last, previous_last);
-            admission.admitted = false;
-            admission.cause = sched::kFull;
-            break;
-          }
+
+      // Record space: the admission cycle lies between the window coverage and the slot less the late guard
+      uint32_t beats = record::kHeaderBeats;
+      for (int s = 0; s < kSources; ++s)
+        if (set.enable[s] && !((result.late >> s) & 1u)) beats += result.range_count[s];
+      const uint64_t admit_low = decided ? run.horizon_cycle[i] : slot_cycle;
+      const uint64_t admit_high = std::min(admit_low + kAdmissionSlack, slot_cycle - sched::kLateGuard - 1);
+      if (admission.admitted) {
+        const sched::RecordSpace::Answer answer = space.check(beats, admit_low, admit_high);
+        // Evidence at the slot: a strobe whose record carries this reference time
+        bool seen = false;
+        if (strobe_index < strobes.size() && strobes[strobe_index].cycle == slot_cycle) {
+          const size_t global = first_strobe_global + strobe_index;
+          seen = global >= records_.size() || records_[global].size() < 2 ||
+                 (records_[global][1] & kTimeMask) == t;
+        }
+        bool full = answer == sched::RecordSpace::kFull;
+        if (answer == sched::RecordSpace::kFull && seen)
+          fail(stimulus + ", reference " + hex(t) + " (" + std::to_string(beats) + " beats, admission between cycles " +
+                   std::to_string(admit_low) + " and " + std::to_string(admit_high) + ")",
+               "death with cause full (record beats held at least " + std::to_string(space.held_lower(admit_high)) +
+                   " of " + std::to_string(sched::kRecordRingBeats) + ")",
+               "strobe at now " + hex(slot) + " with its record");
+        if (answer == sched::RecordSpace::kEither && !seen) {
+          // Either full at admission or dropped at release; a drop needs the marks or a full release log
+          const bool log_possible = outstanding_records(slot_cycle) + kLogTolerance > most_outstanding_in_run;
+          if (choke_possible(slot_cycle, set) || log_possible)
+            fail(stimulus + ", reference " + hex(t) + " (" + std::to_string(beats) +
+                     " beats, admission between cycles " + std::to_string(admit_low) + " and " +
+                     std::to_string(admit_high) + ", record beats held " +
+                     std::to_string(space.held_lower(admit_high)) + " to " +
+                     std::to_string(space.held_upper(admit_low)) + ")",
+                 "a stimulus that tells a full record buffer from a release drop", "no strobe at now " + hex(slot));
+          full = true;
+        }
+        if (answer == sched::RecordSpace::kEither) ++full_either_;
+        if (full) {
+          timeline.restore(had_last, previous_last);
+          admission.admitted = false;
+          admission.cause = sched::kFull;
         }
       }
-      if (admission.admitted) last_admitted_slot = admission.slot;
+      if (admission.admitted) {
+        last_admitted_slot = admission.slot;
+        space.admit(beats, slot_cycle);
+        admitted = true;
+      }
       if (!admission.admitted) {
         cause = admission.cause;
         losses_.push_back({run.horizon_cycle[i], slot_cycle - sched::kLateGuard - 1, cause});
@@ -889,8 +975,20 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
         released_beats += fields.beats();
         marks.update(static_cast<int64_t>(released_beats) - static_cast<int64_t>(sent_beats_[std::min(slot_cycle + 1, sent_beats_.size() - 1)]));
         expected_.push_back(expected);
+        if (fields.beats() != beats) fail("model", "record size at admission and release agree", std::to_string(beats));
       } else if (cause >= 0) {
         dead_[cause]++;
+      }
+
+      // Return of the record space, sent or skipped in slot order
+      if (admitted && strobe) {
+        const size_t global = first_strobe_global + strobe_index - 1;
+        if (global < record_end_cycle_.size())
+          space.set_return(record_end_cycle_[global], record_end_cycle_[global] + kReturnSlack, 0);
+        else
+          space.set_return(~0ULL, ~0ULL, 0);
+      } else if (admitted) {
+        space.set_return(slot_cycle, slot_cycle + kDropSlack, kSkipCycles);
       }
     }
     for (int c = 0; c < kConditions; ++c) {
@@ -1151,6 +1249,7 @@ struct TrafficOptions {
   unsigned arrival_max = 0;
   uint64_t cycles = 120000;
   double burst_probability = 0;
+  bool burst_equal = false;  // the 64 primitives of a burst in one cycle at one time
   std::function<void(Settings&)> tweak;
 };
 
@@ -1166,30 +1265,38 @@ Settings traffic_start(Bench& bench, const TrafficOptions& options) {
     unsigned delay = options.arrival_max ? static_cast<unsigned>(draw(bench.rng, options.arrival_max + 1)) : 0;
     bench.make_phy(s, phy_config(s, set, delay, kRate10MHz));
   }
+  int other = -1;
   if (options.burst_probability > 0) {
-    int other = (set.ref_source + 1 + static_cast<int>(draw(bench.rng, kSources - 1))) % kSources;
+    other = (set.ref_source + 1 + static_cast<int>(draw(bench.rng, kSources - 1))) % kSources;
     for (int s : {other, set.ref_source}) {
       bench.phy[s]->config().burst_probability = options.burst_probability;
-      bench.phy[s]->config().burst_spread = true;
+      bench.phy[s]->config().burst_spread = !options.burst_equal;
+      bench.phy[s]->config().burst_equal = options.burst_equal;
     }
   }
   std::ostringstream text;
   text << "16 sources at 10 MHz, L " << options.latency << ", time-stamp skew " << (options.skew ? "+-50 us" : "0")
        << ", arrival skew up to " << options.arrival_max << " cycles, reference source " << set.ref_source
        << ", preset " << hex(set.preset);
-  if (options.burst_probability > 0) text << ", bursts of 64";
+  if (options.burst_probability > 0)
+    text << ", bursts of 64 on sources " << other << " and " << set.ref_source
+         << (options.burst_equal ? " at one time" : " one per cycle");
   bench.stimulus = text.str();
   bench.run_start(set.preset);
   bench.start_sources();
   return set;
 }
 
-void traffic_check(Bench& bench, bool expect_no_drops) {
-  bench.drain();
+void traffic_verify(Bench& bench, bool expect_no_drops) {
   for (size_t r = 0; r < bench.runs_.size(); ++r) bench.check_run(r, r + 1 == bench.runs_.size(), expect_no_drops);
   bench.check_records();
   bench.check_counters();
   bench.check_source_counters();
+}
+
+void traffic_check(Bench& bench, bool expect_no_drops) {
+  bench.drain();
+  traffic_verify(bench, expect_no_drops);
 }
 
 void traffic_run(Bench& bench, const TrafficOptions& options) {
@@ -1224,20 +1331,61 @@ void test_latency_9600_arrival(Bench& bench) {
   bench.pass();
 }
 
-// A burst backlog delays the watermark of its source by up to about 150 cycles, so the bursts run at L = 384.
-void test_bursts(Bench& bench) {
+// Bursts of 64 on the reference source and one other, on top of the load. The figures are printed before
+// the zero overflow and zero late checks, and the end-to-end checks follow.
+void bursts_run(Bench& bench, uint32_t latency, bool equal_time) {
   TrafficOptions options;
-  options.latency = 384;
-  options.skew = false;
+  options.latency = latency;
   options.burst_probability = 1.0 / 4000;
-  traffic_run(bench, options);
-  bench.figure("worst model window coverage delay with bursts (cycles)", static_cast<double>(bench.worst_coverage_),
-               "about 150");
+  options.burst_equal = equal_time;
+  traffic_start(bench, options);
+  bench.run(options.cycles);
+  bench.drain();
+
   uint64_t overflow = 0;
   for (int s = 0; s < kSources; ++s) overflow += bench.read(SGT_SRC_COUNTER(s, SGT_SRC_OVERFLOW));
-  bench.figure("overflow errors with bursts (design counters)", static_cast<double>(overflow), "0");
+  const uint32_t late = bench.read(SGT_DEAD(sched::kLate));
+  const uint32_t references = bench.read(SGT_REFERENCES);
+  const std::string at = " at L=" + std::to_string(latency) + (equal_time ? ", bursts at one time" : "");
+  // Candidates whose windows the model covers only when the slot is already within the late guard
+  uint64_t covered_late = 0;
+  const Run& run = bench.runs_.back();
+  const std::vector<DecisionResult> results = run.decision.decide(nullptr);
+  for (size_t i = 0; i < results.size() && i < run.horizon_cycle.size(); ++i)
+    if (results[i].outcome == DecisionOutcome::kCandidate &&
+        run.horizon_cycle[i] + sched::kLateGuard >= run.cycle_of(sched::slot_of(results[i].ref_time, latency)))
+      ++covered_late;
+  std::printf("references %u, model window coverage delay %" PRIu64 " cycles at most\n", references,
+              bench.worst_coverage());
+  std::printf("candidates by model margin from window coverage to slot:");
+  for (uint64_t margin : {8, 16, 32, 64, 96, 128}) {
+    uint64_t below = 0;
+    for (size_t i = 0; i < results.size() && i < run.horizon_cycle.size(); ++i)
+      if (results[i].outcome == DecisionOutcome::kCandidate &&
+          run.horizon_cycle[i] + margin >= run.cycle_of(sched::slot_of(results[i].ref_time, latency)))
+        ++below;
+    std::printf(" %" PRIu64 " within %" PRIu64 ",", below, margin);
+  }
+  std::printf(" design dead late %u\n", late);
+  bench.figure("candidates covered by the watermarks only within 8 cycles of their slot (model)" + at,
+               static_cast<double>(covered_late), "0");
+  bench.figure("overflow errors" + at, static_cast<double>(overflow), "0");
+  bench.figure("late outcomes" + at, late, "0");
+  bench.figure("worst decision delay, coarse time to window coverage (cycles)" + at,
+               static_cast<double>(bench.worst_coverage()), "< L - 8 less the decision pipeline");
+  if (overflow != 0 || late != 0)
+    bench.fail(bench.stimulus, "no overflow error and no late outcome",
+               std::to_string(overflow) + " overflow errors and " + std::to_string(late) + " late outcomes of " +
+                   std::to_string(references) + " references; worst model window coverage " +
+                   std::to_string(bench.worst_coverage()) + " cycles after the coarse time, " +
+                   std::to_string(covered_late) + " candidates covered by the model only within 8 cycles of the slot");
+  traffic_verify(bench, true);
   bench.pass();
 }
+
+void test_bursts(Bench& bench) { bursts_run(bench, 192, false); }
+void test_bursts_9600(Bench& bench) { bursts_run(bench, 9600, false); }
+void test_bursts_equal(Bench& bench) { bursts_run(bench, 192, true); }
 
 // References decided under load with every source delayed by d cycles; the largest d without a late outcome
 // gives the smallest L at zero arrival skew as 192 - d.
@@ -1333,6 +1481,10 @@ void test_accept_all(Bench& bench, bool choke) {
   const double drops = static_cast<double>(bench.dead_[sched::kBackpressure]);
   bench.figure("backpressure drops", drops, choke ? "> 0" : "0");
   bench.figure("records delivered", static_cast<double>(bench.records_.size()), "one per strobe");
+  bench.figure("full deaths (record buffer, capture or pending queue)",
+               static_cast<double>(bench.dead_[sched::kFull]), choke ? "as the model" : "0");
+  bench.figure("admissions the record space bounds left to the strobe", static_cast<double>(bench.full_either_),
+               "none needed");
   if (bench.fewest_outstanding_at_log_drop_ != ~0ULL)
     bench.figure("released records unsent at the first drop below the beat marks (release log depth)",
                  static_cast<double>(bench.fewest_outstanding_at_log_drop_), "not given by the interface");
@@ -1375,6 +1527,74 @@ void test_latency_change(Bench& bench) {
   bench.run(20000);
   traffic_check(bench, true);
   bench.figure("spacing deaths", static_cast<double>(bench.dead_[sched::kSpacing]), "as the model");
+  bench.pass();
+}
+
+// CONTROL cleared in turn to triggers disabled, run stopped and run stopped with triggers enabled, with
+// reservations pending at each change. The reference source pauses around each write so that every
+// reference is decided wholly before or after it.
+void test_inhibit(Bench& bench) {
+  TrafficOptions options;
+  options.latency = 2000;
+  Settings set = traffic_start(bench, options);
+  const int ref = set.ref_source;
+  struct Phase {
+    uint64_t from;
+    bool inhibit;
+    const char* name;
+  };
+  std::vector<Phase> phases = {{0, false, "RUN and TRIGGER_ENABLE"}};
+  auto control = [&](uint32_t value, const char* name) {
+    bench.phy[ref]->config().rate = 0;
+    bench.run(600);
+    bench.write(SGT_CONTROL, value);
+    const bool inhibit = value != (SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+    bench.set_inhibit_phase(bench.now << 8, inhibit);
+    phases.push_back({(bench.now << 8) & kTimeMask, inhibit, name});
+    bench.phy[ref]->config().rate = kRate10MHz;
+  };
+  const uint32_t both = SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN;
+  bench.run(12000);
+  control(SGT_CONTROL_RUN, "RUN only");
+  bench.run(12000);
+  control(both, "RUN and TRIGGER_ENABLE");
+  bench.run(12000);
+  control(0, "neither");
+  bench.run(12000);
+  control(both, "RUN and TRIGGER_ENABLE");
+  bench.run(12000);
+  control(SGT_CONTROL_TRIGGER_EN, "TRIGGER_ENABLE only");
+  bench.run(12000);
+  control(both, "RUN and TRIGGER_ENABLE");
+  bench.run(12000);
+  bench.stimulus += ", CONTROL RUN only, both, neither, both, TRIGGER_ENABLE only, both, 12000 cycles each";
+  traffic_check(bench, true);
+
+  // Model candidates and strobes per phase
+  std::vector<uint64_t> candidates(phases.size(), 0);
+  std::vector<uint64_t> strobes(phases.size(), 0);
+  const Run& run = bench.runs_.back();
+  for (const DecisionResult& result : run.decision.decide(nullptr)) {
+    if (result.outcome != DecisionOutcome::kCandidate) continue;
+    size_t k = 0;
+    while (k + 1 < phases.size() && tdiff(result.ref_time, phases[k + 1].from) >= 0) ++k;
+    ++candidates[k];
+  }
+  for (const auto& expected : bench.expected_) {
+    size_t k = 0;
+    while (k + 1 < phases.size() && tdiff(expected.fields.ref_time, phases[k + 1].from) >= 0) ++k;
+    ++strobes[k];
+  }
+  for (size_t k = 0; k < phases.size(); ++k) {
+    std::printf("phase %zu (%s): %" PRIu64 " candidates, %" PRIu64 " strobes of its references\n", k, phases[k].name,
+                candidates[k], strobes[k]);
+    if (phases[k].inhibit && (candidates[k] == 0 || strobes[k] != 0))
+      bench.fail(bench.stimulus + ", phase " + std::to_string(k) + " (" + phases[k].name + ")",
+                 "candidates dead with cause inhibit and no strobe of its references",
+                 std::to_string(candidates[k]) + " candidates, " + std::to_string(strobes[k]) + " strobes");
+  }
+  bench.figure("dead inhibit (model, matched by the design counter)",
+               static_cast<double>(bench.dead_[sched::kInhibit]), "every candidate of the inhibited phases");
   bench.pass();
 }
 
@@ -1652,6 +1872,9 @@ int main(int argc, char** argv) {
       {"latency_9600", test_latency_9600},
       {"latency_9600_arrival", test_latency_9600_arrival},
       {"bursts", test_bursts},
+      {"bursts_9600", test_bursts_9600},
+      {"bursts_equal", test_bursts_equal},
+      {"inhibit", test_inhibit},
       {"min_latency", test_min_latency},
       {"record_close", test_record_close},
       {"counters", test_counters},
