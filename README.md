@@ -60,6 +60,9 @@ the slow corner. `make model` runs the Murphi model of the watermark protocol (r
 | Strobes at reference time + L, L = 192, 16 sources at 10 MHz, time-stamp skews to +-50 us | every strobe | every strobe, no late outcome | `make test` (`top latency_192`) |
 | The same at L = 9,600, and with arrival skews to 50 us | every strobe | every strobe, no late outcome | `make test` (`top latency_9600`, `top latency_9600_arrival`) |
 | Smallest L with no late outcome at zero arrival skew | <= 192 cycles | 71 cycles | `make test` (`top min_latency`) |
+| Bursts of 64 on top of the load, L = 9,600 | no overflow, no late outcome | 0 overflow, 0 late | `make test` (`top bursts_9600`) |
+| Bursts of 64 on top of the load, L = 192, one per cycle | no overflow, no late outcome | 0 overflow, 48 late of 14,489 references | `make test` (`top bursts`, known issue) |
+| Bursts of 64 on top of the load, L = 192, one time stamp | no overflow, no late outcome | 0 overflow, 160 late of 14,387 references | `make test` (`top bursts_equal`, known issue) |
 | Coincidence efficiency, plateau | > 0.999 | 1.000 | `make test` (`top efficiency`) |
 | Coincidence efficiency, edge width | <= 1 fine step | 1 fine step | `make test` (`top efficiency`) |
 | Backlog drain after a horizon hold | about 1 reference per cycle | 1.000 per cycle | `make test` (`decision backlog`) |
@@ -77,6 +80,8 @@ the slow corner. `make model` runs the Murphi model of the watermark protocol (r
 - Admitted triggers flushed by a run start are not counted as cause flush, so the per-condition sums
   miss them after a run start with reservations pending.
 - The Local build and its outbound link are not built.
-- `top accept_all_choke` fails: the model does not yet follow the record-space accounting of the
-  specification, so full deaths under long sink stalls cannot be judged.
+- The burst target is missed at L = 192 (`top bursts`, `top bursts_equal`). A link carries at most 14
+  primitives in a 32-word frame, so a 64-primitive burst on top of the 10 MHz load holds its source's
+  watermark back by up to 226 cycles (237 when the 64 share one time stamp). References near a burst
+  then die late. The same load passes at L = 9,600. Only one design attempt was made at this target.
 - No formal proofs and no coverage run exist yet.
