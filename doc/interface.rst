@@ -173,7 +173,8 @@ A sequence error commits the frame and opens a gap. Every other error aborts the
 are removed from the FIFO, a gap is opened and the receiver hunts, dropping every word without counting
 it until the next header. A header inside a frame aborts the frame as malformed and is itself dropped.
 The receiver also hunts after reset and run start, so a frame in progress at a run start is dropped
-without a count. The first frame after reset, run start or link-down sets the expected sequence number.
+without a count. Between frames the receiver hunts as well, so a word after a good trailer that is not a
+header is dropped without a count. The first frame after reset, run start or link-down sets the expected sequence number.
 
 A source is link-down when no frame has committed for more than LINK_TIMEOUT cycles. Link-down is
 declared once, counted and opens a gap. It ends with the next good frame.
@@ -204,7 +205,14 @@ Values below 192 are refused.
 The merge frontier is the time of the next reference to be started. When the reference source has no
 committed reference, it is the smaller of the reference source's watermark and the horizon, and when
 the reference source is late it is the horizon. The horizon is the minimum of the watermarks of the
-enabled, non-late sources.
+enabled, non-late sources. The frontier never moves back. When every enabled source is late it keeps its
+value. A reference primitive that is committed with a time below the frontier (for example by a late
+reference source catching up) is never started, because entries of the other sources in its window may
+already be discarded. It is discarded and counted as skipped, like the reference primitives that are
+discarded while the reference source is late.
+
+A source must keep its watermark promise while its watermark is invalid, because the receiver cannot
+check the order of its times then.
 
 Coincidences
 ------------
