@@ -536,7 +536,7 @@ Address    Counter
 0x1808     prescaled
 0x180C     accepted
 0x1810+4k  dead by cause k (0 inhibit ... 10 flush)
-0x1840     references skipped while the reference source is late
+0x1840     reference primitives skipped (see Watermarks and late sources)
 0x1844     strobes
 0x1848     records sent
 =========  ======================================================
