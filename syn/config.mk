@@ -26,3 +26,6 @@ export ADDITIONAL_LIBS       = $(ADDITIONAL_TYP_LIBS)
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
+
+# The capture queue, release log and pin queue are small flop arrays of up to 4,864 bits.
+export SYNTH_MEMORY_MAX_BITS = 8192
