@@ -423,13 +423,13 @@ Address  Name            Kind      Reset         Fields
 0x018    NOW_HI          RO        0             [7:0] now[39:32] as captured
 0x020    PRESET_LO       static    0             preset[31:0]
 0x024    PRESET_HI       static    0             [7:0] preset[39:32]
-0x028    REF_SOURCE      static    0             [3:0] reference source
+0x028    REF_SOURCE      static    0             [3:0] reference source, below the number of sources
 0x02C    ARRIVAL_WINDOW  static    16384         [23:0] cycles
 0x030    LINK_TIMEOUT    static    4096          [23:0] cycles
 0x034    TX_SOURCE_ID    static    0             [7:0] source ID of the outbound link (Local build)
 0x040    LATENCY         decision  192           [13:0] L, 192 to 9600
 0x044    SPACING         decision  8             [7:0] 6 to 255
-0x048    RECORD_MARKS    decision  see fields    [13:0] high mark 6144, [29:16] low mark 4096 (beats)
+0x048    RECORD_MARKS    decision  see fields    [13:0] high mark 6144, [29:16] low mark 4096, each <= 8192
 =======  ==============  ========  ============  ================================================================
 
 Writing 1 to a COMMAND bit starts the command. RUN_START acts as ``run_start_i``. COMMIT while a commit

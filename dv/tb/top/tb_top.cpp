@@ -1770,6 +1770,125 @@ void test_apb(Bench& bench) {
   bench.pass();
 }
 
+// Every range limit on both sides, the edges of the counter blocks, and a COMMIT while running that waits
+// for a spill start and leaves L unchanged at the strobes.
+void test_apb_limits(Bench& bench) {
+  bench.reset();
+  bench.stimulus = "APB range limits and counter addresses, run stopped";
+  auto expect_access = [&](const std::string& what, bool write, uint32_t addr, uint32_t data, bool error) {
+    ApbResult result = bench.apb(write, addr, data);
+    if (result.error != error)
+      bench.fail(what + ": " + (write ? "write " + hex(addr) + " = " + hex(data) : "read " + hex(addr)),
+                 error ? "PSLVERR" : "no PSLVERR", error ? "no PSLVERR" : "PSLVERR");
+  };
+  auto accepted = [&](const std::string& what, uint32_t addr, uint32_t data, uint32_t field) {
+    expect_access(what, true, addr, data, false);
+    const uint32_t value = bench.read(addr) & field;
+    if (value != (data & field)) bench.fail(what + ": read back " + hex(addr), hex(data & field), hex(value));
+  };
+  auto refused = [&](const std::string& what, uint32_t addr, uint32_t data) {
+    const uint32_t before = bench.read(addr);
+    expect_access(what, true, addr, data, true);
+    const uint32_t after = bench.read(addr);
+    if (after != before)
+      bench.fail(what + ": refused write " + hex(addr) + " = " + hex(data), "unchanged at " + hex(before), hex(after));
+  };
+  const uint32_t all = 0xFFFFFFFFu;
+  const uint32_t offset_field = 0xFFFFFFu;
+  auto offset_word = [](int64_t offset) { return static_cast<uint32_t>(offset) & 0xFFFFFFu; };
+  auto source_cfg = [](uint32_t mult, uint32_t half_width) {
+    return SGT_SOURCE_CFG_ENABLE | SGT_SOURCE_CFG_MULT(mult) | SGT_SOURCE_CFG_HW(half_width);
+  };
+
+  // RANGE LIMITS
+  accepted("OFFSET -2457600", SGT_OFFSET(5), offset_word(-2457600), offset_field);
+  refused("OFFSET -2457601", SGT_OFFSET(5), offset_word(-2457601));
+  accepted("OFFSET +2457600", SGT_OFFSET(5), offset_word(2457600), offset_field);
+  refused("OFFSET +2457601", SGT_OFFSET(5), offset_word(2457601));
+  accepted("HALF_WIDTH 768", SGT_SOURCE_CFG(11), source_cfg(2, 768), all);
+  refused("HALF_WIDTH 769", SGT_SOURCE_CFG(11), source_cfg(2, 769));
+  accepted("MULT 8", SGT_SOURCE_CFG(11), source_cfg(8, 100), all);
+  refused("MULT 9", SGT_SOURCE_CFG(11), source_cfg(9, 100));
+  accepted("MULT 1", SGT_SOURCE_CFG(11), source_cfg(1, 100), all);
+  refused("MULT 0", SGT_SOURCE_CFG(11), source_cfg(0, 100));
+  accepted("LATENCY 192", SGT_LATENCY, 192, all);
+  refused("LATENCY 191", SGT_LATENCY, 191);
+  accepted("LATENCY 9600", SGT_LATENCY, 9600, all);
+  refused("LATENCY 9601", SGT_LATENCY, 9601);
+  accepted("SPACING 6", SGT_SPACING, 6, all);
+  refused("SPACING 5", SGT_SPACING, 5);
+  accepted("SPACING 255", SGT_SPACING, 255, all);
+  accepted("LATE_TIMEOUT 192", SGT_LATE_TIMEOUT(13), 192, all);
+  refused("LATE_TIMEOUT 191", SGT_LATE_TIMEOUT(13), 191);
+  accepted("REF_SOURCE 15", SGT_REF_SOURCE, 15, all);
+  refused("REF_SOURCE 16", SGT_REF_SOURCE, 16);
+  accepted("RECORD_MARKS high 8192", SGT_RECORD_MARKS, SGT_RECORD_MARKS_HIGH(8192) | SGT_RECORD_MARKS_LOW(4096), all);
+  refused("RECORD_MARKS high 8193", SGT_RECORD_MARKS, SGT_RECORD_MARKS_HIGH(8193) | SGT_RECORD_MARKS_LOW(4096));
+  accepted("RECORD_MARKS low 8192", SGT_RECORD_MARKS, SGT_RECORD_MARKS_HIGH(8192) | SGT_RECORD_MARKS_LOW(8192), all);
+  refused("RECORD_MARKS low 8193", SGT_RECORD_MARKS, SGT_RECORD_MARKS_HIGH(8192) | SGT_RECORD_MARKS_LOW(8193));
+
+  // COUNTER BLOCK EDGES
+  for (int c = 0; c < kConditions; ++c)
+    for (uint32_t k = 0; k < 16; ++k)
+      expect_access("condition " + std::to_string(c) + " counter " + std::to_string(k), false,
+                    SGT_COND_RAW(c) + 4 * k, 0, k >= 14);
+  for (uint32_t addr = SGT_REFERENCES; addr < SGT_REFERENCES + 0x50; addr += 4)
+    expect_access("outcome counter", false, addr, 0, addr == SGT_DEAD(sched::kNumCauses) || addr == SGT_RECORDS + 4);
+  for (int s = 0; s < kSources; ++s)
+    for (uint32_t k = 0; k < 16; ++k)
+      expect_access("source " + std::to_string(s) + " counter " + std::to_string(k), false, SGT_SRC_COUNTER(s, k), 0,
+                    k > SGT_SRC_DISCARD);
+
+  // COMMIT WHILE RUNNING
+  TrafficOptions options;
+  options.latency = 192;
+  const uint32_t next_latency = 1000;
+  Settings set = traffic_start(bench, options);
+  const int ref = set.ref_source;
+  auto expect_pending = [&](const std::string& when, bool pending) {
+    const uint32_t status = bench.read(SGT_STATUS);
+    if (((status & SGT_STATUS_COMMIT_PENDING) != 0) != pending)
+      bench.fail(bench.stimulus + ", " + when, std::string("STATUS.commit_pending ") + (pending ? "1" : "0"),
+                 "STATUS " + hex(status));
+  };
+  expect_pending("run active after a COMMIT while stopped", false);
+  bench.run(20000);
+  expect_pending("run active, no COMMIT since the one while stopped", false);
+  bench.write(SGT_LATENCY, next_latency);
+  bench.write(SGT_COMMAND, SGT_COMMAND_COMMIT);
+  const uint64_t commit_cycle = bench.cycle;
+  bench.stimulus += ", LATENCY " + std::to_string(next_latency) + " and COMMIT while running at now " + hex(bench.now);
+  for (int k = 0; k < 10; ++k) {
+    expect_pending(std::to_string(k * 1500) + " cycles after the COMMIT, no spill start", true);
+    bench.run(1500);
+  }
+  if (bench.read(SGT_LATENCY) != next_latency)
+    bench.fail(bench.stimulus, "LATENCY reads the shadow value " + std::to_string(next_latency), "other");
+  size_t held = 0;
+  for (const StrobeSeen& strobe : bench.strobes_) held += strobe.cycle > commit_cycle + 200;
+  if (held == 0) bench.fail(bench.stimulus, "strobes while the commit is pending", "none");
+
+  // COMMIT WHILE STOPPED
+  bench.phy[ref]->config().rate = 0;
+  bench.run(1000);
+  bench.write(SGT_CONTROL, 0);
+  bench.write(SGT_COMMAND, SGT_COMMAND_COMMIT);
+  expect_pending("COMMIT while stopped", false);
+  bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+  bench.set_latency_phase(bench.now << 8, next_latency);
+  const uint64_t apply_cycle = bench.cycle;
+  bench.stimulus += ", RUN cleared and COMMIT at now " + hex(bench.now);
+  expect_pending("run active again after a COMMIT while stopped", false);
+  bench.phy[ref]->config().rate = kRate10MHz;
+  bench.run(15000);
+  size_t applied = 0;
+  for (const StrobeSeen& strobe : bench.strobes_) applied += strobe.cycle > apply_cycle + next_latency;
+  if (applied == 0) bench.fail(bench.stimulus, "strobes after the applied commit", "none");
+  std::printf("strobes while the commit was pending %zu, after it applied %zu\n", held, applied);
+  traffic_check(bench, true);
+  bench.pass();
+}
+
 // Two scripted sources; the second is moved against the first in fine steps and the coincidence rate measured.
 void test_efficiency(Bench& bench) {
   const uint32_t hw = 16;
@@ -1884,6 +2003,7 @@ int main(int argc, char** argv) {
       {"run_start", test_run_start},
       {"reset", test_reset},
       {"apb", test_apb},
+      {"apb_limits", test_apb_limits},
       {"efficiency", test_efficiency},
   };
   auto found = tests.find(test);
