@@ -29,3 +29,7 @@ export PLACE_DENSITY    = 0.60
 
 # The capture queue, release log and pin queue are small flop arrays of up to 4,864 bits.
 export SYNTH_MEMORY_MAX_BITS = 8192
+
+# Flat synthesis of the whole core spends most of an hour in ABC, so units are mapped one by one.
+export SYNTH_HIERARCHICAL     = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 500
