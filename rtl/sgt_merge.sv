@@ -133,6 +133,8 @@ module sgt_merge
   logic window_next_valid;
   logic window_cutoff_valid;
   sgt_time_t window_cutoff[NUM_SOURCES];
+  logic [NUM_SOURCES-1:0] window_head_cutoff_valid;
+  sgt_time_t window_head_cutoff[NUM_SOURCES];
 
   logic pin_room;
   logic [PIN_TAG_W:0] pin_count;
@@ -140,17 +142,20 @@ module sgt_merge
   fifo_seq_t pin_head_range[NUM_SOURCES];
   pin_tag_t pin_alloc_tag;
 
-  sgt_time_t front_time;
-  logic front_known;
-  logic front_loaded;
+  sgt_time_t candidate_time;
+  logic candidate_known;
+  sgt_time_t candidate_q;  // frontier without a loaded reference
+  logic candidate_valid_q;
+  logic candidate_ahead;
+  logic frontier_update;
+  sgt_time_t frontier_d;
   sgt_time_t frontier_q;
+  logic frontier_valid_q;
   sgt_time_t retire_q;
   sgt_time_t low_water_q;  // min(reference watermark, horizon)
   logic low_water_valid_q;
-  sgt_time_t alt_base_q;
-  logic alt_base_valid_q;
-  sgt_time_t alt_cutoff_q[NUM_SOURCES];
-  logic alt_cutoff_valid_q;
+  sgt_time_t frontier_cutoff_q[NUM_SOURCES];  // frontier - hwmax
+  logic frontier_cutoff_valid_q;
 
   logic [1:0] discard_q[NUM_SOURCES];
   logic skipped_q;
@@ -158,7 +163,6 @@ module sgt_merge
   // REFERENCE SOURCE VIEW
   logic ref_late;
   logic ref_head_valid;
-  sgt_time_t ref_head_stamp;
   logic ref_fifo_empty;
   sgt_time_t ref_watermark;
   logic ref_watermark_valid;
@@ -167,7 +171,6 @@ module sgt_merge
 
   assign ref_late = horizon_merge_late_i[cfg_ref_source_i];
   assign ref_head_valid = fifo_merge_head_valid_i[cfg_ref_source_i][0];
-  assign ref_head_stamp = fifo_merge_head_i[cfg_ref_source_i][0].prim.stamp;
   assign ref_fifo_empty = fifo_merge_empty_i[cfg_ref_source_i];
   assign ref_watermark = fifo_merge_watermark_i[cfg_ref_source_i];
   assign ref_watermark_valid = fifo_merge_watermark_valid_i[cfg_ref_source_i];
@@ -284,38 +287,27 @@ module sgt_merge
   end
 
   // FRONTIER
-  // Loaded references come first. A late reference source hands the frontier to the horizon, and
-  // an undelivered reference-source head freezes it.
+  // Without a loaded reference the frontier follows the horizon while the reference source is
+  // late, and min(reference watermark, horizon) while its FIFO is empty. This candidate is
+  // registered and moves the frontier only forward.
   always_comb begin
-    front_time   = frontier_q;
-    front_known  = 1'b0;
-    front_loaded = 1'b0;
-    if (ref_valid_q) begin
-      front_time   = ref_stamp_q;
-      front_known  = 1'b1;
-      front_loaded = 1'b1;
-    end else if (!queue_empty) begin
-      front_time   = queue_head_stamp;
-      front_known  = 1'b1;
-      front_loaded = 1'b1;
-    end else if (ref_late) begin
-      front_time  = horizon_merge_time_i;
-      front_known = horizon_merge_valid_i;
-    end else if (ref_head_valid) begin
-      front_time  = ref_head_stamp;
-      front_known = 1'b1;
+    candidate_time  = horizon_merge_time_i;
+    candidate_known = 1'b0;
+    if (ref_late) begin
+      candidate_known = horizon_merge_valid_i;
     end else if (ref_fifo_empty) begin
-      front_time  = low_water_q;
-      front_known = low_water_valid_q;
+      candidate_time  = low_water_q;
+      candidate_known = low_water_valid_q;
     end
   end
 
+  // Watermarks and horizon of the previous run are still visible in the cycle of run start.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       low_water_q <= '0;
       low_water_valid_q <= 1'b0;
     end else begin
-      low_water_valid_q <= ref_watermark_valid || horizon_merge_valid_i;
+      low_water_valid_q <= (ref_watermark_valid || horizon_merge_valid_i) && !run_start_i;
       if (ref_watermark_valid && horizon_merge_valid_i) begin
         low_water_q <= time_after(ref_watermark, horizon_merge_time_i) ? horizon_merge_time_i :
             ref_watermark;
@@ -329,11 +321,43 @@ module sgt_merge
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      candidate_q <= '0;
+      candidate_valid_q <= 1'b0;
+    end else if (run_start_i) begin
+      candidate_valid_q <= 1'b0;
+    end else begin
+      candidate_q <= candidate_time;
+      candidate_valid_q <= candidate_known;
+    end
+  end
+
+  // Loaded references passed the skip compare against the frontier, so they take it without a
+  // compare. A valid reference-source head holds the frontier in the cycle it is loaded or
+  // skipped, so that the candidate cannot overtake a reference loaded in that cycle.
+  assign candidate_ahead = !frontier_valid_q || time_after(candidate_q, frontier_q);
+  assign frontier_update = ref_valid_q || !queue_empty ||
+      (!ref_head_valid && candidate_valid_q && candidate_ahead);
+
+  always_comb begin
+    if (ref_valid_q) begin
+      frontier_d = ref_stamp_q;
+    end else if (!queue_empty) begin
+      frontier_d = queue_head_stamp;
+    end else begin
+      frontier_d = candidate_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       frontier_q <= '0;
+      frontier_valid_q <= 1'b0;
     end else if (run_start_i) begin
       frontier_q <= '0;
-    end else if (front_known) begin
-      frontier_q <= front_time;
+      frontier_valid_q <= 1'b0;
+    end else if (frontier_update) begin
+      frontier_q <= frontier_d;
+      frontier_valid_q <= 1'b1;
     end
   end
 
@@ -348,21 +372,16 @@ module sgt_merge
   // DISCARD CUTOFF WITHOUT A LOADED REFERENCE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alt_base_q <= '0;
-      alt_base_valid_q <= 1'b0;
-      alt_cutoff_valid_q <= 1'b0;
+      frontier_cutoff_valid_q <= 1'b0;
       for (int s = 0; s < NUM_SOURCES; s++) begin
-        alt_cutoff_q[s] <= '0;
+        frontier_cutoff_q[s] <= '0;
       end
     end else if (run_start_i) begin
-      alt_base_valid_q   <= 1'b0;
-      alt_cutoff_valid_q <= 1'b0;
+      frontier_cutoff_valid_q <= 1'b0;
     end else begin
-      alt_base_q <= front_time;
-      alt_base_valid_q <= front_known && !front_loaded;
-      alt_cutoff_valid_q <= alt_base_valid_q;
+      frontier_cutoff_valid_q <= frontier_valid_q;
       for (int s = 0; s < NUM_SOURCES; s++) begin
-        alt_cutoff_q[s] <= alt_base_q - TIME_W'(cfg_half_width_max_i[s]);
+        frontier_cutoff_q[s] <= frontier_q - TIME_W'(cfg_half_width_max_i[s]);
       end
     end
   end
@@ -370,13 +389,17 @@ module sgt_merge
   // WINDOWS
   assign window_next_valid = ref_valid_q && !recompute_q;
   assign window_cutoff_valid = !settings_change && !recompute_q &&
-      (ref_valid_q || (alt_cutoff_valid_q && queue_empty));
+      (ref_valid_q || (frontier_cutoff_valid_q && queue_empty));
 
+  // The reference source skips every head below the frontier, because other sources may already
+  // have discarded entries in its window. Its loaded entries keep the cutoff of the others.
   always_comb begin
     for (int s = 0; s < NUM_SOURCES; s++) begin
       window_reference[s] = (SOURCE_W'(s) == cfg_ref_source_i);
       window_need_head[s] = window_reference[s] && !ref_valid_q && queue_empty;
-      window_cutoff[s] = ref_valid_q ? ref_cutoff_q[s] : alt_cutoff_q[s];
+      window_cutoff[s] = ref_valid_q ? ref_cutoff_q[s] : frontier_cutoff_q[s];
+      window_head_cutoff[s] = window_reference[s] ? frontier_q : window_cutoff[s];
+      window_head_cutoff_valid[s] = window_reference[s] ? frontier_valid_q : window_cutoff_valid;
     end
   end
 
@@ -405,6 +428,8 @@ module sgt_merge
         .need_head_i           (window_need_head[s]),
         .cutoff_valid_i        (window_cutoff_valid),
         .cutoff_i              (window_cutoff[s]),
+        .head_cutoff_valid_i   (window_head_cutoff_valid[s]),
+        .head_cutoff_i         (window_head_cutoff[s]),
         .ready_o               (window_ready[s]),
         .late_o                (window_late[s]),
         .truncated_o           (window_truncated[s]),

@@ -27,6 +27,8 @@ module sgt_merge_window
     input  logic                           need_head_i,
     input  logic                           cutoff_valid_i,
     input  sgt_time_t                      cutoff_i,
+    input  logic                           head_cutoff_valid_i,
+    input  sgt_time_t                      head_cutoff_i,
     output logic                           ready_o,
     output logic                           late_o,
     output logic                           truncated_o,
@@ -89,8 +91,8 @@ module sgt_merge_window
   // HEAD COMPARES
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      head_old[k] = fifo_head_valid_i[k] && cutoff_valid_i &&
-          time_after(cutoff_i, fifo_head_i[k].prim.stamp);
+      head_old[k] = fifo_head_valid_i[k] && head_cutoff_valid_i &&
+          time_after(head_cutoff_i, fifo_head_i[k].prim.stamp);
     end
   end
 

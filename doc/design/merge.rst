@@ -46,7 +46,7 @@ Ports
    * - ``merge_fifo_retire_o``
      - Frontier minus 768 fine steps, for gap retirement
    * - ``merge_horizon_frontier_o``
-     - Time of the next reference to be started
+     - Time of the next reference to be started, never moving back
    * - ``merge_coinc_valid_o``, ``merge_coinc_ref_time_o``, ``merge_coinc_tag_o``
      - Started reference, one cycle after the start decision
    * - ``merge_coinc_window_o[s]``
@@ -56,7 +56,7 @@ Ports
    * - ``merge_ctrl_discard_o[s]``
      - Entries popped without loading in the previous cycle
    * - ``merge_ctrl_ref_skipped_o``
-     - One reference-source entry discarded in the previous cycle
+     - One reference-source entry discarded (a skipped reference) in the previous cycle
 
 The FIFO read side is expected to show the oldest committed unpopped entries on its heads in every
 cycle (valid bits as a prefix), and its committed watermark and empty flag must describe the same
@@ -89,29 +89,37 @@ next one, so nine or more references inside one half-width start one per cycle.
 Discard and frontier
 --------------------
 
-With a reference loaded, the discard cutoff of source s is ``T - hwmax_s``. Without one, the merge
-uses a base time registered from the frontier logic and subtracts ``hwmax_s`` one cycle later:
+The frontier is a register that only moves forward in the modular order of time. While the
+next-reference register or the reference queue holds a reference, the frontier takes the time of the
+oldest one. Otherwise a candidate is registered from the table below, and one cycle later it replaces
+the frontier only if it is later. In a cycle in which the reference-source FIFO shows a valid head,
+the frontier keeps its value, because that head is loaded or skipped in the same cycle.
 
 .. list-table::
    :header-rows: 1
 
    * - Condition, first match
-     - Frontier and discard base
-   * - Next-reference register or reference queue holds a reference
-     - Its time
+     - Frontier candidate
    * - Reference source late
-     - Horizon
-   * - Reference-source FIFO head valid
-     - Head time
+     - Horizon, none while the horizon is invalid
    * - Reference-source FIFO empty
      - min(reference watermark, horizon)
    * - Otherwise
-     - Unchanged, no discard
+     - None
 
-The reference source discards at most one entry per cycle, and each discarded entry gives one
-``merge_ctrl_ref_skipped_o`` pulse and also counts as a discard. When the reference source is late
-and its unloaded entries lie between ``horizon - hwmax_ref`` and the horizon, they still start, and
-entries of other sources older than ``horizon - hwmax_s`` may already have been discarded for them.
+When every enabled source is late the horizon is invalid, so the frontier keeps its value.
+
+With a reference loaded, the discard cutoff of source s is ``T - hwmax_s``. Without one, it is the
+frontier minus ``hwmax_s``, registered one cycle after the frontier. No reference that can still
+start lies below the frontier, so no entry that such a reference needs is discarded.
+
+A reference-source head with a time below the frontier is never loaded. This happens when a late
+reference source commits primitives older than the horizon, and other sources may already have
+discarded entries in their windows. Such a head is discarded and counted as a skipped reference.
+Every loaded reference therefore lies at or after the frontier. The reference source discards at
+most one entry per cycle, and each discarded entry gives one ``merge_ctrl_ref_skipped_o`` pulse and
+also counts as a discard. Entries already in the reference-source window are dropped with the cutoff
+of the other sources, because they may lie in the window of the next reference.
 
 Settings and run start
 ----------------------
@@ -119,8 +127,9 @@ Settings and run start
 A change of any half-width, maximum half-width or threshold blocks starts in the cycle of the
 change and the cycle after, while the window flags and the bounds of the next reference are
 recomputed. Run start clears the windows, the reference queue, the next-reference and start
-registers, the pins and the sequence counters. The reference source select must be stable during
-a run.
+registers, the pins, the sequence counters and the frontier. Watermarks and horizon seen in the cycle
+of run start belong to the previous run and are not used. Until the frontier is set again, no head
+is skipped and no source discards. The reference source select must be stable during a run.
 
 Timing
 ------
@@ -128,4 +137,5 @@ Timing
 The longest path runs from the bound registers through one 48-bit compare per window entry, the
 16-source readiness AND and the enables of the start, next-reference and pin registers.
 ``merge_fifo_pop_o`` leaves after one compare and the load arithmetic, so the FIFO should use it
-in a short path.
+in a short path. The frontier register is fed by one compare of the registered candidate against the
+frontier and a mux, and loaded references take it without a compare.

@@ -30,6 +30,11 @@ module sgt_merge_checker
     input logic [NUM_SOURCES-1:0] merge_coinc_late_o,
     input logic [NUM_SOURCES-1:0] merge_coinc_truncated_o,
     input logic [1:0] merge_ctrl_discard_o[NUM_SOURCES],
+    input logic merge_ctrl_ref_skipped_o,
+    input sgt_time_t merge_horizon_frontier_o,
+    input logic frontier_valid,
+    input logic ref_valid,
+    input sgt_time_t ref_stamp,
     input logic [PIN_TAG_W:0] pin_count,
     input logic [PIN_DEPTH-1:0] pin_used,
     input fifo_seq_t pin_range[PIN_DEPTH][NUM_SOURCES],
@@ -75,6 +80,37 @@ module sgt_merge_checker
   a_start_order :
   assert property (merge_coinc_valid_o && last_valid_q |-> !time_after(
       last_time_q, merge_coinc_ref_time_o
+  ));
+
+  // FRONTIER
+  logic      frontier_valid_q;
+  sgt_time_t frontier_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frontier_valid_q <= 1'b0;
+      frontier_q <= '0;
+    end else begin
+      frontier_valid_q <= frontier_valid;
+      frontier_q <= merge_horizon_frontier_o;
+    end
+  end
+
+  a_frontier_forward :
+  assert property (run_settled_q && !run_start_i && frontier_valid_q |->
+                   frontier_valid && !time_after(
+      frontier_q, merge_horizon_frontier_o
+  ));
+
+  // The frontier of the output cycle is checked, which is at least that of the start decision.
+  a_start_at_frontier :
+  assert property (merge_coinc_valid_o |-> frontier_valid && !time_after(
+      merge_horizon_frontier_o, merge_coinc_ref_time_o
+  ));
+
+  a_next_reference_at_frontier :
+  assert property (ref_valid && frontier_valid |-> !time_after(
+      merge_horizon_frontier_o, ref_stamp
   ));
 
   // START ONLY WHEN COMPLETE
@@ -211,6 +247,9 @@ module sgt_merge_checker
   c_back_to_back :
   cover property (merge_coinc_valid_o [* 4]);
 
+  c_reference_skipped :
+  cover property (merge_ctrl_ref_skipped_o && frontier_valid);
+
   c_pins_full :
   cover property (pin_count == (PIN_TAG_W + 1)'(PIN_DEPTH));
 
@@ -245,6 +284,11 @@ bind sgt_merge sgt_merge_checker #(
     .merge_coinc_late_o          (merge_coinc_late_o),
     .merge_coinc_truncated_o     (merge_coinc_truncated_o),
     .merge_ctrl_discard_o        (merge_ctrl_discard_o),
+    .merge_ctrl_ref_skipped_o    (merge_ctrl_ref_skipped_o),
+    .merge_horizon_frontier_o    (merge_horizon_frontier_o),
+    .frontier_valid              (frontier_valid_q),
+    .ref_valid                   (ref_valid_q),
+    .ref_stamp                   (ref_stamp_q),
     .pin_count                   (pin_count),
     .pin_used                    (u_pins.used_q),
     .pin_range                   (u_pins.range_q),
