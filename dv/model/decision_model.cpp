@@ -39,7 +39,17 @@ void DecisionModel::run_start(uint64_t preset_coarse, uint64_t cycle) {
     last_commit_cycle_[s] = cycle;
     gap_open_[s] = false;
     late_[s] = false;
+    commit_cycle_[s].clear();
+    commit_late_[s].clear();
   }
+  frontier_start_ = cycle;
+  frontier_base_ = (preset_coarse << 8) & kDecisionTimeMask;
+  frontier_low_ = frontier_base_;
+  frontier_high_ = frontier_base_;
+  horizon_ = frontier_base_;
+  frontier_low_history_.clear();
+  frontier_high_history_.clear();
+  horizon_history_.clear();
 }
 
 bool DecisionModel::watermark_valid(int source, uint64_t cycle) const {
@@ -76,7 +86,11 @@ void DecisionModel::commit(int source, const std::vector<DecisionPrim>& prims,
   watermark_[source] = mark;
   history_[source].push_back({cycle, mark});
   last_commit_cycle_[source] = cycle;
-  for (const DecisionPrim& prim : prims) committed_[source].push_back(prim);
+  for (const DecisionPrim& prim : prims) {
+    committed_[source].push_back(prim);
+    commit_cycle_[source].push_back(cycle);
+    commit_late_[source].push_back(late_[source]);
+  }
 }
 
 void DecisionModel::abort(int source, uint64_t now_coarse, uint64_t cycle) {
@@ -96,8 +110,30 @@ void DecisionModel::tick(uint64_t now_coarse, uint64_t cycle) {
     int64_t age = decision_time_diff(now_coarse << 8, watermark_[s]);
     if (!valid || age > static_cast<int64_t>(settings_.late_timeout[s]) * 256) {
       late_[s] = true;
-      episodes_[s].push_back({cycle, watermark_[s], valid, false, 0});
+      episodes_[s].push_back({cycle, watermark_[s], valid, false, 0, 0});
     }
+  }
+
+  // Frontier bounds
+  const int ref = settings_.ref_source;
+  bool any = false;
+  uint64_t horizon = 0;
+  for (int s = 0; s < settings_.num_sources; ++s) {
+    if (s == ref || !((settings_.enable >> s) & 1u) || late_[s]) continue;
+    if (!any || decision_time_diff(watermark_[s], horizon) < 0) horizon = watermark_[s];
+    any = true;
+  }
+  if (any) horizon_ = horizon;
+  if (late_[ref]) {
+    if (any && decision_time_diff(horizon, frontier_high_) > 0) frontier_high_ = horizon;
+    if (any && decision_time_diff(horizon, frontier_low_) > 0) frontier_low_ = horizon;
+  } else if (decision_time_diff(watermark_[ref], frontier_high_) > 0) {
+    frontier_high_ = watermark_[ref];
+  }
+  while (frontier_low_history_.size() + frontier_start_ <= cycle) {
+    frontier_low_history_.push_back(frontier_low_);
+    frontier_high_history_.push_back(frontier_high_);
+    horizon_history_.push_back(horizon_);
   }
 }
 
@@ -105,7 +141,108 @@ void DecisionModel::rejoin(int source, uint64_t boundary) {
   if (!late_[source] || episodes_[source].empty()) return;
   episodes_[source].back().rejoined = true;
   episodes_[source].back().rejoin_boundary = boundary;
+  episodes_[source].back().rejoin_cycle = last_commit_cycle_[source];
   late_[source] = false;
+}
+
+// FRONTIER
+
+uint64_t DecisionModel::frontier_low(uint64_t cycle) const {
+  if (cycle < frontier_start_ || frontier_low_history_.empty()) return frontier_base_;
+  size_t index = static_cast<size_t>(cycle - frontier_start_);
+  if (index >= frontier_low_history_.size()) return frontier_low_history_.back();
+  return frontier_low_history_[index];
+}
+
+bool DecisionModel::frontier_high(uint64_t cycle, uint64_t* high) const {
+  if (cycle < frontier_start_) {
+    *high = frontier_base_;
+    return true;
+  }
+  size_t index = static_cast<size_t>(cycle - frontier_start_);
+  if (index >= frontier_high_history_.size()) return false;
+  *high = frontier_high_history_[index];
+  return true;
+}
+
+// The merge may still follow the horizon for a few cycles after a rejoin.
+bool DecisionModel::frontier_high_late(uint64_t rejoin, uint64_t* high) const {
+  if (!frontier_high(rejoin, high)) return false;
+  for (uint64_t c = rejoin; c <= rejoin + kDecisionFrontierMargin; ++c) {
+    if (c < frontier_start_) continue;
+    size_t index = static_cast<size_t>(c - frontier_start_);
+    if (index >= horizon_history_.size()) return false;
+    if (decision_time_diff(horizon_history_[index], *high) > 0) *high = horizon_history_[index];
+  }
+  return true;
+}
+
+// A watermark no later than the one declared late cannot pass the frontier, which moves to the
+// other sources' horizon at the declaration.
+DecisionRejoin DecisionModel::ref_rejoin_due(uint64_t cycle) const {
+  const int ref = settings_.ref_source;
+  if (!late_[ref] || episodes_[ref].empty()) return DecisionRejoin::kNo;
+  const uint64_t mark = watermark_[ref];
+  if (!watermark_valid(ref, cycle)) return DecisionRejoin::kNo;
+  if (decision_time_diff(mark, episodes_[ref].back().watermark) <= 0) return DecisionRejoin::kNo;
+  uint64_t before = cycle >= kDecisionFrontierMargin ? cycle - kDecisionFrontierMargin : 0;
+  if (decision_time_diff(mark, frontier_low(before)) <= 0) return DecisionRejoin::kNo;
+  uint64_t high = 0;
+  if (frontier_high(cycle, &high) && decision_time_diff(mark, high) > 0) {
+    return DecisionRejoin::kYes;
+  }
+  return DecisionRejoin::kUnclear;
+}
+
+// A reference is skipped when the frontier passed it before the reference source took part
+// again, at its commit or while the source stayed late.
+DecisionReferenceFate DecisionModel::reference_fate(size_t index) const {
+  const int ref = settings_.ref_source;
+  DecisionReferenceFate fate{};
+  fate.time = committed_[ref][index].time;
+  fate.commit_cycle = commit_cycle_[ref][index];
+  fate.late_at_commit = commit_late_[ref][index];
+  const uint64_t t = fate.time;
+  const uint64_t c = fate.commit_cycle;
+  const uint64_t margin = kDecisionFrontierMargin;
+
+  if (fate.late_at_commit) {
+    uint64_t rejoin = UINT64_MAX;
+    for (const DecisionLateEpisode& episode : episodes_[ref]) {
+      if (episode.declared_cycle > c) break;
+      rejoin = episode.rejoined ? episode.rejoin_cycle : UINT64_MAX;
+    }
+    fate.rejoin_frame = rejoin == c;
+    uint64_t until = rejoin == UINT64_MAX ? rejoin : (rejoin >= margin ? rejoin - margin : 0);
+    uint64_t low = frontier_low(until);
+    uint64_t high = 0;
+    if (decision_time_diff(t, low) < 0) {
+      fate.skipped = true;
+    } else if (rejoin == UINT64_MAX || !frontier_high_late(rejoin, &high) ||
+               decision_time_diff(t, high) < 0) {
+      fate.unclear = true;
+    }
+    return fate;
+  }
+
+  if (decision_time_diff(t, frontier_low(c >= margin ? c - margin : 0)) < 0) {
+    fate.skipped = true;
+    return fate;
+  }
+
+  // Still waiting when the reference source is declared late
+  for (const DecisionLateEpisode& episode : episodes_[ref]) {
+    if (episode.declared_cycle <= c) continue;
+    uint64_t ready = 0;
+    for (int s = 0; s < settings_.num_sources; ++s) {
+      if (!((settings_.enable >> s) & 1u)) continue;
+      uint64_t at = ready_cycle(s, decision_time_add(t, settings_.half_width[s]));
+      if (at != UINT64_MAX) ready = std::max(ready, at);
+    }
+    if (ready + margin >= episode.declared_cycle) fate.unclear = true;
+    break;
+  }
+  return fate;
 }
 
 // First commit cycle at which the source's watermark passed the given time.
@@ -147,8 +284,9 @@ bool DecisionModel::overlaps_gap(int source, uint64_t low, uint64_t high) const 
 
 // DECISIONS
 
-std::vector<DecisionResult> DecisionModel::decide(DecisionCounts* counts,
-                                                 const DecisionTruncationChoice* choice) const {
+std::vector<DecisionResult> DecisionModel::decide(
+    DecisionCounts* counts, const DecisionTruncationChoice* choice,
+    std::vector<DecisionReferenceFate>* fates) const {
   std::vector<DecisionResult> results;
   const int ref = settings_.ref_source;
   const std::vector<DecisionPrim>& refs = committed_[ref];
@@ -157,6 +295,13 @@ std::vector<DecisionResult> DecisionModel::decide(DecisionCounts* counts,
   std::array<uint32_t, kDecisionConditions> prescale_count{};
 
   for (size_t i = 0; i < refs.size(); ++i) {
+    DecisionReferenceFate fate = reference_fate(i);
+    if (fates != nullptr) fates->push_back(fate);
+    if (fate.skipped || fate.unclear) {
+      if (counts != nullptr) ++(fate.skipped ? counts->skipped : counts->skip_unclear);
+      continue;
+    }
+    const size_t started = results.size();
     DecisionResult result;
     const uint64_t t = refs[i].time;
     result.ref_time = t;
@@ -195,7 +340,8 @@ std::vector<DecisionResult> DecisionModel::decide(DecisionCounts* counts,
           first_max = std::min(first_max, i);
         }
         first = first_min;
-        int32_t given = (choice != nullptr && i < choice->size()) ? (*choice)[i][s] : -1;
+        int32_t given =
+            (choice != nullptr && started < choice->size()) ? (*choice)[started][s] : -1;
         if (given >= 0) {
           bool legal = false;
           for (size_t k = first_min; k <= first_max; ++k) {

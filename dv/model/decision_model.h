@@ -87,6 +87,8 @@ struct DecisionCounts {
   uint64_t all_prescaled = 0;
   uint64_t candidates = 0;
   uint64_t inhibited = 0;
+  uint64_t skipped = 0;
+  uint64_t skip_unclear = 0;
 };
 
 // One late declaration of a source, with the first reference time that sees it rejoined. A
@@ -100,6 +102,24 @@ struct DecisionLateEpisode {
   bool watermark_valid;
   bool rejoined;
   uint64_t rejoin_boundary;
+  uint64_t rejoin_cycle;
+};
+
+// The merge frontier is bracketed per cycle: from below by the horizon of the other sources while
+// the reference source is late, from above by the running maximum of that horizon while it is late
+// and of the reference source's watermark while it is not. A reference closer to a bound than the
+// margin allows is not called.
+constexpr uint64_t kDecisionFrontierMargin = 64;  // cycles of horizon and merge pipeline
+
+enum class DecisionRejoin { kNo, kYes, kUnclear };
+
+struct DecisionReferenceFate {
+  uint64_t time;
+  uint64_t commit_cycle;
+  bool late_at_commit;  // committed while the reference source was late
+  bool rejoin_frame;    // committed by the frame that rejoined the reference source
+  bool skipped;
+  bool unclear;
 };
 
 // Source FIFOs as the decision path sees them, and the reference decisions that follow.
@@ -120,6 +140,12 @@ class DecisionModel {
   void rejoin(int source, uint64_t boundary);
   bool is_late(int source) const { return late_[source]; }
 
+  // Merge frontier bounds, and whether the reference source's last commit rejoins it
+  uint64_t frontier_low(uint64_t cycle) const;
+  bool frontier_high(uint64_t cycle, uint64_t* high) const;
+  bool frontier_high_late(uint64_t rejoin, uint64_t* high) const;
+  DecisionRejoin ref_rejoin_due(uint64_t cycle) const;
+
   uint64_t watermark(int source) const { return watermark_[source]; }
   bool watermark_valid(int source, uint64_t cycle) const;
   const std::vector<DecisionPrim>& committed(int source) const { return committed_[source]; }
@@ -132,14 +158,17 @@ class DecisionModel {
   // Without a choice, a truncated source uses its oldest eight in-window entries (the reference
   // source slides forward to keep the reference itself). With a choice, any eight consecutive
   // in-window entries are legal, and the flags follow the eight given.
+  // References that must be skipped are left out of the results and counted.
   std::vector<DecisionResult> decide(DecisionCounts* counts,
-                                     const DecisionTruncationChoice* choice = nullptr) const;
+                                     const DecisionTruncationChoice* choice = nullptr,
+                                     std::vector<DecisionReferenceFate>* fates = nullptr) const;
 
  private:
   bool seen_late(int source, uint64_t ref_time, bool* ambiguous) const;
   uint64_t ready_cycle(int source, uint64_t limit) const;
   bool overlaps_gap(int source, uint64_t low, uint64_t high) const;
   void open_gap(int source, uint64_t now_coarse, uint64_t cycle);
+  DecisionReferenceFate reference_fate(size_t index) const;
 
   DecisionSettings settings_;
   std::array<std::vector<DecisionPrim>, kDecisionSources> committed_;
@@ -150,6 +179,16 @@ class DecisionModel {
   std::array<uint64_t, kDecisionSources> last_commit_cycle_{};
   std::array<bool, kDecisionSources> gap_open_{};
   std::array<bool, kDecisionSources> late_{};
+  std::array<std::vector<uint64_t>, kDecisionSources> commit_cycle_;
+  std::array<std::vector<bool>, kDecisionSources> commit_late_;
+  uint64_t frontier_start_ = 0;
+  uint64_t frontier_base_ = 0;
+  uint64_t frontier_low_ = 0;
+  uint64_t frontier_high_ = 0;
+  std::vector<uint64_t> frontier_low_history_;
+  std::vector<uint64_t> frontier_high_history_;
+  uint64_t horizon_ = 0;
+  std::vector<uint64_t> horizon_history_;  // other sources only
 };
 
 std::string decision_hex(uint64_t value, int digits);

@@ -17,6 +17,8 @@ using sgt_model::DecisionCounts;
 using sgt_model::DecisionModel;
 using sgt_model::DecisionOutcome;
 using sgt_model::DecisionPrim;
+using sgt_model::DecisionReferenceFate;
+using sgt_model::DecisionRejoin;
 using sgt_model::DecisionResult;
 using sgt_model::DecisionSettings;
 using sgt_model::decision_hex;
@@ -86,6 +88,7 @@ struct Rejoin {
   uint64_t resume_cycle;
   int64_t boundary_rel;
   bool done;
+  bool on_rule;  // at the first commit whose watermark passes the frontier
 };
 
 enum class Phase { kIdle, kHeader, kWordA, kWordB, kHeartbeat, kHeartbeatData, kTrailer };
@@ -121,6 +124,10 @@ struct Plan {
   uint64_t frontier_from = 0;
   uint64_t frontier_to = 0;
   uint32_t expect_late_declared = 0;  // sources whose declaration and rejoin are checked
+  // The frame that holds this primitive waits before its heartbeat until the given cycle
+  int64_t stall_rel = -1;
+  uint64_t stall_until = 0;
+  bool check_frontier_bounds = false;  // never back, and within the model's bounds, all run
   // Minimum numbers of references the test must produce, so that it exercises what it is for
   int need_late = 0;
   int need_late_complete = 0;  // seen late with the window complete before the declaration
@@ -129,6 +136,9 @@ struct Plan {
   int need_edge_in = 0;
   int need_edge_out = 0;
   int64_t edge_offset = -1;
+  int need_skipped_late = 0;    // committed below the frontier while the reference source is late
+  int need_skipped_rejoin = 0;  // written before the declaration, skipped by the rejoining frame
+  int need_after_rejoin = 0;    // started after the reference source rejoined
 };
 
 struct Observed {
@@ -190,6 +200,8 @@ class Bench {
   std::array<uint32_t, kSources> rtl_declared_{};
   std::array<uint32_t, kSources> rtl_rejoined_{};
   uint64_t skipped_ = 0;
+  uint64_t stall_write_cycle_ = UINT64_MAX;
+  std::vector<uint64_t> frontier_trace_;
   uint64_t cycle_ = 0;
   std::string failure_;
   uint64_t backlog_committed_ = 0;
@@ -339,6 +351,10 @@ void Bench::drive_sources(uint64_t cycle, uint64_t now) {
             src.abort_frame = true;
           } else {
             write |= static_cast<uint16_t>(1u << s);
+            if (plan_.stall_rel >= 0 && s == plan_.settings.ref_source &&
+                entry.time == decision_time_add(base, plan_.stall_rel)) {
+              stall_write_cycle_ = cycle;
+            }
             wide_set(top_->rx_prim_i, kPrimBits * s, 16, entry.payload);
             wide_set(top_->rx_prim_i, kPrimBits * s + 16, kTimeBits, entry.time);
             src.frame.push_back(entry);
@@ -355,6 +371,12 @@ void Bench::drive_sources(uint64_t cycle, uint64_t now) {
         src.phase = Phase::kWordB;
         break;
       case Phase::kHeartbeat: {
+        if (plan_.stall_rel >= 0 && cycle < plan_.stall_until &&
+            std::any_of(src.frame.begin(), src.frame.end(), [&](const DecisionPrim& prim) {
+              return prim.time == decision_time_add(base, plan_.stall_rel);
+            })) {
+          break;
+        }
         int64_t mark = static_cast<int64_t>(cycle) * 256;
         if (!src.pending.empty()) mark = std::min(mark, src.pending.front().rel_time);
         src.watermark = held ? model_.watermark(s) : decision_time_add(base, mark);
@@ -383,12 +405,37 @@ void Bench::drive_sources(uint64_t cycle, uint64_t now) {
         } else {
           commit |= static_cast<uint16_t>(1u << s);
           if (fate == FrameFate::kSequenceGap) seq_gap |= static_cast<uint16_t>(1u << s);
+          bool was_late = model_.is_late(s);
           model_.commit(s, src.frame, src.watermark, fate == FrameFate::kSequenceGap, now, cycle);
+          DecisionRejoin due = DecisionRejoin::kNo;
+          if (s == plan_.settings.ref_source && was_late) due = model_.ref_rejoin_due(cycle);
+          if (due == DecisionRejoin::kUnclear) {
+            failure_ = "  stimulus: late reference source " + std::to_string(s) +
+                       " commits watermark " + decision_hex(src.watermark, 12) + " at cycle " +
+                       std::to_string(cycle) +
+                       "\n  expected (test plan): watermark clearly before or after the merge "
+                       "frontier\n  observed: within " +
+                       std::to_string(sgt_model::kDecisionFrontierMargin) +
+                       " cycles of horizon movement of it, the test cannot call the rejoin";
+          }
+          bool rejoined = false;
           for (Rejoin& rejoin : plan_.rejoins) {
-            if (!rejoin.done && rejoin.source == s && cycle >= rejoin.resume_cycle) {
-              model_.rejoin(s, decision_time_add(base, rejoin.boundary_rel));
-              rejoin.done = true;
-            }
+            if (rejoin.done || rejoin.source != s) continue;
+            bool now_due =
+                rejoin.on_rule ? due == DecisionRejoin::kYes : cycle >= rejoin.resume_cycle;
+            if (!now_due) continue;
+            model_.rejoin(s, decision_time_add(base, rejoin.boundary_rel));
+            rejoin.done = true;
+            rejoined = true;
+          }
+          if (s == plan_.settings.ref_source && was_late &&
+              (due == DecisionRejoin::kYes) != rejoined && failure_.empty()) {
+            failure_ = "  stimulus: late reference source " + std::to_string(s) +
+                       " commits watermark " + decision_hex(src.watermark, 12) + " at cycle " +
+                       std::to_string(cycle) + "\n  expected (test plan): rejoin " +
+                       (due == DecisionRejoin::kYes ? "by the rule" : "not by the rule") +
+                       "\n  observed: the plan " + (rejoined ? "rejoins" : "does not rejoin") +
+                       " the source here";
           }
         }
         src.phase = Phase::kIdle;
@@ -497,10 +544,33 @@ int Bench::compare() {
     }
   }
   DecisionCounts counts;
-  std::vector<DecisionResult> expected = model_.decide(&counts, &choice);
+  std::vector<DecisionReferenceFate> fates;
+  std::vector<DecisionResult> expected = model_.decide(&counts, &choice, &fates);
   const DecisionSettings& set = plan_.settings;
   const size_t n = std::min(expected.size(), observed_.size());
   const uint64_t base = (plan_.preset << 8) & sgt_model::kDecisionTimeMask;
+
+  // Skipped references
+  auto fate_text = [&](const DecisionReferenceFate& fate) {
+    uint64_t before = fate.commit_cycle >= sgt_model::kDecisionFrontierMargin
+                          ? fate.commit_cycle - sgt_model::kDecisionFrontierMargin
+                          : 0;
+    return "reference T=" + decision_hex(fate.time, 12) + " (run time " +
+           std::to_string(decision_time_diff(fate.time, base)) +
+           " fine steps) committed at cycle " +
+           std::to_string(fate.commit_cycle) +
+           (fate.late_at_commit ? " while the reference source is late" : "") +
+           (fate.rejoin_frame ? " by the frame that rejoins it" : "") + ", frontier at least " +
+           decision_hex(model_.frontier_low(before), 12) + " " +
+           std::to_string(sgt_model::kDecisionFrontierMargin) + " cycles earlier";
+  };
+  for (const DecisionReferenceFate& fate : fates) {
+    if (!fate.unclear) continue;
+    return fail("  stimulus: " + fate_text(fate) +
+                "\n  expected (test plan): every reference clearly above or below the merge "
+                "frontier while it waits\n  observed: too close to call, " +
+                std::to_string(counts.skip_unclear) + " such references");
+  }
 
   for (size_t i = 0; i < n; ++i) {
     const DecisionResult& e = expected[i];
@@ -516,9 +586,17 @@ int Bench::compare() {
                   " cycles of one, the test cannot call the late bit");
     }
     if (o.ref_time != e.ref_time) {
+      std::string skipped_note;
+      for (const DecisionReferenceFate& fate : fates) {
+        if (fate.skipped && fate.time == o.ref_time) {
+          skipped_note = "\n  the observed one is the skipped " + fate_text(fate);
+          break;
+        }
+      }
       return fail(head + "  expected: reference time " + decision_hex(e.ref_time, 12) +
                   "\n  observed: reference time " + decision_hex(o.ref_time, 12) +
-                  " at the coincidence output (cycle " + std::to_string(o.cycle) + ")");
+                  " at the coincidence output (cycle " + std::to_string(o.cycle) + ")" +
+                  skipped_note);
     }
     for (int s = 0; s < set.num_sources; ++s) {
       uint16_t bit = static_cast<uint16_t>(1u << s);
@@ -600,9 +678,18 @@ int Bench::compare() {
                 " references into the condition stage\n  expected: one outcome or candidate each\n" +
                 "  observed: " + std::to_string(cond_observed_.size()));
   }
-  if (skipped_ != 0) {
-    return fail("  stimulus: no reference skipped while the reference source is late\n"
-                "  expected: 0 skip pulses\n  observed: " + std::to_string(skipped_));
+  if (skipped_ != counts.skipped) {
+    std::string first;
+    for (const DecisionReferenceFate& fate : fates) {
+      if (fate.skipped) {
+        first = ", first " + fate_text(fate);
+        break;
+      }
+    }
+    return fail("  stimulus: " + std::to_string(fates.size()) + " reference primitives, " +
+                std::to_string(counts.skipped) + " of them below the merge frontier" + first +
+                "\n  expected: " + std::to_string(counts.skipped) +
+                " merge_ctrl_ref_skipped_o pulses\n  observed: " + std::to_string(skipped_));
   }
 
   // Per-condition counts from the observed outcomes
@@ -721,6 +808,51 @@ int Bench::compare() {
               expected.size(), counts.candidates, counts.no_match, counts.all_prescaled,
               counts.inhibited, with_late, late_complete, with_incomplete, with_truncated, edge_in,
               edge_out);
+  int skipped_late = 0;
+  int after_rejoin = 0;
+  int skipped_rejoin = 0;
+  const auto& ref_episodes = model_.late_episodes(set.ref_source);
+  for (const DecisionReferenceFate& fate : fates) {
+    if (fate.skipped && fate.late_at_commit && !fate.rejoin_frame) ++skipped_late;
+    if (fate.skipped || ref_episodes.empty() || !ref_episodes.back().rejoined) continue;
+    if (fate.commit_cycle > ref_episodes.back().rejoin_cycle) ++after_rejoin;
+  }
+  // Stalled primitives skipped by the rejoining frame
+  if (plan_.stall_rel >= 0) {
+    uint64_t stalled = decision_time_add(base, plan_.stall_rel);
+    for (const DecisionReferenceFate& fate : fates) {
+      int64_t offset = decision_time_diff(fate.time, stalled);
+      if (offset < 0 || offset >= 8 * kMaxFramePrims) continue;
+      if (!fate.skipped || !fate.rejoin_frame) continue;
+      for (const auto& episode : ref_episodes) {
+        if (stall_write_cycle_ < episode.declared_cycle && episode.rejoined &&
+            episode.rejoin_cycle == fate.commit_cycle) {
+          ++skipped_rejoin;
+        }
+      }
+    }
+  }
+  if (plan_.need_skipped_late != 0 || plan_.need_skipped_rejoin != 0 ||
+      plan_.need_after_rejoin != 0) {
+    std::printf("%" PRIu64 " skipped; %d committed below the frontier while late, %d stalled "
+                "since before the declaration and committed by the rejoining frame, %d started "
+                "after the rejoin\n",
+                counts.skipped, skipped_late, skipped_rejoin, after_rejoin);
+  }
+  if (skipped_late < plan_.need_skipped_late || skipped_rejoin < plan_.need_skipped_rejoin ||
+      after_rejoin < plan_.need_after_rejoin) {
+    return fail("  stimulus: test plan " + name_ + "\n  expected (test plan): at least " +
+                std::to_string(plan_.need_skipped_late) +
+                " references skipped after a commit below the frontier while the reference source "
+                "is late, " + std::to_string(plan_.need_skipped_rejoin) +
+                " skipped that were written before the declaration and committed by the frame "
+                "that rejoins, " + std::to_string(plan_.need_after_rejoin) +
+                " started after the rejoin\n  observed: " + std::to_string(skipped_late) + ", " +
+                std::to_string(skipped_rejoin) + " (first written at cycle " +
+                (stall_write_cycle_ == UINT64_MAX ? std::string("none")
+                                                  : std::to_string(stall_write_cycle_)) +
+                "), " + std::to_string(after_rejoin));
+  }
   if (late_complete < plan_.need_late_complete) {
     return fail("  stimulus: test plan " + name_ +
                 "\n  expected (test plan): at least " + std::to_string(plan_.need_late_complete) +
@@ -806,14 +938,17 @@ int Bench::run() {
 
     // Watchdog on decisions
     size_t committed = model_.committed(plan_.settings.ref_source).size();
-    if (observed_.size() != before || committed <= observed_.size()) last_progress_ = cycle_;
-    if (committed > observed_.size() && cycle_ > last_progress_ + kWatchdogCycles) {
+    size_t handled = observed_.size() + skipped_;
+    if (observed_.size() != before || committed <= handled) last_progress_ = cycle_;
+    if (committed > handled && cycle_ > last_progress_ + kWatchdogCycles) {
       return fail("  stimulus: " + std::to_string(committed) + " references committed\n" +
                   "  expected: a reference decided at least every " +
                   std::to_string(kWatchdogCycles) + " cycles while any is waiting\n" +
                   "  observed: none since cycle " + std::to_string(last_progress_) + ", " +
-                  std::to_string(observed_.size()) + " decided (watchdog)");
+                  std::to_string(observed_.size()) + " decided, " + std::to_string(skipped_) +
+                  " skipped (watchdog)");
     }
+    if (plan_.check_frontier_bounds) frontier_trace_.push_back(top_->frontier_o);
 
     if (plan_.check_frontier && cycle_ >= plan_.frontier_from && cycle_ < plan_.frontier_to) {
       uint64_t frontier = top_->frontier_o;
@@ -838,6 +973,39 @@ int Bench::run() {
                   ", other sources busy\n  expected: merge frontier advances with the horizon, by "
                   "at least " + std::to_string(span / 256 - 300) +
                   " cycles\n  observed: advanced by " + std::to_string(moved / 256) + " cycles");
+    }
+  }
+  if (plan_.check_frontier_bounds) {
+    const uint64_t margin = sgt_model::kDecisionFrontierMargin;
+    for (uint64_t c = 16; c < frontier_trace_.size(); ++c) {
+      uint64_t frontier = frontier_trace_[c];
+      uint64_t low = model_.frontier_low(c >= margin ? c - margin : 0);
+      uint64_t high = 0;
+      bool bounded = model_.frontier_high(c + 1, &high);
+      const auto& episodes = model_.late_episodes(plan_.settings.ref_source);
+      std::string stimulus =
+          "  stimulus: reference source " + std::to_string(plan_.settings.ref_source) +
+          (episodes.empty() ? std::string()
+                            : ", declared late at cycle " +
+                                  std::to_string(episodes.front().declared_cycle)) +
+          ", merge frontier at cycle " + std::to_string(c) + "\n";
+      if (decision_time_diff(frontier, frontier_trace_[c - 1]) < 0) {
+        cycle_ = c;
+        return fail(stimulus + "  expected: the frontier never moves back\n  observed: " +
+                    decision_hex(frontier_trace_[c - 1], 12) + " then " +
+                    decision_hex(frontier, 12));
+      }
+      if (decision_time_diff(frontier, low) < 0 ||
+          (bounded && decision_time_diff(frontier, high) > 0)) {
+        cycle_ = c;
+        return fail(stimulus + "  expected: at least " + decision_hex(low, 12) +
+                    " (horizon of the other sources " + std::to_string(margin) +
+                    " cycles earlier while the reference source is late), at most " +
+                    (bounded ? decision_hex(high, 12) : std::string("?")) +
+                    " (highest reference watermark so far, or other sources' horizon while the "
+                    "reference source is late)\n  observed: " +
+                    decision_hex(frontier, 12));
+      }
     }
   }
   for (int s = 0; s < kSources; ++s) {
@@ -1064,7 +1232,7 @@ bool build_plan(const std::string& test, Bench& bench) {
     plan.silences.push_back({x, 3000, 6000});
     plan.quiet.push_back({x, (3000 - 100) * 256, (6000 + 100) * 256});
     plan.quiet.push_back({ref, (6000 - 1000) * 256, (6000 + 1000) * 256});
-    plan.rejoins.push_back({x, 6000, 6000 * 256, false});
+    plan.rejoins.push_back({x, 6000, 6000 * 256, false, false});
     plan.expect_late_declared = 1u << x;
     plan.need_late = 20;
     return true;
@@ -1083,7 +1251,7 @@ bool build_plan(const std::string& test, Bench& bench) {
     plan.holds.push_back({y, 2900, 4800});
     plan.quiet.push_back({x, (3000 - 100) * 256, (6000 + 100) * 256});
     plan.quiet.push_back({ref, (6000 - 1000) * 256, (6000 + 1000) * 256});
-    plan.rejoins.push_back({x, 6000, 6000 * 256, false});
+    plan.rejoins.push_back({x, 6000, 6000 * 256, false, false});
     plan.expect_late_declared = 1u << x;
     plan.need_late = 20;
     plan.need_late_complete = 3;
@@ -1098,11 +1266,55 @@ bool build_plan(const std::string& test, Bench& bench) {
     set.late_timeout[ref] = 1000;
     plan.silences.push_back({ref, 2000, 10000});
     plan.quiet.push_back({ref, (2000 - 100) * 256, (10000 + 1000) * 256});
-    plan.rejoins.push_back({ref, 10000, (10000 + 500) * 256, false});
+    plan.rejoins.push_back({ref, 10000, (10000 + 500) * 256, false, false});
     plan.check_frontier = true;
     plan.frontier_from = 2000 + 1000 + 100;
     plan.frontier_to = 10000;
     plan.expect_late_declared = 1u << ref;
+    return true;
+  }
+
+  if (test == "ref_late_catchup") {
+    // The reference source holds its watermark, is declared late, and sends its backlog after
+    // the frontier has passed it. A quiet stretch separates the backlog from later references.
+    base_plan(bench, 0.1);
+    plan.traffic_end = 10000;
+    int ref = set.ref_source;
+    set.late_timeout[ref] = 300;
+    plan.holds.push_back({ref, 3000, 6000});
+    plan.quiet.push_back({ref, 2800 * 256, 3000 * 256});
+    plan.quiet.push_back({ref, 5500 * 256, 6900 * 256});
+    plan.rejoins.push_back({ref, 0, 6900 * 256, false, true});
+    plan.expect_late_declared = 1u << ref;
+    plan.check_frontier_bounds = true;
+    plan.need_skipped_late = 100;
+    plan.need_after_rejoin = 50;
+    return true;
+  }
+
+  if (test == "ref_late_rejoin") {
+    // A full frame of reference primitives is written and stalls before its heartbeat until long
+    // after the declaration, then commits with a watermark above the frontier. Fourteen of them
+    // keep the merge busy past the cycle in which the rejoin takes effect.
+    base_plan(bench, 0.1);
+    plan.traffic_end = 8000;
+    int ref = set.ref_source;
+    set.late_timeout[ref] = 300;
+    int64_t t0 = 3000 * 256 + static_cast<int64_t>(rng() % 256);
+    for (int k = 0; k < kMaxFramePrims; ++k) {
+      int64_t t = t0 + 8 * k;
+      plan.extra.push_back(
+          {ref, {t, static_cast<uint16_t>(rng()), static_cast<uint64_t>(t0 / 256 + 1)}});
+    }
+    plan.quiet.push_back({ref, 2800 * 256, t0});
+    plan.quiet.push_back({ref, t0 + 8 * kMaxFramePrims, 3900 * 256});
+    plan.stall_rel = t0;
+    plan.stall_until = 3800;
+    plan.rejoins.push_back({ref, 0, 3900 * 256, false, true});
+    plan.expect_late_declared = 1u << ref;
+    plan.check_frontier_bounds = true;
+    plan.need_skipped_rejoin = kMaxFramePrims;
+    plan.need_after_rejoin = 50;
     return true;
   }
 
