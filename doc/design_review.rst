@@ -2,7 +2,7 @@ Design review
 =============
 
 The plan was reviewed before design work by readers who had no part in it. They worked concrete cases
-through it and reported only faults they could show. A second reading of the plan added cases 12 to 15.
+through it and reported only faults they could show. A second reading of the plan added cases 12 to 15, and the protocol model added case 16.
 Each row gives the failing case, its severity, the change made, and the test or run that covers it. A
 row without a test says so.
 
@@ -117,3 +117,10 @@ row without a test says so.
      - medium
      - After a drop with nothing pending the projection takes the exact state.
      - not built yet (emulators); the rule is in the specification
+   * - 16
+     - The Murphi model of the watermark protocol: the reference source goes late, the frontier becomes
+       the horizon and the other sources discard below it. The reference source then commits old
+       references, the frontier falls back and a reference starts without the discarded entries.
+     - high
+     - The frontier never moves back, and a reference committed below it is skipped and counted.
+     - decision bench: ``ref_late_catchup``, ``ref_late_rejoin``; ``make model``

@@ -53,7 +53,8 @@ Tests
    * - ``decision``
      - ``burst9_ref``, ``burst64_ref``, ``burst9_other``, ``burst64_other``, ``hw_pending``,
        ``quiet_ref``, ``backlog``, ``edge_hw0``, ``edge_hw1``, ``edge_hw768``, ``wrap``, ``gaps``,
-       ``late``, ``late_invalid``, ``dead_ref``, ``random``, ``random_inhibit``, ``random_all``
+       ``late``, ``late_invalid``, ``dead_ref``, ``ref_late_catchup``, ``ref_late_rejoin``,
+       ``random``, ``random_inhibit``, ``random_all``
    * - ``top``
      - ``latency_192``, ``latency_9600``, ``latency_9600_arrival``, ``bursts``, ``bursts_9600``,
        ``bursts_equal``, ``min_latency``, ``reset``, ``run_start``, ``accept_all_free``,
