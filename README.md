@@ -73,6 +73,9 @@ the slow corner. `make model` runs the Murphi model of the watermark protocol (r
   release checks are tied off, and `choke_i`, `error_i` and `eb_release_i` are unused.
 - The special trigger generator (periodic, random, calibration, spill, scaler, choke and error
   announcements) is not built. `calib_pulse_o` is tied low and the spill inputs are unused.
+- The LATE_TIMEOUT floor of 192 cycles is below the watermark lag of up to 237 cycles measured with
+  64-primitive bursts on top of the 10 MHz load (`top bursts`), so a source that sends such bursts
+  needs a larger timeout than the floor.
 - A COMMIT while the run is active stays pending, because the spill-boundary switch is not built.
   Settings change only with the run stopped.
 - Statistics banks, their ready flag and the latched spill counters are not built. Counters are live
