@@ -462,7 +462,7 @@ module sgt_link_rx
         end
       end
 
-      ITEM_PRIM: begin
+      ITEM_PRIM, ITEM_HEARTBEAT: begin
         if (frame_open_q) begin
           if (range_fail_s3) begin
             decide_fail = 1'b1;
@@ -470,29 +470,14 @@ module sgt_link_rx
           end else if (order_fail_s3) begin
             decide_fail = 1'b1;
             decide_fail_code = LINK_ERR_ORDER;
+          end else if (item_kind_s3 == ITEM_HEARTBEAT) begin
+            frame_heartbeat_load = 1'b1;
+            frame_first_load = (item_s3.index == '0);
           end else if (fifo_rx_full_i) begin
             decide_fail = 1'b1;
             decide_fail_code = LINK_ERR_OVERFLOW;
           end else begin
             decide_write = 1'b1;
-            frame_first_load = (item_s3.index == '0);
-          end
-          if (decide_fail) begin
-            frame_open_d = 1'b0;
-          end
-        end
-      end
-
-      ITEM_HEARTBEAT: begin
-        if (frame_open_q) begin
-          if (range_fail_s3) begin
-            decide_fail = 1'b1;
-            decide_fail_code = LINK_ERR_RANGE;
-          end else if (order_fail_s3) begin
-            decide_fail = 1'b1;
-            decide_fail_code = LINK_ERR_ORDER;
-          end else begin
-            frame_heartbeat_load = 1'b1;
             frame_first_load = (item_s3.index == '0);
           end
           if (decide_fail) begin
