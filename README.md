@@ -66,6 +66,7 @@ the slow corner. `make model` runs the Murphi model of the watermark protocol (r
 | Coincidence efficiency, plateau | > 0.999 | 1.000 | `make test` (`top efficiency`) |
 | Coincidence efficiency, edge width | <= 1 fine step | 1 fine step | `make test` (`top efficiency`) |
 | Backlog drain after a horizon hold | about 1 reference per cycle | 1.000 per cycle | `make test` (`decision backlog`) |
+| Planted faults killed | 30 drawn, at most 2 waived | 29 killed, 1 waived | `make mutants` |
 
 ## Known issues
 
@@ -87,4 +88,9 @@ the slow corner. `make model` runs the Murphi model of the watermark protocol (r
   primitives in a 32-word frame, so a 64-primitive burst on top of the 10 MHz load holds its source's
   watermark back by up to 226 cycles (237 when the 64 share one time stamp). References near a burst
   then die late. The same load passes at L = 9,600. Only one design attempt was made at this target.
+- `make synth` has not produced a netlist yet, so there is no timing figure for the full-size Central
+  build. With flat mapping ABC ran for more than 45 minutes without finishing. With units mapped one
+  by one (the setting in `syn/config.mk` now) each merge window instance took about 12 minutes, and
+  the run was stopped after about an hour. The stage budgets of the units are argued in their notes,
+  not measured.
 - No formal proofs and no coverage run exist yet.
