@@ -83,7 +83,8 @@ row without a test says so.
        which then dies late at L = 192.
      - medium
      - Discard runs ahead against the next committed reference and reads two entries per cycle.
-     - top bench: ``bursts``
+     - top bench: ``bursts``, ``bursts_equal``, ``bursts_9600``; the two at L = 192 still lose
+       references near a burst and are listed known issues
    * - 11
      - The record header fields need more than four beats.
      - medium
