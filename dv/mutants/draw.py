@@ -227,6 +227,8 @@ def main():
     parser.add_argument("--out", default=TABLE)
     parser.add_argument("--add", nargs=2, metavar=("CLASS", "COUNT"),
                         help="append COUNT new rows of CLASS to the existing table")
+    parser.add_argument("--files", nargs="+", metavar="NAME",
+                        help="with --add, draw only from these rtl/ files (a new unit's share)")
     args = parser.parse_args()
 
     rtl = os.path.join(ROOT, "rtl")
@@ -254,9 +256,10 @@ def main():
             rows = [line.split("\t") for line in handle.read().split("\n")[2:] if line]
         taken = {row[5] for row in rows}
         first = len(rows) + 1
-        random_source(source, f"{SEED}/add {first}")
+        random_source(source, f"{SEED}/add {first}" + (f" {' '.join(sorted(args.files))}" if args.files else ""))
         kind, count = args.add[0], int(args.add[1])
-        keys = [key for key, row in by_key.items() if row["class"] == kind and row["old"] not in taken]
+        keys = [key for key, row in by_key.items() if row["class"] == kind and row["old"] not in taken and
+                (not args.files or os.path.basename(row["file"]) in args.files)]
         drawn = [by_key[key] for key in shuffle_pick(keys, count, source)]
         mode = "a"
     else:

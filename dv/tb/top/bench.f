@@ -9,7 +9,9 @@ dv/checkers/sgt_merge_checker.sv
 dv/checkers/sgt_record_checker.sv
 dv/checkers/sgt_sched_checker.sv
 dv/checkers/sgt_skew_fifo_checker.sv
-dv/tb/top/tb_top.cpp
+dv/tb/top/top_bench.cpp
+dv/tb/top/tests_base.cpp
+dv/tb/top/tb_main.cpp
 dv/model/link_phy.cpp
 dv/model/frontend_model.cpp
 dv/model/decision_model.cpp

@@ -1,0 +1,698 @@
+// Exact-latency, burst, record, counter, register and efficiency tests of the sgt_central bench.
+#include "top_bench.h"
+
+namespace sgt_top {
+namespace {
+
+
+void test_latency_192(Bench& bench) {
+  TrafficOptions options;
+  traffic_run(bench, options);
+  bench.figure("dead late at L=192", static_cast<double>(bench.dead_[sched::kLate]), "0");
+  bench.pass();
+}
+
+void test_latency_9600(Bench& bench) {
+  TrafficOptions options;
+  options.latency = 9600;
+  traffic_run(bench, options);
+  bench.figure("dead late at L=9600", static_cast<double>(bench.dead_[sched::kLate]), "0");
+  bench.pass();
+}
+
+void test_latency_9600_arrival(Bench& bench) {
+  TrafficOptions options;
+  options.latency = 9600;
+  options.arrival_max = kArrivalLimit;
+  traffic_run(bench, options);
+  bench.figure("dead late at L=9600 with arrival skew to 50 us", static_cast<double>(bench.dead_[sched::kLate]), "0");
+  bench.pass();
+}
+
+// Bursts of 64 on the reference source and one other, on top of the load. The figures are printed before
+// the zero overflow and zero late checks, and the end-to-end checks follow.
+void bursts_run(Bench& bench, uint32_t latency, bool equal_time) {
+  TrafficOptions options;
+  options.latency = latency;
+  options.burst_probability = 1.0 / 4000;
+  options.burst_equal = equal_time;
+  traffic_start(bench, options);
+  bench.run(options.cycles);
+  bench.drain();
+
+  uint64_t overflow = 0;
+  for (int s = 0; s < kSources; ++s) overflow += bench.read(SGT_SRC_COUNTER(s, SGT_SRC_OVERFLOW));
+  const uint32_t late = bench.read(SGT_DEAD(sched::kLate));
+  const uint32_t references = bench.read(SGT_REFERENCES);
+  const std::string at = " at L=" + std::to_string(latency) + (equal_time ? ", bursts at one time" : "");
+  // Candidates whose windows the model covers only when the slot is already within the late guard
+  uint64_t covered_late = 0;
+  const Run& run = bench.runs_.back();
+  const std::vector<DecisionResult> results = run.decision.decide(nullptr);
+  for (size_t i = 0; i < results.size() && i < run.horizon_cycle.size(); ++i)
+    if (results[i].outcome == DecisionOutcome::kCandidate &&
+        run.horizon_cycle[i] + sched::kLateGuard >= run.cycle_of(sched::slot_of(results[i].ref_time, latency)))
+      ++covered_late;
+  std::printf("references %u, model window coverage delay %" PRIu64 " cycles at most\n", references,
+              bench.worst_coverage());
+  std::printf("candidates by model margin from window coverage to slot:");
+  for (uint64_t margin : {8, 16, 32, 64, 96, 128}) {
+    uint64_t below = 0;
+    for (size_t i = 0; i < results.size() && i < run.horizon_cycle.size(); ++i)
+      if (results[i].outcome == DecisionOutcome::kCandidate &&
+          run.horizon_cycle[i] + margin >= run.cycle_of(sched::slot_of(results[i].ref_time, latency)))
+        ++below;
+    std::printf(" %" PRIu64 " within %" PRIu64 ",", below, margin);
+  }
+  std::printf(" design dead late %u\n", late);
+  bench.figure("candidates covered by the watermarks only within 8 cycles of their slot (model)" + at,
+               static_cast<double>(covered_late), "0");
+  bench.figure("overflow errors" + at, static_cast<double>(overflow), "0");
+  bench.figure("late outcomes" + at, late, "0");
+  bench.figure("worst decision delay, coarse time to window coverage (cycles)" + at,
+               static_cast<double>(bench.worst_coverage()), "< L - 8 less the decision pipeline");
+  if (overflow != 0 || late != 0)
+    bench.fail(bench.stimulus, "no overflow error and no late outcome",
+               std::to_string(overflow) + " overflow errors and " + std::to_string(late) + " late outcomes of " +
+                   std::to_string(references) + " references; worst model window coverage " +
+                   std::to_string(bench.worst_coverage()) + " cycles after the coarse time, " +
+                   std::to_string(covered_late) + " candidates covered by the model only within 8 cycles of the slot");
+  traffic_verify(bench, true);
+  bench.pass();
+}
+
+void test_bursts(Bench& bench) { bursts_run(bench, 192, false); }
+void test_bursts_9600(Bench& bench) { bursts_run(bench, 9600, false); }
+void test_bursts_equal(Bench& bench) { bursts_run(bench, 192, true); }
+
+// References decided under load with every source delayed by d cycles; the largest d without a late outcome
+// gives the smallest L at zero arrival skew as 192 - d.
+void test_min_latency(Bench& bench) {
+  TrafficOptions options;
+  options.skew = false;
+  Settings set = traffic_start(bench, options);
+  bench.run(30000);
+  traffic_check(bench, true);
+  const uint64_t coverage = bench.worst_coverage_;
+  auto late_with_delay = [&](unsigned delay) {
+    for (int s = 0; s < kSources; ++s) bench.make_phy(s, phy_config(s, set, delay, kRate10MHz));
+    set.preset = (set.preset + 0x100000) & kCoarseMask;
+    bench.set_preset(set.preset);
+    bench.run_start(set.preset);
+    bench.start_sources();
+    bench.run(20000);
+    bench.set_rate(0, 0);
+    bench.run(600);
+    uint32_t late = bench.read(SGT_DEAD(sched::kLate));
+    uint32_t refs = bench.read(SGT_REFERENCES);
+    std::printf("arrival delay %u on every source: %u references, %u dead late\n", delay, refs, late);
+    return late;
+  };
+  unsigned good = 0;
+  unsigned bad = 193;
+  while (bad - good > 1) {
+    unsigned middle = (good + bad) / 2;
+    if (late_with_delay(middle) == 0)
+      good = middle;
+    else
+      bad = middle;
+  }
+  const unsigned minimum = 192 - good;
+  bench.figure("worst model window coverage delay at zero skew (cycles)", static_cast<double>(coverage), "none");
+  bench.figure("minimum L without a late outcome at zero arrival skew (cycles)", minimum, "<= 192");
+  if (bench.dead_[sched::kLate] != 0 || minimum > 192)
+    bench.fail(bench.stimulus, "no late outcome at L = 192", "late outcomes");
+  bench.pass();
+}
+
+void test_record_close(Bench& bench) {
+  TrafficOptions options;
+  options.cycles = 100000;
+  options.tweak = [](Settings& set) {
+    for (int s = 0; s < kSources; ++s) set.half_width[s] = 512 + (s * 17) % 257;
+    set.half_width[set.ref_source] = 768;
+    // accept-all condition next to the mixed ones
+    set.cond[8].enable = true;
+    set.cond[8].prescale = 1;
+  };
+  traffic_run(bench, options);
+  bench.pass();
+}
+
+void test_counters(Bench& bench) {
+  TrafficOptions options;
+  options.cycles = 100000;
+  options.tweak = [](Settings& set) {
+    set.spacing = 23;
+    for (int c = 0; c < kConditions; ++c) {
+      set.cond[c].enable = true;
+      if (c >= 8) set.cond[c].prescale = 1 + static_cast<uint32_t>(c % 5);
+    }
+    set.set_code(9, SGT_FLAG_MULT(set.ref_source), SGT_CODE_VETO);
+    set.set_code(10, SGT_FLAG_PRESENCE((set.ref_source + 3) % kSources), SGT_CODE_VETO);
+  };
+  traffic_run(bench, options);
+  bench.pass();
+}
+
+void test_accept_all(Bench& bench, bool choke) {
+  TrafficOptions options;
+  options.latency = 9600;
+  options.cycles = choke ? 90000 : 60000;
+  options.tweak = [choke](Settings& set) {
+    for (int c = 0; c < kConditions; ++c) set.cond[c] = Condition{};
+    set.cond[0].enable = true;
+    set.cond[0].prescale = 1;
+    if (choke) {
+      set.mark_high = 96;
+      set.mark_low = 48;
+    }
+  };
+  if (choke) {
+    bench.ready_probability = 0.9;
+    bench.stalls = {{30000, 38000}, {60000, 72000}};
+  }
+  traffic_start(bench, options);
+  if (choke) bench.stimulus += ", TREADY random 0.9 with long stalls, RECORD_MARKS 96/48";
+  bench.run(options.cycles);
+  traffic_check(bench, !choke);
+  const double drops = static_cast<double>(bench.dead_[sched::kBackpressure]);
+  bench.figure("backpressure drops", drops, choke ? "> 0" : "0");
+  bench.figure("records delivered", static_cast<double>(bench.records_.size()), "one per strobe");
+  bench.figure("full deaths (record buffer, capture or pending queue)",
+               static_cast<double>(bench.dead_[sched::kFull]), choke ? "as the model" : "0");
+  bench.figure("admissions the record space bounds left to the strobe", static_cast<double>(bench.full_either_),
+               "none needed");
+  if (bench.fewest_outstanding_at_log_drop_ != ~0ULL)
+    bench.figure("released records unsent at the first drop below the beat marks (release log depth)",
+                 static_cast<double>(bench.fewest_outstanding_at_log_drop_), "not given by the interface");
+  if (choke && drops == 0) bench.fail(bench.stimulus, "backpressure drops under long stalls", "none");
+  if (choke) {
+    // recovery: strobes go on after the last stall
+    uint64_t after = 0;
+    for (const StrobeSeen& strobe : bench.strobes_)
+      if (strobe.cycle > bench.stalls.back().second + 15000) ++after;
+    if (after == 0) bench.fail(bench.stimulus, "strobes after the stalls end", "none");
+  }
+  bench.pass();
+}
+
+void test_accept_all_free(Bench& bench) { test_accept_all(bench, false); }
+void test_accept_all_choke(Bench& bench) { test_accept_all(bench, true); }
+
+// L lowered with reservations pending, then raised again; RUN is cleared around each commit.
+void test_latency_change(Bench& bench) {
+  TrafficOptions options;
+  options.latency = 9600;
+  Settings set = traffic_start(bench, options);
+  const int ref = set.ref_source;
+  auto change = [&](uint32_t latency) {
+    bench.phy[ref]->config().rate = 0;
+    bench.run(1000);
+    bench.write(SGT_CONTROL, 0);
+    bench.write(SGT_LATENCY, latency);
+    bench.write(SGT_COMMAND, SGT_COMMAND_COMMIT);
+    bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+    bench.set_latency_phase(bench.now << 8, latency);
+    bench.phy[ref]->config().rate = kRate10MHz;
+  };
+  bench.run(30000);
+  change(192);
+  bench.stimulus += ", L lowered to 192 at now " + hex(bench.now);
+  bench.run(15000);
+  change(9600);
+  bench.stimulus += " and raised to 9600 at now " + hex(bench.now);
+  bench.run(20000);
+  traffic_check(bench, true);
+  bench.figure("spacing deaths", static_cast<double>(bench.dead_[sched::kSpacing]), "as the model");
+  bench.pass();
+}
+
+// CONTROL cleared in turn to triggers disabled, run stopped and run stopped with triggers enabled, with
+// reservations pending at each change. The reference source pauses around each write so that every
+// reference is decided wholly before or after it.
+void test_inhibit(Bench& bench) {
+  TrafficOptions options;
+  options.latency = 2000;
+  Settings set = traffic_start(bench, options);
+  const int ref = set.ref_source;
+  struct Phase {
+    uint64_t from;
+    bool inhibit;
+    const char* name;
+  };
+  std::vector<Phase> phases = {{0, false, "RUN and TRIGGER_ENABLE"}};
+  auto control = [&](uint32_t value, const char* name) {
+    bench.phy[ref]->config().rate = 0;
+    bench.run(600);
+    bench.write(SGT_CONTROL, value);
+    const bool inhibit = value != (SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+    bench.set_inhibit_phase(bench.now << 8, inhibit);
+    phases.push_back({(bench.now << 8) & kTimeMask, inhibit, name});
+    bench.phy[ref]->config().rate = kRate10MHz;
+  };
+  const uint32_t both = SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN;
+  bench.run(12000);
+  control(SGT_CONTROL_RUN, "RUN only");
+  bench.run(12000);
+  control(both, "RUN and TRIGGER_ENABLE");
+  bench.run(12000);
+  control(0, "neither");
+  bench.run(12000);
+  control(both, "RUN and TRIGGER_ENABLE");
+  bench.run(12000);
+  control(SGT_CONTROL_TRIGGER_EN, "TRIGGER_ENABLE only");
+  bench.run(12000);
+  control(both, "RUN and TRIGGER_ENABLE");
+  bench.run(12000);
+  bench.stimulus += ", CONTROL RUN only, both, neither, both, TRIGGER_ENABLE only, both, 12000 cycles each";
+  traffic_check(bench, true);
+
+  // Model candidates and strobes per phase
+  std::vector<uint64_t> candidates(phases.size(), 0);
+  std::vector<uint64_t> strobes(phases.size(), 0);
+  const Run& run = bench.runs_.back();
+  for (const DecisionResult& result : run.decision.decide(nullptr)) {
+    if (result.outcome != DecisionOutcome::kCandidate) continue;
+    size_t k = 0;
+    while (k + 1 < phases.size() && tdiff(result.ref_time, phases[k + 1].from) >= 0) ++k;
+    ++candidates[k];
+  }
+  for (const auto& expected : bench.expected_) {
+    size_t k = 0;
+    while (k + 1 < phases.size() && tdiff(expected.fields.ref_time, phases[k + 1].from) >= 0) ++k;
+    ++strobes[k];
+  }
+  for (size_t k = 0; k < phases.size(); ++k) {
+    std::printf("phase %zu (%s): %" PRIu64 " candidates, %" PRIu64 " strobes of its references\n", k, phases[k].name,
+                candidates[k], strobes[k]);
+    if (phases[k].inhibit && (candidates[k] == 0 || strobes[k] != 0))
+      bench.fail(bench.stimulus + ", phase " + std::to_string(k) + " (" + phases[k].name + ")",
+                 "candidates dead with cause inhibit and no strobe of its references",
+                 std::to_string(candidates[k]) + " candidates, " + std::to_string(strobes[k]) + " strobes");
+  }
+  bench.figure("dead inhibit (model, matched by the design counter)",
+               static_cast<double>(bench.dead_[sched::kInhibit]), "every candidate of the inhibited phases");
+  bench.pass();
+}
+
+// Run start while frames of the old time base are still on their way.
+void test_run_start(Bench& bench) {
+  TrafficOptions options;
+  options.arrival_max = 2000;
+  options.latency = 4000;
+  options.skew = true;
+  Settings set = traffic_start(bench, options);
+  bench.run(30000);
+  // every reservation of the old run is released before the run start
+  bench.phy[set.ref_source]->config().rate = 0;
+  bench.run(options.latency + options.arrival_max + 600);
+  set.preset = (set.preset + (uint64_t{1} << 30)) & kCoarseMask;
+  bench.stimulus += ", run start to preset " + hex(set.preset) + " in traffic";
+  bench.set_preset(set.preset);
+  bench.run_start(set.preset);
+  for (int s = 0; s < kSources; ++s) {
+    bench.phy_now[s] = bench.now;
+    bench.phy[s]->resync();
+  }
+  bench.phy[set.ref_source]->config().rate = kRate10MHz;
+  bench.run(50000);
+  traffic_check(bench, true);
+  uint64_t range = 0;
+  for (int s = 0; s < kSources; ++s)
+    for (const auto& error : bench.front_[s]->errors)
+      if (error.cycle >= bench.runs_.back().start_cycle && error.code == LinkErr::Range) ++range;
+  bench.figure("range errors after the run start", static_cast<double>(range), "> 0");
+  if (range == 0) bench.fail(bench.stimulus, "old frames arriving after the run start", "no range error in the model");
+  bench.pass();
+}
+
+// Reset in traffic; the first cycle after reset carries an APB read, a link header and TREADY.
+void test_reset(Bench& bench) {
+  TrafficOptions options;
+  options.cycles = 20000;
+  traffic_start(bench, options);
+  bench.stalls = {{bench.cycle + 10000, bench.cycle + 30000}};
+  bench.run(20000);
+  bench.stimulus = "reset in traffic with records waiting";
+  bench.stalls.clear();
+  bench.ready_probability = 1.0;
+  // source 1, as source 0 is the reference source after reset; its frame is stamped for OFFSET at
+  // its reset value
+  bench.settings.offset[1] = 0;
+  bench.make_script(1);
+  bench.script[1]->add(40 << 8, 0x1234);
+  bench.script[1]->start_now();
+  bench.phy_now[1] = 40;
+  bench.reset();
+  for (int s = 0; s < kSources; ++s)
+    if (s != 1) bench.phy[s].reset();
+  bench.phy_active[1] = true;
+  ApbResult id = bench.apb(false, SGT_ID);
+  if (id.error || id.data != SGT_ID_VALUE)
+    bench.fail("APB read of ID in the first cycle after reset", hex(SGT_ID_VALUE), hex(id.data));
+  bench.run(60);
+  uint32_t now_low = bench.read(SGT_NOW_LO);
+  if (now_low > 200) bench.fail(bench.stimulus, "coarse counter restarted at 0 (NOW_LO below 200)", hex(now_low));
+  const std::vector<std::pair<uint32_t, uint32_t>> resets = {
+      {SGT_CONTROL, 0},           {SGT_STATUS, 0},          {SGT_LATENCY, 192},
+      {SGT_SPACING, 8},           {SGT_ARRIVAL_WINDOW, 16384}, {SGT_LINK_TIMEOUT, 4096},
+      {SGT_RECORD_MARKS, SGT_RECORD_MARKS_HIGH(6144) | SGT_RECORD_MARKS_LOW(4096)},
+      {SGT_SOURCE_CFG(5), 0x10},  {SGT_LATE_TIMEOUT(9), 4096}, {SGT_PRESCALE(3), 1},
+      {SGT_REF_SOURCE, 0},        {SGT_OFFSET(2), 0},
+      {SGT_STROBES, 0},           {SGT_RECORDS, 0},         {SGT_REFERENCES, 0}};
+  for (const auto& entry : resets) {
+    uint32_t value = bench.read(entry.first);
+    if (value != entry.second)
+      bench.fail(bench.stimulus, "register " + hex(entry.first) + " at its reset value " + hex(entry.second),
+                 hex(value));
+  }
+  uint32_t prims = bench.read(SGT_SRC_COUNTER(1, SGT_SRC_PRIMITIVES));
+  if (prims != 1)
+    bench.fail("frame header on source 1 in the first cycle after reset (one primitive at time 0x2800, watermark "
+               "0x2900, sequence 0)",
+               "1 primitive committed", std::to_string(prims) + "; " + bench.outcome_summary() + "; source 1 errors crc " +
+                   std::to_string(bench.read_quiet(SGT_SRC_COUNTER(1, SGT_SRC_CRC))) + " malformed " +
+                   std::to_string(bench.read_quiet(SGT_SRC_COUNTER(1, SGT_SRC_MALFORMED))) + " order " +
+                   std::to_string(bench.read_quiet(SGT_SRC_COUNTER(1, SGT_SRC_ORDER))) + " range " +
+                   std::to_string(bench.read_quiet(SGT_SRC_COUNTER(1, SGT_SRC_RANGE))) + ", OFFSET(1) " +
+                   hex(bench.read_quiet(SGT_OFFSET(1))) + " (before reset " + hex(static_cast<uint32_t>(bench.settings.offset[1]) & 0xFFFFFFu) + ")");
+  if (!bench.records_.empty() || !bench.strobes_.empty())
+    bench.fail(bench.stimulus, "no record or strobe after reset", std::to_string(bench.records_.size()) + " records");
+  // a full run after the reset
+  options.cycles = 40000;
+  traffic_run(bench, options);
+  bench.pass();
+}
+
+// Refused writes get PSLVERR and change nothing; accepted ones read back.
+void test_apb(Bench& bench) {
+  bench.reset();
+  bench.stimulus = "APB accesses";
+  struct Case {
+    const char* what;
+    bool write;
+    uint32_t addr;
+    uint32_t data;
+    uint32_t strobe;
+    uint32_t check;  // register read before and after, 0xFFFFFFFF for none
+  };
+  auto refused = [&](const Case& c) {
+    uint32_t before = c.check != 0xFFFFFFFFu ? bench.read(c.check) : 0;
+    ApbResult result = bench.apb(c.write, c.addr, c.data, c.strobe);
+    if (!result.error)
+      bench.fail(std::string(c.what) + ": " + (c.write ? "write " : "read ") + hex(c.addr) + " = " + hex(c.data) +
+                     " strobes " + hex(c.strobe),
+                 "PSLVERR", "no PSLVERR");
+    if (c.check != 0xFFFFFFFFu) {
+      uint32_t after = bench.read(c.check);
+      if (after != before)
+        bench.fail(std::string(c.what) + ": refused write to " + hex(c.addr), "register " + hex(c.check) +
+                   " unchanged at " + hex(before), hex(after));
+    }
+  };
+  auto accepted = [&](const char* what, uint32_t addr, uint32_t data, uint32_t readback) {
+    ApbResult result = bench.apb(true, addr, data);
+    if (result.error) bench.fail(std::string(what) + ": write " + hex(addr) + " = " + hex(data), "accepted", "PSLVERR");
+    uint32_t value = bench.read(addr);
+    if (value != readback) bench.fail(std::string(what) + ": read back " + hex(addr), hex(readback), hex(value));
+  };
+  const uint32_t none = 0xFFFFFFFFu;
+  // range limits
+  accepted("LATE_TIMEOUT 192", SGT_LATE_TIMEOUT(4), 192, 192);
+  refused({"LATE_TIMEOUT 191", true, SGT_LATE_TIMEOUT(4), 191, 0xF, SGT_LATE_TIMEOUT(4)});
+  accepted("MULT 8", SGT_SOURCE_CFG(2), SGT_SOURCE_CFG_MULT(8) | SGT_SOURCE_CFG_HW(768),
+           SGT_SOURCE_CFG_MULT(8) | SGT_SOURCE_CFG_HW(768));
+  refused({"MULT 0", true, SGT_SOURCE_CFG(2), SGT_SOURCE_CFG_MULT(0), 0xF, SGT_SOURCE_CFG(2)});
+  refused({"MULT 9", true, SGT_SOURCE_CFG(2), SGT_SOURCE_CFG_MULT(9), 0xF, SGT_SOURCE_CFG(2)});
+  refused({"HALF_WIDTH 769", true, SGT_SOURCE_CFG(2), SGT_SOURCE_CFG_MULT(1) | SGT_SOURCE_CFG_HW(769), 0xF,
+           SGT_SOURCE_CFG(2)});
+  accepted("LATENCY 9600", SGT_LATENCY, 9600, 9600);
+  refused({"LATENCY 9601", true, SGT_LATENCY, 9601, 0xF, SGT_LATENCY});
+  accepted("LATENCY 192", SGT_LATENCY, 192, 192);
+  refused({"LATENCY 191", true, SGT_LATENCY, 191, 0xF, SGT_LATENCY});
+  accepted("SPACING 6", SGT_SPACING, 6, 6);
+  refused({"SPACING 5", true, SGT_SPACING, 5, 0xF, SGT_SPACING});
+  accepted("OFFSET +2457600", SGT_OFFSET(7), 2457600, 2457600);
+  refused({"OFFSET +2457601", true, SGT_OFFSET(7), 2457601, 0xF, SGT_OFFSET(7)});
+  refused({"OFFSET -2457601", true, SGT_OFFSET(7), static_cast<uint32_t>(-2457601) & 0xFFFFFFu, 0xF, SGT_OFFSET(7)});
+  // addressing and strobes
+  refused({"unmapped global", true, 0x01C, 1, 0xF, none});
+  refused({"unmapped global read", false, 0x038, 0, 0xF, none});
+  refused({"unmapped condition offset 0x18", true, SGT_COND_BASE(3) + 0x18, 1, 0xF, none});
+  refused({"unmapped condition offset 0x1C read", false, SGT_COND_BASE(3) + 0x1C, 0, 0xF, none});
+  refused({"unaligned", true, SGT_LATENCY + 1, 300, 0xF, SGT_LATENCY});
+  refused({"unaligned read", false, SGT_SPACING + 2, 0, 0xF, none});
+  refused({"partial strobes", true, SGT_LATENCY, 300, 0x7, SGT_LATENCY});
+  refused({"partial strobes", true, SGT_PRESCALE(1), 5, 0x1, SGT_PRESCALE(1)});
+  refused({"read-only ID", true, SGT_ID, 0, 0xF, SGT_ID});
+  refused({"read-only counter", true, SGT_STROBES, 5, 0xF, SGT_STROBES});
+  refused({"read-only source status", true, SGT_SOURCE_STATUS(1), 5, 0xF, SGT_SOURCE_STATUS(1)});
+  // static settings while the run is active
+  accepted("PRESET_LO while stopped", SGT_PRESET_LO, 0x1234, 0x1234);
+  bench.write(SGT_CONTROL, SGT_CONTROL_RUN);
+  refused({"PRESET_LO while running", true, SGT_PRESET_LO, 0x999, 0xF, SGT_PRESET_LO});
+  refused({"PRESET_HI while running", true, SGT_PRESET_HI, 0x9, 0xF, SGT_PRESET_HI});
+  refused({"REF_SOURCE while running", true, SGT_REF_SOURCE, 3, 0xF, SGT_REF_SOURCE});
+  refused({"ARRIVAL_WINDOW while running", true, SGT_ARRIVAL_WINDOW, 1000, 0xF, SGT_ARRIVAL_WINDOW});
+  refused({"LINK_TIMEOUT while running", true, SGT_LINK_TIMEOUT, 1000, 0xF, SGT_LINK_TIMEOUT});
+  refused({"OFFSET while running", true, SGT_OFFSET(9), 1000, 0xF, SGT_OFFSET(9)});
+  accepted("decision setting while running", SGT_SPACING, 12, 12);
+  bench.write(SGT_CONTROL, 0);
+  accepted("REF_SOURCE while stopped", SGT_REF_SOURCE, 3, 3);
+  if (bench.read(SGT_COMMAND) != 0) bench.fail(bench.stimulus, "COMMAND reads 0", "nonzero");
+  if (bench.read(SGT_ID) != SGT_ID_VALUE) bench.fail(bench.stimulus, "ID " + hex(SGT_ID_VALUE), "other");
+  uint32_t build = bench.read(SGT_BUILD);
+  if ((build & SGT_BUILD_SOURCES_MASK) != 16 || (build & SGT_BUILD_LOCAL))
+    bench.fail(bench.stimulus, "BUILD with 16 sources, Central", hex(build));
+  bench.pass();
+}
+
+// Every range limit on both sides, the edges of the counter blocks, and a COMMIT while running that waits
+// for a spill start and leaves L unchanged at the strobes.
+void test_apb_limits(Bench& bench) {
+  bench.reset();
+  bench.stimulus = "APB range limits and counter addresses, run stopped";
+  auto expect_access = [&](const std::string& what, bool write, uint32_t addr, uint32_t data, bool error) {
+    ApbResult result = bench.apb(write, addr, data);
+    if (result.error != error)
+      bench.fail(what + ": " + (write ? "write " + hex(addr) + " = " + hex(data) : "read " + hex(addr)),
+                 error ? "PSLVERR" : "no PSLVERR", error ? "no PSLVERR" : "PSLVERR");
+  };
+  auto accepted = [&](const std::string& what, uint32_t addr, uint32_t data, uint32_t field) {
+    expect_access(what, true, addr, data, false);
+    const uint32_t value = bench.read(addr) & field;
+    if (value != (data & field)) bench.fail(what + ": read back " + hex(addr), hex(data & field), hex(value));
+  };
+  auto refused = [&](const std::string& what, uint32_t addr, uint32_t data) {
+    const uint32_t before = bench.read(addr);
+    expect_access(what, true, addr, data, true);
+    const uint32_t after = bench.read(addr);
+    if (after != before)
+      bench.fail(what + ": refused write " + hex(addr) + " = " + hex(data), "unchanged at " + hex(before), hex(after));
+  };
+  const uint32_t all = 0xFFFFFFFFu;
+  const uint32_t offset_field = 0xFFFFFFu;
+  auto offset_word = [](int64_t offset) { return static_cast<uint32_t>(offset) & 0xFFFFFFu; };
+  auto source_cfg = [](uint32_t mult, uint32_t half_width) {
+    return SGT_SOURCE_CFG_ENABLE | SGT_SOURCE_CFG_MULT(mult) | SGT_SOURCE_CFG_HW(half_width);
+  };
+
+  // RANGE LIMITS
+  accepted("OFFSET -2457600", SGT_OFFSET(5), offset_word(-2457600), offset_field);
+  refused("OFFSET -2457601", SGT_OFFSET(5), offset_word(-2457601));
+  accepted("OFFSET +2457600", SGT_OFFSET(5), offset_word(2457600), offset_field);
+  refused("OFFSET +2457601", SGT_OFFSET(5), offset_word(2457601));
+  accepted("HALF_WIDTH 768", SGT_SOURCE_CFG(11), source_cfg(2, 768), all);
+  refused("HALF_WIDTH 769", SGT_SOURCE_CFG(11), source_cfg(2, 769));
+  accepted("MULT 8", SGT_SOURCE_CFG(11), source_cfg(8, 100), all);
+  refused("MULT 9", SGT_SOURCE_CFG(11), source_cfg(9, 100));
+  accepted("MULT 1", SGT_SOURCE_CFG(11), source_cfg(1, 100), all);
+  refused("MULT 0", SGT_SOURCE_CFG(11), source_cfg(0, 100));
+  accepted("LATENCY 192", SGT_LATENCY, 192, all);
+  refused("LATENCY 191", SGT_LATENCY, 191);
+  accepted("LATENCY 9600", SGT_LATENCY, 9600, all);
+  refused("LATENCY 9601", SGT_LATENCY, 9601);
+  accepted("SPACING 6", SGT_SPACING, 6, all);
+  refused("SPACING 5", SGT_SPACING, 5);
+  accepted("SPACING 255", SGT_SPACING, 255, all);
+  accepted("LATE_TIMEOUT 192", SGT_LATE_TIMEOUT(13), 192, all);
+  refused("LATE_TIMEOUT 191", SGT_LATE_TIMEOUT(13), 191);
+  accepted("REF_SOURCE 15", SGT_REF_SOURCE, 15, all);
+  refused("REF_SOURCE 16", SGT_REF_SOURCE, 16);
+  accepted("RECORD_MARKS high 8192", SGT_RECORD_MARKS, SGT_RECORD_MARKS_HIGH(8192) | SGT_RECORD_MARKS_LOW(4096), all);
+  refused("RECORD_MARKS high 8193", SGT_RECORD_MARKS, SGT_RECORD_MARKS_HIGH(8193) | SGT_RECORD_MARKS_LOW(4096));
+  accepted("RECORD_MARKS low 8192", SGT_RECORD_MARKS, SGT_RECORD_MARKS_HIGH(8192) | SGT_RECORD_MARKS_LOW(8192), all);
+  refused("RECORD_MARKS low 8193", SGT_RECORD_MARKS, SGT_RECORD_MARKS_HIGH(8192) | SGT_RECORD_MARKS_LOW(8193));
+
+  // COUNTER BLOCK EDGES
+  for (int c = 0; c < kConditions; ++c)
+    for (uint32_t k = 0; k < 16; ++k)
+      expect_access("condition " + std::to_string(c) + " counter " + std::to_string(k), false,
+                    SGT_COND_RAW(c) + 4 * k, 0, k >= 14);
+  for (uint32_t addr = SGT_REFERENCES; addr < SGT_REFERENCES + 0x50; addr += 4)
+    expect_access("outcome counter", false, addr, 0, addr == SGT_DEAD(sched::kNumCauses) || addr == SGT_RECORDS + 4);
+  for (int s = 0; s < kSources; ++s)
+    for (uint32_t k = 0; k < 16; ++k)
+      expect_access("source " + std::to_string(s) + " counter " + std::to_string(k), false, SGT_SRC_COUNTER(s, k), 0,
+                    k > SGT_SRC_DISCARD);
+
+  // COMMIT WHILE RUNNING
+  TrafficOptions options;
+  options.latency = 192;
+  const uint32_t next_latency = 1000;
+  Settings set = traffic_start(bench, options);
+  const int ref = set.ref_source;
+  auto expect_pending = [&](const std::string& when, bool pending) {
+    const uint32_t status = bench.read(SGT_STATUS);
+    if (((status & SGT_STATUS_COMMIT_PENDING) != 0) != pending)
+      bench.fail(bench.stimulus + ", " + when, std::string("STATUS.commit_pending ") + (pending ? "1" : "0"),
+                 "STATUS " + hex(status));
+  };
+  expect_pending("run active after a COMMIT while stopped", false);
+  bench.run(20000);
+  expect_pending("run active, no COMMIT since the one while stopped", false);
+  bench.write(SGT_LATENCY, next_latency);
+  bench.write(SGT_COMMAND, SGT_COMMAND_COMMIT);
+  const uint64_t commit_cycle = bench.cycle;
+  bench.stimulus += ", LATENCY " + std::to_string(next_latency) + " and COMMIT while running at now " + hex(bench.now);
+  for (int k = 0; k < 10; ++k) {
+    expect_pending(std::to_string(k * 1500) + " cycles after the COMMIT, no spill start", true);
+    bench.run(1500);
+  }
+  if (bench.read(SGT_LATENCY) != next_latency)
+    bench.fail(bench.stimulus, "LATENCY reads the shadow value " + std::to_string(next_latency), "other");
+  size_t held = 0;
+  for (const StrobeSeen& strobe : bench.strobes_) held += strobe.cycle > commit_cycle + 200;
+  if (held == 0) bench.fail(bench.stimulus, "strobes while the commit is pending", "none");
+
+  // COMMIT WHILE STOPPED
+  bench.phy[ref]->config().rate = 0;
+  bench.run(1000);
+  bench.write(SGT_CONTROL, 0);
+  bench.write(SGT_COMMAND, SGT_COMMAND_COMMIT);
+  expect_pending("COMMIT while stopped", false);
+  bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+  bench.set_latency_phase(bench.now << 8, next_latency);
+  const uint64_t apply_cycle = bench.cycle;
+  bench.stimulus += ", RUN cleared and COMMIT at now " + hex(bench.now);
+  expect_pending("run active again after a COMMIT while stopped", false);
+  bench.phy[ref]->config().rate = kRate10MHz;
+  bench.run(15000);
+  size_t applied = 0;
+  for (const StrobeSeen& strobe : bench.strobes_) applied += strobe.cycle > apply_cycle + next_latency;
+  if (applied == 0) bench.fail(bench.stimulus, "strobes after the applied commit", "none");
+  std::printf("strobes while the commit was pending %zu, after it applied %zu\n", held, applied);
+  traffic_check(bench, true);
+  bench.pass();
+}
+
+// Two scripted sources; the second is moved against the first in fine steps and the coincidence rate measured.
+void test_efficiency(Bench& bench) {
+  const uint32_t hw = 16;
+  const int span = 2 * static_cast<int>(2 * hw + 1);
+  const unsigned pairs = 1000;
+  const unsigned gap = 3;
+  Settings set;
+  set.preset = 0x40000000;
+  set.ref_source = 0;
+  set.latency = 192;
+  set.link_timeout = 16000;
+  for (int s = 0; s < 2; ++s) {
+    set.enable[s] = true;
+    set.half_width[s] = hw;
+  }
+  set.cond[0].enable = true;
+  set.set_code(0, SGT_FLAG_PRESENCE(1), SGT_CODE_REQUIRE);
+  bench.reset();
+  bench.configure(set);
+  bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+  bench.make_script(0);
+  bench.make_script(1);
+  bench.stimulus = "two sources, half-width 16 fine steps, 1000 pairs per step of dt";
+  bench.run_start(set.preset);
+  bench.start_sources();
+  bench.run(100);
+  uint32_t raw_before = 0;
+  uint32_t refs_before = 0;
+  uint64_t model_before = 0;
+  std::vector<std::pair<int, double>> curve;
+  for (int dt = -span; dt <= span; ++dt) {
+    uint64_t base = bench.now + 40;
+    for (unsigned k = 0; k < pairs; ++k) {
+      uint64_t t = ((base + gap * k) << 8) + 100 + draw(bench.rng, 56);
+      bench.script[0]->add(t, static_cast<uint16_t>(k));
+      bench.script[1]->add(t + static_cast<uint64_t>(static_cast<int64_t>(dt)), static_cast<uint16_t>(k));
+    }
+    bench.run(40 + gap * pairs + 400);
+    uint32_t raw = bench.read(SGT_COND_RAW(0));
+    uint32_t refs = bench.read(SGT_REFERENCES);
+    uint64_t model = 0;
+    for (const DecisionResult& result : bench.runs_.back().decision.decide(nullptr)) model += result.matched & 1u;
+    uint32_t step_raw = raw - raw_before;
+    uint32_t step_refs = refs - refs_before;
+    if (step_refs != pairs)
+      bench.fail(bench.stimulus + ", dt " + std::to_string(dt), std::to_string(pairs) + " references",
+                 std::to_string(step_refs));
+    if (step_raw != model - model_before)
+      bench.fail(bench.stimulus + ", dt " + std::to_string(dt), std::to_string(model - model_before) + " coincidences",
+                 std::to_string(step_raw));
+    curve.push_back({dt, static_cast<double>(step_raw) / pairs});
+    raw_before = raw;
+    refs_before = refs;
+    model_before = model;
+  }
+  double plateau = 1.0;
+  double outside = 0.0;
+  int rise = 0;
+  int fall = 0;
+  for (const auto& point : curve) {
+    if (std::abs(point.first) <= static_cast<int>(hw)) plateau = std::min(plateau, point.second);
+    else outside = std::max(outside, point.second);
+    if (point.second > 0.5 && rise == 0) rise = point.first;
+    if (point.second > 0.5) fall = point.first;
+  }
+  std::printf("efficiency curve: dt from %d to %d fine steps, 50%% points at %d and %d\n", -span, span, rise, fall);
+  for (const auto& point : curve)
+    if (std::abs(std::abs(point.first) - static_cast<int>(hw)) <= 2)
+      std::printf("  dt %+4d  efficiency %.4f\n", point.first, point.second);
+  // edge width: steps between the last point below 0.001 and the first above 0.999, on either side
+  int edge = 0;
+  for (size_t i = 1; i < curve.size(); ++i) {
+    bool step_up = curve[i - 1].second < 0.001 && curve[i].second > 0.999;
+    bool step_down = curve[i - 1].second > 0.999 && curve[i].second < 0.001;
+    if (step_up || step_down) ++edge;
+  }
+  bench.figure("plateau efficiency", plateau, "> 0.999");
+  bench.figure("efficiency outside the window", outside, "< 0.001");
+  bench.figure("window edges no wider than one fine step", edge, "2");
+  if (plateau <= 0.999 || outside >= 0.001 || edge != 2)
+    bench.fail(bench.stimulus, "plateau > 0.999 and two edges of one fine step",
+               "plateau " + std::to_string(plateau) + ", outside " + std::to_string(outside) + ", sharp edges " +
+                   std::to_string(edge));
+  bench.pass();
+}
+
+const TestRegistrar kBaseTests({
+    {"latency_192", test_latency_192},
+    {"latency_9600", test_latency_9600},
+    {"latency_9600_arrival", test_latency_9600_arrival},
+    {"bursts", test_bursts},
+    {"bursts_9600", test_bursts_9600},
+    {"bursts_equal", test_bursts_equal},
+    {"inhibit", test_inhibit},
+    {"min_latency", test_min_latency},
+    {"record_close", test_record_close},
+    {"counters", test_counters},
+    {"accept_all_free", test_accept_all_free},
+    {"accept_all_choke", test_accept_all_choke},
+    {"latency_change", test_latency_change},
+    {"run_start", test_run_start},
+    {"reset", test_reset},
+    {"apb", test_apb},
+    {"apb_limits", test_apb_limits},
+    {"efficiency", test_efficiency},
+});
+
+}  // namespace
+}  // namespace sgt_top

@@ -1,0 +1,728 @@
+// Bench cycle, monitors, model checks and traffic set-up of the sgt_central bench.
+#include "top_bench.h"
+
+namespace sgt_top {
+
+void Bench::step() {
+  if (cycle >= watchdog)
+    fail(stimulus, "test end within " + std::to_string(watchdog) + " cycles", "watchdog expired");
+  const bool in_reset = rst_low_ || reset_tail_ > 0;
+
+  // Run start timing: run_start_i in cycle c, now equals the preset in c + 2
+  const bool pulse = start_pulse_;
+  start_pulse_ = false;
+  const bool masked = !in_reset && cycle >= run_start_cycle_ && cycle < run_start_cycle_ + 2 && !runs_.empty() &&
+                      runs_.back().start_cycle > cycle;
+  if (pulse) {
+    Run next;
+    next.settings = settings;
+    next.preset = pending_preset_;
+    next.start_cycle = cycle + 2;
+    next.decision.configure(settings.decision());
+    next.latency_from.push_back({0, settings.latency});
+    runs_.push_back(std::move(next));
+  }
+  bool run_start_model = !runs_.empty() && runs_.back().start_cycle == cycle + 1;
+  bool masked_now = pulse || masked || run_start_model;
+  if (!runs_.empty() && runs_.back().start_cycle == cycle) {
+    now = runs_.back().preset;
+    now_known = true;
+    runs_.back().decision.run_start(now, cycle);
+  }
+
+  // Link words
+  std::array<PhyWord, kSources> words{};
+  for (int s = 0; s < kSources; ++s) {
+    if (!phy_active[s] || in_reset) continue;
+    PhyWord word = phy[s] ? phy[s]->tick(phy_now[s]) : script[s]->tick(phy_now[s]);
+    phy_now[s] = (phy_now[s] + 1) & kCoarseMask;
+    if (!masked_now) words[s] = word;
+  }
+
+  // Inputs
+  top->clk_i = 0;
+  top->rst_ni = rst_low_ ? 0 : 1;
+  top->run_start_i = pulse ? 1 : 0;
+  uint32_t valid = 0;
+  uint32_t ctrl = 0;
+  for (int s = 0; s < kSources; ++s) {
+    if (words[s].valid) valid |= 1u << s;
+    if (words[s].ctrl) ctrl |= 1u << s;
+    top->link_data_i[s] = words[s].data;
+  }
+  top->link_valid_i = static_cast<uint16_t>(valid);
+  top->link_ctrl_i = static_cast<uint16_t>(ctrl);
+  top->choke_i = 0;
+  top->error_i = 0;
+  top->spill_start_i = 0;
+  top->spill_stop_i = 0;
+  top->eb_release_i = 0;
+  top->pprot_i = 0;
+  top->psel_i = apb_state_ != 0;
+  top->penable_i = apb_state_ == 2;
+  top->pwrite_i = apb_op_.write;
+  top->paddr_i = static_cast<uint16_t>(apb_op_.addr);
+  top->pwdata_i = apb_op_.data;
+  top->pstrb_i = apb_op_.strobe;
+  bool ready = ready_probability >= 1.0 || std::uniform_real_distribution<double>(0, 1)(rng) < ready_probability;
+  for (const auto& stall : stalls)
+    if (cycle >= stall.first && cycle < stall.second) ready = false;
+  top->m_axis_tready_i = ready;
+  top->eval();
+
+  sample_outputs(in_reset);
+  if (!in_reset) update_models(words, run_start_model);
+
+  top->clk_i = 1;
+  top->eval();
+
+  if (apb_state_ == 1)
+    apb_state_ = 2;
+  else if (apb_state_ == 3)
+    apb_state_ = 0;
+  if (!rst_low_ && reset_tail_ > 0) --reset_tail_;
+  ++cycle;
+  now = (now + 1) & kCoarseMask;
+}
+
+void Bench::sample_outputs(bool in_reset) {
+  const bool ready = top->m_axis_tready_i;
+  const bool valid = top->m_axis_tvalid_o;
+  const uint64_t data = top->m_axis_tdata_o;
+  const bool last = top->m_axis_tlast_o;
+  sent_beats_.push_back(beats_total_);
+
+  if (in_reset) {
+    // Before the first clock edge the simulator has seen no reset edge when the synchronizer's random
+    // initial value was already low, so the level of the outputs is only checked from cycle 1 on.
+    if (cycle > 0 &&
+        (top->pready_o || top->pslverr_o || valid || top->strobe_o || top->lane_o || top->calib_pulse_o))
+      fail(stimulus + ", reset", "PREADY, PSLVERR, TVALID, strobe, lanes and calibration pulse low in reset",
+           std::string("pready ") + std::to_string(top->pready_o) + " pslverr " + std::to_string(top->pslverr_o) +
+               " tvalid " + std::to_string(valid) + " strobe " + std::to_string(top->strobe_o) + " lanes " +
+               std::to_string(top->lane_o));
+    last_valid_ = false;
+    beat_buffer_.clear();
+    lane_frame_cycle_ = -1;
+    if (apb_state_ != 0) apb_state_ = 1;
+    return;
+  }
+
+  // APB completion
+  if (apb_state_ == 2 && top->pready_o) {
+    apb_result_.data = top->prdata_o;
+    apb_result_.error = top->pslverr_o;
+    apb_state_ = 3;
+  }
+
+  // Stream
+  if (last_valid_ && !last_ready_) {
+    if (!valid || data != last_data_ || last != last_last_)
+      fail(stimulus + ", TREADY low", "TVALID, TDATA and TLAST held", "beat changed while stalled: " + hex(data));
+  }
+  if (valid && ready) {
+    beat_buffer_.push_back(data);
+    ++beats_total_;
+    if (last) {
+      records_.push_back(beat_buffer_);
+      record_end_cycle_.push_back(cycle);
+      beat_buffer_.clear();
+    }
+  }
+  last_valid_ = valid;
+  last_ready_ = ready;
+  last_data_ = data;
+  last_last_ = last;
+
+  // Strobe and lanes
+  if (top->calib_pulse_o) fail(stimulus, "no calibration pulse in this build", "calib_pulse_o high");
+  if (top->strobe_o) {
+    if (!now_known || runs_.empty()) fail(stimulus, "no strobe before a run start", "strobe");
+    if (lane_frame_cycle_ >= 0) fail(stimulus, "strobes at least SPACING apart", "strobe inside a lane frame");
+    size_t run = runs_.size() - 1;
+    if (run > 0 && cycle < runs_[run].start_cycle) {
+      fail(stimulus, "no strobe in the two cycles of a run start (no slot pending there)", "strobe");
+    }
+    strobes_.push_back({cycle, now, run});
+    lane_frame_cycle_ = 0;
+    lane_bits_ = 0;
+  }
+  const unsigned lanes = top->lane_o & 0xFu;
+  if (lane_frame_cycle_ >= 0) {
+    lane_bits_ |= lanes << (4 * lane_frame_cycle_);
+    if (++lane_frame_cycle_ == static_cast<int>(sched::kFrameCycles)) {
+      lane_frames_.push_back(lane_bits_);
+      lane_frame_cycle_ = -1;
+    }
+  } else if (lanes != 0) {
+    fail(stimulus, "idle lanes 0 outside a frame", "lanes " + hex(lanes));
+  }
+}
+
+void Bench::update_models(const std::array<PhyWord, kSources>& words, bool run_start_model) {
+  if (runs_.empty()) return;
+  Run& current = runs_.back();
+  const bool started = cycle >= current.start_cycle;
+  for (int s = 0; s < kSources; ++s) {
+    FrontendModel& model = *front_[s];
+    FrontInputs inputs;
+    inputs.run_start = run_start_model;
+    inputs.now = now;
+    inputs.valid = words[s].valid;
+    inputs.ctrl = words[s].ctrl;
+    inputs.data = words[s].data;
+    inputs.pops = static_cast<unsigned>(model.unpopped().size());
+    inputs.hold_valid = false;
+    inputs.retire = 0;
+    size_t errors_before = model.errors.size();
+    size_t commits_before = model.commits.size();
+    model.step(cycle, inputs);
+    if (!model.ambiguities.empty())
+      fail(stimulus + ", source " + std::to_string(s), "a stimulus with one expected result",
+           "ambiguous: " + model.ambiguities.front());
+    if (!started) continue;
+    for (size_t e = errors_before; e < model.errors.size(); ++e) {
+      LinkErr code = model.errors[e].code;
+      if (code == LinkErr::Down)
+        current.decision.link_down(s, now, cycle);
+      else if (code != LinkErr::Sequence)
+        current.decision.abort(s, now, cycle);
+    }
+    for (size_t k = commits_before; k < model.commits.size(); ++k) {
+      const auto& event = model.commits[k];
+      std::vector<DecisionPrim> prims;
+      const auto& queue = model.unpopped();
+      for (size_t i = queue.size() - event.prims; i < queue.size(); ++i) {
+        prims.push_back({queue[i].time, queue[i].payload});
+        current.committed[s].push_back({queue[i].time, queue[i].payload});
+      }
+      current.decision.commit(s, prims, event.watermark, event.seq_gap, now, cycle);
+    }
+  }
+  if (started) {
+    current.decision.tick(now, cycle);
+    track_horizon();
+  }
+}
+
+void Bench::track_horizon() {
+  Run& current = runs_.back();
+  const int ref = current.settings.ref_source;
+  const auto& refs = current.committed[ref];
+  while (current.horizon_cycle.size() < refs.size()) {
+    uint64_t t = refs[current.horizon_cycle.size()].time;
+    bool covered = true;
+    for (int s = 0; s < kSources && covered; ++s) {
+      if (!current.settings.enable[s] || current.decision.is_late(s)) continue;
+      uint64_t edge = sgt_model::decision_time_add(t, current.settings.half_width[s]);
+      covered = tdiff(current.decision.watermark(s), edge) > 0;
+    }
+    if (!covered) break;
+    current.horizon_cycle.push_back(cycle);
+  }
+}
+
+// EXPECTED RESULTS OF ONE RUN
+
+void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
+  Run& run = runs_[index];
+  const Settings& set = run.settings;
+  const int ref = set.ref_source;
+  std::vector<DecisionResult> results = run.decision.decide(nullptr);
+  sched::Timeline timeline;
+  timeline.configure(set.spacing);
+  timeline.run_start();
+
+  std::vector<StrobeSeen> strobes;
+  for (const StrobeSeen& strobe : strobes_)
+    if (strobe.run == index) strobes.push_back(strobe);
+  size_t strobe_index = 0;
+  size_t first_strobe_global = 0;
+  while (first_strobe_global < strobes_.size() && strobes_[first_strobe_global].run != index) ++first_strobe_global;
+
+  outcome_counts_.fill(0);
+  dead_.fill(0);
+  for (auto& row : cond_counts_) row.fill(0);
+  references_ = 0;
+  accepted_ = 0;
+  sched::RecordMarks marks(set.mark_high, set.mark_low, kMarkTolerance);
+  uint64_t& released_beats = released_beats_;
+  std::set<uint64_t> strobe_cycles;
+  for (const StrobeSeen& strobe : strobes) strobe_cycles.insert(strobe.cycle);
+  uint64_t last_admitted_slot = 0;
+  sched::RecordSpace space;
+  uint64_t most_outstanding_in_run = 0;
+  for (const StrobeSeen& strobe : strobes)
+    most_outstanding_in_run = std::max(most_outstanding_in_run, outstanding_records(strobe.cycle));
+
+  for (size_t i = 0; i < results.size(); ++i) {
+    const DecisionResult& result = results[i];
+    const uint64_t t = result.ref_time;
+    const uint32_t latency = run.latency_for(t);
+    const uint64_t slot = sched::slot_of(t, latency);
+    const uint64_t slot_cycle = run.cycle_of(slot);
+    const bool decided = i < run.horizon_cycle.size();
+    if (!final) {
+      // Only references whose slot passed before the run ended are judged
+      if (slot_cycle >= run.end_cycle) break;
+    } else if (!decided) {
+      fail(stimulus, "every reference covered by the horizon after drain",
+           "reference " + hex(t) + " never covered in the model");
+    }
+    ++references_;
+    if (decided) worst_coverage_ = std::max(worst_coverage_, run.horizon_cycle[i] - run.cycle_of(t >> 8));
+    int cause = -1;
+    bool strobe = false;
+    bool admitted = false;
+    if (result.outcome == DecisionOutcome::kNoMatch) {
+      outcome_counts_[0]++;
+    } else if (result.outcome == DecisionOutcome::kPrescaled) {
+      outcome_counts_[1]++;
+    } else if (run.inhibited(t)) {
+      cause = sched::kInhibit;
+      dead_[cause]++;
+    } else {
+      const bool had_last = timeline.have_last();
+      const uint64_t previous_last = timeline.last_slot();
+      sched::Admission admission = timeline.admit(t, latency);
+
+      // Record space: the admission cycle lies between the window coverage and the slot less the late guard
+      uint32_t beats = record::kHeaderBeats;
+      for (int s = 0; s < kSources; ++s)
+        if (set.enable[s] && !((result.late >> s) & 1u)) beats += result.range_count[s];
+      const uint64_t admit_low = decided ? run.horizon_cycle[i] : slot_cycle;
+      const uint64_t admit_high = std::min(admit_low + kAdmissionSlack, slot_cycle - sched::kLateGuard - 1);
+      if (admission.admitted) {
+        const sched::RecordSpace::Answer answer = space.check(beats, admit_low, admit_high);
+        // Evidence at the slot: a strobe whose record carries this reference time
+        bool seen = false;
+        if (strobe_index < strobes.size() && strobes[strobe_index].cycle == slot_cycle) {
+          const size_t global = first_strobe_global + strobe_index;
+          seen = global >= records_.size() || records_[global].size() < 2 ||
+                 (records_[global][1] & kTimeMask) == t;
+        }
+        bool full = answer == sched::RecordSpace::kFull;
+        if (answer == sched::RecordSpace::kFull && seen)
+          fail(stimulus + ", reference " + hex(t) + " (" + std::to_string(beats) + " beats, admission between cycles " +
+                   std::to_string(admit_low) + " and " + std::to_string(admit_high) + ")",
+               "death with cause full (record beats held at least " + std::to_string(space.held_lower(admit_high)) +
+                   " of " + std::to_string(sched::kRecordRingBeats) + ")",
+               "strobe at now " + hex(slot) + " with its record");
+        if (answer == sched::RecordSpace::kEither && !seen) {
+          // Either full at admission or dropped at release; a drop needs the marks or a full release log
+          const bool log_possible = outstanding_records(slot_cycle) + kLogTolerance > most_outstanding_in_run;
+          if (choke_possible(slot_cycle, set) || log_possible)
+            fail(stimulus + ", reference " + hex(t) + " (" + std::to_string(beats) +
+                     " beats, admission between cycles " + std::to_string(admit_low) + " and " +
+                     std::to_string(admit_high) + ", record beats held " +
+                     std::to_string(space.held_lower(admit_high)) + " to " +
+                     std::to_string(space.held_upper(admit_low)) + ")",
+                 "a stimulus that tells a full record buffer from a release drop", "no strobe at now " + hex(slot));
+          full = true;
+        }
+        if (answer == sched::RecordSpace::kEither) ++full_either_;
+        if (full) {
+          timeline.restore(had_last, previous_last);
+          admission.admitted = false;
+          admission.cause = sched::kFull;
+        }
+      }
+      if (admission.admitted) {
+        last_admitted_slot = admission.slot;
+        space.admit(beats, slot_cycle);
+        admitted = true;
+      }
+      if (!admission.admitted) {
+        cause = admission.cause;
+        losses_.push_back({run.horizon_cycle[i], slot_cycle - sched::kLateGuard - 1, cause});
+      } else {
+        // Release at the slot
+        uint64_t sent = slot_cycle < sent_beats_.size() ? sent_beats_[slot_cycle] : beats_total_;
+        marks.update(static_cast<int64_t>(released_beats) - static_cast<int64_t>(sent));
+        while (strobe_index < strobes.size() && strobes[strobe_index].cycle < slot_cycle) {
+          fail(stimulus, "strobe only at a reserved slot",
+               "strobe at now " + hex(strobes[strobe_index].now) + " where the model has no reservation (next slot " +
+                   hex(slot) + " for reference " + hex(t) + "; last admitted slot before it " +
+                   hex(last_admitted_slot) + "; " + outcome_summary() + ")");
+        }
+        const uint64_t outstanding = outstanding_records(slot_cycle);
+        if (strobe_index < strobes.size() && strobes[strobe_index].cycle == slot_cycle) {
+          most_outstanding_at_strobe_ = std::max(most_outstanding_at_strobe_, outstanding);
+          if (marks.certain())
+            fail(stimulus, "release at " + hex(slot) + " dropped with cause backpressure (unsent beats above the high mark)",
+                 "strobe");
+          strobe = true;
+          ++strobe_index;
+        } else {
+          // A drop below the beat marks is left to a full release log, whose depth the interface does not give
+          if (!expect_no_drops && !marks.possible())
+            fewest_outstanding_at_log_drop_ = std::min(fewest_outstanding_at_log_drop_, outstanding);
+          if (expect_no_drops)
+            fail(stimulus + ", reference " + hex(t) + " (covered by every watermark " +
+                     std::to_string(static_cast<int64_t>(run.horizon_cycle[i] - run.cycle_of(t >> 8))) +
+                     " cycles after its coarse time), L " + std::to_string(latency) + ", dead late counter " +
+                     std::to_string(read_quiet(SGT_DEAD(sched::kLate))) + ", released records not yet sent " +
+                     std::to_string(outstanding) + "; " + outcome_summary(),
+                 "strobe at now " + hex(slot) + " (cycle " + std::to_string(slot_cycle) + ")",
+                 strobe_index < strobes.size() ? "next strobe at now " + hex(strobes[strobe_index].now)
+                                               : std::string("no strobe"));
+          cause = sched::kBackpressure;
+          losses_.push_back({slot_cycle, slot_cycle, cause});
+        }
+      }
+      if (strobe) {
+        outcome_counts_[2]++;
+        ++accepted_;
+        // Expected record
+        Expected expected;
+        expected.ref_source = ref;
+        expected.run = index;
+        record::Fields& fields = expected.fields;
+        fields.event = static_cast<uint32_t>(strobe_index - 1);
+        fields.type = sched::kTypePhysics;
+        fields.ref_time = t;
+        fields.truncated = result.truncated;
+        fields.matched = result.matched;
+        fields.accepted = result.accepted;
+        fields.late = result.late;
+        fields.incomplete = result.incomplete;
+        for (int s = 0; s < kSources; ++s) {
+          if (!set.enable[s] || ((result.late >> s) & 1u)) continue;
+          expected.in_window[s] = record::window(run.committed[s], t, set.half_width[s]);
+          std::vector<record::Prim> list = expected.in_window[s];
+          if (list.size() > record::kWindowDepth) list.resize(record::kWindowDepth);
+          fields.prims[s] = list;
+          fields.counts[s] = static_cast<uint8_t>(list.size());
+          if (fields.counts[s] != result.range_count[s])
+            fail("model", "decision and record windows agree", "source " + std::to_string(s));
+        }
+        released_beats += fields.beats();
+        marks.update(static_cast<int64_t>(released_beats) - static_cast<int64_t>(sent_beats_[std::min(slot_cycle + 1, sent_beats_.size() - 1)]));
+        expected_.push_back(expected);
+        if (fields.beats() != beats) fail("model", "record size at admission and release agree", std::to_string(beats));
+      } else if (cause >= 0) {
+        dead_[cause]++;
+      }
+
+      // Return of the record space, sent or skipped in slot order
+      if (admitted && strobe) {
+        const size_t global = first_strobe_global + strobe_index - 1;
+        if (global < record_end_cycle_.size())
+          space.set_return(record_end_cycle_[global], record_end_cycle_[global] + kReturnSlack, 0);
+        else
+          space.set_return(~0ULL, ~0ULL, 0);
+      } else if (admitted) {
+        space.set_return(slot_cycle, slot_cycle + kDropSlack, kSkipCycles);
+      }
+    }
+    for (int c = 0; c < kConditions; ++c) {
+      if (!((result.matched >> c) & 1u)) continue;
+      cond_counts_[c][0]++;
+      if (!((result.accepted >> c) & 1u))
+        cond_counts_[c][1]++;
+      else if (strobe)
+        cond_counts_[c][2]++;
+      else
+        cond_counts_[c][3 + cause]++;
+    }
+  }
+  if (fewest_outstanding_at_log_drop_ != ~0ULL && most_outstanding_at_strobe_ >= fewest_outstanding_at_log_drop_ + kLogTolerance)
+    fail(stimulus, "one release log depth: drops below the beat marks only with more released records unsent than at any strobe",
+         "a drop with " + std::to_string(fewest_outstanding_at_log_drop_) + " records unsent and a strobe with " +
+             std::to_string(most_outstanding_at_strobe_));
+  if (strobe_index < strobes.size())
+    fail(stimulus, "strobes only at reserved slots",
+         std::to_string(strobes.size() - strobe_index) + " strobes beyond the model's reservations, first at now " +
+             hex(strobes[strobe_index].now));
+  std::printf("run %zu: %" PRIu64 " references, %" PRIu64 " no match, %" PRIu64 " prescaled, %" PRIu64
+              " strobes, dead spacing %" PRIu64 ", dead backpressure %" PRIu64 ", records so far %zu\n",
+              index, references_, outcome_counts_[0], outcome_counts_[1], accepted_, dead_[sched::kSpacing],
+              dead_[sched::kBackpressure], records_.size());
+  if (std::getenv("TB_DEBUG"))
+    for (int s = 0; s < kSources; ++s)
+      std::printf("source %d commits %zu errors %zu prims %zu\n", s, front_[s]->commits.size(), front_[s]->errors.size(),
+                  run.committed[s].size());
+  for (int s = 0; s < kSources; ++s)
+    if (run.decision.is_late(s) && set.enable[s])
+      fail(stimulus, "no late source in the model",
+           "source " + std::to_string(s) + " late in the model from cycle " +
+               std::to_string(run.decision.late_episodes(s).front().declared_cycle) + ", watermark " +
+               hex(run.decision.late_episodes(s).front().watermark) + ", run start cycle " +
+               std::to_string(run.start_cycle));
+}
+
+// Lanes and records against the expected list
+void Bench::check_records() {
+  const auto& frames = lane_frames_;
+  for (size_t k = 0; k < strobes_.size() && k < frames.size(); ++k) {
+    unsigned type = 0;
+    uint32_t event = 0;
+    bool good = sched::lane_decode(frames[k], &type, &event);
+    if (k >= expected_.size()) break;
+    uint32_t want = sched::lane_frame(expected_[k].fields.type, expected_[k].fields.event);
+    if (frames[k] != want || !good)
+      fail(stimulus + ", strobe at now " + hex(strobes_[k].now),
+           "lane frame " + hex(want) + " (type " + std::to_string(expected_[k].fields.type) + ", event " +
+               std::to_string(expected_[k].fields.event) + ")",
+           "lane frame " + hex(frames[k]) + " (type " + std::to_string(type) + ", event " + std::to_string(event) +
+               (good ? "" : ", bad start bit or parity") + ")");
+  }
+  if (records_.size() != strobes_.size())
+    fail(stimulus, std::to_string(strobes_.size()) + " records, one per strobe",
+         std::to_string(records_.size()) + " records");
+  if (expected_.size() != strobes_.size())
+    fail(stimulus, std::to_string(expected_.size()) + " strobes from the model",
+         std::to_string(strobes_.size()) + " strobes");
+
+  // Losses of each run, counted into the records of that run
+  for (size_t k = 0; k < records_.size(); ++k) {
+    record::Fields observed;
+    std::string error = record::parse(records_[k], &observed);
+    if (!error.empty()) fail(stimulus + ", record " + std::to_string(k), "a well-formed record", error);
+    const Expected& expected = expected_[k];
+    std::string diff = record::compare(expected.fields, expected.in_window, expected.ref_source, observed);
+    if (!diff.empty())
+      fail(stimulus + ", record " + std::to_string(k) + " of the strobe at now " + hex(strobes_[k].now),
+           record::describe(expected.fields), diff + " (" + record::describe(observed) + ")");
+  }
+
+  // Lost counts, cumulative within each run, with boundaries known to the strobe cycle
+  std::vector<record::Fields> parsed(records_.size());
+  for (size_t k = 0; k < records_.size(); ++k) record::parse(records_[k], &parsed[k]);
+  for (size_t r = 0; r < runs_.size(); ++r) {
+    std::vector<size_t> list;
+    for (size_t k = 0; k < strobes_.size(); ++k)
+      if (strobes_[k].run == r) list.push_back(k);
+    if (list.empty()) continue;
+    // the first record of a later run may carry losses of the run before; it is the base
+    size_t base = r == 0 ? 0 : 1;
+    uint64_t base_cycle = r == 0 ? runs_[r].start_cycle : strobes_[list[0]].cycle;
+    uint64_t total = 0;
+    uint64_t previous_cycle = base_cycle;
+    for (size_t j = base; j < list.size(); ++j) {
+      const size_t k = list[j];
+      const uint64_t at = strobes_[k].cycle;
+      total += parsed[k].lost_count;
+      uint64_t certain = 0;
+      uint64_t possible = 0;
+      uint16_t causes_possible = 0;
+      uint16_t causes_certain = 0;
+      for (const Loss& loss : losses_) {
+        if (loss.low < runs_[r].start_cycle || loss.low >= runs_[r].end_cycle) continue;
+        bool after_base = r == 0 || loss.low > base_cycle + kBoundarySlack;
+        if (after_base && loss.high + kBoundarySlack < at) ++certain;
+        bool maybe_after_base = r == 0 || loss.high + kBoundarySlack >= base_cycle;
+        if (maybe_after_base && loss.low <= at + kBoundarySlack) ++possible;
+        if (loss.high + kBoundarySlack >= previous_cycle && loss.low <= at + kBoundarySlack)
+          causes_possible |= static_cast<uint16_t>(1u << loss.cause);
+        if (loss.low > previous_cycle + kBoundarySlack && loss.high + kBoundarySlack < at)
+          causes_certain |= static_cast<uint16_t>(1u << loss.cause);
+      }
+      if (j == base && r == 0) {
+        // from run start
+      }
+      if (total < certain || total > possible)
+        fail(stimulus + ", record " + std::to_string(k) + " (strobe at now " + hex(strobes_[k].now) + ")",
+             "candidates lost since the run start (or first record) between " + std::to_string(certain) + " and " +
+                 std::to_string(possible),
+             std::to_string(total) + " (this record " + std::to_string(parsed[k].lost_count) + ")");
+      const uint16_t causes = parsed[k].lost_causes;
+      if ((causes & ~causes_possible) || (causes_certain & ~causes) || ((causes != 0) != (parsed[k].lost_count != 0)))
+        fail(stimulus + ", record " + std::to_string(k) + " (strobe at now " + hex(strobes_[k].now) + ")",
+             "lost causes within " + hex(causes_possible) + " and holding " + hex(causes_certain) +
+                 ", nonzero with a nonzero count",
+             "causes " + hex(causes) + ", count " + std::to_string(parsed[k].lost_count));
+      previous_cycle = at;
+    }
+  }
+}
+
+void Bench::check_counters(bool expect_flush_zero) {
+  (void)expect_flush_zero;
+  auto expect = [&](const std::string& what, uint32_t addr, uint64_t want) {
+    uint32_t got = read(addr);
+    if (got != static_cast<uint32_t>(want))
+      fail(stimulus, what + " (" + hex(addr) + ") = " + std::to_string(want), std::to_string(got));
+  };
+  expect("references", SGT_REFERENCES, references_);
+  expect("no match", SGT_NOMATCH, outcome_counts_[0]);
+  expect("prescaled", SGT_PRESCALED, outcome_counts_[1]);
+  expect("accepted", SGT_ACCEPTED, accepted_);
+  for (int k = 0; k < sched::kNumCauses; ++k)
+    expect(std::string("dead ") + sched::cause_name(k), SGT_DEAD(k), dead_[k]);
+  expect("references skipped", SGT_REF_SKIPPED, 0);
+  uint64_t run_strobes = 0;
+  for (const StrobeSeen& strobe : strobes_)
+    if (strobe.run + 1 == runs_.size()) ++run_strobes;
+  expect("strobes", SGT_STROBES, run_strobes);
+  uint64_t run_records = 0;
+  for (size_t k = 0; k < records_.size(); ++k)
+    if (record_end_cycle_[k] >= runs_.back().start_cycle) ++run_records;
+  expect("records sent", SGT_RECORDS, run_records);
+  for (int c = 0; c < kConditions; ++c) {
+    const std::string name = "condition " + std::to_string(c) + " ";
+    uint32_t raw = read(SGT_COND_RAW(c));
+    uint32_t prescaled = read(SGT_COND_PRESCALED(c));
+    uint32_t accepted = read(SGT_COND_ACCEPTED(c));
+    uint64_t sum = uint64_t{prescaled} + accepted;
+    std::array<uint32_t, sched::kNumCauses> dead{};
+    for (int k = 0; k < sched::kNumCauses; ++k) {
+      dead[k] = read(SGT_COND_DEAD(c, k));
+      sum += dead[k];
+    }
+    if (sum != raw)
+      fail(stimulus, name + "raw = prescaled + accepted + dead",
+           "raw " + std::to_string(raw) + ", sum " + std::to_string(sum));
+    if (raw != cond_counts_[c][0]) fail(stimulus, name + "raw " + std::to_string(cond_counts_[c][0]), std::to_string(raw));
+    if (prescaled != cond_counts_[c][1])
+      fail(stimulus, name + "prescaled " + std::to_string(cond_counts_[c][1]), std::to_string(prescaled));
+    if (accepted != cond_counts_[c][2])
+      fail(stimulus, name + "accepted " + std::to_string(cond_counts_[c][2]), std::to_string(accepted));
+    for (int k = 0; k < sched::kNumCauses; ++k)
+      if (dead[k] != cond_counts_[c][3 + k])
+        fail(stimulus, name + "dead " + sched::cause_name(k) + " " + std::to_string(cond_counts_[c][3 + k]),
+             std::to_string(dead[k]));
+  }
+}
+
+void Bench::check_source_counters() {
+  const unsigned order[] = {SGT_SRC_CRC, SGT_SRC_MALFORMED, SGT_SRC_ORDER, SGT_SRC_RANGE,
+                            SGT_SRC_OVERFLOW, SGT_SRC_SEQUENCE, SGT_SRC_LINK_DOWN};
+  const LinkErr codes[] = {LinkErr::Crc, LinkErr::Malformed, LinkErr::Order, LinkErr::Range,
+                           LinkErr::Overflow, LinkErr::Sequence, LinkErr::Down};
+  const Run& current = runs_.back();
+  for (int s = 0; s < kSources; ++s) {
+    const FrontendModel& model = *front_[s];
+    uint64_t prims = 0;
+    std::array<uint64_t, 7> errors{};
+    for (const auto& commit : model.commits)
+      if (commit.cycle >= current.start_cycle) prims += commit.prims;
+    for (const auto& error : model.errors)
+      if (error.cycle >= current.start_cycle) errors[static_cast<unsigned>(error.code)]++;
+    auto expect = [&](const std::string& what, uint32_t addr, uint64_t want) {
+      uint32_t got = read(addr);
+      if (got != static_cast<uint32_t>(want))
+        fail(stimulus, "source " + std::to_string(s) + " " + what + " = " + std::to_string(want), std::to_string(got));
+    };
+    expect("primitives committed", SGT_SRC_COUNTER(s, SGT_SRC_PRIMITIVES), prims);
+    for (int k = 0; k < 7; ++k)
+      expect(sgt_model::front::link_err_name(codes[k]), SGT_SRC_COUNTER(s, order[k]),
+             errors[static_cast<unsigned>(codes[k])]);
+    expect("late declarations", SGT_SRC_COUNTER(s, SGT_SRC_LATE), 0);
+  }
+}
+
+// SETTINGS HELPERS
+
+uint64_t draw(std::mt19937_64& rng, uint64_t bound) { return bound ? rng() % bound : 0; }
+
+// Sixteen enabled sources with random half-widths, thresholds and multiplicities, and conditions that mix
+// presence, multiplicity, threshold and veto codes with small prescales.
+Settings traffic_settings(std::mt19937_64& rng, uint32_t latency, bool skew, uint32_t late_timeout) {
+  Settings set;
+  set.preset = (draw(rng, 1u << 20) << 12) | 0x5A0;
+  set.ref_source = static_cast<int>(draw(rng, kSources));
+  set.latency = latency;
+  set.spacing = 8;
+  set.link_timeout = 16000;
+  for (int s = 0; s < kSources; ++s) {
+    set.enable[s] = true;
+    set.half_width[s] = 64 + static_cast<uint32_t>(draw(rng, 449));
+    set.mult[s] = 1 + static_cast<uint32_t>(draw(rng, 3));
+    set.thresh0[s] = static_cast<uint16_t>(draw(rng, 0x8000));
+    set.thresh1[s] = static_cast<uint16_t>(0x8000 + draw(rng, 0x8000));
+    set.late_timeout[s] = late_timeout;
+    set.offset[s] = skew ? static_cast<int64_t>(draw(rng, 2 * kSkewLimit + 1)) - kSkewLimit : 0;
+  }
+  for (int c = 0; c < 6; ++c) {
+    set.cond[c].enable = true;
+    set.cond[c].prescale = 1 + static_cast<uint32_t>(draw(rng, 3));
+    int first = static_cast<int>(draw(rng, kSources));
+    int second = static_cast<int>(draw(rng, kSources));
+    set.set_code(c, SGT_FLAG_PRESENCE(first), SGT_CODE_REQUIRE);
+    switch (c % 3) {
+      case 0: set.set_code(c, SGT_FLAG_THRESH0(second), SGT_CODE_REQUIRE); break;
+      case 1: set.set_code(c, SGT_FLAG_THRESH1(second), SGT_CODE_VETO); break;
+      default: set.set_code(c, SGT_FLAG_MULT(set.ref_source), SGT_CODE_REQUIRE); break;
+    }
+  }
+  // the reference's own payload keeps a share of references as candidates
+  set.cond[6].enable = true;
+  set.cond[6].prescale = 2;
+  set.set_code(6, SGT_FLAG_THRESH0(set.ref_source), SGT_CODE_REQUIRE);
+  set.cond[7].enable = true;
+  set.cond[7].prescale = 0;  // acts as 1
+  set.set_code(7, SGT_FLAG_THRESH1(set.ref_source), SGT_CODE_REQUIRE);
+  return set;
+}
+
+PhyConfig phy_config(int s, const Settings& set, unsigned arrival_delay, double rate) {
+  PhyConfig config;
+  config.source_id = static_cast<uint8_t>(s);
+  config.offset = set.offset[s];
+  config.arrival_delay = arrival_delay;
+  config.rate = rate;
+  config.arrival_window = set.arrival_window;
+  config.first_seq = static_cast<uint16_t>(s * 1000);
+  return config;
+}
+
+
+// Reset, configuration, run start and Poisson sources on all sixteen links.
+Settings traffic_start(Bench& bench, const TrafficOptions& options) {
+  uint32_t late_timeout = options.arrival_max > 0 ? options.arrival_max + 1200 : 4096;
+  Settings set = traffic_settings(bench.rng, options.latency, options.skew, late_timeout);
+  if (options.tweak) options.tweak(set);
+  bench.reset();
+  bench.configure(set);
+  bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+  for (int s = 0; s < kSources; ++s) {
+    unsigned delay = options.arrival_max ? static_cast<unsigned>(draw(bench.rng, options.arrival_max + 1)) : 0;
+    bench.make_phy(s, phy_config(s, set, delay, kRate10MHz));
+  }
+  int other = -1;
+  if (options.burst_probability > 0) {
+    other = (set.ref_source + 1 + static_cast<int>(draw(bench.rng, kSources - 1))) % kSources;
+    for (int s : {other, set.ref_source}) {
+      bench.phy[s]->config().burst_probability = options.burst_probability;
+      bench.phy[s]->config().burst_spread = !options.burst_equal;
+      bench.phy[s]->config().burst_equal = options.burst_equal;
+    }
+  }
+  std::ostringstream text;
+  text << "16 sources at 10 MHz, L " << options.latency << ", time-stamp skew " << (options.skew ? "+-50 us" : "0")
+       << ", arrival skew up to " << options.arrival_max << " cycles, reference source " << set.ref_source
+       << ", preset " << hex(set.preset);
+  if (options.burst_probability > 0)
+    text << ", bursts of 64 on sources " << other << " and " << set.ref_source
+         << (options.burst_equal ? " at one time" : " one per cycle");
+  bench.stimulus = text.str();
+  bench.run_start(set.preset);
+  bench.start_sources();
+  return set;
+}
+
+void traffic_verify(Bench& bench, bool expect_no_drops) {
+  for (size_t r = 0; r < bench.runs_.size(); ++r) bench.check_run(r, r + 1 == bench.runs_.size(), expect_no_drops);
+  bench.check_records();
+  bench.check_counters();
+  bench.check_source_counters();
+}
+
+void traffic_check(Bench& bench, bool expect_no_drops) {
+  bench.drain();
+  traffic_verify(bench, expect_no_drops);
+}
+
+void traffic_run(Bench& bench, const TrafficOptions& options) {
+  traffic_start(bench, options);
+  bench.run(options.cycles);
+  traffic_check(bench, true);
+}
+
+std::map<std::string, TestFn>& test_registry() {
+  static std::map<std::string, TestFn> registry;
+  return registry;
+}
+
+}  // namespace sgt_top

@@ -1,0 +1,614 @@
+// Harness of the sgt_central bench: link sources, APB driver, output monitors and model checks.
+#pragma once
+#include <algorithm>
+#include <cinttypes>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "Vtb.h"
+#include "decision_model.h"
+#include "frontend_model.h"
+#include "link_phy.h"
+#include "record_model.h"
+#include "sched_model.h"
+#include "sgt_regs.h"
+#include "verilated.h"
+
+using sgt_model::DecisionModel;
+using sgt_model::DecisionOutcome;
+using sgt_model::DecisionPrim;
+using sgt_model::DecisionResult;
+using sgt_model::DecisionSettings;
+using sgt_model::front::FrontConfig;
+using sgt_model::front::FrontendModel;
+using sgt_model::front::FrontInputs;
+using sgt_model::front::LinkErr;
+using sgt_model::front::LinkPhy;
+using sgt_model::front::PhyConfig;
+using sgt_model::front::PhyPrim;
+using sgt_model::front::PhyWord;
+namespace sched = sgt_model::sched;
+namespace record = sgt_model::record;
+
+namespace sgt_top {
+
+constexpr int kSources = 16;
+constexpr int kConditions = 16;
+constexpr uint64_t kTimeMask = (uint64_t{1} << 48) - 1;
+constexpr uint64_t kCoarseMask = (uint64_t{1} << 40) - 1;
+constexpr uint64_t kFine = 256;
+constexpr unsigned kResetCycles = 2;       // cycles after rst_ni rises before the logic leaves reset
+constexpr uint64_t kBoundarySlack = 4;     // cycles a loss may sit on either side of a record boundary
+constexpr uint32_t kMarkTolerance = 48;    // beats the design's unsent count may differ from the port's
+constexpr uint64_t kLogTolerance = 2;      // records the design's release log count may differ from the port's
+constexpr int64_t kSkewLimit = 1228800;    // 50 us in fine steps
+constexpr unsigned kArrivalLimit = 4800;   // 50 us in cycles
+constexpr double kRate10MHz = 10.0 / 96.0;
+constexpr uint64_t kAdmissionSlack = 64;  // cycles from a reference's window coverage to its admission
+constexpr uint64_t kReturnSlack = 8;      // cycles from a record's last beat to the return of its space
+constexpr uint64_t kDropSlack = 16;       // cycles from a dropped release to the output stage seeing it
+constexpr uint64_t kSkipCycles = 4;       // cycles the output stage may take to skip one dropped record
+constexpr uint64_t kReleaseLead = 4;      // cycles the design may count a release before its strobe
+constexpr uint64_t kSendLag = 8;          // cycles the design may count a sent beat after its handshake
+
+inline std::string hex(uint64_t value) {
+  char text[32];
+  std::snprintf(text, sizeof text, "0x%" PRIx64, value);
+  return text;
+}
+
+inline int64_t tdiff(uint64_t a, uint64_t b) { return sgt_model::decision_time_diff(a, b); }
+
+// SCRIPTED SOURCE
+
+// Sends given primitives as soon as their coarse time is reached, one frame per batch, with heartbeats.
+class ScriptSource {
+ public:
+  ScriptSource(uint8_t source_id, int64_t offset) : source_id_(source_id), offset_(offset) {}
+
+  void add(uint64_t time, uint16_t payload) { queue_.push_back({time & kTimeMask, payload}); }
+  void start_now() { idle_ = 16; }
+  size_t queued() const { return queue_.size(); }
+
+  PhyWord tick(uint64_t now) {
+    PhyWord word;
+    if (words_.empty()) {
+      std::vector<PhyPrim> prims;
+      while (!queue_.empty() && prims.size() < 14 && (queue_.front().time >> 8) <= now) {
+        prims.push_back(queue_.front());
+        queue_.pop_front();
+      }
+      if (prims.empty() && idle_ < 16) {
+        ++idle_;
+        return word;
+      }
+      // every later primitive is at or after the next queued one and after this cycle
+      uint64_t watermark = ((now + 1) << 8) & kTimeMask;
+      if (!queue_.empty() && tdiff(queue_.front().time, watermark) < 0) watermark = queue_.front().time;
+      for (PhyPrim& prim : prims) prim.time = (prim.time - static_cast<uint64_t>(offset_)) & kTimeMask;
+      std::vector<uint32_t> data =
+          LinkPhy::frame_words(source_id_, seq_++, prims, (watermark - static_cast<uint64_t>(offset_)) & kTimeMask);
+      for (size_t i = 0; i < data.size(); ++i) {
+        PhyWord next;
+        next.valid = true;
+        next.ctrl = i == 0 || i + 3 == data.size() || i + 1 == data.size();
+        next.data = data[i];
+        words_.push_back(next);
+      }
+      idle_ = 0;
+    }
+    word = words_.front();
+    words_.pop_front();
+    return word;
+  }
+
+ private:
+  uint8_t source_id_;
+  int64_t offset_;
+  uint16_t seq_ = 0;
+  unsigned idle_ = 0;
+  std::deque<PhyPrim> queue_;
+  std::deque<PhyWord> words_;
+};
+
+// SETTINGS
+
+struct Condition {
+  bool enable = false;
+  uint32_t prescale = 1;
+  std::array<uint32_t, 4> code{};
+};
+
+struct Settings {
+  uint64_t preset = 0;
+  int ref_source = 0;
+  uint32_t arrival_window = 16384;
+  uint32_t link_timeout = 4096;
+  uint32_t latency = 192;
+  uint32_t spacing = 8;
+  uint32_t mark_high = 6144;
+  uint32_t mark_low = 4096;
+  std::array<int64_t, kSources> offset{};
+  std::array<bool, kSources> enable{};
+  std::array<uint32_t, kSources> mult{};
+  std::array<uint32_t, kSources> half_width{};
+  std::array<uint16_t, kSources> thresh0{};
+  std::array<uint16_t, kSources> thresh1{};
+  std::array<uint32_t, kSources> late_timeout{};
+  std::array<Condition, kConditions> cond{};
+
+  Settings() {
+    enable.fill(false);
+    mult.fill(1);
+    late_timeout.fill(4096);
+  }
+
+  void set_code(int c, unsigned flag, unsigned code) {
+    cond[c].code[flag / 16] &= ~(3u << (2 * (flag % 16)));
+    cond[c].code[flag / 16] |= (code & 3u) << (2 * (flag % 16));
+  }
+
+  DecisionSettings decision() const {
+    DecisionSettings d;
+    d.num_sources = kSources;
+    d.ref_source = ref_source;
+    d.enable = 0;
+    for (int s = 0; s < kSources; ++s) {
+      if (enable[s]) d.enable |= 1u << s;
+      d.half_width[s] = half_width[s];
+      d.mult[s] = mult[s];
+      d.thresh0[s] = thresh0[s];
+      d.thresh1[s] = thresh1[s];
+      d.late_timeout[s] = late_timeout[s];
+    }
+    d.arrival_window = arrival_window;
+    d.trigger_enable = true;
+    d.cond_enable = 0;
+    for (int c = 0; c < kConditions; ++c) {
+      if (cond[c].enable) d.cond_enable |= 1u << c;
+      d.prescale[c] = cond[c].prescale;
+      d.codes[c][0] = uint64_t{cond[c].code[0]} | (uint64_t{cond[c].code[1]} << 32);
+      d.codes[c][1] = uint64_t{cond[c].code[2]} | (uint64_t{cond[c].code[3]} << 32);
+    }
+    return d;
+  }
+};
+
+// RUN MODEL
+
+struct Loss {
+  uint64_t low;   // earliest cycle of the loss
+  uint64_t high;  // latest cycle of the loss
+  int cause;
+};
+
+struct Run {
+  Settings settings;
+  uint64_t preset = 0;
+  uint64_t start_cycle = 0;  // first cycle with now equal to the preset
+  uint64_t end_cycle = ~0ULL;  // cycle of the run start that ended it
+  DecisionModel decision;
+  std::array<std::vector<record::Prim>, kSources> committed;
+  std::vector<uint64_t> horizon_cycle;  // per reference, the cycle every window was covered
+  std::vector<std::pair<uint64_t, uint32_t>> latency_from;  // reference time from which L applies
+  std::vector<std::pair<uint64_t, bool>> inhibit_from;      // reference time from which CONTROL inhibits
+  uint64_t cycle_of(uint64_t slot) const { return start_cycle + ((slot - preset) & kCoarseMask); }
+  uint32_t latency_for(uint64_t ref_time) const {
+    uint32_t latency = latency_from.front().second;
+    for (const auto& entry : latency_from)
+      if (tdiff(ref_time, entry.first) >= 0) latency = entry.second;
+    return latency;
+  }
+  bool inhibited(uint64_t ref_time) const {
+    bool inhibit = false;
+    for (const auto& entry : inhibit_from)
+      if (tdiff(ref_time, entry.first) >= 0) inhibit = entry.second;
+    return inhibit;
+  }
+};
+
+struct StrobeSeen {
+  uint64_t cycle;
+  uint64_t now;
+  size_t run;
+};
+
+struct ApbResult {
+  uint32_t data = 0;
+  bool error = false;
+};
+
+class Failure {};
+
+// BENCH
+
+class Bench {
+ public:
+  Bench(VerilatedContext* context, const std::string& name, uint64_t seed) : name_(name), rng(seed) {
+    top = std::make_unique<Vtb>(context);
+    top->clk_i = 0;
+    top->rst_ni = 1;
+    top->m_axis_tready_i = 1;
+    top->eval();
+    for (int s = 0; s < kSources; ++s) {
+      FrontConfig config;
+      config.source_id = static_cast<uint8_t>(s);
+      config.capacity = 1u << 30;
+      front_.push_back(std::make_unique<FrontendModel>(config));
+    }
+  }
+  ~Bench() { top->final(); }
+
+  std::unique_ptr<Vtb> top;
+  std::mt19937_64 rng;
+  uint64_t cycle = 0;
+  uint64_t watchdog = 3000000;
+  uint64_t now = 0;
+  bool now_known = false;
+
+  // FAILURE REPORT
+  [[noreturn]] void fail(const std::string& stimulus, const std::string& expected, const std::string& observed) {
+    std::printf("FAIL %s at cycle %" PRIu64 "\n  stimulus: %s\n  expected: %s\n  observed: %s\n", name_.c_str(),
+                cycle, stimulus.c_str(), expected.c_str(), observed.c_str());
+    std::fflush(stdout);
+    throw Failure();
+  }
+  void pass() {
+    std::printf("PASS %s (%" PRIu64 " cycles)\n", name_.c_str(), cycle);
+    std::fflush(stdout);
+  }
+  void figure(const std::string& what, double value, const std::string& target) {
+    std::printf("FIGURE %s = %g (target %s)\n", what.c_str(), value, target.c_str());
+  }
+  std::string stimulus = "";
+
+  // SOURCES
+  std::array<std::unique_ptr<LinkPhy>, kSources> phy;
+  std::array<std::unique_ptr<ScriptSource>, kSources> script;
+  std::array<uint64_t, kSources> phy_now{};
+  std::array<bool, kSources> phy_active{};
+
+  void make_phy(int s, const PhyConfig& config) {
+    phy[s] = std::make_unique<LinkPhy>(config, rng());
+    script[s].reset();
+    phy_active[s] = false;
+  }
+  void make_script(int s) {
+    script[s] = std::make_unique<ScriptSource>(static_cast<uint8_t>(s), settings.offset[s]);
+    phy[s].reset();
+    phy_active[s] = false;
+  }
+  void set_rate(double rate, double burst = 0) {
+    for (int s = 0; s < kSources; ++s)
+      if (phy[s]) {
+        phy[s]->config().rate = rate;
+        phy[s]->config().burst_probability = burst;
+      }
+  }
+
+  // SINK
+  double ready_probability = 1.0;
+  std::vector<std::pair<uint64_t, uint64_t>> stalls;  // cycles [from, to) with TREADY low
+
+  // APB
+  struct ApbOp {
+    bool write;
+    uint32_t addr;
+    uint32_t data;
+    uint32_t strobe;
+  };
+
+  ApbResult apb(bool write, uint32_t addr, uint32_t data = 0, uint32_t strobe = 0xF) {
+    apb_op_ = ApbOp{write, addr, data, strobe};
+    apb_state_ = 1;
+    uint64_t start = cycle;
+    while (apb_state_ != 0) {
+      step();
+      if (cycle - start > 64) fail("APB " + std::string(write ? "write " : "read ") + hex(addr), "PREADY", "none in 64 cycles");
+    }
+    return apb_result_;
+  }
+  // Read for a diagnostic inside a failure report
+  uint32_t read_quiet(uint32_t addr) { return apb(false, addr).data; }
+  std::string outcome_summary() {
+    std::ostringstream text;
+    text << "design counters: references " << read_quiet(SGT_REFERENCES) << ", no match " << read_quiet(SGT_NOMATCH)
+         << ", prescaled " << read_quiet(SGT_PRESCALED) << ", accepted " << read_quiet(SGT_ACCEPTED);
+    for (int k = 0; k < sched::kNumCauses; ++k) {
+      uint32_t dead = read_quiet(SGT_DEAD(k));
+      if (dead) text << ", dead " << sched::cause_name(k) << " " << dead;
+    }
+    text << "; source status";
+    for (int s = 0; s < kSources; ++s) text << " " << hex(read_quiet(SGT_SOURCE_STATUS(s)));
+    text << "; source primitives/range/late";
+    for (int s = 0; s < kSources; ++s)
+      text << " " << read_quiet(SGT_SRC_COUNTER(s, SGT_SRC_PRIMITIVES)) << "/"
+           << read_quiet(SGT_SRC_COUNTER(s, SGT_SRC_RANGE)) << "/" << read_quiet(SGT_SRC_COUNTER(s, SGT_SRC_LATE));
+    return text.str();
+  }
+  uint32_t read(uint32_t addr) {
+    ApbResult result = apb(false, addr);
+    if (result.error) fail("APB read " + hex(addr), "no PSLVERR", "PSLVERR");
+    return result.data;
+  }
+  void write(uint32_t addr, uint32_t data) {
+    ApbResult result = apb(true, addr, data);
+    if (result.error) fail("APB write " + hex(addr) + " = " + hex(data), "no PSLVERR", "PSLVERR");
+  }
+
+  // RESET AND RUN CONTROL
+  void reset() {
+    runs_.clear();
+    strobes_.clear();
+    records_.clear();
+    record_end_cycle_.clear();
+    expected_.clear();
+    losses_.clear();
+    lane_frames_.clear();
+    released_beats_ = 0;
+    for (int s = 0; s < kSources; ++s) phy_active[s] = false;
+    settings = Settings{};  // every register returns to its reset value
+    rst_low_ = true;
+    for (int i = 0; i < 4; ++i) step();
+    rst_low_ = false;
+    reset_tail_ = kResetCycles;
+    step();
+    step();
+    now_known = false;
+  }
+
+  Settings settings;
+
+  void configure(const Settings& next) {
+    settings = next;
+    write(SGT_PRESET_LO, static_cast<uint32_t>(settings.preset));
+    write(SGT_PRESET_HI, static_cast<uint32_t>(settings.preset >> 32) & 0xFFu);
+    write(SGT_REF_SOURCE, static_cast<uint32_t>(settings.ref_source));
+    write(SGT_ARRIVAL_WINDOW, settings.arrival_window);
+    write(SGT_LINK_TIMEOUT, settings.link_timeout);
+    write(SGT_LATENCY, settings.latency);
+    write(SGT_SPACING, settings.spacing);
+    write(SGT_RECORD_MARKS, SGT_RECORD_MARKS_HIGH(settings.mark_high) | SGT_RECORD_MARKS_LOW(settings.mark_low));
+    for (int s = 0; s < kSources; ++s) {
+      write(SGT_OFFSET(s), static_cast<uint32_t>(settings.offset[s]) & 0xFFFFFFu);
+      write(SGT_SOURCE_CFG(s), (settings.enable[s] ? SGT_SOURCE_CFG_ENABLE : 0u) |
+                                   SGT_SOURCE_CFG_MULT(settings.mult[s]) | SGT_SOURCE_CFG_HW(settings.half_width[s]));
+      write(SGT_THRESHOLDS(s), settings.thresh0[s] | (uint32_t{settings.thresh1[s]} << 16));
+      write(SGT_LATE_TIMEOUT(s), settings.late_timeout[s]);
+      FrontConfig config = front_[s]->config();
+      config.offset = settings.offset[s];
+      config.arrival_window = settings.arrival_window;
+      config.link_timeout = settings.link_timeout;
+      front_[s]->set_config(config);
+    }
+    for (int c = 0; c < kConditions; ++c) {
+      write(SGT_COND_CFG(c), settings.cond[c].enable ? SGT_COND_CFG_ENABLE : 0u);
+      write(SGT_PRESCALE(c), settings.cond[c].prescale);
+      for (int k = 0; k < 4; ++k) write(SGT_CODE(c, k), settings.cond[c].code[k]);
+    }
+    write(SGT_COMMAND, SGT_COMMAND_COMMIT);
+  }
+
+  // Run start on run_start_i; link words are held idle from the run start cycle until now equals the preset.
+  void run_start(uint64_t preset) {
+    if (!runs_.empty()) runs_.back().end_cycle = cycle;
+    run_start_cycle_ = cycle;
+    pending_preset_ = preset & kCoarseMask;
+    start_pulse_ = true;
+    step();  // cycle c
+    step();  // cycle c + 1
+    now = pending_preset_;
+    now_known = true;
+  }
+
+  // PRESET is static, so the run is stopped around the write.
+  void set_preset(uint64_t preset) {
+    write(SGT_CONTROL, 0);
+    write(SGT_PRESET_LO, static_cast<uint32_t>(preset));
+    write(SGT_PRESET_HI, static_cast<uint32_t>(preset >> 32) & 0xFFu);
+    write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+    settings.preset = preset;
+  }
+
+  // Sources start on the new time base.
+  void start_sources() {
+    for (int s = 0; s < kSources; ++s) {
+      phy_now[s] = now;
+      if (phy[s]) phy[s]->resync();
+      phy_active[s] = phy[s] || script[s];
+    }
+  }
+
+  void run(uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles; ++i) step();
+  }
+
+  // Primitives stop, heartbeats go on until every reference has been released and every beat sent.
+  void drain() {
+    set_rate(0, 0);
+    Run& current = runs_.back();
+    uint32_t latency = 0;
+    for (const auto& entry : current.latency_from) latency = std::max(latency, entry.second);
+    uint64_t limit = cycle + 40000 + latency;
+    run(latency + 600);
+    while (cycle < limit) {
+      bool busy = top->m_axis_tvalid_o || !beat_buffer_.empty();
+      bool decided = current.horizon_cycle.size() == current.committed[current.settings.ref_source].size();
+      if (!busy && decided) break;
+      step();
+    }
+    ready_probability = 1.0;
+    run(200);
+    if (top->m_axis_tvalid_o) fail(stimulus + ", drain", "record stream idle", "TVALID high after drain");
+  }
+
+  void set_latency_phase(uint64_t ref_time_from, uint32_t latency) {
+    runs_.back().latency_from.push_back({ref_time_from & kTimeMask, latency});
+  }
+  void set_inhibit_phase(uint64_t ref_time_from, bool inhibit) {
+    runs_.back().inhibit_from.push_back({ref_time_from & kTimeMask, inhibit});
+  }
+
+  // Largest model delay from a reference's coarse time to the coverage of its window, over every run
+  uint64_t worst_coverage() const {
+    uint64_t worst = 0;
+    for (const Run& run : runs_) {
+      const auto& refs = run.committed[run.settings.ref_source];
+      for (size_t i = 0; i < run.horizon_cycle.size(); ++i)
+        worst = std::max(worst, run.horizon_cycle[i] - run.cycle_of(refs[i].time >> 8));
+    }
+    return worst;
+  }
+
+  // Quiet reference source for the given cycles (other sources go on).
+  void quiet_reference(uint64_t cycles, double resume_rate) {
+    int ref = settings.ref_source;
+    phy[ref]->config().rate = 0;
+    phy[ref]->config().burst_probability = 0;
+    run(cycles);
+    (void)resume_rate;
+  }
+
+  // CHECKS
+  void check_run(size_t index, bool final, bool expect_no_drops);
+  void check_counters(bool expect_flush_zero = true);
+  void check_source_counters();
+  void check_records();
+  uint64_t model_outcome(int kind) const { return outcome_counts_[kind]; }
+
+  std::vector<Run> runs_;
+  std::vector<StrobeSeen> strobes_;
+  std::vector<std::vector<uint64_t>> records_;
+  std::vector<uint64_t> record_end_cycle_;
+  std::vector<uint64_t> sent_beats_;  // beats handshaken before each cycle
+  std::vector<std::unique_ptr<FrontendModel>> front_;
+
+  // Expected outcome tallies of the last checked run
+  std::array<uint64_t, 4> outcome_counts_{};
+  std::array<uint64_t, sched::kNumCauses> dead_{};
+  std::array<std::array<uint64_t, sched::kNumCauses + 3>, kConditions> cond_counts_{};
+  uint64_t references_ = 0;
+  uint64_t accepted_ = 0;
+
+  // per strobe: expected record, window contents and reference source
+  struct Expected {
+    record::Fields fields;
+    std::array<std::vector<record::Prim>, kSources> in_window;
+    int ref_source;
+    size_t run;
+  };
+  std::vector<Expected> expected_;
+  std::vector<Loss> losses_;
+  uint64_t released_beats_ = 0;
+  uint64_t most_outstanding_at_strobe_ = 0;
+  uint64_t full_either_ = 0;  // admissions the record space bounds left open, decided by the strobe
+  uint64_t fewest_outstanding_at_log_drop_ = ~0ULL;
+
+  // Strobes before the cycle whose records have not yet ended on the stream
+  uint64_t outstanding_records(uint64_t at) const {
+    uint64_t strobes = 0;
+    for (const StrobeSeen& strobe : strobes_) strobes += strobe.cycle < at;
+    uint64_t ended = static_cast<uint64_t>(std::lower_bound(record_end_cycle_.begin(), record_end_cycle_.end(), at) -
+                                           record_end_cycle_.begin());
+    return strobes - ended;
+  }
+  uint64_t worst_coverage_ = 0;  // largest model delay from a reference's coarse time to its window coverage
+
+  // Whether the design may drop a release at the cycle for unsent beats. Its count of released but unsent
+  // beats is taken to lie between the port's count with releases up to kReleaseLead cycles later and sends
+  // up to kSendLag cycles earlier, so the choke is certainly off once that upper bound fell below the low mark
+  // after it last rose above the high mark.
+  bool choke_possible(uint64_t at, const Settings& set) const {
+    std::vector<uint64_t> released(at + kReleaseLead + 2, 0);
+    for (size_t k = 0; k < strobes_.size(); ++k) {
+      if (strobes_[k].cycle >= released.size()) break;
+      released[strobes_[k].cycle] += k < records_.size() ? records_[k].size() : record::kHeaderBeats + 8 * kSources;
+    }
+    for (size_t c = 1; c < released.size(); ++c) released[c] += released[c - 1];
+    for (uint64_t c = at + 1; c-- > 0;) {
+      const uint64_t sent = c >= kSendLag && c - kSendLag < sent_beats_.size() ? sent_beats_[c - kSendLag] : 0;
+      const int64_t upper = static_cast<int64_t>(released[c + kReleaseLead]) - static_cast<int64_t>(sent);
+      if (upper > static_cast<int64_t>(set.mark_high)) return true;
+      if (upper < static_cast<int64_t>(set.mark_low)) return false;
+    }
+    return false;
+  }
+
+  void step();
+
+ private:
+  std::string name_;
+
+  // APB state
+  ApbOp apb_op_{};
+  int apb_state_ = 0;  // 0 idle, 1 setup, 2 access
+  ApbResult apb_result_;
+
+  bool rst_low_ = false;
+  unsigned reset_tail_ = 0;
+  bool start_pulse_ = false;
+  uint64_t run_start_cycle_ = 0;
+  uint64_t pending_preset_ = 0;
+
+  // monitors
+  bool last_valid_ = false;
+  bool last_ready_ = false;
+  uint64_t last_data_ = 0;
+  bool last_last_ = false;
+  std::vector<uint64_t> beat_buffer_;
+  uint64_t beats_total_ = 0;
+  int lane_frame_cycle_ = -1;
+  uint32_t lane_bits_ = 0;
+  std::vector<uint32_t> lane_frames_;
+
+  void sample_outputs(bool in_reset);
+  void update_models(const std::array<PhyWord, kSources>& words, bool run_start_model);
+  void track_horizon();
+
+ public:
+  const std::vector<uint32_t>& lane_frames() const { return lane_frames_; }
+};
+
+// SETTINGS HELPERS
+uint64_t draw(std::mt19937_64& rng, uint64_t bound);
+Settings traffic_settings(std::mt19937_64& rng, uint32_t latency, bool skew, uint32_t late_timeout);
+PhyConfig phy_config(int s, const Settings& set, unsigned arrival_delay, double rate);
+
+struct TrafficOptions {
+  uint32_t latency = 192;
+  bool skew = true;
+  unsigned arrival_max = 0;
+  uint64_t cycles = 120000;
+  double burst_probability = 0;
+  bool burst_equal = false;  // the 64 primitives of a burst in one cycle at one time
+  std::function<void(Settings&)> tweak;
+};
+
+Settings traffic_start(Bench& bench, const TrafficOptions& options);
+void traffic_verify(Bench& bench, bool expect_no_drops);
+void traffic_check(Bench& bench, bool expect_no_drops);
+void traffic_run(Bench& bench, const TrafficOptions& options);
+
+// TEST REGISTRY
+using TestFn = std::function<void(Bench&)>;
+std::map<std::string, TestFn>& test_registry();
+
+// Each test file adds its tests with one static registrar.
+struct TestRegistrar {
+  TestRegistrar(std::initializer_list<std::pair<const char*, TestFn>> tests) {
+    for (const auto& test : tests) test_registry()[test.first] = test.second;
+  }
+};
+
+}  // namespace sgt_top
