@@ -1,0 +1,73 @@
+Throttle
+========
+
+The throttle (``sgt_throttle``) holds the state behind the release checks that do not belong to the
+scheduler: the synchronized choke and error inputs, the autochoke bucket, the event-builder lock and
+four buffer emulators (``sgt_throttle_emu``). The scheduler asks it one question per release cycle
+and tells it about every admission, strobe and drop.
+
+Buffer emulator
+---------------
+
+Each emulator keeps the finish times of the interface specification as backlogs, the finish time
+minus ``now``. A backlog is never negative, because F follows max(F, now), and it loses one every
+cycle down to 0. No absolute time is stored, so no modular compare can fail however long the block
+stays idle. The backlog is 26 bits wide. The projection can run ahead of the exact state by the
+readouts of the pending reservations and of specials placed ahead of them, which stays below 2^24
+cycles.
+
+================================  =====  ================  =============================================
+Port                              Dir    Width             Meaning
+================================  =====  ================  =============================================
+``clk_i``, ``rst_ni``             in     1                 clock, asynchronous reset
+``run_start_i``                   in     1                 clears both backlogs and the last reservation
+``cfg_depth_i``                   in     7                 D, 0 disables, 1 to 64
+``cfg_readout_i``                 in     16                R, 1 to 65535
+``sched_emu_lead_i``              in     16                S - now - 1 of the candidate that is at
+                                                           admission in the next cycle
+``sched_emu_admit_i``             in     1                 the candidate at admission is admitted
+``emu_sched_admit_ok_o``          out    1                 the projection admits the candidate at
+                                                           admission (combinational in
+                                                           ``sched_emu_special_i``)
+``sched_emu_special_i``           in     1                 a special strobe with slot now + 1 is
+                                                           placed or a calibration is released
+``sched_emu_strobe_i``            in     1                 a strobe with slot now + 1 goes out
+``sched_emu_drop_i``              in     1                 a physics trigger with slot now + 1 is
+                                                           dropped at release
+``sched_emu_drop_later_i``        in     1                 with the drop, a later physics reservation
+                                                           is still pending (one admitted in the same
+                                                           cycle is not counted here)
+``emu_sched_release_ok_o``        out    1                 the exact state admits a strobe at now + 1
+``emu_proj_backlog_o``            out    26                max(F_proj, now) - now
+``emu_rel_backlog_o``             out    26                max(F_rel, now) - now
+================================  =====  ================  =============================================
+
+With the emulator disabled (D = 0) both checks pass, and the state is still kept. Depth and readout
+go through registers, so a new setting applies two cycles after it switches.
+
+Cycle semantics
+~~~~~~~~~~~~~~~
+
+All events of cycle c refer to ``now`` of cycle c, and the outputs of cycle c show the state before
+those events. The limit is (D - 1) x R.
+
+- ``emu_sched_release_ok_o`` is F_rel - (now + 1) <= limit.
+- ``sched_emu_strobe_i`` sets F_rel = max(F_rel, now + 1) + R.
+- ``sched_emu_special_i`` sets F_proj = max(F_proj, now + 1) + R before the admission of the cycle.
+- ``emu_sched_admit_ok_o`` is F_proj - S <= limit, with F_proj after a special of the same cycle.
+- ``sched_emu_admit_i`` sets F_proj = max(F_proj, S) + R and makes S the last reserved slot.
+- ``sched_emu_drop_i`` comes after the admission of the same cycle. With a later reservation pending
+  (``sched_emu_drop_later_i``, or an admission in the same cycle) it sets
+  F_proj = max(F_proj - R, last reserved slot + R), and otherwise F_proj = F_rel.
+- A special and a drop never meet, because a special needs a free slot and a drop owns the release
+  cycle.
+
+A physics strobe raises ``sched_emu_strobe_i`` only. A special placed at once and a calibration that
+passes its release checks raise both ``sched_emu_special_i`` and ``sched_emu_strobe_i``.
+
+Timing
+~~~~~~
+
+The lead arrives one cycle early, so the emulator registers the lead plus the limit, the lead plus
+R - 1 and the lead minus R. In the admission cycle each outcome of the next projection is then one add
+in parallel with one compare, and the checks and events only select among them.

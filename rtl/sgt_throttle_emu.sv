@@ -1,0 +1,175 @@
+// Buffer emulator: projected and exact readout finish times of one derandomizer.
+module sgt_throttle_emu
+  import sgt_pkg::*;
+(
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     run_start_i,
+    input  logic [  EMU_DEPTH_W-1:0] cfg_depth_i,
+    input  logic [EMU_READOUT_W-1:0] cfg_readout_i,
+    // admission
+    input  logic [   EMU_LEAD_W-1:0] sched_emu_lead_i,
+    input  logic                     sched_emu_admit_i,
+    output logic                     emu_sched_admit_ok_o,
+    // strobes, specials and drops
+    input  logic                     sched_emu_special_i,
+    input  logic                     sched_emu_strobe_i,
+    input  logic                     sched_emu_drop_i,
+    input  logic                     sched_emu_drop_later_i,
+    output logic                     emu_sched_release_ok_o,
+    // state as finish time minus now
+    output logic [EMU_BACKLOG_W-1:0] emu_proj_backlog_o,
+    output logic [EMU_BACKLOG_W-1:0] emu_rel_backlog_o
+);
+
+  localparam int unsigned LIMIT_W = EMU_DEPTH_W - 1 + EMU_READOUT_W;
+  localparam int unsigned WIDE_W = EMU_BACKLOG_W + 1;
+
+  typedef logic [EMU_BACKLOG_W-1:0] backlog_t;
+  typedef logic signed [WIDE_W-1:0] wide_t;
+
+  // SETTINGS
+  // The limit is a registered product of two settings, so a new depth or readout applies one cycle
+  // after it switches.
+  logic                   enabled_q;
+  logic     [LIMIT_W-1:0] limit_q;
+  backlog_t               limit_next_q;
+  backlog_t               readout_q;
+  backlog_t               readout_less_q;
+  backlog_t               readout_more_q;
+  backlog_t               readout_twice_less_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enabled_q            <= 1'b0;
+      limit_q              <= '0;
+      limit_next_q         <= backlog_t'(1);
+      readout_q            <= backlog_t'(1);
+      readout_less_q       <= '0;
+      readout_more_q       <= backlog_t'(2);
+      readout_twice_less_q <= backlog_t'(1);
+    end else begin
+      enabled_q            <= cfg_depth_i != '0;
+      limit_q              <= LIMIT_W'(cfg_depth_i - 1'b1) * LIMIT_W'(cfg_readout_i);
+      limit_next_q         <= backlog_t'(limit_q) + backlog_t'(1);
+      readout_q            <= backlog_t'(cfg_readout_i);
+      readout_less_q       <= backlog_t'(cfg_readout_i) - backlog_t'(1);
+      readout_more_q       <= backlog_t'(cfg_readout_i) + backlog_t'(1);
+      readout_twice_less_q <= backlog_t'({cfg_readout_i, 1'b0}) - backlog_t'(1);
+    end
+  end
+
+  // CANDIDATE THRESHOLDS
+  backlog_t lead_q;
+  backlog_t lead_done_q;  // lead + R - 1
+  wide_t    lead_short_q;  // lead - R
+  backlog_t admit_bound_q;  // lead + limit
+  wide_t    admit_bound_special_q;  // lead + limit - R
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lead_q                <= '0;
+      lead_done_q           <= '0;
+      lead_short_q          <= '0;
+      admit_bound_q         <= '0;
+      admit_bound_special_q <= '0;
+    end else begin
+      lead_q                <= backlog_t'(sched_emu_lead_i);
+      lead_done_q           <= backlog_t'(sched_emu_lead_i) + readout_less_q;
+      lead_short_q          <= wide_t'(sched_emu_lead_i) - wide_t'(readout_q);
+      admit_bound_q         <= backlog_t'(sched_emu_lead_i) + backlog_t'(limit_q);
+      admit_bound_special_q <= wide_t'(sched_emu_lead_i) + wide_t'(limit_q) - wide_t'(readout_q);
+    end
+  end
+
+  // STATE
+  backlog_t proj_q;
+  backlog_t rel_q;
+  backlog_t last_q;  // lead of the latest reservation
+  backlog_t proj_d;
+  backlog_t rel_d;
+  backlog_t last_d;
+
+  backlog_t proj_floor;
+  backlog_t rel_floor;
+  backlog_t proj_decay;
+  backlog_t rel_decay;
+  backlog_t last_decay;
+  backlog_t proj_special;
+  backlog_t proj_special_admit;
+  backlog_t proj_admit;
+  backlog_t proj_admit_later;
+  backlog_t proj_later;
+  backlog_t last_done;
+  wide_t    proj_short;
+  wide_t    proj_less;
+
+  assign proj_floor = proj_q == '0 ? backlog_t'(1) : proj_q;
+  assign rel_floor = rel_q == '0 ? backlog_t'(1) : rel_q;
+  assign proj_decay = proj_q == '0 ? '0 : proj_q - 1'b1;
+  assign rel_decay = rel_q == '0 ? '0 : rel_q - 1'b1;
+  assign last_decay = last_q == '0 ? '0 : last_q - 1'b1;
+
+  assign proj_less = wide_t'(proj_q) - wide_t'(1);
+  assign proj_short = wide_t'(proj_q) - wide_t'(readout_more_q);
+  assign last_done = last_q + readout_less_q;
+
+  // Every value below is taken one cycle on, so each is one less than the finish time minus now.
+  assign proj_special = proj_floor + readout_less_q;
+  assign proj_special_admit = wide_t'(proj_floor) >= lead_short_q ?
+      proj_floor + readout_twice_less_q : lead_done_q;
+  assign proj_admit = proj_q >= lead_q ? proj_q + readout_less_q : lead_done_q;
+  assign proj_admit_later = proj_less >= wide_t'(lead_done_q) ? backlog_t'(proj_less) : lead_done_q;
+  assign proj_later = proj_short >= wide_t'(last_done) ? backlog_t'(proj_short) : last_done;
+
+  always_comb begin
+    rel_d = sched_emu_strobe_i ? rel_floor + readout_less_q : rel_decay;
+
+    if (sched_emu_special_i) begin
+      proj_d = sched_emu_admit_i ? proj_special_admit : proj_special;
+    end else if (sched_emu_drop_i && sched_emu_admit_i) begin
+      proj_d = proj_admit_later;
+    end else if (sched_emu_drop_i && sched_emu_drop_later_i) begin
+      proj_d = proj_later;
+    end else if (sched_emu_drop_i) begin
+      proj_d = rel_d;
+    end else if (sched_emu_admit_i) begin
+      proj_d = proj_admit;
+    end else begin
+      proj_d = proj_decay;
+    end
+
+    last_d = sched_emu_admit_i ? lead_q - 1'b1 : last_decay;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      proj_q <= '0;
+      rel_q  <= '0;
+      last_q <= '0;
+    end else if (run_start_i) begin
+      proj_q <= '0;
+      rel_q  <= '0;
+      last_q <= '0;
+    end else begin
+      proj_q <= proj_d;
+      rel_q  <= rel_d;
+      last_q <= last_d;
+    end
+  end
+
+  // CHECKS
+  logic admit_fits;
+  logic admit_fits_special;
+
+  assign admit_fits = proj_q <= admit_bound_q;
+  assign admit_fits_special = wide_t'(proj_floor) <= admit_bound_special_q;
+
+  assign emu_sched_admit_ok_o = !enabled_q ||
+      (sched_emu_special_i ? admit_fits_special : admit_fits);
+  assign emu_sched_release_ok_o = !enabled_q || rel_q <= limit_next_q;
+
+  assign emu_proj_backlog_o = proj_q;
+  assign emu_rel_backlog_o = rel_q;
+
+endmodule
