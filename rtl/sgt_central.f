@@ -15,6 +15,10 @@ rtl/sgt_merge.sv
 rtl/sgt_coinc.sv
 rtl/sgt_cond.sv
 rtl/sgt_sched_pending.sv
+rtl/sgt_sched_special.sv
+rtl/sgt_sched_flush.sv
+rtl/sgt_throttle_emu.sv
+rtl/sgt_throttle.sv
 rtl/sgt_sched.sv
 rtl/sgt_dist.sv
 rtl/sgt_record_capture.sv

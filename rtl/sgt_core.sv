@@ -12,6 +12,10 @@ module sgt_core
     input  logic        [NUM_SOURCES-1:0]       link_valid_i,
     input  logic        [NUM_SOURCES-1:0]       link_ctrl_i,
     input  logic        [LINK_W-1:0]            link_data_i [NUM_SOURCES],
+    // detector and event-builder inputs
+    input  logic        [MAX_SOURCES-1:0]       choke_i,
+    input  logic        [MAX_SOURCES-1:0]       error_i,
+    input  logic                                eb_release_i,
     // APB4
     input  logic                                psel_i,
     input  logic                                penable_i,
@@ -367,8 +371,62 @@ module sgt_core
   logic        [NUM_CONDITIONS-1:0] sched_ctrl_accepted;
   logic                             sched_ctrl_epoch;
   logic                             sched_ctrl_strobe;
+  logic        [EMU_LEAD_W-1:0]     sched_throttle_lead;
+  logic                             sched_throttle_admit;
+  logic                             throttle_sched_admit_ok;
+  logic                             sched_throttle_special;
+  logic                             sched_throttle_strobe;
+  logic                             sched_throttle_physics;
+  logic                             sched_throttle_drop;
+  logic                             sched_throttle_drop_later;
+  logic                             throttle_sched_special_ok;
+  logic                             throttle_sched_drop;
+  outcome_e                         throttle_sched_cause;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the special trigger generator and sgt_stats
+  logic                             sched_special_place;
+  logic                             sched_special_calib_claim;
+  coarse_t                          sched_special_calib_slot;
+  logic                             sched_special_calib_busy;
+  logic                             sched_stats_special;
+  logic                             sched_stats_special_drop;
+  trigger_type_e                    sched_stats_special_type;
+  logic                             sched_stats_flush;
+  logic        [FLUSH_COUNT_W-1:0]  sched_stats_flush_count [NUM_CONDITIONS];
+  logic        [FLUSH_COUNT_W-1:0]  sched_stats_flush_total;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // The throttle is not part of this build, so no release check of its own ever drops a trigger.
+  // Settings, commands and special requests that this build does not yet deliver are held at their
+  // reset values here.
+  logic                             special_sched_req;
+  trigger_type_e                    special_sched_type;
+  logic                             special_sched_calib_req;
+  logic        [MAX_SOURCES-1:0]    cfg_choke_enable;
+  logic        [MAX_SOURCES-1:0]    cfg_error_enable;
+  logic        [AUTOCHOKE_PERIOD_W-1:0] cfg_autochoke_period;
+  logic        [AUTOCHOKE_MARK_W-1:0] cfg_autochoke_high;
+  logic        [AUTOCHOKE_MARK_W-1:0] cfg_autochoke_low;
+  logic                             cfg_lock_enable;
+  logic        [EMU_DEPTH_W-1:0]    cfg_emu_depth [NUM_EMULATORS];
+  logic        [EMU_READOUT_W-1:0]  cfg_emu_readout [NUM_EMULATORS];
+  logic        [CALIB_OFFSET_W-1:0] cfg_calib_offset;
+  logic                             ctrl_lock_release;
+
+  assign special_sched_req = 1'b0;
+  assign special_sched_type = TYPE_PERIODIC_A;
+  assign special_sched_calib_req = 1'b0;
+  assign cfg_choke_enable = '0;
+  assign cfg_error_enable = '0;
+  assign cfg_autochoke_period = '0;
+  assign cfg_autochoke_high = '0;
+  assign cfg_autochoke_low = '0;
+  assign cfg_lock_enable = 1'b0;
+  assign cfg_calib_offset = '0;
+  assign ctrl_lock_release = 1'b0;
+  for (genvar k = 0; k < NUM_EMULATORS; k++) begin : g_emu_setting
+    assign cfg_emu_depth[k] = '0;
+    assign cfg_emu_readout[k] = EMU_READOUT_W'(1);
+  end
+
   sgt_sched u_sched (
       .clk_i                             (clk_i),
       .rst_ni                            (rst_n),
@@ -376,6 +434,7 @@ module sgt_core
       .now_i                             (now),
       .cfg_latency_i                     (cfg_latency),
       .cfg_spacing_i                     (cfg_spacing),
+      .cfg_calib_offset_i                (cfg_calib_offset),
       .cond_sched_valid_i                (cond_sched_valid),
       .cond_sched_cand_i                 (cond_sched_cand),
       .record_sched_capture_ready_i      (record_sched_capture_ready),
@@ -385,8 +444,24 @@ module sgt_core
       .sched_record_capture_cand_o       (sched_record_capture_cand),
       .sched_record_capture_addr_o       (sched_record_capture_addr),
       .sched_record_capture_len_o        (sched_record_capture_len),
-      .throttle_sched_drop_i             (1'b0),
-      .throttle_sched_cause_i            (OUT_CHOKE),
+      .sched_throttle_lead_o             (sched_throttle_lead),
+      .sched_throttle_admit_o            (sched_throttle_admit),
+      .throttle_sched_admit_ok_i         (throttle_sched_admit_ok),
+      .sched_throttle_special_o          (sched_throttle_special),
+      .sched_throttle_strobe_o           (sched_throttle_strobe),
+      .sched_throttle_physics_o          (sched_throttle_physics),
+      .sched_throttle_drop_o             (sched_throttle_drop),
+      .sched_throttle_drop_later_o       (sched_throttle_drop_later),
+      .throttle_sched_special_ok_i       (throttle_sched_special_ok),
+      .throttle_sched_drop_i             (throttle_sched_drop),
+      .throttle_sched_cause_i            (throttle_sched_cause),
+      .special_sched_req_i               (special_sched_req),
+      .special_sched_type_i              (special_sched_type),
+      .sched_special_place_o             (sched_special_place),
+      .special_sched_calib_req_i         (special_sched_calib_req),
+      .sched_special_calib_claim_o       (sched_special_calib_claim),
+      .sched_special_calib_slot_o        (sched_special_calib_slot),
+      .sched_special_calib_busy_o        (sched_special_calib_busy),
       .record_sched_backpressure_i       (record_sched_backpressure),
       .record_sched_log_full_i           (record_sched_log_full),
       .sched_record_release_o            (sched_record_release),
@@ -407,7 +482,50 @@ module sgt_core
       .sched_ctrl_outcome_o              (sched_ctrl_outcome),
       .sched_ctrl_accepted_o             (sched_ctrl_accepted),
       .sched_ctrl_epoch_o                (sched_ctrl_epoch),
-      .sched_ctrl_strobe_o               (sched_ctrl_strobe)
+      .sched_ctrl_strobe_o               (sched_ctrl_strobe),
+      .sched_stats_special_o             (sched_stats_special),
+      .sched_stats_special_drop_o        (sched_stats_special_drop),
+      .sched_stats_special_type_o        (sched_stats_special_type),
+      .sched_stats_flush_o               (sched_stats_flush),
+      .sched_stats_flush_count_o         (sched_stats_flush_count),
+      .sched_stats_flush_total_o         (sched_stats_flush_total)
+  );
+
+  // THROTTLE
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the special trigger generator
+  logic                             throttle_special_choke;
+  logic                             throttle_special_error;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sgt_throttle u_throttle (
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_n),
+      .run_start_i                (run_start),
+      .choke_i                    (choke_i),
+      .error_i                    (error_i),
+      .eb_release_i               (eb_release_i),
+      .cfg_choke_enable_i         (cfg_choke_enable),
+      .cfg_error_enable_i         (cfg_error_enable),
+      .cfg_autochoke_period_i     (cfg_autochoke_period),
+      .cfg_autochoke_high_i       (cfg_autochoke_high),
+      .cfg_autochoke_low_i        (cfg_autochoke_low),
+      .cfg_lock_enable_i          (cfg_lock_enable),
+      .cfg_emu_depth_i            (cfg_emu_depth),
+      .cfg_emu_readout_i          (cfg_emu_readout),
+      .ctrl_lock_release_i        (ctrl_lock_release),
+      .sched_throttle_lead_i      (sched_throttle_lead),
+      .sched_throttle_admit_i     (sched_throttle_admit),
+      .throttle_sched_admit_ok_o  (throttle_sched_admit_ok),
+      .sched_throttle_special_i   (sched_throttle_special),
+      .sched_throttle_strobe_i    (sched_throttle_strobe),
+      .sched_throttle_physics_i   (sched_throttle_physics),
+      .sched_throttle_drop_i      (sched_throttle_drop),
+      .sched_throttle_drop_later_i(sched_throttle_drop_later),
+      .throttle_sched_special_ok_o(throttle_sched_special_ok),
+      .throttle_sched_drop_o      (throttle_sched_drop),
+      .throttle_sched_cause_o     (throttle_sched_cause),
+      .throttle_special_choke_o   (throttle_special_choke),
+      .throttle_special_error_o   (throttle_special_error)
   );
 
   // DISTRIBUTION

@@ -160,6 +160,9 @@ package sgt_pkg;
   localparam int unsigned EMU_BACKLOG_W = 26;  // finish time minus now
   localparam int unsigned AUTOCHOKE_PERIOD_W = 24;
   localparam int unsigned AUTOCHOKE_MARK_W = 8;
+  localparam int unsigned AUTOCHOKE_BUCKET_W = 9;
+  localparam int unsigned CALIB_OFFSET_W = 16;
+  localparam int unsigned FLUSH_COUNT_W = 12;
 
   // RECORD BUFFER
   localparam int unsigned RECORD_DEPTH = 8192;  // 64-bit beats

@@ -8,6 +8,7 @@ module sgt_sched
     input  coarse_t                            now_i,
     input  logic          [     LATENCY_W-1:0] cfg_latency_i,
     input  logic          [     SPACING_W-1:0] cfg_spacing_i,
+    input  logic          [CALIB_OFFSET_W-1:0] cfg_calib_offset_i,
     // candidates from the condition evaluator
     input  logic                               cond_sched_valid_i,
     input  candidate_t                         cond_sched_cand_i,
@@ -19,9 +20,26 @@ module sgt_sched
     output candidate_t                         sched_record_capture_cand_o,
     output logic          [ RECORD_ADDR_W-1:0] sched_record_capture_addr_o,
     output logic          [  RECORD_LEN_W-1:0] sched_record_capture_len_o,
-    // release checks that the throttle owns (tied off until the throttle is present)
+    // throttle: emulator projection at admission, release checks and strobe events
+    output logic          [    EMU_LEAD_W-1:0] sched_throttle_lead_o,
+    output logic                               sched_throttle_admit_o,
+    input  logic                               throttle_sched_admit_ok_i,
+    output logic                               sched_throttle_special_o,
+    output logic                               sched_throttle_strobe_o,
+    output logic                               sched_throttle_physics_o,
+    output logic                               sched_throttle_drop_o,
+    output logic                               sched_throttle_drop_later_o,
+    input  logic                               throttle_sched_special_ok_i,
     input  logic                               throttle_sched_drop_i,
     input  outcome_e                           throttle_sched_cause_i,
+    // special triggers
+    input  logic                               special_sched_req_i,
+    input  trigger_type_e                      special_sched_type_i,
+    output logic                               sched_special_place_o,
+    input  logic                               special_sched_calib_req_i,
+    output logic                               sched_special_calib_claim_o,
+    output coarse_t                            sched_special_calib_slot_o,
+    output logic                               sched_special_calib_busy_o,
     input  logic                               record_sched_backpressure_i,
     input  logic                               record_sched_log_full_i,
     // release to the record builder and the distribution encoder
@@ -45,7 +63,14 @@ module sgt_sched
     output outcome_e                           sched_ctrl_outcome_o,
     output logic          [NUM_CONDITIONS-1:0] sched_ctrl_accepted_o,
     output logic                               sched_ctrl_epoch_o,
-    output logic                               sched_ctrl_strobe_o
+    output logic                               sched_ctrl_strobe_o,
+    // statistics of specials and of the run-start flush
+    output logic                               sched_stats_special_o,
+    output logic                               sched_stats_special_drop_o,
+    output trigger_type_e                      sched_stats_special_type_o,
+    output logic                               sched_stats_flush_o,
+    output logic          [ FLUSH_COUNT_W-1:0] sched_stats_flush_count_o         [NUM_CONDITIONS],
+    output logic          [ FLUSH_COUNT_W-1:0] sched_stats_flush_total_o
 );
 
   localparam int unsigned RELEASE_MARGIN = 8;
@@ -79,9 +104,9 @@ module sgt_sched
   endfunction
 
   // RECORD LENGTH AND SLOT
-  logic        [      PAIR_W-1:0] count_pair    [8];
-  logic        [      QUAD_W-1:0] count_quad    [4];
-  logic        [     OCTET_W-1:0] count_octet   [2];
+  logic        [      PAIR_W-1:0] count_pair      [8];
+  logic        [      QUAD_W-1:0] count_quad      [4];
+  logic        [     OCTET_W-1:0] count_octet     [2];
   logic        [RECORD_LEN_W-1:0] count_total;
   record_len_t                    cand_len;
   coarse_t                        cand_slot;
@@ -89,7 +114,10 @@ module sgt_sched
   logic                           cand_valid_s1;
   candidate_t                     cand_s1;
   coarse_t                        slot_s1;
+  coarse_t                        slot_spaced_s1;
   record_len_t                    len_s1;
+  logic                           near_special_s1;
+  logic        [  EMU_LEAD_W-1:0] cand_lead;
 
   always_comb begin
     for (int i = 0; i < 8; i++) begin
@@ -105,8 +133,13 @@ module sgt_sched
     count_total = RECORD_LEN_W'(count_octet[0]) + RECORD_LEN_W'(count_octet[1]);
   end
 
-  assign cand_len  = record_len_t'(RECORD_HEADER_BEATS) + count_total;
+  assign cand_len = record_len_t'(RECORD_HEADER_BEATS) + count_total;
   assign cand_slot = cond_sched_cand_i.ref_time[TIME_W-1:FINE_W] + coarse_t'(cfg_latency_i);
+
+  // The lead is the slot minus now of the next cycle, taken on the low bits only. A candidate whose
+  // true lead does not fit dies late before the emulators are asked.
+  assign cand_lead = EMU_LEAD_W'(cond_sched_cand_i.ref_time[TIME_W-1:FINE_W]) +
+      EMU_LEAD_W'(cfg_latency_i) - EMU_LEAD_W'(now_i) - EMU_LEAD_W'(1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -120,7 +153,10 @@ module sgt_sched
     if (cond_sched_valid_i) begin
       cand_s1 <= cond_sched_cand_i;
       slot_s1 <= cand_slot;
-      len_s1  <= cand_len;
+      slot_spaced_s1  <= cond_sched_cand_i.ref_time[TIME_W-1:FINE_W] + coarse_t'(cfg_latency_i) +
+          coarse_t'(cfg_spacing_i);
+      len_s1 <= cand_len;
+      near_special_s1 <= cand_lead <= EMU_LEAD_W'(cfg_spacing_i);
     end
   end
 
@@ -133,7 +169,10 @@ module sgt_sched
   logic                 last_far;
   logic                 admit_late;
   logic                 admit_spacing;
+  logic                 admit_emulator;
   logic                 admit_full;
+  logic                 admit_calib_near;
+  logic                 place;
   logic                 admit_active;
   logic                 admit;
   logic                 death;
@@ -146,12 +185,15 @@ module sgt_sched
   assign last_far = !last_valid_q || last_age_q == '1;
 
   assign admit_late = late_diff[COARSE_W-1];
-  assign admit_spacing = !last_far && spacing_diff[COARSE_W-1];
+  // A special placed in this cycle takes slot now + 1 ahead of the candidate.
+  assign admit_spacing = (!last_far && spacing_diff[COARSE_W-1]) || (place && near_special_s1) ||
+      admit_calib_near;
+  assign admit_emulator = !throttle_sched_admit_ok_i;
   assign admit_full = pending_full || !record_sched_capture_ready_i ||
       record_sched_free_beats_i < (RECORD_ADDR_W + 1)'(len_s1);
 
   assign admit_active = cand_valid_s1 && !run_start_i;
-  assign admit = admit_active && !admit_late && !admit_spacing && !admit_full;
+  assign admit = admit_active && !admit_late && !admit_spacing && !admit_emulator && !admit_full;
   assign death = admit_active && !admit;
 
   always_comb begin
@@ -159,6 +201,8 @@ module sgt_sched
       death_cause = OUT_LATE;
     end else if (admit_spacing) begin
       death_cause = OUT_SPACING;
+    end else if (admit_emulator) begin
+      death_cause = OUT_EMULATOR;
     end else begin
       death_cause = OUT_FULL;
     end
@@ -173,19 +217,29 @@ module sgt_sched
 
   // TIMELINE
   // The last slot ages out after 2^16 cycles, so a stored time never gets old enough for the
-  // modular difference to wrap.
+  // modular difference to wrap. A placed special is the last slot unless a candidate is admitted
+  // behind it in the same cycle.
+  coarse_t last_spaced_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_valid_q <= 1'b0;
-      last_slot_q  <= '0;
-      last_age_q   <= '0;
+      last_valid_q  <= 1'b0;
+      last_slot_q   <= '0;
+      last_spaced_q <= '0;
+      last_age_q    <= '0;
     end else if (run_start_i) begin
       last_valid_q <= 1'b0;
       last_age_q   <= '0;
     end else if (admit) begin
-      last_valid_q <= 1'b1;
-      last_slot_q  <= slot_s1;
-      last_age_q   <= '0;
+      last_valid_q  <= 1'b1;
+      last_slot_q   <= slot_s1;
+      last_spaced_q <= slot_spaced_s1;
+      last_age_q    <= '0;
+    end else if (place) begin
+      last_valid_q  <= 1'b1;
+      last_slot_q   <= now_i + coarse_t'(1);
+      last_spaced_q <= now_i + coarse_t'(1) + coarse_t'(cfg_spacing_i);
+      last_age_q    <= '0;
     end else if (last_age_q != '1) begin
       last_age_q <= last_age_q + 1'b1;
     end
@@ -214,6 +268,9 @@ module sgt_sched
           spare: '0
       };
 
+  logic pending_empty;
+  logic pending_several;
+
   sgt_sched_pending u_pending (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -222,15 +279,53 @@ module sgt_sched
       .push_entry_i(pending_entry),
       .pop_i       (release_active),
       .full_o      (pending_full),
+      .empty_o     (pending_empty),
+      .several_o   (pending_several),
       .head_valid_o(head_valid),
       .head_o      (head)
+  );
+
+  // SPECIAL TRIGGERS
+  logic fire;
+  logic calib_due;
+  logic calib_active;
+  logic calib_fire;
+  logic calib_drop;
+
+  sgt_sched_special u_special (
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_ni),
+      .run_start_i                (run_start_i),
+      .now_i                      (now_i),
+      .cfg_spacing_i              (cfg_spacing_i),
+      .cfg_calib_offset_i         (cfg_calib_offset_i),
+      .special_sched_req_i        (special_sched_req_i),
+      .special_sched_calib_req_i  (special_sched_calib_req_i),
+      .throttle_sched_special_ok_i(throttle_sched_special_ok_i),
+      .record_sched_log_full_i    (record_sched_log_full_i),
+      .pending_empty_i            (pending_empty),
+      .head_valid_i               (head_valid),
+      .head_slot_i                (head.slot),
+      .fire_i                     (fire),
+      .admit_i                    (admit),
+      .admit_slot_i               (slot_s1[SLOT_W-1:0]),
+      .admit_slot_spaced_i        (slot_spaced_s1),
+      .last_far_i                 (last_far),
+      .last_spaced_i              (last_spaced_q),
+      .calib_done_i               (calib_active),
+      .place_o                    (place),
+      .calib_claim_o              (sched_special_calib_claim_o),
+      .calib_slot_o               (sched_special_calib_slot_o),
+      .calib_busy_o               (sched_special_calib_busy_o),
+      .calib_due_o                (calib_due),
+      .admit_calib_near_o         (admit_calib_near)
   );
 
   // RELEASE
   logic                  release_due;
   logic                  release_q;
   logic                  release_pass;
-  logic                  fire;
+  logic                  physics_fire;
   logic                  drop;
   outcome_e              drop_cause;
   logic     [SLOT_W-1:0] due_slot;
@@ -246,11 +341,17 @@ module sgt_sched
     end
   end
 
+  // The calibration at its claimed slot takes the release checks of a physics trigger. Admission
+  // keeps every reservation at least the spacing away, so the two never share a release cycle.
   assign release_active = release_q && !run_start_i;
+  assign calib_active = calib_due && !run_start_i;
   assign release_pass = !throttle_sched_drop_i && !record_sched_backpressure_i &&
       !record_sched_log_full_i;
-  assign fire = release_active && release_pass;
+  assign physics_fire = release_active && release_pass;
   assign drop = release_active && !release_pass;
+  assign calib_fire = calib_active && release_pass;
+  assign calib_drop = calib_active && !release_pass;
+  assign fire = physics_fire || calib_fire || place;
   assign drop_cause = throttle_sched_drop_i ? throttle_sched_cause_i : OUT_BACKPRESSURE;
 
   // EVENT NUMBER
@@ -365,19 +466,47 @@ module sgt_sched
   end
 
   // OUTPUTS
-  assign sched_record_release_o = release_active;
+  trigger_type_e fire_type;
+
+  always_comb begin
+    if (place) begin
+      fire_type = special_sched_type_i;
+    end else if (calib_active) begin
+      fire_type = TYPE_CALIBRATION;
+    end else begin
+      fire_type = TYPE_PHYSICS;
+    end
+  end
+
+  // A dropped calibration has no record, so only a physics drop reaches the release log.
+  assign sched_record_release_o = release_active || calib_fire || place;
   assign sched_record_release_dropped_o = drop;
-  assign sched_record_release_addr_o = head.record_addr;
-  assign sched_record_release_len_o = head.record_len;
-  assign sched_record_release_type_o = TYPE_PHYSICS;
+  assign sched_record_release_addr_o = release_active ? head.record_addr : '0;
+  assign sched_record_release_len_o = release_active ? head.record_len :
+      RECORD_LEN_W'(RECORD_HEADER_BEATS);
+  assign sched_record_release_type_o = fire_type;
   assign sched_record_release_event_o = event_q;
   assign sched_record_release_dead_count_o = dead_count_q;
   assign sched_record_release_dead_causes_o = dead_causes_q;
   assign sched_record_release_slot_o = now_i + coarse_t'(1);
 
   assign sched_dist_fire_o = fire;
-  assign sched_dist_type_o = TYPE_PHYSICS;
+  assign sched_dist_type_o = fire_type;
   assign sched_dist_event_o = event_q;
+
+  assign sched_throttle_lead_o = cand_lead;
+  assign sched_throttle_admit_o = admit;
+  assign sched_throttle_special_o = place || calib_fire;
+  assign sched_throttle_strobe_o = fire;
+  assign sched_throttle_physics_o = physics_fire;
+  assign sched_throttle_drop_o = drop;
+  assign sched_throttle_drop_later_o = pending_several;
+
+  assign sched_special_place_o = place;
+
+  assign sched_stats_special_o = place || calib_fire;
+  assign sched_stats_special_drop_o = calib_drop;
+  assign sched_stats_special_type_o = fire_type;
 
   assign sched_merge_resolve_o = report_valid_q;
   assign sched_merge_resolve_tag_o = report_q.tag;
@@ -388,5 +517,19 @@ module sgt_sched
   assign sched_ctrl_accepted_o = release_active ? head.accepted : report_q.accepted;
   assign sched_ctrl_epoch_o = release_active ? head.epoch : report_q.epoch;
   assign sched_ctrl_strobe_o = fire;
+
+  // FLUSH COUNTS
+  sgt_sched_flush u_flush (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .run_start_i              (run_start_i),
+      .cond_sched_valid_i       (cond_sched_valid_i),
+      .cond_sched_accepted_i    (cond_sched_cand_i.accepted),
+      .outcome_valid_i          (sched_ctrl_outcome_valid_o),
+      .outcome_accepted_i       (sched_ctrl_accepted_o),
+      .sched_stats_flush_o      (sched_stats_flush_o),
+      .sched_stats_flush_count_o(sched_stats_flush_count_o),
+      .sched_stats_flush_total_o(sched_stats_flush_total_o)
+  );
 
 endmodule

@@ -9,6 +9,8 @@ module sgt_sched_pending
     input  pending_t push_entry_i,
     input  logic     pop_i,
     output logic     full_o,
+    output logic     empty_o,
+    output logic     several_o,
     output logic     head_valid_o,
     output pending_t head_o
 );
@@ -57,6 +59,8 @@ module sgt_sched_pending
 
   // OCCUPANCY
   assign full_o = queue_count_q == pending_count_t'(PENDING_DEPTH);
+  assign empty_o = queue_count_q == '0;
+  assign several_o = queue_count_q > pending_count_t'(1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

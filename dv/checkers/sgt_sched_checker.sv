@@ -8,6 +8,7 @@ module sgt_sched_checker
     input coarse_t                             now_i,
     input logic          [      LATENCY_W-1:0] cfg_latency_i,
     input logic          [      SPACING_W-1:0] cfg_spacing_i,
+    input logic          [ CALIB_OFFSET_W-1:0] cfg_calib_offset_i,
     input logic                                cond_sched_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */  // only tags, times, vectors and counts are checked
     input candidate_t                          cond_sched_cand_i,
@@ -19,6 +20,8 @@ module sgt_sched_checker
     /* verilator lint_on UNUSEDSIGNAL */
     input logic          [  RECORD_ADDR_W-1:0] sched_record_capture_addr_o,
     input logic          [   RECORD_LEN_W-1:0] sched_record_capture_len_o,
+    input logic                                throttle_sched_admit_ok_i,
+    input logic                                throttle_sched_special_ok_i,
     input logic                                throttle_sched_drop_i,
     input outcome_e                            throttle_sched_cause_i,
     input logic                                record_sched_backpressure_i,
@@ -41,13 +44,31 @@ module sgt_sched_checker
     input logic          [ NUM_CONDITIONS-1:0] sched_ctrl_accepted_o,
     input logic                                sched_ctrl_epoch_o,
     input logic                                sched_ctrl_strobe_o,
+    input logic                                special_sched_req_i,
+    input trigger_type_e                       special_sched_type_i,
+    input logic                                sched_special_place_o,
+    input logic                                special_sched_calib_req_i,
+    input logic                                sched_special_calib_claim_o,
+    input coarse_t                             sched_special_calib_slot_o,
+    input logic                                sched_special_calib_busy_o,
+    input logic                                sched_stats_special_o,
+    input logic                                sched_stats_special_drop_o,
+    input trigger_type_e                       sched_stats_special_type_o,
+    input logic                                sched_stats_flush_o,
+    input logic          [  FLUSH_COUNT_W-1:0] sched_stats_flush_count_o         [NUM_CONDITIONS],
+    input logic          [  FLUSH_COUNT_W-1:0] sched_stats_flush_total_o,
     // internal
     input logic                                death,
     input outcome_e                            death_cause,
     input logic                                death_push,
     input logic          [$clog2(PIN_DEPTH):0] death_count_q,
     input logic                                head_valid,
-    input logic                                release_active
+    input logic                                release_active,
+    input logic                                physics_fire,
+    input logic                                place,
+    input logic                                calib_active,
+    input logic                                calib_fire,
+    input logic                                calib_drop
 );
 
   localparam int RELEASE_MARGIN = 8;
@@ -81,39 +102,84 @@ module sgt_sched_checker
 
   // PORT RULES
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sched_ctrl_outcome_valid_o == (sched_record_release_o || sched_merge_resolve_o))
+      sched_ctrl_outcome_valid_o == (release_active || sched_merge_resolve_o))
   else $error("outcome event without a release or a death");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(sched_record_release_o && sched_merge_resolve_o))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(release_active && sched_merge_resolve_o))
   else $error("release and death share the outcome port");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sched_merge_resolve_o |-> sched_ctrl_outcome_o inside {OUT_LATE, OUT_SPACING, OUT_FULL})
+      sched_merge_resolve_o |-> sched_ctrl_outcome_o inside
+      {OUT_LATE, OUT_SPACING, OUT_EMULATOR, OUT_FULL})
   else $error("admission death with a cause that admission does not check");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {release_active, calib_active, place}
+  ))
+  else $error("physics release, calibration release and special placement meet");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sched_dist_fire_o == (sched_record_release_o && !sched_record_release_dropped_o))
   else $error("fire does not match a passing release");
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_dist_fire_o == (physics_fire || calib_fire || place))
+  else $error("fire without a physics release, a calibration or a special");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) sched_ctrl_strobe_o == sched_dist_fire_o)
   else $error("strobe event does not follow the fire");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sched_dist_fire_o |-> sched_ctrl_outcome_o == OUT_ACCEPTED &&
-      sched_dist_type_o == TYPE_PHYSICS && sched_record_release_type_o == TYPE_PHYSICS &&
+      sched_dist_fire_o |-> sched_dist_type_o == sched_record_release_type_o &&
       sched_dist_event_o == sched_record_release_event_o)
-  else $error("passing release with a wrong outcome, type or event");
+  else $error("fire and release log disagree on type or event");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sched_record_release_o && sched_record_release_dropped_o |->
+      physics_fire |-> sched_ctrl_outcome_o == OUT_ACCEPTED && sched_dist_type_o == TYPE_PHYSICS)
+  else $error("passing physics release with a wrong outcome or type");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      place |-> sched_dist_type_o == special_sched_type_i && sched_dist_type_o != TYPE_PHYSICS &&
+      special_sched_req_i && throttle_sched_special_ok_i && !record_sched_log_full_i)
+  else $error("special placed without its request, type, lock, emulator or log space");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      calib_fire |-> sched_dist_type_o == TYPE_CALIBRATION)
+  else $error("calibration strobe with a wrong type");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_record_release_o && sched_record_release_dropped_o |-> release_active &&
       sched_ctrl_outcome_o == (throttle_sched_drop_i ? throttle_sched_cause_i : OUT_BACKPRESSURE))
   else $error("dropped release with a wrong cause");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sched_record_release_o && !sched_record_release_dropped_o |->
+      (release_active || calib_active) && sched_dist_fire_o |->
       !throttle_sched_drop_i && !record_sched_backpressure_i && !record_sched_log_full_i)
   else $error("release passed a failing check");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_record_capture_o |-> throttle_sched_admit_ok_i)
+  else $error("admission past an emulator projection that refuses it");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_stats_special_o == (place || calib_fire) && sched_stats_special_drop_o == calib_drop)
+  else $error("special statistics event does not match the strobe or drop");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_stats_special_o |-> sched_stats_special_type_o == sched_dist_type_o)
+  else $error("special statistics event with a wrong type");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_stats_special_drop_o |-> sched_stats_special_type_o == TYPE_CALIBRATION)
+  else $error("dropped special that is not a calibration");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_special_calib_claim_o |-> special_sched_calib_req_i && !sched_special_calib_busy_o)
+  else $error("calibration claim without a request or with one in flight");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_special_place_o == place && sched_stats_flush_o == run_start_i)
+  else $error("placement or flush pulse does not follow its cause");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sched_record_capture_o |-> record_sched_capture_ready_i &&
@@ -193,13 +259,33 @@ module sgt_sched_checker
 
   // SHADOW TIMELINE
   // Admitted slots are rebuilt from the captured candidate and the latency of its input cycle.
-  reservation_t                 shadow_q      [$];
-  logic         [PIN_DEPTH-1:0] outstanding_q;
-  logic         [LATENCY_W-1:0] latency_q;
-  coarse_t                      last_slot_q;
-  logic                         last_valid_q;
-  logic         [  EVENT_W-1:0] strobes_q;
-  int unsigned                  since_fire_q;
+  reservation_t                      shadow_q      [        $];
+  logic         [     PIN_DEPTH-1:0] outstanding_q;
+  logic         [     LATENCY_W-1:0] latency_q;
+  coarse_t                           last_slot_q;
+  logic                              last_valid_q;
+  logic         [       EVENT_W-1:0] strobes_q;
+  int unsigned                       since_fire_q;
+  int unsigned                       spacing_age_q;
+  logic         [     SPACING_W-1:0] spacing_q;
+  logic                              calib_busy_q;
+  coarse_t                           calib_slot_q;
+  logic         [NUM_CONDITIONS-1:0] tag_accepted_q[PIN_DEPTH];
+
+  // The spacing is held to the setting once it has been stable for longer than any reservation.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spacing_q <= '0;
+      spacing_age_q <= 0;
+    end else begin
+      spacing_q <= cfg_spacing_i;
+      if (cfg_spacing_i != spacing_q) begin
+        spacing_age_q <= 0;
+      end else if (spacing_age_q < LATENCY_MAX + 2 * 256) begin
+        spacing_age_q <= spacing_age_q + 1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     latency_q <= cfg_latency_i;
@@ -213,6 +299,8 @@ module sgt_sched_checker
       last_slot_q <= '0;
       strobes_q <= '0;
       since_fire_q <= 32'hffff;
+      calib_busy_q <= 1'b0;
+      calib_slot_q <= '0;
     end else begin
       automatic logic [PIN_DEPTH-1:0] outstanding = outstanding_q;
 
@@ -220,19 +308,86 @@ module sgt_sched_checker
       if (sched_dist_fire_o) begin
         assert (since_fire_q >= SPACING_MIN)
         else $error("two strobes %0d cycles apart", since_fire_q);
+        if (spacing_age_q >= LATENCY_MAX + 2 * 256) begin
+          assert (since_fire_q >= int'(cfg_spacing_i))
+          else $error("two strobes %0d cycles apart at spacing %0d", since_fire_q, cfg_spacing_i);
+        end
         since_fire_q <= 1;
       end else if (since_fire_q != 32'hffff) begin
         since_fire_q <= since_fire_q + 1;
       end
 
       if (run_start_i) begin
+        // flush counts: reservations, the candidate arriving now and deaths not yet reported
+        automatic
+        int unsigned
+        total = shadow_q.size() + $countones(
+            outstanding_q
+        ) + int'(cond_sched_valid_i) - int'(sched_merge_resolve_o);
+        for (int c = 0; c < NUM_CONDITIONS; c++) begin
+          automatic int unsigned count = 0;
+          foreach (shadow_q[i]) count += int'(shadow_q[i].accepted[c]);
+          for (int t = 0; t < PIN_DEPTH; t++) begin
+            count += int'(outstanding_q[t] && tag_accepted_q[t][c]);
+          end
+          count += int'(cond_sched_valid_i && cond_sched_cand_i.accepted[c]);
+          count -= int'(sched_merge_resolve_o && sched_ctrl_accepted_o[c]);
+          assert (sched_stats_flush_count_o[c] == FLUSH_COUNT_W'(count))
+          else
+            $error(
+                "flush count of condition %0d is %0d, expected %0d",
+                c,
+                sched_stats_flush_count_o[c],
+                count
+            );
+        end
+        assert (sched_stats_flush_total_o == FLUSH_COUNT_W'(total))
+        else $error("flush total %0d, expected %0d", sched_stats_flush_total_o, total);
         shadow_q.delete();
         outstanding_q <= '0;
         last_valid_q <= 1'b0;
         strobes_q <= '0;
+        calib_busy_q <= 1'b0;
       end else begin
+        // calibration: claimed once, released or dropped in the cycle before its slot
+        if (calib_active) begin
+          assert (calib_busy_q && calib_slot_q == now_i + 1'b1)
+          else $error("calibration released at now %0h for slot %0h", now_i, calib_slot_q);
+          calib_busy_q <= 1'b0;
+        end else if (calib_busy_q) begin
+          assert (calib_slot_q != now_i + 1'b1)
+          else $error("calibration slot %0h passed without a release", calib_slot_q);
+        end
+        if (sched_special_calib_claim_o) begin
+          automatic coarse_t floor = now_i + coarse_t'(cfg_calib_offset_i) + coarse_t'(8);
+          assert ($signed(sched_special_calib_slot_o - floor) >= 0)
+          else $error("calibration slot inside its pre-pulse margin");
+          calib_busy_q <= 1'b1;
+          calib_slot_q <= sched_special_calib_slot_o;
+        end
+        if (calib_busy_q && !calib_active) begin
+          assert (sched_special_calib_busy_o)
+          else $error("calibration in flight but not busy");
+        end
+
+        // special placement in a free slot
+        if (place) begin
+          if (shadow_q.size() != 0) begin
+            assert ($signed(shadow_q[0].slot - now_i - 1'b1) >= $signed(40'(cfg_spacing_i)))
+            else
+              $error(
+                  "special at %0h too near the reservation at %0h", now_i + 1'b1, shadow_q[0].slot
+              );
+          end
+          if (calib_busy_q) begin
+            assert ($signed(calib_slot_q - now_i - 1'b1) >= $signed(40'(cfg_spacing_i)))
+            else
+              $error("special at %0h too near the calibration at %0h", now_i + 1'b1, calib_slot_q);
+          end
+        end
+
         // release in the cycle before the slot, in queue order
-        if (sched_record_release_o) begin
+        if (release_active) begin
           assert (shadow_q.size() != 0)
           else $fatal(1, "release with no reservation");
           if (shadow_q.size() != 0) begin
@@ -280,6 +435,18 @@ module sgt_sched_checker
             assert ($signed(slot - last_slot_q) >= $signed(40'(cfg_spacing_i)))
             else $error("admitted slot %0h after %0h breaks the spacing", slot, last_slot_q);
           end
+          if (calib_busy_q) begin
+            assert ($signed(
+                slot - calib_slot_q
+            ) >= $signed(
+                40'(cfg_spacing_i)
+            ) || $signed(
+                calib_slot_q - slot
+            ) >= $signed(
+                40'(cfg_spacing_i)
+            ))
+            else $error("admitted slot %0h too near the calibration at %0h", slot, calib_slot_q);
+          end
           assert (shadow_q.size() < PENDING_DEPTH)
           else $error("pending queue overflow");
           shadow_q.push_back('{slot: slot, accepted: sched_record_capture_cand_o.accepted,
@@ -295,6 +462,7 @@ module sgt_sched_checker
           assert (!outstanding[cond_sched_cand_i.tag])
           else $error("tag %0d arrives twice", cond_sched_cand_i.tag);
           outstanding[cond_sched_cand_i.tag] = 1'b1;
+          tag_accepted_q[cond_sched_cand_i.tag] <= cond_sched_cand_i.accepted;
         end
 
         outstanding_q <= outstanding;

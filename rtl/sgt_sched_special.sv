@@ -1,0 +1,152 @@
+// Free-slot placement of special triggers and the calibration slot claim.
+module sgt_sched_special
+  import sgt_pkg::*;
+(
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         run_start_i,
+    input  coarse_t                      now_i,
+    input  logic    [     SPACING_W-1:0] cfg_spacing_i,
+    input  logic    [CALIB_OFFSET_W-1:0] cfg_calib_offset_i,
+    // requests
+    input  logic                         special_sched_req_i,
+    input  logic                         special_sched_calib_req_i,
+    // conditions of a free slot
+    input  logic                         throttle_sched_special_ok_i,
+    input  logic                         record_sched_log_full_i,
+    input  logic                         pending_empty_i,
+    input  logic                         head_valid_i,
+    input  logic    [        SLOT_W-1:0] head_slot_i,
+    input  logic                         fire_i,
+    // timeline of the admission stage
+    input  logic                         admit_i,
+    input  logic    [        SLOT_W-1:0] admit_slot_i,
+    input  coarse_t                      admit_slot_spaced_i,
+    input  logic                         last_far_i,
+    input  coarse_t                      last_spaced_i,
+    input  logic                         calib_done_i,
+    // placement and claim
+    output logic                         place_o,
+    output logic                         calib_claim_o,
+    output coarse_t                      calib_slot_o,
+    output logic                         calib_busy_o,
+    output logic                         calib_due_o,
+    output logic                         admit_calib_near_o
+);
+
+  localparam int unsigned GAP_W = SPACING_W;
+  localparam int unsigned CALIB_MARGIN = 8;
+  localparam int unsigned CLAIM_LEAD = CALIB_MARGIN + 1;  // margin seen from the next cycle
+  localparam int unsigned RELEASE_LEAD = 2;
+
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic signed [SLOT_W-1:0] slot_diff_t;
+
+  // STROBE GAP
+  // The gap is now + 1 minus the slot of the last strobe. Run start leaves it alone, because a
+  // strobe just before the run start still needs its spacing on the wire.
+  logic [GAP_W-1:0] gap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gap_q <= '1;
+    end else if (fire_i) begin
+      gap_q <= GAP_W'(1);
+    end else if (gap_q != '1) begin
+      gap_q <= gap_q + 1'b1;
+    end
+  end
+
+  // FREE SLOT
+  slot_t   now_next;
+  slot_t   head_ahead;
+  slot_t   calib_ahead;
+  logic    head_clear;
+  logic    calib_clear;
+  logic    calib_busy_q;
+  coarse_t calib_slot_q;
+
+  assign now_next = SLOT_W'(now_i) + slot_t'(1);
+  assign head_ahead = head_slot_i - now_next;
+  assign calib_ahead = SLOT_W'(calib_slot_q) - now_next;
+  assign head_clear = pending_empty_i || (head_valid_i && head_ahead >= slot_t'(cfg_spacing_i));
+  assign calib_clear = !calib_busy_q || calib_ahead >= slot_t'(cfg_spacing_i);
+
+  assign place_o = special_sched_req_i && !run_start_i && throttle_sched_special_ok_i &&
+      !record_sched_log_full_i && gap_q >= cfg_spacing_i && head_clear && calib_clear;
+
+  // CALIBRATION CLAIM
+  // The claim comes after the admission of its cycle, so the slot is taken from the timeline with
+  // that admission and both compares run before the admission decision selects one.
+  coarse_t early_q;  // now + CALIB_OFFSET + 8
+  logic    early_valid_q;
+  logic    early_wins_admit;
+  logic    early_wins_last;
+  coarse_t claim_slot;
+  logic    claim;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      early_q       <= '0;
+      early_valid_q <= 1'b0;
+    end else begin
+      early_q       <= now_i + coarse_t'(cfg_calib_offset_i) + coarse_t'(CLAIM_LEAD);
+      early_valid_q <= !run_start_i;
+    end
+  end
+
+  assign early_wins_admit = $signed(early_q - admit_slot_spaced_i) >= 0;
+  assign early_wins_last  = $signed(early_q - last_spaced_i) >= 0;
+
+  always_comb begin
+    if (admit_i) begin
+      claim_slot = early_wins_admit ? early_q : admit_slot_spaced_i;
+    end else if (!last_far_i) begin
+      claim_slot = early_wins_last ? early_q : last_spaced_i;
+    end else begin
+      claim_slot = early_q;
+    end
+  end
+
+  assign claim = special_sched_calib_req_i && !calib_busy_q && !run_start_i && early_valid_q &&
+      !place_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      calib_busy_q <= 1'b0;
+      calib_slot_q <= '0;
+    end else if (run_start_i) begin
+      calib_busy_q <= 1'b0;
+    end else if (claim) begin
+      calib_busy_q <= 1'b1;
+      calib_slot_q <= claim_slot;
+    end else if (calib_done_i) begin
+      calib_busy_q <= 1'b0;
+    end
+  end
+
+  // CALIBRATION RELEASE
+  logic calib_due_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      calib_due_q <= 1'b0;
+    end else begin
+      calib_due_q <= calib_busy_q && !run_start_i && !calib_done_i &&
+          SLOT_W'(calib_slot_q) == SLOT_W'(now_i) + slot_t'(RELEASE_LEAD);
+    end
+  end
+
+  // ADMISSION NEAR THE CLAIM
+  slot_diff_t calib_offset;
+
+  assign calib_offset = slot_diff_t'(admit_slot_i - slot_t'(calib_slot_q));
+  assign admit_calib_near_o = calib_busy_q &&
+      calib_offset < slot_diff_t'(cfg_spacing_i) && calib_offset > -slot_diff_t'(cfg_spacing_i);
+
+  assign calib_claim_o = claim;
+  assign calib_slot_o = claim ? claim_slot : calib_slot_q;
+  assign calib_busy_o = calib_busy_q;
+  assign calib_due_o = calib_due_q;
+
+endmodule
