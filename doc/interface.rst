@@ -480,7 +480,7 @@ Address  Name                 Reset   Fields
 0x408    AUTOCHOKE_PERIOD     0       [23:0] leak period in cycles, 0 disables
 0x40C    AUTOCHOKE_MARKS      0       [7:0] high mark, [15:8] low mark
 0x410    LOCK                 0       [0] lock enable
-0x420    EMU_DEPTH            0       [6:0] D, 1 to 64, 0 disables the emulator
+0x420    EMU_DEPTH            0       [6:0] D, 0 to 64, 0 disables the emulator
 0x424    EMU_READOUT          1       [15:0] R, 1 to 65535
 0x480    PERIODIC_A_PERIOD    0       [23:0] cycles, 0 disables
 0x484    PERIODIC_A_START     0       cycles after spill start
@@ -489,13 +489,18 @@ Address  Name                 Reset   Fields
 0x494    PERIODIC_B_START     0       as A
 0x498    PERIODIC_B_STOP      0       as A
 0x4A0    RANDOM_THRESHOLD     0       probability per cycle x 2^32, 0 disables
-0x4A4    CALIB_OFFSET         0       [15:0] cycles from pre-pulse to strobe
+0x4A4    CALIB_OFFSET         0       [15:0] cycles from pre-pulse to strobe, 0 to 65535
 0x4A8    CALIB_PERIOD         0       [23:0] cycles, 0 disables
 0x4AC    SPILL_MODE           0       [0] internal spill generator
 0x4B0    SPILL_PERIOD         0       cycles
 0x4B4    SPILL_LENGTH         0       cycles
 0x4B8    SCALER_PERIOD        0       [23:0] cycles, 0 disables
 =======  ===================  ======  ==========================================================
+
+The range of EMU_DEPTH, EMU_READOUT and CALIB_OFFSET applies to the whole written word, so a write
+with bits set above the field is refused. The other registers of this block take the bits of their
+fields and ignore the rest. The COMMAND bits LOCK_RELEASE, CALIBRATE and SCALER act in the cycle after
+the end of the COMMAND write, and they are accepted whether the run is active or not.
 
 Status and counters
 ~~~~~~~~~~~~~~~~~~~
@@ -554,6 +559,17 @@ Offset     Counter
 
 References skipped while the reference source is late never reach the condition stage and are counted
 only at 0x1840.
+
+Special trigger counters are kept by trigger type code t (0 to 15, codes without a type stay 0).
+
+=========  ======================================================
+Address    Counter
+=========  ======================================================
+0x1900+4t  specials sent (strobes)
+0x1940+4t  requests merged into a pending request of the same type
+0x1980+4t  requests suppressed while choke or error was set
+0x19C0+4t  specials dropped at release (calibration)
+=========  ======================================================
 
 Requests that meet
 ------------------

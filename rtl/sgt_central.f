@@ -1,4 +1,5 @@
 rtl/sgt_pkg.sv
+rtl/sgt_ctrl_pkg.sv
 rtl/sgt_record_pkg.sv
 rtl/sgt_sram_model.sv
 rtl/sgt_sram_1p.sv
@@ -24,6 +25,7 @@ rtl/sgt_record_log.sv
 rtl/sgt_record_output.sv
 rtl/sgt_record.sv
 rtl/sgt_stats.sv
+rtl/sgt_ctrl_rt.sv
 rtl/sgt_ctrl.sv
 rtl/sgt_core.sv
 rtl/sgt_central.sv

@@ -1,6 +1,7 @@
 // Parameterized trigger core shared by the Central and Local builds.
 module sgt_core
   import sgt_pkg::*;
+  import sgt_ctrl_pkg::*;
 #(
     parameter int unsigned NUM_SOURCES = 16,
     parameter logic        LOCAL_BUILD = 1'b0
@@ -472,6 +473,55 @@ module sgt_core
   logic        [NUM_CONDITIONS-1:0] cond_stats_matched;
   logic        [NUM_CONDITIONS-1:0] cond_stats_accepted;
 
+  logic        [MAX_SOURCES-1:0]    cfg_choke_enable;
+  logic        [MAX_SOURCES-1:0]    cfg_error_enable;
+  logic        [PERIOD_W-1:0]       cfg_autochoke_period;
+  logic        [MARK_W-1:0]         cfg_autochoke_high;
+  logic        [MARK_W-1:0]         cfg_autochoke_low;
+  logic                             cfg_lock_enable;
+  logic        [EMU_DEPTH_W-1:0]    cfg_emu_depth [NUM_EMULATORS];
+  logic        [EMU_READOUT_W-1:0]  cfg_emu_readout [NUM_EMULATORS];
+  logic        [PERIOD_W-1:0]       cfg_periodic_period [NUM_PERIODIC];
+  logic        [31:0]               cfg_periodic_start [NUM_PERIODIC];
+  logic        [31:0]               cfg_periodic_stop [NUM_PERIODIC];
+  logic        [31:0]               cfg_random_threshold;
+  logic        [CALIB_OFFSET_W-1:0] cfg_calib_offset;
+  logic        [PERIOD_W-1:0]       cfg_calib_period;
+  logic                             cfg_spill_mode;
+  logic        [31:0]               cfg_spill_period;
+  logic        [31:0]               cfg_spill_length;
+  logic        [PERIOD_W-1:0]       cfg_scaler_period;
+  logic                             ctrl_lock_release;
+  logic                             ctrl_calibrate;
+  logic                             ctrl_scaler;
+
+  // Producers of these events are not in this build, so they are tied off here.
+  logic                             special_ctrl_spill_start;
+  logic                             special_ctrl_spill_stop;
+  logic                             special_ctrl_spill_active;
+  logic                             sched_stats_special;
+  trigger_type_e                    sched_stats_special_type;
+  logic                             sched_stats_special_drop;
+  logic        [NUM_TYPE_CODES-1:0] special_stats_merged;
+  logic        [NUM_TYPE_CODES-1:0] special_stats_suppressed;
+  logic                             sched_stats_flush;
+  logic        [FLUSH_COUNT_W-1:0]  sched_stats_flush_count [NUM_CONDITIONS];
+  logic        [FLUSH_COUNT_W-1:0]  sched_stats_flush_total;
+
+  assign special_ctrl_spill_start = 1'b0;
+  assign special_ctrl_spill_stop = 1'b0;
+  assign special_ctrl_spill_active = 1'b0;
+  assign sched_stats_special = 1'b0;
+  assign sched_stats_special_type = TYPE_PHYSICS;
+  assign sched_stats_special_drop = 1'b0;
+  assign special_stats_merged = '0;
+  assign special_stats_suppressed = '0;
+  assign sched_stats_flush = 1'b0;
+  assign sched_stats_flush_total = '0;
+  for (genvar c = 0; c < NUM_CONDITIONS; c++) begin : g_flush_tie
+    assign sched_stats_flush_count[c] = '0;
+  end
+
   sgt_ctrl #(
       .NUM_SOURCES(NUM_SOURCES),
       .LOCAL_BUILD(LOCAL_BUILD)
@@ -511,6 +561,30 @@ module sgt_core
       .cfg_spacing_o           (cfg_spacing),
       .cfg_high_mark_o         (cfg_high_mark),
       .cfg_low_mark_o          (cfg_low_mark),
+      .cfg_choke_enable_o      (cfg_choke_enable),
+      .cfg_error_enable_o      (cfg_error_enable),
+      .cfg_autochoke_period_o  (cfg_autochoke_period),
+      .cfg_autochoke_high_o    (cfg_autochoke_high),
+      .cfg_autochoke_low_o     (cfg_autochoke_low),
+      .cfg_lock_enable_o       (cfg_lock_enable),
+      .cfg_emu_depth_o         (cfg_emu_depth),
+      .cfg_emu_readout_o       (cfg_emu_readout),
+      .cfg_periodic_period_o   (cfg_periodic_period),
+      .cfg_periodic_start_o    (cfg_periodic_start),
+      .cfg_periodic_stop_o     (cfg_periodic_stop),
+      .cfg_random_threshold_o  (cfg_random_threshold),
+      .cfg_calib_offset_o      (cfg_calib_offset),
+      .cfg_calib_period_o      (cfg_calib_period),
+      .cfg_spill_mode_o        (cfg_spill_mode),
+      .cfg_spill_period_o      (cfg_spill_period),
+      .cfg_spill_length_o      (cfg_spill_length),
+      .cfg_scaler_period_o     (cfg_scaler_period),
+      .ctrl_lock_release_o     (ctrl_lock_release),
+      .ctrl_calibrate_o        (ctrl_calibrate),
+      .ctrl_scaler_o           (ctrl_scaler),
+      .special_ctrl_spill_start_i(special_ctrl_spill_start),
+      .special_ctrl_spill_stop_i(special_ctrl_spill_stop),
+      .special_ctrl_spill_active_i(special_ctrl_spill_active),
       .status_late_i           (horizon_merge_late),
       .status_link_down_i      (rx_ctrl_link_down),
       .status_watermark_valid_i(fifo_watermark_valid),
@@ -548,6 +622,14 @@ module sgt_core
       .sched_stats_accepted_i   (sched_ctrl_accepted),
       .sched_stats_strobe_i     (sched_ctrl_strobe),
       .record_stats_record_i    (record_ctrl_record),
+      .sched_stats_special_i    (sched_stats_special),
+      .sched_stats_special_type_i(sched_stats_special_type),
+      .sched_stats_special_drop_i(sched_stats_special_drop),
+      .special_stats_merged_i   (special_stats_merged),
+      .special_stats_suppressed_i(special_stats_suppressed),
+      .sched_stats_flush_i      (sched_stats_flush),
+      .sched_stats_flush_count_i(sched_stats_flush_count),
+      .sched_stats_flush_total_i(sched_stats_flush_total),
       .ctrl_stats_addr_i        (ctrl_stats_addr),
       .stats_ctrl_data_o        (stats_ctrl_data),
       .stats_ctrl_hit_o         (stats_ctrl_hit)

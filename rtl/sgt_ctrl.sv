@@ -1,6 +1,7 @@
 // APB4 register port, shadow and active settings, run control and the coarse counter.
 module sgt_ctrl
   import sgt_pkg::*;
+  import sgt_ctrl_pkg::*;
 #(
     parameter int unsigned NUM_SOURCES = 16,
     parameter logic        LOCAL_BUILD = 1'b0
@@ -44,6 +45,33 @@ module sgt_ctrl
     output logic        [SPACING_W-1:0]         cfg_spacing_o,
     output logic        [RECORD_ADDR_W:0]       cfg_high_mark_o,
     output logic        [RECORD_ADDR_W:0]       cfg_low_mark_o,
+    // active throttle and special settings
+    output logic        [MAX_SOURCES-1:0]       cfg_choke_enable_o,
+    output logic        [MAX_SOURCES-1:0]       cfg_error_enable_o,
+    output logic        [PERIOD_W-1:0]          cfg_autochoke_period_o,
+    output logic        [MARK_W-1:0]            cfg_autochoke_high_o,
+    output logic        [MARK_W-1:0]            cfg_autochoke_low_o,
+    output logic                                cfg_lock_enable_o,
+    output logic        [EMU_DEPTH_W-1:0]       cfg_emu_depth_o [NUM_EMULATORS],
+    output logic        [EMU_READOUT_W-1:0]     cfg_emu_readout_o [NUM_EMULATORS],
+    output logic        [PERIOD_W-1:0]          cfg_periodic_period_o [NUM_PERIODIC],
+    output logic        [31:0]                  cfg_periodic_start_o [NUM_PERIODIC],
+    output logic        [31:0]                  cfg_periodic_stop_o [NUM_PERIODIC],
+    output logic        [31:0]                  cfg_random_threshold_o,
+    output logic        [CALIB_OFFSET_W-1:0]    cfg_calib_offset_o,
+    output logic        [PERIOD_W-1:0]          cfg_calib_period_o,
+    output logic                                cfg_spill_mode_o,
+    output logic        [31:0]                  cfg_spill_period_o,
+    output logic        [31:0]                  cfg_spill_length_o,
+    output logic        [PERIOD_W-1:0]          cfg_scaler_period_o,
+    // commands
+    output logic                                ctrl_lock_release_o,
+    output logic                                ctrl_calibrate_o,
+    output logic                                ctrl_scaler_o,
+    // spill
+    input  logic                                special_ctrl_spill_start_i,
+    input  logic                                special_ctrl_spill_stop_i,
+    input  logic                                special_ctrl_spill_active_i,
     // status
     input  logic        [NUM_SOURCES-1:0]       status_late_i,
     input  logic        [NUM_SOURCES-1:0]       status_link_down_i,
@@ -194,6 +222,17 @@ module sgt_ctrl
   logic        [HALF_WIDTH_W-1:0] wdata_half_width;
 
   logic                     commit_apply;
+  logic                     command_lock_release;
+  logic                     command_calibrate;
+  logic                     command_scaler;
+  logic                     lock_release_q;
+  logic                     calibrate_q;
+  logic                     scaler_q;
+
+  logic                     rt_hit;
+  logic                     rt_range_error;
+  logic        [31:0]       rt_rdata;
+  logic                     rt_write;
 
   assign access_start = (apb_state_q == APB_IDLE) && psel_i && penable_i;
   // A commit while the run is active waits for the spill boundary, which this build does not
@@ -222,6 +261,9 @@ module sgt_ctrl
     decode_stats = 1'b0;
     commit_now = 1'b0;
     command_run_start = 1'b0;
+    command_lock_release = 1'b0;
+    command_calibrate = 1'b0;
+    command_scaler = 1'b0;
 
     if (apb_addr_q[1:0] != 2'b00 || (apb_write_q && !apb_strobe_ok_q)) begin
       decode_error = 1'b1;
@@ -264,6 +306,9 @@ module sgt_ctrl
         3'd4: decode_rdata = cond_shadow_q[cond_index].codes[95:64];
         default: decode_rdata = cond_shadow_q[cond_index].codes[127:96];
       endcase
+    end else if (rt_hit) begin
+      decode_rdata = rt_rdata;
+      decode_error = apb_write_q && rt_range_error;
     end else if (is_status) begin
       decode_error = apb_write_q;
       decode_rdata = {
@@ -289,9 +334,12 @@ module sgt_ctrl
         ADDR_COMMAND: begin
           commit_now = apb_write_q && apb_wdata_q[0];
           command_run_start = apb_write_q && apb_wdata_q[1];
+          command_lock_release = apb_write_q && apb_wdata_q[2];
+          command_calibrate = apb_write_q && apb_wdata_q[3];
+          command_scaler = apb_write_q && apb_wdata_q[4];
         end
         ADDR_STATUS: begin
-          decode_rdata = {30'd0, commit_pending_q, run_q};
+          decode_rdata = {29'd0, special_ctrl_spill_active_i, commit_pending_q, run_q};
           decode_error = apb_write_q;
         end
         ADDR_NOW_LO: begin
@@ -391,10 +439,16 @@ module sgt_ctrl
       run_q <= 1'b0;
       trigger_enable_q <= 1'b0;
       run_start_q <= 1'b0;
+      lock_release_q <= 1'b0;
+      calibrate_q <= 1'b0;
+      scaler_q <= 1'b0;
       now_q <= '0;
       now_high_q <= '0;
     end else begin
       run_start_q <= run_start_i || (decode_write && !decode_error && command_run_start);
+      lock_release_q <= decode_write && !decode_error && command_lock_release;
+      calibrate_q <= decode_write && !decode_error && command_calibrate;
+      scaler_q <= decode_write && !decode_error && command_scaler;
       if (run_start_q) begin
         now_q <= preset_q;
       end else begin
@@ -546,7 +600,43 @@ module sgt_ctrl
     end
   end
 
+  // THROTTLE AND SPECIAL SETTINGS
+  assign rt_write = decode_write && !decode_error && rt_hit;
+
+  sgt_ctrl_rt u_rt (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .rt_addr_i             (apb_addr_q),
+      .rt_wdata_i            (apb_wdata_q),
+      .rt_write_i            (rt_write),
+      .rt_apply_i            (commit_apply),
+      .rt_hit_o              (rt_hit),
+      .rt_range_error_o      (rt_range_error),
+      .rt_rdata_o            (rt_rdata),
+      .cfg_choke_enable_o    (cfg_choke_enable_o),
+      .cfg_error_enable_o    (cfg_error_enable_o),
+      .cfg_autochoke_period_o(cfg_autochoke_period_o),
+      .cfg_autochoke_high_o  (cfg_autochoke_high_o),
+      .cfg_autochoke_low_o   (cfg_autochoke_low_o),
+      .cfg_lock_enable_o     (cfg_lock_enable_o),
+      .cfg_emu_depth_o       (cfg_emu_depth_o),
+      .cfg_emu_readout_o     (cfg_emu_readout_o),
+      .cfg_periodic_period_o (cfg_periodic_period_o),
+      .cfg_periodic_start_o  (cfg_periodic_start_o),
+      .cfg_periodic_stop_o   (cfg_periodic_stop_o),
+      .cfg_random_threshold_o(cfg_random_threshold_o),
+      .cfg_calib_offset_o    (cfg_calib_offset_o),
+      .cfg_calib_period_o    (cfg_calib_period_o),
+      .cfg_spill_mode_o      (cfg_spill_mode_o),
+      .cfg_spill_period_o    (cfg_spill_period_o),
+      .cfg_spill_length_o    (cfg_spill_length_o),
+      .cfg_scaler_period_o   (cfg_scaler_period_o)
+  );
+
   // OUTPUTS
+  assign ctrl_lock_release_o = lock_release_q;
+  assign ctrl_calibrate_o = calibrate_q;
+  assign ctrl_scaler_o = scaler_q;
   assign ctrl_run_start_o = run_start_q;
   assign ctrl_now_o = now_q;
   assign cfg_preset_o = preset_q;

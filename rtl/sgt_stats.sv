@@ -1,6 +1,7 @@
 // Source, outcome and per-condition counters with a registered read port.
 module sgt_stats
   import sgt_pkg::*;
+  import sgt_ctrl_pkg::*;
 #(
     parameter int unsigned NUM_SOURCES = 16
 ) (
@@ -27,6 +28,16 @@ module sgt_stats
     input  logic        [NUM_CONDITIONS-1:0]    sched_stats_accepted_i,
     input  logic                                sched_stats_strobe_i,
     input  logic                                record_stats_record_i,
+    // special triggers
+    input  logic                                sched_stats_special_i,
+    input  trigger_type_e                       sched_stats_special_type_i,
+    input  logic                                sched_stats_special_drop_i,
+    input  logic        [NUM_TYPE_CODES-1:0]    special_stats_merged_i,
+    input  logic        [NUM_TYPE_CODES-1:0]    special_stats_suppressed_i,
+    // flushed at run start
+    input  logic                                sched_stats_flush_i,
+    input  logic        [FLUSH_COUNT_W-1:0]     sched_stats_flush_count_i [NUM_CONDITIONS],
+    input  logic        [FLUSH_COUNT_W-1:0]     sched_stats_flush_total_i,
     // read port, data one cycle after the address
     input  logic        [15:0]                  ctrl_stats_addr_i,
     output logic        [31:0]                  stats_ctrl_data_o,
@@ -57,6 +68,12 @@ module sgt_stats
   localparam logic [15:0] STROBES_ADDR = 16'h1844;
   localparam logic [15:0] RECORDS_ADDR = 16'h1848;
   localparam logic [15:0] COND_BASE = 16'h1C00;
+  localparam logic [15:0] SPECIAL_BASE = 16'h1900;
+  localparam int unsigned SPECIAL_KINDS = 4;
+  localparam int unsigned SPECIAL_SENT = 0;
+  localparam int unsigned SPECIAL_MERGED = 1;
+  localparam int unsigned SPECIAL_SUPPRESSED = 2;
+  localparam int unsigned SPECIAL_DROPPED = 3;
 
   localparam logic [3:0] CAUSE_CODE = 4'(CAUSE_BASE);
 
@@ -68,6 +85,7 @@ module sgt_stats
   counter_t skipped_count_q;
   counter_t strobe_count_q;
   counter_t record_count_q;
+  counter_t special_count_q [SPECIAL_KINDS][NUM_TYPE_CODES];
 
   // EVENT DECODE
   logic [NUM_CAUSES-1:0] cond_dead;
@@ -204,12 +222,39 @@ module sgt_stats
     end
   end
 
+  // SPECIAL TRIGGER COUNTERS
+  logic [NUM_TYPE_CODES-1:0] special_enable [SPECIAL_KINDS];
+
+  always_comb begin
+    special_enable[SPECIAL_SENT] = '0;
+    special_enable[SPECIAL_DROPPED] = '0;
+    special_enable[SPECIAL_SENT][sched_stats_special_type_i] = sched_stats_special_i;
+    special_enable[SPECIAL_DROPPED][sched_stats_special_type_i] = sched_stats_special_drop_i;
+    special_enable[SPECIAL_MERGED] = special_stats_merged_i;
+    special_enable[SPECIAL_SUPPRESSED] = special_stats_suppressed_i;
+  end
+
+  for (genvar k = 0; k < SPECIAL_KINDS; k++) begin : g_special_kind
+    for (genvar t = 0; t < NUM_TYPE_CODES; t++) begin : g_special_type
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          special_count_q[k][t] <= '0;
+        end else if (run_start_i) begin
+          special_count_q[k][t] <= '0;
+        end else if (special_enable[k][t]) begin
+          special_count_q[k][t] <= special_count_q[k][t] + 32'd1;
+        end
+      end
+    end
+  end
+
   // READ PORT
   // Offsets are word aligned and their upper bits are range-checked on the full address.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [15:0] source_offset;
   logic [15:0] global_offset;
   logic [15:0] cond_offset;
+  logic [15:0] special_offset;
   /* verilator lint_on UNUSEDSIGNAL */
   counter_t    read_data;
   logic        read_hit;
@@ -217,6 +262,7 @@ module sgt_stats
   assign source_offset = ctrl_stats_addr_i - SOURCE_BASE;
   assign global_offset = ctrl_stats_addr_i - GLOBAL_BASE;
   assign cond_offset = ctrl_stats_addr_i - COND_BASE;
+  assign special_offset = ctrl_stats_addr_i - SPECIAL_BASE;
 
   always_comb begin
     read_data = '0;
@@ -238,6 +284,9 @@ module sgt_stats
     end else if (ctrl_stats_addr_i == RECORDS_ADDR) begin
       read_hit = 1'b1;
       read_data = record_count_q;
+    end else if (ctrl_stats_addr_i >= SPECIAL_BASE && ctrl_stats_addr_i < SPECIAL_BASE + 16'h0100) begin
+      read_hit = 1'b1;
+      read_data = special_count_q[special_offset[7:6]][special_offset[5:2]];
     end else if (ctrl_stats_addr_i >= COND_BASE && ctrl_stats_addr_i < COND_BASE + 16'h0400 &&
                  cond_offset[5:2] < 4'(COND_COUNTERS)) begin
       read_hit = 1'b1;

@@ -68,9 +68,13 @@
 #define SGT_ERROR_ENABLE          0x404u
 #define SGT_AUTOCHOKE_PERIOD      0x408u
 #define SGT_AUTOCHOKE_MARKS       0x40Cu
+#define SGT_AUTOCHOKE_HIGH(x)     ((uint32_t)(x) & 0xFFu)
+#define SGT_AUTOCHOKE_LOW(x)      (((uint32_t)(x) & 0xFFu) << 8)
 #define SGT_LOCK                  0x410u
 #define SGT_EMU_DEPTH(k)          (0x420u + 8u * (uint32_t)(k))
 #define SGT_EMU_READOUT(k)        (0x424u + 8u * (uint32_t)(k))
+#define SGT_EMU_DEPTH_MAX         64u
+#define SGT_EMU_READOUT_MAX       65535u
 #define SGT_PERIODIC_A_PERIOD     0x480u
 #define SGT_PERIODIC_A_START      0x484u
 #define SGT_PERIODIC_A_STOP       0x488u
@@ -79,6 +83,7 @@
 #define SGT_PERIODIC_B_STOP       0x498u
 #define SGT_RANDOM_THRESHOLD      0x4A0u
 #define SGT_CALIB_OFFSET          0x4A4u
+#define SGT_CALIB_OFFSET_MAX      65535u
 #define SGT_CALIB_PERIOD          0x4A8u
 #define SGT_SPILL_MODE            0x4ACu
 #define SGT_SPILL_PERIOD          0x4B0u
@@ -136,6 +141,12 @@ enum sgt_cause {
 #define SGT_COND_PRESCALED(c)     (0x1C04u + 0x40u * (uint32_t)(c))
 #define SGT_COND_ACCEPTED(c)      (0x1C08u + 0x40u * (uint32_t)(c))
 #define SGT_COND_DEAD(c, k)       (0x1C0Cu + 0x40u * (uint32_t)(c) + 4u * (uint32_t)(k))
+
+/* SPECIAL TRIGGER COUNTERS, by trigger type code */
+#define SGT_SPECIAL_SENT(t)       (0x1900u + 4u * (uint32_t)(t))
+#define SGT_SPECIAL_MERGED(t)     (0x1940u + 4u * (uint32_t)(t))
+#define SGT_SPECIAL_SUPPRESSED(t) (0x1980u + 4u * (uint32_t)(t))
+#define SGT_SPECIAL_DROPPED(t)    (0x19C0u + 4u * (uint32_t)(t))
 
 /* TRIGGER TYPES */
 enum sgt_trigger_type {

@@ -12,3 +12,17 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_central.sv" -match "*'spill_stop_i'*
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_central.sv" -match "*'eb_release_i'*"
 // The statistics epoch selects a counter bank, and the banks are not built yet.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'sched_ctrl_epoch'*"
+// The throttle and the special trigger generator consume these settings and commands once they are built.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_choke_enable'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_error_enable'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_autochoke_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_lock_enable'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_emu_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_periodic_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_random_threshold'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_calib_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_spill_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_scaler_period'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'ctrl_lock_release'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'ctrl_calibrate'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'ctrl_scaler'*"
