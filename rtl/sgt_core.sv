@@ -70,6 +70,27 @@ module sgt_core
   logic        [SPACING_W-1:0]      cfg_spacing;
   logic        [RECORD_ADDR_W:0]    cfg_high_mark;
   logic        [RECORD_ADDR_W:0]    cfg_low_mark;
+  logic        [MAX_SOURCES-1:0]    cfg_choke_enable;
+  logic        [MAX_SOURCES-1:0]    cfg_error_enable;
+  logic        [PERIOD_W-1:0]       cfg_autochoke_period;
+  logic        [MARK_W-1:0]         cfg_autochoke_high;
+  logic        [MARK_W-1:0]         cfg_autochoke_low;
+  logic                             cfg_lock_enable;
+  logic        [EMU_DEPTH_W-1:0]    cfg_emu_depth [NUM_EMULATORS];
+  logic        [EMU_READOUT_W-1:0]  cfg_emu_readout [NUM_EMULATORS];
+  logic        [PERIOD_W-1:0]       cfg_periodic_period [NUM_PERIODIC];
+  logic        [31:0]               cfg_periodic_start [NUM_PERIODIC];
+  logic        [31:0]               cfg_periodic_stop [NUM_PERIODIC];
+  logic        [31:0]               cfg_random_threshold;
+  logic        [CALIB_OFFSET_W-1:0] cfg_calib_offset;
+  logic        [PERIOD_W-1:0]       cfg_calib_period;
+  logic                             cfg_spill_mode;
+  logic        [31:0]               cfg_spill_period;
+  logic        [31:0]               cfg_spill_length;
+  logic        [PERIOD_W-1:0]       cfg_scaler_period;
+  logic                             ctrl_lock_release;
+  logic                             ctrl_calibrate;
+  logic                             ctrl_scaler;
 
   // FRONT END SIGNALS
   logic                             rx_fifo_write [NUM_SOURCES];
@@ -383,50 +404,27 @@ module sgt_core
   logic                             throttle_sched_special_ok;
   logic                             throttle_sched_drop;
   outcome_e                         throttle_sched_cause;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the special trigger generator and sgt_stats
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the special trigger generator
   logic                             sched_special_place;
   logic                             sched_special_calib_claim;
   coarse_t                          sched_special_calib_slot;
   logic                             sched_special_calib_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                             sched_stats_special;
   logic                             sched_stats_special_drop;
   trigger_type_e                    sched_stats_special_type;
   logic                             sched_stats_flush;
   logic        [FLUSH_COUNT_W-1:0]  sched_stats_flush_count [NUM_CONDITIONS];
   logic        [FLUSH_COUNT_W-1:0]  sched_stats_flush_total;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Settings, commands and special requests that this build does not yet deliver are held at their
-  // reset values here.
+  // The special trigger generator is not in this build, so its requests are held low here.
   logic                             special_sched_req;
   trigger_type_e                    special_sched_type;
   logic                             special_sched_calib_req;
-  logic        [MAX_SOURCES-1:0]    cfg_choke_enable;
-  logic        [MAX_SOURCES-1:0]    cfg_error_enable;
-  logic        [AUTOCHOKE_PERIOD_W-1:0] cfg_autochoke_period;
-  logic        [AUTOCHOKE_MARK_W-1:0] cfg_autochoke_high;
-  logic        [AUTOCHOKE_MARK_W-1:0] cfg_autochoke_low;
-  logic                             cfg_lock_enable;
-  logic        [EMU_DEPTH_W-1:0]    cfg_emu_depth [NUM_EMULATORS];
-  logic        [EMU_READOUT_W-1:0]  cfg_emu_readout [NUM_EMULATORS];
-  logic        [CALIB_OFFSET_W-1:0] cfg_calib_offset;
-  logic                             ctrl_lock_release;
 
   assign special_sched_req = 1'b0;
   assign special_sched_type = TYPE_PERIODIC_A;
   assign special_sched_calib_req = 1'b0;
-  assign cfg_choke_enable = '0;
-  assign cfg_error_enable = '0;
-  assign cfg_autochoke_period = '0;
-  assign cfg_autochoke_high = '0;
-  assign cfg_autochoke_low = '0;
-  assign cfg_lock_enable = 1'b0;
-  assign cfg_calib_offset = '0;
-  assign ctrl_lock_release = 1'b0;
-  for (genvar k = 0; k < NUM_EMULATORS; k++) begin : g_emu_setting
-    assign cfg_emu_depth[k] = '0;
-    assign cfg_emu_readout[k] = EMU_READOUT_W'(1);
-  end
 
   sgt_sched u_sched (
       .clk_i                             (clk_i),
@@ -591,54 +589,17 @@ module sgt_core
   logic        [NUM_CONDITIONS-1:0] cond_stats_matched;
   logic        [NUM_CONDITIONS-1:0] cond_stats_accepted;
 
-  logic        [MAX_SOURCES-1:0]    cfg_choke_enable;
-  logic        [MAX_SOURCES-1:0]    cfg_error_enable;
-  logic        [PERIOD_W-1:0]       cfg_autochoke_period;
-  logic        [MARK_W-1:0]         cfg_autochoke_high;
-  logic        [MARK_W-1:0]         cfg_autochoke_low;
-  logic                             cfg_lock_enable;
-  logic        [EMU_DEPTH_W-1:0]    cfg_emu_depth [NUM_EMULATORS];
-  logic        [EMU_READOUT_W-1:0]  cfg_emu_readout [NUM_EMULATORS];
-  logic        [PERIOD_W-1:0]       cfg_periodic_period [NUM_PERIODIC];
-  logic        [31:0]               cfg_periodic_start [NUM_PERIODIC];
-  logic        [31:0]               cfg_periodic_stop [NUM_PERIODIC];
-  logic        [31:0]               cfg_random_threshold;
-  logic        [CALIB_OFFSET_W-1:0] cfg_calib_offset;
-  logic        [PERIOD_W-1:0]       cfg_calib_period;
-  logic                             cfg_spill_mode;
-  logic        [31:0]               cfg_spill_period;
-  logic        [31:0]               cfg_spill_length;
-  logic        [PERIOD_W-1:0]       cfg_scaler_period;
-  logic                             ctrl_lock_release;
-  logic                             ctrl_calibrate;
-  logic                             ctrl_scaler;
-
   // Producers of these events are not in this build, so they are tied off here.
   logic                             special_ctrl_spill_start;
   logic                             special_ctrl_spill_stop;
   logic                             special_ctrl_spill_active;
-  logic                             sched_stats_special;
-  trigger_type_e                    sched_stats_special_type;
-  logic                             sched_stats_special_drop;
   logic        [NUM_TYPE_CODES-1:0] special_stats_merged;
   logic        [NUM_TYPE_CODES-1:0] special_stats_suppressed;
-  logic                             sched_stats_flush;
-  logic        [FLUSH_COUNT_W-1:0]  sched_stats_flush_count [NUM_CONDITIONS];
-  logic        [FLUSH_COUNT_W-1:0]  sched_stats_flush_total;
-
   assign special_ctrl_spill_start = 1'b0;
   assign special_ctrl_spill_stop = 1'b0;
   assign special_ctrl_spill_active = 1'b0;
-  assign sched_stats_special = 1'b0;
-  assign sched_stats_special_type = TYPE_PHYSICS;
-  assign sched_stats_special_drop = 1'b0;
   assign special_stats_merged = '0;
   assign special_stats_suppressed = '0;
-  assign sched_stats_flush = 1'b0;
-  assign sched_stats_flush_total = '0;
-  for (genvar c = 0; c < NUM_CONDITIONS; c++) begin : g_flush_tie
-    assign sched_stats_flush_count[c] = '0;
-  end
 
   sgt_ctrl #(
       .NUM_SOURCES(NUM_SOURCES),

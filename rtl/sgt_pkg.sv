@@ -153,16 +153,9 @@ package sgt_pkg;
   localparam int unsigned LANE_FRAME_CYCLES = 5;
 
   // THROTTLE
-  localparam int unsigned NUM_EMULATORS = 4;
-  localparam int unsigned EMU_DEPTH_W = 7;  // 0 disables, 1 to 64
-  localparam int unsigned EMU_READOUT_W = 16;
   localparam int unsigned EMU_LEAD_W = 16;  // slot minus now of an admission candidate
   localparam int unsigned EMU_BACKLOG_W = 26;  // finish time minus now
-  localparam int unsigned AUTOCHOKE_PERIOD_W = 24;
-  localparam int unsigned AUTOCHOKE_MARK_W = 8;
   localparam int unsigned AUTOCHOKE_BUCKET_W = 9;
-  localparam int unsigned CALIB_OFFSET_W = 16;
-  localparam int unsigned FLUSH_COUNT_W = 12;
 
   // RECORD BUFFER
   localparam int unsigned RECORD_DEPTH = 8192;  // 64-bit beats

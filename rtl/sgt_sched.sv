@@ -1,6 +1,7 @@
 // Fixed-latency scheduler: admission onto the strobe timeline, pending queue and release.
 module sgt_sched
   import sgt_pkg::*;
+  import sgt_ctrl_pkg::*;
 (
     input  logic                               clk_i,
     input  logic                               rst_ni,

@@ -1,6 +1,7 @@
 // Per-condition counts of candidates without an outcome, reported as flush at run start.
 module sgt_sched_flush
   import sgt_pkg::*;
+  import sgt_ctrl_pkg::*;
 (
     input  logic                      clk_i,
     input  logic                      rst_ni,

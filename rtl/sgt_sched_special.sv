@@ -1,6 +1,7 @@
 // Free-slot placement of special triggers and the calibration slot claim.
 module sgt_sched_special
   import sgt_pkg::*;
+  import sgt_ctrl_pkg::*;
 (
     input  logic                         clk_i,
     input  logic                         rst_ni,

@@ -1,39 +1,40 @@
 // Throttle: detector choke and error, autochoke, event-builder lock and buffer emulators.
 module sgt_throttle
   import sgt_pkg::*;
+  import sgt_ctrl_pkg::*;
 (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              run_start_i,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         run_start_i,
     // detector and event-builder inputs, asynchronous
-    input  logic     [       MAX_SOURCES-1:0] choke_i,
-    input  logic     [       MAX_SOURCES-1:0] error_i,
-    input  logic                              eb_release_i,
+    input  logic     [  MAX_SOURCES-1:0] choke_i,
+    input  logic     [  MAX_SOURCES-1:0] error_i,
+    input  logic                         eb_release_i,
     // settings and commands
-    input  logic     [       MAX_SOURCES-1:0] cfg_choke_enable_i,
-    input  logic     [       MAX_SOURCES-1:0] cfg_error_enable_i,
-    input  logic     [AUTOCHOKE_PERIOD_W-1:0] cfg_autochoke_period_i,
-    input  logic     [  AUTOCHOKE_MARK_W-1:0] cfg_autochoke_high_i,
-    input  logic     [  AUTOCHOKE_MARK_W-1:0] cfg_autochoke_low_i,
-    input  logic                              cfg_lock_enable_i,
-    input  logic     [       EMU_DEPTH_W-1:0] cfg_emu_depth_i            [NUM_EMULATORS],
-    input  logic     [     EMU_READOUT_W-1:0] cfg_emu_readout_i          [NUM_EMULATORS],
-    input  logic                              ctrl_lock_release_i,
+    input  logic     [  MAX_SOURCES-1:0] cfg_choke_enable_i,
+    input  logic     [  MAX_SOURCES-1:0] cfg_error_enable_i,
+    input  logic     [     PERIOD_W-1:0] cfg_autochoke_period_i,
+    input  logic     [       MARK_W-1:0] cfg_autochoke_high_i,
+    input  logic     [       MARK_W-1:0] cfg_autochoke_low_i,
+    input  logic                         cfg_lock_enable_i,
+    input  logic     [  EMU_DEPTH_W-1:0] cfg_emu_depth_i            [NUM_EMULATORS],
+    input  logic     [EMU_READOUT_W-1:0] cfg_emu_readout_i          [NUM_EMULATORS],
+    input  logic                         ctrl_lock_release_i,
     // scheduler
-    input  logic     [        EMU_LEAD_W-1:0] sched_throttle_lead_i,
-    input  logic                              sched_throttle_admit_i,
-    output logic                              throttle_sched_admit_ok_o,
-    input  logic                              sched_throttle_special_i,
-    input  logic                              sched_throttle_strobe_i,
-    input  logic                              sched_throttle_physics_i,
-    input  logic                              sched_throttle_drop_i,
-    input  logic                              sched_throttle_drop_later_i,
-    output logic                              throttle_sched_special_ok_o,
-    output logic                              throttle_sched_drop_o,
-    output outcome_e                          throttle_sched_cause_o,
+    input  logic     [   EMU_LEAD_W-1:0] sched_throttle_lead_i,
+    input  logic                         sched_throttle_admit_i,
+    output logic                         throttle_sched_admit_ok_o,
+    input  logic                         sched_throttle_special_i,
+    input  logic                         sched_throttle_strobe_i,
+    input  logic                         sched_throttle_physics_i,
+    input  logic                         sched_throttle_drop_i,
+    input  logic                         sched_throttle_drop_later_i,
+    output logic                         throttle_sched_special_ok_o,
+    output logic                         throttle_sched_drop_o,
+    output outcome_e                     throttle_sched_cause_o,
     // special trigger generator
-    output logic                              throttle_special_choke_o,
-    output logic                              throttle_special_error_o
+    output logic                         throttle_special_choke_o,
+    output logic                         throttle_special_error_o
 );
 
   // SYNCHRONIZERS
@@ -100,7 +101,7 @@ module sgt_throttle
   end
 
   // AUTOCHOKE
-  logic [AUTOCHOKE_PERIOD_W-1:0] leak_count_q;
+  logic [          PERIOD_W-1:0] leak_count_q;
   logic [AUTOCHOKE_BUCKET_W-1:0] bucket_q;
   logic [AUTOCHOKE_BUCKET_W-1:0] bucket_d;
   logic                          autochoke_q;

@@ -1,6 +1,7 @@
 // Buffer emulator: projected and exact readout finish times of one derandomizer.
 module sgt_throttle_emu
   import sgt_pkg::*;
+  import sgt_ctrl_pkg::*;
 (
     input  logic                     clk_i,
     input  logic                     rst_ni,

@@ -1,6 +1,7 @@
 // Invariants of the scheduler, bound into every sgt_sched instance.
 module sgt_sched_checker
   import sgt_pkg::*;
+  import sgt_ctrl_pkg::*;
 (
     input logic                                clk_i,
     input logic                                rst_ni,

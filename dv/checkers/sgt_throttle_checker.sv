@@ -1,27 +1,28 @@
 // Invariants of the throttle, bound into every sgt_throttle instance.
 module sgt_throttle_checker
   import sgt_pkg::*;
+  import sgt_ctrl_pkg::*;
 (
-    input logic                              clk_i,
-    input logic                              rst_ni,
-    input logic                              run_start_i,
-    input logic     [       MAX_SOURCES-1:0] choke_i,
-    input logic     [       MAX_SOURCES-1:0] error_i,
-    input logic                              eb_release_i,
-    input logic     [       MAX_SOURCES-1:0] cfg_choke_enable_i,
-    input logic     [       MAX_SOURCES-1:0] cfg_error_enable_i,
-    input logic     [AUTOCHOKE_PERIOD_W-1:0] cfg_autochoke_period_i,
-    input logic     [  AUTOCHOKE_MARK_W-1:0] cfg_autochoke_high_i,
-    input logic     [  AUTOCHOKE_MARK_W-1:0] cfg_autochoke_low_i,
-    input logic                              cfg_lock_enable_i,
-    input logic                              ctrl_lock_release_i,
-    input logic                              sched_throttle_strobe_i,
-    input logic                              sched_throttle_physics_i,
-    input logic                              throttle_sched_special_ok_o,
-    input logic                              throttle_sched_drop_o,
-    input outcome_e                          throttle_sched_cause_o,
-    input logic                              throttle_special_choke_o,
-    input logic                              throttle_special_error_o
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic                       run_start_i,
+    input logic     [MAX_SOURCES-1:0] choke_i,
+    input logic     [MAX_SOURCES-1:0] error_i,
+    input logic                       eb_release_i,
+    input logic     [MAX_SOURCES-1:0] cfg_choke_enable_i,
+    input logic     [MAX_SOURCES-1:0] cfg_error_enable_i,
+    input logic     [   PERIOD_W-1:0] cfg_autochoke_period_i,
+    input logic     [     MARK_W-1:0] cfg_autochoke_high_i,
+    input logic     [     MARK_W-1:0] cfg_autochoke_low_i,
+    input logic                       cfg_lock_enable_i,
+    input logic                       ctrl_lock_release_i,
+    input logic                       sched_throttle_strobe_i,
+    input logic                       sched_throttle_physics_i,
+    input logic                       throttle_sched_special_ok_o,
+    input logic                       throttle_sched_drop_o,
+    input outcome_e                   throttle_sched_cause_o,
+    input logic                       throttle_special_choke_o,
+    input logic                       throttle_special_error_o
 );
 
   // SHADOW INPUTS

@@ -1,6 +1,7 @@
 // Invariants of a buffer emulator, bound into every sgt_throttle_emu instance.
 module sgt_throttle_emu_checker
   import sgt_pkg::*;
+  import sgt_ctrl_pkg::*;
 (
     input logic                     clk_i,
     input logic                     rst_ni,
