@@ -263,15 +263,15 @@ no match        no condition matched                                         con
 prescaled       no matched condition passed its prescaler                    condition stage
 inhibit         run not active or triggers disabled (CONTROL)                condition stage
 late            slot S <= now + 8 at admission                               admission
-spacing         S - last slot < SPACING, or too near a calibration slot      admission
+spacing         S - last < SPACING, or too near a calibration or a special   admission
 emulator        an emulator would overflow at S                              admission, release
 full            pending queue, capture queue or record buffer full           admission
-lock            event-builder lock set at S                                  release
-error           an enabled detector error input set at S                     release
-choke           an enabled detector choke input set at S                     release
-autochoke       autochoke bucket above its high mark at S                    release
-backpressure    record output above its high mark or release log full at S   release
-flush           run start while admitted and not released                    run start
+lock            event-builder lock set at S - 1                              release
+error           an enabled detector error input seen at S - 1                release
+choke           an enabled detector choke input seen at S - 1                release
+autochoke       autochoke set at S - 1                                       release
+backpressure    record output above its high mark or log full at S - 1       release
+flush           run start while past the condition stage without an outcome  run start
 accepted        strobe sent at S                                             release
 ==============  ===========================================================  ================
 
@@ -284,17 +284,51 @@ Scheduler
 ---------
 
 A reference that passes its prescalers is a candidate for slot S = coarse(T) + L, with L from LATENCY
-(192 to 9,600 cycles). Candidates are admitted in reference order. The spacing check is one-sided and
-signed, so admitted slots strictly increase, and a candidate whose slot falls before the last
-reservation (for example after L is lowered) dies with cause spacing. An admitted trigger is never moved.
-At S it is released with its strobe or dropped, counted with the cause of the first failing release
-check, and its record is skipped.
+(192 to 9,600 cycles). Candidates are admitted in reference order, one per cycle. Admission checks late,
+spacing, emulator and full in the order of the outcome table, and the first failing check is the
+cause. The spacing check is one-sided and signed against the last slot on the timeline, which is the
+latest reservation or placed special, so admitted slots strictly increase, and a candidate whose slot
+falls before the last one (for example after L is lowered) dies with cause spacing. It also fails when
+S is less than SPACING away, in either direction, from a claimed calibration slot, or from a special
+placed in the same cycle. An admitted trigger is never moved.
+
+Every reserved trigger is released in cycle S - 1, where the release checks are made in the order of
+the outcome table: emulator (exact state), lock, error, choke, autochoke, backpressure. Each check uses
+the state of cycle S - 1. A trigger that passes sends its strobe at S. One that fails is dropped,
+counted with the cause of the first failing check, and its record is skipped.
 
 The strobe of a trigger released at S is high for the one cycle in which ``now`` equals S. No two
-strobes are closer than SPACING cycles (6 to 255).
+strobes are closer than SPACING cycles (6 to 255), physics and special alike.
 
-The event number is the count of strobes since run start, the first strobe carrying 0. Records carry all
-32 bits and lanes the low 14.
+The event number is the count of strobes since run start, physics and special, the first strobe
+carrying 0. Records carry all 32 bits and lanes the low 14. Every strobe's record carries the count and
+causes of the candidates lost since the previous strobe. A dropped calibration is not a candidate, so it
+is counted only as a dropped special.
+
+Special placement
+~~~~~~~~~~~~~~~~~
+
+A special request is placed in the first cycle in which its slot P = now + 1 is free and the following
+hold:
+
+- P is at least SPACING after the last strobe.
+- The pending queue is empty, or its earliest reservation is at least SPACING after P. A reservation
+  admitted in the previous two cycles may not yet be visible, so the special waits while the queue holds
+  reservations none of which is visible.
+- No calibration is claimed, or the claimed slot is at least SPACING after P.
+- The lock is clear, every enabled emulator's exact state admits a strobe at P, and the release log has
+  space.
+
+A placed special takes the next event number, sends its strobe and lane frame at P with its type code,
+and writes a four-beat record through the release log. It counts as a strobe, sets the lock and updates
+both emulator states. Placement does not check error, choke, autochoke or backpressure.
+
+A calibration request is claimed in a cycle in which no special is placed. The claim takes
+C = max(now + CALIB_OFFSET + 8, last + SPACING), where last includes a candidate admitted in the claim
+cycle. The claim is seen by admission and placement from the next cycle. At C - 1 the calibration goes
+through the release checks of a physics trigger. When it passes it sends its strobe at C and is handled
+as a placed special; when it fails it is dropped and counted as a dropped special, with no record and
+no event number. It is never moved, and only one is in flight.
 
 Special triggers
 ~~~~~~~~~~~~~~~~
@@ -318,20 +352,41 @@ only one is in flight. Spill start and stop come from the inputs, or from an int
 Throttle and emulators
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Choke and error inputs each have an enable bit. The autochoke bucket gains one token per released
-physics strobe and loses one every AUTOCHOKE_PERIOD cycles. Above the high mark it chokes, and below the
-low mark it stops.
+Choke and error inputs each have an enable bit. A release check sees the synchronized inputs, so an
+input that is high from cycle t on drops the triggers released from cycle t + 2 on (slots from t + 3 on).
+The special trigger generator gets the OR of the enabled choke inputs and the OR of the enabled error
+inputs on the same cycle.
+
+The autochoke bucket gains one token in the cycle after each released physics strobe and loses one every
+AUTOCHOKE_PERIOD cycles, counted from run start. It does not go below 0 and saturates at 511. Autochoke is
+set when the bucket is above the high mark and cleared when it is below the low mark, and it follows the
+bucket in the same cycle. AUTOCHOKE_PERIOD = 0 disables the autochoke and empties the bucket.
+
+With the lock enabled, every strobe (physics or special) sets the lock from its slot on. The rising edge
+of the synchronized ``eb_release_i`` or the LOCK_RELEASE command clears it. A strobe and a release in the
+same cycle leave the lock set, because the event builder has not yet seen that strobe. While the lock is
+disabled it is clear. Physics releases under lock are dropped with cause lock, specials wait until it
+clears, and a calibration at its slot is dropped.
 
 Emulator k models a derandomizer of depth D_k events read out in R_k cycles per event. Its state is the
 finish time F of the last event's readout, and F follows max(F, now) every cycle. An event at t is
-admissible when F - t <= (D_k - 1) x R_k, and admitting it sets F = max(F, t) + R_k. Admission checks a
-projection over every reservation, and release and every special check the exact state of the strobes
-that went out, so no emulator ever overflows. A trigger dropped at release corrects the projection: with
-a later reservation still pending the projection becomes max(F_proj - R_k, last reserved slot + R_k), and
-with none pending it becomes the exact state.
+admissible when F - t <= (D_k - 1) x R_k, and admitting it sets F = max(F, t) + R_k. Each emulator keeps
+two states:
 
-With the lock enabled every strobe sets the lock, and ``eb_release_i`` or the LOCK_RELEASE command clears
-it. Physics releases under lock are dropped with cause lock, and specials stay pending until it clears.
+- The exact state F_rel covers the strobes that went out. It is checked at every release and for every
+  special, and it is updated by every strobe.
+- The projection F_proj covers every reservation. It is checked at admission at the candidate's slot S,
+  and an admitted candidate sets F_proj = max(F_proj, S) + R_k.
+- A special strobe at P (placed, or a calibration that passed its checks) sets
+  F_proj = max(F_proj, P) + R_k, which adds R_k when reservations are pending. A calibration claim does
+  not change the projection.
+- A physics trigger dropped at release corrects the projection. With a later reservation still pending
+  it becomes max(F_proj - R_k, last reserved slot + R_k), and with none pending it becomes F_rel.
+
+Within one cycle a special comes first, then the admission, then the correction of a drop, and a
+candidate admitted in the cycle of a drop counts as a later reservation. A special and a drop never meet.
+An emulator with D_k = 0 admits everything. New depth and readout values apply two cycles after they
+switch. Run start clears both states, the lock and the bucket.
 
 Distribution lanes
 ------------------
@@ -579,11 +634,18 @@ The outcome where two requests meet on one resource in one cycle:
 - Special placement and admission: the special is placed first and the admission sees it.
 - Release and admission: both take effect. The admission compares with the last reserved slot, which a
   release does not change.
+- A dropped release and an admission: the admission checks the emulator projection before the
+  correction of the drop, and the correction counts the admitted candidate as a later reservation.
+- A calibration claim and an admission: the claim comes after the admission and counts its slot. A
+  calibration claim and a special placement: the special is placed and the claim waits a cycle.
+- A strobe and a lock release: the lock stays set.
 - A shadow write and a commit: a commit while stopped takes effect at the end of the COMMAND write, so no
   other access can meet it. A shadow write in the cycle of a spill start that applies a commit is refused.
 - Run start and a frame on a link: the frame is dropped and the receiver hunts for the next header.
 - Run start and an APB write: the write takes effect. Run start does not change registers.
 - Run start and a record on the stream: records already released are delivered. Admitted triggers that
-  were not released count as flush and their records are discarded.
+  were not released count as flush and their records are discarded. So do the candidate that leaves the
+  condition stage in the run-start cycle, the candidate at admission and admission deaths still waiting
+  for their outcome, because none of them gets another outcome. A claimed calibration is forgotten.
 - COMMIT and RUN_START in one write: the run start happens first.
 - A second calibration request while one is in flight is merged and counted.

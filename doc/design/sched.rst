@@ -3,14 +3,16 @@ Scheduler
 
 The scheduler (``sgt_sched``) places every candidate of the condition stage on the strobe timeline at
 slot S = coarse(T) + L, keeps the reservations in a pending queue ordered by slot, and releases each one
-in its slot. It is built as a short pipeline around one admission stage that owns the timeline state. The
-pending queue sits in its own module (``sgt_sched_pending``).
+in its slot. It also places special triggers in free slots and releases the calibration at its claimed
+slot. It is built as a short pipeline around one admission stage that owns the timeline state. The
+pending queue (``sgt_sched_pending``), the special placement and calibration claim
+(``sgt_sched_special``) and the flush counts (``sgt_sched_flush``) sit in their own modules.
 
 ================  ==================  ===========================================================
 Stage             Cycle               Work
 ================  ==================  ===========================================================
-pre-stage         candidate input     slot S, record length, candidate registered
-admission         input + 1           late, spacing and full checks, capture, push or death
+pre-stage         candidate input     slot S, lead S - now - 1, record length, candidate registered
+admission         input + 1           late, spacing, emulator and full checks, capture, push or death
 push register     input + 2           entry written to the prefetch or to an SRAM bank
 due compare       S - 2               head slot compared with now + 2
 release           S - 1               release checks, fire, release-log entry, outcome
@@ -31,12 +33,20 @@ All differences are taken modulo 2^40 and read as signed numbers.
 Cause      Condition
 =========  ================================================================================
 late       S - now <= 8 (the release margin)
-spacing    S - last < ``cfg_spacing_i``, with a last slot on the timeline
+spacing    S - last < ``cfg_spacing_i``, with a last slot on the timeline, or S - P <= spacing with a
+           special placed at P = now + 1 in this cycle, or abs(S - C) < spacing with a claimed
+           calibration slot C
+emulator   ``throttle_sched_admit_ok_i`` is low (an emulator projection refuses S)
 full       pending queue holds 2048 entries, or ``record_sched_capture_ready_i`` is low, or
            ``record_sched_free_beats_i`` is below the record length
 =========  ================================================================================
 
-Last is the slot of the latest reservation. Run start and reset clear it, so the first candidate of a
+The pre-stage also sends the lead S - now - 1 to the throttle on 16 bits, so the emulators register
+their thresholds a cycle ahead, and registers S + spacing for the calibration claim. The proximity to a
+placed special is a registered compare of the lead with the spacing, so the late placement decision only
+selects it.
+
+Last is the slot of the latest reservation or placed special. Run start and reset clear it, so the first candidate of a
 run never fails spacing. It is stored as a slot plus a 16-bit saturating age that counts cycles since the
 slot was stored. A saturated age reads as a slot far in the past, so spacing passes and a long quiet
 period never lets the modular difference wrap. Because the check is one-sided, admitted slots strictly
@@ -75,7 +85,8 @@ Release
 Two cycles before its slot the head entry is compared with now + 2 on the low 24 bits, and the result is
 registered. In the release cycle (coarse time S - 1) the release checks run in this order:
 
-1. ``throttle_sched_drop_i`` drops the trigger with the cause on ``throttle_sched_cause_i``.
+1. ``throttle_sched_drop_i`` drops the trigger with the cause on ``throttle_sched_cause_i`` (emulator,
+   lock, error, choke, autochoke in that order, decided in ``sgt_throttle``).
 2. ``record_sched_backpressure_i`` or ``record_sched_log_full_i`` drops it with cause backpressure.
 
 Both inputs are sampled in the release cycle and apply to the trigger released in that cycle. A trigger
@@ -123,18 +134,36 @@ Run start
 ---------
 
 In the cycle where ``run_start_i`` is high the scheduler flushes the pre-stage, the pending queue and
-the death queue, suppresses any admission or release of that cycle, and clears last, the event number
-and the dead count. The flushed candidates and reservations get no outcome event here. Counting them
-per condition as flush belongs to the statistics step. Candidates that arrive after run start must
-carry references of the new time base.
+the death queue, suppresses any admission, placement, claim or release of that cycle, and clears last,
+the event number, the dead count and the calibration claim. The flushed candidates and reservations get
+no outcome event and are reported as flush counts. Candidates that arrive after run start must carry
+references of the new time base.
 
-Later joins
------------
+Specials and calibration
+------------------------
 
-The throttle connects to the release checks without changes here, because its drop and cause inputs are
-already sampled in the release cycle. Special placement joins the admission stage, which is the only
-writer of last, so a special placed in a cycle is seen by the admission of that cycle. The release
-register then takes either the pending head or a special.
+``sgt_sched_special`` decides placement from registers only: the strobe gap (now + 1 minus the last
+strobe slot, saturating at 255 and kept across run start), the pending head or an empty queue, the
+claimed calibration slot, ``throttle_sched_special_ok_i`` and the log full flag. A placed special uses
+the release path of the cycle. The release log entry has type, slot now + 1, address 0 and length 4, and
+the throttle sees ``sched_throttle_special_o`` and ``sched_throttle_strobe_o``.
+
+The claim slot is max(now + CALIB_OFFSET + 8, last + spacing). Both compares of the early bound, with the
+admitted slot plus spacing and with the stored last plus spacing, are made in parallel and the admission
+selects one. The calibration is due when its slot's low 24 bits equal now + 2, like a pending head, and it
+is released in the following cycle with the release checks. Admission keeps every reservation at least
+the spacing away from C, so a physics release and a calibration release never meet.
+
+``sched_special_calib_slot_o`` shows the claimed slot from the claim cycle on, and
+``sched_special_calib_busy_o`` is high from the cycle after the claim until the release cycle.
+
+Flush counts
+------------
+
+``sgt_sched_flush`` keeps, per condition and in all, the number of candidates that have left the
+condition stage and have had no outcome event yet (12 bits each). In the run-start cycle it reports those
+counts, plus a candidate leaving the condition stage in that cycle and minus an outcome reported in it,
+on ``sched_stats_flush_*``.
 
 Checker
 -------
@@ -144,7 +173,14 @@ Checker
 - Admitted slots lie more than 8 cycles ahead of now and at least the spacing after the previous one.
 - Every reservation is released in the cycle before its slot, in order, with its own address, length,
   accepted vector and epoch, and no slot passes without its release.
-- Strobes are at least 6 cycles apart.
+- Strobes are at least 6 cycles apart, and at least the spacing once the setting has been stable for
+  longer than the latency.
+- A special is placed only with its request, the lock clear, the emulators admitting it and log space,
+  and at least the spacing before the earliest reservation and the claimed calibration.
+- A calibration is claimed only when none is in flight, at least CALIB_OFFSET + 8 ahead, released in
+  the cycle before its slot, and no admitted slot lies within the spacing of it.
+- At run start the flush counts equal the reservations, the candidates without an outcome and the
+  arrival of that cycle, per condition and in all.
 - The pending queue never exceeds 2048 entries, the death queue never overflows, and a release never
   pops an empty prefetch.
 - Every candidate leaves exactly once, by admission or by a death report with its tag, and every

@@ -6,6 +6,26 @@ scheduler: the synchronized choke and error inputs, the autochoke bucket, the ev
 four buffer emulators (``sgt_throttle_emu``). The scheduler asks it one question per release cycle
 and tells it about every admission, strobe and drop.
 
+Checks and state
+----------------
+
+``choke_i``, ``error_i`` and ``eb_release_i`` pass through ``sgt_sync``. The enabled choke and error
+inputs are ORed after the synchronizers and feed both the release check and the special trigger
+generator. The lock is a flop set by ``sched_throttle_strobe_i`` and cleared by the rising edge of the
+synchronized release or by ``ctrl_lock_release_i``, with the strobe winning. The autochoke bucket is 9
+bits, its leak counter 24 bits, and the autochoke flag is registered from the next bucket value, so the
+release check reads flops only.
+
+``throttle_sched_drop_o`` and ``throttle_sched_cause_o`` give the first failing check for a strobe at
+now + 1 in the order emulator, lock, error, choke, autochoke. ``throttle_sched_special_ok_o`` is the lock
+clear and every exact emulator state admitting a strobe at now + 1. ``throttle_sched_admit_ok_o`` is the
+AND of the four projections.
+
+``sgt_throttle_checker`` keeps its own lock, synchronizer delay and bucket and checks the cause order.
+``sgt_throttle_emu_checker`` keeps the finish times of the strobes of its emulator as a derandomizer and
+checks at every strobe that fewer than D events are still being read out, and that the exact backlog
+equals its own.
+
 Buffer emulator
 ---------------
 
