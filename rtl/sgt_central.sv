@@ -67,7 +67,10 @@ module sgt_central
       .m_axis_tdata_o (m_axis_tdata_o),
       .m_axis_tlast_o (m_axis_tlast_o),
       .strobe_o       (strobe_o),
-      .lane_o         (lane_o)
+      .lane_o         (lane_o),
+      .tx_valid_o     (),
+      .tx_ctrl_o      (),
+      .tx_data_o      ()
   );
 
   // The special trigger generator and the throttle are not in this build yet.

@@ -29,7 +29,11 @@ module sgt_core
     output logic                                m_axis_tlast_o,
     // distribution
     output logic                                strobe_o,
-    output logic        [NUM_LANES-1:0]         lane_o
+    output logic        [NUM_LANES-1:0]         lane_o,
+    // outbound link
+    output logic                                tx_valid_o,
+    output logic                                tx_ctrl_o,
+    output logic        [LINK_W-1:0]            tx_data_o
 );
 
   // RESET AND RUN CONTROL
@@ -48,6 +52,7 @@ module sgt_core
   logic        [SOURCE_W-1:0]       cfg_ref_source;
   logic        [CYCLES_W-1:0]       cfg_arrival_window;
   logic        [CYCLES_W-1:0]       cfg_link_timeout;
+  logic        [LINK_ID_W-1:0]      cfg_tx_source_id;
   logic signed [OFFSET_W-1:0]       cfg_offset [NUM_SOURCES];
   logic                             cfg_trigger_enable;
   logic        [NUM_SOURCES-1:0]    cfg_enable;
@@ -340,7 +345,16 @@ module sgt_core
       .cond_ctrl_accepted_o     (cond_ctrl_accepted)
   );
 
+  // DECISION OUTCOMES
+  logic                             sched_ctrl_outcome_valid;
+  outcome_e                         sched_ctrl_outcome;
+  logic        [NUM_CONDITIONS-1:0] sched_ctrl_accepted;
+  logic                             sched_ctrl_strobe;
+  logic                             record_ctrl_record;
+
+  if (!LOCAL_BUILD) begin : g_central
   // SCHEDULER
+  logic                             sched_ctrl_epoch;
   logic                             record_sched_capture_ready;
   logic        [RECORD_ADDR_W:0]    record_sched_free_beats;
   logic        [RECORD_ADDR_W-1:0]  record_sched_alloc_addr;
@@ -362,11 +376,6 @@ module sgt_core
   logic                             sched_dist_fire;
   trigger_type_e                    sched_dist_type;
   logic        [EVENT_W-1:0]        sched_dist_event;
-  logic                             sched_ctrl_outcome_valid;
-  outcome_e                         sched_ctrl_outcome;
-  logic        [NUM_CONDITIONS-1:0] sched_ctrl_accepted;
-  logic                             sched_ctrl_epoch;
-  logic                             sched_ctrl_strobe;
 
   // The throttle is not part of this build, so no release check of its own ever drops a trigger.
   sgt_sched u_sched (
@@ -422,8 +431,6 @@ module sgt_core
   );
 
   // RECORD BUILDER
-  logic record_ctrl_record;
-
   sgt_record #(
       .NUM_SOURCES(NUM_SOURCES)
   ) u_record (
@@ -464,6 +471,68 @@ module sgt_core
       .record_ctrl_record_o              (record_ctrl_record)
   );
 
+  assign tx_valid_o = 1'b0;
+  assign tx_ctrl_o  = 1'b0;
+  assign tx_data_o  = '0;
+  end
+
+  // LOCAL OUTBOUND LINK
+  if (LOCAL_BUILD) begin : g_local
+    logic      track_tx_valid;
+    sgt_time_t track_tx_oldest;
+
+    sgt_link_tx_track u_link_tx_track (
+        .clk_i              (clk_i),
+        .rst_ni             (rst_n),
+        .run_start_i        (run_start),
+        .merge_track_start_i(merge_coinc_valid),
+        .merge_track_time_i (merge_coinc_ref_time),
+        .cond_track_done_i  (cond_sched_valid || cond_merge_resolve),
+        .track_tx_valid_o   (track_tx_valid),
+        .track_tx_oldest_o  (track_tx_oldest)
+    );
+
+    sgt_link_tx u_link_tx (
+        .clk_i              (clk_i),
+        .rst_ni             (rst_n),
+        .run_start_i        (run_start),
+        .cfg_preset_i       (cfg_preset),
+        .cfg_tx_source_id_i (cfg_tx_source_id),
+        .cond_tx_valid_i    (cond_sched_valid),
+        .cond_tx_time_i     (cond_sched_cand.ref_time),
+        .cond_tx_accepted_i (cond_sched_cand.accepted),
+        .merge_tx_frontier_i(merge_horizon_frontier),
+        .track_tx_valid_i   (track_tx_valid),
+        .track_tx_oldest_i  (track_tx_oldest),
+        .tx_stats_valid_o   (sched_ctrl_outcome_valid),
+        .tx_stats_outcome_o (sched_ctrl_outcome),
+        .tx_stats_accepted_o(sched_ctrl_accepted),
+        .tx_valid_o         (tx_valid_o),
+        .tx_ctrl_o          (tx_ctrl_o),
+        .tx_data_o          (tx_data_o)
+    );
+
+    // A candidate leaves the decision pipeline when it meets the queue, and no record reads its
+    // primitives, so its pin is released at once.
+    assign sched_merge_resolve      = cond_sched_valid;
+    assign sched_merge_resolve_tag  = cond_sched_cand.tag;
+    assign record_merge_resolve     = 1'b0;
+    assign record_merge_resolve_tag = '0;
+    assign record_fifo_req          = '0;
+    for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_record_port
+      assign record_fifo_seq[s] = '0;
+    end
+
+    assign sched_ctrl_strobe  = 1'b0;
+    assign record_ctrl_record = 1'b0;
+
+    assign m_axis_tvalid_o = 1'b0;
+    assign m_axis_tdata_o  = '0;
+    assign m_axis_tlast_o  = 1'b0;
+    assign strobe_o        = 1'b0;
+    assign lane_o          = '0;
+  end
+
   // CONTROL AND STATISTICS
   logic        [15:0]               ctrl_stats_addr;
   logic        [31:0]               stats_ctrl_data;
@@ -494,6 +563,7 @@ module sgt_core
       .cfg_ref_source_o        (cfg_ref_source),
       .cfg_arrival_window_o    (cfg_arrival_window),
       .cfg_link_timeout_o      (cfg_link_timeout),
+      .cfg_tx_source_id_o      (cfg_tx_source_id),
       .cfg_offset_o            (cfg_offset),
       .cfg_trigger_enable_o    (cfg_trigger_enable),
       .cfg_enable_o            (cfg_enable),

@@ -26,6 +26,7 @@ module sgt_ctrl
     output logic        [SOURCE_W-1:0]          cfg_ref_source_o,
     output logic        [CYCLES_W-1:0]          cfg_arrival_window_o,
     output logic        [CYCLES_W-1:0]          cfg_link_timeout_o,
+    output logic        [LINK_ID_W-1:0]         cfg_tx_source_id_o,
     output logic signed [OFFSET_W-1:0]          cfg_offset_o [NUM_SOURCES],
     // active decision settings
     output logic                                cfg_trigger_enable_o,
@@ -553,6 +554,7 @@ module sgt_ctrl
   assign cfg_ref_source_o = ref_source_q;
   assign cfg_arrival_window_o = arrival_window_q;
   assign cfg_link_timeout_o = link_timeout_q;
+  assign cfg_tx_source_id_o = tx_source_id_q;
   assign cfg_trigger_enable_o = run_q && trigger_enable_q;
   assign cfg_latency_o = global_active_q.latency;
   assign cfg_spacing_o = global_active_q.spacing;

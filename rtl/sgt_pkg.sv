@@ -15,6 +15,7 @@ package sgt_pkg;
 
   // SOURCES
   localparam int unsigned MAX_SOURCES = 16;
+  localparam int unsigned LOCAL_SOURCES = 8;
   localparam int unsigned SOURCE_W = 4;
   localparam int unsigned FLAGS_PER_SOURCE = 4;  // presence, multiplicity, threshold 0, threshold 1
   localparam int unsigned NUM_FLAGS = MAX_SOURCES * FLAGS_PER_SOURCE;

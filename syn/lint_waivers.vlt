@@ -12,3 +12,26 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_central.sv" -match "*'spill_stop_i'*
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_central.sv" -match "*'eb_release_i'*"
 // The statistics epoch selects a counter bank, and the banks are not built yet.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'sched_ctrl_epoch'*"
+// Each top leaves open the core outputs of the other build, which the core drives low in it.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/sgt_central.sv" -match "*'tx_*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/sgt_local.sv" -match "*'m_axis_t*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/sgt_local.sv" -match "*'strobe_o'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/sgt_local.sv" -match "*'lane_o'*"
+// TX_SOURCE_ID names the outbound link, which only the Local build has.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_tx_source_id'*"
+// The register port keeps REF_SOURCE below the number of sources, so with eight sources the top bit
+// of the four-bit index is zero.
+lint_off -rule WIDTHTRUNC -file "*rtl/sgt_merge.sv" -match "*requires 3 bit index, not 4 bits*"
+// APB protection attributes are ignored, and the spill inputs wait for the spill-boundary logic.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_local.sv" -match "*'pprot_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_local.sv" -match "*'spill_start_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_local.sv" -match "*'spill_stop_i'*"
+// The Local build has no scheduler, record builder or distribution, so their settings, the record
+// read port of the source FIFOs and the record fields of a candidate are unused in it.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'m_axis_tready_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_latency'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_spacing'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_high_mark'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_low_mark'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'fifo_record_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cond_sched_cand'*"

@@ -1,0 +1,21 @@
+rtl/sgt_pkg.sv
+rtl/sgt_sram_model.sv
+rtl/sgt_sram_1p.sv
+rtl/sgt_sync.sv
+rtl/sgt_rst_sync.sv
+rtl/sgt_crc32.sv
+rtl/sgt_link_rx.sv
+rtl/sgt_skew_fifo_gaps.sv
+rtl/sgt_skew_fifo.sv
+rtl/sgt_horizon.sv
+rtl/sgt_merge_window.sv
+rtl/sgt_merge_pins.sv
+rtl/sgt_merge.sv
+rtl/sgt_coinc.sv
+rtl/sgt_cond.sv
+rtl/sgt_link_tx_track.sv
+rtl/sgt_link_tx.sv
+rtl/sgt_stats.sv
+rtl/sgt_ctrl.sv
+rtl/sgt_core.sv
+rtl/sgt_local.sv

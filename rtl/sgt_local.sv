@@ -1,0 +1,68 @@
+// Local build: eight sources and one outbound link towards the Central build.
+module sgt_local
+  import sgt_pkg::*;
+(
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              run_start_i,
+    // links
+    input  logic [LOCAL_SOURCES-1:0]          link_valid_i,
+    input  logic [LOCAL_SOURCES-1:0]          link_ctrl_i,
+    input  logic [LOCAL_SOURCES-1:0][31:0]    link_data_i,
+    // accelerator inputs
+    input  logic                              spill_start_i,
+    input  logic                              spill_stop_i,
+    // APB4
+    input  logic                              psel_i,
+    input  logic                              penable_i,
+    input  logic                              pwrite_i,
+    input  logic [15:0]                       paddr_i,
+    input  logic [31:0]                       pwdata_i,
+    input  logic [3:0]                        pstrb_i,
+    input  logic [2:0]                        pprot_i,
+    output logic [31:0]                       prdata_o,
+    output logic                              pready_o,
+    output logic                              pslverr_o,
+    // outbound link
+    output logic                              tx_valid_o,
+    output logic                              tx_ctrl_o,
+    output logic [31:0]                       tx_data_o
+);
+
+  logic [LINK_W-1:0] link_data [LOCAL_SOURCES];
+
+  for (genvar s = 0; s < LOCAL_SOURCES; s++) begin : g_link
+    assign link_data[s] = link_data_i[s];
+  end
+
+  sgt_core #(
+      .NUM_SOURCES(LOCAL_SOURCES),
+      .LOCAL_BUILD(1'b1)
+  ) u_core (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .run_start_i    (run_start_i),
+      .link_valid_i   (link_valid_i),
+      .link_ctrl_i    (link_ctrl_i),
+      .link_data_i    (link_data),
+      .psel_i         (psel_i),
+      .penable_i      (penable_i),
+      .pwrite_i       (pwrite_i),
+      .paddr_i        (paddr_i),
+      .pwdata_i       (pwdata_i),
+      .pstrb_i        (pstrb_i),
+      .prdata_o       (prdata_o),
+      .pready_o       (pready_o),
+      .pslverr_o      (pslverr_o),
+      .m_axis_tvalid_o(),
+      .m_axis_tready_i(1'b1),
+      .m_axis_tdata_o (),
+      .m_axis_tlast_o (),
+      .strobe_o       (),
+      .lane_o         (),
+      .tx_valid_o     (tx_valid_o),
+      .tx_ctrl_o      (tx_ctrl_o),
+      .tx_data_o      (tx_data_o)
+  );
+
+endmodule
