@@ -14,8 +14,6 @@ rtl/sgt_merge_pins.sv
 rtl/sgt_merge.sv
 rtl/sgt_coinc.sv
 rtl/sgt_cond.sv
-rtl/sgt_link_tx_track.sv
-rtl/sgt_link_tx.sv
 rtl/sgt_sched_pending.sv
 rtl/sgt_sched.sv
 rtl/sgt_dist.sv
