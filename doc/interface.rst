@@ -69,6 +69,52 @@ Port                       Dir    Width      Meaning
 ``tx_data_o``              out    32         outbound word
 =========================  =====  =========  ==========================================================
 
+The Local build sends its accepted coincidences to the Central build as primitives on the outbound
+link. It has the front end, merge, coincidence engine and conditions of the Central build, and no
+scheduler, throttle, special trigger generator, distribution or record stream.
+
+- The primitive of a candidate has time T, the compensated reference time, and payload the 16-bit
+  vector of its accepted conditions.
+- The framing is that of the inbound links (see Link framing). The header carries TX_SOURCE_ID and a
+  16-bit sequence number, which is 0 in the first frame after reset or run start and then counts
+  frames. A frame is sent without idle words and holds at most 14 primitives.
+- A frame starts as soon as the queue holds a primitive. It takes primitives while the queue has
+  one and there is room, and then closes with its heartbeat and trailer. With the queue empty a
+  heartbeat frame follows 32 idle cycles, so the link is never idle for more than 32 cycles. The
+  first cycle after reset or run start counts as the first idle cycle.
+- The outbound watermark W is the minimum of the merge frontier, the oldest reference between merge
+  start and its condition outcome, and the oldest primitive in the queue, and it never moves back.
+  A heartbeat carries the larger of W and the last primitive sent. It therefore never passes a
+  coincidence still to be sent, and never falls below a frame the Central build has committed.
+- After reset or run start W is {preset, 0} and holds until the merge frontier has been loaded.
+
+The outbound queue holds 64 primitives in flops. At most 14 primitives leave in 32 cycles, so a run
+of candidates at one per cycle fills the queue after about 113 cycles, and a burst of 64 references
+leaves it at most about 36 deep. A primitive counts as queued from the cycle after its candidate
+was offered up to the cycle before its word A is on the link.
+
+=============  ===================================================================
+Outcome        Condition
+=============  ===================================================================
+accepted       the candidate was taken into the queue
+full           64 primitives were queued in the cycle the candidate was offered
+=============  ===================================================================
+
+The condition-stage outcomes (no match, prescaled, inhibit) are those of the Central build, and the
+scheduler outcomes do not occur. Each candidate gets its outcome in the cycle it is offered, and both
+are counted in the outcome and condition counters, so nothing is lost without a count. A candidate
+that meets a run start belongs to the run that ended and gets no outcome. A run start empties the
+queue and cuts the frame in progress, and the Central build drops that frame as its receiver hunts
+after its own run start. The primitives emptied from the queue had been counted as accepted in the
+run that ended and are not sent.
+
+In the Local build BUILD reads 0x108 (eight sources, bit 8 set). TX_SOURCE_ID is used as the
+header's source ID and must equal the index of the Central link the Local build drives. The
+registers of sources 8 to 15 are unmapped, and so are LATENCY, SPACING, RECORD_MARKS, the throttle
+and special registers other than the spill registers, the strobe and record counters (0x1844 and
+0x1848), and the dead counters of causes late, spacing, emulator, lock, error, choke, autochoke,
+backpressure and flush. The other registers and counters are those of the Central build.
+
 Reset
 -----
 
