@@ -43,7 +43,8 @@ row without a test says so.
      - high
      - Backpressure counts released but unsent beats only. Record buffer of 8192 beats, pending queue of
        2048 entries.
-     - top bench: ``accept_all_free``; ``accept_all_choke`` is a listed known issue
+     - top bench: ``accept_all_free`` (no sink stalls) and ``accept_all_choke`` (long sink stalls, choke
+       and recovery, no record lost)
    * - 5
      - Lowering L at a commit queues a new slot behind an older, later one, the head slot passes and the
        queue freezes.
