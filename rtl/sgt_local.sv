@@ -2,34 +2,34 @@
 module sgt_local
   import sgt_pkg::*;
 (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              run_start_i,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           run_start_i,
     // links
-    input  logic [LOCAL_SOURCES-1:0]          link_valid_i,
-    input  logic [LOCAL_SOURCES-1:0]          link_ctrl_i,
-    input  logic [LOCAL_SOURCES-1:0][31:0]    link_data_i,
+    input  logic [LOCAL_SOURCES-1:0]       link_valid_i,
+    input  logic [LOCAL_SOURCES-1:0]       link_ctrl_i,
+    input  logic [LOCAL_SOURCES-1:0][31:0] link_data_i,
     // accelerator inputs
-    input  logic                              spill_start_i,
-    input  logic                              spill_stop_i,
+    input  logic                           spill_start_i,
+    input  logic                           spill_stop_i,
     // APB4
-    input  logic                              psel_i,
-    input  logic                              penable_i,
-    input  logic                              pwrite_i,
-    input  logic [15:0]                       paddr_i,
-    input  logic [31:0]                       pwdata_i,
-    input  logic [3:0]                        pstrb_i,
-    input  logic [2:0]                        pprot_i,
-    output logic [31:0]                       prdata_o,
-    output logic                              pready_o,
-    output logic                              pslverr_o,
+    input  logic                           psel_i,
+    input  logic                           penable_i,
+    input  logic                           pwrite_i,
+    input  logic [             15:0]       paddr_i,
+    input  logic [             31:0]       pwdata_i,
+    input  logic [              3:0]       pstrb_i,
+    input  logic [              2:0]       pprot_i,
+    output logic [             31:0]       prdata_o,
+    output logic                           pready_o,
+    output logic                           pslverr_o,
     // outbound link
-    output logic                              tx_valid_o,
-    output logic                              tx_ctrl_o,
-    output logic [31:0]                       tx_data_o
+    output logic                           tx_valid_o,
+    output logic                           tx_ctrl_o,
+    output logic [             31:0]       tx_data_o
 );
 
-  logic [LINK_W-1:0] link_data [LOCAL_SOURCES];
+  logic [LINK_W-1:0] link_data[LOCAL_SOURCES];
 
   for (genvar s = 0; s < LOCAL_SOURCES; s++) begin : g_link
     assign link_data[s] = link_data_i[s];
