@@ -30,37 +30,43 @@ module sgt_throttle_emu
   typedef logic signed [WIDE_W-1:0] wide_t;
 
   // SETTINGS
-  // The limit is a registered product of two settings, so a new depth or readout applies one cycle
-  // after it switches.
+  // The limit is a registered product of two settings. Every path takes a setting through two
+  // registers, so a new depth or readout applies to the projection and to the exact state in the same
+  // cycle, two cycles after it switches.
+  logic                   enabled_first_q;
   logic                   enabled_q;
   logic     [LIMIT_W-1:0] limit_q;
   backlog_t               limit_next_q;
-  backlog_t               readout_q;
+  backlog_t               readout_first_q;
   backlog_t               readout_less_q;
   backlog_t               readout_more_q;
   backlog_t               readout_twice_less_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      enabled_first_q      <= 1'b0;
       enabled_q            <= 1'b0;
       limit_q              <= '0;
       limit_next_q         <= backlog_t'(1);
-      readout_q            <= backlog_t'(1);
+      readout_first_q      <= backlog_t'(1);
       readout_less_q       <= '0;
       readout_more_q       <= backlog_t'(2);
       readout_twice_less_q <= backlog_t'(1);
     end else begin
-      enabled_q            <= cfg_depth_i != '0;
+      enabled_first_q      <= cfg_depth_i != '0;
+      enabled_q            <= enabled_first_q;
       limit_q              <= LIMIT_W'(cfg_depth_i - 1'b1) * LIMIT_W'(cfg_readout_i);
       limit_next_q         <= backlog_t'(limit_q) + backlog_t'(1);
-      readout_q            <= backlog_t'(cfg_readout_i);
-      readout_less_q       <= backlog_t'(cfg_readout_i) - backlog_t'(1);
-      readout_more_q       <= backlog_t'(cfg_readout_i) + backlog_t'(1);
-      readout_twice_less_q <= backlog_t'({cfg_readout_i, 1'b0}) - backlog_t'(1);
+      readout_first_q      <= backlog_t'(cfg_readout_i);
+      readout_less_q       <= readout_first_q - backlog_t'(1);
+      readout_more_q       <= readout_first_q + backlog_t'(1);
+      readout_twice_less_q <= {readout_first_q[EMU_BACKLOG_W-2:0], 1'b0} - backlog_t'(1);
     end
   end
 
   // CANDIDATE THRESHOLDS
+  // These are registered from the first setting stage, so in the admission cycle they match the
+  // second stage that the state update uses.
   backlog_t lead_q;
   backlog_t lead_done_q;  // lead + R - 1
   wide_t    lead_short_q;  // lead - R
@@ -75,11 +81,12 @@ module sgt_throttle_emu
       admit_bound_q         <= '0;
       admit_bound_special_q <= '0;
     end else begin
-      lead_q                <= backlog_t'(sched_emu_lead_i);
-      lead_done_q           <= backlog_t'(sched_emu_lead_i) + readout_less_q;
-      lead_short_q          <= wide_t'(sched_emu_lead_i) - wide_t'(readout_q);
-      admit_bound_q         <= backlog_t'(sched_emu_lead_i) + backlog_t'(limit_q);
-      admit_bound_special_q <= wide_t'(sched_emu_lead_i) + wide_t'(limit_q) - wide_t'(readout_q);
+      lead_q <= backlog_t'(sched_emu_lead_i);
+      lead_done_q <= backlog_t'(sched_emu_lead_i) + readout_first_q - backlog_t'(1);
+      lead_short_q <= wide_t'(sched_emu_lead_i) - wide_t'(readout_first_q);
+      admit_bound_q <= backlog_t'(sched_emu_lead_i) + backlog_t'(limit_q);
+      admit_bound_special_q <= wide_t'(sched_emu_lead_i) + wide_t'(limit_q) -
+          wide_t'(readout_first_q);
     end
   end
 

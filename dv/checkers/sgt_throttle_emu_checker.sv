@@ -50,6 +50,7 @@ module sgt_throttle_emu_checker
   int unsigned                     stable_q;
   logic        [  EMU_DEPTH_W-1:0] depth_q;
   logic        [EMU_READOUT_W-1:0] readout_q;
+  logic        [EMU_READOUT_W-1:0] readout_used_q;  // the setting two cycles back
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -59,9 +60,11 @@ module sgt_throttle_emu_checker
       stable_q <= 0;
       depth_q <= '0;
       readout_q <= '0;
+      readout_used_q <= '0;
     end else begin
-      depth_q   <= cfg_depth_i;
+      depth_q <= cfg_depth_i;
       readout_q <= cfg_readout_i;
+      readout_used_q <= readout_q;
       if (cfg_depth_i != depth_q || cfg_readout_i != readout_q) begin
         stable_q <= 0;
       end else if (stable_q < SETTLE) begin
@@ -85,7 +88,7 @@ module sgt_throttle_emu_checker
         automatic longint slot = now_q + 1;
         automatic
         longint
-        finish = (last_finish_q > slot ? last_finish_q : slot) + longint'(readout_q);
+        finish = (last_finish_q > slot ? last_finish_q : slot) + longint'(readout_used_q);
         while (finish_q.size() != 0 && finish_q[0] <= slot) void'(finish_q.pop_front());
         if (cfg_depth_i != '0 && stable_q >= SETTLE) begin
           assert (finish_q.size() < int'(cfg_depth_i))
