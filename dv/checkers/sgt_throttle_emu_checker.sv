@@ -59,8 +59,8 @@ module sgt_throttle_emu_checker
       last_finish_q <= 0;
       stable_q <= 0;
       depth_q <= '0;
-      readout_q <= '0;
-      readout_used_q <= '0;
+      readout_q <= EMU_READOUT_W'(1);
+      readout_used_q <= EMU_READOUT_W'(1);
     end else begin
       depth_q <= cfg_depth_i;
       readout_q <= cfg_readout_i;
