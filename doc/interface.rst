@@ -334,7 +334,9 @@ A reference that passes its prescalers is a candidate for slot S = coarse(T) + L
 spacing, emulator and full in the order of the outcome table, and the first failing check is the
 cause. The spacing check is one-sided and signed against the last slot on the timeline, which is the
 latest reservation or placed special, so admitted slots strictly increase, and a candidate whose slot
-falls before the last one (for example after L is lowered) dies with cause spacing. It also fails when
+falls before the last one (for example after L is lowered) dies with cause spacing. Run start clears
+the last slot, so the first candidate of a run never fails spacing, while the gap to a strobe sent before
+the run start still holds for a special. It also fails when
 S is less than SPACING away, in either direction, from a claimed calibration slot, or from a special
 placed in the same cycle. An admitted trigger is never moved.
 
@@ -354,8 +356,8 @@ is counted only as a dropped special.
 Special placement
 ~~~~~~~~~~~~~~~~~
 
-A special request is placed in the first cycle in which its slot P = now + 1 is free and the following
-hold:
+A special request is placed in the first cycle in which triggers are enabled (RUN and TRIGGER_ENABLE),
+its slot P = now + 1 is free and the following hold:
 
 - P is at least SPACING after the last strobe.
 - The pending queue is empty, or its earliest reservation is at least SPACING after P. A reservation
@@ -369,7 +371,7 @@ A placed special takes the next event number, sends its strobe and lane frame at
 and writes a four-beat record through the release log. It counts as a strobe, sets the lock and updates
 both emulator states. Placement does not check error, choke, autochoke or backpressure.
 
-A calibration request is claimed in a cycle in which no special is placed. The claim takes
+A calibration request is claimed in a cycle in which triggers are enabled and no special is placed. The claim takes
 C = max(now + CALIB_OFFSET + 8, last + SPACING), where last includes a candidate admitted in the claim
 cycle. The claim is seen by admission and placement from the next cycle. At C - 1 the calibration goes
 through the release checks of a physics trigger. When it passes it sends its strobe at C and is handled
@@ -409,8 +411,9 @@ set when the bucket is above the high mark and cleared when it is below the low 
 bucket in the same cycle. AUTOCHOKE_PERIOD = 0 disables the autochoke and empties the bucket.
 
 With the lock enabled, every strobe (physics or special) sets the lock from its slot on. The rising edge
-of the synchronized ``eb_release_i`` or the LOCK_RELEASE command clears it. A strobe and a release in the
-same cycle leave the lock set, because the event builder has not yet seen that strobe. While the lock is
+of the synchronized ``eb_release_i`` or the LOCK_RELEASE command pulse clears it, and the checks of
+that same cycle already see it clear. A strobe and a release in the same cycle leave the lock set for
+the following cycles, because the event builder has not yet seen that strobe. While the lock is
 disabled it is clear. Physics releases under lock are dropped with cause lock, specials wait until it
 clears, and a calibration at its slot is dropped.
 

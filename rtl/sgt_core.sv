@@ -443,6 +443,7 @@ module sgt_core
       .cfg_latency_i                     (cfg_latency),
       .cfg_spacing_i                     (cfg_spacing),
       .cfg_calib_offset_i                (cfg_calib_offset),
+      .cfg_trigger_enable_i              (cfg_trigger_enable),
       .cond_sched_valid_i                (cond_sched_valid),
       .cond_sched_cand_i                 (cond_sched_cand),
       .record_sched_capture_ready_i      (record_sched_capture_ready),

@@ -10,6 +10,7 @@ module sgt_sched
     input  logic          [     LATENCY_W-1:0] cfg_latency_i,
     input  logic          [     SPACING_W-1:0] cfg_spacing_i,
     input  logic          [CALIB_OFFSET_W-1:0] cfg_calib_offset_i,
+    input  logic                               cfg_trigger_enable_i,
     // candidates from the condition evaluator
     input  logic                               cond_sched_valid_i,
     input  candidate_t                         cond_sched_cand_i,
@@ -300,6 +301,7 @@ module sgt_sched
       .now_i                      (now_i),
       .cfg_spacing_i              (cfg_spacing_i),
       .cfg_calib_offset_i         (cfg_calib_offset_i),
+      .cfg_trigger_enable_i       (cfg_trigger_enable_i),
       .special_sched_req_i        (special_sched_req_i),
       .special_sched_calib_req_i  (special_sched_calib_req_i),
       .throttle_sched_special_ok_i(throttle_sched_special_ok_i),

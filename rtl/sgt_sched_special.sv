@@ -9,6 +9,7 @@ module sgt_sched_special
     input  coarse_t                      now_i,
     input  logic    [     SPACING_W-1:0] cfg_spacing_i,
     input  logic    [CALIB_OFFSET_W-1:0] cfg_calib_offset_i,
+    input  logic                         cfg_trigger_enable_i,
     // requests
     input  logic                         special_sched_req_i,
     input  logic                         special_sched_calib_req_i,
@@ -73,7 +74,9 @@ module sgt_sched_special
   assign head_clear = pending_empty_i || (head_valid_i && head_ahead >= slot_t'(cfg_spacing_i));
   assign calib_clear = !calib_busy_q || calib_ahead >= slot_t'(cfg_spacing_i);
 
-  assign place_o = special_sched_req_i && !run_start_i && throttle_sched_special_ok_i &&
+  // Specials go out only while triggers are enabled, and requests wait otherwise.
+  assign place_o = special_sched_req_i && cfg_trigger_enable_i && !run_start_i &&
+      throttle_sched_special_ok_i &&
       !record_sched_log_full_i && gap_q >= cfg_spacing_i && head_clear && calib_clear;
 
   // CALIBRATION CLAIM
@@ -109,7 +112,8 @@ module sgt_sched_special
     end
   end
 
-  assign claim = special_sched_calib_req_i && !calib_busy_q && !run_start_i && early_valid_q &&
+  assign claim = special_sched_calib_req_i && cfg_trigger_enable_i && !calib_busy_q && !run_start_i &&
+      early_valid_q &&
       !place_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

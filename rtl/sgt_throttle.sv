@@ -77,12 +77,14 @@ module sgt_throttle
 
   // EVENT-BUILDER LOCK
   // A strobe in the cycle of a release sets the lock again, because the event builder has not yet
-  // seen that event.
+  // seen that event. A release already counts for the checks of its own cycle.
   logic release_sync_q;
   logic release_edge;
   logic lock_q;
+  logic lock;
 
   assign release_edge = release_sync && !release_sync_q;
+  assign lock = lock_q && !release_edge && !ctrl_lock_release_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -179,7 +181,7 @@ module sgt_throttle
     throttle_sched_cause_o = OUT_EMULATOR;
     if (emulator_full) begin
       throttle_sched_cause_o = OUT_EMULATOR;
-    end else if (lock_q) begin
+    end else if (lock) begin
       throttle_sched_cause_o = OUT_LOCK;
     end else if (error) begin
       throttle_sched_cause_o = OUT_ERROR;
@@ -193,7 +195,7 @@ module sgt_throttle
   end
 
   assign throttle_sched_admit_ok_o = &emu_admit_ok;
-  assign throttle_sched_special_ok_o = !lock_q && !emulator_full;
+  assign throttle_sched_special_ok_o = !lock && !emulator_full;
 
   assign throttle_special_choke_o = choke;
   assign throttle_special_error_o = error;

@@ -85,31 +85,33 @@ module sgt_throttle_checker
   // CHECKS
   logic choke;
   logic error;
+  logic lock;
 
   assign choke = |(choke_d2 & cfg_choke_enable_i);
   assign error = |(error_d2 & cfg_error_enable_i);
+  assign lock  = lock_q && !(release_d[1] && !release_d[2]) && !ctrl_lock_release_i;
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       throttle_special_choke_o == choke && throttle_special_error_o == error)
   else $error("choke or error differs from the enabled synchronized inputs");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lock_q |-> !throttle_sched_special_ok_o && throttle_sched_drop_o &&
+      lock |-> !throttle_sched_special_ok_o && throttle_sched_drop_o &&
       throttle_sched_cause_o inside {OUT_EMULATOR, OUT_LOCK})
   else $error("lock set but a strobe may pass");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       throttle_sched_drop_o && throttle_sched_cause_o != OUT_EMULATOR |->
-      throttle_sched_cause_o == (lock_q ? OUT_LOCK : error ? OUT_ERROR : choke ? OUT_CHOKE :
+      throttle_sched_cause_o == (lock ? OUT_LOCK : error ? OUT_ERROR : choke ? OUT_CHOKE :
       OUT_AUTOCHOKE))
   else $error("release check cause out of order");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !throttle_sched_drop_o |-> !lock_q && !error && !choke && !autochoke_q)
+      !throttle_sched_drop_o |-> !lock && !error && !choke && !autochoke_q)
   else $error("release passes under lock, error, choke or autochoke");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      autochoke_q && !lock_q && !error && !choke |-> throttle_sched_drop_o)
+      autochoke_q && !lock && !error && !choke |-> throttle_sched_drop_o)
   else $error("autochoke set but the release passes");
 
 endmodule

@@ -44,18 +44,20 @@ module sgt_throttle_emu_checker
   // DERANDOMIZER
   // The buffer holds the finish times of the events that went out. An event occupies the buffer
   // until its readout ends, so at a strobe fewer than D events may still be unfinished.
-  longint                          now_q;
-  longint                          finish_q      [$];
-  longint                          last_finish_q;
-  int unsigned                     stable_q;
-  logic        [  EMU_DEPTH_W-1:0] depth_q;
-  logic        [EMU_READOUT_W-1:0] readout_q;
-  logic        [EMU_READOUT_W-1:0] readout_used_q;  // the setting two cycles back
+  longint now_q;
+  longint finish_q[$];
+  int unsigned readout_of_q[$];  // readout of each unfinished event
+  longint last_finish_q;
+  int unsigned stable_q;
+  logic [EMU_DEPTH_W-1:0] depth_q;
+  logic [EMU_READOUT_W-1:0] readout_q;
+  logic [EMU_READOUT_W-1:0] readout_used_q;  // the setting two cycles back
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       now_q <= 0;
       finish_q.delete();
+      readout_of_q.delete();
       last_finish_q <= 0;
       stable_q <= 0;
       depth_q <= '0;
@@ -83,14 +85,21 @@ module sgt_throttle_emu_checker
 
       if (run_start_i) begin
         finish_q.delete();
+        readout_of_q.delete();
         last_finish_q <= now_q + 1;
       end else if (sched_emu_strobe_i) begin
         automatic longint slot = now_q + 1;
         automatic
         longint
         finish = (last_finish_q > slot ? last_finish_q : slot) + longint'(readout_used_q);
-        while (finish_q.size() != 0 && finish_q[0] <= slot) void'(finish_q.pop_front());
-        if (cfg_depth_i != '0 && stable_q >= SETTLE) begin
+        automatic logic same_readout = 1'b1;
+        while (finish_q.size() != 0 && finish_q[0] <= slot) begin
+          void'(finish_q.pop_front());
+          void'(readout_of_q.pop_front());
+        end
+        // The finish-time rule bounds the events only while they share one readout time.
+        foreach (readout_of_q[i]) same_readout &= readout_of_q[i] == int'(readout_used_q);
+        if (cfg_depth_i != '0 && stable_q >= SETTLE && same_readout) begin
           assert (finish_q.size() < int'(cfg_depth_i))
           else
             $error(
@@ -100,6 +109,7 @@ module sgt_throttle_emu_checker
             );
         end
         finish_q.push_back(finish);
+        readout_of_q.push_back(int'(readout_used_q));
         last_finish_q <= finish;
       end
     end
