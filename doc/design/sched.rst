@@ -142,7 +142,8 @@ references of the new time base.
 Specials and calibration
 ------------------------
 
-``sgt_sched_special`` decides placement from registers only: the strobe gap (now + 1 minus the last
+``sgt_sched_special`` places specials and claims calibrations only while ``cfg_trigger_enable_i`` is
+high. It decides placement from registers only: the strobe gap (now + 1 minus the last
 strobe slot, saturating at 255 and kept across run start), the pending head or an empty queue, the
 claimed calibration slot, ``throttle_sched_special_ok_i`` and the log full flag. A placed special uses
 the release path of the cycle. The release log entry has type, slot now + 1, address 0 and length 4, and

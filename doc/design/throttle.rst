@@ -12,7 +12,8 @@ Checks and state
 ``choke_i``, ``error_i`` and ``eb_release_i`` pass through ``sgt_sync``. The enabled choke and error
 inputs are ORed after the synchronizers and feed both the release check and the special trigger
 generator. The lock is a flop set by ``sched_throttle_strobe_i`` and cleared by the rising edge of the
-synchronized release or by ``ctrl_lock_release_i``, with the strobe winning. The autochoke bucket is 9
+synchronized release or by ``ctrl_lock_release_i``, with the strobe winning. The checks see the lock
+flop gated by the release of the same cycle, which is one gate on flop outputs. The autochoke bucket is 9
 bits, its leak counter 24 bits, and the autochoke flag is registered from the next bucket value, so the
 release check reads flops only.
 
