@@ -435,7 +435,8 @@ two states:
 Within one cycle a special comes first, then the admission, then the correction of a drop, and a
 candidate admitted in the cycle of a drop counts as a later reservation. A special and a drop never meet.
 An emulator with D_k = 0 admits everything. New depth and readout values apply two cycles after they
-switch. Run start clears both states, the lock and the bucket.
+switch. The finish-time rule bounds the events in the derandomizer to D_k only while they share one
+readout time, so after R_k changes the bound holds again once the events of the old R_k are read out. Run start clears both states, the lock and the bucket.
 
 Distribution lanes
 ------------------
