@@ -24,6 +24,7 @@ rtl/sgt_record_buffer.sv
 rtl/sgt_record_log.sv
 rtl/sgt_record_output.sv
 rtl/sgt_record.sv
+rtl/sgt_stats_counter.sv
 rtl/sgt_stats.sv
 rtl/sgt_ctrl_rt.sv
 rtl/sgt_ctrl.sv

@@ -50,6 +50,8 @@ module sgt_central
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .run_start_i    (run_start_i),
+      .spill_start_i  (spill_start_i),
+      .spill_stop_i   (spill_stop_i),
       .link_valid_i   (link_valid_i),
       .link_ctrl_i    (link_ctrl_i),
       .link_data_i    (link_data),

@@ -9,6 +9,8 @@ module sgt_core
     input  logic                                clk_i,
     input  logic                                rst_ni,
     input  logic                                run_start_i,
+    input  logic                                spill_start_i,
+    input  logic                                spill_stop_i,
     // links
     input  logic        [NUM_SOURCES-1:0]       link_valid_i,
     input  logic        [NUM_SOURCES-1:0]       link_ctrl_i,
@@ -229,6 +231,9 @@ module sgt_core
   pin_tag_t                            sched_merge_resolve_tag;
   logic                                record_merge_resolve;
   pin_tag_t                            record_merge_resolve_tag;
+  logic                                ctrl_merge_boundary_valid;
+  sgt_time_t                           ctrl_merge_boundary_time;
+  logic                                merge_ctrl_boundary_reached;
 
   sgt_merge #(
       .NUM_SOURCES(NUM_SOURCES)
@@ -268,7 +273,10 @@ module sgt_core
       .merge_coinc_late_o          (merge_coinc_late),
       .merge_coinc_truncated_o     (merge_coinc_truncated),
       .merge_ctrl_discard_o        (merge_ctrl_discard),
-      .merge_ctrl_ref_skipped_o    (merge_ctrl_ref_skipped)
+      .merge_ctrl_ref_skipped_o    (merge_ctrl_ref_skipped),
+      .ctrl_merge_boundary_valid_i (ctrl_merge_boundary_valid),
+      .ctrl_merge_boundary_time_i  (ctrl_merge_boundary_time),
+      .merge_ctrl_boundary_reached_o(merge_ctrl_boundary_reached)
   );
 
   // COINCIDENCE ENGINE
@@ -341,6 +349,15 @@ module sgt_core
       .cond_ctrl_accepted_o     (cond_ctrl_accepted)
   );
 
+  // The statistics epoch of a candidate is chosen by its reference time against the spill end.
+  logic                             stats_cond_epoch;
+  candidate_t                       cond_sched_cand_epoch;
+
+  always_comb begin
+    cond_sched_cand_epoch = cond_sched_cand;
+    cond_sched_cand_epoch.epoch = stats_cond_epoch;
+  end
+
   // SCHEDULER
   logic                             record_sched_capture_ready;
   logic        [RECORD_ADDR_W:0]    record_sched_free_beats;
@@ -378,7 +395,7 @@ module sgt_core
       .cfg_latency_i                     (cfg_latency),
       .cfg_spacing_i                     (cfg_spacing),
       .cond_sched_valid_i                (cond_sched_valid),
-      .cond_sched_cand_i                 (cond_sched_cand),
+      .cond_sched_cand_i                 (cond_sched_cand_epoch),
       .record_sched_capture_ready_i      (record_sched_capture_ready),
       .record_sched_free_beats_i         (record_sched_free_beats),
       .record_sched_alloc_addr_i         (record_sched_alloc_addr),
@@ -495,10 +512,47 @@ module sgt_core
   logic                             ctrl_calibrate;
   logic                             ctrl_scaler;
 
-  // Producers of these events are not in this build, so they are tied off here.
+  logic                             ctrl_stats_read;
+  logic                             ctrl_stats_spill_stop;
+  logic                             stats_ctrl_bank_ready;
+  logic                             stats_ctrl_bank_overwritten;
+
+  // Spill edges come straight from the inputs until the special trigger generator provides them.
   logic                             special_ctrl_spill_start;
   logic                             special_ctrl_spill_stop;
   logic                             special_ctrl_spill_active;
+  logic        [1:0]                spill_input;
+  logic        [1:0]                spill_input_q;
+  logic                             spill_active_q;
+
+  sgt_sync #(
+      .WIDTH(2)
+  ) u_spill_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_n),
+      .data_i({spill_stop_i, spill_start_i}),
+      .data_o(spill_input)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      spill_input_q <= '0;
+      spill_active_q <= 1'b0;
+    end else begin
+      spill_input_q <= spill_input;
+      if (special_ctrl_spill_start) begin
+        spill_active_q <= 1'b1;
+      end else if (special_ctrl_spill_stop) begin
+        spill_active_q <= 1'b0;
+      end
+    end
+  end
+
+  assign special_ctrl_spill_start = spill_input[0] && !spill_input_q[0];
+  assign special_ctrl_spill_stop = spill_input[1] && !spill_input_q[1];
+  assign special_ctrl_spill_active = spill_active_q;
+
+  // Producers of these events are not in this build, so they are tied off here.
   logic                             sched_stats_special;
   trigger_type_e                    sched_stats_special_type;
   logic                             sched_stats_special_drop;
@@ -508,9 +562,6 @@ module sgt_core
   logic        [FLUSH_COUNT_W-1:0]  sched_stats_flush_count [NUM_CONDITIONS];
   logic        [FLUSH_COUNT_W-1:0]  sched_stats_flush_total;
 
-  assign special_ctrl_spill_start = 1'b0;
-  assign special_ctrl_spill_stop = 1'b0;
-  assign special_ctrl_spill_active = 1'b0;
   assign sched_stats_special = 1'b0;
   assign sched_stats_special_type = TYPE_PHYSICS;
   assign sched_stats_special_drop = 1'b0;
@@ -585,6 +636,14 @@ module sgt_core
       .special_ctrl_spill_start_i(special_ctrl_spill_start),
       .special_ctrl_spill_stop_i(special_ctrl_spill_stop),
       .special_ctrl_spill_active_i(special_ctrl_spill_active),
+      .ctrl_merge_boundary_valid_o(ctrl_merge_boundary_valid),
+      .ctrl_merge_boundary_time_o(ctrl_merge_boundary_time),
+      .merge_ctrl_boundary_reached_i(merge_ctrl_boundary_reached),
+      .merge_ctrl_start_i      (merge_coinc_valid),
+      .stats_ctrl_bank_ready_i (stats_ctrl_bank_ready),
+      .stats_ctrl_bank_overwritten_i(stats_ctrl_bank_overwritten),
+      .ctrl_stats_read_o       (ctrl_stats_read),
+      .ctrl_stats_spill_stop_o (ctrl_stats_spill_stop),
       .status_late_i           (horizon_merge_late),
       .status_link_down_i      (rx_ctrl_link_down),
       .status_watermark_valid_i(fifo_watermark_valid),
@@ -605,6 +664,12 @@ module sgt_core
       .clk_i                    (clk_i),
       .rst_ni                   (rst_n),
       .run_start_i              (run_start),
+      .now_i                    (now),
+      .ctrl_stats_spill_stop_i  (ctrl_stats_spill_stop),
+      .merge_stats_frontier_i   (merge_horizon_frontier),
+      .cond_stats_ref_time_i    (cond_sched_cand.ref_time),
+      .stats_cond_epoch_o       (stats_cond_epoch),
+      .sched_stats_epoch_i      (sched_ctrl_epoch),
       .rx_stats_error_i         (rx_ctrl_error),
       .rx_stats_commit_i        (rx_ctrl_commit),
       .rx_stats_commit_prims_i  (rx_ctrl_commit_prims),
@@ -631,8 +696,11 @@ module sgt_core
       .sched_stats_flush_count_i(sched_stats_flush_count),
       .sched_stats_flush_total_i(sched_stats_flush_total),
       .ctrl_stats_addr_i        (ctrl_stats_addr),
+      .ctrl_stats_read_i        (ctrl_stats_read),
       .stats_ctrl_data_o        (stats_ctrl_data),
-      .stats_ctrl_hit_o         (stats_ctrl_hit)
+      .stats_ctrl_hit_o         (stats_ctrl_hit),
+      .stats_ctrl_bank_ready_o  (stats_ctrl_bank_ready),
+      .stats_ctrl_bank_overwritten_o(stats_ctrl_bank_overwritten)
   );
 
 endmodule

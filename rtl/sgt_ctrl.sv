@@ -72,6 +72,16 @@ module sgt_ctrl
     input  logic                                special_ctrl_spill_start_i,
     input  logic                                special_ctrl_spill_stop_i,
     input  logic                                special_ctrl_spill_active_i,
+    // decision switch at the spill boundary
+    output logic                                ctrl_merge_boundary_valid_o,
+    output sgt_time_t                           ctrl_merge_boundary_time_o,
+    input  logic                                merge_ctrl_boundary_reached_i,
+    input  logic                                merge_ctrl_start_i,
+    // statistics bank
+    input  logic                                stats_ctrl_bank_ready_i,
+    input  logic                                stats_ctrl_bank_overwritten_i,
+    output logic                                ctrl_stats_read_o,
+    output logic                                ctrl_stats_spill_stop_o,
     // status
     input  logic        [NUM_SOURCES-1:0]       status_late_i,
     input  logic        [NUM_SOURCES-1:0]       status_link_down_i,
@@ -107,6 +117,9 @@ module sgt_ctrl
   localparam logic [15:0] STATUS_BASE = 16'h800;
   localparam logic [15:0] COUNTER_BASE = 16'h1000;
   localparam logic [15:0] COUNTER_END = 16'h2000;
+  localparam logic [15:0] BANK_BASE = 16'h3000;
+  localparam logic [15:0] BANK_END = 16'h4000;
+  localparam int unsigned DECISION_DEPTH = 4;  // merge start to admission
 
   localparam int unsigned SOURCE_INDEX_W = $clog2(NUM_SOURCES);
   localparam logic [CYCLES_W-1:0] ARRIVAL_WINDOW_RESET = 24'd16384;
@@ -221,7 +234,16 @@ module sgt_ctrl
   logic        [COUNT_W-1:0] wdata_mult;
   logic        [HALF_WIDTH_W-1:0] wdata_half_width;
 
-  logic                     commit_apply;
+  logic                     apply_all;
+  logic                     realtime_apply;
+  logic                     decision_apply;
+  logic                     boundary_start;
+  logic                     boundary_window;
+  logic                     decision_busy;
+  logic                     run_stop;
+  logic                     boundary_valid_q;
+  coarse_t                  boundary_time_q;
+  logic [DECISION_DEPTH-1:0] start_history_q;
   logic                     command_lock_release;
   logic                     command_calibrate;
   logic                     command_scaler;
@@ -235,9 +257,6 @@ module sgt_ctrl
   logic                     rt_write;
 
   assign access_start = (apb_state_q == APB_IDLE) && psel_i && penable_i;
-  // A commit while the run is active waits for the spill boundary, which this build does not
-  // generate yet, so it stays pending until the run is stopped and committed again.
-  assign commit_apply = commit_now && !decode_error && !run_q;
   assign decode_write = (apb_state_q == APB_DECODE) && apb_write_q;
 
   assign source_offset = apb_addr_q - SOURCE_BASE;
@@ -249,7 +268,8 @@ module sgt_ctrl
   assign is_source = apb_addr_q >= SOURCE_BASE && apb_addr_q < SOURCE_BASE + 16'(16 * NUM_SOURCES);
   assign is_cond = apb_addr_q >= COND_BASE && apb_addr_q < COND_BASE + 16'h200 && cond_word < 3'd6;
   assign is_status = apb_addr_q >= STATUS_BASE && apb_addr_q < STATUS_BASE + 16'(4 * NUM_SOURCES);
-  assign is_counter = apb_addr_q >= COUNTER_BASE && apb_addr_q < COUNTER_END;
+  assign is_counter = (apb_addr_q >= COUNTER_BASE && apb_addr_q < COUNTER_END) ||
+      (apb_addr_q >= BANK_BASE && apb_addr_q < BANK_END);
   assign wdata_offset = apb_wdata_q[OFFSET_W-1:0];
   assign wdata_mult = apb_wdata_q[7:4];
   assign wdata_half_width = apb_wdata_q[25:16];
@@ -286,18 +306,22 @@ module sgt_ctrl
             3'd0,
             source_shadow_q[source_index].enable
           };
-          decode_error = apb_write_q && (wdata_mult == '0 || wdata_mult > 4'(WINDOW_DEPTH) ||
+          decode_error = apb_write_q && (boundary_window || wdata_mult == '0 ||
+                                         wdata_mult > 4'(WINDOW_DEPTH) ||
                                          wdata_half_width > 10'(HALF_WIDTH_MAX));
         end
         2'd2: begin
           decode_rdata = {source_shadow_q[source_index].thresh1, source_shadow_q[source_index].thresh0};
+          decode_error = apb_write_q && boundary_window;
         end
         default: begin
           decode_rdata = 32'(source_shadow_q[source_index].late_timeout);
-          decode_error = apb_write_q && apb_wdata_q[CYCLES_W-1:0] < LATE_TIMEOUT_MIN;
+          decode_error = apb_write_q && (boundary_window ||
+                                         apb_wdata_q[CYCLES_W-1:0] < LATE_TIMEOUT_MIN);
         end
       endcase
     end else if (is_cond) begin
+      decode_error = apb_write_q && boundary_window;
       unique case (cond_word)
         3'd0: decode_rdata = 32'(cond_shadow_q[cond_index].enable);
         3'd1: decode_rdata = 32'(cond_shadow_q[cond_index].prescale);
@@ -308,7 +332,7 @@ module sgt_ctrl
       endcase
     end else if (rt_hit) begin
       decode_rdata = rt_rdata;
-      decode_error = apb_write_q && rt_range_error;
+      decode_error = apb_write_q && (boundary_window || rt_range_error);
     end else if (is_status) begin
       decode_error = apb_write_q;
       decode_rdata = {
@@ -339,7 +363,14 @@ module sgt_ctrl
           command_scaler = apb_write_q && apb_wdata_q[4];
         end
         ADDR_STATUS: begin
-          decode_rdata = {29'd0, special_ctrl_spill_active_i, commit_pending_q, run_q};
+          decode_rdata = {
+            27'd0,
+            stats_ctrl_bank_overwritten_i,
+            stats_ctrl_bank_ready_i,
+            special_ctrl_spill_active_i,
+            commit_pending_q || boundary_valid_q,
+            run_q
+          };
           decode_error = apb_write_q;
         end
         ADDR_NOW_LO: begin
@@ -376,15 +407,18 @@ module sgt_ctrl
         end
         ADDR_LATENCY: begin
           decode_rdata = 32'(global_shadow_q.latency);
-          decode_error = apb_write_q && (apb_wdata_q < LATENCY_MIN || apb_wdata_q > LATENCY_MAX);
+          decode_error = apb_write_q && (boundary_window || apb_wdata_q < LATENCY_MIN ||
+                                         apb_wdata_q > LATENCY_MAX);
         end
         ADDR_SPACING: begin
           decode_rdata = 32'(global_shadow_q.spacing);
-          decode_error = apb_write_q && (apb_wdata_q < SPACING_MIN || apb_wdata_q > 32'd255);
+          decode_error = apb_write_q && (boundary_window || apb_wdata_q < SPACING_MIN ||
+                                         apb_wdata_q > 32'd255);
         end
         ADDR_RECORD_MARKS: begin
           decode_rdata = {2'd0, global_shadow_q.low_mark, 2'd0, global_shadow_q.high_mark};
-          decode_error = apb_write_q && (32'(apb_wdata_q[13:0]) > RECORD_DEPTH ||
+          decode_error = apb_write_q && (boundary_window ||
+                                         32'(apb_wdata_q[13:0]) > RECORD_DEPTH ||
                                          32'(apb_wdata_q[29:16]) > RECORD_DEPTH);
         end
         default: decode_error = 1'b1;
@@ -429,6 +463,8 @@ module sgt_ctrl
 
   // The counter block registers its read, so its data and hit arrive in the response cycle.
   assign ctrl_stats_addr_o = apb_addr_q;
+  assign ctrl_stats_read_o = (apb_state_q == APB_DECODE) && !apb_write_q && decode_stats &&
+      !decode_error;
   assign pready_o = apb_state_q == APB_RESPOND;
   assign pslverr_o = pready_o && (apb_error_q || (apb_from_stats_q && !stats_ctrl_hit_i));
   assign prdata_o = !pready_o ? '0 : (apb_from_stats_q ? stats_ctrl_data_i : apb_rdata_q);
@@ -513,7 +549,7 @@ module sgt_ctrl
             default: source_shadow_q[s].late_timeout <= apb_wdata_q[CYCLES_W-1:0];
           endcase
         end
-        if (commit_apply) begin
+        if (decision_apply) begin
           source_active_q[s] <= source_shadow_q[s];
         end
       end
@@ -544,8 +580,8 @@ module sgt_ctrl
         prescale_written_q[c] <= 1'b0;
         prescale_clear_q[c] <= 1'b0;
       end else begin
-        prescale_clear_q[c] <= commit_apply && prescale_written_q[c];
-        if (commit_apply) begin
+        prescale_clear_q[c] <= decision_apply && prescale_written_q[c];
+        if (decision_apply) begin
           cond_active_q[c] <= cond_shadow_q[c];
           prescale_written_q[c] <= 1'b0;
         end
@@ -572,13 +608,50 @@ module sgt_ctrl
 
   assign cfg_prescale_clear_o = prescale_clear_q;
 
-  // GLOBAL DECISION SETTINGS AND COMMIT
+  // COMMIT AND SPILL BOUNDARY
+  // A commit while stopped, or a run stop that finds a commit unfinished, applies every set at
+  // once. While running, the spill start applies the real-time set and opens the boundary, and
+  // the decision set follows once the merge holds the first reference at or after the boundary
+  // and every earlier reference has left the decision pipeline.
+  assign run_stop = decode_write && !decode_error && apb_addr_q == ADDR_CONTROL && !apb_wdata_q[0];
+  assign apply_all = (commit_now && !decode_error && !run_q) ||
+      (run_stop && (commit_pending_q || boundary_valid_q));
+  assign boundary_start = special_ctrl_spill_start_i && commit_pending_q && run_q;
+  assign boundary_window = boundary_valid_q || boundary_start;
+  assign decision_busy = merge_ctrl_start_i || (|start_history_q);
+  assign realtime_apply = apply_all || boundary_start;
+  assign decision_apply = apply_all || (boundary_valid_q && (run_start_q ||
+      (merge_ctrl_boundary_reached_i && !decision_busy)));
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_pending_q <= 1'b0;
+      boundary_valid_q <= 1'b0;
+      boundary_time_q <= '0;
+      start_history_q <= '0;
+    end else begin
+      start_history_q <= {start_history_q[DECISION_DEPTH-2:0], merge_ctrl_start_i};
+      if (apply_all || boundary_start) begin
+        commit_pending_q <= 1'b0;
+      end else if (commit_now && !decode_error && run_q && !boundary_valid_q) begin
+        commit_pending_q <= 1'b1;
+      end
+      if (decision_apply) begin
+        boundary_valid_q <= 1'b0;
+      end else if (boundary_start) begin
+        boundary_valid_q <= 1'b1;
+      end
+      if (boundary_start) begin
+        boundary_time_q <= now_q;
+      end
+    end
+  end
+
+  // GLOBAL DECISION SETTINGS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       global_shadow_q <= GLOBAL_CFG_RESET;
       global_active_q <= GLOBAL_CFG_RESET;
-      commit_pending_q <= 1'b0;
     end else begin
       if (decode_write && !decode_error) begin
         unique case (apb_addr_q)
@@ -591,11 +664,13 @@ module sgt_ctrl
           default: ;
         endcase
       end
-      if (commit_apply) begin
-        global_active_q <= global_shadow_q;
-        commit_pending_q <= 1'b0;
-      end else if (commit_now && run_q) begin
-        commit_pending_q <= 1'b1;
+      if (decision_apply) begin
+        global_active_q.latency <= global_shadow_q.latency;
+        global_active_q.spacing <= global_shadow_q.spacing;
+      end
+      if (realtime_apply) begin
+        global_active_q.high_mark <= global_shadow_q.high_mark;
+        global_active_q.low_mark <= global_shadow_q.low_mark;
       end
     end
   end
@@ -609,7 +684,7 @@ module sgt_ctrl
       .rt_addr_i             (apb_addr_q),
       .rt_wdata_i            (apb_wdata_q),
       .rt_write_i            (rt_write),
-      .rt_apply_i            (commit_apply),
+      .rt_apply_i            (realtime_apply),
       .rt_hit_o              (rt_hit),
       .rt_range_error_o      (rt_range_error),
       .rt_rdata_o            (rt_rdata),
@@ -638,6 +713,9 @@ module sgt_ctrl
   assign ctrl_calibrate_o = calibrate_q;
   assign ctrl_scaler_o = scaler_q;
   assign ctrl_run_start_o = run_start_q;
+  assign ctrl_stats_spill_stop_o = special_ctrl_spill_stop_i && run_q;
+  assign ctrl_merge_boundary_valid_o = boundary_valid_q;
+  assign ctrl_merge_boundary_time_o = coarse_to_time(boundary_time_q);
   assign ctrl_now_o = now_q;
   assign cfg_preset_o = preset_q;
   assign cfg_ref_source_o = ref_source_q;

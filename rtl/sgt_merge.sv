@@ -45,7 +45,11 @@ module sgt_merge
     output logic        [ NUM_SOURCES-1:0] merge_coinc_truncated_o,
     // counter events
     output logic        [             1:0] merge_ctrl_discard_o        [NUM_SOURCES],
-    output logic                           merge_ctrl_ref_skipped_o
+    output logic                           merge_ctrl_ref_skipped_o,
+    // decision switch at the spill boundary
+    input  logic                           ctrl_merge_boundary_valid_i,
+    input  sgt_time_t                      ctrl_merge_boundary_time_i,
+    output logic                           merge_ctrl_boundary_reached_o
 );
   localparam int unsigned REF_PTR_W = $clog2(WINDOW_DEPTH) + 1;
   localparam sgt_time_t RETIRE_MARGIN = sgt_time_t'(HALF_WIDTH_MAX);
@@ -220,10 +224,19 @@ module sgt_merge
     end
   end
 
+  // SPILL BOUNDARY HOLD
+  // A reference at or after the boundary is not started until the decision set has switched.
+  logic boundary_hold;
+
+  assign boundary_hold = ctrl_merge_boundary_valid_i && ref_valid_q &&
+      !time_after(ctrl_merge_boundary_time_i, ref_stamp_q);
+  assign merge_ctrl_boundary_reached_o = ctrl_merge_boundary_valid_i && frontier_valid_q &&
+      !time_after(ctrl_merge_boundary_time_i, frontier_q) && !start_valid_q;
+
   // NEXT REFERENCE
   assign pin_room = (32'(pin_count) + 32'(start_valid_q)) < PIN_DEPTH;
   assign ref_advance = ref_valid_q && (&window_ready) && pin_room && !settings_change &&
-      !recompute_q && !run_start_i;
+      !recompute_q && !run_start_i && !boundary_hold;
   assign ref_take = !queue_empty && !recompute_q && !run_start_i && (!ref_valid_q || ref_advance);
   assign ref_base = recompute_q ? ref_stamp_q : queue_head_stamp;
 

@@ -1,4 +1,4 @@
-// Source, outcome and per-condition counters with a registered read port.
+// Live counters, their latched statistics bank and a registered read port.
 module sgt_stats
   import sgt_pkg::*;
   import sgt_ctrl_pkg::*;
@@ -8,6 +8,13 @@ module sgt_stats
     input  logic                                clk_i,
     input  logic                                rst_ni,
     input  logic                                run_start_i,
+    input  coarse_t                             now_i,
+    // spill end and the epochs of the decision pipeline
+    input  logic                                ctrl_stats_spill_stop_i,
+    input  sgt_time_t                           merge_stats_frontier_i,
+    input  sgt_time_t                           cond_stats_ref_time_i,
+    output logic                                stats_cond_epoch_o,
+    input  logic                                sched_stats_epoch_i,
     // source events
     input  logic        [NUM_LINK_ERR-1:0]      rx_stats_error_i [NUM_SOURCES],
     input  logic        [NUM_SOURCES-1:0]       rx_stats_commit_i,
@@ -40,8 +47,11 @@ module sgt_stats
     input  logic        [FLUSH_COUNT_W-1:0]     sched_stats_flush_total_i,
     // read port, data one cycle after the address
     input  logic        [15:0]                  ctrl_stats_addr_i,
+    input  logic                                ctrl_stats_read_i,
     output logic        [31:0]                  stats_ctrl_data_o,
-    output logic                                stats_ctrl_hit_o
+    output logic                                stats_ctrl_hit_o,
+    output logic                                stats_ctrl_bank_ready_o,
+    output logic                                stats_ctrl_bank_overwritten_o
 );
 
   localparam int unsigned SOURCE_INDEX_W = $clog2(NUM_SOURCES);
@@ -62,35 +72,135 @@ module sgt_stats
   localparam int unsigned COND_PRESCALED = 1;
   localparam int unsigned COND_ACCEPTED = 2;
   localparam int unsigned COND_DEAD_BASE = 3;
-  localparam logic [15:0] SOURCE_BASE = 16'h1000;
-  localparam logic [15:0] GLOBAL_BASE = 16'h1800;
-  localparam logic [15:0] SKIPPED_ADDR = 16'h1840;
-  localparam logic [15:0] STROBES_ADDR = 16'h1844;
-  localparam logic [15:0] RECORDS_ADDR = 16'h1848;
-  localparam logic [15:0] COND_BASE = 16'h1C00;
-  localparam logic [15:0] SPECIAL_BASE = 16'h1900;
+  localparam int unsigned CAUSE_FLUSH = int'(OUT_FLUSH) - CAUSE_BASE;
+  localparam int unsigned MISC_SKIPPED = 0;
+  localparam int unsigned MISC_STROBES = 1;
+  localparam int unsigned MISC_RECORDS = 2;
+  localparam int unsigned MISC_COUNTERS = 3;
   localparam int unsigned SPECIAL_KINDS = 4;
   localparam int unsigned SPECIAL_SENT = 0;
   localparam int unsigned SPECIAL_MERGED = 1;
   localparam int unsigned SPECIAL_SUPPRESSED = 2;
   localparam int unsigned SPECIAL_DROPPED = 3;
+  localparam int unsigned PENDING_COUNT_W = PENDING_ADDR_W + 2;
+  localparam int unsigned STEP_W = FLUSH_COUNT_W + 1;
+  localparam int unsigned DRAIN_CYCLES = 8;  // frontier past spill end to the last old outcome at the condition stage
+  localparam logic [15:0] SOURCE_BASE = 16'h1000;
+  localparam logic [15:0] GLOBAL_BASE = 16'h1800;
+  localparam logic [15:0] SKIPPED_ADDR = 16'h1840;
+  localparam logic [15:0] RECORDS_ADDR = 16'h1848;
+  localparam logic [15:0] SPECIAL_BASE = 16'h1900;
+  localparam logic [15:0] COND_BASE = 16'h1C00;
+  localparam logic [15:0] BANK_OFFSET = 16'h2000;
 
   localparam logic [3:0] CAUSE_CODE = 4'(CAUSE_BASE);
 
   typedef logic [31:0] counter_t;
+  typedef logic [STEP_W-1:0] step_t;
 
-  counter_t source_count_q [NUM_SOURCES][SOURCE_COUNTERS];
-  counter_t global_count_q [GLOBAL_COUNTERS];
-  counter_t cond_count_q [NUM_CONDITIONS][COND_COUNTERS];
-  counter_t skipped_count_q;
-  counter_t strobe_count_q;
-  counter_t record_count_q;
-  counter_t special_count_q [SPECIAL_KINDS][NUM_TYPE_CODES];
+  // EPOCHS AND LATCH
+  // The epoch bit turns over at every spill end. References before the spill end keep the old
+  // epoch, and their outcomes go on counting into the bank until the bank is ready.
+  logic                       latch;
+  logic                       epoch_q;
+  logic                       end_valid_q;
+  sgt_time_t                  end_time_q;
+  logic                       waiting_q;
+  logic                       frontier_passed_q;
+  localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
+  logic [DRAIN_W-1:0]         drain_q;
+  logic [PENDING_COUNT_W-1:0] pending_q [2];
+  logic                       bank_valid_q;
+  logic                       bank_ready_q;
+  logic                       bank_read_q;
+  logic                       overwritten_q;
+  logic                       cond_epoch;
+  logic                       cond_current;
+  logic                       sched_current;
+  logic                       bank_read;
+
+  assign latch = run_start_i || ctrl_stats_spill_stop_i;
+  assign cond_epoch = (end_valid_q && time_after(end_time_q, cond_stats_ref_time_i)) ? !epoch_q :
+      epoch_q;
+  assign cond_current = cond_epoch == epoch_q;
+  assign sched_current = sched_stats_epoch_i == epoch_q;
+  assign bank_read = ctrl_stats_read_i && ctrl_stats_addr_i[13] && bank_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q <= 1'b0;
+      end_valid_q <= 1'b0;
+      end_time_q <= '0;
+    end else if (run_start_i) begin
+      end_valid_q <= 1'b0;
+    end else if (ctrl_stats_spill_stop_i) begin
+      epoch_q <= !epoch_q;
+      end_valid_q <= 1'b1;
+      end_time_q <= coarse_to_time(now_i);
+    end
+  end
+
+  for (genvar e = 0; e < 2; e++) begin : g_pending
+    logic pending_up;
+    logic pending_down;
+
+    assign pending_up = cond_stats_candidate_i && cond_epoch == 1'(e);
+    assign pending_down = sched_stats_valid_i && sched_stats_epoch_i == 1'(e);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pending_q[e] <= '0;
+      end else if (run_start_i) begin
+        pending_q[e] <= '0;
+      end else if (pending_up != pending_down) begin
+        pending_q[e] <= pending_up ? pending_q[e] + 1'b1 : pending_q[e] - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q <= 1'b0;
+      frontier_passed_q <= 1'b0;
+      drain_q <= '0;
+      bank_valid_q <= 1'b0;
+      bank_ready_q <= 1'b0;
+      bank_read_q <= 1'b0;
+      overwritten_q <= 1'b0;
+    end else begin
+      if (latch) begin
+        bank_valid_q <= 1'b1;
+        bank_read_q <= 1'b0;
+        bank_ready_q <= run_start_i;
+        waiting_q <= !run_start_i;
+        frontier_passed_q <= 1'b0;
+        drain_q <= '0;
+      end else if (waiting_q) begin
+        if (!frontier_passed_q) begin
+          frontier_passed_q <= !time_after(end_time_q, merge_stats_frontier_i);
+        end else if (drain_q != DRAIN_W'(DRAIN_CYCLES)) begin
+          drain_q <= drain_q + 1'b1;
+        end else if (pending_q[!epoch_q] == '0) begin
+          waiting_q <= 1'b0;
+          bank_ready_q <= 1'b1;
+        end
+      end else if (bank_read) begin
+        bank_read_q <= 1'b1;
+      end
+      if (latch && bank_valid_q && !bank_read_q) begin
+        overwritten_q <= 1'b1;
+      end else if (bank_read) begin
+        overwritten_q <= 1'b0;
+      end
+    end
+  end
 
   // EVENT DECODE
   logic [NUM_CAUSES-1:0] cond_dead;
   logic [NUM_CAUSES-1:0] sched_dead;
   logic                  sched_accepted;
+  logic                  cond_nomatch;
+  logic                  cond_prescaled;
 
   always_comb begin
     cond_dead = '0;
@@ -108,189 +218,240 @@ module sgt_stats
     end
   end
 
+  assign cond_nomatch = cond_stats_valid_i && !cond_stats_candidate_i &&
+      cond_stats_outcome_i == OUT_NOMATCH;
+  assign cond_prescaled = cond_stats_valid_i && !cond_stats_candidate_i &&
+      cond_stats_outcome_i == OUT_PRESCALED;
+
+  // Outcome steps go to the live count in their own epoch and to the bank for the old one. In
+  // the latch cycle the live count moves to the bank, so a step of the current epoch follows it.
+  function automatic step_t live_step(logic event_valid, logic current);
+    return step_t'(event_valid && current && !latch);
+  endfunction
+
+  function automatic step_t bank_step(logic event_valid, logic current);
+    return step_t'(event_valid && (!current || latch));
+  endfunction
+
   // SOURCE COUNTERS
+  counter_t source_live [NUM_SOURCES][SOURCE_COUNTERS];
+  counter_t source_bank [NUM_SOURCES][SOURCE_COUNTERS];
+
   for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source
-    logic [SOURCE_COUNTERS-1:0] source_enable;
-    counter_t                   source_step [SOURCE_COUNTERS];
+    step_t source_step [SOURCE_COUNTERS];
 
     always_comb begin
-      for (int k = 0; k < SOURCE_COUNTERS; k++) begin
-        source_enable[k] = 1'b0;
-        source_step[k] = 32'd1;
-      end
-      source_enable[SRC_PRIMS] = rx_stats_commit_i[s] && (rx_stats_commit_prims_i[s] != '0);
-      source_step[SRC_PRIMS] = counter_t'(rx_stats_commit_prims_i[s]);
+      source_step[SRC_PRIMS] = rx_stats_commit_i[s] ? step_t'(rx_stats_commit_prims_i[s]) : '0;
       for (int k = 0; k < NUM_LINK_ERR; k++) begin
-        source_enable[SRC_ERROR_BASE+k] = rx_stats_error_i[s][k];
+        source_step[SRC_ERROR_BASE+k] = step_t'(rx_stats_error_i[s][k]);
       end
-      source_enable[SRC_LATE] = horizon_stats_late_i[s];
-      source_enable[SRC_REJOIN] = horizon_stats_rejoin_i[s];
-      source_enable[SRC_DISCARD] = merge_stats_discard_i[s] != '0;
-      source_step[SRC_DISCARD] = counter_t'(merge_stats_discard_i[s]);
+      source_step[SRC_LATE] = step_t'(horizon_stats_late_i[s]);
+      source_step[SRC_REJOIN] = step_t'(horizon_stats_rejoin_i[s]);
+      source_step[SRC_DISCARD] = step_t'(merge_stats_discard_i[s]);
     end
 
     for (genvar k = 0; k < SOURCE_COUNTERS; k++) begin : g_counter
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          source_count_q[s][k] <= '0;
-        end else if (run_start_i) begin
-          source_count_q[s][k] <= '0;
-        end else if (source_enable[k]) begin
-          source_count_q[s][k] <= source_count_q[s][k] + source_step[k];
-        end
-      end
+      sgt_stats_counter #(
+          .STEP_W(STEP_W)
+      ) u_counter (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .latch_i    (latch),
+          .live_step_i(source_step[k]),
+          .bank_step_i('0),
+          .live_o     (source_live[s][k]),
+          .bank_o     (source_bank[s][k])
+      );
     end
   end
 
   // GLOBAL OUTCOME COUNTERS
-  logic [GLOBAL_COUNTERS-1:0] global_enable;
+  // A cause is decided either at the condition stage (inhibit) or in the scheduler, never both.
+  counter_t global_live [GLOBAL_COUNTERS];
+  counter_t global_bank [GLOBAL_COUNTERS];
+  step_t    global_live_step [GLOBAL_COUNTERS];
+  step_t    global_bank_step [GLOBAL_COUNTERS];
 
   always_comb begin
-    global_enable = '0;
-    global_enable[GLOBAL_REFERENCES] = cond_stats_valid_i;
-    global_enable[GLOBAL_NOMATCH] = cond_stats_valid_i && !cond_stats_candidate_i &&
-        cond_stats_outcome_i == OUT_NOMATCH;
-    global_enable[GLOBAL_PRESCALED] = cond_stats_valid_i && !cond_stats_candidate_i &&
-        cond_stats_outcome_i == OUT_PRESCALED;
-    global_enable[GLOBAL_ACCEPTED] = sched_accepted;
+    global_live_step[GLOBAL_REFERENCES] = live_step(cond_stats_valid_i, cond_current);
+    global_bank_step[GLOBAL_REFERENCES] = bank_step(cond_stats_valid_i, cond_current);
+    global_live_step[GLOBAL_NOMATCH] = live_step(cond_nomatch, cond_current);
+    global_bank_step[GLOBAL_NOMATCH] = bank_step(cond_nomatch, cond_current);
+    global_live_step[GLOBAL_PRESCALED] = live_step(cond_prescaled, cond_current);
+    global_bank_step[GLOBAL_PRESCALED] = bank_step(cond_prescaled, cond_current);
+    global_live_step[GLOBAL_ACCEPTED] = live_step(sched_accepted, sched_current);
+    global_bank_step[GLOBAL_ACCEPTED] = bank_step(sched_accepted, sched_current);
     for (int k = 0; k < NUM_CAUSES; k++) begin
-      global_enable[GLOBAL_DEAD_BASE+k] = cond_dead[k] || sched_dead[k];
+      global_live_step[GLOBAL_DEAD_BASE+k] = live_step(cond_dead[k], cond_current) |
+          live_step(sched_dead[k], sched_current);
+      global_bank_step[GLOBAL_DEAD_BASE+k] = bank_step(cond_dead[k], cond_current) |
+          bank_step(sched_dead[k], sched_current);
+    end
+    if (sched_stats_flush_i) begin
+      global_bank_step[GLOBAL_DEAD_BASE+CAUSE_FLUSH] = step_t'(sched_stats_flush_total_i);
     end
   end
 
-  // A cause is decided either at the condition stage (inhibit) or in the scheduler, never both.
   for (genvar k = 0; k < GLOBAL_COUNTERS; k++) begin : g_global
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        global_count_q[k] <= '0;
-      end else if (run_start_i) begin
-        global_count_q[k] <= '0;
-      end else if (global_enable[k]) begin
-        global_count_q[k] <= global_count_q[k] + 32'd1;
-      end
-    end
+    sgt_stats_counter #(
+        .STEP_W(STEP_W)
+    ) u_counter (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .latch_i    (latch),
+        .live_step_i(global_live_step[k]),
+        .bank_step_i(global_bank_step[k]),
+        .live_o     (global_live[k]),
+        .bank_o     (global_bank[k])
+    );
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      skipped_count_q <= '0;
-      strobe_count_q <= '0;
-      record_count_q <= '0;
-    end else if (run_start_i) begin
-      skipped_count_q <= '0;
-      strobe_count_q <= '0;
-      record_count_q <= '0;
-    end else begin
-      if (merge_stats_ref_skipped_i) begin
-        skipped_count_q <= skipped_count_q + 32'd1;
-      end
-      if (sched_stats_strobe_i) begin
-        strobe_count_q <= strobe_count_q + 32'd1;
-      end
-      if (record_stats_record_i) begin
-        record_count_q <= record_count_q + 32'd1;
-      end
-    end
+  // SKIPPED REFERENCES, STROBES AND RECORDS
+  counter_t misc_live [MISC_COUNTERS];
+  counter_t misc_bank [MISC_COUNTERS];
+  step_t    misc_step [MISC_COUNTERS];
+
+  assign misc_step[MISC_SKIPPED] = step_t'(merge_stats_ref_skipped_i);
+  assign misc_step[MISC_STROBES] = step_t'(sched_stats_strobe_i);
+  assign misc_step[MISC_RECORDS] = step_t'(record_stats_record_i);
+
+  for (genvar k = 0; k < MISC_COUNTERS; k++) begin : g_misc
+    sgt_stats_counter #(
+        .STEP_W(STEP_W)
+    ) u_counter (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .latch_i    (latch),
+        .live_step_i(misc_step[k]),
+        .bank_step_i('0),
+        .live_o     (misc_live[k]),
+        .bank_o     (misc_bank[k])
+    );
   end
 
   // PER-CONDITION COUNTERS
+  counter_t cond_live [NUM_CONDITIONS][COND_COUNTERS];
+  counter_t cond_bank [NUM_CONDITIONS][COND_COUNTERS];
+
   for (genvar c = 0; c < NUM_CONDITIONS; c++) begin : g_cond
-    logic [COND_COUNTERS-1:0] cond_enable;
+    logic  raw;
+    logic  prescaled;
+    logic  accepted;
+    step_t cond_live_step [COND_COUNTERS];
+    step_t cond_bank_step [COND_COUNTERS];
+
+    assign raw = cond_stats_valid_i && cond_stats_matched_i[c];
+    assign prescaled = raw && !cond_stats_accepted_i[c];
+    assign accepted = sched_accepted && sched_stats_accepted_i[c];
 
     always_comb begin
-      cond_enable = '0;
-      cond_enable[COND_RAW] = cond_stats_valid_i && cond_stats_matched_i[c];
-      cond_enable[COND_PRESCALED] = cond_stats_valid_i && cond_stats_matched_i[c] &&
-          !cond_stats_accepted_i[c];
-      cond_enable[COND_ACCEPTED] = sched_accepted && sched_stats_accepted_i[c];
+      cond_live_step[COND_RAW] = live_step(raw, cond_current);
+      cond_bank_step[COND_RAW] = bank_step(raw, cond_current);
+      cond_live_step[COND_PRESCALED] = live_step(prescaled, cond_current);
+      cond_bank_step[COND_PRESCALED] = bank_step(prescaled, cond_current);
+      cond_live_step[COND_ACCEPTED] = live_step(accepted, sched_current);
+      cond_bank_step[COND_ACCEPTED] = bank_step(accepted, sched_current);
       for (int k = 0; k < NUM_CAUSES; k++) begin
-        cond_enable[COND_DEAD_BASE+k] = (cond_dead[k] && cond_stats_accepted_i[c]) ||
-            (sched_dead[k] && sched_stats_accepted_i[c]);
+        cond_live_step[COND_DEAD_BASE+k] =
+            live_step(cond_dead[k] && cond_stats_accepted_i[c], cond_current) |
+            live_step(sched_dead[k] && sched_stats_accepted_i[c], sched_current);
+        cond_bank_step[COND_DEAD_BASE+k] =
+            bank_step(cond_dead[k] && cond_stats_accepted_i[c], cond_current) |
+            bank_step(sched_dead[k] && sched_stats_accepted_i[c], sched_current);
+      end
+      if (sched_stats_flush_i) begin
+        cond_bank_step[COND_DEAD_BASE+CAUSE_FLUSH] = step_t'(sched_stats_flush_count_i[c]);
       end
     end
 
     for (genvar k = 0; k < COND_COUNTERS; k++) begin : g_counter
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          cond_count_q[c][k] <= '0;
-        end else if (run_start_i) begin
-          cond_count_q[c][k] <= '0;
-        end else if (cond_enable[k]) begin
-          cond_count_q[c][k] <= cond_count_q[c][k] + 32'd1;
-        end
-      end
+      sgt_stats_counter #(
+          .STEP_W(STEP_W)
+      ) u_counter (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .latch_i    (latch),
+          .live_step_i(cond_live_step[k]),
+          .bank_step_i(cond_bank_step[k]),
+          .live_o     (cond_live[c][k]),
+          .bank_o     (cond_bank[c][k])
+      );
     end
   end
 
   // SPECIAL TRIGGER COUNTERS
-  logic [NUM_TYPE_CODES-1:0] special_enable [SPECIAL_KINDS];
+  counter_t                  special_live [SPECIAL_KINDS][NUM_TYPE_CODES];
+  counter_t                  special_bank [SPECIAL_KINDS][NUM_TYPE_CODES];
+  logic [NUM_TYPE_CODES-1:0] special_event [SPECIAL_KINDS];
 
   always_comb begin
-    special_enable[SPECIAL_SENT] = '0;
-    special_enable[SPECIAL_DROPPED] = '0;
-    special_enable[SPECIAL_SENT][sched_stats_special_type_i] = sched_stats_special_i;
-    special_enable[SPECIAL_DROPPED][sched_stats_special_type_i] = sched_stats_special_drop_i;
-    special_enable[SPECIAL_MERGED] = special_stats_merged_i;
-    special_enable[SPECIAL_SUPPRESSED] = special_stats_suppressed_i;
+    special_event[SPECIAL_SENT] = '0;
+    special_event[SPECIAL_DROPPED] = '0;
+    special_event[SPECIAL_SENT][sched_stats_special_type_i] = sched_stats_special_i;
+    special_event[SPECIAL_DROPPED][sched_stats_special_type_i] = sched_stats_special_drop_i;
+    special_event[SPECIAL_MERGED] = special_stats_merged_i;
+    special_event[SPECIAL_SUPPRESSED] = special_stats_suppressed_i;
   end
 
   for (genvar k = 0; k < SPECIAL_KINDS; k++) begin : g_special_kind
     for (genvar t = 0; t < NUM_TYPE_CODES; t++) begin : g_special_type
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          special_count_q[k][t] <= '0;
-        end else if (run_start_i) begin
-          special_count_q[k][t] <= '0;
-        end else if (special_enable[k][t]) begin
-          special_count_q[k][t] <= special_count_q[k][t] + 32'd1;
-        end
-      end
+      sgt_stats_counter #(
+          .STEP_W(STEP_W)
+      ) u_counter (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .latch_i    (latch),
+          .live_step_i(step_t'(special_event[k][t])),
+          .bank_step_i('0),
+          .live_o     (special_live[k][t]),
+          .bank_o     (special_bank[k][t])
+      );
     end
   end
 
   // READ PORT
   // Offsets are word aligned and their upper bits are range-checked on the full address.
   /* verilator lint_off UNUSEDSIGNAL */
+  logic [15:0] map_addr;
   logic [15:0] source_offset;
   logic [15:0] global_offset;
   logic [15:0] cond_offset;
   logic [15:0] special_offset;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic        read_bank;
   counter_t    read_data;
   logic        read_hit;
 
-  assign source_offset = ctrl_stats_addr_i - SOURCE_BASE;
-  assign global_offset = ctrl_stats_addr_i - GLOBAL_BASE;
-  assign cond_offset = ctrl_stats_addr_i - COND_BASE;
-  assign special_offset = ctrl_stats_addr_i - SPECIAL_BASE;
+  assign read_bank = ctrl_stats_addr_i[13];
+  assign map_addr = ctrl_stats_addr_i & ~BANK_OFFSET;
+  assign source_offset = map_addr - SOURCE_BASE;
+  assign global_offset = map_addr - GLOBAL_BASE;
+  assign cond_offset = map_addr - COND_BASE;
+  assign special_offset = map_addr - SPECIAL_BASE;
 
   always_comb begin
     read_data = '0;
     read_hit = 1'b0;
-    if (ctrl_stats_addr_i >= SOURCE_BASE && ctrl_stats_addr_i < SOURCE_BASE + 16'(64 * NUM_SOURCES)
-        && source_offset[5:2] < 4'(SOURCE_COUNTERS)) begin
+    if (map_addr >= SOURCE_BASE && map_addr < SOURCE_BASE + 16'(64 * NUM_SOURCES) &&
+        source_offset[5:2] < 4'(SOURCE_COUNTERS)) begin
       read_hit = 1'b1;
-      read_data = source_count_q[source_offset[6+:SOURCE_INDEX_W]][source_offset[5:2]];
-    end else if (ctrl_stats_addr_i >= GLOBAL_BASE &&
-                 ctrl_stats_addr_i < GLOBAL_BASE + 16'(4 * GLOBAL_COUNTERS)) begin
+      read_data = read_bank ? source_bank[source_offset[6+:SOURCE_INDEX_W]][source_offset[5:2]] :
+          source_live[source_offset[6+:SOURCE_INDEX_W]][source_offset[5:2]];
+    end else if (map_addr >= GLOBAL_BASE && map_addr < GLOBAL_BASE + 16'(4 * GLOBAL_COUNTERS)) begin
       read_hit = 1'b1;
-      read_data = global_count_q[global_offset[5:2]];
-    end else if (ctrl_stats_addr_i == SKIPPED_ADDR) begin
+      read_data = read_bank ? global_bank[global_offset[5:2]] : global_live[global_offset[5:2]];
+    end else if (map_addr >= SKIPPED_ADDR && map_addr <= RECORDS_ADDR) begin
       read_hit = 1'b1;
-      read_data = skipped_count_q;
-    end else if (ctrl_stats_addr_i == STROBES_ADDR) begin
+      read_data = read_bank ? misc_bank[global_offset[3:2]] : misc_live[global_offset[3:2]];
+    end else if (map_addr >= SPECIAL_BASE && map_addr < SPECIAL_BASE + 16'h0100) begin
       read_hit = 1'b1;
-      read_data = strobe_count_q;
-    end else if (ctrl_stats_addr_i == RECORDS_ADDR) begin
-      read_hit = 1'b1;
-      read_data = record_count_q;
-    end else if (ctrl_stats_addr_i >= SPECIAL_BASE && ctrl_stats_addr_i < SPECIAL_BASE + 16'h0100) begin
-      read_hit = 1'b1;
-      read_data = special_count_q[special_offset[7:6]][special_offset[5:2]];
-    end else if (ctrl_stats_addr_i >= COND_BASE && ctrl_stats_addr_i < COND_BASE + 16'h0400 &&
+      read_data = read_bank ? special_bank[special_offset[7:6]][special_offset[5:2]] :
+          special_live[special_offset[7:6]][special_offset[5:2]];
+    end else if (map_addr >= COND_BASE && map_addr < COND_BASE + 16'h0400 &&
                  cond_offset[5:2] < 4'(COND_COUNTERS)) begin
       read_hit = 1'b1;
-      read_data = cond_count_q[cond_offset[9:6]][cond_offset[5:2]];
+      read_data = read_bank ? cond_bank[cond_offset[9:6]][cond_offset[5:2]] :
+          cond_live[cond_offset[9:6]][cond_offset[5:2]];
     end
   end
 
@@ -303,5 +464,9 @@ module sgt_stats
       stats_ctrl_hit_o <= read_hit;
     end
   end
+
+  assign stats_cond_epoch_o = cond_epoch;
+  assign stats_ctrl_bank_ready_o = bank_ready_q;
+  assign stats_ctrl_bank_overwritten_o = overwritten_q;
 
 endmodule

@@ -3,15 +3,11 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/sgt_pkg.sv"
 // APB protection attributes are ignored by the register port.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_central.sv" -match "*'pprot_i'*"
-// The throttle, the special trigger generator and the spill logic are not in this build yet, so these
+// The throttle and the special trigger generator are not in this build yet, so these
 // inputs are unused until they land.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_central.sv" -match "*'choke_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_central.sv" -match "*'error_i'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_central.sv" -match "*'spill_start_i'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_central.sv" -match "*'spill_stop_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_central.sv" -match "*'eb_release_i'*"
-// The statistics epoch selects a counter bank, and the banks are not built yet.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'sched_ctrl_epoch'*"
 // The throttle and the special trigger generator consume these settings and commands once they are built.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_choke_enable'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_error_enable'*"
