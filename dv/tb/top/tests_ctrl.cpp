@@ -70,6 +70,14 @@ void test_ctrl_registers(Bench& bench) {
   }
   registers.push_back({"CALIB_OFFSET", SGT_CALIB_OFFSET, 0, 0xFFFF});
   for (const Register& r : registers) expect_value(bench, std::string(r.name) + " reset value", r.addr, r.reset);
+  for (int s = 0; s < kSources; ++s) {
+    expect_value(bench, "SOURCE_CFG reset value", SGT_SOURCE_CFG(s), 0x10);
+    expect_value(bench, "LATE_TIMEOUT reset value", SGT_LATE_TIMEOUT(s), 4096);
+  }
+  for (int c = 0; c < kConditions; ++c) {
+    expect_value(bench, "COND_CFG reset value", SGT_COND_CFG(c), 0);
+    expect_value(bench, "PRESCALE reset value", SGT_PRESCALE(c), 1);
+  }
 
   // every field bit of the registers without a range, upper bits ignored
   for (const Register& r : registers) {
