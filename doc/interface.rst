@@ -433,7 +433,33 @@ Address  Name            Kind      Reset         Fields
 =======  ==============  ========  ============  ================================================================
 
 Writing 1 to a COMMAND bit starts the command. RUN_START acts as ``run_start_i``. COMMIT while a commit
-is pending is merged with it.
+is pending is merged with it. STATUS[1] stays set from a COMMIT while running until the decision set
+has switched.
+
+Spill boundary
+~~~~~~~~~~~~~~
+
+A COMMIT while the run is active waits for the next spill start B (the spill start input, or the
+internal generator). We switch the settings in two steps:
+
+- In the cycle of the spill start the real-time set switches: throttle, emulator and special settings
+  and RECORD_MARKS.
+- The merge holds the first reference with T >= {B, 0}. When the merge frontier has reached {B, 0} and
+  every earlier reference has left the merge, coincidence, condition and admission stages under the old
+  settings, the decision set switches (source settings, conditions, prescalers, LATENCY, SPACING), and
+  the merge goes on with the held reference.
+
+Shadow writes of decision settings (the throttle and special block included) are refused from the cycle
+of B until the decision set has switched. The switch waits for the frontier, so it does not happen
+while every enabled source is silent and late. The open rules are settled as follows:
+
+- Clearing RUN while a commit is pending or the boundary is open applies the rest of the commit at once.
+- A run start while the boundary is open switches the decision set at once, because the decision
+  pipeline is empty after it. A commit still waiting for B stays pending across a run start.
+- A lower L applies to the first candidate after the switch. Candidates whose slot then falls before the
+  last reservation die with cause spacing.
+- The prescaler of a condition whose PRESCALE was written is cleared in the cycle the decision set
+  switches.
 
 Source registers
 ~~~~~~~~~~~~~~~~
@@ -505,7 +531,7 @@ the end of the COMMAND write, and they are accepted whether the run is active or
 Status and counters
 ~~~~~~~~~~~~~~~~~~~
 
-Counters are 32 bits, wrap, and clear at run start. SOURCE_STATUS of source s is at 0x800 + 4 x s.
+Counters are 32 bits and saturate at 2^32 - 1. SOURCE_STATUS of source s is at 0x800 + 4 x s.
 
 =======  =================  ===============================================================================
 Address  Name               Fields
@@ -559,6 +585,29 @@ Offset     Counter
 
 References skipped while the reference source is late never reach the condition stage and are counted
 only at 0x1840.
+
+Statistics bank
+~~~~~~~~~~~~~~~
+
+Every counter of the map from 0x1000 to 0x1FFF is a live counter with one latched copy, the bank, read at
+the same address plus 0x2000 (0x3000 to 0x3FFF). The addresses 0x2000 to 0x2FFF are unmapped.
+
+- A spill end (spill stop while the run is active) and a run start latch the live set into the bank and
+  restart the live counters from 0.
+- Counters of link events, late, rejoin, discarded and skipped references, strobes, records and
+  specials are latched in the spill-end cycle.
+- Outcome and condition counters follow the statistics epoch of the reference. A reference with T before
+  the spill end belongs to the ended spill, and its outcome is added to the bank even when it comes after
+  the latch. References from the spill end on count in the live set.
+- The bank is ready (STATUS[3]) when the merge frontier has passed the spill end and no candidate of the
+  ended spill is left in the decision pipeline or the pending queue. A run start makes it ready at once.
+- The flush counts of a run start (admitted triggers that were not released) are added to the bank
+  latched at that run start, so raw = prescaled + accepted + dead holds for every condition in every
+  bank.
+- STATUS[4] is set when a latch replaces a bank that was not read, and a read of a ready bank clears it.
+  The bank counts as read after any of its counters is read while STATUS[3] is set.
+- A spill end that comes before the previous bank is ready ends the collection of that bank, whose
+  remaining outcomes are then lost, and sets STATUS[4] unless it was read.
 
 Special trigger counters are kept by trigger type code t (0 to 15, codes without a type stay 0).
 

@@ -148,6 +148,10 @@ enum sgt_cause {
 #define SGT_SPECIAL_SUPPRESSED(t) (0x1980u + 4u * (uint32_t)(t))
 #define SGT_SPECIAL_DROPPED(t)    (0x19C0u + 4u * (uint32_t)(t))
 
+/* STATISTICS BANK: latched copy of the counter at address a */
+#define SGT_BANK_OFFSET           0x2000u
+#define SGT_BANK(a)               ((uint32_t)(a) + SGT_BANK_OFFSET)
+
 /* TRIGGER TYPES */
 enum sgt_trigger_type {
   SGT_TYPE_PHYSICS = 0x1,
