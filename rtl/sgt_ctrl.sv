@@ -1,6 +1,7 @@
 // APB4 register port, shadow and active settings, run control and the coarse counter.
 module sgt_ctrl
   import sgt_pkg::*;
+  import sgt_ctrl_pkg::*;
 #(
     parameter int unsigned NUM_SOURCES = 16,
     parameter logic        LOCAL_BUILD = 1'b0
@@ -45,6 +46,43 @@ module sgt_ctrl
     output logic        [SPACING_W-1:0]         cfg_spacing_o,
     output logic        [RECORD_ADDR_W:0]       cfg_high_mark_o,
     output logic        [RECORD_ADDR_W:0]       cfg_low_mark_o,
+    // active throttle and special settings
+    output logic        [MAX_SOURCES-1:0]       cfg_choke_enable_o,
+    output logic        [MAX_SOURCES-1:0]       cfg_error_enable_o,
+    output logic        [PERIOD_W-1:0]          cfg_autochoke_period_o,
+    output logic        [MARK_W-1:0]            cfg_autochoke_high_o,
+    output logic        [MARK_W-1:0]            cfg_autochoke_low_o,
+    output logic                                cfg_lock_enable_o,
+    output logic        [EMU_DEPTH_W-1:0]       cfg_emu_depth_o [NUM_EMULATORS],
+    output logic        [EMU_READOUT_W-1:0]     cfg_emu_readout_o [NUM_EMULATORS],
+    output logic        [PERIOD_W-1:0]          cfg_periodic_period_o [NUM_PERIODIC],
+    output logic        [31:0]                  cfg_periodic_start_o [NUM_PERIODIC],
+    output logic        [31:0]                  cfg_periodic_stop_o [NUM_PERIODIC],
+    output logic        [31:0]                  cfg_random_threshold_o,
+    output logic        [CALIB_OFFSET_W-1:0]    cfg_calib_offset_o,
+    output logic        [PERIOD_W-1:0]          cfg_calib_period_o,
+    output logic                                cfg_spill_mode_o,
+    output logic        [31:0]                  cfg_spill_period_o,
+    output logic        [31:0]                  cfg_spill_length_o,
+    output logic        [PERIOD_W-1:0]          cfg_scaler_period_o,
+    // commands
+    output logic                                ctrl_lock_release_o,
+    output logic                                ctrl_calibrate_o,
+    output logic                                ctrl_scaler_o,
+    // spill
+    input  logic                                special_ctrl_spill_start_i,
+    input  logic                                special_ctrl_spill_stop_i,
+    input  logic                                special_ctrl_spill_active_i,
+    // decision switch at the spill boundary
+    output logic                                ctrl_merge_boundary_valid_o,
+    output sgt_time_t                           ctrl_merge_boundary_time_o,
+    input  logic                                merge_ctrl_boundary_reached_i,
+    input  logic                                merge_ctrl_start_i,
+    // statistics bank
+    input  logic                                stats_ctrl_bank_ready_i,
+    input  logic                                stats_ctrl_bank_overwritten_i,
+    output logic                                ctrl_stats_read_o,
+    output logic                                ctrl_stats_spill_stop_o,
     // status
     input  logic        [NUM_SOURCES-1:0]       status_late_i,
     input  logic        [NUM_SOURCES-1:0]       status_link_down_i,
@@ -80,6 +118,9 @@ module sgt_ctrl
   localparam logic [15:0] STATUS_BASE = 16'h800;
   localparam logic [15:0] COUNTER_BASE = 16'h1000;
   localparam logic [15:0] COUNTER_END = 16'h2000;
+  localparam logic [15:0] BANK_BASE = 16'h3000;
+  localparam logic [15:0] BANK_END = 16'h4000;
+  localparam int unsigned DECISION_DEPTH = 4;  // merge start to admission
 
   localparam int unsigned SOURCE_INDEX_W = $clog2(NUM_SOURCES);
   localparam logic [CYCLES_W-1:0] ARRIVAL_WINDOW_RESET = 24'd16384;
@@ -194,12 +235,29 @@ module sgt_ctrl
   logic        [COUNT_W-1:0] wdata_mult;
   logic        [HALF_WIDTH_W-1:0] wdata_half_width;
 
-  logic                     commit_apply;
+  logic                     apply_all;
+  logic                     realtime_apply;
+  logic                     decision_apply;
+  logic                     boundary_start;
+  logic                     boundary_window;
+  logic                     decision_busy;
+  logic                     run_stop;
+  logic                     boundary_valid_q;
+  coarse_t                  boundary_time_q;
+  logic [DECISION_DEPTH-1:0] start_history_q;
+  logic                     command_lock_release;
+  logic                     command_calibrate;
+  logic                     command_scaler;
+  logic                     lock_release_q;
+  logic                     calibrate_q;
+  logic                     scaler_q;
+
+  logic                     rt_hit;
+  logic                     rt_range_error;
+  logic        [31:0]       rt_rdata;
+  logic                     rt_write;
 
   assign access_start = (apb_state_q == APB_IDLE) && psel_i && penable_i;
-  // A commit while the run is active waits for the spill boundary, which this build does not
-  // generate yet, so it stays pending until the run is stopped and committed again.
-  assign commit_apply = commit_now && !decode_error && !run_q;
   assign decode_write = (apb_state_q == APB_DECODE) && apb_write_q;
 
   assign source_offset = apb_addr_q - SOURCE_BASE;
@@ -211,7 +269,8 @@ module sgt_ctrl
   assign is_source = apb_addr_q >= SOURCE_BASE && apb_addr_q < SOURCE_BASE + 16'(16 * NUM_SOURCES);
   assign is_cond = apb_addr_q >= COND_BASE && apb_addr_q < COND_BASE + 16'h200 && cond_word < 3'd6;
   assign is_status = apb_addr_q >= STATUS_BASE && apb_addr_q < STATUS_BASE + 16'(4 * NUM_SOURCES);
-  assign is_counter = apb_addr_q >= COUNTER_BASE && apb_addr_q < COUNTER_END;
+  assign is_counter = (apb_addr_q >= COUNTER_BASE && apb_addr_q < COUNTER_END) ||
+      (apb_addr_q >= BANK_BASE && apb_addr_q < BANK_END);
   assign wdata_offset = apb_wdata_q[OFFSET_W-1:0];
   assign wdata_mult = apb_wdata_q[7:4];
   assign wdata_half_width = apb_wdata_q[25:16];
@@ -223,6 +282,9 @@ module sgt_ctrl
     decode_stats = 1'b0;
     commit_now = 1'b0;
     command_run_start = 1'b0;
+    command_lock_release = 1'b0;
+    command_calibrate = 1'b0;
+    command_scaler = 1'b0;
 
     if (apb_addr_q[1:0] != 2'b00 || (apb_write_q && !apb_strobe_ok_q)) begin
       decode_error = 1'b1;
@@ -245,18 +307,22 @@ module sgt_ctrl
             3'd0,
             source_shadow_q[source_index].enable
           };
-          decode_error = apb_write_q && (wdata_mult == '0 || wdata_mult > 4'(WINDOW_DEPTH) ||
+          decode_error = apb_write_q && (boundary_window || wdata_mult == '0 ||
+                                         wdata_mult > 4'(WINDOW_DEPTH) ||
                                          wdata_half_width > 10'(HALF_WIDTH_MAX));
         end
         2'd2: begin
           decode_rdata = {source_shadow_q[source_index].thresh1, source_shadow_q[source_index].thresh0};
+          decode_error = apb_write_q && boundary_window;
         end
         default: begin
           decode_rdata = 32'(source_shadow_q[source_index].late_timeout);
-          decode_error = apb_write_q && apb_wdata_q[CYCLES_W-1:0] < LATE_TIMEOUT_MIN;
+          decode_error = apb_write_q && (boundary_window ||
+                                         apb_wdata_q[CYCLES_W-1:0] < LATE_TIMEOUT_MIN);
         end
       endcase
     end else if (is_cond) begin
+      decode_error = apb_write_q && boundary_window;
       unique case (cond_word)
         3'd0: decode_rdata = 32'(cond_shadow_q[cond_index].enable);
         3'd1: decode_rdata = 32'(cond_shadow_q[cond_index].prescale);
@@ -265,6 +331,9 @@ module sgt_ctrl
         3'd4: decode_rdata = cond_shadow_q[cond_index].codes[95:64];
         default: decode_rdata = cond_shadow_q[cond_index].codes[127:96];
       endcase
+    end else if (rt_hit) begin
+      decode_rdata = rt_rdata;
+      decode_error = apb_write_q && (boundary_window || rt_range_error);
     end else if (is_status) begin
       decode_error = apb_write_q;
       decode_rdata = {
@@ -290,9 +359,19 @@ module sgt_ctrl
         ADDR_COMMAND: begin
           commit_now = apb_write_q && apb_wdata_q[0];
           command_run_start = apb_write_q && apb_wdata_q[1];
+          command_lock_release = apb_write_q && apb_wdata_q[2];
+          command_calibrate = apb_write_q && apb_wdata_q[3];
+          command_scaler = apb_write_q && apb_wdata_q[4];
         end
         ADDR_STATUS: begin
-          decode_rdata = {30'd0, commit_pending_q, run_q};
+          decode_rdata = {
+            27'd0,
+            stats_ctrl_bank_overwritten_i,
+            stats_ctrl_bank_ready_i,
+            special_ctrl_spill_active_i,
+            commit_pending_q || boundary_valid_q,
+            run_q
+          };
           decode_error = apb_write_q;
         end
         ADDR_NOW_LO: begin
@@ -329,15 +408,18 @@ module sgt_ctrl
         end
         ADDR_LATENCY: begin
           decode_rdata = 32'(global_shadow_q.latency);
-          decode_error = apb_write_q && (apb_wdata_q < LATENCY_MIN || apb_wdata_q > LATENCY_MAX);
+          decode_error = apb_write_q && (boundary_window || apb_wdata_q < LATENCY_MIN ||
+                                         apb_wdata_q > LATENCY_MAX);
         end
         ADDR_SPACING: begin
           decode_rdata = 32'(global_shadow_q.spacing);
-          decode_error = apb_write_q && (apb_wdata_q < SPACING_MIN || apb_wdata_q > 32'd255);
+          decode_error = apb_write_q && (boundary_window || apb_wdata_q < SPACING_MIN ||
+                                         apb_wdata_q > 32'd255);
         end
         ADDR_RECORD_MARKS: begin
           decode_rdata = {2'd0, global_shadow_q.low_mark, 2'd0, global_shadow_q.high_mark};
-          decode_error = apb_write_q && (32'(apb_wdata_q[13:0]) > RECORD_DEPTH ||
+          decode_error = apb_write_q && (boundary_window ||
+                                         32'(apb_wdata_q[13:0]) > RECORD_DEPTH ||
                                          32'(apb_wdata_q[29:16]) > RECORD_DEPTH);
         end
         default: decode_error = 1'b1;
@@ -382,6 +464,8 @@ module sgt_ctrl
 
   // The counter block registers its read, so its data and hit arrive in the response cycle.
   assign ctrl_stats_addr_o = apb_addr_q;
+  assign ctrl_stats_read_o = (apb_state_q == APB_DECODE) && !apb_write_q && decode_stats &&
+      !decode_error;
   assign pready_o = apb_state_q == APB_RESPOND;
   assign pslverr_o = pready_o && (apb_error_q || (apb_from_stats_q && !stats_ctrl_hit_i));
   assign prdata_o = !pready_o ? '0 : (apb_from_stats_q ? stats_ctrl_data_i : apb_rdata_q);
@@ -392,10 +476,16 @@ module sgt_ctrl
       run_q <= 1'b0;
       trigger_enable_q <= 1'b0;
       run_start_q <= 1'b0;
+      lock_release_q <= 1'b0;
+      calibrate_q <= 1'b0;
+      scaler_q <= 1'b0;
       now_q <= '0;
       now_high_q <= '0;
     end else begin
       run_start_q <= run_start_i || (decode_write && !decode_error && command_run_start);
+      lock_release_q <= decode_write && !decode_error && command_lock_release;
+      calibrate_q <= decode_write && !decode_error && command_calibrate;
+      scaler_q <= decode_write && !decode_error && command_scaler;
       if (run_start_q) begin
         now_q <= preset_q;
       end else begin
@@ -460,7 +550,7 @@ module sgt_ctrl
             default: source_shadow_q[s].late_timeout <= apb_wdata_q[CYCLES_W-1:0];
           endcase
         end
-        if (commit_apply) begin
+        if (decision_apply) begin
           source_active_q[s] <= source_shadow_q[s];
         end
       end
@@ -491,8 +581,8 @@ module sgt_ctrl
         prescale_written_q[c] <= 1'b0;
         prescale_clear_q[c] <= 1'b0;
       end else begin
-        prescale_clear_q[c] <= commit_apply && prescale_written_q[c];
-        if (commit_apply) begin
+        prescale_clear_q[c] <= decision_apply && prescale_written_q[c];
+        if (decision_apply) begin
           cond_active_q[c] <= cond_shadow_q[c];
           prescale_written_q[c] <= 1'b0;
         end
@@ -519,13 +609,50 @@ module sgt_ctrl
 
   assign cfg_prescale_clear_o = prescale_clear_q;
 
-  // GLOBAL DECISION SETTINGS AND COMMIT
+  // COMMIT AND SPILL BOUNDARY
+  // A commit while stopped, or a run stop that finds a commit unfinished, applies every set at
+  // once. While running, the spill start applies the real-time set and opens the boundary, and
+  // the decision set follows once the merge holds the first reference at or after the boundary
+  // and every earlier reference has left the decision pipeline.
+  assign run_stop = decode_write && !decode_error && apb_addr_q == ADDR_CONTROL && !apb_wdata_q[0];
+  assign apply_all = (commit_now && !decode_error && !run_q) ||
+      (run_stop && (commit_pending_q || boundary_valid_q));
+  assign boundary_start = special_ctrl_spill_start_i && commit_pending_q && run_q;
+  assign boundary_window = boundary_valid_q || boundary_start;
+  assign decision_busy = merge_ctrl_start_i || (|start_history_q);
+  assign realtime_apply = apply_all || boundary_start;
+  assign decision_apply = apply_all || (boundary_valid_q && (run_start_q ||
+      (merge_ctrl_boundary_reached_i && !decision_busy)));
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_pending_q <= 1'b0;
+      boundary_valid_q <= 1'b0;
+      boundary_time_q <= '0;
+      start_history_q <= '0;
+    end else begin
+      start_history_q <= {start_history_q[DECISION_DEPTH-2:0], merge_ctrl_start_i};
+      if (apply_all || boundary_start) begin
+        commit_pending_q <= 1'b0;
+      end else if (commit_now && !decode_error && run_q && !boundary_valid_q) begin
+        commit_pending_q <= 1'b1;
+      end
+      if (decision_apply) begin
+        boundary_valid_q <= 1'b0;
+      end else if (boundary_start) begin
+        boundary_valid_q <= 1'b1;
+      end
+      if (boundary_start) begin
+        boundary_time_q <= now_q;
+      end
+    end
+  end
+
+  // GLOBAL DECISION SETTINGS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       global_shadow_q <= GLOBAL_CFG_RESET;
       global_active_q <= GLOBAL_CFG_RESET;
-      commit_pending_q <= 1'b0;
     end else begin
       if (decode_write && !decode_error) begin
         unique case (apb_addr_q)
@@ -538,17 +665,58 @@ module sgt_ctrl
           default: ;
         endcase
       end
-      if (commit_apply) begin
-        global_active_q <= global_shadow_q;
-        commit_pending_q <= 1'b0;
-      end else if (commit_now && run_q) begin
-        commit_pending_q <= 1'b1;
+      if (decision_apply) begin
+        global_active_q.latency <= global_shadow_q.latency;
+        global_active_q.spacing <= global_shadow_q.spacing;
+      end
+      if (realtime_apply) begin
+        global_active_q.high_mark <= global_shadow_q.high_mark;
+        global_active_q.low_mark <= global_shadow_q.low_mark;
       end
     end
   end
 
+  // THROTTLE AND SPECIAL SETTINGS
+  assign rt_write = decode_write && !decode_error && rt_hit;
+
+  sgt_ctrl_rt u_rt (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .rt_addr_i             (apb_addr_q),
+      .rt_wdata_i            (apb_wdata_q),
+      .rt_write_i            (rt_write),
+      .rt_apply_i            (realtime_apply),
+      .rt_hit_o              (rt_hit),
+      .rt_range_error_o      (rt_range_error),
+      .rt_rdata_o            (rt_rdata),
+      .cfg_choke_enable_o    (cfg_choke_enable_o),
+      .cfg_error_enable_o    (cfg_error_enable_o),
+      .cfg_autochoke_period_o(cfg_autochoke_period_o),
+      .cfg_autochoke_high_o  (cfg_autochoke_high_o),
+      .cfg_autochoke_low_o   (cfg_autochoke_low_o),
+      .cfg_lock_enable_o     (cfg_lock_enable_o),
+      .cfg_emu_depth_o       (cfg_emu_depth_o),
+      .cfg_emu_readout_o     (cfg_emu_readout_o),
+      .cfg_periodic_period_o (cfg_periodic_period_o),
+      .cfg_periodic_start_o  (cfg_periodic_start_o),
+      .cfg_periodic_stop_o   (cfg_periodic_stop_o),
+      .cfg_random_threshold_o(cfg_random_threshold_o),
+      .cfg_calib_offset_o    (cfg_calib_offset_o),
+      .cfg_calib_period_o    (cfg_calib_period_o),
+      .cfg_spill_mode_o      (cfg_spill_mode_o),
+      .cfg_spill_period_o    (cfg_spill_period_o),
+      .cfg_spill_length_o    (cfg_spill_length_o),
+      .cfg_scaler_period_o   (cfg_scaler_period_o)
+  );
+
   // OUTPUTS
+  assign ctrl_lock_release_o = lock_release_q;
+  assign ctrl_calibrate_o = calibrate_q;
+  assign ctrl_scaler_o = scaler_q;
   assign ctrl_run_start_o = run_start_q;
+  assign ctrl_stats_spill_stop_o = special_ctrl_spill_stop_i && run_q;
+  assign ctrl_merge_boundary_valid_o = boundary_valid_q;
+  assign ctrl_merge_boundary_time_o = coarse_to_time(boundary_time_q);
   assign ctrl_now_o = now_q;
   assign cfg_preset_o = preset_q;
   assign cfg_ref_source_o = ref_source_q;
