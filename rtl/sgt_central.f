@@ -1,5 +1,6 @@
 rtl/sgt_pkg.sv
 rtl/sgt_record_pkg.sv
+rtl/sgt_special_pkg.sv
 rtl/sgt_sram_model.sv
 rtl/sgt_sram_1p.sv
 rtl/sgt_sync.sv
@@ -23,6 +24,9 @@ rtl/sgt_record_buffer.sv
 rtl/sgt_record_log.sv
 rtl/sgt_record_output.sv
 rtl/sgt_record.sv
+rtl/sgt_special_spill.sv
+rtl/sgt_special_streams.sv
+rtl/sgt_special.sv
 rtl/sgt_stats.sv
 rtl/sgt_ctrl.sv
 rtl/sgt_core.sv
