@@ -20,7 +20,8 @@ module sgt_special_streams
 );
 
   // PERIODIC STREAMS
-  // The elapsed count is 0 in the cycle after the spill start pulse. The first target is START and
+  // The elapsed count is 0 in the cycle after the spill start pulse, and the stale count of the
+  // pulse cycle itself must not fire. The first target is START and
   // each later one is the firing cycle plus PERIOD, read when the stream fires, so a commit applied
   // at the spill start is already in place.
   logic [NUM_PERIODIC-1:0] periodic_fire_q;
@@ -33,7 +34,7 @@ module sgt_special_streams
     logic                    periodic_hit;
 
     assign periodic_target = periodic_first_q ? {1'b0, cfg_periodic_start_i[k]} : periodic_next_q;
-    assign periodic_hit = spill_active_i && cfg_periodic_period_i[k] != '0 &&
+    assign periodic_hit = spill_active_i && !spill_start_i && cfg_periodic_period_i[k] != '0 &&
         !periodic_target[SPILL_TIME_W] &&
         periodic_elapsed_q == periodic_target[SPILL_TIME_W-1:0] &&
         periodic_target[SPILL_TIME_W-1:0] < cfg_periodic_stop_i[k];
