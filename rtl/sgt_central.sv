@@ -53,6 +53,8 @@ module sgt_central
       .link_valid_i   (link_valid_i),
       .link_ctrl_i    (link_ctrl_i),
       .link_data_i    (link_data),
+      .spill_start_i  (spill_start_i),
+      .spill_stop_i   (spill_stop_i),
       .psel_i         (psel_i),
       .penable_i      (penable_i),
       .pwrite_i       (pwrite_i),
@@ -67,10 +69,8 @@ module sgt_central
       .m_axis_tdata_o (m_axis_tdata_o),
       .m_axis_tlast_o (m_axis_tlast_o),
       .strobe_o       (strobe_o),
-      .lane_o         (lane_o)
+      .lane_o         (lane_o),
+      .calib_pulse_o  (calib_pulse_o)
   );
-
-  // The special trigger generator and the throttle are not in this build yet.
-  assign calib_pulse_o = 1'b0;
 
 endmodule

@@ -13,6 +13,9 @@ module sgt_core
     input  logic        [NUM_SOURCES-1:0]       link_valid_i,
     input  logic        [NUM_SOURCES-1:0]       link_ctrl_i,
     input  logic        [LINK_W-1:0]            link_data_i [NUM_SOURCES],
+    // accelerator inputs, asynchronous
+    input  logic                                spill_start_i,
+    input  logic                                spill_stop_i,
     // APB4
     input  logic                                psel_i,
     input  logic                                penable_i,
@@ -30,7 +33,8 @@ module sgt_core
     output logic                                m_axis_tlast_o,
     // distribution
     output logic                                strobe_o,
-    output logic        [NUM_LANES-1:0]         lane_o
+    output logic        [NUM_LANES-1:0]         lane_o,
+    output logic                                calib_pulse_o
 );
 
   // RESET AND RUN CONTROL
@@ -495,27 +499,23 @@ module sgt_core
   logic                             ctrl_calibrate;
   logic                             ctrl_scaler;
 
-  // Producers of these events are not in this build, so they are tied off here.
   logic                             special_ctrl_spill_start;
   logic                             special_ctrl_spill_stop;
   logic                             special_ctrl_spill_active;
+  logic        [NUM_TYPE_CODES-1:0] special_stats_merged;
+  logic        [NUM_TYPE_CODES-1:0] special_stats_suppressed;
+
+  // Producers of these events are not in this build, so they are tied off here.
   logic                             sched_stats_special;
   trigger_type_e                    sched_stats_special_type;
   logic                             sched_stats_special_drop;
-  logic        [NUM_TYPE_CODES-1:0] special_stats_merged;
-  logic        [NUM_TYPE_CODES-1:0] special_stats_suppressed;
   logic                             sched_stats_flush;
   logic        [FLUSH_COUNT_W-1:0]  sched_stats_flush_count [NUM_CONDITIONS];
   logic        [FLUSH_COUNT_W-1:0]  sched_stats_flush_total;
 
-  assign special_ctrl_spill_start = 1'b0;
-  assign special_ctrl_spill_stop = 1'b0;
-  assign special_ctrl_spill_active = 1'b0;
   assign sched_stats_special = 1'b0;
   assign sched_stats_special_type = TYPE_PHYSICS;
   assign sched_stats_special_drop = 1'b0;
-  assign special_stats_merged = '0;
-  assign special_stats_suppressed = '0;
   assign sched_stats_flush = 1'b0;
   assign sched_stats_flush_total = '0;
   for (genvar c = 0; c < NUM_CONDITIONS; c++) begin : g_flush_tie
@@ -633,6 +633,49 @@ module sgt_core
       .ctrl_stats_addr_i        (ctrl_stats_addr),
       .stats_ctrl_data_o        (stats_ctrl_data),
       .stats_ctrl_hit_o         (stats_ctrl_hit)
+  );
+
+  // SPECIAL TRIGGERS
+  // The scheduler does not place specials or claim calibrations in this build yet, and the throttle
+  // is not built, so those inputs are tied off and the requests stay pending.
+  logic          special_sched_req;
+  trigger_type_e special_sched_type;
+  logic          special_sched_calib_req;
+
+  sgt_special u_special (
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_n),
+      .run_start_i                (run_start),
+      .now_i                      (now),
+      .spill_start_i              (spill_start_i),
+      .spill_stop_i               (spill_stop_i),
+      .cfg_periodic_period_i      (cfg_periodic_period),
+      .cfg_periodic_start_i       (cfg_periodic_start),
+      .cfg_periodic_stop_i        (cfg_periodic_stop),
+      .cfg_random_threshold_i     (cfg_random_threshold),
+      .cfg_calib_offset_i         (cfg_calib_offset),
+      .cfg_calib_period_i         (cfg_calib_period),
+      .cfg_spill_mode_i           (cfg_spill_mode),
+      .cfg_spill_period_i         (cfg_spill_period),
+      .cfg_spill_length_i         (cfg_spill_length),
+      .cfg_scaler_period_i        (cfg_scaler_period),
+      .ctrl_calibrate_i           (ctrl_calibrate),
+      .ctrl_scaler_i              (ctrl_scaler),
+      .throttle_special_choke_i   (1'b0),
+      .throttle_special_error_i   (1'b0),
+      .special_sched_req_o        (special_sched_req),
+      .special_sched_type_o       (special_sched_type),
+      .sched_special_place_i      (1'b0),
+      .special_sched_calib_req_o  (special_sched_calib_req),
+      .sched_special_calib_claim_i(1'b0),
+      .sched_special_calib_slot_i ('0),
+      .sched_special_calib_busy_i (1'b0),
+      .calib_pulse_o              (calib_pulse_o),
+      .special_ctrl_spill_start_o (special_ctrl_spill_start),
+      .special_ctrl_spill_stop_o  (special_ctrl_spill_stop),
+      .special_ctrl_spill_active_o(special_ctrl_spill_active),
+      .special_stats_merged_o     (special_stats_merged),
+      .special_stats_suppressed_o (special_stats_suppressed)
   );
 
 endmodule

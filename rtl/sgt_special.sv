@@ -1,6 +1,7 @@
 // Special trigger generator: request sources, pending set, priority and the calibration pre-pulse.
 module sgt_special
   import sgt_pkg::*;
+  import sgt_ctrl_pkg::*;
   import sgt_special_pkg::*;
 (
     input  logic                               clk_i,

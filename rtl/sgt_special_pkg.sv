@@ -1,12 +1,11 @@
 // Widths and constants of the special trigger generator.
 package sgt_special_pkg;
 
+  import sgt_ctrl_pkg::NUM_TYPE_CODES;
+
   // SETTINGS
-  localparam int unsigned NUM_PERIODIC = 2;  // streams A and B
-  localparam int unsigned PERIOD_W = 24;  // periodic, calibration and scaler periods
   localparam int unsigned SPILL_TIME_W = 32;  // START, STOP, SPILL_PERIOD, SPILL_LENGTH
   localparam int unsigned RANDOM_W = 32;
-  localparam int unsigned CALIB_OFFSET_W = 16;
 
   // RANDOM GENERATOR
   // Galois form of x^32 + x^22 + x^2 + x + 1, shifting right. The state moves by RANDOM_STEPS
@@ -16,7 +15,6 @@ package sgt_special_pkg;
   localparam int unsigned RANDOM_STEPS = 32;
 
   // REQUEST MASKS
-  localparam int unsigned NUM_TYPE_CODES = 16;
   typedef logic [NUM_TYPE_CODES-1:0] type_mask_t;
 
 endpackage

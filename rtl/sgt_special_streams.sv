@@ -1,5 +1,6 @@
 // Periodic, random and period-driven request sources of the special trigger generator.
 module sgt_special_streams
+  import sgt_ctrl_pkg::*;
   import sgt_special_pkg::*;
 (
     input  logic                    clk_i,

@@ -3,12 +3,9 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/sgt_pkg.sv"
 // APB protection attributes are ignored by the register port.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_central.sv" -match "*'pprot_i'*"
-// The throttle, the special trigger generator and the spill logic are not in this build yet, so these
-// inputs are unused until they land.
+// The throttle is not in this build yet, so these inputs are unused until it lands.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_central.sv" -match "*'choke_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_central.sv" -match "*'error_i'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_central.sv" -match "*'spill_start_i'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_central.sv" -match "*'spill_stop_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_central.sv" -match "*'eb_release_i'*"
 // The statistics epoch selects a counter bank, and the banks are not built yet.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'sched_ctrl_epoch'*"
@@ -18,11 +15,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_error_enable'
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_autochoke_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_lock_enable'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_emu_*'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_periodic_*'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_random_threshold'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_calib_*'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_spill_*'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_scaler_period'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'ctrl_lock_release'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'ctrl_calibrate'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'ctrl_scaler'*"
+// The scheduler places specials and claims calibrations once its side of the interface is built.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'special_sched_*'*"

@@ -1,6 +1,7 @@
 // Request, placement and pulse rules, bound into every sgt_special instance.
 module sgt_special_checker
   import sgt_pkg::*;
+  import sgt_ctrl_pkg::*;
   import sgt_special_pkg::*;
 (
     input logic                               clk_i,
