@@ -308,12 +308,53 @@ announcements follow the state: when the announced state differs from the actual
 slot carries the actual state, so fast toggling collapses. Periodic, random and calibration requests are
 suppressed and counted while choke or error is set.
 
-Periodic streams A and B fire every PERIOD cycles from START to STOP cycles after spill start. The random
-stream fires in a cycle when a 32-bit pseudo-random number is below RANDOM_THRESHOLD. A calibration (the
-CALIBRATE command or every CALIB_PERIOD cycles) claims slot C = max(now + CALIB_OFFSET + 8, last reserved
-slot + SPACING), fires ``calib_pulse_o`` at C - CALIB_OFFSET and its strobe at C. It is never moved, and
-only one is in flight. Spill start and stop come from the inputs, or from an internal generator
-(SPILL_PERIOD, SPILL_LENGTH) when SPILL_MODE selects it.
+A request of a type that is already pending, or a calibration request while one is pending or in flight,
+is merged and counted under its type. A choke or error announcement that is withdrawn before it goes out,
+because the state returned to the announced one, is counted as merged under the withdrawn type. While
+choke or error is set, a new periodic, random or calibration request is suppressed and counted instead,
+and one that was already pending waits until both clear. A SCALER or CALIBRATE command and the period
+tick of the same type in one cycle make one request. The generator does not look at RUN or
+TRIGGER_ENABLE.
+
+The spill is active between a spill start and the next spill stop. With SPILL_MODE 0 the spill follows
+rising edges of ``spill_start_i`` and ``spill_stop_i``, which need at least two cycles low between
+pulses. An edge that would not change the spill state is ignored, so a start while the spill is active
+and a stop while it is stopped do nothing, and of a start and a stop seen in one cycle the one that
+changes the state is taken. Each change is a spill start or spill stop request and switches STATUS[2].
+With SPILL_MODE 1 the inputs are ignored and an internal generator counts a position p from 0 to
+SPILL_PERIOD - 1, starting at 0 in the first cycle of the run. The spill starts at p = 0 and stops at
+p = SPILL_LENGTH, so it lasts SPILL_LENGTH cycles of every SPILL_PERIOD. SPILL_PERIOD 0 or SPILL_LENGTH 0
+gives no spill, and SPILL_LENGTH >= SPILL_PERIOD gives a spill that never stops. Spill start and stop are
+seen 3 cycles after the input edge, and 1 cycle after p reaches its value.
+
+Times below count from the spill start cycle s, the cycle in which STATUS[2] first reads 1 (the cycle of
+the spill start pulse inside the block). Periodic stream A (and likewise B) fires at offsets
+START + k x PERIOD (k = 0, 1, ...) after s + 1 while the offset is below STOP and the firing cycle is
+before the spill stop cycle, and PERIOD 0 disables the stream. A new spill restarts the stream at k = 0.
+
+The random stream uses a 32-bit Galois generator with polynomial x^32 + x^22 + x^2 + x + 1 (state x
+shifted right, XOR with 0x80200003 when the bit shifted out is 1). The state is 0x00000001 in the first
+cycle of the run (and in the first cycle after reset) and moves 32 generator steps every cycle. The
+stream fires in a cycle whose state is at most RANDOM_THRESHOLD, that is when the pseudo-random number
+(state - 1) is below RANDOM_THRESHOLD. Over the generator period of 2^32 - 1 cycles the probability per
+cycle is exactly RANDOM_THRESHOLD / (2^32 - 1), so the mean rate is RANDOM_THRESHOLD x 96 MHz / 2^32 to
+within 2^-32. RANDOM_THRESHOLD 0 disables the stream.
+
+CALIB_PERIOD and SCALER_PERIOD ticks come in the cycles with now = preset + k x PERIOD (k >= 1) after a
+run start, and PERIOD 0 disables them. A calibration claims slot C = max(now + CALIB_OFFSET + 8, last
+reserved slot + SPACING), fires ``calib_pulse_o`` for one cycle when ``now`` equals C - CALIB_OFFSET (so
+with CALIB_OFFSET 0 in the cycle of its strobe) and its strobe at C. It is never moved, only one is in
+flight, and the CALIB_OFFSET in force at the claim applies. A calibration dropped at release has had its
+pre-pulse.
+
+A periodic or random firing or a period tick becomes a pending request 2 cycles later. A command, a
+change of the choke or error state and a spill change (from cycle s) become one 1 cycle later. The
+scheduler places a pending request in a free slot from then on.
+
+A run start clears every pending request, the calibration in flight and its pre-pulse, the spill state
+(without a spill stop request), the periodic streams, the period ticks and the internal spill position,
+reloads the random generator with 0x00000001 and sets the announced choke and error states to off, so a
+run that starts with choke or error set announces it first. Reset does the same.
 
 Throttle and emulators
 ~~~~~~~~~~~~~~~~~~~~~~
