@@ -3,8 +3,7 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/sgt_pkg.sv"
 // APB protection attributes are ignored by the register port.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_central.sv" -match "*'pprot_i'*"
-// The throttle and the special trigger generator are not in this build yet, so these
-// inputs are unused until they land.
+// The throttle is not in this build yet, so these inputs are unused until it lands.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_central.sv" -match "*'choke_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_central.sv" -match "*'error_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_central.sv" -match "*'eb_release_i'*"
@@ -14,19 +13,13 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_error_enable'
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_autochoke_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_lock_enable'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_emu_*'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_periodic_*'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_random_threshold'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_calib_*'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_spill_*'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_scaler_period'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'ctrl_lock_release'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'ctrl_calibrate'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'ctrl_scaler'*"
 // Each top leaves open the core outputs of the other build, which the core drives low in it.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/sgt_central.sv" -match "*'tx_*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/sgt_local.sv" -match "*'m_axis_t*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/sgt_local.sv" -match "*'strobe_o'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/sgt_local.sv" -match "*'lane_o'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/sgt_local.sv" -match "*'calib_pulse_o'*"
 // TX_SOURCE_ID names the outbound link, which only the Local build has.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_tx_source_id'*"
 // The register port keeps REF_SOURCE below the number of sources, so with eight sources the top bit
@@ -45,3 +38,14 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'fifo_record_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cond_sched_cand'*"
 // The Local build sends candidates on its outbound link, which carries no statistics epoch.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cond_sched_cand_epoch'*"
+// The scheduler places specials and claims calibrations once its side of the interface is built.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'special_sched_*'*"
+// The Local build keeps only the spill state of the special trigger generator, so the stream and
+// calibration settings, their commands and the generator's package constants are unused in it.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_periodic_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_random_threshold'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_calib_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_scaler_period'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'ctrl_calibrate'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'ctrl_scaler'*"
+lint_off -rule UNUSEDPARAM -file "*rtl/sgt_special_pkg.sv"
