@@ -17,6 +17,9 @@ module sgt_core
     input  logic        [MAX_SOURCES-1:0]       choke_i,
     input  logic        [MAX_SOURCES-1:0]       error_i,
     input  logic                                eb_release_i,
+    // accelerator inputs, asynchronous
+    input  logic                                spill_start_i,
+    input  logic                                spill_stop_i,
     // APB4
     input  logic                                psel_i,
     input  logic                                penable_i,
@@ -35,6 +38,7 @@ module sgt_core
     // distribution
     output logic                                strobe_o,
     output logic        [NUM_LANES-1:0]         lane_o,
+    output logic                                calib_pulse_o,
     // outbound link
     output logic                                tx_valid_o,
     output logic                                tx_ctrl_o,
@@ -259,6 +263,9 @@ module sgt_core
   pin_tag_t                            sched_merge_resolve_tag;
   logic                                record_merge_resolve;
   pin_tag_t                            record_merge_resolve_tag;
+  logic                                ctrl_merge_boundary_valid;
+  sgt_time_t                           ctrl_merge_boundary_time;
+  logic                                merge_ctrl_boundary_reached;
 
   sgt_merge #(
       .NUM_SOURCES(NUM_SOURCES)
@@ -298,7 +305,10 @@ module sgt_core
       .merge_coinc_late_o          (merge_coinc_late),
       .merge_coinc_truncated_o     (merge_coinc_truncated),
       .merge_ctrl_discard_o        (merge_ctrl_discard),
-      .merge_ctrl_ref_skipped_o    (merge_ctrl_ref_skipped)
+      .merge_ctrl_ref_skipped_o    (merge_ctrl_ref_skipped),
+      .ctrl_merge_boundary_valid_i (ctrl_merge_boundary_valid),
+      .ctrl_merge_boundary_time_i  (ctrl_merge_boundary_time),
+      .merge_ctrl_boundary_reached_o(merge_ctrl_boundary_reached)
   );
 
   // COINCIDENCE ENGINE
@@ -371,11 +381,21 @@ module sgt_core
       .cond_ctrl_accepted_o     (cond_ctrl_accepted)
   );
 
+  // The statistics epoch of a candidate is chosen by its reference time against the spill end.
+  logic                             stats_cond_epoch;
+  candidate_t                       cond_sched_cand_epoch;
+
+  always_comb begin
+    cond_sched_cand_epoch = cond_sched_cand;
+    cond_sched_cand_epoch.epoch = stats_cond_epoch;
+  end
+
   // DECISION OUTCOMES
   logic                             sched_ctrl_outcome_valid;
   outcome_e                         sched_ctrl_outcome;
   logic        [NUM_CONDITIONS-1:0] sched_ctrl_accepted;
   logic                             sched_ctrl_strobe;
+  logic                             sched_ctrl_epoch;
   logic                             record_ctrl_record;
   logic                             sched_stats_special;
   logic                             sched_stats_special_drop;
@@ -383,10 +403,18 @@ module sgt_core
   logic                             sched_stats_flush;
   logic        [FLUSH_COUNT_W-1:0]  sched_stats_flush_count [NUM_CONDITIONS];
   logic        [FLUSH_COUNT_W-1:0]  sched_stats_flush_total;
+  logic                             special_sched_req;
+  trigger_type_e                    special_sched_type;
+  logic                             special_sched_calib_req;
+  logic                             sched_special_place;
+  logic                             sched_special_calib_claim;
+  coarse_t                          sched_special_calib_slot;
+  logic                             sched_special_calib_busy;
+  logic                             throttle_special_choke;
+  logic                             throttle_special_error;
 
   if (!LOCAL_BUILD) begin : g_central
   // SCHEDULER
-  logic                             sched_ctrl_epoch;
   logic                             record_sched_capture_ready;
   logic        [RECORD_ADDR_W:0]    record_sched_free_beats;
   logic        [RECORD_ADDR_W-1:0]  record_sched_alloc_addr;
@@ -419,21 +447,6 @@ module sgt_core
   logic                             throttle_sched_special_ok;
   logic                             throttle_sched_drop;
   outcome_e                         throttle_sched_cause;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the special trigger generator
-  logic                             sched_special_place;
-  logic                             sched_special_calib_claim;
-  coarse_t                          sched_special_calib_slot;
-  logic                             sched_special_calib_busy;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // The special trigger generator is not in this build, so its requests are held low here.
-  logic                             special_sched_req;
-  trigger_type_e                    special_sched_type;
-  logic                             special_sched_calib_req;
-
-  assign special_sched_req = 1'b0;
-  assign special_sched_type = TYPE_PERIODIC_A;
-  assign special_sched_calib_req = 1'b0;
 
   sgt_sched u_sched (
       .clk_i                             (clk_i),
@@ -445,7 +458,7 @@ module sgt_core
       .cfg_calib_offset_i                (cfg_calib_offset),
       .cfg_trigger_enable_i              (cfg_trigger_enable),
       .cond_sched_valid_i                (cond_sched_valid),
-      .cond_sched_cand_i                 (cond_sched_cand),
+      .cond_sched_cand_i                 (cond_sched_cand_epoch),
       .record_sched_capture_ready_i      (record_sched_capture_ready),
       .record_sched_free_beats_i         (record_sched_free_beats),
       .record_sched_alloc_addr_i         (record_sched_alloc_addr),
@@ -501,10 +514,6 @@ module sgt_core
   );
 
   // THROTTLE
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the special trigger generator
-  logic                             throttle_special_choke;
-  logic                             throttle_special_error;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   sgt_throttle u_throttle (
       .clk_i                      (clk_i),
@@ -642,11 +651,18 @@ module sgt_core
     end
 
     assign sched_ctrl_strobe  = 1'b0;
+    assign sched_ctrl_epoch   = stats_cond_epoch;
     assign record_ctrl_record = 1'b0;
     assign sched_stats_special = 1'b0;
     assign sched_stats_special_drop = 1'b0;
     assign sched_stats_special_type = TYPE_PHYSICS;
     assign sched_stats_flush = 1'b0;
+    assign sched_special_place = 1'b0;
+    assign sched_special_calib_claim = 1'b0;
+    assign sched_special_calib_slot = '0;
+    assign sched_special_calib_busy = 1'b0;
+    assign throttle_special_choke = 1'b0;
+    assign throttle_special_error = 1'b0;
     assign sched_stats_flush_total = '0;
     for (genvar c = 0; c < NUM_CONDITIONS; c++) begin : g_flush
       assign sched_stats_flush_count[c] = '0;
@@ -667,17 +683,15 @@ module sgt_core
   logic        [NUM_CONDITIONS-1:0] cond_stats_matched;
   logic        [NUM_CONDITIONS-1:0] cond_stats_accepted;
 
-  // Producers of these events are not in this build, so they are tied off here.
+  logic                             ctrl_stats_read;
+  logic                             ctrl_stats_spill_stop;
+  logic                             stats_ctrl_bank_ready;
+  logic                             stats_ctrl_bank_overwritten;
   logic                             special_ctrl_spill_start;
   logic                             special_ctrl_spill_stop;
   logic                             special_ctrl_spill_active;
   logic        [NUM_TYPE_CODES-1:0] special_stats_merged;
   logic        [NUM_TYPE_CODES-1:0] special_stats_suppressed;
-  assign special_ctrl_spill_start = 1'b0;
-  assign special_ctrl_spill_stop = 1'b0;
-  assign special_ctrl_spill_active = 1'b0;
-  assign special_stats_merged = '0;
-  assign special_stats_suppressed = '0;
 
   sgt_ctrl #(
       .NUM_SOURCES(NUM_SOURCES),
@@ -743,6 +757,14 @@ module sgt_core
       .special_ctrl_spill_start_i(special_ctrl_spill_start),
       .special_ctrl_spill_stop_i(special_ctrl_spill_stop),
       .special_ctrl_spill_active_i(special_ctrl_spill_active),
+      .ctrl_merge_boundary_valid_o(ctrl_merge_boundary_valid),
+      .ctrl_merge_boundary_time_o(ctrl_merge_boundary_time),
+      .merge_ctrl_boundary_reached_i(merge_ctrl_boundary_reached),
+      .merge_ctrl_start_i      (merge_coinc_valid),
+      .stats_ctrl_bank_ready_i (stats_ctrl_bank_ready),
+      .stats_ctrl_bank_overwritten_i(stats_ctrl_bank_overwritten),
+      .ctrl_stats_read_o       (ctrl_stats_read),
+      .ctrl_stats_spill_stop_o (ctrl_stats_spill_stop),
       .status_late_i           (horizon_merge_late),
       .status_link_down_i      (rx_ctrl_link_down),
       .status_watermark_valid_i(fifo_watermark_valid),
@@ -763,6 +785,12 @@ module sgt_core
       .clk_i                    (clk_i),
       .rst_ni                   (rst_n),
       .run_start_i              (run_start),
+      .now_i                    (now),
+      .ctrl_stats_spill_stop_i  (ctrl_stats_spill_stop),
+      .merge_stats_frontier_i   (merge_horizon_frontier),
+      .cond_stats_ref_time_i    (cond_sched_cand.ref_time),
+      .stats_cond_epoch_o       (stats_cond_epoch),
+      .sched_stats_epoch_i      (sched_ctrl_epoch),
       .rx_stats_error_i         (rx_ctrl_error),
       .rx_stats_commit_i        (rx_ctrl_commit),
       .rx_stats_commit_prims_i  (rx_ctrl_commit_prims),
@@ -789,8 +817,72 @@ module sgt_core
       .sched_stats_flush_count_i(sched_stats_flush_count),
       .sched_stats_flush_total_i(sched_stats_flush_total),
       .ctrl_stats_addr_i        (ctrl_stats_addr),
+      .ctrl_stats_read_i        (ctrl_stats_read),
       .stats_ctrl_data_o        (stats_ctrl_data),
-      .stats_ctrl_hit_o         (stats_ctrl_hit)
+      .stats_ctrl_hit_o         (stats_ctrl_hit),
+      .stats_ctrl_bank_ready_o  (stats_ctrl_bank_ready),
+      .stats_ctrl_bank_overwritten_o(stats_ctrl_bank_overwritten)
   );
+
+  // SPECIAL TRIGGERS
+  if (!LOCAL_BUILD) begin : g_special
+    sgt_special u_special (
+        .clk_i                      (clk_i),
+        .rst_ni                     (rst_n),
+        .run_start_i                (run_start),
+        .now_i                      (now),
+        .spill_start_i              (spill_start_i),
+        .spill_stop_i               (spill_stop_i),
+        .cfg_periodic_period_i      (cfg_periodic_period),
+        .cfg_periodic_start_i       (cfg_periodic_start),
+        .cfg_periodic_stop_i        (cfg_periodic_stop),
+        .cfg_random_threshold_i     (cfg_random_threshold),
+        .cfg_calib_offset_i         (cfg_calib_offset),
+        .cfg_calib_period_i         (cfg_calib_period),
+        .cfg_spill_mode_i           (cfg_spill_mode),
+        .cfg_spill_period_i         (cfg_spill_period),
+        .cfg_spill_length_i         (cfg_spill_length),
+        .cfg_scaler_period_i        (cfg_scaler_period),
+        .ctrl_calibrate_i           (ctrl_calibrate),
+        .ctrl_scaler_i              (ctrl_scaler),
+        .throttle_special_choke_i   (throttle_special_choke),
+        .throttle_special_error_i   (throttle_special_error),
+        .special_sched_req_o        (special_sched_req),
+        .special_sched_type_o       (special_sched_type),
+        .sched_special_place_i      (sched_special_place),
+        .special_sched_calib_req_o  (special_sched_calib_req),
+        .sched_special_calib_claim_i(sched_special_calib_claim),
+        .sched_special_calib_slot_i (sched_special_calib_slot),
+        .sched_special_calib_busy_i (sched_special_calib_busy),
+        .calib_pulse_o              (calib_pulse_o),
+        .special_ctrl_spill_start_o (special_ctrl_spill_start),
+        .special_ctrl_spill_stop_o  (special_ctrl_spill_stop),
+        .special_ctrl_spill_active_o(special_ctrl_spill_active),
+        .special_stats_merged_o     (special_stats_merged),
+        .special_stats_suppressed_o (special_stats_suppressed)
+    );
+  end else begin : g_spill
+    // The Local build keeps the spill state for its settings switch and statistics only.
+    sgt_special_spill u_spill (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_n),
+        .run_start_i       (run_start),
+        .spill_start_i     (spill_start_i),
+        .spill_stop_i      (spill_stop_i),
+        .cfg_spill_mode_i  (cfg_spill_mode),
+        .cfg_spill_period_i(cfg_spill_period),
+        .cfg_spill_length_i(cfg_spill_length),
+        .spill_start_o     (special_ctrl_spill_start),
+        .spill_stop_o      (special_ctrl_spill_stop),
+        .spill_active_o    (special_ctrl_spill_active)
+    );
+
+    assign special_sched_req        = 1'b0;
+    assign special_sched_type       = TYPE_PHYSICS;
+    assign special_sched_calib_req  = 1'b0;
+    assign special_stats_merged     = '0;
+    assign special_stats_suppressed = '0;
+    assign calib_pulse_o            = 1'b0;
+  end
 
 endmodule

@@ -1,5 +1,6 @@
 rtl/sgt_pkg.sv
 rtl/sgt_ctrl_pkg.sv
+rtl/sgt_special_pkg.sv
 rtl/sgt_sram_model.sv
 rtl/sgt_sram_1p.sv
 rtl/sgt_sync.sv
@@ -16,6 +17,8 @@ rtl/sgt_coinc.sv
 rtl/sgt_cond.sv
 rtl/sgt_link_tx_track.sv
 rtl/sgt_link_tx.sv
+rtl/sgt_special_spill.sv
+rtl/sgt_stats_counter.sv
 rtl/sgt_stats.sv
 rtl/sgt_ctrl_rt.sv
 rtl/sgt_ctrl.sv

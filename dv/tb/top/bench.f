@@ -13,6 +13,7 @@ dv/checkers/sgt_throttle_checker.sv
 dv/checkers/sgt_throttle_emu_checker.sv
 dv/tb/top/top_bench.cpp
 dv/tb/top/tests_base.cpp
+dv/tb/top/tests_ctrl.cpp
 dv/tb/top/tb_main.cpp
 dv/model/link_phy.cpp
 dv/model/frontend_model.cpp
