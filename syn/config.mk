@@ -33,3 +33,7 @@ export SYNTH_MEMORY_MAX_BITS = 8192
 # Flat synthesis of the whole core spends most of an hour in ABC, so units are mapped one by one.
 export SYNTH_HIERARCHICAL     = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 500
+
+# The flow maps with ABC at the end of synthesis even with -noabc. Its speed script ran for most of
+# an hour on this design, so the short area script is used.
+export ABC_AREA = 1

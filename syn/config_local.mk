@@ -33,3 +33,6 @@ export SYNTH_MEMORY_MAX_BITS = 8192
 # Flat synthesis of the whole core spends most of an hour in ABC, so units are mapped one by one.
 export SYNTH_HIERARCHICAL     = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 500
+
+# The short ABC area script, as for the Central build.
+export ABC_AREA = 1
