@@ -13,6 +13,10 @@ module sgt_core
     input  logic        [NUM_SOURCES-1:0]       link_valid_i,
     input  logic        [NUM_SOURCES-1:0]       link_ctrl_i,
     input  logic        [LINK_W-1:0]            link_data_i [NUM_SOURCES],
+    // detector and event-builder inputs
+    input  logic        [MAX_SOURCES-1:0]       choke_i,
+    input  logic        [MAX_SOURCES-1:0]       error_i,
+    input  logic                                eb_release_i,
     // accelerator inputs, asynchronous
     input  logic                                spill_start_i,
     input  logic                                spill_stop_i,
@@ -75,6 +79,27 @@ module sgt_core
   logic        [SPACING_W-1:0]      cfg_spacing;
   logic        [RECORD_ADDR_W:0]    cfg_high_mark;
   logic        [RECORD_ADDR_W:0]    cfg_low_mark;
+  logic        [MAX_SOURCES-1:0]    cfg_choke_enable;
+  logic        [MAX_SOURCES-1:0]    cfg_error_enable;
+  logic        [PERIOD_W-1:0]       cfg_autochoke_period;
+  logic        [MARK_W-1:0]         cfg_autochoke_high;
+  logic        [MARK_W-1:0]         cfg_autochoke_low;
+  logic                             cfg_lock_enable;
+  logic        [EMU_DEPTH_W-1:0]    cfg_emu_depth [NUM_EMULATORS];
+  logic        [EMU_READOUT_W-1:0]  cfg_emu_readout [NUM_EMULATORS];
+  logic        [PERIOD_W-1:0]       cfg_periodic_period [NUM_PERIODIC];
+  logic        [31:0]               cfg_periodic_start [NUM_PERIODIC];
+  logic        [31:0]               cfg_periodic_stop [NUM_PERIODIC];
+  logic        [31:0]               cfg_random_threshold;
+  logic        [CALIB_OFFSET_W-1:0] cfg_calib_offset;
+  logic        [PERIOD_W-1:0]       cfg_calib_period;
+  logic                             cfg_spill_mode;
+  logic        [31:0]               cfg_spill_period;
+  logic        [31:0]               cfg_spill_length;
+  logic        [PERIOD_W-1:0]       cfg_scaler_period;
+  logic                             ctrl_lock_release;
+  logic                             ctrl_calibrate;
+  logic                             ctrl_scaler;
 
   // FRONT END SIGNALS
   logic                             rx_fifo_write [NUM_SOURCES];
@@ -372,6 +397,21 @@ module sgt_core
   logic                             sched_ctrl_strobe;
   logic                             sched_ctrl_epoch;
   logic                             record_ctrl_record;
+  logic                             sched_stats_special;
+  logic                             sched_stats_special_drop;
+  trigger_type_e                    sched_stats_special_type;
+  logic                             sched_stats_flush;
+  logic        [FLUSH_COUNT_W-1:0]  sched_stats_flush_count [NUM_CONDITIONS];
+  logic        [FLUSH_COUNT_W-1:0]  sched_stats_flush_total;
+  logic                             special_sched_req;
+  trigger_type_e                    special_sched_type;
+  logic                             special_sched_calib_req;
+  logic                             sched_special_place;
+  logic                             sched_special_calib_claim;
+  coarse_t                          sched_special_calib_slot;
+  logic                             sched_special_calib_busy;
+  logic                             throttle_special_choke;
+  logic                             throttle_special_error;
 
   if (!LOCAL_BUILD) begin : g_central
   // SCHEDULER
@@ -396,8 +436,18 @@ module sgt_core
   logic                             sched_dist_fire;
   trigger_type_e                    sched_dist_type;
   logic        [EVENT_W-1:0]        sched_dist_event;
+  logic        [EMU_LEAD_W-1:0]     sched_throttle_lead;
+  logic                             sched_throttle_admit;
+  logic                             throttle_sched_admit_ok;
+  logic                             sched_throttle_special;
+  logic                             sched_throttle_strobe;
+  logic                             sched_throttle_physics;
+  logic                             sched_throttle_drop;
+  logic                             sched_throttle_drop_later;
+  logic                             throttle_sched_special_ok;
+  logic                             throttle_sched_drop;
+  outcome_e                         throttle_sched_cause;
 
-  // The throttle is not part of this build, so no release check of its own ever drops a trigger.
   sgt_sched u_sched (
       .clk_i                             (clk_i),
       .rst_ni                            (rst_n),
@@ -405,6 +455,8 @@ module sgt_core
       .now_i                             (now),
       .cfg_latency_i                     (cfg_latency),
       .cfg_spacing_i                     (cfg_spacing),
+      .cfg_calib_offset_i                (cfg_calib_offset),
+      .cfg_trigger_enable_i              (cfg_trigger_enable),
       .cond_sched_valid_i                (cond_sched_valid),
       .cond_sched_cand_i                 (cond_sched_cand_epoch),
       .record_sched_capture_ready_i      (record_sched_capture_ready),
@@ -414,8 +466,24 @@ module sgt_core
       .sched_record_capture_cand_o       (sched_record_capture_cand),
       .sched_record_capture_addr_o       (sched_record_capture_addr),
       .sched_record_capture_len_o        (sched_record_capture_len),
-      .throttle_sched_drop_i             (1'b0),
-      .throttle_sched_cause_i            (OUT_CHOKE),
+      .sched_throttle_lead_o             (sched_throttle_lead),
+      .sched_throttle_admit_o            (sched_throttle_admit),
+      .throttle_sched_admit_ok_i         (throttle_sched_admit_ok),
+      .sched_throttle_special_o          (sched_throttle_special),
+      .sched_throttle_strobe_o           (sched_throttle_strobe),
+      .sched_throttle_physics_o          (sched_throttle_physics),
+      .sched_throttle_drop_o             (sched_throttle_drop),
+      .sched_throttle_drop_later_o       (sched_throttle_drop_later),
+      .throttle_sched_special_ok_i       (throttle_sched_special_ok),
+      .throttle_sched_drop_i             (throttle_sched_drop),
+      .throttle_sched_cause_i            (throttle_sched_cause),
+      .special_sched_req_i               (special_sched_req),
+      .special_sched_type_i              (special_sched_type),
+      .sched_special_place_o             (sched_special_place),
+      .special_sched_calib_req_i         (special_sched_calib_req),
+      .sched_special_calib_claim_o       (sched_special_calib_claim),
+      .sched_special_calib_slot_o        (sched_special_calib_slot),
+      .sched_special_calib_busy_o        (sched_special_calib_busy),
       .record_sched_backpressure_i       (record_sched_backpressure),
       .record_sched_log_full_i           (record_sched_log_full),
       .sched_record_release_o            (sched_record_release),
@@ -436,7 +504,46 @@ module sgt_core
       .sched_ctrl_outcome_o              (sched_ctrl_outcome),
       .sched_ctrl_accepted_o             (sched_ctrl_accepted),
       .sched_ctrl_epoch_o                (sched_ctrl_epoch),
-      .sched_ctrl_strobe_o               (sched_ctrl_strobe)
+      .sched_ctrl_strobe_o               (sched_ctrl_strobe),
+      .sched_stats_special_o             (sched_stats_special),
+      .sched_stats_special_drop_o        (sched_stats_special_drop),
+      .sched_stats_special_type_o        (sched_stats_special_type),
+      .sched_stats_flush_o               (sched_stats_flush),
+      .sched_stats_flush_count_o         (sched_stats_flush_count),
+      .sched_stats_flush_total_o         (sched_stats_flush_total)
+  );
+
+  // THROTTLE
+
+  sgt_throttle u_throttle (
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_n),
+      .run_start_i                (run_start),
+      .choke_i                    (choke_i),
+      .error_i                    (error_i),
+      .eb_release_i               (eb_release_i),
+      .cfg_choke_enable_i         (cfg_choke_enable),
+      .cfg_error_enable_i         (cfg_error_enable),
+      .cfg_autochoke_period_i     (cfg_autochoke_period),
+      .cfg_autochoke_high_i       (cfg_autochoke_high),
+      .cfg_autochoke_low_i        (cfg_autochoke_low),
+      .cfg_lock_enable_i          (cfg_lock_enable),
+      .cfg_emu_depth_i            (cfg_emu_depth),
+      .cfg_emu_readout_i          (cfg_emu_readout),
+      .ctrl_lock_release_i        (ctrl_lock_release),
+      .sched_throttle_lead_i      (sched_throttle_lead),
+      .sched_throttle_admit_i     (sched_throttle_admit),
+      .throttle_sched_admit_ok_o  (throttle_sched_admit_ok),
+      .sched_throttle_special_i   (sched_throttle_special),
+      .sched_throttle_strobe_i    (sched_throttle_strobe),
+      .sched_throttle_physics_i   (sched_throttle_physics),
+      .sched_throttle_drop_i      (sched_throttle_drop),
+      .sched_throttle_drop_later_i(sched_throttle_drop_later),
+      .throttle_sched_special_ok_o(throttle_sched_special_ok),
+      .throttle_sched_drop_o      (throttle_sched_drop),
+      .throttle_sched_cause_o     (throttle_sched_cause),
+      .throttle_special_choke_o   (throttle_special_choke),
+      .throttle_special_error_o   (throttle_special_error)
   );
 
   // DISTRIBUTION
@@ -546,6 +653,20 @@ module sgt_core
     assign sched_ctrl_strobe  = 1'b0;
     assign sched_ctrl_epoch   = stats_cond_epoch;
     assign record_ctrl_record = 1'b0;
+    assign sched_stats_special = 1'b0;
+    assign sched_stats_special_drop = 1'b0;
+    assign sched_stats_special_type = TYPE_PHYSICS;
+    assign sched_stats_flush = 1'b0;
+    assign sched_special_place = 1'b0;
+    assign sched_special_calib_claim = 1'b0;
+    assign sched_special_calib_slot = '0;
+    assign sched_special_calib_busy = 1'b0;
+    assign throttle_special_choke = 1'b0;
+    assign throttle_special_error = 1'b0;
+    assign sched_stats_flush_total = '0;
+    for (genvar c = 0; c < NUM_CONDITIONS; c++) begin : g_flush
+      assign sched_stats_flush_count[c] = '0;
+    end
 
     assign m_axis_tvalid_o = 1'b0;
     assign m_axis_tdata_o  = '0;
@@ -562,28 +683,6 @@ module sgt_core
   logic        [NUM_CONDITIONS-1:0] cond_stats_matched;
   logic        [NUM_CONDITIONS-1:0] cond_stats_accepted;
 
-  logic        [MAX_SOURCES-1:0]    cfg_choke_enable;
-  logic        [MAX_SOURCES-1:0]    cfg_error_enable;
-  logic        [PERIOD_W-1:0]       cfg_autochoke_period;
-  logic        [MARK_W-1:0]         cfg_autochoke_high;
-  logic        [MARK_W-1:0]         cfg_autochoke_low;
-  logic                             cfg_lock_enable;
-  logic        [EMU_DEPTH_W-1:0]    cfg_emu_depth [NUM_EMULATORS];
-  logic        [EMU_READOUT_W-1:0]  cfg_emu_readout [NUM_EMULATORS];
-  logic        [PERIOD_W-1:0]       cfg_periodic_period [NUM_PERIODIC];
-  logic        [31:0]               cfg_periodic_start [NUM_PERIODIC];
-  logic        [31:0]               cfg_periodic_stop [NUM_PERIODIC];
-  logic        [31:0]               cfg_random_threshold;
-  logic        [CALIB_OFFSET_W-1:0] cfg_calib_offset;
-  logic        [PERIOD_W-1:0]       cfg_calib_period;
-  logic                             cfg_spill_mode;
-  logic        [31:0]               cfg_spill_period;
-  logic        [31:0]               cfg_spill_length;
-  logic        [PERIOD_W-1:0]       cfg_scaler_period;
-  logic                             ctrl_lock_release;
-  logic                             ctrl_calibrate;
-  logic                             ctrl_scaler;
-
   logic                             ctrl_stats_read;
   logic                             ctrl_stats_spill_stop;
   logic                             stats_ctrl_bank_ready;
@@ -593,23 +692,6 @@ module sgt_core
   logic                             special_ctrl_spill_active;
   logic        [NUM_TYPE_CODES-1:0] special_stats_merged;
   logic        [NUM_TYPE_CODES-1:0] special_stats_suppressed;
-
-  // Producers of these events are not in this build, so they are tied off here.
-  logic                             sched_stats_special;
-  trigger_type_e                    sched_stats_special_type;
-  logic                             sched_stats_special_drop;
-  logic                             sched_stats_flush;
-  logic        [FLUSH_COUNT_W-1:0]  sched_stats_flush_count [NUM_CONDITIONS];
-  logic        [FLUSH_COUNT_W-1:0]  sched_stats_flush_total;
-
-  assign sched_stats_special = 1'b0;
-  assign sched_stats_special_type = TYPE_PHYSICS;
-  assign sched_stats_special_drop = 1'b0;
-  assign sched_stats_flush = 1'b0;
-  assign sched_stats_flush_total = '0;
-  for (genvar c = 0; c < NUM_CONDITIONS; c++) begin : g_flush_tie
-    assign sched_stats_flush_count[c] = '0;
-  end
 
   sgt_ctrl #(
       .NUM_SOURCES(NUM_SOURCES),
@@ -743,12 +825,6 @@ module sgt_core
   );
 
   // SPECIAL TRIGGERS
-  // The scheduler does not place specials or claim calibrations in this build yet, and the throttle
-  // is not built, so those inputs are tied off and the requests stay pending.
-  logic          special_sched_req;
-  trigger_type_e special_sched_type;
-  logic          special_sched_calib_req;
-
   if (!LOCAL_BUILD) begin : g_special
     sgt_special u_special (
         .clk_i                      (clk_i),
@@ -769,15 +845,15 @@ module sgt_core
         .cfg_scaler_period_i        (cfg_scaler_period),
         .ctrl_calibrate_i           (ctrl_calibrate),
         .ctrl_scaler_i              (ctrl_scaler),
-        .throttle_special_choke_i   (1'b0),
-        .throttle_special_error_i   (1'b0),
+        .throttle_special_choke_i   (throttle_special_choke),
+        .throttle_special_error_i   (throttle_special_error),
         .special_sched_req_o        (special_sched_req),
         .special_sched_type_o       (special_sched_type),
-        .sched_special_place_i      (1'b0),
+        .sched_special_place_i      (sched_special_place),
         .special_sched_calib_req_o  (special_sched_calib_req),
-        .sched_special_calib_claim_i(1'b0),
-        .sched_special_calib_slot_i ('0),
-        .sched_special_calib_busy_i (1'b0),
+        .sched_special_calib_claim_i(sched_special_calib_claim),
+        .sched_special_calib_slot_i (sched_special_calib_slot),
+        .sched_special_calib_busy_i (sched_special_calib_busy),
         .calib_pulse_o              (calib_pulse_o),
         .special_ctrl_spill_start_o (special_ctrl_spill_start),
         .special_ctrl_spill_stop_o  (special_ctrl_spill_stop),
