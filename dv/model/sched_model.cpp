@@ -2,6 +2,7 @@
 #include "sched_model.h"
 
 #include <algorithm>
+#include <cstdlib>
 
 namespace sgt_model {
 namespace sched {
@@ -21,7 +22,9 @@ Admission Timeline::admit(uint64_t ref_time, uint32_t latency, const uint64_t* a
     result.cause = kLate;
     return result;
   }
-  if (have_last_ && coarse_diff(result.slot, last_slot_) < static_cast<int64_t>(spacing_)) {
+  const bool near_claim =
+      have_claim_ && std::llabs(coarse_diff(result.slot, claim_slot_)) < static_cast<int64_t>(spacing_);
+  if ((have_last_ && coarse_diff(result.slot, last_slot_) < static_cast<int64_t>(spacing_)) || near_claim) {
     result.cause = kSpacing;
     return result;
   }

@@ -56,7 +56,23 @@ struct Admission {
 class Timeline {
  public:
   void configure(uint32_t spacing) { spacing_ = spacing; }
-  void run_start() { have_last_ = false; }
+  void run_start() {
+    have_last_ = false;
+    have_claim_ = false;
+  }
+
+  // A special placed at slot counts as the last slot when it is later than the last reservation.
+  void place(uint64_t slot) {
+    if (!have_last_ || coarse_diff(slot, last_slot_) > 0) last_slot_ = slot;
+    have_last_ = true;
+  }
+  // A calibration claim is a reservation; candidates too near it die with cause spacing.
+  void claim(uint64_t slot) {
+    place(slot);
+    have_claim_ = true;
+    claim_slot_ = slot;
+  }
+  void claim_done() { have_claim_ = false; }
 
   // admission_now is the coarse time of the admission when the caller knows it, else null.
   Admission admit(uint64_t ref_time, uint32_t latency, const uint64_t* admission_now = nullptr);
@@ -75,6 +91,8 @@ class Timeline {
   uint32_t spacing_ = 8;
   bool have_last_ = false;
   uint64_t last_slot_ = 0;
+  bool have_claim_ = false;
+  uint64_t claim_slot_ = 0;
 };
 
 // Twenty frame bits of one strobe, bit k at position k.

@@ -1,0 +1,93 @@
+// Throttle model: derandomizer emulators, autochoke bucket, lock, detector inputs and release checks.
+#include "throttle_model.h"
+
+#include <algorithm>
+
+#include "sched_model.h"
+
+namespace sgt_model {
+namespace throttle {
+
+// EMULATOR
+
+void Emulator::clear(int64_t now) {
+  exact_ = now;
+  projection_ = now;
+  events_.clear();
+}
+
+void Emulator::follow(int64_t now) {
+  exact_ = std::max(exact_, now);
+  projection_ = std::max(projection_, now);
+}
+
+void Emulator::strobe(int64_t t) {
+  exact_ = std::max(exact_, t) + settings_.readout;
+  events_.push_back({t, exact_});
+  occupancy(t);
+}
+
+void Emulator::reserve(int64_t slot) { projection_ = std::max(projection_, slot) + settings_.readout; }
+
+void Emulator::drop(bool later_pending, int64_t last_reserved) {
+  if (later_pending)
+    projection_ = std::max(projection_ - static_cast<int64_t>(settings_.readout), last_reserved + settings_.readout);
+  else
+    projection_ = exact_;
+}
+
+uint32_t Emulator::occupancy(int64_t now) {
+  while (!events_.empty() && events_.front().finish <= now) events_.pop_front();
+  uint32_t count = 0;
+  for (const Event& event : events_)
+    if (event.admitted <= now) ++count;
+  peak_ = std::max(peak_, count);
+  return count;
+}
+
+// AUTOCHOKE
+
+void Autochoke::tick(bool physics_strobe) {
+  if (physics_strobe) ++bucket_;
+  if (period_ != 0 && ++count_ >= period_) {
+    count_ = 0;
+    if (bucket_ > 0) --bucket_;
+  }
+  if (period_ == 0) {
+    choking_ = false;
+    return;
+  }
+  if (bucket_ > high_) choking_ = true;
+  if (bucket_ < low_) choking_ = false;
+}
+
+// RELEASE CHECKS
+
+int release_cause(const ReleaseView& view) {
+  if (view.emulator_full) return sched::kEmulator;
+  if (view.lock) return sched::kLock;
+  if (view.error) return sched::kError;
+  if (view.choke) return sched::kChoke;
+  if (view.autochoke) return sched::kAutochoke;
+  if (view.backpressure) return sched::kBackpressure;
+  return -1;
+}
+
+std::string describe(const ReleaseView& view) {
+  std::string text;
+  auto add = [&](bool on, const char* name) {
+    if (!on) return;
+    if (!text.empty()) text += ", ";
+    text += name;
+  };
+  add(view.emulator_full, "emulator full");
+  add(view.lock, "lock set");
+  add(view.error, "error set");
+  add(view.choke, "choke set");
+  add(view.autochoke, "autochoke set");
+  add(view.backpressure, "record marks above");
+  return text.empty() ? "all release checks clear" : text;
+}
+
+}  // namespace throttle
+}  // namespace sgt_model

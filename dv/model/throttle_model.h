@@ -1,0 +1,165 @@
+// Throttle model: derandomizer emulators, autochoke bucket, lock, detector inputs and release checks.
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <string>
+
+namespace sgt_model {
+namespace throttle {
+
+constexpr int kEmulators = 4;
+constexpr int kDetectors = 16;
+constexpr unsigned kSyncCycles = 2;  // an asynchronous input is seen two cycles after it settles
+constexpr uint32_t kDepthMax = 64;
+constexpr uint32_t kReadoutMax = 65535;
+
+// Times are cycles on one unwrapped axis (the bench's cycle count), so no comparison wraps.
+
+struct EmuSettings {
+  uint32_t depth = 0;  // 0 disables
+  uint32_t readout = 1;
+  bool enabled() const { return depth != 0; }
+  int64_t allowance() const { return static_cast<int64_t>(depth - 1) * static_cast<int64_t>(readout); }
+};
+
+// One derandomizer emulator. The exact state follows the strobes that went out, the projection every
+// reservation made at admission.
+class Emulator {
+ public:
+  void configure(const EmuSettings& settings) { settings_ = settings; }
+  const EmuSettings& settings() const { return settings_; }
+
+  // Run start or reset: empty derandomizer
+  void clear(int64_t now);
+
+  // F follows max(F, now) every cycle
+  void follow(int64_t now);
+
+  bool exact_admits(int64_t t) const { return admits(exact_, t); }
+  bool projection_admits(int64_t t) const { return admits(projection_, t); }
+
+  // A strobe went out at t
+  void strobe(int64_t t);
+  // A reservation at slot
+  void reserve(int64_t slot);
+  // A reserved trigger dropped at release; last_reserved is the last reserved slot when one is pending
+  void drop(bool later_pending, int64_t last_reserved);
+
+  int64_t exact() const { return exact_; }
+  int64_t projection() const { return projection_; }
+
+  // Events admitted minus events read out at now
+  uint32_t occupancy(int64_t now);
+  uint32_t peak() const { return peak_; }
+
+ private:
+  bool admits(int64_t finish, int64_t t) const { return !settings_.enabled() || finish - t <= settings_.allowance(); }
+
+  EmuSettings settings_;
+  int64_t exact_ = 0;
+  int64_t projection_ = 0;
+  struct Event {
+    int64_t admitted;
+    int64_t finish;
+  };
+  std::deque<Event> events_;
+  uint32_t peak_ = 0;
+};
+
+// Autochoke bucket with hysteresis between the marks.
+class Autochoke {
+ public:
+  void configure(uint32_t period, uint32_t high, uint32_t low) {
+    period_ = period;
+    high_ = high;
+    low_ = low;
+  }
+  void clear() {
+    bucket_ = 0;
+    count_ = 0;
+    choking_ = false;
+  }
+  // One cycle: the leak counter advances, and a released physics strobe adds a token.
+  void tick(bool physics_strobe);
+  bool choking() const { return choking_; }
+  uint64_t bucket() const { return bucket_; }
+  bool enabled() const { return period_ != 0; }
+
+ private:
+  uint32_t period_ = 0;
+  uint32_t high_ = 0;
+  uint32_t low_ = 0;
+  uint64_t bucket_ = 0;
+  uint32_t count_ = 0;
+  bool choking_ = false;
+};
+
+// Event-builder lock
+class Lock {
+ public:
+  void configure(bool enable) {
+    enable_ = enable;
+    if (!enable) set_ = false;
+  }
+  void clear() { set_ = false; }
+  void strobe() {
+    if (enable_) set_ = true;
+  }
+  void release() { set_ = false; }
+  bool held() const { return enable_ && set_; }
+
+ private:
+  bool enable_ = false;
+  bool set_ = false;
+};
+
+// Synchronized detector levels and their enables
+inline bool any_enabled(uint16_t levels, uint16_t enable) { return (levels & enable) != 0; }
+
+// State seen by a release at its slot, and the cause of the first failing check (-1 for a strobe).
+struct ReleaseView {
+  bool emulator_full = false;
+  bool lock = false;
+  bool error = false;
+  bool choke = false;
+  bool autochoke = false;
+  bool backpressure = false;
+};
+int release_cause(const ReleaseView& view);
+std::string describe(const ReleaseView& view);
+
+// The four emulators as one unit
+struct EmulatorBank {
+  std::array<Emulator, kEmulators> emulator;
+
+  void clear(int64_t now) {
+    for (Emulator& e : emulator) e.clear(now);
+  }
+  void follow(int64_t now) {
+    for (Emulator& e : emulator) e.follow(now);
+  }
+  bool exact_admits(int64_t t) const {
+    for (const Emulator& e : emulator)
+      if (!e.exact_admits(t)) return false;
+    return true;
+  }
+  bool projection_admits(int64_t t) const {
+    for (const Emulator& e : emulator)
+      if (!e.projection_admits(t)) return false;
+    return true;
+  }
+  void strobe(int64_t t) {
+    for (Emulator& e : emulator) e.strobe(t);
+  }
+  void reserve(int64_t slot) {
+    for (Emulator& e : emulator) e.reserve(slot);
+  }
+  void drop(bool later_pending, int64_t last_reserved) {
+    for (Emulator& e : emulator) e.drop(later_pending, last_reserved);
+  }
+};
+
+}  // namespace throttle
+}  // namespace sgt_model
