@@ -47,6 +47,9 @@ class Emulator {
   // A reserved trigger dropped at release; last_reserved is the last reserved slot when one is pending
   void drop(bool later_pending, int64_t last_reserved);
 
+  // Exact state taken from elsewhere (a bench that replays the strobes on its own)
+  void set_exact(int64_t finish) { exact_ = finish; }
+
   int64_t exact() const { return exact_; }
   int64_t projection() const { return projection_; }
 

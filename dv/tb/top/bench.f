@@ -17,3 +17,7 @@ dv/model/frontend_model.cpp
 dv/model/decision_model.cpp
 dv/model/sched_model.cpp
 dv/model/record_model.cpp
+dv/tb/top/tests_throttle.cpp
+dv/tb/top/tests_special.cpp
+dv/model/throttle_model.cpp
+dv/model/special_model.cpp

@@ -20,6 +20,8 @@ void Bench::step() {
     next.start_cycle = cycle + 2;
     next.decision.configure(settings.decision());
     next.latency_from.push_back({0, settings.latency});
+    next.throttle_from.push_back({0, settings.throttle});
+    next.spacing_from.push_back({0, settings.spacing});
     runs_.push_back(std::move(next));
   }
   bool run_start_model = !runs_.empty() && runs_.back().start_cycle == cycle + 1;
@@ -39,6 +41,15 @@ void Bench::step() {
     if (!masked_now) words[s] = word;
   }
 
+  // Detector, lock and spill inputs
+  if (driver) driver(*this);
+  choke_trace.resize(cycle + 1, 0);
+  error_trace.resize(cycle + 1, 0);
+  release_trace.resize(cycle + 1, 0);
+  choke_trace[cycle] = choke_in;
+  error_trace[cycle] = error_in;
+  release_trace[cycle] = eb_release_in;
+
   // Inputs
   top->clk_i = 0;
   top->rst_ni = rst_low_ ? 0 : 1;
@@ -52,11 +63,11 @@ void Bench::step() {
   }
   top->link_valid_i = static_cast<uint16_t>(valid);
   top->link_ctrl_i = static_cast<uint16_t>(ctrl);
-  top->choke_i = 0;
-  top->error_i = 0;
-  top->spill_start_i = 0;
-  top->spill_stop_i = 0;
-  top->eb_release_i = 0;
+  top->choke_i = choke_in;
+  top->error_i = error_in;
+  top->spill_start_i = spill_start_in;
+  top->spill_stop_i = spill_stop_in;
+  top->eb_release_i = eb_release_in;
   top->pprot_i = 0;
   top->psel_i = apb_state_ != 0;
   top->penable_i = apb_state_ == 2;
@@ -135,13 +146,19 @@ void Bench::sample_outputs(bool in_reset) {
   last_last_ = last;
 
   // Strobe and lanes
-  if (top->calib_pulse_o) fail(stimulus, "no calibration pulse in this build", "calib_pulse_o high");
+  if (top->calib_pulse_o) calib_pulses.push_back(cycle);
   if (top->strobe_o) {
     if (!now_known || runs_.empty()) fail(stimulus, "no strobe before a run start", "strobe");
     if (lane_frame_cycle_ >= 0) fail(stimulus, "strobes at least SPACING apart", "strobe inside a lane frame");
     size_t run = runs_.size() - 1;
     if (run > 0 && cycle < runs_[run].start_cycle) {
       fail(stimulus, "no strobe in the two cycles of a run start (no slot pending there)", "strobe");
+    }
+    if (!strobes_.empty() && strobes_.back().run == run) {
+      const uint32_t spacing = runs_[run].spacing_at(cycle);
+      if (cycle - strobes_.back().cycle < spacing)
+        fail(stimulus, "strobes at least SPACING (" + std::to_string(spacing) + ") apart",
+             "strobes at now " + hex(strobes_.back().now) + " and " + hex(now));
     }
     strobes_.push_back({cycle, now, run});
     lane_frame_cycle_ = 0;
@@ -152,6 +169,10 @@ void Bench::sample_outputs(bool in_reset) {
     lane_bits_ |= lanes << (4 * lane_frame_cycle_);
     if (++lane_frame_cycle_ == static_cast<int>(sched::kFrameCycles)) {
       lane_frames_.push_back(lane_bits_);
+      unsigned type = 0;
+      uint32_t event = 0;
+      sched::lane_decode(lane_bits_, &type, &event);
+      if (lane_frames_.size() <= strobes_.size()) strobes_[lane_frames_.size() - 1].type = type;
       lane_frame_cycle_ = -1;
     }
   } else if (lanes != 0) {
@@ -233,12 +254,34 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
   timeline.configure(set.spacing);
   timeline.run_start();
 
+  // Physics strobes of the run in order, with their index among all strobes
   std::vector<StrobeSeen> strobes;
-  for (const StrobeSeen& strobe : strobes_)
-    if (strobe.run == index) strobes.push_back(strobe);
+  std::vector<size_t> strobe_global;
+  for (size_t k = 0; k < strobes_.size(); ++k)
+    if (strobes_[k].run == index && (strobes_[k].type == sched::kTypePhysics || strobes_[k].type == 0)) {
+      strobes.push_back(strobes_[k]);
+      strobe_global.push_back(k);
+    }
   size_t strobe_index = 0;
   size_t first_strobe_global = 0;
   while (first_strobe_global < strobes_.size() && strobes_[first_strobe_global].run != index) ++first_strobe_global;
+  if (expected_.size() < strobes_.size()) expected_.resize(strobes_.size());
+  admitted_.clear();
+
+  // Throttle state of every cycle of the run, replayed from the inputs and every strobe that went out
+  ThrottleReplay replay;
+  if (throttle_checks) build_replay(index, &replay);
+  throttle::EmulatorBank projection;
+  projection.clear(static_cast<int64_t>(run.start_cycle));
+  std::deque<uint64_t> drops;  // cycles of releases dropped, not yet applied to the projection
+  std::vector<uint64_t> admitted_slots;
+  auto apply_drop = [&](throttle::EmulatorBank& bank, uint64_t at) {
+    configure_bank(bank, run.throttle_at(at));
+    const bool later = !admitted_slots.empty() && admitted_slots.back() > at;
+    const int64_t last = admitted_slots.empty() ? 0 : static_cast<int64_t>(admitted_slots.back());
+    for (int e = 0; e < throttle::kEmulators; ++e) bank.emulator[e].set_exact(replay.exact(e, at));
+    bank.drop(later, last);
+  };
 
   outcome_counts_.fill(0);
   dead_.fill(0);
@@ -297,7 +340,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
         // Evidence at the slot: a strobe whose record carries this reference time
         bool seen = false;
         if (strobe_index < strobes.size() && strobes[strobe_index].cycle == slot_cycle) {
-          const size_t global = first_strobe_global + strobe_index;
+          const size_t global = strobe_global[strobe_index];
           seen = global >= records_.size() || records_[global].size() < 2 ||
                  (records_[global][1] & kTimeMask) == t;
         }
@@ -321,6 +364,34 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
           full = true;
         }
         if (answer == sched::RecordSpace::kEither) ++full_either_;
+
+        // Emulator projection: drops before the admission window are applied, those inside it may be
+        if (throttle_checks) {
+          while (!drops.empty() && drops.front() < admit_low) {
+            apply_drop(projection, drops.front());
+            drops.pop_front();
+          }
+          configure_bank(projection, run.throttle_at(admit_low));
+          bool fits = projection.projection_admits(static_cast<int64_t>(slot_cycle));
+          throttle::EmulatorBank optimistic = projection;
+          for (uint64_t at : drops)
+            if (at <= admit_high) apply_drop(optimistic, at);
+          const bool fits_optimistic = optimistic.projection_admits(static_cast<int64_t>(slot_cycle));
+          if (fits != fits_optimistic) {
+            ++emulator_either_;
+            fits = seen || !release_possible(replay, run, slot_cycle);
+          }
+          if (!fits && !full) {
+            if (seen)
+              fail(stimulus + ", reference " + hex(t) + ", admission between cycles " + std::to_string(admit_low) +
+                       " and " + std::to_string(admit_high),
+                   "death with cause emulator (projection over the reservations overflows at slot " + hex(slot) + ")",
+                   "strobe at now " + hex(slot));
+            timeline.restore(had_last, previous_last);
+            admission.admitted = false;
+            admission.cause = sched::kEmulator;
+          }
+        }
         if (full) {
           timeline.restore(had_last, previous_last);
           admission.admitted = false;
@@ -329,6 +400,9 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       }
       if (admission.admitted) {
         last_admitted_slot = admission.slot;
+        projection.reserve(static_cast<int64_t>(slot_cycle));
+        admitted_slots.push_back(slot_cycle);
+        admitted_.push_back({slot_cycle, admit_high});
         space.admit(beats, slot_cycle);
         admitted = true;
       }
@@ -346,18 +420,35 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
                    hex(last_admitted_slot) + "; " + outcome_summary() + ")");
         }
         const uint64_t outstanding = outstanding_records(slot_cycle);
+        throttle::ReleaseView view;
+        int throttle_cause = -1;
+        if (throttle_checks) {
+          view = release_view(replay, run, slot_cycle);
+          throttle_cause = throttle::release_cause(view);
+        }
         if (strobe_index < strobes.size() && strobes[strobe_index].cycle == slot_cycle) {
+          if (throttle_cause >= 0)
+            fail(stimulus + ", reference " + hex(t) + " reserved at slot " + hex(slot) + " (cycle " +
+                     std::to_string(slot_cycle) + "); " + replay_describe(replay, run, slot_cycle),
+                 "drop at release with cause " + std::string(sched::cause_name(throttle_cause)) + " (" +
+                     throttle::describe(view) + ")",
+                 "strobe");
           most_outstanding_at_strobe_ = std::max(most_outstanding_at_strobe_, outstanding);
           if (marks.certain())
             fail(stimulus, "release at " + hex(slot) + " dropped with cause backpressure (unsent beats above the high mark)",
                  "strobe");
           strobe = true;
           ++strobe_index;
+        } else if (throttle_cause >= 0) {
+          cause = throttle_cause;
+          losses_.push_back({slot_cycle, slot_cycle, cause});
+          drops.push_back(slot_cycle);
         } else {
+          if (throttle_checks) drops.push_back(slot_cycle);
           // A drop below the beat marks is left to a full release log, whose depth the interface does not give
           if (!expect_no_drops && !marks.possible())
             fewest_outstanding_at_log_drop_ = std::min(fewest_outstanding_at_log_drop_, outstanding);
-          if (expect_no_drops)
+          if (expect_no_drops || (throttle_checks && !marks.possible()))
             fail(stimulus + ", reference " + hex(t) + " (covered by every watermark " +
                      std::to_string(static_cast<int64_t>(run.horizon_cycle[i] - run.cycle_of(t >> 8))) +
                      " cycles after its coarse time), L " + std::to_string(latency) + ", dead late counter " +
@@ -378,7 +469,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
         expected.ref_source = ref;
         expected.run = index;
         record::Fields& fields = expected.fields;
-        fields.event = static_cast<uint32_t>(strobe_index - 1);
+        fields.event = static_cast<uint32_t>(strobe_global[strobe_index - 1] - first_strobe_global);
         fields.type = sched::kTypePhysics;
         fields.ref_time = t;
         fields.truncated = result.truncated;
@@ -398,7 +489,8 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
         }
         released_beats += fields.beats();
         marks.update(static_cast<int64_t>(released_beats) - static_cast<int64_t>(sent_beats_[std::min(slot_cycle + 1, sent_beats_.size() - 1)]));
-        expected_.push_back(expected);
+        expected.valid = true;
+        expected_[strobe_global[strobe_index - 1]] = expected;
         if (fields.beats() != beats) fail("model", "record size at admission and release agree", std::to_string(beats));
       } else if (cause >= 0) {
         dead_[cause]++;
@@ -406,7 +498,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
 
       // Return of the record space, sent or skipped in slot order
       if (admitted && strobe) {
-        const size_t global = first_strobe_global + strobe_index - 1;
+        const size_t global = strobe_global[strobe_index - 1];
         if (global < record_end_cycle_.size())
           space.set_return(record_end_cycle_[global], record_end_cycle_[global] + kReturnSlack, 0);
         else
@@ -434,6 +526,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
     fail(stimulus, "strobes only at reserved slots",
          std::to_string(strobes.size() - strobe_index) + " strobes beyond the model's reservations, first at now " +
              hex(strobes[strobe_index].now));
+  check_specials(index, replay);
   std::printf("run %zu: %" PRIu64 " references, %" PRIu64 " no match, %" PRIu64 " prescaled, %" PRIu64
               " strobes, dead spacing %" PRIu64 ", dead backpressure %" PRIu64 ", records so far %zu\n",
               index, references_, outcome_counts_[0], outcome_counts_[1], accepted_, dead_[sched::kSpacing],
@@ -458,7 +551,7 @@ void Bench::check_records() {
     unsigned type = 0;
     uint32_t event = 0;
     bool good = sched::lane_decode(frames[k], &type, &event);
-    if (k >= expected_.size()) break;
+    if (k >= expected_.size() || !expected_[k].valid) break;
     uint32_t want = sched::lane_frame(expected_[k].fields.type, expected_[k].fields.event);
     if (frames[k] != want || !good)
       fail(stimulus + ", strobe at now " + hex(strobes_[k].now),
@@ -470,8 +563,10 @@ void Bench::check_records() {
   if (records_.size() != strobes_.size())
     fail(stimulus, std::to_string(strobes_.size()) + " records, one per strobe",
          std::to_string(records_.size()) + " records");
-  if (expected_.size() != strobes_.size())
-    fail(stimulus, std::to_string(expected_.size()) + " strobes from the model",
+  size_t modelled = 0;
+  for (const Expected& expected : expected_) modelled += expected.valid;
+  if (expected_.size() != strobes_.size() || modelled != strobes_.size())
+    fail(stimulus, std::to_string(modelled) + " strobes from the model",
          std::to_string(strobes_.size()) + " strobes");
 
   // Losses of each run, counted into the records of that run
@@ -718,6 +813,216 @@ void traffic_run(Bench& bench, const TrafficOptions& options) {
   traffic_start(bench, options);
   bench.run(options.cycles);
   traffic_check(bench, true);
+}
+
+// THROTTLE REPLAY AND SPECIALS
+
+void Bench::build_replay(size_t index, ThrottleReplay* replay) {
+  const Run& run = runs_[index];
+  const uint64_t end = std::min<uint64_t>(run.end_cycle, cycle);
+  const uint64_t count = end > run.start_cycle ? end - run.start_cycle : 0;
+  replay->start = run.start_cycle;
+  replay->finish.assign(count, {});
+  replay->emulator_full.assign(count, 0);
+  replay->lock.assign(count, 0);
+  replay->autochoke.assign(count, 0);
+  replay->bucket.assign(count, 0);
+  std::map<uint64_t, const StrobeSeen*> strobe_at;
+  for (const StrobeSeen& strobe : strobes_)
+    if (strobe.run == index) strobe_at[strobe.cycle] = &strobe;
+  std::set<uint64_t> command_clears;
+  for (uint64_t at : lock_commands) command_clears.insert(at + 1);
+
+  throttle::EmulatorBank bank;
+  throttle::Lock lock;
+  throttle::Autochoke autochoke;
+  bank.clear(static_cast<int64_t>(run.start_cycle));
+  const ThrottleSettings* active = nullptr;
+  for (uint64_t x = run.start_cycle; x < end; ++x) {
+    const ThrottleSettings& set = run.throttle_at(x);
+    if (&set != active) {
+      configure_bank(bank, set);
+      lock.configure(set.lock);
+      autochoke.configure(set.autochoke_period, set.autochoke_high, set.autochoke_low);
+      active = &set;
+    }
+    const size_t i = x - run.start_cycle;
+    bank.follow(static_cast<int64_t>(x));
+    for (int e = 0; e < throttle::kEmulators; ++e) replay->finish[i][e] = bank.emulator[e].exact();
+    replay->emulator_full[i] = !bank.exact_admits(static_cast<int64_t>(x));
+    const bool release_edge = seen(release_trace, x) && !seen(release_trace, x - 1);
+    if (release_edge || command_clears.count(x)) lock.release();
+    replay->lock[i] = lock.held();
+    replay->autochoke[i] = autochoke.choking();
+    replay->bucket[i] = static_cast<uint32_t>(autochoke.bucket());
+    auto found = strobe_at.find(x);
+    const bool physics = found != strobe_at.end() && found->second->type == sched::kTypePhysics;
+    if (found != strobe_at.end()) {
+      const StrobeSeen& strobe = *found->second;
+      if (replay->emulator_full[i])
+        fail(stimulus + ", strobe of type " + special::type_name(strobe.type) + " at now " + hex(strobe.now),
+             "no strobe while an emulator is full (" + replay_describe(*replay, run, x) + ")", "strobe");
+      if (replay->lock[i])
+        fail(stimulus + ", strobe of type " + special::type_name(strobe.type) + " at now " + hex(strobe.now),
+             "no strobe while the event-builder lock is set", "strobe");
+      bank.strobe(static_cast<int64_t>(x));
+      for (int e = 0; e < throttle::kEmulators; ++e) {
+        const throttle::EmuSettings& emu = bank.emulator[e].settings();
+        if (!emu.enabled()) continue;
+        const uint32_t occupancy = bank.emulator[e].occupancy(static_cast<int64_t>(x));
+        emulator_peak_[e] = std::max(emulator_peak_[e], occupancy);
+        if (occupancy > emu.depth)
+          fail(stimulus + ", strobe at now " + hex(strobe.now),
+               "emulator " + std::to_string(e) + " occupancy at most D = " + std::to_string(emu.depth),
+               std::to_string(occupancy) + " events admitted and not read out");
+      }
+      lock.strobe();
+    }
+    autochoke.tick(physics);
+  }
+}
+
+throttle::ReleaseView Bench::release_view(const ThrottleReplay& replay, const Run& run, uint64_t at) const {
+  throttle::ReleaseView view;
+  if (!replay.covers(at)) return view;
+  const size_t i = at - replay.start;
+  const ThrottleSettings& set = run.throttle_at(at);
+  view.emulator_full = replay.emulator_full[i];
+  view.lock = replay.lock[i];
+  view.error = throttle::any_enabled(seen(error_trace, at), set.error_enable);
+  view.choke = throttle::any_enabled(seen(choke_trace, at), set.choke_enable);
+  view.autochoke = replay.autochoke[i];
+  return view;
+}
+
+bool Bench::release_possible(const ThrottleReplay& replay, const Run& run, uint64_t at) const {
+  return throttle::release_cause(release_view(replay, run, at)) >= 0 || choke_possible(at, run.settings);
+}
+
+std::string Bench::replay_describe(const ThrottleReplay& replay, const Run& run, uint64_t at) const {
+  std::ostringstream text;
+  const ThrottleSettings& set = run.throttle_at(at);
+  text << "cycle " << at;
+  for (int e = 0; e < throttle::kEmulators; ++e)
+    if (set.emu[e].enabled())
+      text << ", emulator " << e << " D " << set.emu[e].depth << " R " << set.emu[e].readout << " F - now "
+           << (replay.exact(e, at) - static_cast<int64_t>(at));
+  if (replay.covers(at)) {
+    const size_t i = at - replay.start;
+    text << ", lock " << int{replay.lock[i]} << ", bucket " << replay.bucket[i] << ", autochoke "
+         << int{replay.autochoke[i]};
+  }
+  text << ", choke seen " << hex(seen(choke_trace, at)) << " enable " << hex(set.choke_enable) << ", error seen "
+       << hex(seen(error_trace, at)) << " enable " << hex(set.error_enable);
+  return text.str();
+}
+
+void Bench::check_specials(size_t index, const ThrottleReplay& replay) {
+  const Run& run = runs_[index];
+  size_t first = 0;
+  while (first < strobes_.size() && strobes_[first].run != index) ++first;
+  std::vector<uint64_t> calib_strobes;
+  for (size_t k = first; k < strobes_.size() && strobes_[k].run == index; ++k) {
+    const StrobeSeen& strobe = strobes_[k];
+    if (strobe.type == sched::kTypePhysics || strobe.type == 0) continue;
+    if (!special::is_special(strobe.type))
+      fail(stimulus + ", strobe at now " + hex(strobe.now), "a physics or special trigger type",
+           "type " + std::to_string(strobe.type));
+    ++specials_sent_[strobe.type];
+    const uint32_t spacing = run.spacing_at(strobe.cycle);
+
+    // Free slot: no reservation made before it lies within SPACING after it
+    for (const auto& admitted : admitted_)
+      if (admitted.first > strobe.cycle && admitted.first - strobe.cycle < spacing && admitted.second < strobe.cycle)
+        fail(stimulus + ", " + special::type_name(strobe.type) + " strobe at now " + hex(strobe.now),
+             "specials only in free slots (SPACING " + std::to_string(spacing) + ")",
+             "a reservation at now " + hex((strobe.now + (admitted.first - strobe.cycle)) & kCoarseMask) +
+                 " made before it");
+    if (strobe.type == special::kCalibration) calib_strobes.push_back(strobe.cycle);
+
+    Expected expected;
+    expected.valid = true;
+    expected.ref_source = run.settings.ref_source;
+    expected.run = index;
+    expected.fields.event = static_cast<uint32_t>(k - first);
+    expected.fields.type = strobe.type;
+    expected.fields.ref_time = (strobe.now << 8) & kTimeMask;
+    if (expected_.size() <= k) expected_.resize(k + 1);
+    expected_[k] = expected;
+  }
+
+  // Calibration pulse CALIB_OFFSET before each calibration strobe; claimed slots keep other specials away
+  for (uint64_t at : calib_strobes) {
+    const uint64_t offset = run.throttle_at(at).special.calib_offset;
+    const uint64_t pulse = at - offset;
+    if (!std::binary_search(calib_pulses.begin(), calib_pulses.end(), pulse))
+      fail(stimulus + ", calibration strobe at cycle " + std::to_string(at),
+           "calib_pulse_o at cycle " + std::to_string(pulse) + " (CALIB_OFFSET " + std::to_string(offset) + ")",
+           "no pulse there");
+    const uint32_t spacing = run.spacing_at(at);
+    for (size_t k = first; k < strobes_.size() && strobes_[k].run == index; ++k) {
+      const StrobeSeen& other = strobes_[k];
+      if (other.cycle >= pulse && other.cycle < at && at - other.cycle < spacing && other.type != sched::kTypePhysics)
+        fail(stimulus + ", calibration slot at cycle " + std::to_string(at) + " claimed before cycle " +
+                 std::to_string(pulse),
+             "no special within SPACING before a claimed slot",
+             std::string(special::type_name(other.type)) + " strobe at cycle " + std::to_string(other.cycle));
+    }
+  }
+  for (uint64_t pulse : calib_pulses) {
+    if (pulse < run.start_cycle || pulse >= run.end_cycle) continue;
+    const uint64_t offset = run.throttle_at(pulse).special.calib_offset;
+    const bool strobe_follows = std::binary_search(calib_strobes.begin(), calib_strobes.end(), pulse + offset);
+    if (!strobe_follows && pulse + offset < cycle && !release_possible(replay, run, pulse + offset))
+      fail(stimulus + ", calib_pulse_o at cycle " + std::to_string(pulse),
+           "a calibration strobe CALIB_OFFSET (" + std::to_string(offset) + ") later", "none");
+  }
+}
+
+void Bench::configure_throttle(const ThrottleSettings& next) {
+  write(SGT_CHOKE_ENABLE, next.choke_enable);
+  write(SGT_ERROR_ENABLE, next.error_enable);
+  write(SGT_AUTOCHOKE_PERIOD, next.autochoke_period);
+  write(SGT_AUTOCHOKE_MARKS, (next.autochoke_high & 0xFFu) | ((next.autochoke_low & 0xFFu) << 8));
+  write(SGT_LOCK, next.lock ? 1u : 0u);
+  for (int e = 0; e < throttle::kEmulators; ++e) {
+    write(SGT_EMU_DEPTH(e), next.emu[e].depth);
+    write(SGT_EMU_READOUT(e), next.emu[e].readout);
+  }
+  const special::Settings& sp = next.special;
+  write(SGT_PERIODIC_A_PERIOD, sp.periodic[0].period);
+  write(SGT_PERIODIC_A_START, sp.periodic[0].start);
+  write(SGT_PERIODIC_A_STOP, sp.periodic[0].stop);
+  write(SGT_PERIODIC_B_PERIOD, sp.periodic[1].period);
+  write(SGT_PERIODIC_B_START, sp.periodic[1].start);
+  write(SGT_PERIODIC_B_STOP, sp.periodic[1].stop);
+  write(SGT_RANDOM_THRESHOLD, sp.random_threshold);
+  write(SGT_CALIB_OFFSET, sp.calib_offset);
+  write(SGT_CALIB_PERIOD, sp.calib_period);
+  write(SGT_SPILL_MODE, sp.spill_internal ? 1u : 0u);
+  write(SGT_SPILL_PERIOD, sp.spill_period);
+  write(SGT_SPILL_LENGTH, sp.spill_length);
+  write(SGT_SCALER_PERIOD, sp.scaler_period);
+}
+
+// The reference source pauses around the stop, so that every reference is decided wholly before or after it.
+void Bench::commit_throttle(const ThrottleSettings& next, uint32_t spacing) {
+  const int ref = settings.ref_source;
+  const double rate = phy[ref] ? phy[ref]->config().rate : 0;
+  if (phy[ref]) phy[ref]->config().rate = 0;
+  run(600);
+  write(SGT_CONTROL, 0);
+  set_inhibit_phase(now << 8, true);
+  configure_throttle(next);
+  write(SGT_SPACING, spacing);
+  write(SGT_COMMAND, SGT_COMMAND_COMMIT);
+  runs_.back().throttle_from.push_back({cycle, next});
+  runs_.back().spacing_from.push_back({cycle, spacing});
+  write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+  set_inhibit_phase(now << 8, false);
+  if (phy[ref]) phy[ref]->config().rate = rate;
+  settings.throttle = next;
+  settings.spacing = spacing;
 }
 
 std::map<std::string, TestFn>& test_registry() {

@@ -23,6 +23,8 @@
 #include "record_model.h"
 #include "sched_model.h"
 #include "sgt_regs.h"
+#include "special_model.h"
+#include "throttle_model.h"
 #include "verilated.h"
 
 using sgt_model::DecisionModel;
@@ -40,6 +42,8 @@ using sgt_model::front::PhyPrim;
 using sgt_model::front::PhyWord;
 namespace sched = sgt_model::sched;
 namespace record = sgt_model::record;
+namespace throttle = sgt_model::throttle;
+namespace special = sgt_model::special;
 
 namespace sgt_top {
 
@@ -130,6 +134,18 @@ struct Condition {
   std::array<uint32_t, 4> code{};
 };
 
+// Throttle and special trigger settings, written only by the tests that use them
+struct ThrottleSettings {
+  uint16_t choke_enable = 0;
+  uint16_t error_enable = 0;
+  uint32_t autochoke_period = 0;
+  uint32_t autochoke_high = 0;
+  uint32_t autochoke_low = 0;
+  bool lock = false;
+  std::array<throttle::EmuSettings, throttle::kEmulators> emu{};
+  special::Settings special;
+};
+
 struct Settings {
   uint64_t preset = 0;
   int ref_source = 0;
@@ -147,6 +163,8 @@ struct Settings {
   std::array<uint16_t, kSources> thresh1{};
   std::array<uint32_t, kSources> late_timeout{};
   std::array<Condition, kConditions> cond{};
+  bool write_throttle = false;
+  ThrottleSettings throttle;
 
   Settings() {
     enable.fill(false);
@@ -203,6 +221,20 @@ struct Run {
   std::vector<uint64_t> horizon_cycle;  // per reference, the cycle every window was covered
   std::vector<std::pair<uint64_t, uint32_t>> latency_from;  // reference time from which L applies
   std::vector<std::pair<uint64_t, bool>> inhibit_from;      // reference time from which CONTROL inhibits
+  std::vector<std::pair<uint64_t, ThrottleSettings>> throttle_from;  // cycle from which the settings apply
+  std::vector<std::pair<uint64_t, uint32_t>> spacing_from;           // cycle from which SPACING applies
+  const ThrottleSettings& throttle_at(uint64_t at) const {
+    const ThrottleSettings* found = &throttle_from.front().second;
+    for (const auto& entry : throttle_from)
+      if (at >= entry.first) found = &entry.second;
+    return *found;
+  }
+  uint32_t spacing_at(uint64_t at) const {
+    uint32_t spacing = spacing_from.front().second;
+    for (const auto& entry : spacing_from)
+      if (at >= entry.first) spacing = entry.second;
+    return spacing;
+  }
   uint64_t cycle_of(uint64_t slot) const { return start_cycle + ((slot - preset) & kCoarseMask); }
   uint32_t latency_for(uint64_t ref_time) const {
     uint32_t latency = latency_from.front().second;
@@ -222,6 +254,7 @@ struct StrobeSeen {
   uint64_t cycle;
   uint64_t now;
   size_t run;
+  unsigned type = 0;  // from the lane frame, 0 until it has been received
 };
 
 struct ApbResult {
@@ -230,6 +263,26 @@ struct ApbResult {
 };
 
 class Failure {};
+
+// Throttle state of each cycle of a run, replayed from the inputs and the strobes that went out
+struct ThrottleReplay {
+  uint64_t start = 0;
+  std::vector<std::array<int64_t, throttle::kEmulators>> finish;  // exact F before the cycle's strobe
+  std::vector<uint8_t> emulator_full;
+  std::vector<uint8_t> lock;
+  std::vector<uint8_t> autochoke;
+  std::vector<uint32_t> bucket;
+  bool covers(uint64_t at) const { return at >= start && at - start < lock.size(); }
+  int64_t exact(int e, uint64_t at) const {
+    if (finish.empty()) return static_cast<int64_t>(at);
+    const uint64_t i = std::min<uint64_t>(at < start ? 0 : at - start, finish.size() - 1);
+    return std::max<int64_t>(finish[i][e], static_cast<int64_t>(at));
+  }
+};
+
+inline void configure_bank(throttle::EmulatorBank& bank, const ThrottleSettings& set) {
+  for (int e = 0; e < throttle::kEmulators; ++e) bank.emulator[e].configure(set.emu[e]);
+}
 
 // BENCH
 
@@ -297,6 +350,37 @@ class Bench {
       }
   }
 
+  // DETECTOR, LOCK AND SPILL INPUTS
+  // Levels driven in the next cycle; driver runs first in every cycle and may change them.
+  uint16_t choke_in = 0;
+  uint16_t error_in = 0;
+  bool eb_release_in = false;
+  bool spill_start_in = false;
+  bool spill_stop_in = false;
+  std::function<void(Bench&)> driver;
+  // Per cycle, the levels driven
+  std::vector<uint16_t> choke_trace;
+  std::vector<uint16_t> error_trace;
+  std::vector<uint8_t> release_trace;
+  std::vector<uint64_t> lock_commands;  // cycles in which a LOCK_RELEASE write completed
+  std::vector<uint64_t> calib_pulses;   // cycles with calib_pulse_o high
+  bool throttle_checks = false;         // release and special checks of the throttle tests
+
+  // Synchronized level of an input trace in a cycle
+  template <typename Trace>
+  auto seen(const Trace& trace, uint64_t at) const -> typename Trace::value_type {
+    if (at < throttle::kSyncCycles || at - throttle::kSyncCycles >= trace.size()) return 0;
+    return trace[at - throttle::kSyncCycles];
+  }
+
+  void configure_throttle(const ThrottleSettings& next);
+  // A committed change of throttle or spacing settings while stopped, applying from the cycle after the write
+  void commit_throttle(const ThrottleSettings& next, uint32_t spacing);
+  void lock_release_command() {
+    write(SGT_COMMAND, SGT_COMMAND_LOCK_RELEASE);
+    lock_commands.push_back(cycle - 1);
+  }
+
   // SINK
   double ready_probability = 1.0;
   std::vector<std::pair<uint64_t, uint64_t>> stalls;  // cycles [from, to) with TREADY low
@@ -357,6 +441,11 @@ class Bench {
     losses_.clear();
     lane_frames_.clear();
     released_beats_ = 0;
+    choke_in = 0;
+    error_in = 0;
+    eb_release_in = false;
+    spill_start_in = false;
+    spill_stop_in = false;
     for (int s = 0; s < kSources; ++s) phy_active[s] = false;
     settings = Settings{};  // every register returns to its reset value
     rst_low_ = true;
@@ -397,6 +486,7 @@ class Bench {
       write(SGT_PRESCALE(c), settings.cond[c].prescale);
       for (int k = 0; k < 4; ++k) write(SGT_CODE(c, k), settings.cond[c].code[k]);
     }
+    if (settings.write_throttle) configure_throttle(settings.throttle);
     write(SGT_COMMAND, SGT_COMMAND_COMMIT);
   }
 
@@ -485,6 +575,16 @@ class Bench {
   void check_counters(bool expect_flush_zero = true);
   void check_source_counters();
   void check_records();
+  void check_specials(size_t index, const ThrottleReplay& replay);
+  void build_replay(size_t index, ThrottleReplay* replay);
+  throttle::ReleaseView release_view(const ThrottleReplay& replay, const Run& run, uint64_t at) const;
+  bool release_possible(const ThrottleReplay& replay, const Run& run, uint64_t at) const;
+  std::string replay_describe(const ThrottleReplay& replay, const Run& run, uint64_t at) const;
+  std::vector<std::pair<uint64_t, uint64_t>> admitted_;  // slot cycle and latest admission cycle, last run checked
+  uint64_t throttle_drops_ = 0;
+  std::array<uint64_t, special::kTypes> specials_sent_{};
+  uint64_t emulator_either_ = 0;  // admissions the emulator projection bounds left to the strobe
+  std::array<uint32_t, throttle::kEmulators> emulator_peak_{};
   uint64_t model_outcome(int kind) const { return outcome_counts_[kind]; }
 
   std::vector<Run> runs_;
@@ -503,6 +603,7 @@ class Bench {
 
   // per strobe: expected record, window contents and reference source
   struct Expected {
+    bool valid = false;
     record::Fields fields;
     std::array<std::vector<record::Prim>, kSources> in_window;
     int ref_source;

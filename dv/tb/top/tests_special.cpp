@@ -1,0 +1,2 @@
+// Special trigger tests of the sgt_central bench.
+#include "top_bench.h"

@@ -1,0 +1,2 @@
+// Throttle tests of the sgt_central bench.
+#include "top_bench.h"
