@@ -1,0 +1,5 @@
+--top-module sgt_throttle_emu
+rtl/sgt_pkg.sv
+rtl/sgt_throttle_emu.sv
+dv/tb/emu/tb_emu.cpp
+dv/model/throttle_model.cpp
