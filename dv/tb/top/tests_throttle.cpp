@@ -1,2 +1,254 @@
 // Throttle tests of the sgt_central bench.
 #include "top_bench.h"
+
+namespace sgt_top {
+
+// Reference source 0 alone, with one accept-all condition, scripted primitives and the throttle set.
+Settings directed_start(Bench& bench, uint32_t latency, const ThrottleSettings& throttle_settings) {
+  Settings set;
+  set.preset = 0x1000;
+  set.latency = latency;
+  set.enable[0] = true;
+  set.cond[0].enable = true;
+  set.write_throttle = true;
+  set.throttle = throttle_settings;
+  bench.reset();
+  bench.throttle_checks = true;
+  bench.configure(set);
+  bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+  bench.make_script(0);
+  bench.run_start(set.preset);
+  bench.start_sources();
+  bench.script[0]->start_now();
+  return set;
+}
+
+// A reference at coarse time now + lead; returns the cycle of its slot.
+uint64_t directed_reference(Bench& bench, uint64_t lead, uint32_t latency) {
+  const uint64_t coarse = (bench.now + lead) & kCoarseMask;
+  bench.script[0]->add(coarse << 8, 0x100);
+  return bench.cycle + lead + latency;
+}
+
+void directed_check(Bench& bench) {
+  bench.drain();
+  traffic_verify(bench, false);
+}
+
+namespace {
+
+// Random choke and error toggling on all sixteen detectors, held at least two cycles
+void random_detectors(Bench& bench, double toggle_rate) {
+  std::uniform_real_distribution<double> unit(0, 1);
+  for (int d = 0; d < throttle::kDetectors; ++d) {
+    if (unit(bench.rng) < toggle_rate) bench.choke_in ^= static_cast<uint16_t>(1u << d);
+    if (unit(bench.rng) < toggle_rate / 4) bench.error_in ^= static_cast<uint16_t>(1u << d);
+  }
+}
+
+void reconcile(Bench& bench, uint32_t latency) {
+  TrafficOptions options;
+  options.latency = latency;
+  options.tweak = [&](Settings& set) {
+    set.write_throttle = true;
+    ThrottleSettings& t = set.throttle;
+    t.choke_enable = static_cast<uint16_t>(bench.rng() | 0x0101) & 0xF7EF;
+    t.error_enable = static_cast<uint16_t>(bench.rng() | 0x0202) & 0xEFF7;
+    t.autochoke_period = 60;
+    t.autochoke_high = 12;
+    t.autochoke_low = 4;
+    t.lock = true;
+    t.emu[0] = {4, 90};
+    t.emu[1] = {1, 25};
+    t.emu[2] = {16, 40};
+    t.emu[3] = {0, 1};
+    set.mark_high = 400;
+    set.mark_low = 200;
+  };
+  bench.throttle_checks = true;
+  bench.ready_probability = 0.85;
+  Settings set = traffic_start(bench, options);
+  bench.stalls = {{bench.cycle + 20000, bench.cycle + 26000}, {bench.cycle + 70000, bench.cycle + 80000}};
+  uint64_t next_release = bench.cycle + 50;
+  bench.driver = [&](Bench& b) {
+    random_detectors(b, 1.0 / 3000);
+    b.eb_release_in = b.cycle >= next_release && b.cycle < next_release + 2;
+    if (b.cycle == next_release + 2) next_release = b.cycle + 20 + draw(b.rng, 200);
+  };
+  bench.stimulus += ", random choke and error on 16 detectors (enables " + hex(set.throttle.choke_enable) + "/" +
+                    hex(set.throttle.error_enable) + "), autochoke 60/12/4, lock with random release, emulators "
+                    "4x90, 1x25, 16x40, TREADY 0.85 with long stalls, RECORD_MARKS 400/200, run start in traffic";
+  bench.run(50000);
+  set.preset = (set.preset + (uint64_t{1} << 28)) & kCoarseMask;
+  bench.set_preset(set.preset);
+  bench.run_start(set.preset);
+  for (int s = 0; s < kSources; ++s) {
+    bench.phy_now[s] = bench.now;
+    bench.phy[s]->resync();
+  }
+  bench.run(60000);
+  bench.driver = nullptr;
+  bench.choke_in = 0;
+  bench.error_in = 0;
+  bench.drain();
+  traffic_verify(bench, false);
+  for (int e = 0; e < 3; ++e)
+    bench.figure("emulator " + std::to_string(e) + " peak occupancy", bench.emulator_peak_[e],
+                 "<= D " + std::to_string(set.throttle.emu[e].depth));
+  for (int k : {sched::kEmulator, sched::kLock, sched::kError, sched::kChoke, sched::kAutochoke, sched::kBackpressure})
+    bench.figure(std::string("dead ") + sched::cause_name(k), static_cast<double>(bench.dead_[k]), "> 0, as the model");
+  bench.figure("admissions the emulator projection left to the strobe", static_cast<double>(bench.emulator_either_),
+               "as few as possible");
+  for (int k : {sched::kEmulator, sched::kLock, sched::kChoke, sched::kAutochoke})
+    if (bench.dead_[k] == 0)
+      bench.fail(bench.stimulus, std::string("deaths with cause ") + sched::cause_name(k) + " in the last run",
+                 "none in the model");
+  bench.pass();
+}
+
+void test_reconcile_192(Bench& bench) { reconcile(bench, 192); }
+void test_reconcile_9600(Bench& bench) { reconcile(bench, 9600); }
+
+// Choke seen the cycle before, at and after a slot
+void test_choke_edges(Bench& bench) {
+  ThrottleSettings t;
+  t.choke_enable = 0x0008;
+  const uint32_t latency = 400;
+  directed_start(bench, latency, t);
+  bench.stimulus = "reference source alone, L 400, choke 3 raised for 40 cycles to be seen 1 before, at and 1 after "
+                   "each of three slots";
+  std::vector<std::pair<uint64_t, uint64_t>> windows;
+  for (int k = 0; k < 3; ++k) {
+    const uint64_t slot = directed_reference(bench, 200 + 1000 * k, latency);
+    const uint64_t seen_at = slot - 1 + k;
+    windows.push_back({seen_at - throttle::kSyncCycles, seen_at - throttle::kSyncCycles + 40});
+  }
+  bench.driver = [windows](Bench& b) {
+    b.choke_in = 0;
+    for (const auto& w : windows)
+      if (b.cycle >= w.first && b.cycle < w.second) b.choke_in = 0x0008;
+  };
+  bench.run(4000);
+  directed_check(bench);
+  if (bench.dead_[sched::kChoke] == 0 || bench.accepted_ == 0)
+    bench.fail(bench.stimulus, "the model has both a choke death and a strobe", "not so");
+  bench.pass();
+}
+
+// D = 1: a drop with nothing pending, then a reservation right after it
+void test_emu_depth1(Bench& bench) {
+  ThrottleSettings t;
+  t.choke_enable = 0x0001;
+  t.emu[0] = {1, 300};
+  const uint32_t latency = 200;
+  directed_start(bench, latency, t);
+  bench.stimulus = "reference source alone, L 200, emulator 0 D 1 R 300, references 120 cycles apart, choke 0 "
+                   "over the second slot";
+  std::vector<uint64_t> slots;
+  for (int k = 0; k < 6; ++k) slots.push_back(directed_reference(bench, 100 + 120 * k, latency));
+  const uint64_t second = slots[1];
+  bench.driver = [second](Bench& b) {
+    b.choke_in = (b.cycle + throttle::kSyncCycles >= second - 2 && b.cycle + throttle::kSyncCycles < second + 3) ? 1 : 0;
+  };
+  bench.run(3000);
+  directed_check(bench);
+  if (bench.dead_[sched::kEmulator] == 0 || bench.dead_[sched::kChoke] == 0)
+    bench.fail(bench.stimulus, "the model has emulator and choke deaths", "not so");
+  bench.pass();
+}
+
+// Emulator and spacing settings committed with reservations pending
+void test_settings_pending(Bench& bench) {
+  TrafficOptions options;
+  options.latency = 9600;
+  options.tweak = [](Settings& set) {
+    set.write_throttle = true;
+    set.throttle.emu[0] = {8, 60};
+  };
+  bench.throttle_checks = true;
+  Settings set = traffic_start(bench, options);
+  bench.run(30000);
+  ThrottleSettings next = set.throttle;
+  next.emu[0] = {2, 200};
+  next.emu[1] = {1, 90};
+  bench.commit_throttle(next, 40);
+  bench.stimulus += ", emulators 8x60 then 2x200 and 1x90 with SPACING 8 then 40, committed with reservations pending";
+  bench.run(30000);
+  next.emu[0] = {0, 1};
+  next.emu[1] = {3, 30};
+  bench.commit_throttle(next, 6);
+  bench.stimulus += ", then 3x30 with SPACING 6";
+  bench.run(20000);
+  bench.drain();
+  traffic_verify(bench, false);
+  bench.pass();
+}
+
+// The lock released in a slot's own cycle, the cycle before and the cycle after
+void test_lock_slot(Bench& bench) {
+  ThrottleSettings t;
+  t.lock = true;
+  const uint32_t latency = 300;
+  directed_start(bench, latency, t);
+  bench.stimulus = "reference source alone, L 300, lock on, release pulses seen 1 before, at and 1 after slots";
+  std::vector<uint64_t> releases;
+  for (int k = 0; k < 6; ++k) {
+    const uint64_t slot = directed_reference(bench, 100 + 500 * k, latency);
+    releases.push_back(slot + (k % 3) - 1 - throttle::kSyncCycles);
+  }
+  bench.driver = [releases](Bench& b) {
+    b.eb_release_in = false;
+    for (uint64_t at : releases)
+      if (b.cycle >= at && b.cycle < at + 2) b.eb_release_in = true;
+  };
+  bench.run(4000);
+  bench.lock_release_command();
+  directed_check(bench);
+  if (bench.dead_[sched::kLock] == 0 || bench.accepted_ < 2)
+    bench.fail(bench.stimulus, "the model has lock deaths and strobes", "not so");
+  bench.pass();
+}
+
+// Reset in traffic with choke held; an access in the first cycle after reset, then a run with choke still held
+void test_reset_choke(Bench& bench) {
+  TrafficOptions options;
+  options.tweak = [](Settings& set) {
+    set.write_throttle = true;
+    set.throttle.choke_enable = 0xFFFF;
+  };
+  bench.throttle_checks = true;
+  traffic_start(bench, options);
+  bench.choke_in = 0x0040;
+  bench.run(20000);
+  bench.reset();
+  ApbResult enable = bench.apb(false, SGT_CHOKE_ENABLE);
+  if (enable.error || enable.data != 0)
+    bench.fail("reset in traffic with choke 6 held, read of CHOKE_ENABLE in the first cycle after reset",
+               "0 (reset value)", enable.error ? "PSLVERR" : hex(enable.data));
+  bench.choke_in = 0x0040;
+  options.cycles = 30000;
+  options.tweak = [](Settings& set) {
+    set.write_throttle = true;
+    set.throttle.choke_enable = 0x00BF;  // the held detector is disabled
+  };
+  traffic_start(bench, options);
+  bench.choke_in = 0x0040;
+  bench.stimulus += ", after a reset in traffic with choke 6 held and disabled";
+  bench.run(options.cycles);
+  bench.drain();
+  traffic_verify(bench, true);
+  bench.pass();
+}
+
+const TestRegistrar kThrottleTests({
+    {"reconcile_192", test_reconcile_192},
+    {"reconcile_9600", test_reconcile_9600},
+    {"choke_edges", test_choke_edges},
+    {"emu_depth1", test_emu_depth1},
+    {"settings_pending", test_settings_pending},
+    {"lock_slot", test_lock_slot},
+    {"reset_choke", test_reset_choke},
+});
+
+}  // namespace
+}  // namespace sgt_top

@@ -700,6 +700,9 @@ Settings traffic_start(Bench& bench, const TrafficOptions& options);
 void traffic_verify(Bench& bench, bool expect_no_drops);
 void traffic_check(Bench& bench, bool expect_no_drops);
 void traffic_run(Bench& bench, const TrafficOptions& options);
+Settings directed_start(Bench& bench, uint32_t latency, const ThrottleSettings& throttle_settings);
+uint64_t directed_reference(Bench& bench, uint64_t lead, uint32_t latency);
+void directed_check(Bench& bench);
 
 // TEST REGISTRY
 using TestFn = std::function<void(Bench&)>;
