@@ -34,7 +34,7 @@ int rank(unsigned type) {
 std::vector<uint64_t> periodic_offsets(const Periodic& periodic, uint64_t limit) {
   std::vector<uint64_t> offsets;
   if (periodic.period == 0) return offsets;
-  for (uint64_t offset = periodic.start; offset <= periodic.stop && offset < limit; offset += periodic.period)
+  for (uint64_t offset = periodic.start; offset < periodic.stop && offset < limit; offset += periodic.period)
     offsets.push_back(offset);
   return offsets;
 }
@@ -50,11 +50,11 @@ std::vector<SpillEdge> internal_spill(int64_t first_start, uint32_t period, uint
 }
 
 double random_mean(uint32_t threshold, uint64_t cycles) {
-  return static_cast<double>(threshold) / 4294967296.0 * static_cast<double>(cycles);
+  return static_cast<double>(threshold) / 4294967295.0 * static_cast<double>(cycles);
 }
 
 double random_sigma(uint32_t threshold, uint64_t cycles) {
-  const double p = static_cast<double>(threshold) / 4294967296.0;
+  const double p = static_cast<double>(threshold) / 4294967295.0;
   return std::sqrt(p * (1.0 - p) * static_cast<double>(cycles));
 }
 
