@@ -1,4 +1,5 @@
 rtl/sgt_pkg.sv
+rtl/sgt_ctrl_pkg.sv
 rtl/sgt_record_pkg.sv
 rtl/sgt_special_pkg.sv
 rtl/sgt_sram_model.sv
@@ -28,6 +29,7 @@ rtl/sgt_special_spill.sv
 rtl/sgt_special_streams.sv
 rtl/sgt_special.sv
 rtl/sgt_stats.sv
+rtl/sgt_ctrl_rt.sv
 rtl/sgt_ctrl.sv
 rtl/sgt_core.sv
 rtl/sgt_central.sv

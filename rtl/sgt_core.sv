@@ -1,6 +1,7 @@
 // Parameterized trigger core shared by the Central and Local builds.
 module sgt_core
   import sgt_pkg::*;
+  import sgt_ctrl_pkg::*;
 #(
     parameter int unsigned NUM_SOURCES = 16,
     parameter logic        LOCAL_BUILD = 1'b0
@@ -12,6 +13,9 @@ module sgt_core
     input  logic        [NUM_SOURCES-1:0]       link_valid_i,
     input  logic        [NUM_SOURCES-1:0]       link_ctrl_i,
     input  logic        [LINK_W-1:0]            link_data_i [NUM_SOURCES],
+    // accelerator inputs, asynchronous
+    input  logic                                spill_start_i,
+    input  logic                                spill_stop_i,
     // APB4
     input  logic                                psel_i,
     input  logic                                penable_i,
@@ -29,7 +33,8 @@ module sgt_core
     output logic                                m_axis_tlast_o,
     // distribution
     output logic                                strobe_o,
-    output logic        [NUM_LANES-1:0]         lane_o
+    output logic        [NUM_LANES-1:0]         lane_o,
+    output logic                                calib_pulse_o
 );
 
   // RESET AND RUN CONTROL
@@ -472,6 +477,51 @@ module sgt_core
   logic        [NUM_CONDITIONS-1:0] cond_stats_matched;
   logic        [NUM_CONDITIONS-1:0] cond_stats_accepted;
 
+  logic        [MAX_SOURCES-1:0]    cfg_choke_enable;
+  logic        [MAX_SOURCES-1:0]    cfg_error_enable;
+  logic        [PERIOD_W-1:0]       cfg_autochoke_period;
+  logic        [MARK_W-1:0]         cfg_autochoke_high;
+  logic        [MARK_W-1:0]         cfg_autochoke_low;
+  logic                             cfg_lock_enable;
+  logic        [EMU_DEPTH_W-1:0]    cfg_emu_depth [NUM_EMULATORS];
+  logic        [EMU_READOUT_W-1:0]  cfg_emu_readout [NUM_EMULATORS];
+  logic        [PERIOD_W-1:0]       cfg_periodic_period [NUM_PERIODIC];
+  logic        [31:0]               cfg_periodic_start [NUM_PERIODIC];
+  logic        [31:0]               cfg_periodic_stop [NUM_PERIODIC];
+  logic        [31:0]               cfg_random_threshold;
+  logic        [CALIB_OFFSET_W-1:0] cfg_calib_offset;
+  logic        [PERIOD_W-1:0]       cfg_calib_period;
+  logic                             cfg_spill_mode;
+  logic        [31:0]               cfg_spill_period;
+  logic        [31:0]               cfg_spill_length;
+  logic        [PERIOD_W-1:0]       cfg_scaler_period;
+  logic                             ctrl_lock_release;
+  logic                             ctrl_calibrate;
+  logic                             ctrl_scaler;
+
+  logic                             special_ctrl_spill_start;
+  logic                             special_ctrl_spill_stop;
+  logic                             special_ctrl_spill_active;
+  logic        [NUM_TYPE_CODES-1:0] special_stats_merged;
+  logic        [NUM_TYPE_CODES-1:0] special_stats_suppressed;
+
+  // Producers of these events are not in this build, so they are tied off here.
+  logic                             sched_stats_special;
+  trigger_type_e                    sched_stats_special_type;
+  logic                             sched_stats_special_drop;
+  logic                             sched_stats_flush;
+  logic        [FLUSH_COUNT_W-1:0]  sched_stats_flush_count [NUM_CONDITIONS];
+  logic        [FLUSH_COUNT_W-1:0]  sched_stats_flush_total;
+
+  assign sched_stats_special = 1'b0;
+  assign sched_stats_special_type = TYPE_PHYSICS;
+  assign sched_stats_special_drop = 1'b0;
+  assign sched_stats_flush = 1'b0;
+  assign sched_stats_flush_total = '0;
+  for (genvar c = 0; c < NUM_CONDITIONS; c++) begin : g_flush_tie
+    assign sched_stats_flush_count[c] = '0;
+  end
+
   sgt_ctrl #(
       .NUM_SOURCES(NUM_SOURCES),
       .LOCAL_BUILD(LOCAL_BUILD)
@@ -511,6 +561,30 @@ module sgt_core
       .cfg_spacing_o           (cfg_spacing),
       .cfg_high_mark_o         (cfg_high_mark),
       .cfg_low_mark_o          (cfg_low_mark),
+      .cfg_choke_enable_o      (cfg_choke_enable),
+      .cfg_error_enable_o      (cfg_error_enable),
+      .cfg_autochoke_period_o  (cfg_autochoke_period),
+      .cfg_autochoke_high_o    (cfg_autochoke_high),
+      .cfg_autochoke_low_o     (cfg_autochoke_low),
+      .cfg_lock_enable_o       (cfg_lock_enable),
+      .cfg_emu_depth_o         (cfg_emu_depth),
+      .cfg_emu_readout_o       (cfg_emu_readout),
+      .cfg_periodic_period_o   (cfg_periodic_period),
+      .cfg_periodic_start_o    (cfg_periodic_start),
+      .cfg_periodic_stop_o     (cfg_periodic_stop),
+      .cfg_random_threshold_o  (cfg_random_threshold),
+      .cfg_calib_offset_o      (cfg_calib_offset),
+      .cfg_calib_period_o      (cfg_calib_period),
+      .cfg_spill_mode_o        (cfg_spill_mode),
+      .cfg_spill_period_o      (cfg_spill_period),
+      .cfg_spill_length_o      (cfg_spill_length),
+      .cfg_scaler_period_o     (cfg_scaler_period),
+      .ctrl_lock_release_o     (ctrl_lock_release),
+      .ctrl_calibrate_o        (ctrl_calibrate),
+      .ctrl_scaler_o           (ctrl_scaler),
+      .special_ctrl_spill_start_i(special_ctrl_spill_start),
+      .special_ctrl_spill_stop_i(special_ctrl_spill_stop),
+      .special_ctrl_spill_active_i(special_ctrl_spill_active),
       .status_late_i           (horizon_merge_late),
       .status_link_down_i      (rx_ctrl_link_down),
       .status_watermark_valid_i(fifo_watermark_valid),
@@ -548,9 +622,60 @@ module sgt_core
       .sched_stats_accepted_i   (sched_ctrl_accepted),
       .sched_stats_strobe_i     (sched_ctrl_strobe),
       .record_stats_record_i    (record_ctrl_record),
+      .sched_stats_special_i    (sched_stats_special),
+      .sched_stats_special_type_i(sched_stats_special_type),
+      .sched_stats_special_drop_i(sched_stats_special_drop),
+      .special_stats_merged_i   (special_stats_merged),
+      .special_stats_suppressed_i(special_stats_suppressed),
+      .sched_stats_flush_i      (sched_stats_flush),
+      .sched_stats_flush_count_i(sched_stats_flush_count),
+      .sched_stats_flush_total_i(sched_stats_flush_total),
       .ctrl_stats_addr_i        (ctrl_stats_addr),
       .stats_ctrl_data_o        (stats_ctrl_data),
       .stats_ctrl_hit_o         (stats_ctrl_hit)
+  );
+
+  // SPECIAL TRIGGERS
+  // The scheduler does not place specials or claim calibrations in this build yet, and the throttle
+  // is not built, so those inputs are tied off and the requests stay pending.
+  logic          special_sched_req;
+  trigger_type_e special_sched_type;
+  logic          special_sched_calib_req;
+
+  sgt_special u_special (
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_n),
+      .run_start_i                (run_start),
+      .now_i                      (now),
+      .spill_start_i              (spill_start_i),
+      .spill_stop_i               (spill_stop_i),
+      .cfg_periodic_period_i      (cfg_periodic_period),
+      .cfg_periodic_start_i       (cfg_periodic_start),
+      .cfg_periodic_stop_i        (cfg_periodic_stop),
+      .cfg_random_threshold_i     (cfg_random_threshold),
+      .cfg_calib_offset_i         (cfg_calib_offset),
+      .cfg_calib_period_i         (cfg_calib_period),
+      .cfg_spill_mode_i           (cfg_spill_mode),
+      .cfg_spill_period_i         (cfg_spill_period),
+      .cfg_spill_length_i         (cfg_spill_length),
+      .cfg_scaler_period_i        (cfg_scaler_period),
+      .ctrl_calibrate_i           (ctrl_calibrate),
+      .ctrl_scaler_i              (ctrl_scaler),
+      .throttle_special_choke_i   (1'b0),
+      .throttle_special_error_i   (1'b0),
+      .special_sched_req_o        (special_sched_req),
+      .special_sched_type_o       (special_sched_type),
+      .sched_special_place_i      (1'b0),
+      .special_sched_calib_req_o  (special_sched_calib_req),
+      .sched_special_calib_claim_i(1'b0),
+      .sched_special_calib_slot_i ('0),
+      .sched_special_calib_busy_i (1'b0),
+      .calib_pulse_o              (calib_pulse_o),
+      .special_ctrl_spill_start_o (special_ctrl_spill_start),
+      .special_ctrl_spill_stop_o  (special_ctrl_spill_stop),
+      .special_ctrl_spill_active_o(special_ctrl_spill_active),
+      .special_stats_merged_o     (special_stats_merged),
+      .special_stats_suppressed_o (special_stats_suppressed)
   );
 
 endmodule
