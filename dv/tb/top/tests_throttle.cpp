@@ -9,6 +9,7 @@ Settings directed_start(Bench& bench, uint32_t latency, const ThrottleSettings& 
   set.preset = 0x1000;
   set.latency = latency;
   set.enable[0] = true;
+  set.link_timeout = 0xFFFFFF;  // the other links stay silent
   set.cond[0].enable = true;
   set.write_throttle = true;
   set.throttle = throttle_settings;
