@@ -1,6 +1,8 @@
 # Suir-GT build and check targets.
 SHELL       := /bin/bash
 JOBS        ?= 2
+# Test and planted-fault runs use every core unless JOBS is given.
+RUN_JOBS    := $(if $(filter file,$(origin JOBS)),$(shell nproc),$(JOBS))
 BUILD       := build
 CENTRAL_F   := rtl/sgt_central.f
 VERILATOR   ?= verilator
@@ -13,7 +15,7 @@ VFLAGS_SIM  := --cc --exe --build --assert --timing -O2 --x-assign unique --x-in
 all: check
 
 check:
-	bash syn/check.sh
+	JOBS=$(RUN_JOBS) bash syn/check.sh
 
 lint:
 	bash syn/lint.sh
@@ -22,7 +24,7 @@ elab:
 	bash syn/elab.sh
 
 test:
-	bash dv/run_tests.sh
+	JOBS=$(RUN_JOBS) bash dv/run_tests.sh
 
 # One Verilator bench: dv/tb/$(BENCH)/bench.f names its top, RTL lists, checkers and C++ files.
 bench:
@@ -33,7 +35,7 @@ model:
 	bash dv/formal/run_model.sh
 
 mutants:
-	bash dv/mutants/run_mutants.sh
+	JOBS=$(RUN_JOBS) bash dv/mutants/run_mutants.sh
 
 synth:
 	bash syn/synth.sh

@@ -57,6 +57,19 @@ a fixed seed string in counter mode, so the draw does not depend on the host.
 The draw is made once. ``draw.py`` refuses to overwrite an existing table, and later draws only add
 rows. A row leaves the table only when its fault does not build or its line is gone.
 
+A new unit adds its share with ``--add CLASS COUNT``, once per class. With ``--files`` followed by the
+unit's file names (``sgt_throttle.sv``) the rows are drawn from those files only, so the share lands on
+the new unit and not on lines elsewhere. The random source of such a draw is seeded with the number of
+the first new row and the sorted file names, so the same call on the same table draws the same rows.
+Lines whose old text is already in the table are not drawn again. The new rows name the bench and test
+of their unit, or the top bench, and are then set by hand to the test that should catch them. We draw
+about two control and two data rows per unit file of substance.
+
+.. code-block:: sh
+
+   python3 dv/mutants/draw.py --add control 2 --files sgt_throttle.sv
+   python3 dv/mutants/draw.py --add data 2 --files sgt_throttle.sv
+
 Table columns
 -------------
 
@@ -91,8 +104,14 @@ Running
 regardless of that list. For each row the script copies ``rtl/``, ``dv/``, ``sw/``, ``syn/`` and the
 ``Makefile`` into ``build/mutants/<id>/``, checks that the old text is still on its line, applies the
 change, builds the row's bench there and runs the test with the seed of its first line in
-``dv/tests.list``. Rows run in parallel, ``JOBS`` at a time (4 by default). Each named test is first
-run on the unchanged RTL, and a kill counts only when that run passes.
+``dv/tests.list``. Each named test is first run on the unchanged RTL, and a kill counts only when that
+run passes.
+
+The unchanged runs and the rows share one pool of ``JOBS`` processes (all cores by default), and rows
+of the bench with the most rows start first. When ``ccache`` is installed the bench builds go through
+it with the cache in ``build/ccache``, so the C++ files that a fault leaves unchanged are compiled once.
+``make check`` starts the planted faults beside lint, elab and test, and prints their results after the
+tests.
 
 .. list-table::
    :header-rows: 1

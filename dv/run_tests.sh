@@ -1,53 +1,121 @@
 #!/usr/bin/env bash
-# Builds every bench named in dv/tests.list, runs its tests and prints one line per test.
+# Builds the benches named in dv/tests.list in parallel, then runs the tests on every core.
 set -u
 cd "$(dirname "$0")/.."
+root=$PWD
 list=dv/tests.list
 known=dv/known_issues.list
-jobs=${JOBS:-2}
-passed=0
-failed=0
-known_failed=0
-declare -A built
+jobs=${JOBS:-$(nproc)}
+limit=${TEST_TIMEOUT:-600}
+out=build/tests
+times=build/test_times.tsv
 
 is_known() {
-  grep -qE "^$1[[:space:]]+$2[[:space:]]" "$known" 2>/dev/null
+  grep -qE "^$1[[:space:]]+$2[[:space:]]" "$root/$known" 2>/dev/null
 }
 
-while read -r bench test seed args; do
-  case "$bench" in ''|\#*) continue ;; esac
-  if [ -n "${BENCHES:-}" ] && ! grep -qw "$bench" <<<"$BENCHES"; then
-    continue
+# ONE BENCH
+build_bench() {
+  local bench=$1 threads=$2
+  if make -s bench BENCH="$bench" JOBS="$threads" >"build/bench_$bench.log" 2>&1; then
+    echo ok >"$out/bench_$bench"
+  else
+    echo fail >"$out/bench_$bench"
   fi
-  if [ -z "${built[$bench]:-}" ]; then
-    if make -s bench BENCH="$bench" JOBS="$jobs" >"build/bench_$bench.log" 2>&1; then
-      built[$bench]=ok
-    else
-      built[$bench]=fail
-      echo "build of bench $bench failed, see build/bench_$bench.log"
-    fi
-  fi
-  log="build/tb_$bench/$test.$seed.log"
-  if [ "${built[$bench]}" = ok ]; then
-    timeout 600 "build/tb_$bench/Vtb" "+test=$test" "+seed=$seed" "+verilator+seed+$seed" \
+}
+
+# ONE TEST
+# The result file holds the verdict line and the wall time; the same line goes to the terminal.
+run_one() {
+  local index=$1 bench test seed args
+  read -r bench test seed args < <(sed -n "${index}p" "$out/lines")
+  local log="build/tb_$bench/$test.$seed.log" rc start elapsed line
+  start=$(date +%s)
+  if [ "$(cat "$out/bench_$bench" 2>/dev/null)" = ok ]; then
+    timeout "$limit" "build/tb_$bench/Vtb" "+test=$test" "+seed=$seed" "+verilator+seed+$seed" \
       "+verilator+rand+reset+2" $args >"$log" 2>&1
     rc=$?
   else
     rc=99
+    echo "bench $bench did not build, see build/bench_$bench.log" >"$log"
   fi
+  elapsed=$(($(date +%s) - start))
   if [ $rc -eq 0 ] && grep -q "^PASS" "$log"; then
-    passed=$((passed + 1))
-    echo "PASS $bench $test seed=$seed"
+    if is_known "$bench" "$test"; then
+      line="PASS $bench $test seed=$seed (listed known issue now passes, remove its line)"
+    else
+      line="PASS $bench $test seed=$seed"
+    fi
   elif is_known "$bench" "$test"; then
-    known_failed=$((known_failed + 1))
-    echo "KNOWN $bench $test seed=$seed (listed known issue, rc=$rc)"
+    line="KNOWN $bench $test seed=$seed (listed known issue, rc=$rc)"
   else
-    failed=$((failed + 1))
-    echo "FAIL $bench $test seed=$seed (rc=$rc, log $log)"
-    tail -n 5 "$log" 2>/dev/null | sed 's/^/  /'
+    [ $rc -eq 124 ] && rc="124, time-out after $limit s"
+    line="FAIL $bench $test seed=$seed (rc=$rc, log $log)"$'\n'"$(tail -n 5 "$log" 2>/dev/null | sed 's/^/  /')"
   fi
-done <"$list"
+  printf '%s\t%s\t%s\t%s\n' "$bench" "$test" "$seed" "$elapsed" >"$out/$index.time"
+  printf '%s\n' "$line" >"$out/$index.result"
+  printf '%s\n' "$line"
+}
 
+case "${1:-}" in
+  --build)
+    build_bench "$2" "$3"
+    exit 0
+    ;;
+  --one)
+    run_one "$2"
+    exit 0
+    ;;
+esac
+
+# SELECTION
+rm -rf "$out"
+mkdir -p "$out"
+awk '$1 !~ /^#/ && NF >= 3' "$list" | while read -r bench test seed args; do
+  if [ -n "${BENCHES:-}" ] && ! grep -qw "$bench" <<<"$BENCHES"; then
+    continue
+  fi
+  echo "$bench $test $seed $args"
+done >"$out/lines"
+count=$(wc -l <"$out/lines")
+benches=$(awk '{ print $1 }' "$out/lines" | sort -u)
+bench_count=$(wc -w <<<"$benches")
+
+# BUILDS
+# The benches build side by side and share the cores between them.
+if [ "$bench_count" -gt 0 ]; then
+  threads=$(((jobs + bench_count - 1) / bench_count))
+  printf '%s\n' $benches | xargs -P "$bench_count" -I{} bash "$0" --build {} "$threads"
+fi
+for bench in $benches; do
+  [ "$(cat "$out/bench_$bench")" = ok ] || echo "build of bench $bench failed, see build/bench_$bench.log"
+done
+
+# RUNS
+# Tests start longest first by the times of the previous run, so that a long one does not start last.
+awk -F'\t' 'FILENAME == ARGV[1] { time[$1 " " $2 " " $3] = $4; next }
+  { key = $1 " " $2 " " $3; print (key in time ? time[key] : 100000), FNR }' \
+  <(cat "$times" 2>/dev/null) "$out/lines" | sort -k1,1nr -k2,2n | awk '{ print $2 }' >"$out/order"
+xargs -P "$jobs" -I{} bash "$0" --one {} <"$out/order"
+
+# RESULTS
+passed=0
+failed=0
+known_failed=0
+for index in $(seq 1 "$count"); do
+  result=$(head -n 1 "$out/$index.result" 2>/dev/null || echo "FAIL line $index (no result)")
+  case "$result" in
+    PASS*) passed=$((passed + 1)) ;;
+    KNOWN*) known_failed=$((known_failed + 1)) ;;
+    *) failed=$((failed + 1)) ;;
+  esac
+done
+# Times of tests outside this run are kept for the next ordering.
+awk -F'\t' 'FILENAME == ARGV[1] { seen[$1 " " $2 " " $3] = 1; print; next } !(($1 " " $2 " " $3) in seen)' \
+  <(cat "$out"/*.time 2>/dev/null) <(cat "$times" 2>/dev/null) | sort -t$'\t' -k4,4nr >"$times.new"
+mv "$times.new" "$times"
+echo "slowest tests (seconds):"
+cat "$out"/*.time 2>/dev/null | sort -t$'\t' -k4,4nr | head -n 5 | awk -F'\t' '{ printf "  %5d %s %s seed=%s\n", $4, $1, $2, $3 }'
 echo "known issues failing: $known_failed"
 echo "test: $passed passed, $failed failed"
 [ $failed -eq 0 ]

@@ -7,9 +7,19 @@ table=dv/mutants/mutants.tsv
 units=dv/mutants/ci_units.txt
 waivers=dv/mutants/waivers.tsv
 work=build/mutants
-jobs=${JOBS:-4}
+jobs=${JOBS:-$(nproc)}
 limit=${MUTANT_TIMEOUT:-900}
 max_waivers=2
+
+# COMPILER CACHE
+# A planted fault changes one module, so most C++ files of its bench match the unchanged build and come
+# from the cache. Paths below the tree are hashed relative to it, so every copy shares the entries.
+if command -v ccache >/dev/null 2>&1; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=$root/build/ccache
+  export CCACHE_BASEDIR=$root
+  export CCACHE_NOHASHDIR=1
+fi
 
 # ROW ACCESS
 row_field() {
@@ -158,14 +168,20 @@ if [ "$waiver_count" -gt $max_waivers ]; then
 fi
 
 # RUNS
+# The unchanged runs and the planted faults share one pool. Rows of the bench with the most rows go
+# first, since that bench is the largest build in practice and its rows form the long tail otherwise.
 export MUTANT_IDS="$selected"
-benches=$(for id in $selected; do row_field "$id" 8; done | sort -u)
-if [ -n "$benches" ]; then
-  printf '%s\n' $benches | xargs -P "$jobs" -I{} bash "$0" --base {}
-fi
-if [ -n "$selected" ]; then
-  printf '%s\n' $selected | xargs -P "$jobs" -I{} bash "$0" --one {}
-fi
+benches=$(for id in $selected; do row_field "$id" 8; done | sort | uniq -c | sort -k1,1nr | awk '{ print $2 }')
+{
+  for bench in $benches; do
+    echo "--base $bench"
+  done
+  for bench in $benches; do
+    for id in $selected; do
+      [ "$(row_field "$id" 8)" = "$bench" ] && echo "--one $id"
+    done
+  done
+} | xargs -P "$jobs" -L 1 bash "$0"
 
 # RESULTS
 passed=0
