@@ -120,7 +120,8 @@ final XOR 0xFFFFFFFF). It covers the data of every word from the header through 
 each word taken least significant byte first. The ctrl flag is not covered.
 
 A source must close a frame within 32 cycles of its header, send a heartbeat frame after at most 32 idle
-cycles, and give in each heartbeat its watermark as of the cycle the heartbeat is sent. The watermark W
+cycles, and give in each heartbeat its watermark as of the cycle the heartbeat is sent. While primitives
+wait, a source fills each frame up to 14 primitives and starts the next frame right after the trailer. The watermark W
 promises that every later primitive of that source has time >= W. Equal times may follow, so a primitive
 at time t alone promises only W = t.
 
@@ -198,9 +199,11 @@ The state is sticky. A late source is left out of the horizon and flagged. It re
 committed after the declaration and its watermark is valid and later than the merge frontier. Its entries
 older than the frontier minus the half-width are then discarded and counted.
 
-LATE_TIMEOUT must cover the source's arrival skew plus the worst watermark lag of a healthy source: 32
-idle cycles, a frame of 32 cycles and the backlog of a 64-primitive burst (about 150 cycles in all).
-Values below 192 are refused.
+LATE_TIMEOUT must cover the source's arrival skew plus the worst watermark lag of a healthy source. A
+64-primitive burst on top of a 10 MHz load keeps the watermark up to 145 cycles behind with one primitive
+per cycle and up to 166 cycles when the 64 share one time stamp. Values below 192 are refused, which
+covers one such burst in flight. A source that can start a second burst before the first has left needs
+a larger value, since the carrying times add up.
 
 The merge frontier is the time of the next reference to be started. When the reference source has no
 committed reference, it is the smaller of the reference source's watermark and the horizon, and when

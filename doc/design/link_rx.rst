@@ -142,3 +142,73 @@ expectation, link-down, the idle counter and the watermark copy, as a reset does
 the cycle of run start. The word on the link inputs in that cycle is dropped, and the word of the next
 cycle is the first one parsed, in hunting. Frames stamped in the previous time base then fail the
 range check.
+
+Burst lag
+---------
+
+A burst of 64 primitives on top of the 10 MHz load holds its source's watermark back for as long as the
+link needs to carry it. We measured each step of that lag for the three burst shapes of the tests, with
+the source sending full frames back to back while primitives wait. The link floor is 2 x 64 data words
+plus 4 framing words for each of the 5 frames, 148 cycles. The link figures are over 24 isolated bursts
+(mean and worst), and the decision steps are fixed pipeline figures from the unit benches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 14 14 18
+
+   * - Step (cycles)
+     - Link rate
+     - One per cycle
+     - One time stamp
+     - Measured by
+   * - First burst primitive to the trailer of its last frame
+     - 192 / 204
+     - 182 / 197
+     - 158 / 161
+     - ``frontend burst_lag``
+   * - Good trailer on the link to the committed watermark
+     - 5
+     - 5
+     - 5
+     - ``frontend burst_lag``
+   * - Coarse time of a burst primitive to the watermark passing it
+     - 68 / 81
+     - 129 / 145
+     - 163 / 166
+     - ``frontend burst_lag``
+   * - Watermark to horizon (frontier and discard only)
+     - 3
+     - 3
+     - 3
+     - horizon stages
+   * - Commit pulse to the reference's decision at the condition output
+     - 7
+     - 7
+     - 7
+     - ``decision backlog``
+   * - References queued ahead of the last one, one start per cycle
+     - up to 14
+     - up to 14
+     - 63
+     - merge start rate
+   * - Decision to admission
+     - 1
+     - 1
+     - 1
+     - scheduler stages
+
+A reference at L = 192 must be admitted by coarse time + 183, since admission sees a slot within 8
+cycles as late. The link-rate and one-per-cycle shapes fit, with about 80 and 17 cycles to spare. The
+burst that shares one time stamp does not fit. Its watermark lag of 166 cycles is 13 above the link
+floor plus the receiver (153), and its 64 references then start one per cycle, so the last is admitted
+about 236 cycles after its coarse time. Even a link that carried the burst at its floor would leave the last
+reference at about 223 cycles. Two bursts that overlap on one source add their carrying times, about
+296 cycles for 128 primitives at the floor, which no design can hide at L = 192. In ``top bursts`` 3 of
+59 bursts start before the previous burst of their source has left the link. With the same seed and
+those three bursts left out (``top bursts_apart``) no reference dies late.
+
+We keep the limit of 14 primitives per frame. A 64-word frame of 30 primitives carries 64 primitives in
+140 cycles instead of 148, but a primitive at the start of a frame waits for the whole frame, so the lag
+of the one-per-cycle shape rises from about 92 to 98 cycles of link time, and the FIFO rollback and the
+late-timeout bound grow with the frame.
+

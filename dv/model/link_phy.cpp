@@ -89,31 +89,50 @@ void LinkPhy::generate(uint64_t now) {
   std::poisson_distribution<int> poisson(config_.rate);
   unsigned count = config_.rate > 0 ? static_cast<unsigned>(poisson(rng_)) : 0;
   unsigned equal = 0;
-  if (config_.burst_probability > 0 && std::uniform_real_distribution<double>(0, 1)(rng_) < config_.burst_probability) {
-    if (config_.burst_spread)
+  unsigned burst = 0;
+  bool fire = burst_request_;
+  burst_request_ = false;
+  if (config_.burst_probability > 0 && std::uniform_real_distribution<double>(0, 1)(rng_) < config_.burst_probability)
+    fire = true;
+  if (fire && config_.burst_apart && !burst_sent_ && !burst_times_.empty()) fire = false;
+  if (fire) {
+    ++bursts;
+    if (!burst_sent_ && !burst_times_.empty()) ++bursts_overlapping;
+    burst_times_.clear();
+    burst_sent_ = false;
+    if (config_.burst_spread) {
       burst_left_ += config_.burst_length;
-    else if (config_.burst_equal)
+      burst_credit_ = 1.0;
+    } else if (config_.burst_equal) {
       equal = config_.burst_length;
-    else
-      count += config_.burst_length;
+    } else {
+      burst = config_.burst_length;
+    }
   }
   if (burst_left_ > 0) {
-    ++count;
-    --burst_left_;
+    burst_credit_ = std::min(burst_credit_ + config_.burst_rate, 1.0 + config_.burst_rate);
+    if (burst_credit_ >= 1.0) {
+      burst_credit_ -= 1.0;
+      ++burst;
+      --burst_left_;
+    }
   }
-  std::vector<uint64_t> fine;
-  for (unsigned i = 0; i < count; ++i) fine.push_back(draw(256));
+  std::vector<std::pair<uint64_t, bool>> fine;
+  for (unsigned i = 0; i < count; ++i) fine.push_back({draw(256), false});
+  for (unsigned i = 0; i < burst; ++i) fine.push_back({draw(256), true});
   const uint64_t equal_fine = equal > 0 ? draw(256) : 256;
-  fine.insert(fine.end(), equal, equal_fine);
+  fine.insert(fine.end(), equal, {equal_fine, true});
   std::sort(fine.begin(), fine.end());
-  count += equal;
+  count += burst + equal;
   for (unsigned i = 0; i < count; ++i) {
     PhyPrim prim;
-    prim.time = coarse_time(now) + fine[i];
-    if (i > 0 && fine[i] != equal_fine &&
+    prim.time = coarse_time(now) + fine[i].first;
+    if (i > 0 && !(equal > 0 && fine[i].first == equal_fine) &&
         std::uniform_real_distribution<double>(0, 1)(rng_) < config_.equal_time_probability)
       prim.time = pending_.back().time;
     prim.payload = static_cast<uint16_t>(draw(1u << 16));
+    prim.burst = fine[i].second;
+    if (prim.burst) burst_times_.push_back(prim.time);
     pending_.push_back(prim);
   }
 }
@@ -244,6 +263,7 @@ void LinkPhy::start_frame(uint64_t now) {
   }
 
   crc_words_.clear();
+  frame_words_ = 0;
   lazy_ = std::uniform_real_distribution<double>(0, 1)(rng_) < config_.lazy_watermark;
   ++frames;
 }
@@ -274,8 +294,21 @@ PhyWord LinkPhy::emit(uint64_t now) {
     start_frame(now);
   }
 
+  // A clean frame takes the primitives that became ready while it was sent, up to the primitive and
+  // word limits, so a backlog leaves in full frames.
+  const bool clean_frame = frame_fault_ == PhyFault::None || frame_fault_ == PhyFault::SeqSkip;
+  if (script_.front().token == Token::HeartbeatCtrl && clean_frame && !pending_.empty() &&
+      frame_prims_.size() < config_.max_prims && frame_words_ + static_cast<unsigned>(script_.size()) + 2 <= kFrameCycles) {
+    frame_prims_.push_back(pending_.front());
+    pending_.pop_front();
+    const unsigned index = static_cast<unsigned>(frame_prims_.size() - 1);
+    script_.push_front({Token::WordB, index, false, 0});
+    script_.push_front({Token::WordA, index, false, 0});
+  }
+
   Step step = script_.front();
   script_.pop_front();
+  ++frame_words_;
   word.valid = step.token != Token::Idle;
   word.ctrl = step.ctrl;
   const bool clean = frame_fault_ == PhyFault::None || frame_fault_ == PhyFault::SeqSkip;
@@ -326,6 +359,14 @@ PhyWord LinkPhy::emit(uint64_t now) {
     case Token::Trailer:
       word.data = link_crc32(crc_words_);
       if (frame_fault_ == PhyFault::Crc) word.data ^= 1u << draw(32);
+      if (clean && !burst_sent_ && burst_left_ == 0 && !burst_times_.empty()) {
+        bool pending_burst = false;
+        for (const PhyPrim& prim : pending_) pending_burst = pending_burst || prim.burst;
+        if (!pending_burst) {
+          burst_sent_ = true;
+          burst_trailer_now_ = now;
+        }
+      }
       if (clean) {
         uint64_t high = frame_watermark_;
         if (!frame_prims_.empty()) high = time_max(high, frame_prims_.back().time);

@@ -47,6 +47,8 @@ struct PhyConfig {
   unsigned burst_length = 64;
   bool burst_spread = false;  // burst primitives one per cycle instead of all in one cycle
   bool burst_equal = false;   // burst primitives in one cycle all at one time
+  double burst_rate = 1.0;    // primitives per cycle of a spread burst, 14 / 32 is the link's own rate
+  bool burst_apart = false;   // no burst starts before the previous one has been sent
   double equal_time_probability = 0.05;
   double idle_in_frame = 0;  // per word, within the 32-cycle frame limit
   double lazy_watermark = 0;
@@ -62,6 +64,7 @@ struct PhyConfig {
 struct PhyPrim {
   uint64_t time = 0;
   uint16_t payload = 0;
+  bool burst = false;  // part of a burst, for lag figures
 };
 
 class LinkPhy {
@@ -73,6 +76,13 @@ class LinkPhy {
 
   // The fault applies to the next frame that starts.
   void inject(PhyFault fault, unsigned argument = 0);
+  // A burst of the configured shape starts on the next tick.
+  void start_burst() { burst_request_ = true; }
+  // Times of the last burst's primitives, and the cycle whose trailer committed its last primitive.
+  const std::vector<uint64_t>& burst_times() const { return burst_times_; }
+  bool burst_sent() const { return burst_sent_; }
+  uint64_t burst_trailer_now() const { return burst_trailer_now_; }
+
   // No frames and no primitives for this many cycles after the current frame.
   void silence(unsigned cycles);
   // Drop the frame in progress and everything queued, and start a frame on the next tick.
@@ -96,6 +106,8 @@ class LinkPhy {
 
   uint64_t frames = 0;
   uint64_t primitives_sent = 0;
+  uint64_t bursts = 0;
+  uint64_t bursts_overlapping = 0;  // started before the previous burst's last frame was sent
   uint64_t fault_count[static_cast<unsigned>(PhyFault::Count)] = {};
 
   // Words of one frame, for fixed examples.
@@ -129,12 +141,19 @@ class LinkPhy {
   std::vector<uint32_t> crc_words_;
   PhyFault frame_fault_ = PhyFault::None;
   uint64_t frame_watermark_ = 0;
+  unsigned frame_words_ = 0;  // words and idle cycles of the open frame so far
   bool lazy_ = false;
 
   uint16_t seq_ = 0;
   unsigned idle_cycles_ = 0;
   unsigned silence_left_ = 0;
   unsigned burst_left_ = 0;
+  double burst_credit_ = 0;
+  bool burst_request_ = false;
+  std::vector<uint64_t> burst_times_;
+  bool burst_sent_ = false;
+  bool burst_in_frame_ = false;
+  uint64_t burst_trailer_now_ = 0;
   unsigned silence_queued_ = 0;
   bool force_start_ = false;
   bool good_valid_ = false;

@@ -763,6 +763,90 @@ void test_clean_burst(Bench& bench) {
   bench.pass();
 }
 
+// Isolated bursts of 64 on top of the 10 MHz load, in the three shapes, with the lag of each step up to the
+// committed watermark. The link needs at least 2 x 64 + 4 x 5 = 148 cycles for 64 primitives in frames of 14,
+// and the watermark follows a good trailer by the receiver's four stages and the FIFO's register.
+void test_burst_lag(Bench& bench) {
+  constexpr unsigned kBursts = 24;
+  constexpr uint64_t kLinkFloor = 2 * 64 + 4 * 5;
+  constexpr uint64_t kTrailerToWatermark = 5;
+  struct Shape {
+    const char* name;
+    bool spread;
+    bool equal;
+    double rate;
+  };
+  const Shape shapes[] = {{"link rate", true, false, 14.0 / 32.0},
+                          {"one per cycle", true, false, 1.0},
+                          {"one time stamp", false, true, 1.0}};
+  FrontConfig config;
+  bench.configure(config);
+  for (const Shape& shape : shapes) {
+    PhyConfig link = link_config(bench, 10.0 / 96.0);
+    link.burst_spread = shape.spread;
+    link.burst_equal = shape.equal;
+    link.burst_rate = shape.rate;
+    link.equal_time_probability = 0;  // the watermark then passes the last burst time at that frame's commit
+    start(bench, link, random_preset(bench));
+    bench.pop_probability = 1.0;
+    uint64_t link_worst = 0, link_sum = 0, lag_worst = 0, lag_sum = 0;
+    for (unsigned b = 0; b < kBursts; ++b) {
+      bench.run(1500 + bench.rng() % 500);
+      bench.phy->start_burst();
+      bench.step();
+      const std::vector<uint64_t>& times = bench.phy->burst_times();
+      if (times.empty()) bench.failure("stimulus intent", "a burst started", "no burst primitive");
+      std::vector<bool> covered;
+      size_t done = 0;
+      uint64_t burst_lag = 0;
+      uint64_t watermark_at = 0;
+      const uint64_t start_now = times.front() >> 8;
+      for (uint64_t guard = 0; done < 64 || watermark_at == 0; ++guard) {
+        if (guard > 4000) bench.failure(std::string("burst ") + std::to_string(b) + " of " + shape.name,
+                                        "every burst primitive below the watermark within 4000 cycles", "not yet");
+        if (times.size() > 64) bench.failure("stimulus intent", "64 burst primitives", std::to_string(times.size()));
+        covered.resize(times.size(), false);
+        const uint64_t watermark = bench.top->watermark_o;
+        const bool valid = bench.top->watermark_valid_o;
+        for (size_t i = 0; i < times.size() && valid; ++i)
+          if (!covered[i] && time_diff(watermark, times[i]) > 0) {
+            covered[i] = true;
+            ++done;
+            burst_lag = std::max(burst_lag, ((bench.now - (times[i] >> 8)) & kCoarseMask));
+          }
+        if (valid && watermark_at == 0 && bench.phy->burst_sent() && times.size() == 64 &&
+            time_diff(watermark, times.back()) > 0) {
+          watermark_at = bench.now;
+          const uint64_t carry = (bench.phy->burst_trailer_now() - start_now) & kCoarseMask;
+          const uint64_t commit = (bench.now - bench.phy->burst_trailer_now()) & kCoarseMask;
+          if (carry < kLinkFloor)
+            bench.failure(std::string("burst of ") + shape.name, "link carry time >= " + std::to_string(kLinkFloor),
+                          std::to_string(carry));
+          if (commit != kTrailerToWatermark)
+            bench.failure(std::string("burst of ") + shape.name,
+                          "watermark " + std::to_string(kTrailerToWatermark) + " cycles after the trailer",
+                          std::to_string(commit) + " cycles");
+          link_worst = std::max(link_worst, carry);
+          link_sum += carry;
+        }
+        bench.step();
+      }
+      lag_worst = std::max(lag_worst, burst_lag);
+      lag_sum += burst_lag;
+    }
+    std::printf("FIGURE link carry time of a burst of 64, %s (cycles) = %.1f mean, %" PRIu64 " worst (floor %" PRIu64
+                ")\n",
+                shape.name, static_cast<double>(link_sum) / kBursts, link_worst, kLinkFloor);
+    std::printf("FIGURE good trailer to committed watermark, %s (cycles) = %" PRIu64 "\n", shape.name,
+                kTrailerToWatermark);
+    std::printf("FIGURE watermark lag of a burst primitive, %s (cycles) = %.1f mean, %" PRIu64 " worst\n",
+                shape.name, static_cast<double>(lag_sum) / kBursts, lag_worst);
+  }
+  bench.drain(600);
+  for (unsigned code = 0; code < kNumLinkErr; ++code) bench.expect_count(static_cast<LinkErr>(code), 0);
+  bench.pass();
+}
+
 void test_worked_example(Bench& bench) {
   FrontConfig config;
   bench.configure(config);
@@ -1542,6 +1626,7 @@ int main(int argc, char** argv) {
   const std::map<std::string, std::function<void(Bench&)>> tests = {
       {"clean_random", test_clean_random},
       {"clean_burst", test_clean_burst},
+      {"burst_lag", test_burst_lag},
       {"worked_example", test_worked_example},
       {"err_crc", test_err_crc},
       {"err_malformed", test_err_malformed},
