@@ -83,8 +83,9 @@ row without a test says so.
        which then dies late at L = 192.
      - medium
      - Discard runs ahead against the next committed reference and reads two entries per cycle.
-     - top bench: ``bursts``, ``bursts_equal``, ``bursts_9600``; the two at L = 192 still lose
-       references near a burst and are listed known issues
+     - top bench: ``bursts_link_rate``, ``bursts_apart``, ``bursts_9600``; ``bursts`` (two bursts in
+       flight on one source) and ``bursts_equal`` still lose references at L = 192 and are listed
+       known issues
    * - 11
      - The record header fields need more than four beats.
      - medium

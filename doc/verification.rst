@@ -49,7 +49,8 @@ Tests
      - ``worked_example``, ``clean_random``, ``clean_burst``, ``err_crc``, ``err_malformed``,
        ``err_order``, ``err_range``, ``range_edge``, ``err_overflow``, ``err_overflow_hold``,
        ``err_sequence``, ``err_mixed``, ``rollback``, ``link_down``, ``offset_limits``,
-       ``run_start_old``, ``reset_midframe``, ``random_init``, ``wm_invalid``, ``gap_queue``
+       ``run_start_old``, ``reset_midframe``, ``random_init``, ``wm_invalid``, ``gap_queue``,
+       ``burst_lag``
    * - ``decision``
      - ``burst9_ref``, ``burst64_ref``, ``burst9_other``, ``burst64_other``, ``hw_pending``,
        ``quiet_ref``, ``backlog``, ``edge_hw0``, ``edge_hw1``, ``edge_hw768``, ``wrap``, ``gaps``,
@@ -57,9 +58,9 @@ Tests
        ``random``, ``random_inhibit``, ``random_all``
    * - ``top``
      - ``latency_192``, ``latency_9600``, ``latency_9600_arrival``, ``bursts``, ``bursts_9600``,
-       ``bursts_equal``, ``min_latency``, ``reset``, ``run_start``, ``accept_all_free``,
-       ``accept_all_choke``, ``latency_change``, ``record_close``, ``apb``, ``apb_limits``,
-       ``counters``, ``inhibit``, ``efficiency``
+       ``bursts_equal``, ``bursts_link_rate``, ``bursts_apart``, ``min_latency``, ``reset``,
+       ``run_start``, ``accept_all_free``, ``accept_all_choke``, ``latency_change``, ``record_close``,
+       ``apb``, ``apb_limits``, ``counters``, ``inhibit``, ``efficiency``
 
 ``dv/tests.list`` gives the seed of every run, and ``dv/known_issues.list`` names the tests that fail
 for a listed reason. The README gives the measured figures.

@@ -31,11 +31,13 @@ void test_latency_9600_arrival(Bench& bench) {
 
 // Bursts of 64 on the reference source and one other, on top of the load. The figures are printed before
 // the zero overflow and zero late checks, and the end-to-end checks follow.
-void bursts_run(Bench& bench, uint32_t latency, bool equal_time) {
+void bursts_run(Bench& bench, uint32_t latency, bool equal_time, double rate = 1.0, bool apart = false) {
   TrafficOptions options;
   options.latency = latency;
   options.burst_probability = 1.0 / 4000;
   options.burst_equal = equal_time;
+  options.burst_rate = rate;
+  options.burst_apart = apart;
   traffic_start(bench, options);
   bench.run(options.cycles);
   bench.drain();
@@ -44,7 +46,9 @@ void bursts_run(Bench& bench, uint32_t latency, bool equal_time) {
   for (int s = 0; s < kSources; ++s) overflow += bench.read(SGT_SRC_COUNTER(s, SGT_SRC_OVERFLOW));
   const uint32_t late = bench.read(SGT_DEAD(sched::kLate));
   const uint32_t references = bench.read(SGT_REFERENCES);
-  const std::string at = " at L=" + std::to_string(latency) + (equal_time ? ", bursts at one time" : "");
+  const std::string at = " at L=" + std::to_string(latency) +
+                         (equal_time ? ", bursts at one time" : rate < 1.0 ? ", bursts at the link's rate" : "") +
+                         (apart ? ", bursts apart" : "");
   // Candidates whose windows the model covers only when the slot is already within the late guard
   uint64_t covered_late = 0;
   const Run& run = bench.runs_.back();
@@ -55,6 +59,14 @@ void bursts_run(Bench& bench, uint32_t latency, bool equal_time) {
       ++covered_late;
   std::printf("references %u, model window coverage delay %" PRIu64 " cycles at most\n", references,
               bench.worst_coverage());
+  uint64_t bursts = 0, overlapping = 0;
+  for (int s = 0; s < kSources; ++s)
+    if (bench.phy[s]) {
+      bursts += bench.phy[s]->bursts;
+      overlapping += bench.phy[s]->bursts_overlapping;
+    }
+  std::printf("bursts %" PRIu64 ", %" PRIu64 " of them started before the previous burst of their source was sent\n",
+              bursts, overlapping);
   std::printf("candidates by model margin from window coverage to slot:");
   for (uint64_t margin : {8, 16, 32, 64, 96, 128}) {
     uint64_t below = 0;
@@ -84,6 +96,10 @@ void bursts_run(Bench& bench, uint32_t latency, bool equal_time) {
 void test_bursts(Bench& bench) { bursts_run(bench, 192, false); }
 void test_bursts_9600(Bench& bench) { bursts_run(bench, 9600, false); }
 void test_bursts_equal(Bench& bench) { bursts_run(bench, 192, true); }
+// Time stamps at the rate a link carries primitives, 14 in a 32-cycle frame
+void test_bursts_link_rate(Bench& bench) { bursts_run(bench, 192, false, 14.0 / 32.0); }
+// One primitive per cycle, with no second burst on a source before the first has left its link
+void test_bursts_apart(Bench& bench) { bursts_run(bench, 192, false, 1.0, true); }
 
 // References decided under load with every source delayed by d cycles; the largest d without a late outcome
 // gives the smallest L at zero arrival skew as 192 - d.
@@ -680,6 +696,8 @@ const TestRegistrar kBaseTests({
     {"bursts", test_bursts},
     {"bursts_9600", test_bursts_9600},
     {"bursts_equal", test_bursts_equal},
+    {"bursts_link_rate", test_bursts_link_rate},
+    {"bursts_apart", test_bursts_apart},
     {"inhibit", test_inhibit},
     {"min_latency", test_min_latency},
     {"record_close", test_record_close},

@@ -687,6 +687,8 @@ Settings traffic_start(Bench& bench, const TrafficOptions& options) {
       bench.phy[s]->config().burst_probability = options.burst_probability;
       bench.phy[s]->config().burst_spread = !options.burst_equal;
       bench.phy[s]->config().burst_equal = options.burst_equal;
+      bench.phy[s]->config().burst_rate = options.burst_rate;
+      bench.phy[s]->config().burst_apart = options.burst_apart;
     }
   }
   std::ostringstream text;
@@ -695,7 +697,9 @@ Settings traffic_start(Bench& bench, const TrafficOptions& options) {
        << ", preset " << hex(set.preset);
   if (options.burst_probability > 0)
     text << ", bursts of 64 on sources " << other << " and " << set.ref_source
-         << (options.burst_equal ? " at one time" : " one per cycle");
+         << (options.burst_equal ? " at one time"
+                                 : options.burst_rate < 1.0 ? " at the link's rate" : " one per cycle")
+         << (options.burst_apart ? ", never two in flight on one source" : "");
   bench.stimulus = text.str();
   bench.run_start(set.preset);
   bench.start_sources();

@@ -592,6 +592,8 @@ struct TrafficOptions {
   uint64_t cycles = 120000;
   double burst_probability = 0;
   bool burst_equal = false;  // the 64 primitives of a burst in one cycle at one time
+  double burst_rate = 1.0;   // primitives per cycle of a spread burst
+  bool burst_apart = false;  // a source starts no burst while its previous one is on the link
   std::function<void(Settings&)> tweak;
 };
 
