@@ -1,6 +1,7 @@
 // Parameterized trigger core shared by the Central and Local builds.
 module sgt_core
   import sgt_pkg::*;
+  import sgt_ctrl_pkg::*;
 #(
     parameter int unsigned NUM_SOURCES = 16,
     parameter logic        LOCAL_BUILD = 1'b0
@@ -12,6 +13,9 @@ module sgt_core
     input  logic        [NUM_SOURCES-1:0]       link_valid_i,
     input  logic        [NUM_SOURCES-1:0]       link_ctrl_i,
     input  logic        [LINK_W-1:0]            link_data_i [NUM_SOURCES],
+    // accelerator inputs, asynchronous
+    input  logic                                spill_start_i,
+    input  logic                                spill_stop_i,
     // APB4
     input  logic                                psel_i,
     input  logic                                penable_i,
@@ -29,7 +33,12 @@ module sgt_core
     output logic                                m_axis_tlast_o,
     // distribution
     output logic                                strobe_o,
-    output logic        [NUM_LANES-1:0]         lane_o
+    output logic        [NUM_LANES-1:0]         lane_o,
+    output logic                                calib_pulse_o,
+    // outbound link
+    output logic                                tx_valid_o,
+    output logic                                tx_ctrl_o,
+    output logic        [LINK_W-1:0]            tx_data_o
 );
 
   // RESET AND RUN CONTROL
@@ -48,6 +57,7 @@ module sgt_core
   logic        [SOURCE_W-1:0]       cfg_ref_source;
   logic        [CYCLES_W-1:0]       cfg_arrival_window;
   logic        [CYCLES_W-1:0]       cfg_link_timeout;
+  logic        [LINK_ID_W-1:0]      cfg_tx_source_id;
   logic signed [OFFSET_W-1:0]       cfg_offset [NUM_SOURCES];
   logic                             cfg_trigger_enable;
   logic        [NUM_SOURCES-1:0]    cfg_enable;
@@ -228,6 +238,9 @@ module sgt_core
   pin_tag_t                            sched_merge_resolve_tag;
   logic                                record_merge_resolve;
   pin_tag_t                            record_merge_resolve_tag;
+  logic                                ctrl_merge_boundary_valid;
+  sgt_time_t                           ctrl_merge_boundary_time;
+  logic                                merge_ctrl_boundary_reached;
 
   sgt_merge #(
       .NUM_SOURCES(NUM_SOURCES)
@@ -267,7 +280,10 @@ module sgt_core
       .merge_coinc_late_o          (merge_coinc_late),
       .merge_coinc_truncated_o     (merge_coinc_truncated),
       .merge_ctrl_discard_o        (merge_ctrl_discard),
-      .merge_ctrl_ref_skipped_o    (merge_ctrl_ref_skipped)
+      .merge_ctrl_ref_skipped_o    (merge_ctrl_ref_skipped),
+      .ctrl_merge_boundary_valid_i (ctrl_merge_boundary_valid),
+      .ctrl_merge_boundary_time_i  (ctrl_merge_boundary_time),
+      .merge_ctrl_boundary_reached_o(merge_ctrl_boundary_reached)
   );
 
   // COINCIDENCE ENGINE
@@ -340,6 +356,24 @@ module sgt_core
       .cond_ctrl_accepted_o     (cond_ctrl_accepted)
   );
 
+  // The statistics epoch of a candidate is chosen by its reference time against the spill end.
+  logic                             stats_cond_epoch;
+  candidate_t                       cond_sched_cand_epoch;
+
+  always_comb begin
+    cond_sched_cand_epoch = cond_sched_cand;
+    cond_sched_cand_epoch.epoch = stats_cond_epoch;
+  end
+
+  // DECISION OUTCOMES
+  logic                             sched_ctrl_outcome_valid;
+  outcome_e                         sched_ctrl_outcome;
+  logic        [NUM_CONDITIONS-1:0] sched_ctrl_accepted;
+  logic                             sched_ctrl_strobe;
+  logic                             sched_ctrl_epoch;
+  logic                             record_ctrl_record;
+
+  if (!LOCAL_BUILD) begin : g_central
   // SCHEDULER
   logic                             record_sched_capture_ready;
   logic        [RECORD_ADDR_W:0]    record_sched_free_beats;
@@ -362,11 +396,6 @@ module sgt_core
   logic                             sched_dist_fire;
   trigger_type_e                    sched_dist_type;
   logic        [EVENT_W-1:0]        sched_dist_event;
-  logic                             sched_ctrl_outcome_valid;
-  outcome_e                         sched_ctrl_outcome;
-  logic        [NUM_CONDITIONS-1:0] sched_ctrl_accepted;
-  logic                             sched_ctrl_epoch;
-  logic                             sched_ctrl_strobe;
 
   // The throttle is not part of this build, so no release check of its own ever drops a trigger.
   sgt_sched u_sched (
@@ -377,7 +406,7 @@ module sgt_core
       .cfg_latency_i                     (cfg_latency),
       .cfg_spacing_i                     (cfg_spacing),
       .cond_sched_valid_i                (cond_sched_valid),
-      .cond_sched_cand_i                 (cond_sched_cand),
+      .cond_sched_cand_i                 (cond_sched_cand_epoch),
       .record_sched_capture_ready_i      (record_sched_capture_ready),
       .record_sched_free_beats_i         (record_sched_free_beats),
       .record_sched_alloc_addr_i         (record_sched_alloc_addr),
@@ -422,8 +451,6 @@ module sgt_core
   );
 
   // RECORD BUILDER
-  logic record_ctrl_record;
-
   sgt_record #(
       .NUM_SOURCES(NUM_SOURCES)
   ) u_record (
@@ -464,6 +491,69 @@ module sgt_core
       .record_ctrl_record_o              (record_ctrl_record)
   );
 
+  assign tx_valid_o = 1'b0;
+  assign tx_ctrl_o  = 1'b0;
+  assign tx_data_o  = '0;
+  end
+
+  // LOCAL OUTBOUND LINK
+  if (LOCAL_BUILD) begin : g_local
+    logic      track_tx_valid;
+    sgt_time_t track_tx_oldest;
+
+    sgt_link_tx_track u_link_tx_track (
+        .clk_i              (clk_i),
+        .rst_ni             (rst_n),
+        .run_start_i        (run_start),
+        .merge_track_start_i(merge_coinc_valid),
+        .merge_track_time_i (merge_coinc_ref_time),
+        .cond_track_done_i  (cond_sched_valid || cond_merge_resolve),
+        .track_tx_valid_o   (track_tx_valid),
+        .track_tx_oldest_o  (track_tx_oldest)
+    );
+
+    sgt_link_tx u_link_tx (
+        .clk_i              (clk_i),
+        .rst_ni             (rst_n),
+        .run_start_i        (run_start),
+        .cfg_preset_i       (cfg_preset),
+        .cfg_tx_source_id_i (cfg_tx_source_id),
+        .cond_tx_valid_i    (cond_sched_valid),
+        .cond_tx_time_i     (cond_sched_cand.ref_time),
+        .cond_tx_accepted_i (cond_sched_cand.accepted),
+        .merge_tx_frontier_i(merge_horizon_frontier),
+        .track_tx_valid_i   (track_tx_valid),
+        .track_tx_oldest_i  (track_tx_oldest),
+        .tx_stats_valid_o   (sched_ctrl_outcome_valid),
+        .tx_stats_outcome_o (sched_ctrl_outcome),
+        .tx_stats_accepted_o(sched_ctrl_accepted),
+        .tx_valid_o         (tx_valid_o),
+        .tx_ctrl_o          (tx_ctrl_o),
+        .tx_data_o          (tx_data_o)
+    );
+
+    // A candidate leaves the decision pipeline when it meets the queue, and no record reads its
+    // primitives, so its pin is released at once.
+    assign sched_merge_resolve      = cond_sched_valid;
+    assign sched_merge_resolve_tag  = cond_sched_cand.tag;
+    assign record_merge_resolve     = 1'b0;
+    assign record_merge_resolve_tag = '0;
+    assign record_fifo_req          = '0;
+    for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_record_port
+      assign record_fifo_seq[s] = '0;
+    end
+
+    assign sched_ctrl_strobe  = 1'b0;
+    assign sched_ctrl_epoch   = stats_cond_epoch;
+    assign record_ctrl_record = 1'b0;
+
+    assign m_axis_tvalid_o = 1'b0;
+    assign m_axis_tdata_o  = '0;
+    assign m_axis_tlast_o  = 1'b0;
+    assign strobe_o        = 1'b0;
+    assign lane_o          = '0;
+  end
+
   // CONTROL AND STATISTICS
   logic        [15:0]               ctrl_stats_addr;
   logic        [31:0]               stats_ctrl_data;
@@ -471,6 +561,55 @@ module sgt_core
   logic                             cond_stats_valid;
   logic        [NUM_CONDITIONS-1:0] cond_stats_matched;
   logic        [NUM_CONDITIONS-1:0] cond_stats_accepted;
+
+  logic        [MAX_SOURCES-1:0]    cfg_choke_enable;
+  logic        [MAX_SOURCES-1:0]    cfg_error_enable;
+  logic        [PERIOD_W-1:0]       cfg_autochoke_period;
+  logic        [MARK_W-1:0]         cfg_autochoke_high;
+  logic        [MARK_W-1:0]         cfg_autochoke_low;
+  logic                             cfg_lock_enable;
+  logic        [EMU_DEPTH_W-1:0]    cfg_emu_depth [NUM_EMULATORS];
+  logic        [EMU_READOUT_W-1:0]  cfg_emu_readout [NUM_EMULATORS];
+  logic        [PERIOD_W-1:0]       cfg_periodic_period [NUM_PERIODIC];
+  logic        [31:0]               cfg_periodic_start [NUM_PERIODIC];
+  logic        [31:0]               cfg_periodic_stop [NUM_PERIODIC];
+  logic        [31:0]               cfg_random_threshold;
+  logic        [CALIB_OFFSET_W-1:0] cfg_calib_offset;
+  logic        [PERIOD_W-1:0]       cfg_calib_period;
+  logic                             cfg_spill_mode;
+  logic        [31:0]               cfg_spill_period;
+  logic        [31:0]               cfg_spill_length;
+  logic        [PERIOD_W-1:0]       cfg_scaler_period;
+  logic                             ctrl_lock_release;
+  logic                             ctrl_calibrate;
+  logic                             ctrl_scaler;
+
+  logic                             ctrl_stats_read;
+  logic                             ctrl_stats_spill_stop;
+  logic                             stats_ctrl_bank_ready;
+  logic                             stats_ctrl_bank_overwritten;
+  logic                             special_ctrl_spill_start;
+  logic                             special_ctrl_spill_stop;
+  logic                             special_ctrl_spill_active;
+  logic        [NUM_TYPE_CODES-1:0] special_stats_merged;
+  logic        [NUM_TYPE_CODES-1:0] special_stats_suppressed;
+
+  // Producers of these events are not in this build, so they are tied off here.
+  logic                             sched_stats_special;
+  trigger_type_e                    sched_stats_special_type;
+  logic                             sched_stats_special_drop;
+  logic                             sched_stats_flush;
+  logic        [FLUSH_COUNT_W-1:0]  sched_stats_flush_count [NUM_CONDITIONS];
+  logic        [FLUSH_COUNT_W-1:0]  sched_stats_flush_total;
+
+  assign sched_stats_special = 1'b0;
+  assign sched_stats_special_type = TYPE_PHYSICS;
+  assign sched_stats_special_drop = 1'b0;
+  assign sched_stats_flush = 1'b0;
+  assign sched_stats_flush_total = '0;
+  for (genvar c = 0; c < NUM_CONDITIONS; c++) begin : g_flush_tie
+    assign sched_stats_flush_count[c] = '0;
+  end
 
   sgt_ctrl #(
       .NUM_SOURCES(NUM_SOURCES),
@@ -494,6 +633,7 @@ module sgt_core
       .cfg_ref_source_o        (cfg_ref_source),
       .cfg_arrival_window_o    (cfg_arrival_window),
       .cfg_link_timeout_o      (cfg_link_timeout),
+      .cfg_tx_source_id_o      (cfg_tx_source_id),
       .cfg_offset_o            (cfg_offset),
       .cfg_trigger_enable_o    (cfg_trigger_enable),
       .cfg_enable_o            (cfg_enable),
@@ -511,6 +651,38 @@ module sgt_core
       .cfg_spacing_o           (cfg_spacing),
       .cfg_high_mark_o         (cfg_high_mark),
       .cfg_low_mark_o          (cfg_low_mark),
+      .cfg_choke_enable_o      (cfg_choke_enable),
+      .cfg_error_enable_o      (cfg_error_enable),
+      .cfg_autochoke_period_o  (cfg_autochoke_period),
+      .cfg_autochoke_high_o    (cfg_autochoke_high),
+      .cfg_autochoke_low_o     (cfg_autochoke_low),
+      .cfg_lock_enable_o       (cfg_lock_enable),
+      .cfg_emu_depth_o         (cfg_emu_depth),
+      .cfg_emu_readout_o       (cfg_emu_readout),
+      .cfg_periodic_period_o   (cfg_periodic_period),
+      .cfg_periodic_start_o    (cfg_periodic_start),
+      .cfg_periodic_stop_o     (cfg_periodic_stop),
+      .cfg_random_threshold_o  (cfg_random_threshold),
+      .cfg_calib_offset_o      (cfg_calib_offset),
+      .cfg_calib_period_o      (cfg_calib_period),
+      .cfg_spill_mode_o        (cfg_spill_mode),
+      .cfg_spill_period_o      (cfg_spill_period),
+      .cfg_spill_length_o      (cfg_spill_length),
+      .cfg_scaler_period_o     (cfg_scaler_period),
+      .ctrl_lock_release_o     (ctrl_lock_release),
+      .ctrl_calibrate_o        (ctrl_calibrate),
+      .ctrl_scaler_o           (ctrl_scaler),
+      .special_ctrl_spill_start_i(special_ctrl_spill_start),
+      .special_ctrl_spill_stop_i(special_ctrl_spill_stop),
+      .special_ctrl_spill_active_i(special_ctrl_spill_active),
+      .ctrl_merge_boundary_valid_o(ctrl_merge_boundary_valid),
+      .ctrl_merge_boundary_time_o(ctrl_merge_boundary_time),
+      .merge_ctrl_boundary_reached_i(merge_ctrl_boundary_reached),
+      .merge_ctrl_start_i      (merge_coinc_valid),
+      .stats_ctrl_bank_ready_i (stats_ctrl_bank_ready),
+      .stats_ctrl_bank_overwritten_i(stats_ctrl_bank_overwritten),
+      .ctrl_stats_read_o       (ctrl_stats_read),
+      .ctrl_stats_spill_stop_o (ctrl_stats_spill_stop),
       .status_late_i           (horizon_merge_late),
       .status_link_down_i      (rx_ctrl_link_down),
       .status_watermark_valid_i(fifo_watermark_valid),
@@ -531,6 +703,12 @@ module sgt_core
       .clk_i                    (clk_i),
       .rst_ni                   (rst_n),
       .run_start_i              (run_start),
+      .now_i                    (now),
+      .ctrl_stats_spill_stop_i  (ctrl_stats_spill_stop),
+      .merge_stats_frontier_i   (merge_horizon_frontier),
+      .cond_stats_ref_time_i    (cond_sched_cand.ref_time),
+      .stats_cond_epoch_o       (stats_cond_epoch),
+      .sched_stats_epoch_i      (sched_ctrl_epoch),
       .rx_stats_error_i         (rx_ctrl_error),
       .rx_stats_commit_i        (rx_ctrl_commit),
       .rx_stats_commit_prims_i  (rx_ctrl_commit_prims),
@@ -548,9 +726,87 @@ module sgt_core
       .sched_stats_accepted_i   (sched_ctrl_accepted),
       .sched_stats_strobe_i     (sched_ctrl_strobe),
       .record_stats_record_i    (record_ctrl_record),
+      .sched_stats_special_i    (sched_stats_special),
+      .sched_stats_special_type_i(sched_stats_special_type),
+      .sched_stats_special_drop_i(sched_stats_special_drop),
+      .special_stats_merged_i   (special_stats_merged),
+      .special_stats_suppressed_i(special_stats_suppressed),
+      .sched_stats_flush_i      (sched_stats_flush),
+      .sched_stats_flush_count_i(sched_stats_flush_count),
+      .sched_stats_flush_total_i(sched_stats_flush_total),
       .ctrl_stats_addr_i        (ctrl_stats_addr),
+      .ctrl_stats_read_i        (ctrl_stats_read),
       .stats_ctrl_data_o        (stats_ctrl_data),
-      .stats_ctrl_hit_o         (stats_ctrl_hit)
+      .stats_ctrl_hit_o         (stats_ctrl_hit),
+      .stats_ctrl_bank_ready_o  (stats_ctrl_bank_ready),
+      .stats_ctrl_bank_overwritten_o(stats_ctrl_bank_overwritten)
   );
+
+  // SPECIAL TRIGGERS
+  // The scheduler does not place specials or claim calibrations in this build yet, and the throttle
+  // is not built, so those inputs are tied off and the requests stay pending.
+  logic          special_sched_req;
+  trigger_type_e special_sched_type;
+  logic          special_sched_calib_req;
+
+  if (!LOCAL_BUILD) begin : g_special
+    sgt_special u_special (
+        .clk_i                      (clk_i),
+        .rst_ni                     (rst_n),
+        .run_start_i                (run_start),
+        .now_i                      (now),
+        .spill_start_i              (spill_start_i),
+        .spill_stop_i               (spill_stop_i),
+        .cfg_periodic_period_i      (cfg_periodic_period),
+        .cfg_periodic_start_i       (cfg_periodic_start),
+        .cfg_periodic_stop_i        (cfg_periodic_stop),
+        .cfg_random_threshold_i     (cfg_random_threshold),
+        .cfg_calib_offset_i         (cfg_calib_offset),
+        .cfg_calib_period_i         (cfg_calib_period),
+        .cfg_spill_mode_i           (cfg_spill_mode),
+        .cfg_spill_period_i         (cfg_spill_period),
+        .cfg_spill_length_i         (cfg_spill_length),
+        .cfg_scaler_period_i        (cfg_scaler_period),
+        .ctrl_calibrate_i           (ctrl_calibrate),
+        .ctrl_scaler_i              (ctrl_scaler),
+        .throttle_special_choke_i   (1'b0),
+        .throttle_special_error_i   (1'b0),
+        .special_sched_req_o        (special_sched_req),
+        .special_sched_type_o       (special_sched_type),
+        .sched_special_place_i      (1'b0),
+        .special_sched_calib_req_o  (special_sched_calib_req),
+        .sched_special_calib_claim_i(1'b0),
+        .sched_special_calib_slot_i ('0),
+        .sched_special_calib_busy_i (1'b0),
+        .calib_pulse_o              (calib_pulse_o),
+        .special_ctrl_spill_start_o (special_ctrl_spill_start),
+        .special_ctrl_spill_stop_o  (special_ctrl_spill_stop),
+        .special_ctrl_spill_active_o(special_ctrl_spill_active),
+        .special_stats_merged_o     (special_stats_merged),
+        .special_stats_suppressed_o (special_stats_suppressed)
+    );
+  end else begin : g_spill
+    // The Local build keeps the spill state for its settings switch and statistics only.
+    sgt_special_spill u_spill (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_n),
+        .run_start_i       (run_start),
+        .spill_start_i     (spill_start_i),
+        .spill_stop_i      (spill_stop_i),
+        .cfg_spill_mode_i  (cfg_spill_mode),
+        .cfg_spill_period_i(cfg_spill_period),
+        .cfg_spill_length_i(cfg_spill_length),
+        .spill_start_o     (special_ctrl_spill_start),
+        .spill_stop_o      (special_ctrl_spill_stop),
+        .spill_active_o    (special_ctrl_spill_active)
+    );
+
+    assign special_sched_req        = 1'b0;
+    assign special_sched_type       = TYPE_PHYSICS;
+    assign special_sched_calib_req  = 1'b0;
+    assign special_stats_merged     = '0;
+    assign special_stats_suppressed = '0;
+    assign calib_pulse_o            = 1'b0;
+  end
 
 endmodule
