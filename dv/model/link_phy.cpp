@@ -296,9 +296,10 @@ PhyWord LinkPhy::emit(uint64_t now) {
 
   // A clean frame takes the primitives that became ready while it was sent, up to the primitive and
   // word limits, so a backlog leaves in full frames.
-  const bool clean_frame = frame_fault_ == PhyFault::None || frame_fault_ == PhyFault::SeqSkip;
-  if (script_.front().token == Token::HeartbeatCtrl && clean_frame && !pending_.empty() &&
-      frame_prims_.size() < config_.max_prims && frame_words_ + static_cast<unsigned>(script_.size()) + 2 <= kFrameCycles) {
+  const bool clean = frame_fault_ == PhyFault::None || frame_fault_ == PhyFault::SeqSkip;
+  const unsigned words_after = frame_words_ + static_cast<unsigned>(script_.size()) + 2;
+  if (script_.front().token == Token::HeartbeatCtrl && clean && !pending_.empty() &&
+      frame_prims_.size() < config_.max_prims && words_after <= kFrameCycles) {
     frame_prims_.push_back(pending_.front());
     pending_.pop_front();
     const unsigned index = static_cast<unsigned>(frame_prims_.size() - 1);
@@ -311,7 +312,6 @@ PhyWord LinkPhy::emit(uint64_t now) {
   ++frame_words_;
   word.valid = step.token != Token::Idle;
   word.ctrl = step.ctrl;
-  const bool clean = frame_fault_ == PhyFault::None || frame_fault_ == PhyFault::SeqSkip;
   switch (step.token) {
     case Token::Header: {
       word.data = header_word(config_.source_id, seq_);
