@@ -9,6 +9,9 @@ dv/checkers/sgt_merge_checker.sv
 dv/checkers/sgt_record_checker.sv
 dv/checkers/sgt_sched_checker.sv
 dv/checkers/sgt_skew_fifo_checker.sv
+dv/checkers/sgt_ctrl_checker.sv
+dv/checkers/sgt_stats_checker.sv
+dv/checkers/sgt_stats_counter_checker.sv
 dv/tb/top/top_bench.cpp
 dv/tb/top/tests_base.cpp
 dv/tb/top/tests_ctrl.cpp

@@ -1,0 +1,96 @@
+// Bound assertions for one saturating live counter and its bank copy.
+module sgt_stats_counter_checker #(
+    parameter int unsigned STEP_W = 1
+) (
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic              latch_i,
+    input logic [STEP_W-1:0] live_step_i,
+    input logic [STEP_W-1:0] bank_step_i,
+    input logic [      31:0] live_o,
+    input logic [      31:0] bank_o
+);
+
+  localparam logic [31:0] COUNTER_MAX = '1;
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+
+  /* verilator lint_off SYNCASYNCNET */  // assertions sample the asynchronous reset as a disable
+  default disable iff (!rst_ni);
+  /* verilator lint_on SYNCASYNCNET */
+
+  function automatic logic [31:0] saturated(logic [31:0] base, logic [STEP_W-1:0] step);
+    logic [32:0] sum;
+    sum = {1'b0, base} + 33'(step);
+    return sum[32] ? COUNTER_MAX : sum[31:0];
+  endfunction
+
+  // MONOTONIC BETWEEN LATCHES
+  assert_live_never_decreases :
+  assert property (!latch_i |=> live_o >= $past(live_o))
+  else $error("live counter decreased from %0d to %0d without a latch", $past(live_o), live_o);
+
+  assert_bank_never_decreases :
+  assert property (!latch_i |=> bank_o >= $past(bank_o))
+  else $error("bank counter decreased from %0d to %0d without a latch", $past(bank_o), bank_o);
+
+  // SATURATION
+  assert_live_saturation_holds :
+  assert property (live_o == COUNTER_MAX && !latch_i |=> live_o == COUNTER_MAX)
+  else $error("saturated live counter left 2^32 - 1");
+
+  assert_bank_saturation_holds :
+  assert property (bank_o == COUNTER_MAX && !latch_i |=> bank_o == COUNTER_MAX)
+  else $error("saturated bank counter left 2^32 - 1");
+
+  // STEP AND LATCH
+  assert_live_step :
+  assert property (!latch_i |=> live_o == saturated($past(live_o), $past(live_step_i)))
+  else
+    $error(
+        "live counter %0d is not the saturated sum of %0d and step %0d",
+        live_o,
+        $past(
+            live_o
+        ),
+        $past(
+            live_step_i
+        )
+    );
+
+  assert_bank_step :
+  assert property (!latch_i |=> bank_o == saturated($past(bank_o), $past(bank_step_i)))
+  else
+    $error(
+        "bank counter %0d is not the saturated sum of %0d and step %0d",
+        bank_o,
+        $past(
+            bank_o
+        ),
+        $past(
+            bank_step_i
+        )
+    );
+
+  assert_latch_moves_live :
+  assert property (latch_i |=> bank_o == saturated(
+      $past(live_o), $past(bank_step_i)
+  ) && live_o == saturated(
+      '0, $past(live_step_i)
+  ))
+  else $error("latch did not move the live count %0d into the bank", $past(live_o));
+
+endmodule
+
+bind sgt_stats_counter sgt_stats_counter_checker #(
+    .STEP_W(STEP_W)
+) u_stats_counter_checker (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .latch_i    (latch_i),
+    .live_step_i(live_step_i),
+    .bank_step_i(bank_step_i),
+    .live_o     (live_o),
+    .bank_o     (bank_o)
+);
