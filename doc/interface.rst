@@ -696,7 +696,8 @@ the same address plus 0x2000 (0x3000 to 0x3FFF). The addresses 0x2000 to 0x2FFF 
 - A spill end that comes before the previous bank is ready ends the collection of that bank, whose
   remaining outcomes are then lost, and sets STATUS[4] unless it was read.
 
-Special trigger counters are kept by trigger type code t (0 to 15, codes without a type stay 0).
+Special trigger counters are kept by trigger type code t (0 to 15, codes without a type stay 0). In the
+Local build they are mapped and read 0.
 
 =========  ======================================================
 Address    Counter

@@ -698,7 +698,8 @@ module sgt_core
   assign cond_stats_accepted = cond_sched_valid ? cond_sched_cand.accepted : cond_ctrl_accepted;
 
   sgt_stats #(
-      .NUM_SOURCES(NUM_SOURCES)
+      .NUM_SOURCES(NUM_SOURCES),
+      .LOCAL_BUILD(LOCAL_BUILD)
   ) u_stats (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_n),

@@ -6,93 +6,93 @@ module sgt_ctrl
     parameter int unsigned NUM_SOURCES = 16,
     parameter logic        LOCAL_BUILD = 1'b0
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                run_start_i,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             run_start_i,
     // APB4
-    input  logic                                psel_i,
-    input  logic                                penable_i,
-    input  logic                                pwrite_i,
-    input  logic        [15:0]                  paddr_i,
-    input  logic        [31:0]                  pwdata_i,
-    input  logic        [3:0]                   pstrb_i,
-    output logic        [31:0]                  prdata_o,
-    output logic                                pready_o,
-    output logic                                pslverr_o,
+    input  logic                             psel_i,
+    input  logic                             penable_i,
+    input  logic                             pwrite_i,
+    input  logic        [              15:0] paddr_i,
+    input  logic        [              31:0] pwdata_i,
+    input  logic        [               3:0] pstrb_i,
+    output logic        [              31:0] prdata_o,
+    output logic                             pready_o,
+    output logic                             pslverr_o,
     // run control and time
-    output logic                                ctrl_run_start_o,
-    output coarse_t                             ctrl_now_o,
+    output logic                             ctrl_run_start_o,
+    output coarse_t                          ctrl_now_o,
     // static settings
-    output coarse_t                             cfg_preset_o,
-    output logic        [SOURCE_W-1:0]          cfg_ref_source_o,
-    output logic        [CYCLES_W-1:0]          cfg_arrival_window_o,
-    output logic        [CYCLES_W-1:0]          cfg_link_timeout_o,
-    output logic        [LINK_ID_W-1:0]         cfg_tx_source_id_o,
-    output logic signed [OFFSET_W-1:0]          cfg_offset_o [NUM_SOURCES],
+    output coarse_t                          cfg_preset_o,
+    output logic        [      SOURCE_W-1:0] cfg_ref_source_o,
+    output logic        [      CYCLES_W-1:0] cfg_arrival_window_o,
+    output logic        [      CYCLES_W-1:0] cfg_link_timeout_o,
+    output logic        [     LINK_ID_W-1:0] cfg_tx_source_id_o,
+    output logic signed [      OFFSET_W-1:0] cfg_offset_o                 [   NUM_SOURCES],
     // active decision settings
-    output logic                                cfg_trigger_enable_o,
-    output logic        [NUM_SOURCES-1:0]       cfg_enable_o,
-    output logic        [COUNT_W-1:0]           cfg_mult_o [NUM_SOURCES],
-    output logic        [HALF_WIDTH_W-1:0]      cfg_half_width_o [NUM_SOURCES],
-    output logic        [HALF_WIDTH_W-1:0]      cfg_half_width_max_o [NUM_SOURCES],
-    output logic        [PAYLOAD_W-1:0]         cfg_thresh0_o [NUM_SOURCES],
-    output logic        [PAYLOAD_W-1:0]         cfg_thresh1_o [NUM_SOURCES],
-    output logic        [CYCLES_W-1:0]          cfg_late_timeout_o [NUM_SOURCES],
-    output logic        [NUM_CONDITIONS-1:0]    cfg_cond_enable_o,
-    output logic        [PRESCALE_W-1:0]        cfg_prescale_o [NUM_CONDITIONS],
-    output logic        [NUM_CONDITIONS-1:0]    cfg_prescale_clear_o,
-    output logic        [2*NUM_FLAGS-1:0]       cfg_codes_o [NUM_CONDITIONS],
-    output logic        [LATENCY_W-1:0]         cfg_latency_o,
-    output logic        [SPACING_W-1:0]         cfg_spacing_o,
-    output logic        [RECORD_ADDR_W:0]       cfg_high_mark_o,
-    output logic        [RECORD_ADDR_W:0]       cfg_low_mark_o,
+    output logic                             cfg_trigger_enable_o,
+    output logic        [   NUM_SOURCES-1:0] cfg_enable_o,
+    output logic        [       COUNT_W-1:0] cfg_mult_o                   [   NUM_SOURCES],
+    output logic        [  HALF_WIDTH_W-1:0] cfg_half_width_o             [   NUM_SOURCES],
+    output logic        [  HALF_WIDTH_W-1:0] cfg_half_width_max_o         [   NUM_SOURCES],
+    output logic        [     PAYLOAD_W-1:0] cfg_thresh0_o                [   NUM_SOURCES],
+    output logic        [     PAYLOAD_W-1:0] cfg_thresh1_o                [   NUM_SOURCES],
+    output logic        [      CYCLES_W-1:0] cfg_late_timeout_o           [   NUM_SOURCES],
+    output logic        [NUM_CONDITIONS-1:0] cfg_cond_enable_o,
+    output logic        [    PRESCALE_W-1:0] cfg_prescale_o               [NUM_CONDITIONS],
+    output logic        [NUM_CONDITIONS-1:0] cfg_prescale_clear_o,
+    output logic        [   2*NUM_FLAGS-1:0] cfg_codes_o                  [NUM_CONDITIONS],
+    output logic        [     LATENCY_W-1:0] cfg_latency_o,
+    output logic        [     SPACING_W-1:0] cfg_spacing_o,
+    output logic        [   RECORD_ADDR_W:0] cfg_high_mark_o,
+    output logic        [   RECORD_ADDR_W:0] cfg_low_mark_o,
     // active throttle and special settings
-    output logic        [MAX_SOURCES-1:0]       cfg_choke_enable_o,
-    output logic        [MAX_SOURCES-1:0]       cfg_error_enable_o,
-    output logic        [PERIOD_W-1:0]          cfg_autochoke_period_o,
-    output logic        [MARK_W-1:0]            cfg_autochoke_high_o,
-    output logic        [MARK_W-1:0]            cfg_autochoke_low_o,
-    output logic                                cfg_lock_enable_o,
-    output logic        [EMU_DEPTH_W-1:0]       cfg_emu_depth_o [NUM_EMULATORS],
-    output logic        [EMU_READOUT_W-1:0]     cfg_emu_readout_o [NUM_EMULATORS],
-    output logic        [PERIOD_W-1:0]          cfg_periodic_period_o [NUM_PERIODIC],
-    output logic        [31:0]                  cfg_periodic_start_o [NUM_PERIODIC],
-    output logic        [31:0]                  cfg_periodic_stop_o [NUM_PERIODIC],
-    output logic        [31:0]                  cfg_random_threshold_o,
-    output logic        [CALIB_OFFSET_W-1:0]    cfg_calib_offset_o,
-    output logic        [PERIOD_W-1:0]          cfg_calib_period_o,
-    output logic                                cfg_spill_mode_o,
-    output logic        [31:0]                  cfg_spill_period_o,
-    output logic        [31:0]                  cfg_spill_length_o,
-    output logic        [PERIOD_W-1:0]          cfg_scaler_period_o,
+    output logic        [   MAX_SOURCES-1:0] cfg_choke_enable_o,
+    output logic        [   MAX_SOURCES-1:0] cfg_error_enable_o,
+    output logic        [      PERIOD_W-1:0] cfg_autochoke_period_o,
+    output logic        [        MARK_W-1:0] cfg_autochoke_high_o,
+    output logic        [        MARK_W-1:0] cfg_autochoke_low_o,
+    output logic                             cfg_lock_enable_o,
+    output logic        [   EMU_DEPTH_W-1:0] cfg_emu_depth_o              [ NUM_EMULATORS],
+    output logic        [ EMU_READOUT_W-1:0] cfg_emu_readout_o            [ NUM_EMULATORS],
+    output logic        [      PERIOD_W-1:0] cfg_periodic_period_o        [  NUM_PERIODIC],
+    output logic        [              31:0] cfg_periodic_start_o         [  NUM_PERIODIC],
+    output logic        [              31:0] cfg_periodic_stop_o          [  NUM_PERIODIC],
+    output logic        [              31:0] cfg_random_threshold_o,
+    output logic        [CALIB_OFFSET_W-1:0] cfg_calib_offset_o,
+    output logic        [      PERIOD_W-1:0] cfg_calib_period_o,
+    output logic                             cfg_spill_mode_o,
+    output logic        [              31:0] cfg_spill_period_o,
+    output logic        [              31:0] cfg_spill_length_o,
+    output logic        [      PERIOD_W-1:0] cfg_scaler_period_o,
     // commands
-    output logic                                ctrl_lock_release_o,
-    output logic                                ctrl_calibrate_o,
-    output logic                                ctrl_scaler_o,
+    output logic                             ctrl_lock_release_o,
+    output logic                             ctrl_calibrate_o,
+    output logic                             ctrl_scaler_o,
     // spill
-    input  logic                                special_ctrl_spill_start_i,
-    input  logic                                special_ctrl_spill_stop_i,
-    input  logic                                special_ctrl_spill_active_i,
+    input  logic                             special_ctrl_spill_start_i,
+    input  logic                             special_ctrl_spill_stop_i,
+    input  logic                             special_ctrl_spill_active_i,
     // decision switch at the spill boundary
-    output logic                                ctrl_merge_boundary_valid_o,
-    output sgt_time_t                           ctrl_merge_boundary_time_o,
-    input  logic                                merge_ctrl_boundary_reached_i,
-    input  logic                                merge_ctrl_start_i,
+    output logic                             ctrl_merge_boundary_valid_o,
+    output sgt_time_t                        ctrl_merge_boundary_time_o,
+    input  logic                             merge_ctrl_boundary_reached_i,
+    input  logic                             merge_ctrl_start_i,
     // statistics bank
-    input  logic                                stats_ctrl_bank_ready_i,
-    input  logic                                stats_ctrl_bank_overwritten_i,
-    output logic                                ctrl_stats_read_o,
-    output logic                                ctrl_stats_spill_stop_o,
+    input  logic                             stats_ctrl_bank_ready_i,
+    input  logic                             stats_ctrl_bank_overwritten_i,
+    output logic                             ctrl_stats_read_o,
+    output logic                             ctrl_stats_spill_stop_o,
     // status
-    input  logic        [NUM_SOURCES-1:0]       status_late_i,
-    input  logic        [NUM_SOURCES-1:0]       status_link_down_i,
-    input  logic        [NUM_SOURCES-1:0]       status_watermark_valid_i,
-    input  logic        [NUM_SOURCES-1:0]       status_gap_open_i,
-    input  logic        [FIFO_ADDR_W:0]         status_level_i [NUM_SOURCES],
+    input  logic        [   NUM_SOURCES-1:0] status_late_i,
+    input  logic        [   NUM_SOURCES-1:0] status_link_down_i,
+    input  logic        [   NUM_SOURCES-1:0] status_watermark_valid_i,
+    input  logic        [   NUM_SOURCES-1:0] status_gap_open_i,
+    input  logic        [     FIFO_ADDR_W:0] status_level_i               [   NUM_SOURCES],
     // counter read port
-    output logic        [15:0]                  ctrl_stats_addr_o,
-    input  logic        [31:0]                  stats_ctrl_data_i,
-    input  logic                                stats_ctrl_hit_i
+    output logic        [              15:0] ctrl_stats_addr_o,
+    input  logic        [              31:0] stats_ctrl_data_i,
+    input  logic                             stats_ctrl_hit_i
 );
 
   // ADDRESS MAP
@@ -149,10 +149,10 @@ module sgt_ctrl
   } cond_cfg_t;
 
   typedef struct packed {
-    logic [LATENCY_W-1:0]     latency;
-    logic [SPACING_W-1:0]     spacing;
-    logic [RECORD_ADDR_W:0]   high_mark;
-    logic [RECORD_ADDR_W:0]   low_mark;
+    logic [LATENCY_W-1:0]   latency;
+    logic [SPACING_W-1:0]   spacing;
+    logic [RECORD_ADDR_W:0] high_mark;
+    logic [RECORD_ADDR_W:0] low_mark;
   } global_cfg_t;
 
   localparam source_cfg_t SOURCE_CFG_RESET = '{
@@ -178,84 +178,84 @@ module sgt_ctrl
   } apb_state_e;
 
   // STATE
-  apb_state_e               apb_state_q;
-  logic        [15:0]       apb_addr_q;
-  logic        [31:0]       apb_wdata_q;
-  logic                     apb_write_q;
-  logic                     apb_strobe_ok_q;
-  logic        [31:0]       apb_rdata_q;
-  logic                     apb_error_q;
-  logic                     apb_from_stats_q;
+  apb_state_e                       apb_state_q;
+  logic        [              15:0] apb_addr_q;
+  logic        [              31:0] apb_wdata_q;
+  logic                             apb_write_q;
+  logic                             apb_strobe_ok_q;
+  logic        [              31:0] apb_rdata_q;
+  logic                             apb_error_q;
+  logic                             apb_from_stats_q;
 
-  logic                     run_q;
-  logic                     trigger_enable_q;
-  logic                     commit_pending_q;
-  logic                     run_start_q;
-  coarse_t                  now_q;
-  logic        [7:0]        now_high_q;
+  logic                             run_q;
+  logic                             trigger_enable_q;
+  logic                             commit_pending_q;
+  logic                             run_start_q;
+  coarse_t                          now_q;
+  logic        [               7:0] now_high_q;
 
-  logic        [COARSE_W-1:0] preset_q;
-  logic        [SOURCE_W-1:0] ref_source_q;
-  logic        [CYCLES_W-1:0] arrival_window_q;
-  logic        [CYCLES_W-1:0] link_timeout_q;
-  logic        [LINK_ID_W-1:0] tx_source_id_q;
-  logic signed [OFFSET_W-1:0] offset_q [NUM_SOURCES];
+  logic        [      COARSE_W-1:0] preset_q;
+  logic        [      SOURCE_W-1:0] ref_source_q;
+  logic        [      CYCLES_W-1:0] arrival_window_q;
+  logic        [      CYCLES_W-1:0] link_timeout_q;
+  logic        [     LINK_ID_W-1:0] tx_source_id_q;
+  logic signed [      OFFSET_W-1:0] offset_q             [   NUM_SOURCES];
 
-  source_cfg_t              source_shadow_q [NUM_SOURCES];
-  source_cfg_t              source_active_q [NUM_SOURCES];
-  cond_cfg_t                cond_shadow_q [NUM_CONDITIONS];
-  cond_cfg_t                cond_active_q [NUM_CONDITIONS];
-  logic [NUM_CONDITIONS-1:0] prescale_written_q;
-  logic [NUM_CONDITIONS-1:0] prescale_clear_q;
-  global_cfg_t              global_shadow_q;
-  global_cfg_t              global_active_q;
+  source_cfg_t                      source_shadow_q      [   NUM_SOURCES];
+  source_cfg_t                      source_active_q      [   NUM_SOURCES];
+  cond_cfg_t                        cond_shadow_q        [NUM_CONDITIONS];
+  cond_cfg_t                        cond_active_q        [NUM_CONDITIONS];
+  logic        [NUM_CONDITIONS-1:0] prescale_written_q;
+  logic        [NUM_CONDITIONS-1:0] prescale_clear_q;
+  global_cfg_t                      global_shadow_q;
+  global_cfg_t                      global_active_q;
 
   // DECODE
-  logic                     access_start;
-  logic                     decode_write;
-  logic                     decode_error;
-  logic        [31:0]       decode_rdata;
-  logic                     decode_stats;
-  logic                     commit_now;
-  logic                     command_run_start;
+  logic                             access_start;
+  logic                             decode_write;
+  logic                             decode_error;
+  logic        [              31:0] decode_rdata;
+  logic                             decode_stats;
+  logic                             commit_now;
+  logic                             command_run_start;
   // Offsets are word aligned and their upper bits are range-checked on the full address.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [15:0]       source_offset;
-  logic        [15:0]       cond_offset;
-  logic        [15:0]       status_offset;
+  logic        [              15:0] source_offset;
+  logic        [              15:0] cond_offset;
+  logic        [              15:0] status_offset;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [SOURCE_INDEX_W-1:0] source_index;
-  logic        [3:0]        cond_index;
-  logic        [2:0]        cond_word;
-  logic                     is_source;
-  logic                     is_cond;
-  logic                     is_status;
-  logic                     is_counter;
-  logic signed [OFFSET_W-1:0] wdata_offset;
-  logic        [COUNT_W-1:0] wdata_mult;
-  logic        [HALF_WIDTH_W-1:0] wdata_half_width;
+  logic        [               3:0] cond_index;
+  logic        [               2:0] cond_word;
+  logic                             is_source;
+  logic                             is_cond;
+  logic                             is_status;
+  logic                             is_counter;
+  logic signed [      OFFSET_W-1:0] wdata_offset;
+  logic        [       COUNT_W-1:0] wdata_mult;
+  logic        [  HALF_WIDTH_W-1:0] wdata_half_width;
 
-  logic                     apply_all;
-  logic                     realtime_apply;
-  logic                     decision_apply;
-  logic                     boundary_start;
-  logic                     boundary_window;
-  logic                     decision_busy;
-  logic                     run_stop;
-  logic                     boundary_valid_q;
-  coarse_t                  boundary_time_q;
-  logic [DECISION_DEPTH-1:0] start_history_q;
-  logic                     command_lock_release;
-  logic                     command_calibrate;
-  logic                     command_scaler;
-  logic                     lock_release_q;
-  logic                     calibrate_q;
-  logic                     scaler_q;
+  logic                             apply_all;
+  logic                             realtime_apply;
+  logic                             decision_apply;
+  logic                             boundary_start;
+  logic                             boundary_window;
+  logic                             decision_busy;
+  logic                             run_stop;
+  logic                             boundary_valid_q;
+  coarse_t                          boundary_time_q;
+  logic        [DECISION_DEPTH-1:0] start_history_q;
+  logic                             command_lock_release;
+  logic                             command_calibrate;
+  logic                             command_scaler;
+  logic                             lock_release_q;
+  logic                             calibrate_q;
+  logic                             scaler_q;
 
-  logic                     rt_hit;
-  logic                     rt_range_error;
-  logic        [31:0]       rt_rdata;
-  logic                     rt_write;
+  logic                             rt_hit;
+  logic                             rt_range_error;
+  logic        [              31:0] rt_rdata;
+  logic                             rt_write;
 
   assign access_start = (apb_state_q == APB_IDLE) && psel_i && penable_i;
   assign decode_write = (apb_state_q == APB_DECODE) && apb_write_q;
@@ -312,7 +312,9 @@ module sgt_ctrl
                                          wdata_half_width > 10'(HALF_WIDTH_MAX));
         end
         2'd2: begin
-          decode_rdata = {source_shadow_q[source_index].thresh1, source_shadow_q[source_index].thresh0};
+          decode_rdata = {
+            source_shadow_q[source_index].thresh1, source_shadow_q[source_index].thresh0
+          };
           decode_error = apb_write_q && boundary_window;
         end
         default: begin
@@ -408,19 +410,21 @@ module sgt_ctrl
         end
         ADDR_LATENCY: begin
           decode_rdata = 32'(global_shadow_q.latency);
-          decode_error = apb_write_q && (boundary_window || apb_wdata_q < LATENCY_MIN ||
-                                         apb_wdata_q > LATENCY_MAX);
+          decode_error = LOCAL_BUILD || (apb_write_q && (boundary_window ||
+                                                        apb_wdata_q < LATENCY_MIN ||
+                                                        apb_wdata_q > LATENCY_MAX));
         end
         ADDR_SPACING: begin
           decode_rdata = 32'(global_shadow_q.spacing);
-          decode_error = apb_write_q && (boundary_window || apb_wdata_q < SPACING_MIN ||
-                                         apb_wdata_q > 32'd255);
+          decode_error = LOCAL_BUILD || (apb_write_q && (boundary_window ||
+                                                        apb_wdata_q < SPACING_MIN ||
+                                                        apb_wdata_q > 32'd255));
         end
         ADDR_RECORD_MARKS: begin
           decode_rdata = {2'd0, global_shadow_q.low_mark, 2'd0, global_shadow_q.high_mark};
-          decode_error = apb_write_q && (boundary_window ||
+          decode_error = LOCAL_BUILD || (apb_write_q && (boundary_window ||
                                          32'(apb_wdata_q[13:0]) > RECORD_DEPTH ||
-                                         32'(apb_wdata_q[29:16]) > RECORD_DEPTH);
+                                         32'(apb_wdata_q[29:16]) > RECORD_DEPTH));
         end
         default: decode_error = 1'b1;
       endcase
@@ -628,8 +632,8 @@ module sgt_ctrl
     if (!rst_ni) begin
       commit_pending_q <= 1'b0;
       boundary_valid_q <= 1'b0;
-      boundary_time_q <= '0;
-      start_history_q <= '0;
+      boundary_time_q  <= '0;
+      start_history_q  <= '0;
     end else begin
       start_history_q <= {start_history_q[DECISION_DEPTH-2:0], merge_ctrl_start_i};
       if (apply_all || boundary_start) begin
@@ -649,37 +653,45 @@ module sgt_ctrl
   end
 
   // GLOBAL DECISION SETTINGS
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      global_shadow_q <= GLOBAL_CFG_RESET;
-      global_active_q <= GLOBAL_CFG_RESET;
-    end else begin
-      if (decode_write && !decode_error) begin
-        unique case (apb_addr_q)
-          ADDR_LATENCY: global_shadow_q.latency <= apb_wdata_q[LATENCY_W-1:0];
-          ADDR_SPACING: global_shadow_q.spacing <= apb_wdata_q[SPACING_W-1:0];
-          ADDR_RECORD_MARKS: begin
-            global_shadow_q.high_mark <= apb_wdata_q[RECORD_ADDR_W:0];
-            global_shadow_q.low_mark <= apb_wdata_q[16+:RECORD_ADDR_W+1];
-          end
-          default: ;
-        endcase
-      end
-      if (decision_apply) begin
-        global_active_q.latency <= global_shadow_q.latency;
-        global_active_q.spacing <= global_shadow_q.spacing;
-      end
-      if (realtime_apply) begin
-        global_active_q.high_mark <= global_shadow_q.high_mark;
-        global_active_q.low_mark <= global_shadow_q.low_mark;
+  // The Local build has no scheduler or record builder, so it keeps no latency, spacing or marks.
+  if (!LOCAL_BUILD) begin : g_global_decision
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        global_shadow_q <= GLOBAL_CFG_RESET;
+        global_active_q <= GLOBAL_CFG_RESET;
+      end else begin
+        if (decode_write && !decode_error) begin
+          unique case (apb_addr_q)
+            ADDR_LATENCY: global_shadow_q.latency <= apb_wdata_q[LATENCY_W-1:0];
+            ADDR_SPACING: global_shadow_q.spacing <= apb_wdata_q[SPACING_W-1:0];
+            ADDR_RECORD_MARKS: begin
+              global_shadow_q.high_mark <= apb_wdata_q[RECORD_ADDR_W:0];
+              global_shadow_q.low_mark  <= apb_wdata_q[16+:RECORD_ADDR_W+1];
+            end
+            default: ;
+          endcase
+        end
+        if (decision_apply) begin
+          global_active_q.latency <= global_shadow_q.latency;
+          global_active_q.spacing <= global_shadow_q.spacing;
+        end
+        if (realtime_apply) begin
+          global_active_q.high_mark <= global_shadow_q.high_mark;
+          global_active_q.low_mark  <= global_shadow_q.low_mark;
+        end
       end
     end
+  end else begin : g_global_reset
+    assign global_shadow_q = GLOBAL_CFG_RESET;
+    assign global_active_q = GLOBAL_CFG_RESET;
   end
 
   // THROTTLE AND SPECIAL SETTINGS
   assign rt_write = decode_write && !decode_error && rt_hit;
 
-  sgt_ctrl_rt u_rt (
+  sgt_ctrl_rt #(
+      .LOCAL_BUILD(LOCAL_BUILD)
+  ) u_rt (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .rt_addr_i             (apb_addr_q),

@@ -3,55 +3,56 @@ module sgt_stats
   import sgt_pkg::*;
   import sgt_ctrl_pkg::*;
 #(
-    parameter int unsigned NUM_SOURCES = 16
+    parameter int unsigned NUM_SOURCES = 16,
+    parameter logic        LOCAL_BUILD = 1'b0
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                run_start_i,
-    input  coarse_t                             now_i,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               run_start_i,
+    input  coarse_t                            now_i,
     // spill end and the epochs of the decision pipeline
-    input  logic                                ctrl_stats_spill_stop_i,
-    input  sgt_time_t                           merge_stats_frontier_i,
-    input  sgt_time_t                           cond_stats_ref_time_i,
-    output logic                                stats_cond_epoch_o,
-    input  logic                                sched_stats_epoch_i,
+    input  logic                               ctrl_stats_spill_stop_i,
+    input  sgt_time_t                          merge_stats_frontier_i,
+    input  sgt_time_t                          cond_stats_ref_time_i,
+    output logic                               stats_cond_epoch_o,
+    input  logic                               sched_stats_epoch_i,
     // source events
-    input  logic        [NUM_LINK_ERR-1:0]      rx_stats_error_i [NUM_SOURCES],
-    input  logic        [NUM_SOURCES-1:0]       rx_stats_commit_i,
-    input  logic        [3:0]                   rx_stats_commit_prims_i [NUM_SOURCES],
-    input  logic        [NUM_SOURCES-1:0]       horizon_stats_late_i,
-    input  logic        [NUM_SOURCES-1:0]       horizon_stats_rejoin_i,
-    input  logic        [1:0]                   merge_stats_discard_i [NUM_SOURCES],
-    input  logic                                merge_stats_ref_skipped_i,
+    input  logic          [  NUM_LINK_ERR-1:0] rx_stats_error_i             [   NUM_SOURCES],
+    input  logic          [   NUM_SOURCES-1:0] rx_stats_commit_i,
+    input  logic          [               3:0] rx_stats_commit_prims_i      [   NUM_SOURCES],
+    input  logic          [   NUM_SOURCES-1:0] horizon_stats_late_i,
+    input  logic          [   NUM_SOURCES-1:0] horizon_stats_rejoin_i,
+    input  logic          [               1:0] merge_stats_discard_i        [   NUM_SOURCES],
+    input  logic                               merge_stats_ref_skipped_i,
     // reference events at the condition stage
-    input  logic                                cond_stats_valid_i,
-    input  logic                                cond_stats_candidate_i,
-    input  outcome_e                            cond_stats_outcome_i,
-    input  logic        [NUM_CONDITIONS-1:0]    cond_stats_matched_i,
-    input  logic        [NUM_CONDITIONS-1:0]    cond_stats_accepted_i,
+    input  logic                               cond_stats_valid_i,
+    input  logic                               cond_stats_candidate_i,
+    input  outcome_e                           cond_stats_outcome_i,
+    input  logic          [NUM_CONDITIONS-1:0] cond_stats_matched_i,
+    input  logic          [NUM_CONDITIONS-1:0] cond_stats_accepted_i,
     // candidate outcomes at admission and release
-    input  logic                                sched_stats_valid_i,
-    input  outcome_e                            sched_stats_outcome_i,
-    input  logic        [NUM_CONDITIONS-1:0]    sched_stats_accepted_i,
-    input  logic                                sched_stats_strobe_i,
-    input  logic                                record_stats_record_i,
+    input  logic                               sched_stats_valid_i,
+    input  outcome_e                           sched_stats_outcome_i,
+    input  logic          [NUM_CONDITIONS-1:0] sched_stats_accepted_i,
+    input  logic                               sched_stats_strobe_i,
+    input  logic                               record_stats_record_i,
     // special triggers
-    input  logic                                sched_stats_special_i,
-    input  trigger_type_e                       sched_stats_special_type_i,
-    input  logic                                sched_stats_special_drop_i,
-    input  logic        [NUM_TYPE_CODES-1:0]    special_stats_merged_i,
-    input  logic        [NUM_TYPE_CODES-1:0]    special_stats_suppressed_i,
+    input  logic                               sched_stats_special_i,
+    input  trigger_type_e                      sched_stats_special_type_i,
+    input  logic                               sched_stats_special_drop_i,
+    input  logic          [NUM_TYPE_CODES-1:0] special_stats_merged_i,
+    input  logic          [NUM_TYPE_CODES-1:0] special_stats_suppressed_i,
     // flushed at run start
-    input  logic                                sched_stats_flush_i,
-    input  logic        [FLUSH_COUNT_W-1:0]     sched_stats_flush_count_i [NUM_CONDITIONS],
-    input  logic        [FLUSH_COUNT_W-1:0]     sched_stats_flush_total_i,
+    input  logic                               sched_stats_flush_i,
+    input  logic          [ FLUSH_COUNT_W-1:0] sched_stats_flush_count_i    [NUM_CONDITIONS],
+    input  logic          [ FLUSH_COUNT_W-1:0] sched_stats_flush_total_i,
     // read port, data one cycle after the address
-    input  logic        [15:0]                  ctrl_stats_addr_i,
-    input  logic                                ctrl_stats_read_i,
-    output logic        [31:0]                  stats_ctrl_data_o,
-    output logic                                stats_ctrl_hit_o,
-    output logic                                stats_ctrl_bank_ready_o,
-    output logic                                stats_ctrl_bank_overwritten_o
+    input  logic          [              15:0] ctrl_stats_addr_i,
+    input  logic                               ctrl_stats_read_i,
+    output logic          [              31:0] stats_ctrl_data_o,
+    output logic                               stats_ctrl_hit_o,
+    output logic                               stats_ctrl_bank_ready_o,
+    output logic                               stats_ctrl_bank_overwritten_o
 );
 
   localparam int unsigned SOURCE_INDEX_W = $clog2(NUM_SOURCES);
@@ -95,21 +96,29 @@ module sgt_stats
 
   localparam logic [3:0] CAUSE_CODE = 4'(CAUSE_BASE);
 
+  // The Local build has no scheduler, so it keeps only the causes decided before its queue.
+  localparam cause_mask_t LOCAL_CAUSES = cause_mask_t'(1) << (int'(OUT_INHIBIT) - CAUSE_BASE) |
+      cause_mask_t'(1) << (int'(OUT_FULL) - CAUSE_BASE);
+  localparam cause_mask_t CAUSE_MAPPED = LOCAL_BUILD ? LOCAL_CAUSES : '1;
+  localparam logic [GLOBAL_COUNTERS-1:0] GLOBAL_MAPPED = {CAUSE_MAPPED, 4'hF};
+  localparam logic [COND_COUNTERS-1:0] COND_MAPPED = {CAUSE_MAPPED, 3'h7};
+  localparam logic [MISC_COUNTERS-1:0] MISC_MAPPED = LOCAL_BUILD ? 3'b001 : 3'b111;
+
   typedef logic [31:0] counter_t;
   typedef logic [STEP_W-1:0] step_t;
 
   // EPOCHS AND LATCH
   // The epoch bit turns over at every spill end. References before the spill end keep the old
   // epoch, and their outcomes go on counting into the bank until the bank is ready.
-  logic                       latch;
-  logic                       epoch_q;
-  logic                       end_valid_q;
-  sgt_time_t                  end_time_q;
-  logic                       waiting_q;
-  logic                       frontier_passed_q;
+  logic      latch;
+  logic      epoch_q;
+  logic      end_valid_q;
+  sgt_time_t end_time_q;
+  logic      waiting_q;
+  logic      frontier_passed_q;
   localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
-  logic [DRAIN_W-1:0]         drain_q;
-  logic [PENDING_COUNT_W-1:0] pending_q [2];
+  logic [        DRAIN_W-1:0] drain_q;
+  logic [PENDING_COUNT_W-1:0] pending_q     [2];
   logic                       bank_valid_q;
   logic                       bank_ready_q;
   logic                       bank_read_q;
@@ -120,8 +129,9 @@ module sgt_stats
   logic                       bank_read;
 
   assign latch = run_start_i || ctrl_stats_spill_stop_i;
-  assign cond_epoch = (end_valid_q && time_after(end_time_q, cond_stats_ref_time_i)) ? !epoch_q :
-      epoch_q;
+  assign cond_epoch = (end_valid_q && time_after(
+      end_time_q, cond_stats_ref_time_i
+  )) ? !epoch_q : epoch_q;
   assign cond_current = cond_epoch == epoch_q;
   assign sched_current = sched_stats_epoch_i == epoch_q;
   assign bank_read = ctrl_stats_read_i && ctrl_stats_addr_i[13] && bank_ready_q;
@@ -144,7 +154,7 @@ module sgt_stats
     logic pending_up;
     logic pending_down;
 
-    assign pending_up = cond_stats_candidate_i && cond_epoch == 1'(e);
+    assign pending_up   = cond_stats_candidate_i && cond_epoch == 1'(e);
     assign pending_down = sched_stats_valid_i && sched_stats_epoch_i == 1'(e);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -234,11 +244,11 @@ module sgt_stats
   endfunction
 
   // SOURCE COUNTERS
-  counter_t source_live [NUM_SOURCES][SOURCE_COUNTERS];
-  counter_t source_bank [NUM_SOURCES][SOURCE_COUNTERS];
+  counter_t source_live[NUM_SOURCES][SOURCE_COUNTERS];
+  counter_t source_bank[NUM_SOURCES][SOURCE_COUNTERS];
 
   for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source
-    step_t source_step [SOURCE_COUNTERS];
+    step_t source_step[SOURCE_COUNTERS];
 
     always_comb begin
       source_step[SRC_PRIMS] = rx_stats_commit_i[s] ? step_t'(rx_stats_commit_prims_i[s]) : '0;
@@ -293,17 +303,22 @@ module sgt_stats
   end
 
   for (genvar k = 0; k < GLOBAL_COUNTERS; k++) begin : g_global
-    sgt_stats_counter #(
-        .STEP_W(STEP_W)
-    ) u_counter (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .latch_i    (latch),
-        .live_step_i(global_live_step[k]),
-        .bank_step_i(global_bank_step[k]),
-        .live_o     (global_live[k]),
-        .bank_o     (global_bank[k])
-    );
+    if (GLOBAL_MAPPED[k]) begin : g_counter
+      sgt_stats_counter #(
+          .STEP_W(STEP_W)
+      ) u_counter (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .latch_i    (latch),
+          .live_step_i(global_live_step[k]),
+          .bank_step_i(global_bank_step[k]),
+          .live_o     (global_live[k]),
+          .bank_o     (global_bank[k])
+      );
+    end else begin : g_unmapped
+      assign global_live[k] = '0;
+      assign global_bank[k] = '0;
+    end
   end
 
   // SKIPPED REFERENCES, STROBES AND RECORDS
@@ -316,29 +331,34 @@ module sgt_stats
   assign misc_step[MISC_RECORDS] = step_t'(record_stats_record_i);
 
   for (genvar k = 0; k < MISC_COUNTERS; k++) begin : g_misc
-    sgt_stats_counter #(
-        .STEP_W(STEP_W)
-    ) u_counter (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .latch_i    (latch),
-        .live_step_i(misc_step[k]),
-        .bank_step_i('0),
-        .live_o     (misc_live[k]),
-        .bank_o     (misc_bank[k])
-    );
+    if (MISC_MAPPED[k]) begin : g_counter
+      sgt_stats_counter #(
+          .STEP_W(STEP_W)
+      ) u_counter (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .latch_i    (latch),
+          .live_step_i(misc_step[k]),
+          .bank_step_i('0),
+          .live_o     (misc_live[k]),
+          .bank_o     (misc_bank[k])
+      );
+    end else begin : g_unmapped
+      assign misc_live[k] = '0;
+      assign misc_bank[k] = '0;
+    end
   end
 
   // PER-CONDITION COUNTERS
-  counter_t cond_live [NUM_CONDITIONS][COND_COUNTERS];
-  counter_t cond_bank [NUM_CONDITIONS][COND_COUNTERS];
+  counter_t cond_live[NUM_CONDITIONS][COND_COUNTERS];
+  counter_t cond_bank[NUM_CONDITIONS][COND_COUNTERS];
 
   for (genvar c = 0; c < NUM_CONDITIONS; c++) begin : g_cond
     logic  raw;
     logic  prescaled;
     logic  accepted;
-    step_t cond_live_step [COND_COUNTERS];
-    step_t cond_bank_step [COND_COUNTERS];
+    step_t cond_live_step[COND_COUNTERS];
+    step_t cond_bank_step[COND_COUNTERS];
 
     assign raw = cond_stats_valid_i && cond_stats_matched_i[c];
     assign prescaled = raw && !cond_stats_accepted_i[c];
@@ -365,24 +385,29 @@ module sgt_stats
     end
 
     for (genvar k = 0; k < COND_COUNTERS; k++) begin : g_counter
-      sgt_stats_counter #(
-          .STEP_W(STEP_W)
-      ) u_counter (
-          .clk_i      (clk_i),
-          .rst_ni     (rst_ni),
-          .latch_i    (latch),
-          .live_step_i(cond_live_step[k]),
-          .bank_step_i(cond_bank_step[k]),
-          .live_o     (cond_live[c][k]),
-          .bank_o     (cond_bank[c][k])
-      );
+      if (COND_MAPPED[k]) begin : g_mapped
+        sgt_stats_counter #(
+            .STEP_W(STEP_W)
+        ) u_counter (
+            .clk_i      (clk_i),
+            .rst_ni     (rst_ni),
+            .latch_i    (latch),
+            .live_step_i(cond_live_step[k]),
+            .bank_step_i(cond_bank_step[k]),
+            .live_o     (cond_live[c][k]),
+            .bank_o     (cond_bank[c][k])
+        );
+      end else begin : g_unmapped
+        assign cond_live[c][k] = '0;
+        assign cond_bank[c][k] = '0;
+      end
     end
   end
 
   // SPECIAL TRIGGER COUNTERS
-  counter_t                  special_live [SPECIAL_KINDS][NUM_TYPE_CODES];
-  counter_t                  special_bank [SPECIAL_KINDS][NUM_TYPE_CODES];
-  logic [NUM_TYPE_CODES-1:0] special_event [SPECIAL_KINDS];
+  counter_t                      special_live [SPECIAL_KINDS] [NUM_TYPE_CODES];
+  counter_t                      special_bank [SPECIAL_KINDS] [NUM_TYPE_CODES];
+  logic     [NUM_TYPE_CODES-1:0] special_event[SPECIAL_KINDS];
 
   always_comb begin
     special_event[SPECIAL_SENT] = '0;
@@ -393,34 +418,40 @@ module sgt_stats
     special_event[SPECIAL_SUPPRESSED] = special_stats_suppressed_i;
   end
 
+  // The Local build has no special triggers, so its special counters stay mapped and read 0.
   for (genvar k = 0; k < SPECIAL_KINDS; k++) begin : g_special_kind
     for (genvar t = 0; t < NUM_TYPE_CODES; t++) begin : g_special_type
-      sgt_stats_counter #(
-          .STEP_W(STEP_W)
-      ) u_counter (
-          .clk_i      (clk_i),
-          .rst_ni     (rst_ni),
-          .latch_i    (latch),
-          .live_step_i(step_t'(special_event[k][t])),
-          .bank_step_i('0),
-          .live_o     (special_live[k][t]),
-          .bank_o     (special_bank[k][t])
-      );
+      if (!LOCAL_BUILD) begin : g_counter
+        sgt_stats_counter #(
+            .STEP_W(STEP_W)
+        ) u_counter (
+            .clk_i      (clk_i),
+            .rst_ni     (rst_ni),
+            .latch_i    (latch),
+            .live_step_i(step_t'(special_event[k][t])),
+            .bank_step_i('0),
+            .live_o     (special_live[k][t]),
+            .bank_o     (special_bank[k][t])
+        );
+      end else begin : g_zero
+        assign special_live[k][t] = '0;
+        assign special_bank[k][t] = '0;
+      end
     end
   end
 
   // READ PORT
   // Offsets are word aligned and their upper bits are range-checked on the full address.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [15:0] map_addr;
-  logic [15:0] source_offset;
-  logic [15:0] global_offset;
-  logic [15:0] cond_offset;
-  logic [15:0] special_offset;
+  logic     [15:0] map_addr;
+  logic     [15:0] source_offset;
+  logic     [15:0] global_offset;
+  logic     [15:0] cond_offset;
+  logic     [15:0] special_offset;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        read_bank;
-  counter_t    read_data;
-  logic        read_hit;
+  logic            read_bank;
+  counter_t        read_data;
+  logic            read_hit;
 
   assign read_bank = ctrl_stats_addr_i[13];
   assign map_addr = ctrl_stats_addr_i & ~BANK_OFFSET;
@@ -431,17 +462,17 @@ module sgt_stats
 
   always_comb begin
     read_data = '0;
-    read_hit = 1'b0;
+    read_hit  = 1'b0;
     if (map_addr >= SOURCE_BASE && map_addr < SOURCE_BASE + 16'(64 * NUM_SOURCES) &&
         source_offset[5:2] < 4'(SOURCE_COUNTERS)) begin
       read_hit = 1'b1;
       read_data = read_bank ? source_bank[source_offset[6+:SOURCE_INDEX_W]][source_offset[5:2]] :
           source_live[source_offset[6+:SOURCE_INDEX_W]][source_offset[5:2]];
     end else if (map_addr >= GLOBAL_BASE && map_addr < GLOBAL_BASE + 16'(4 * GLOBAL_COUNTERS)) begin
-      read_hit = 1'b1;
+      read_hit  = GLOBAL_MAPPED[global_offset[5:2]];
       read_data = read_bank ? global_bank[global_offset[5:2]] : global_live[global_offset[5:2]];
     end else if (map_addr >= SKIPPED_ADDR && map_addr <= RECORDS_ADDR) begin
-      read_hit = 1'b1;
+      read_hit  = MISC_MAPPED[global_offset[3:2]];
       read_data = read_bank ? misc_bank[global_offset[3:2]] : misc_live[global_offset[3:2]];
     end else if (map_addr >= SPECIAL_BASE && map_addr < SPECIAL_BASE + 16'h0100) begin
       read_hit = 1'b1;
@@ -449,7 +480,7 @@ module sgt_stats
           special_live[special_offset[7:6]][special_offset[5:2]];
     end else if (map_addr >= COND_BASE && map_addr < COND_BASE + 16'h0400 &&
                  cond_offset[5:2] < 4'(COND_COUNTERS)) begin
-      read_hit = 1'b1;
+      read_hit = COND_MAPPED[cond_offset[5:2]];
       read_data = read_bank ? cond_bank[cond_offset[9:6]][cond_offset[5:2]] :
           cond_live[cond_offset[9:6]][cond_offset[5:2]];
     end
@@ -458,10 +489,10 @@ module sgt_stats
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stats_ctrl_data_o <= '0;
-      stats_ctrl_hit_o <= 1'b0;
+      stats_ctrl_hit_o  <= 1'b0;
     end else begin
       stats_ctrl_data_o <= read_data;
-      stats_ctrl_hit_o <= read_hit;
+      stats_ctrl_hit_o  <= read_hit;
     end
   end
 

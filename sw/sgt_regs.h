@@ -129,6 +129,8 @@ enum sgt_cause {
   SGT_CAUSE_FLUSH = 10,
   SGT_NUM_CAUSES = 11
 };
+/* dead counters mapped in the Local build, one bit per cause */
+#define SGT_LOCAL_CAUSES          ((1u << SGT_CAUSE_INHIBIT) | (1u << SGT_CAUSE_FULL))
 #define SGT_REFERENCES            0x1800u
 #define SGT_NOMATCH               0x1804u
 #define SGT_PRESCALED             0x1808u

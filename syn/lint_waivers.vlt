@@ -49,3 +49,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_scaler_period
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'ctrl_calibrate'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'ctrl_scaler'*"
 lint_off -rule UNUSEDPARAM -file "*rtl/sgt_special_pkg.sv"
+// The Local build has no special triggers, so the statistics unit keeps no counters for their events.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_stats.sv" -match "*'special_event'*"

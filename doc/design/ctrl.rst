@@ -26,8 +26,23 @@ the last four cycles (merge start to admission is four cycles, with no stall aft
 merge sees the new half-widths and thresholds in the next cycle and recomputes the bounds of the held
 reference before it starts it.
 
-Until the special trigger generator is built, the spill start and stop come from ``spill_start_i``
-and ``spill_stop_i`` through ``sgt_sync`` and a rising-edge detector in ``sgt_core``.
+The spill start and stop come from the special trigger generator (``sgt_special``), or in the Local
+build from its spill state alone (``sgt_special_spill``).
+
+Local build
+-----------
+
+``LOCAL_BUILD`` removes what the Local build leaves unmapped, flops included:
+
+- LATENCY, SPACING and RECORD_MARKS. Their active values are the reset values, which nothing reads.
+- The throttle and special registers except SPILL_MODE, SPILL_PERIOD and SPILL_LENGTH, which
+  ``sgt_ctrl_rt`` keeps in a set of their own.
+- The strobe and record counters and the dead counters of the scheduler causes, in the outcome and
+  condition counters alike. Only inhibit and full remain.
+- The special trigger counters. They stay mapped as in the Central build and read 0.
+
+The sources 8 to 15 drop out with ``NUM_SOURCES``. The Local statistics unit keeps 175 counters
+(about 11k flops) where the Central build keeps 482.
 
 Statistics
 ----------
@@ -49,3 +64,18 @@ Limit               Reason
 two epochs          a spill end before the previous bank is ready ends that bank's collection
 drain of 8 cycles   frontier past the spill end to the last old reference at the condition stage
 ==================  =========================================================================
+
+Area of the bank
+----------------
+
+The 482 counters of the Central build cost about 31k flops. Only the outcome and condition counters
+(239) take bank steps, so only they keep a second adder. The source, skipped, strobe, record and
+special counters add nothing to the bank, and the bank input of their counter is a plain mux.
+
+We looked at a ping-pong organisation, with two register sets per counter and a select bit that
+flips at the latch. It saves the copy from live to bank, but not an adder: an outcome of the ended
+epoch and one of the current epoch can arrive in the same cycle, so each set still needs its own
+adder. The idle set must also be cleared before its first step, which needs either a clear in the
+latch cycle (the mux we have now) or a valid bit per counter. The flop count stays the same, so we
+keep the copy. A real saving would need the late outcomes of the ended epoch in narrow side counters
+that are folded into the bank by one shared adder before the bank is ready.
