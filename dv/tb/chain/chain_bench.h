@@ -1,0 +1,291 @@
+// Harness of the chained bench: a Local build whose outbound link is one source of a Central build.
+#pragma once
+#include <array>
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "Vtb.h"
+#include "decision_model.h"
+#include "frontend_model.h"
+#include "link_phy.h"
+#include "link_tx_model.h"
+#include "record_model.h"
+#include "sched_model.h"
+#include "sgt_regs.h"
+#include "verilated.h"
+
+namespace sgt_chain {
+
+using sgt_model::DecisionCounts;
+using sgt_model::DecisionModel;
+using sgt_model::DecisionOutcome;
+using sgt_model::DecisionPrim;
+using sgt_model::DecisionResult;
+using sgt_model::DecisionSettings;
+using sgt_model::front::FrontConfig;
+using sgt_model::front::FrontendModel;
+using sgt_model::front::FrontInputs;
+using sgt_model::front::LinkErr;
+using sgt_model::front::LinkPhy;
+using sgt_model::front::PhyConfig;
+using sgt_model::front::PhyWord;
+namespace sched = sgt_model::sched;
+namespace record = sgt_model::record;
+namespace tx = sgt_model::tx;
+
+constexpr int kMaxSources = 16;
+constexpr int kLocalSources = 8;
+constexpr int kCentralSources = 16;
+constexpr int kConditions = 16;
+constexpr uint64_t kTimeMask = (uint64_t{1} << 48) - 1;
+constexpr uint64_t kCoarseMask = (uint64_t{1} << 40) - 1;
+constexpr uint64_t kFine = 256;
+constexpr unsigned kResetCycles = 2;      // cycles after rst_ni rises before the logic leaves reset
+constexpr uint64_t kAdmissionSlack = 64;  // cycles from a reference's window coverage to its admission
+constexpr int64_t kSkewLimit = 1228800;   // 50 us in fine steps
+constexpr int64_t kOffsetLimit = 2457600;
+constexpr double kRate10MHz = 10.0 / 96.0;
+
+inline std::string hex(uint64_t value) { return tx::hex(value); }
+inline int64_t tdiff(uint64_t a, uint64_t b) { return sgt_model::decision_time_diff(a, b); }
+uint64_t draw(std::mt19937_64& rng, uint64_t bound);
+
+// SETTINGS
+
+struct Condition {
+  bool enable = false;
+  uint32_t prescale = 1;
+  std::array<uint32_t, 4> code{};
+};
+
+struct Settings {
+  int sources = kCentralSources;
+  uint64_t preset = 0;
+  int ref_source = 0;
+  uint32_t arrival_window = 16384;
+  uint32_t link_timeout = 4096;
+  uint32_t latency = 192;
+  uint32_t spacing = 8;
+  uint8_t tx_source_id = 0;
+  bool trigger_enable = true;
+  std::array<int64_t, kMaxSources> offset{};
+  std::array<bool, kMaxSources> enable{};
+  std::array<uint32_t, kMaxSources> mult{};
+  std::array<uint32_t, kMaxSources> half_width{};
+  std::array<uint16_t, kMaxSources> thresh0{};
+  std::array<uint16_t, kMaxSources> thresh1{};
+  std::array<uint32_t, kMaxSources> late_timeout{};
+  std::array<Condition, kConditions> cond{};
+
+  explicit Settings(int count = kCentralSources) : sources(count) {
+    enable.fill(false);
+    mult.fill(1);
+    late_timeout.fill(4096);
+  }
+  void set_code(int c, unsigned flag, unsigned code) {
+    cond[c].code[flag / 16] &= ~(3u << (2 * (flag % 16)));
+    cond[c].code[flag / 16] |= (code & 3u) << (2 * (flag % 16));
+  }
+  DecisionSettings decision() const;
+};
+
+// Enabled sources with random half-widths, thresholds and multiplicities, and conditions of presence,
+// multiplicity, threshold and veto codes with small prescales.
+Settings random_settings(std::mt19937_64& rng, int sources, bool skew);
+
+// RUN
+
+struct Run {
+  Settings settings;
+  uint64_t preset = 0;
+  uint64_t start_cycle = 0;  // first cycle with now equal to the preset
+  DecisionModel decision;
+  std::array<std::vector<record::Prim>, kMaxSources> committed;
+  std::vector<uint64_t> covered_cycle;  // per reference, the cycle every window was covered
+  uint64_t cycle_of(uint64_t slot) const { return start_cycle + ((slot - preset) & kCoarseMask); }
+};
+
+struct ApbResult {
+  uint32_t data = 0;
+  bool error = false;
+};
+
+struct ApbPins {
+  CData* psel;
+  CData* penable;
+  CData* pwrite;
+  SData* paddr;
+  IData* pwdata;
+  CData* pstrb;
+  IData* prdata;
+  CData* pready;
+  CData* pslverr;
+};
+
+class Failure {};
+class Chain;
+
+// One build: reset, run start, APB port, input links and the models of its front end and decision path.
+class Side {
+ public:
+  Side(Chain& chain, const std::string& name, int sources, ApbPins pins);
+
+  std::string name;
+  int sources;
+  Settings settings;
+  std::vector<Run> runs;
+  std::vector<std::unique_ptr<LinkPhy>> phy;
+  std::vector<uint64_t> phy_now;
+  std::vector<bool> phy_active;
+  std::vector<std::deque<PhyWord>> script;  // directed words, sent ahead of the source's traffic
+  std::vector<std::unique_ptr<FrontendModel>> front;
+  uint64_t now = 0;
+  bool now_known = false;
+  bool ignore_link_errors = false;  // a test that injects errors judges them itself
+
+  ApbResult apb(bool write, uint32_t addr, uint32_t data = 0, uint32_t strobe = 0xF);
+  uint32_t read(uint32_t addr);
+  uint32_t read_quiet(uint32_t addr) { return apb(false, addr).data; }
+  void write(uint32_t addr, uint32_t data);
+  void configure(const Settings& next);
+  void reset();
+  void run_start(uint64_t preset);
+  void start_sources();
+  void set_rate(double rate);
+  bool in_reset() const { return rst_low_ || reset_tail_ > 0; }
+  Run& run() { return runs.back(); }
+
+  // Counter checks against the front end models of the last run
+  void check_source_counters();
+  std::string outcome_summary();
+
+  // Cycle hooks of the chain
+  void begin_cycle(uint64_t cycle, std::vector<PhyWord>* words, bool* pulse, bool* masked);
+  void drive_apb();
+  void sample_apb();
+  void update_models(uint64_t cycle, const std::vector<PhyWord>& words, bool run_start_model);
+  void end_cycle();
+  bool run_start_model(uint64_t cycle) const { return !runs.empty() && runs.back().start_cycle == cycle + 1; }
+  bool reset_pin() const { return !rst_low_; }
+
+ private:
+  struct ApbOp {
+    bool write;
+    uint32_t addr;
+    uint32_t data;
+    uint32_t strobe;
+  };
+  void track_coverage(uint64_t cycle);
+
+  Chain& chain_;
+  ApbPins pins_;
+  ApbOp op_{};
+  int apb_state_ = 0;  // 0 idle, 1 setup, 2 access, 3 done
+  ApbResult result_;
+  bool rst_low_ = false;
+  unsigned reset_tail_ = 0;
+  bool start_pulse_ = false;
+  uint64_t run_start_cycle_ = 0;
+  uint64_t pending_preset_ = 0;
+};
+
+struct StrobeSeen {
+  uint64_t cycle;
+  uint64_t now;
+};
+
+// BENCH
+
+class Chain {
+ public:
+  Chain(VerilatedContext* context, const std::string& name, uint64_t seed);
+  ~Chain() { top->final(); }
+
+  std::unique_ptr<Vtb> top;
+  std::mt19937_64 rng;
+  uint64_t cycle = 0;
+  uint64_t watchdog = 2000000;
+  std::string stimulus;
+
+  Side local;
+  Side central;
+
+  // Link between the builds
+  int chain_source = 0;
+  bool connect_wanted = false;
+  bool connected = false;
+  uint64_t connect_cycle = 0;
+  tx::TxMonitor monitor;
+  bool monitor_armed = false;
+  unsigned queue_depth = 64;
+
+  // Central outputs
+  double ready_probability = 1.0;
+  std::vector<StrobeSeen> strobes;
+  std::vector<std::vector<uint64_t>> records;
+
+  [[noreturn]] void fail(const std::string& what, const std::string& expected, const std::string& observed);
+  void pass();
+  void figure(const std::string& what, double value, const std::string& target);
+
+  void step();
+  void run(uint64_t cycles);
+  // Heartbeat spacing is checked from the cycle after a restart of the Local's outbound link.
+  void arm_monitor(uint64_t first_cycle);
+
+  // Checks
+  struct LocalResult {
+    uint64_t candidates = 0;
+    uint64_t sent = 0;
+    uint64_t full = 0;
+    uint64_t worst_lag = 0;  // cycles from a heartbeat to its watermark
+  };
+  LocalResult check_local(bool allow_full);
+  void check_central();
+
+ private:
+  std::string name_;
+  bool last_valid_ = false;
+  bool last_ready_ = false;
+  uint64_t last_data_ = 0;
+  bool last_last_ = false;
+  std::vector<uint64_t> beat_buffer_;
+  void sample_central(bool in_reset);
+  void sample_tx();
+};
+
+// Both builds reset and configured, the Central's run started, then the Local's, and the link connected
+// at the first frame boundary.
+struct ChainOptions {
+  uint64_t cycles = 60000;
+  double local_rate = kRate10MHz;
+  double central_rate = kRate10MHz;
+  unsigned local_arrival_max = 0;
+  bool local_skew = true;
+  uint32_t central_latency = 2000;
+  std::function<void(Settings&)> tweak_local;
+  std::function<void(Settings&)> tweak_central;
+};
+void chain_start(Chain& chain, const ChainOptions& options);
+// Primitives stop; heartbeats go on until the Local's queue and the Central's slots are through.
+void chain_drain(Chain& chain);
+
+using TestFn = std::function<void(Chain&)>;
+std::map<std::string, TestFn>& test_registry();
+struct TestRegistrar {
+  TestRegistrar(std::initializer_list<std::pair<const char*, TestFn>> tests) {
+    for (const auto& test : tests) test_registry()[test.first] = test.second;
+  }
+};
+
+}  // namespace sgt_chain
