@@ -150,6 +150,7 @@ std::string TxMonitor::word(uint64_t cycle, bool valid, bool ctrl, uint32_t data
       committed_known_ = true;
       frames.push_back({seq_, header_cycle_, cycle, static_cast<unsigned>(frame_prims_.size())});
       if (words_.size() + 1 == kFrameWords) ++full_frames;
+      for (TxSent& prim : frame_prims_) prim.trailer = cycle;
       sent.insert(sent.end(), frame_prims_.begin(), frame_prims_.end());
       heartbeats.push_back({watermark, heartbeat_cycle_, frames.size() - 1});
       frame_prims_.clear();
@@ -170,7 +171,7 @@ TxCompare compare_entries(const std::vector<TxEntry>& expected, const std::vecto
                           const std::vector<uint64_t>& decided_low, unsigned queue_depth) {
   TxCompare result;
   result.sent.assign(expected.size(), false);
-  std::vector<uint64_t> sent_cycle(expected.size(), 0);
+  std::vector<uint64_t> left_cycle(expected.size(), 0);  // trailer cycle
   size_t next = 0;
   for (size_t j = 0; j < sent.size(); ++j) {
     size_t i = next;
@@ -189,7 +190,7 @@ TxCompare compare_entries(const std::vector<TxEntry>& expected, const std::vecto
       return result;
     }
     result.sent[i] = true;
-    sent_cycle[i] = sent[j].cycle;
+    left_cycle[i] = sent[j].trailer;
     next = i + 1;
   }
   for (size_t i = 0; i < expected.size(); ++i) {
@@ -208,7 +209,7 @@ TxCompare compare_entries(const std::vector<TxEntry>& expected, const std::vecto
     if (i < decided_low.size()) {
       uint64_t queued = 0;
       for (size_t j = 0; j < i; ++j)
-        if (result.sent[j] && sent_cycle[j] > decided_low[i]) ++queued;
+        if (result.sent[j] && left_cycle[j] > decided_low[i]) ++queued;
       if (queued < queue_depth) {
         result.error = "expected entry " + std::to_string(i) + " (time " + hex(expected[i].time) +
                        ") left out as full, but at most " + std::to_string(queued) +

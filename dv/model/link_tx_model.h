@@ -35,7 +35,8 @@ std::vector<TxEntry> expected_entries(const std::vector<DecisionResult>& results
 struct TxSent {
   uint64_t time = 0;
   uint16_t payload = 0;
-  uint64_t cycle = 0;  // cycle of word A on the link
+  uint64_t cycle = 0;    // cycle of word A on the link
+  uint64_t trailer = 0;  // cycle of its frame's trailer
   uint64_t frame = 0;
 };
 
@@ -111,7 +112,7 @@ struct TxCompare {
 // Without allow_full the sent entries equal the expected ones. With it they are the expected ones in
 // order with some left out, and each left-out entry decided while the outbound queue may have been full.
 // decided_low gives, per expected entry, the first cycle its reference can have been decided (every window
-// covered). An entry sent after that cycle may still have been queued then.
+// covered). An entry whose frame ended after that cycle may still have been queued then.
 TxCompare compare_entries(const std::vector<TxEntry>& expected, const std::vector<TxSent>& sent, bool allow_full,
                           const std::vector<uint64_t>& decided_low, unsigned queue_depth);
 

@@ -1,6 +1,5 @@
 --top-module tb_chain
 -f rtl/sgt_central.f
-rtl/sgt_link_tx.sv
 rtl/sgt_local.sv
 dv/checkers/sgt_coinc_checker.sv
 dv/checkers/sgt_cond_checker.sv
@@ -11,6 +10,8 @@ dv/checkers/sgt_merge_checker.sv
 dv/checkers/sgt_record_checker.sv
 dv/checkers/sgt_sched_checker.sv
 dv/checkers/sgt_skew_fifo_checker.sv
+dv/checkers/sgt_link_tx_checker.sv
+dv/checkers/sgt_link_tx_track_checker.sv
 dv/tb/chain/tb_chain.sv
 dv/tb/chain/chain_bench.cpp
 dv/tb/chain/tests_chain.cpp

@@ -246,6 +246,7 @@ void Side::update_models(uint64_t cycle, const std::vector<PhyWord>& words, bool
   const bool resetting = in_reset();
   Run* current = runs.empty() ? nullptr : &runs.back();
   const bool started = current != nullptr && cycle >= current->start_cycle;
+  if (current == nullptr && !resetting) return;
   for (int s = 0; s < sources; ++s) {
     FrontendModel& model = *front[s];
     FrontInputs inputs;
@@ -484,8 +485,16 @@ void Chain::sample_tx() {
   const bool valid = top->local_tx_valid_o;
   if (local.in_reset()) {
     if (cycle > 0 && valid) fail(stimulus + ", Local reset", "tx_valid_o low in reset", "high");
+    local_was_reset_ = true;
     return;
   }
+  // A reset cuts the frame in progress and frees the sequence number
+  if (local_was_reset_ && monitor_armed) arm_monitor(cycle);
+  local_was_reset_ = false;
+  static const char* trace = std::getenv("CHAIN_TRACE");
+  if (trace != nullptr && cycle >= std::strtoull(trace, nullptr, 10) && cycle < std::strtoull(trace, nullptr, 10) + 400)
+    std::printf("tx %" PRIu64 " now %s: %d %d %08x\n", cycle, hex(local.now).c_str(), valid, top->local_tx_ctrl_o,
+                top->local_tx_data_o);
   if (!monitor_armed) return;
   const std::string error = monitor.word(cycle, valid, top->local_tx_ctrl_o, top->local_tx_data_o);
   if (!error.empty())
@@ -777,6 +786,7 @@ void chain_start(Chain& chain, const ChainOptions& options) {
   if (options.tweak_local) options.tweak_local(local_set);
   if (options.tweak_central) options.tweak_central(central_set);
 
+  chain.monitor_armed = false;
   chain.central.reset();
   chain.local.reset();
   chain.central.configure(central_set);

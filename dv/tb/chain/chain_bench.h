@@ -260,6 +260,7 @@ class Chain {
   uint64_t last_data_ = 0;
   bool last_last_ = false;
   std::vector<uint64_t> beat_buffer_;
+  bool local_was_reset_ = false;
   void sample_central(bool in_reset);
   void sample_tx();
 };

@@ -1,9 +1,7 @@
 // A Local build whose outbound link feeds one source of a Central build, with flat ports for the C++ bench.
 module tb_chain
   import sgt_pkg::*;
-#(
-    parameter int unsigned LOCAL_SOURCES = 8
-) (
+(
     input  logic                               clk_i,
     // link between the builds
     input  logic [                        3:0] chain_source_i,

@@ -24,6 +24,7 @@ Settings local_start(Chain& chain, double rate, const std::function<void(Setting
   Settings set = random_settings(chain.rng, kLocalSources, true);
   set.tx_source_id = static_cast<uint8_t>(draw(chain.rng, 256));
   if (tweak) tweak(set);
+  chain.monitor_armed = false;
   chain.central.reset();
   chain.local.reset();
   chain.local.configure(set);
@@ -113,9 +114,7 @@ void test_local_reset(Chain& chain) {
     word.data = data[i];
     chain.local.script[1].push_back(word);
   }
-  chain.monitor_armed = false;
   chain.local.reset();
-  chain.arm_monitor(chain.cycle);
   const ApbResult id = chain.local.apb(false, SGT_ID);
   if (id.error || id.data != SGT_ID_VALUE)
     chain.fail("Local APB read of ID in the first cycle after reset", hex(SGT_ID_VALUE),
@@ -129,6 +128,8 @@ void test_local_reset(Chain& chain) {
     chain.fail("frame header on Local source 1 in the first cycle after reset (one primitive at 0x2800, "
                "watermark 0x2900, sequence 7)",
                "1 primitive committed", std::to_string(committed));
+  chain.stimulus = "Local stopped after a reset in traffic";
+  chain.run(2000);
 
   // A full run after the reset
   local_start(chain, kRate10MHz, nullptr);
