@@ -38,10 +38,11 @@ void TxMonitor::restart(uint64_t first_cycle) {
   state_ = State::Idle;
   words_.clear();
   frame_prims_.clear();
-  seq_known_ = false;
+  seq_known_ = true;
+  last_seq_ = 0xFFFFu;  // the first frame carries sequence number 0
   committed_known_ = false;
   spacing_from_ = first_cycle;
-  last_trailer_ = first_cycle;
+  last_trailer_ = first_cycle - 1;  // the first cycle counts as the first idle cycle
   restart_sent = sent.size();
   restart_heartbeats = heartbeats.size();
 }
@@ -83,7 +84,7 @@ std::string TxMonitor::word(uint64_t cycle, bool valid, bool ctrl, uint32_t data
   if (cycle - header_cycle_ + 1 > kFrameCycles)
     return broken(cycle, "frame of the header at cycle " + std::to_string(header_cycle_) + " still open after " +
                              std::to_string(kFrameCycles) + " cycles");
-  if (!valid) return "";
+  if (!valid) return broken(cycle, "idle word inside the frame of the header at cycle " + std::to_string(header_cycle_));
 
   switch (state_) {
     case State::Element:
@@ -141,6 +142,11 @@ std::string TxMonitor::word(uint64_t cycle, bool valid, bool ctrl, uint32_t data
       if (seq_known_ && seq_ != static_cast<uint16_t>(last_seq_ + 1))
         return broken(cycle, "sequence number " + std::to_string(seq_) + " after " + std::to_string(last_seq_));
       const uint64_t watermark = heartbeat_high_;
+      // With the queue empty a heartbeat frame follows exactly 32 idle cycles
+      if (frame_prims_.empty() && spacing_from_ != UINT64_MAX && header_cycle_ != last_trailer_ + 1 + kHeartbeatIdle)
+        return broken(cycle, "frame without primitives whose header at cycle " + std::to_string(header_cycle_) +
+                                 " follows " + std::to_string(header_cycle_ - last_trailer_ - 1) +
+                                 " idle cycles, not " + std::to_string(kHeartbeatIdle));
       seq_known_ = true;
       last_seq_ = seq_;
       uint64_t mark = committed_known_ ? committed_ : watermark;
@@ -150,7 +156,6 @@ std::string TxMonitor::word(uint64_t cycle, bool valid, bool ctrl, uint32_t data
       committed_known_ = true;
       frames.push_back({seq_, header_cycle_, cycle, static_cast<unsigned>(frame_prims_.size())});
       if (words_.size() + 1 == kFrameWords) ++full_frames;
-      for (TxSent& prim : frame_prims_) prim.trailer = cycle;
       sent.insert(sent.end(), frame_prims_.begin(), frame_prims_.end());
       heartbeats.push_back({watermark, heartbeat_cycle_, frames.size() - 1});
       frame_prims_.clear();
@@ -171,7 +176,7 @@ TxCompare compare_entries(const std::vector<TxEntry>& expected, const std::vecto
                           const std::vector<uint64_t>& decided_low, unsigned queue_depth) {
   TxCompare result;
   result.sent.assign(expected.size(), false);
-  std::vector<uint64_t> left_cycle(expected.size(), 0);  // trailer cycle
+  std::vector<uint64_t> left_cycle(expected.size(), 0);  // word A cycle
   size_t next = 0;
   for (size_t j = 0; j < sent.size(); ++j) {
     size_t i = next;
@@ -190,7 +195,7 @@ TxCompare compare_entries(const std::vector<TxEntry>& expected, const std::vecto
       return result;
     }
     result.sent[i] = true;
-    left_cycle[i] = sent[j].trailer;
+    left_cycle[i] = sent[j].cycle;
     next = i + 1;
   }
   for (size_t i = 0; i < expected.size(); ++i) {
@@ -205,7 +210,8 @@ TxCompare compare_entries(const std::vector<TxEntry>& expected, const std::vecto
       return result;
     }
     ++result.full;
-    // A death with cause full needs queue_depth entries that can still have been queued at its decision.
+    // A death with cause full needs queue_depth entries queued in the cycle it was offered, which is no
+    // earlier than its window coverage. An entry is queued up to the cycle before its word A.
     if (i < decided_low.size()) {
       uint64_t queued = 0;
       for (size_t j = 0; j < i; ++j)

@@ -36,7 +36,6 @@ struct TxSent {
   uint64_t time = 0;
   uint16_t payload = 0;
   uint64_t cycle = 0;    // cycle of word A on the link
-  uint64_t trailer = 0;  // cycle of its frame's trailer
   uint64_t frame = 0;
 };
 
@@ -60,8 +59,8 @@ class TxMonitor {
   explicit TxMonitor(const TxConfig& config) : config_(config) {}
   void set_config(const TxConfig& config) { config_ = config; }
 
-  // A reset or run start of the Local build: the frame in progress ends, and the next frame may carry
-  // any sequence number. Heartbeat spacing is checked from the given cycle on.
+  // A reset or run start of the Local build: the frame in progress ends, the next frame carries sequence
+  // number 0, and the given cycle is the first idle cycle.
   void restart(uint64_t first_cycle);
   // Heartbeat spacing is not checked until the next restart.
   void stop() { spacing_from_ = UINT64_MAX; }
@@ -112,7 +111,7 @@ struct TxCompare {
 // Without allow_full the sent entries equal the expected ones. With it they are the expected ones in
 // order with some left out, and each left-out entry decided while the outbound queue may have been full.
 // decided_low gives, per expected entry, the first cycle its reference can have been decided (every window
-// covered). An entry whose frame ended after that cycle may still have been queued then.
+// covered). An entry whose word A went out after that cycle may still have been queued then.
 TxCompare compare_entries(const std::vector<TxEntry>& expected, const std::vector<TxSent>& sent, bool allow_full,
                           const std::vector<uint64_t>& decided_low, unsigned queue_depth);
 

@@ -1,5 +1,7 @@
 --top-module tb_chain
 -f rtl/sgt_central.f
+rtl/sgt_link_tx_track.sv
+rtl/sgt_link_tx.sv
 rtl/sgt_local.sv
 dv/checkers/sgt_coinc_checker.sv
 dv/checkers/sgt_cond_checker.sv

@@ -112,9 +112,12 @@ void Side::configure(const Settings& next) {
   write(SGT_REF_SOURCE, static_cast<uint32_t>(settings.ref_source));
   write(SGT_ARRIVAL_WINDOW, settings.arrival_window);
   write(SGT_LINK_TIMEOUT, settings.link_timeout);
-  write(SGT_LATENCY, settings.latency);
-  write(SGT_SPACING, settings.spacing);
-  if (sources == kLocalSources) write(SGT_TX_SOURCE_ID, settings.tx_source_id);
+  if (sources == kLocalSources) {
+    write(SGT_TX_SOURCE_ID, settings.tx_source_id);
+  } else {
+    write(SGT_LATENCY, settings.latency);
+    write(SGT_SPACING, settings.spacing);
+  }
   for (int s = 0; s < sources; ++s) {
     write(SGT_OFFSET(s), static_cast<uint32_t>(settings.offset[s]) & 0xFFFFFFu);
     write(SGT_SOURCE_CFG(s), (settings.enable[s] ? SGT_SOURCE_CFG_ENABLE : 0u) | SGT_SOURCE_CFG_MULT(settings.mult[s]) |
@@ -491,6 +494,12 @@ void Chain::sample_tx() {
   // A reset cuts the frame in progress and frees the sequence number
   if (local_was_reset_ && monitor_armed) arm_monitor(cycle);
   local_was_reset_ = false;
+  // A run start cuts the frame in progress; the run's first cycle is its first idle cycle
+  if (!local.runs.empty()) {
+    const uint64_t start = local.run().start_cycle;
+    if (cycle + 2 >= start && cycle < start) return;
+    if (cycle == start && monitor_armed) arm_monitor(cycle);
+  }
   static const char* trace = std::getenv("CHAIN_TRACE");
   if (trace != nullptr && cycle >= std::strtoull(trace, nullptr, 10) && cycle < std::strtoull(trace, nullptr, 10) + 400)
     std::printf("tx %" PRIu64 " now %s: %d %d %08x\n", cycle, hex(local.now).c_str(), valid, top->local_tx_ctrl_o,
@@ -575,10 +584,11 @@ Chain::LocalResult Chain::check_local(bool allow_full) {
     if (lag > 0) result.worst_lag = std::max(result.worst_lag, static_cast<uint64_t>(lag));
   }
 
-  // Outcome counters
+  // Outcome counters; the Local build maps the dead counters of causes inhibit and full only
   std::array<uint64_t, sched::kNumCauses> dead{};
   dead[sched::kFull] = compare.full;
   dead[sched::kInhibit] = counts.inhibited;
+  auto mapped = [](int cause) { return cause == sched::kInhibit || cause == sched::kFull; };
   auto expect = [&](const std::string& what, uint32_t addr, uint64_t want) {
     const uint32_t got = local.read(addr);
     if (got != static_cast<uint32_t>(want))
@@ -588,7 +598,8 @@ Chain::LocalResult Chain::check_local(bool allow_full) {
   expect("no match", SGT_NOMATCH, counts.no_match);
   expect("prescaled", SGT_PRESCALED, counts.all_prescaled);
   expect("accepted", SGT_ACCEPTED, compare.matched);
-  for (int k = 0; k < sched::kNumCauses; ++k) expect(std::string("dead ") + sched::cause_name(k), SGT_DEAD(k), dead[k]);
+  for (int k = 0; k < sched::kNumCauses; ++k)
+    if (mapped(k)) expect(std::string("dead ") + sched::cause_name(k), SGT_DEAD(k), dead[k]);
   expect("references skipped", SGT_REF_SKIPPED, 0);
 
   // Condition counters: a passed condition shares its reference's outcome
@@ -621,7 +632,7 @@ Chain::LocalResult Chain::check_local(bool allow_full) {
     expect(label + "prescaled", SGT_COND_PRESCALED(c), cond[c][1]);
     expect(label + "accepted", SGT_COND_ACCEPTED(c), cond[c][2]);
     for (int k = 0; k < sched::kNumCauses; ++k)
-      expect(label + "dead " + sched::cause_name(k), SGT_COND_DEAD(c, k), cond[c][3 + k]);
+      if (mapped(k)) expect(label + "dead " + sched::cause_name(k), SGT_COND_DEAD(c, k), cond[c][3 + k]);
   }
   local.check_source_counters();
   std::printf("Local: %" PRIu64 " references, %" PRIu64 " candidates, %" PRIu64 " sent, %" PRIu64
@@ -629,6 +640,26 @@ Chain::LocalResult Chain::check_local(bool allow_full) {
               counts.references, result.candidates, result.sent, result.full, monitor.frames.size(),
               monitor.full_frames, result.worst_lag);
   return result;
+}
+
+// The scheduler's counters are unmapped in the Local build. Tests make this check last, so that a
+// disagreement here leaves the traffic checks judged.
+void Chain::check_local_unmapped_counters() {
+  std::vector<std::pair<std::string, uint32_t>> unmapped = {{"strobes", SGT_STROBES}, {"records sent", SGT_RECORDS}};
+  for (int k = 0; k < sched::kNumCauses; ++k) {
+    if (k == sched::kInhibit || k == sched::kFull) continue;
+    unmapped.push_back({std::string("dead ") + sched::cause_name(k), SGT_DEAD(k)});
+    unmapped.push_back({std::string("condition 0 dead ") + sched::cause_name(k), SGT_COND_DEAD(0, k)});
+    unmapped.push_back({std::string("condition 15 dead ") + sched::cause_name(k), SGT_COND_DEAD(15, k)});
+  }
+  std::string seen;
+  for (const auto& entry : unmapped) {
+    const ApbResult result = local.apb(false, entry.second);
+    if (!result.error) seen += (seen.empty() ? "" : ", ") + entry.first + " (" + hex(entry.second) + ")";
+  }
+  if (!seen.empty())
+    fail("Local APB reads of the scheduler's counters", "PSLVERR on each (unmapped in the Local build)",
+         "read without PSLVERR: " + seen);
 }
 
 // CENTRAL CHECKS

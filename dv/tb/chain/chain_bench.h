@@ -251,6 +251,7 @@ class Chain {
     uint64_t worst_lag = 0;  // cycles from a heartbeat to its watermark
   };
   LocalResult check_local(bool allow_full);
+  void check_local_unmapped_counters();
   void check_central();
 
  private:

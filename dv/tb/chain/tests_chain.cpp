@@ -43,6 +43,38 @@ Settings local_start(Chain& chain, double rate, const std::function<void(Setting
   return set;
 }
 
+// Registers the Local build leaves unmapped answer with PSLVERR and change nothing; its spill and
+// outbound registers are mapped.
+void check_local_map(Chain& chain) {
+  chain.local.write(SGT_CONTROL, 0);
+  const std::vector<std::pair<const char*, uint32_t>> unmapped = {
+      {"LATENCY", SGT_LATENCY},           {"SPACING", SGT_SPACING},
+      {"RECORD_MARKS", SGT_RECORD_MARKS}, {"OFFSET of source 8", SGT_OFFSET(8)},
+      {"SOURCE_CFG of source 15", SGT_SOURCE_CFG(15)}, {"SOURCE_STATUS of source 8", SGT_SOURCE_STATUS(8)},
+      {"CHOKE_ENABLE", SGT_CHOKE_ENABLE}, {"strobes", SGT_STROBES},
+      {"records sent", SGT_RECORDS}};
+  std::string seen;
+  for (const auto& entry : unmapped) {
+    for (bool write : {false, true}) {
+      const ApbResult result = chain.local.apb(write, entry.second, write ? 0x10u : 0u);
+      if (!result.error)
+        seen += (seen.empty() ? "" : ", ") + std::string(write ? "write of " : "read of ") + entry.first + " (" +
+                hex(entry.second) + ")";
+    }
+  }
+  if (!seen.empty())
+    chain.fail("Local APB accesses to registers of the Central build only", "PSLVERR on each (unmapped in the Local build)",
+               "no PSLVERR on " + seen);
+  chain.local.write(SGT_TX_SOURCE_ID, 0x5A);
+  const uint32_t id = chain.local.read(SGT_TX_SOURCE_ID);
+  if (id != 0x5A) chain.fail("Local APB write of TX_SOURCE_ID = 0x5a", "read back 0x5a", hex(id));
+  chain.local.write(SGT_TX_SOURCE_ID, 0);
+  chain.local.write(SGT_SPILL_LENGTH, 1234);
+  const uint32_t length = chain.local.read(SGT_SPILL_LENGTH);
+  chain.local.write(SGT_COMMAND, SGT_COMMAND_COMMIT);
+  if (length != 1234) chain.fail("Local APB write of SPILL_LENGTH = 1234", "read back 1234", std::to_string(length));
+}
+
 void local_drain(Chain& chain) {
   chain.local.set_rate(0);
   chain.run(3000);
@@ -66,6 +98,7 @@ void test_chain_load(Chain& chain) {
     chain.fail(chain.stimulus, "Local coincidences and Central strobes", std::to_string(local.sent) + " sent, " +
                                                                              std::to_string(chain.strobes.size()) +
                                                                              " strobes");
+  chain.check_local_unmapped_counters();
   chain.pass();
 }
 
@@ -92,6 +125,7 @@ void test_chain_watermark(Chain& chain) {
                "below the Central's LATE_TIMEOUT");
   if (chain.monitor.full_frames == 0)
     chain.fail(chain.stimulus, "frames cut at 32 words", "no frame of 32 words");
+  chain.check_local_unmapped_counters();
   chain.pass();
 }
 
@@ -121,8 +155,7 @@ void test_local_reset(Chain& chain) {
                hex(id.data) + (id.error ? " with PSLVERR" : ""));
   chain.run(60);
   const uint32_t build = chain.local.read(SGT_BUILD);
-  if ((build & SGT_BUILD_SOURCES_MASK) != kLocalSources || !(build & SGT_BUILD_LOCAL))
-    chain.fail("Local BUILD read", "8 sources and the Local bit", hex(build));
+  if (build != (SGT_BUILD_LOCAL | kLocalSources)) chain.fail("Local BUILD read", "0x108", hex(build));
   const uint32_t committed = chain.local.read(SGT_SRC_COUNTER(1, SGT_SRC_PRIMITIVES));
   if (committed != 1)
     chain.fail("frame header on Local source 1 in the first cycle after reset (one primitive at 0x2800, "
@@ -138,6 +171,8 @@ void test_local_reset(Chain& chain) {
   local_drain(chain);
   const Chain::LocalResult result = chain.check_local(false);
   if (result.sent == 0) chain.fail(chain.stimulus, "coincidences on the outbound link", "none");
+  check_local_map(chain);
+  chain.check_local_unmapped_counters();
   chain.pass();
 }
 
@@ -162,6 +197,7 @@ void test_local_queue_full(Chain& chain) {
     chain.fail(chain.stimulus, "accepted plus full deaths equal to candidates",
                std::to_string(result.sent) + " + " + std::to_string(result.full) + " of " +
                    std::to_string(result.candidates));
+  chain.check_local_unmapped_counters();
   chain.pass();
 }
 
@@ -195,6 +231,7 @@ void test_local_late(Chain& chain) {
   if (result.worst_lag > 1000 + 200)
     chain.fail(chain.stimulus, "outbound watermark within LATE_TIMEOUT + 200 cycles of now",
                std::to_string(result.worst_lag) + " cycles behind");
+  chain.check_local_unmapped_counters();
   chain.pass();
 }
 
