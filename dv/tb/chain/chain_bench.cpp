@@ -452,6 +452,7 @@ void Chain::step() {
   central.drive_apb();
   top->central_m_axis_tready_i =
       ready_probability >= 1.0 || std::uniform_real_distribution<double>(0, 1)(rng) < ready_probability;
+  top->contextp()->timeInc(5);
   top->eval();
 
   // The Local's outbound word is what the Central's source takes at this edge
@@ -478,6 +479,7 @@ void Chain::step() {
   central.update_models(cycle, central_words, central.run_start_model(cycle));
 
   top->clk_i = 1;
+  top->contextp()->timeInc(5);
   top->eval();
   local.end_cycle();
   central.end_cycle();

@@ -82,12 +82,23 @@ void local_drain(Chain& chain) {
 
 // CHAINED
 
+// Both builds under load, the Local's inputs skewed and with a link error every 2,000 cycles on one of them,
+// and the Central's record stream ready four cycles in five.
 void test_chain_load(Chain& chain) {
   ChainOptions options;
   options.local_arrival_max = 300;
   chain_start(chain, options);
   chain.ready_probability = 0.8;
-  chain.run(options.cycles);
+  chain.stimulus += "; a CRC, sequence, order or malformed frame fault on a Local input every 2,000 cycles";
+  const sgt_model::front::PhyFault faults[] = {
+      sgt_model::front::PhyFault::Crc, sgt_model::front::PhyFault::SeqSkip,
+      sgt_model::front::PhyFault::OrderInFrame, sgt_model::front::PhyFault::HeaderInFrame,
+      sgt_model::front::PhyFault::Truncated};
+  for (uint64_t done = 0; done < options.cycles; done += 2000) {
+    chain.run(2000);
+    const int source = static_cast<int>(draw(chain.rng, kLocalSources));
+    chain.local.phy[source]->inject(faults[draw(chain.rng, 5)]);
+  }
   chain_drain(chain);
   const Chain::LocalResult local = chain.check_local(false);
   chain.check_central();
