@@ -1,5 +1,6 @@
 #include "link_tx_model.h"
 
+#include <algorithm>
 #include <cinttypes>
 #include <cstdio>
 
@@ -216,6 +217,7 @@ TxCompare compare_entries(const std::vector<TxEntry>& expected, const std::vecto
       uint64_t queued = 0;
       for (size_t j = 0; j < i; ++j)
         if (result.sent[j] && left_cycle[j] > decided_low[i]) ++queued;
+      result.fewest_queued = std::min(result.fewest_queued, queued);
       if (queued < queue_depth) {
         result.error = "expected entry " + std::to_string(i) + " (time " + hex(expected[i].time) +
                        ") left out as full, but at most " + std::to_string(queued) +

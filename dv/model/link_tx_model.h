@@ -105,6 +105,7 @@ struct TxCompare {
   std::string error;         // empty when the stream agrees
   uint64_t matched = 0;      // expected entries that were sent
   uint64_t full = 0;         // expected entries left out, taken as deaths with cause full
+  uint64_t fewest_queued = UINT64_MAX;  // smallest bound on the queue level met by a death with cause full
   std::vector<bool> sent;    // per expected entry
 };
 

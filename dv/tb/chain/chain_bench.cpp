@@ -579,6 +579,25 @@ Chain::LocalResult Chain::check_local(bool allow_full) {
   result.candidates = entries.size();
   result.sent = compare.matched;
   result.full = compare.full;
+  result.fewest_queued = compare.fewest_queued;
+
+  // Heartbeats that fell due while a candidate covered at most eight cycles before was not yet sent,
+  // so it was most likely still between merge start and its condition outcome
+  {
+    std::vector<std::pair<uint64_t, uint64_t>> pending;  // covered cycle, sent cycle
+    size_t j = 0;
+    for (size_t i = 0; i < entries.size(); ++i)
+      if (compare.sent[i] && j < sent.size()) pending.push_back({decided_low[i], sent[j++].cycle});
+    size_t first = 0;
+    for (const tx::TxHeartbeat& heartbeat : heartbeats) {
+      while (first < pending.size() && pending[first].second < heartbeat.cycle) ++first;
+      for (size_t k = first; k < pending.size() && pending[k].first <= heartbeat.cycle; ++k)
+        if (pending[k].first + 8 >= heartbeat.cycle) {
+          ++result.heartbeats_over_pipeline;
+          break;
+        }
+    }
+  }
   for (const tx::TxHeartbeat& heartbeat : heartbeats) {
     if (heartbeat.cycle < run.start_cycle) continue;
     const uint64_t now = (run.preset + heartbeat.cycle - run.start_cycle) & kCoarseMask;

@@ -249,6 +249,8 @@ class Chain {
     uint64_t sent = 0;
     uint64_t full = 0;
     uint64_t worst_lag = 0;  // cycles from a heartbeat to its watermark
+    uint64_t fewest_queued = UINT64_MAX;
+    uint64_t heartbeats_over_pipeline = 0;  // heartbeats sent while a later-sent candidate was just covered
   };
   LocalResult check_local(bool allow_full);
   void check_local_unmapped_counters();

@@ -132,10 +132,14 @@ void test_chain_watermark(Chain& chain) {
   chain.check_central();
   expect_no_late(chain, chain.central, chain.chain_source);
   chain.figure("Local frames of 32 words", static_cast<double>(chain.monitor.full_frames), "> 0");
+  chain.figure("Local heartbeats sent within 8 cycles of a later-sent candidate's window coverage",
+               static_cast<double>(local.heartbeats_over_pipeline), "> 0");
   chain.figure("worst Local outbound watermark lag (cycles)", static_cast<double>(local.worst_lag),
                "below the Central's LATE_TIMEOUT");
-  if (chain.monitor.full_frames == 0)
-    chain.fail(chain.stimulus, "frames cut at 32 words", "no frame of 32 words");
+  if (chain.monitor.full_frames == 0 || local.heartbeats_over_pipeline == 0)
+    chain.fail(chain.stimulus, "frames cut at 32 words and heartbeats due while candidates are in the pipeline",
+               std::to_string(chain.monitor.full_frames) + " frames of 32 words, " +
+                   std::to_string(local.heartbeats_over_pipeline) + " such heartbeats");
   chain.check_local_unmapped_counters();
   chain.pass();
 }
@@ -203,6 +207,8 @@ void test_local_queue_full(Chain& chain) {
   local_drain(chain);
   const Chain::LocalResult result = chain.check_local(true);
   chain.figure("Local candidates dead full", static_cast<double>(result.full), "> 0");
+  chain.figure("smallest bound on the queue level at a death with cause full", static_cast<double>(result.fewest_queued),
+               ">= 64");
   if (result.full == 0) chain.fail(chain.stimulus, "the outbound queue at its limit", "no candidate dead full");
   if (result.sent + result.full != result.candidates)
     chain.fail(chain.stimulus, "accepted plus full deaths equal to candidates",
