@@ -806,6 +806,22 @@ void Chain::check_central() {
            "counter " + hex(SGT_SRC_COUNTER(k, counter)) + " = " + std::to_string(got));
   }
   central.check_source_counters();
+
+  // Every primitive the Local sent in its run is committed on the Central's source, in order
+  const auto& arrived = run.committed[k];
+  const size_t first = monitor.restart_sent;
+  const size_t count = monitor.sent.size() - first;
+  for (size_t i = 0; i < std::max(count, arrived.size()); ++i) {
+    if (i >= arrived.size() || i >= count)
+      fail(stimulus, std::to_string(count) + " Local primitives committed on Central source " + std::to_string(k),
+           std::to_string(arrived.size()));
+    const tx::TxSent& sent = monitor.sent[first + i];
+    const uint64_t time = sgt_model::decision_time_add(sent.time, set.offset[k]);
+    if (arrived[i].time != time || arrived[i].payload != sent.payload)
+      fail(stimulus, "Local primitive " + std::to_string(i) + " on Central source " + std::to_string(k) + " at " +
+                         hex(time) + " payload " + hex(sent.payload),
+           "time " + hex(arrived[i].time) + " payload " + hex(arrived[i].payload));
+  }
   uint64_t from_local = 0;
   for (const auto& commit : central.front[k]->commits)
     if (commit.cycle >= run.start_cycle) from_local += commit.prims;
