@@ -62,6 +62,7 @@ module sgt_local
       .m_axis_tlast_o (),
       .strobe_o       (),
       .lane_o         (),
+      .calib_pulse_o  (),
       .tx_valid_o     (tx_valid_o),
       .tx_ctrl_o      (tx_ctrl_o),
       .tx_data_o      (tx_data_o)
