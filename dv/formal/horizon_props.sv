@@ -1,0 +1,191 @@
+// Proof wrapper of the decision horizon with two sources.
+module horizon_props
+  import sgt_pkg::*;
+#(
+    parameter int unsigned SOURCES = 2
+) (
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic                        run_start_i,
+    input coarse_t                     now_i,
+    input logic      [SOURCES-1:0]     cfg_enable_i,
+    input logic      [ CYCLES_W-1:0]   cfg_late_timeout_i [SOURCES],
+    input sgt_time_t                   watermark_i        [SOURCES],
+    input logic      [SOURCES-1:0]     watermark_valid_i,
+    input logic      [SOURCES-1:0]     commit_i,
+    input sgt_time_t                   frontier_i
+);
+
+  localparam int unsigned LAG = 3;  // tree latency
+  localparam time_diff_t AGE_BOUND = time_diff_t'(48'h2000_0000_0000);  // 2^45 fine steps
+
+  sgt_time_t horizon_time;
+  logic horizon_valid;
+  logic [SOURCES-1:0] late;
+  logic [SOURCES-1:0] declared;
+  logic [SOURCES-1:0] rejoined;
+
+  sgt_horizon #(
+      .NUM_SOURCES(SOURCES)
+  ) u_horizon (
+      .clk_i                         (clk_i),
+      .rst_ni                        (rst_ni),
+      .run_start_i                   (run_start_i),
+      .now_i                         (now_i),
+      .cfg_enable_i                  (cfg_enable_i),
+      .cfg_late_timeout_i            (cfg_late_timeout_i),
+      .fifo_horizon_watermark_i      (watermark_i),
+      .fifo_horizon_watermark_valid_i(watermark_valid_i),
+      .fifo_horizon_commit_i         (commit_i),
+      .merge_horizon_frontier_i      (frontier_i),
+      .horizon_merge_time_o          (horizon_time),
+      .horizon_merge_valid_o         (horizon_valid),
+      .horizon_merge_late_o          (late),
+      .horizon_ctrl_late_declared_o  (declared),
+      .horizon_ctrl_rejoined_o       (rejoined)
+  );
+
+  // RESET AND HISTORY
+  logic init_q = 1'b1;
+  logic started_q;  // a cycle out of reset has passed
+  logic run_start_q;
+  coarse_t now_q;
+  sgt_time_t frontier_q;
+  logic [SOURCES-1:0] enable_q;
+  logic [SOURCES-1:0] late_q;
+  logic [SOURCES-1:0] valid_q;
+  sgt_time_t watermark_q[SOURCES];
+  logic [SOURCES-1:0] eligible_q[LAG];
+  sgt_time_t stamp_q[SOURCES][LAG];
+  logic [SOURCES-1:0] committed_q;  // a commit since the declaration
+  logic [CYCLES_W-1:0] timeout_q[SOURCES];
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  // A late source may feed the tree only once it meets the rejoin rule.
+  logic [SOURCES-1:0] eligible;
+  logic [SOURCES-1:0] rejoin_met_q;
+  logic [SOURCES-1:0] included;
+  logic [SOURCES-1:0] over_timeout;
+
+  for (genvar s = 0; s < SOURCES; s++) begin : g_source
+    assign rejoin_met_q[s] = valid_q[s] && committed_q[s]
+        && time_after(watermark_q[s], frontier_q);
+    assign eligible[s] = cfg_enable_i[s] && watermark_valid_i[s] && (!late[s] || rejoin_met_q[s]);
+    assign over_timeout[s] = time_diff(coarse_to_time(now_q), watermark_q[s])
+        > time_diff_t'({timeout_q[s], 8'h00});
+  end
+
+  assign included = cfg_enable_i & watermark_valid_i & ~late;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q   <= 1'b0;
+      run_start_q <= 1'b0;
+      now_q       <= '0;
+      frontier_q  <= '0;
+      enable_q    <= '0;
+      late_q      <= '0;
+      valid_q     <= '0;
+      committed_q <= '0;
+      for (int unsigned s = 0; s < SOURCES; s++) begin
+        watermark_q[s] <= '0;
+        timeout_q[s]   <= '0;
+        for (int unsigned d = 0; d < LAG; d++) begin
+          stamp_q[s][d] <= '0;
+        end
+      end
+      for (int unsigned d = 0; d < LAG; d++) begin
+        eligible_q[d] <= '0;
+      end
+    end else begin
+      started_q   <= 1'b1;
+      run_start_q <= run_start_i;
+      now_q       <= now_i;
+      frontier_q  <= frontier_i;
+      enable_q    <= cfg_enable_i;
+      late_q      <= late;
+      valid_q     <= watermark_valid_i;
+      eligible_q[0] <= eligible;
+      for (int unsigned d = 1; d < LAG; d++) begin
+        eligible_q[d] <= eligible_q[d-1];
+      end
+      for (int unsigned s = 0; s < SOURCES; s++) begin
+        watermark_q[s] <= watermark_i[s];
+        timeout_q[s]   <= cfg_late_timeout_i[s];
+        stamp_q[s][0]  <= watermark_i[s];
+        for (int unsigned d = 1; d < LAG; d++) begin
+          stamp_q[s][d] <= stamp_q[s][d-1];
+        end
+        if (!late[s]) begin
+          committed_q[s] <= 1'b0;
+        end else if (commit_i[s]) begin
+          committed_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ENVIRONMENT
+  // The coarse counter counts every cycle and loads the preset at a run start. A valid watermark
+  // never moves back and lies within 2^45 fine steps of now, as the source FIFO proof shows.
+  assume property (@(posedge clk_i) rst_ni == !init_q);
+  assume property (@(posedge clk_i) init_q || run_start_q || now_i == now_q + coarse_t'(1));
+
+  for (genvar s = 0; s < SOURCES; s++) begin : g_environment
+    assume property (@(posedge clk_i) !watermark_valid_i[s]
+        || (time_diff(coarse_to_time(now_i), watermark_i[s]) < AGE_BOUND
+            && time_diff(coarse_to_time(now_i), watermark_i[s]) > -AGE_BOUND));
+    assume property (@(posedge clk_i) init_q || run_start_q || !valid_q[s] || !watermark_valid_i[s]
+        || !time_after(watermark_q[s], watermark_i[s]));
+    assume property (@(posedge clk_i) init_q || run_start_q
+        || cfg_late_timeout_i[s] == timeout_q[s]);
+  end
+
+  // HORIZON NEVER AHEAD
+  logic [SOURCES-1:0] never_ahead;
+  logic [SOURCES-1:0] source_found;
+
+  for (genvar s = 0; s < SOURCES; s++) begin : g_horizon
+    assign never_ahead[s] = !horizon_valid || !included[s]
+        || !time_after(horizon_time, watermark_i[s]);
+    assign source_found[s] = eligible_q[LAG-1][s] && stamp_q[s][LAG-1] == horizon_time;
+  end
+
+`ifdef PROOF_HORIZON
+  assert property (@(posedge clk_i) !rst_ni || never_ahead == '1);
+
+  // The horizon is the watermark of a source that was in it three cycles before.
+  assert property (@(posedge clk_i) !rst_ni || !horizon_valid || source_found != '0);
+`endif
+
+  // LATE STATE
+  logic [SOURCES-1:0] late_sticky;
+  logic [SOURCES-1:0] rejoin_rule;
+  logic [SOURCES-1:0] declare_rule;
+
+  for (genvar s = 0; s < SOURCES; s++) begin : g_late
+    assign late_sticky[s] = !late_q[s] || late[s] || rejoined[s] || !enable_q[s] || run_start_q;
+    assign rejoin_rule[s] = !rejoined[s]
+        || (late_q[s] && rejoin_met_q[s] && enable_q[s] && !run_start_q);
+    assign declare_rule[s] = !declared[s] || (enable_q[s] && !late_q[s] && !run_start_q
+        && (!valid_q[s] || over_timeout[s]));
+  end
+
+`ifdef PROOF_LATE
+  assert property (@(posedge clk_i) !rst_ni || late_sticky == '1);
+  assert property (@(posedge clk_i) !rst_ni || rejoin_rule == '1);
+  assert property (@(posedge clk_i) !rst_ni || declare_rule == '1);
+`endif
+
+  // INDUCTION HELPERS
+  for (genvar s = 0; s < SOURCES; s++) begin : g_helper
+    assert property (@(posedge clk_i) !rst_ni || u_horizon.rejoin_left_q[s] == '0
+        || (late[s] && committed_q[s]));
+    assert property (@(posedge clk_i) !rst_ni || !u_horizon.committed_q[s]
+        || (late[s] && committed_q[s]));
+  end
+
+endmodule
