@@ -8,7 +8,7 @@ VFLAGS_SIM  := --cc --exe --build --assert --timing -O2 --x-assign unique --x-in
                -Wno-fatal -Wno-lint -Wno-style -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/sw" \
                -LDFLAGS -lz --prefix Vtb
 
-.PHONY: all check lint test elab model bench mutants synth clean
+.PHONY: all check lint test elab model formal bench mutants synth clean
 
 all: check
 
@@ -31,6 +31,9 @@ bench:
 
 model:
 	bash dv/formal/run_model.sh
+
+formal:
+	bash dv/formal/run_formal.sh
 
 mutants:
 	bash dv/mutants/run_mutants.sh

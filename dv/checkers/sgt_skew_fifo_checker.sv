@@ -5,6 +5,8 @@ module sgt_skew_fifo_checker
     input logic              clk_i,
     input logic              rst_ni,
     input logic              run_start_i,
+    input coarse_t           now_i,
+    input logic [CYCLES_W-1:0] cfg_arrival_window_i,
     input logic              rx_fifo_write_i,
     input prim_t             rx_fifo_prim_i,
     input logic              rx_fifo_commit_i,
@@ -144,6 +146,45 @@ module sgt_skew_fifo_checker
       $past(fifo_rx_watermark_o), fifo_rx_watermark_o
   ));
 
+  // WATERMARK EXPIRY AND AGE
+  // A valid watermark is at most two arrival windows and the commit delay old, far inside the
+  // modular compare, and it is invalid once a window has passed without a commit.
+  localparam int unsigned COMMIT_SLACK = 64;  // cycles from the range check to the commit
+  localparam time_diff_t WINDOW_MAX = time_diff_t'({CYCLES_W{1'b1}});
+  localparam time_diff_t AGE_LIMIT = (WINDOW_MAX + WINDOW_MAX + time_diff_t'(COMMIT_SLACK))
+      <<< FINE_W;
+  localparam time_diff_t AHEAD_LIMIT = time_diff_t'(AHEAD_MARGIN_CYCLES + COMMIT_SLACK) <<< FINE_W;
+
+  logic                ever_q;
+  logic [CYCLES_W:0]   since_q;
+  logic [CYCLES_W-1:0] window_q;
+  logic [CYCLES_W:0]   window_floor;
+  time_diff_t          watermark_age;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ever_q   <= 1'b0;
+      since_q  <= '0;
+      window_q <= '0;
+    end else if (run_start_i || rx_fifo_commit_i) begin
+      ever_q   <= 1'b1;
+      since_q  <= '0;
+      window_q <= cfg_arrival_window_i;
+    end else if (since_q != '1) begin
+      since_q <= since_q + 1'b1;
+    end
+  end
+
+  assign window_floor  = (window_q == '0) ? (CYCLES_W + 1)'(1) : (CYCLES_W + 1)'(window_q);
+  assign watermark_age = time_diff(coarse_to_time(now_i), fifo_rx_watermark_o);
+
+  a_watermark_expiry :
+  assert property (fifo_rx_watermark_valid_o == (ever_q && since_q < window_floor));
+
+  a_watermark_age :
+  assert property (settled && fifo_rx_watermark_valid_o |->
+                   watermark_age <= AGE_LIMIT && watermark_age >= -AHEAD_LIMIT);
+
   // CAPTURE PORT
   a_grant_needs_request :
   assert property (fifo_record_gnt_o |-> record_fifo_req_i);
@@ -181,6 +222,8 @@ bind sgt_skew_fifo sgt_skew_fifo_checker u_skew_fifo_checker (
     .clk_i                    (clk_i),
     .rst_ni                   (rst_ni),
     .run_start_i              (run_start_i),
+    .now_i                    (now_i),
+    .cfg_arrival_window_i     (cfg_arrival_window_i),
     .rx_fifo_write_i          (rx_fifo_write_i),
     .rx_fifo_prim_i           (rx_fifo_prim_i),
     .rx_fifo_commit_i         (rx_fifo_commit_i),

@@ -1,15 +1,20 @@
 [tasks]
 watermark
+entries
 
 [options]
-mode prove
-depth 6
+watermark: mode prove
+watermark: depth 6
+entries: mode bmc
+entries: depth 12
 
 [engines]
-smtbmc yices
+watermark: smtbmc yices
+entries: smtbmc bitwuzla
 
 [script]
 watermark: read_slang -D PROOF_WATERMARK sgt_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_skew_fifo_gaps.sv sgt_skew_fifo.sv skew_fifo_props.sv --top skew_fifo_props
+entries: read_slang -D PROOF_ENTRIES sgt_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_skew_fifo_gaps.sv sgt_skew_fifo.sv skew_fifo_props.sv --top skew_fifo_props
 prep -top skew_fifo_props
 
 [files]

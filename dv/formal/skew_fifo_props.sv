@@ -225,4 +225,81 @@ module skew_fifo_props
   assert property (@(posedge clk_i) !rst_ni || !last_valid_q || u_fifo.last_stamp_q == last_stamp_q);
 `endif
 
+`ifdef PROOF_ENTRIES
+  // TRACKED ENTRY
+  // One write carries the token, and no other write of the run does.
+  typedef enum logic [2:0] {
+    TRACK_NONE,
+    TRACK_WRITTEN,
+    TRACK_COMMITTED,
+    TRACK_READ,
+    TRACK_DROPPED
+  } track_state_e;
+
+  prim_t token;  // any value, held from the initial state
+  track_state_e track_q;
+  fifo_seq_t track_seq_q;
+  logic track_write;
+  logic [1:0] token_pop;
+  logic [1:0] track_due;
+
+  assign track_write = rx_fifo_write_i && rx_fifo_prim_i == token;
+
+  always_ff @(posedge clk_i) begin
+    token <= token;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_q     <= TRACK_NONE;
+      track_seq_q <= '0;
+    end else if (run_start_i) begin
+      track_q <= TRACK_NONE;
+    end else begin
+      unique case (track_q)
+        TRACK_NONE: begin
+          if (track_write) begin
+            track_q     <= TRACK_WRITTEN;
+            track_seq_q <= shadow_write_q;
+          end
+        end
+        TRACK_WRITTEN: begin
+          if (rx_fifo_commit_i) begin
+            track_q <= TRACK_COMMITTED;
+          end else if (rx_fifo_abort_i) begin
+            track_q <= TRACK_DROPPED;
+          end
+        end
+        TRACK_COMMITTED: begin
+          if (track_due != '0) begin
+            track_q <= TRACK_READ;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assume property (@(posedge clk_i) !track_write || track_q == TRACK_NONE);
+
+  for (genvar k = 0; k < 2; k++) begin : g_pop
+    assign token_pop[k] = merge_fifo_pop_i > 2'(k) && head[k].prim == token;
+    assign track_due[k] = merge_fifo_pop_i > 2'(k) && track_q == TRACK_COMMITTED
+        && fifo_seq_t'(shadow_read_q + fifo_seq_t'(k)) == track_seq_q;
+
+    // Popped in order and only once committed
+    assert property (@(posedge clk_i) !rst_ni || merge_fifo_pop_i <= 2'(k)
+        || (head[k].seq == fifo_seq_t'(shadow_read_q + fifo_seq_t'(k))
+            && fifo_seq_t'(shadow_commit_q - shadow_read_q) > fifo_seq_t'(k)));
+
+    // The token leaves once, from its own place, and never after a rollback
+    assert property (@(posedge clk_i) !rst_ni || !token_pop[k] || track_due[k]);
+
+    // Nothing lost or changed on the way
+    assert property (@(posedge clk_i) !rst_ni || !track_due[k] || head[k].prim == token);
+  end
+
+  assert property (@(posedge clk_i) !rst_ni || empty == (shadow_read_q == shadow_commit_q));
+`endif
+
 endmodule

@@ -1,0 +1,69 @@
+#!/usr/bin/env bash
+set -u
+cd "$(dirname "$0")/../.."
+
+build=build/formal
+limit=${FORMAL_TIMEOUT:-240}
+jobs=${FORMAL_JOBS:-2}
+export TMPDIR=/tmp
+mkdir -p "$build"
+
+known=dv/formal/known_issues.list
+missing=""
+for tool in sby yosys yices-smt2 bitwuzla; do
+  command -v "$tool" >/dev/null || missing="$missing $tool"
+done
+
+# One proof is one task of a .sby file, named <file>_<task>.
+proofs=()
+for file in dv/formal/*.sby; do
+  for task in $(grep -A 20 '^\[tasks\]' "$file" | sed -n '2,/^$/p' | grep -v '^\['); do
+    proofs+=("$(basename "$file" .sby) $task")
+  done
+done
+
+run_one() {
+  local unit=$1 task=$2 build=$3 limit=$4
+  local name=${unit}_${task} dir=$build/${unit}_${task}
+  rm -rf "$dir"
+  local start=$SECONDS
+  (cd dv/formal && timeout "$limit" sby -f -d "../../$dir" "$unit.sby" "$task") >"$dir.log" 2>&1
+  local status=$? seconds=$((SECONDS - start))
+  if [ "$status" -eq 124 ]; then
+    echo "RESULT $name timeout ${seconds}s"
+  elif grep -q "DONE (PASS" "$dir.log"; then
+    echo "RESULT $name pass ${seconds}s"
+  else
+    echo "RESULT $name $(grep -o 'DONE ([A-Z]*' "$dir.log" | tail -n 1 | tr -d 'DONE (' | tr 'A-Z' 'a-z') ${seconds}s"
+  fi
+}
+export -f run_one
+
+results=$build/results
+if [ -n "$missing" ]; then
+  : >"$results"
+  for proof in "${proofs[@]}"; do
+    echo "RESULT ${proof/ /_} missing-tool:$missing 0s" >>"$results"
+  done
+else
+  printf '%s\n' "${proofs[@]}" |
+    xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" '"$build $limit" >"$results"
+fi
+
+passed=0
+failed=0
+while read -r _ name result seconds; do
+  if [ "$result" = pass ]; then
+    echo "PASS formal $name ($seconds)"
+    passed=$((passed + 1))
+  elif grep -q "^$name " "$known" 2>/dev/null; then
+    echo "KNOWN formal $name: $result, $(grep "^$name " "$known" | cut -d' ' -f2-)"
+  else
+    echo "FAIL formal $name: $result after $seconds, see $build/$name.log"
+    failed=$((failed + 1))
+  fi
+done < <(sort "$results")
+
+[ "${#proofs[@]}" -gt 0 ] || { echo "FAIL formal: no proofs found"; failed=$((failed + 1)); }
+echo "formal: $passed passed, $failed failed"
+[ "$failed" -eq 0 ]
