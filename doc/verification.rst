@@ -64,9 +64,112 @@ Tests
 ``dv/tests.list`` gives the seed of every run, and ``dv/known_issues.list`` names the tests that fail
 for a listed reason. The README gives the measured figures.
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the tasks of ``dv/formal/*.sby`` and prints ``PASS formal
+<file>_<task>`` or ``FAIL formal <file>_<task>`` for each, then ``formal: N passed, N failed``. A
+failed, undecided or timed-out proof (240 s each) or a missing tool is a failure. A proof named in
+``dv/formal/known_issues.list`` prints ``KNOWN`` and does not fail the run. Each unit has a proof
+wrapper (``dv/formal/<unit>_props.sv``) that instantiates it, drives its inputs under the stated
+assumptions and keeps the past values the one-expression assertions need. The same properties are
+written as concurrent assertions in the unit's bound checker and run in every Verilator test.
+
+We prove at the unit's real widths. The horizon runs with two sources, which still fills one
+four-leaf group of its tree. The source FIFO and the outbound link have no size parameter, so they
+run at full size (1,024 entries, 64 queue entries).
+
+The assumptions are those of the interface:
+
+- The coarse counter counts every cycle and loads the preset at a run start.
+- Horizon: a valid watermark never moves back and lies within 2^45 fine steps of ``now``, which the
+  FIFO proof shows with a wide margin. LATE_TIMEOUT is held.
+- FIFO: the receiver ends a frame with one commit or abort, writes below full, and at a commit every
+  time of the frame lies between ``now`` - ARRIVAL_WINDOW - 64 cycles and ``now`` + 128 cycles and
+  at or above the valid committed watermark. The merge pops valid heads only and its hold follows the
+  read pointer.
+- Outbound link: candidates come in time order within a run and never below the decision bound (the
+  frontier, or the oldest reference in flight when older), which moves only forward once the frontier
+  is loaded. Every time lies within 2^46 fine steps of the preset.
+
+The tracked-entry proofs use a token: any value, fixed from the initial state, that one write (one
+accepted candidate) of the run carries and no other does. The token must leave once, from its own
+place and with its data, and never after its frame was rolled back. Cover tasks show that each
+tracked case is reached within the bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 18 14 10 12
+
+   * - Property
+     - Unit
+     - Kind
+     - Engine
+     - Result
+     - Proof
+   * - A valid watermark is never above the horizon, and the horizon is the watermark of a source
+       that was enabled, valid and not late (or met the rejoin rule) three cycles before
+     - ``sgt_horizon``
+     - unbounded, k-induction (k = 8)
+     - smtbmc yices
+     - pass, 70 s
+     - ``horizon_never_ahead``
+   * - Late stays set until a rejoin, disable or run start; a rejoin follows a commit since the
+       declaration with the watermark valid and past the frontier; a declaration needs an invalid
+       watermark or an age above LATE_TIMEOUT
+     - ``sgt_horizon``
+     - unbounded, k-induction (k = 8)
+     - smtbmc yices
+     - pass, 19 s
+     - ``horizon_late_state``
+   * - A watermark is valid exactly until ARRIVAL_WINDOW cycles (at least one) after the last commit
+       or run start; a valid watermark is at most 2 x (2^24 - 1) + 64 cycles old and at most 128
+       cycles ahead; a valid watermark never moves back
+     - ``sgt_skew_fifo``
+     - unbounded, k-induction (k = 6)
+     - smtbmc yices
+     - pass, 30 s
+     - ``skew_fifo_watermark``
+   * - Every pop is the next committed entry; the token leaves once, in its place, unchanged, and
+       never after a rollback of its frame; the empty flag is exact
+     - ``sgt_skew_fifo``, ``sgt_sram_model``
+     - bounded, 12 cycles
+     - smtbmc bitwuzla
+     - pass, 48 s
+     - ``skew_fifo_entries``
+   * - Frames of at most 32 contiguous words with the control flag in place; at most 32 idle cycles;
+       one outcome per offered candidate, full exactly when 64 primitives are queued
+     - ``sgt_link_tx``
+     - unbounded, k-induction (k = 4)
+     - smtbmc yices
+     - pass, 2 s
+     - ``link_tx_framing``
+   * - The token is sent once, in its place, with its time and payload; heartbeats never move back,
+       never pass a queued primitive and never fall below a primitive sent
+     - ``sgt_link_tx``
+     - bounded, 12 cycles
+     - smtbmc yices
+     - pass, 51 s
+     - ``link_tx_queue``
+
+``skew_fifo_entries_cover`` and ``link_tx_queue_cover`` reach the token's read, a pop after its
+rollback, a primitive sent ahead of the token and a heartbeat while it is queued. The whole run takes
+about two minutes on two cores.
+
+What is not proved:
+
+- The FIFO entry and outbound queue properties hold for 12 cycles from reset, which covers one or two
+  frames. Pointer wrap, a full FIFO and a full outbound queue are not reached by these proofs (the
+  full outcome itself is proved unbounded from the occupancy).
+- No progress bound is proved, so a primitive that stays queued for ever is not caught formally.
+- Watermark validity against a changing ARRIVAL_WINDOW is proved for the value of the last commit,
+  and the horizon with LATE_TIMEOUT held.
+- The last-strobe age of row 7 of the design review belongs to the scheduler and is not proved here.
+
 Other checks
 ------------
 
 - ``make model`` runs the Murphi model of the watermark protocol (``doc/model.rst``).
 - The planted faults of ``dv/mutants/`` run in ``make check`` (``doc/mutants.rst``).
-- No coverage run and no formal proof exist yet.
+- ``make formal`` runs the proofs above.
+- No coverage run exists yet.

@@ -9,6 +9,7 @@ bash syn/lint.sh 2>&1 | tee -a "$log"
 bash syn/elab.sh 2>&1 | tee -a "$log"
 JOBS=${JOBS:-4} bash dv/run_tests.sh 2>&1 | tee -a "$log"
 JOBS=${JOBS:-4} bash dv/mutants/run_mutants.sh 2>&1 | tee -a "$log"
+bash dv/formal/run_formal.sh 2>&1 | tee -a "$log"
 passed=$(grep -cE "^PASS " "$log")
 failed=$(grep -cE "^FAIL |^build of bench" "$log")
 mutant_line=$(grep -E "^mutants: [0-9]+ passed, [0-9]+ failed" "$log" | tail -n 1)

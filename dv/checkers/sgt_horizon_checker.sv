@@ -7,9 +7,13 @@ module sgt_horizon_checker
     input logic                        clk_i,
     input logic                        rst_ni,
     input logic                        run_start_i,
+    input coarse_t                     now_i,
     input logic      [NUM_SOURCES-1:0] cfg_enable_i,
+    input logic      [   CYCLES_W-1:0] cfg_late_timeout_i            [NUM_SOURCES],
     input sgt_time_t                   fifo_horizon_watermark_i      [NUM_SOURCES],
     input logic      [NUM_SOURCES-1:0] fifo_horizon_watermark_valid_i,
+    input logic      [NUM_SOURCES-1:0] fifo_horizon_commit_i,
+    input sgt_time_t                   merge_horizon_frontier_i,
     input sgt_time_t                   horizon_merge_time_o,
     input logic                        horizon_merge_valid_o,
     input logic      [NUM_SOURCES-1:0] horizon_merge_late_o,
@@ -24,9 +28,61 @@ module sgt_horizon_checker
   default disable iff (!rst_ni);
   /* verilator lint_on SYNCASYNCNET */
 
+  localparam int unsigned TREE_LAG = 3;
+
   logic [NUM_SOURCES-1:0] included;
+  logic [NUM_SOURCES-1:0] committed_q;  // a commit since the declaration
+  logic [NUM_SOURCES-1:0] eligible;
+  logic [NUM_SOURCES-1:0] from_source;
+  logic [NUM_SOURCES-1:0] over_timeout;
+  logic [CYCLES_W-1:0] timeout_q[NUM_SOURCES];  // the limit is formed a cycle ahead
+
+  always_ff @(posedge clk_i) begin
+    timeout_q <= cfg_late_timeout_i;
+  end
 
   assign included = cfg_enable_i & fifo_horizon_watermark_valid_i & ~horizon_merge_late_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      committed_q <= '0;
+    end else begin
+      committed_q <= horizon_merge_late_o & (committed_q | fifo_horizon_commit_i);
+    end
+  end
+
+  // A late source feeds the tree only once it meets the rejoin rule.
+  logic [NUM_SOURCES-1:0] past_frontier;
+  logic [NUM_SOURCES-1:0] rejoin_met_q;
+  logic [NUM_SOURCES-1:0] eligible_q[TREE_LAG];
+  sgt_time_t stamp_q[TREE_LAG][NUM_SOURCES];
+  logic [TREE_LAG-1:0] run_start_q;
+
+  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_eligible
+    assign past_frontier[s] = time_after(fifo_horizon_watermark_i[s], merge_horizon_frontier_i);
+    assign over_timeout[s] = time_diff(
+        coarse_to_time(now_i), fifo_horizon_watermark_i[s]
+    ) > time_diff_t'({timeout_q[s], 8'h00});
+    assign eligible[s] = cfg_enable_i[s] && fifo_horizon_watermark_valid_i[s]
+        && (!horizon_merge_late_o[s] || rejoin_met_q[s]);
+    assign from_source[s] = eligible_q[TREE_LAG-1][s]
+        && stamp_q[TREE_LAG-1][s] == horizon_merge_time_o;
+  end
+
+  always_ff @(posedge clk_i) begin
+    rejoin_met_q   <= fifo_horizon_watermark_valid_i & committed_q & past_frontier;
+    eligible_q[0]  <= eligible;
+    stamp_q[0]     <= fifo_horizon_watermark_i;
+    run_start_q[0] <= run_start_i;
+    for (int unsigned d = 1; d < TREE_LAG; d++) begin
+      eligible_q[d]  <= eligible_q[d-1];
+      stamp_q[d]     <= stamp_q[d-1];
+      run_start_q[d] <= run_start_q[d-1];
+    end
+  end
+
+  a_from_eligible_source :
+  assert property (horizon_merge_valid_o && !run_start_q[TREE_LAG-1] |-> from_source != '0);
 
   a_valid_needs_source :
   assert property (horizon_merge_valid_o |-> included != '0);
@@ -64,6 +120,16 @@ module sgt_horizon_checker
         !cfg_enable_i[s] || run_start_i
     ));
 
+    a_rejoin_rule :
+    assert property (horizon_ctrl_rejoined_o[s] |-> $past(
+        horizon_merge_late_o[s] && cfg_enable_i[s] && !run_start_i
+    ) && rejoin_met_q[s]);
+
+    a_declare_rule :
+    assert property (horizon_ctrl_late_declared_o[s] |-> $past(
+        cfg_enable_i[s] && !run_start_i && (!fifo_horizon_watermark_valid_i[s] || over_timeout[s])
+    ));
+
     a_pulses_apart :
     assert property (!(horizon_ctrl_late_declared_o[s] && horizon_ctrl_rejoined_o[s]));
 
@@ -82,9 +148,13 @@ bind sgt_horizon sgt_horizon_checker #(
     .clk_i                         (clk_i),
     .rst_ni                        (rst_ni),
     .run_start_i                   (run_start_i),
+    .now_i                         (now_i),
     .cfg_enable_i                  (cfg_enable_i),
+    .cfg_late_timeout_i            (cfg_late_timeout_i),
     .fifo_horizon_watermark_i      (fifo_horizon_watermark_i),
     .fifo_horizon_watermark_valid_i(fifo_horizon_watermark_valid_i),
+    .fifo_horizon_commit_i         (fifo_horizon_commit_i),
+    .merge_horizon_frontier_i      (merge_horizon_frontier_i),
     .horizon_merge_time_o          (horizon_merge_time_o),
     .horizon_merge_valid_o         (horizon_merge_valid_o),
     .horizon_merge_late_o          (horizon_merge_late_o),

@@ -2,23 +2,25 @@
 module sgt_link_tx_checker
   import sgt_pkg::*;
 (
-    input logic                   clk_i,
-    input logic                   rst_ni,
-    input logic                   run_start_i,
-    input logic                   cond_tx_valid_i,
-    input logic                   tx_stats_valid_o,
-    input outcome_e               tx_stats_outcome_o,
-    input logic                   tx_valid_o,
-    input logic                   tx_ctrl_o,
-    input logic      [LINK_W-1:0] tx_data_o,
-    input logic                   queue_accept_i,
-    input logic                   queue_pop_i,
-    input logic                   queue_full_i,
-    input logic      [       6:0] queue_level_i,
-    input logic      [       6:0] store_write_i,
-    input logic      [       6:0] store_read_i,
-    input logic                   next_valid_i,
-    input sgt_time_t              watermark_i
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           run_start_i,
+    input logic                           cond_tx_valid_i,
+    input sgt_time_t                      cond_tx_time_i,
+    input logic      [NUM_CONDITIONS-1:0] cond_tx_accepted_i,
+    input logic                           tx_stats_valid_o,
+    input outcome_e                       tx_stats_outcome_o,
+    input logic                           tx_valid_o,
+    input logic                           tx_ctrl_o,
+    input logic      [        LINK_W-1:0] tx_data_o,
+    input logic                           queue_accept_i,
+    input logic                           queue_pop_i,
+    input logic                           queue_full_i,
+    input logic      [               6:0] queue_level_i,
+    input logic      [               6:0] store_write_i,
+    input logic      [               6:0] store_read_i,
+    input logic                           next_valid_i,
+    input sgt_time_t                      watermark_i
 );
 
   localparam int unsigned QUEUE_DEPTH = 64;
@@ -100,7 +102,7 @@ module sgt_link_tx_checker
 
   // FRAMING
   a_frame_length :
-  assert property (frame_open_q |-> (frame_words_q <= COUNT_W'(FRAME_MAX)));
+  assert property ((frame_open_q && tx_valid_o) |-> (frame_words_q < COUNT_W'(FRAME_MAX)));
 
   a_frame_contiguous :
   assert property (frame_open_q |-> tx_valid_o);
@@ -140,6 +142,66 @@ module sgt_link_tx_checker
   a_queue_pop_valid :
   assert property (queue_pop_i |-> next_valid_i);
 
+  // QUEUE SCOREBOARD
+  // Every accepted candidate is the next primitive on the link, and a heartbeat sent while it is
+  // queued is not above its time nor below the primitives already sent.
+  prim_t              expected_q    [$];
+  logic               word_a;
+  logic               word_b_q;
+  logic  [LINK_W-1:0] word_a_data_q;
+  prim_t              link_prim;
+  logic               sent_valid_q;
+  logic  [TIME_W-1:0] sent_q;
+
+  assign word_a = tx_valid_o && !tx_ctrl_o && frame_open_q && !heartbeat_high_q && !word_b_q;
+  assign link_prim = '{
+          stamp: {word_a_data_q, tx_data_o[LINK_W-1:PAYLOAD_W]},
+          payload: tx_data_o[PAYLOAD_W-1:0]
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expected_q.delete();
+      word_b_q     <= 1'b0;
+      sent_valid_q <= 1'b0;
+    end else if (run_start_i) begin
+      expected_q.delete();
+      word_b_q     <= 1'b0;
+      sent_valid_q <= 1'b0;
+    end else begin
+      word_b_q <= word_a;
+      if (word_a) begin
+        word_a_data_q <= tx_data_o;
+      end
+      if (word_b_q) begin
+        sent_valid_q <= 1'b1;
+        sent_q       <= link_prim.stamp;
+        if (expected_q.size() != 0) begin
+          void'(expected_q.pop_front());
+        end
+      end
+      if (queue_accept_i) begin
+        expected_q.push_back('{stamp: cond_tx_time_i, payload: cond_tx_accepted_i});
+      end
+    end
+  end
+
+  a_queue_in_order :
+  assert property (word_b_q |-> expected_q.size() != 0 && link_prim == expected_q[0]);
+
+  a_outcome_matches_queue :
+  assert property ((cond_tx_valid_i && !run_start_i) |->
+                   (tx_stats_outcome_o == OUT_FULL) == (expected_q.size() == QUEUE_DEPTH
+                                                        + int'(word_a) + int'(word_b_q)));
+
+  a_heartbeat_below_queued :
+  assert property ((heartbeat_high_q && expected_q.size() != 0) |-> !time_after(
+      heartbeat_value, expected_q[0].stamp
+  ));
+
+  a_heartbeat_above_sent :
+  assert property ((heartbeat_high_q && sent_valid_q) |-> !time_after(sent_q, heartbeat_value));
+
 endmodule
 
 bind sgt_link_tx sgt_link_tx_checker u_link_tx_checker (
@@ -147,6 +209,8 @@ bind sgt_link_tx sgt_link_tx_checker u_link_tx_checker (
     .rst_ni            (rst_ni),
     .run_start_i       (run_start_i),
     .cond_tx_valid_i   (cond_tx_valid_i),
+    .cond_tx_time_i    (cond_tx_time_i),
+    .cond_tx_accepted_i(cond_tx_accepted_i),
     .tx_stats_valid_o  (tx_stats_valid_o),
     .tx_stats_outcome_o(tx_stats_outcome_o),
     .tx_valid_o        (tx_valid_o),

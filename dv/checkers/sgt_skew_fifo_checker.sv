@@ -2,34 +2,34 @@
 module sgt_skew_fifo_checker
   import sgt_pkg::*;
 (
-    input logic              clk_i,
-    input logic              rst_ni,
-    input logic              run_start_i,
-    input coarse_t           now_i,
-    input logic [CYCLES_W-1:0] cfg_arrival_window_i,
-    input logic              rx_fifo_write_i,
-    input prim_t             rx_fifo_prim_i,
-    input logic              rx_fifo_commit_i,
-    input logic              rx_fifo_abort_i,
-    input logic              rx_fifo_link_down_i,
-    input sgt_time_t         fifo_rx_watermark_o,
-    input logic              fifo_rx_watermark_valid_o,
-    input logic              fifo_rx_full_o,
-    input fifo_entry_t [1:0] fifo_merge_head_o,
-    input logic        [1:0] fifo_merge_head_valid_o,
-    input logic              fifo_merge_empty_o,
-    input logic        [1:0] merge_fifo_pop_i,
-    input fifo_seq_t         merge_fifo_hold_i,
-    input logic              merge_fifo_hold_valid_i,
-    input logic              record_fifo_req_i,
-    input fifo_seq_t         record_fifo_seq_i,
-    input logic              fifo_record_gnt_o,
-    input logic              fifo_record_valid_o,
-    input prim_t             fifo_record_prim_o,
-    input fifo_seq_t         write_seq_q,
-    input fifo_seq_t         commit_seq_q,
-    input fifo_seq_t         read_seq_q,
-    input fifo_seq_t         hold_seq
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic                       run_start_i,
+    input coarse_t                    now_i,
+    input logic        [CYCLES_W-1:0] cfg_arrival_window_i,
+    input logic                       rx_fifo_write_i,
+    input prim_t                      rx_fifo_prim_i,
+    input logic                       rx_fifo_commit_i,
+    input logic                       rx_fifo_abort_i,
+    input logic                       rx_fifo_link_down_i,
+    input sgt_time_t                  fifo_rx_watermark_o,
+    input logic                       fifo_rx_watermark_valid_o,
+    input logic                       fifo_rx_full_o,
+    input fifo_entry_t [         1:0] fifo_merge_head_o,
+    input logic        [         1:0] fifo_merge_head_valid_o,
+    input logic                       fifo_merge_empty_o,
+    input logic        [         1:0] merge_fifo_pop_i,
+    input fifo_seq_t                  merge_fifo_hold_i,
+    input logic                       merge_fifo_hold_valid_i,
+    input logic                       record_fifo_req_i,
+    input fifo_seq_t                  record_fifo_seq_i,
+    input logic                       fifo_record_gnt_o,
+    input logic                       fifo_record_valid_o,
+    input prim_t                      fifo_record_prim_o,
+    input fifo_seq_t                  write_seq_q,
+    input fifo_seq_t                  commit_seq_q,
+    input fifo_seq_t                  read_seq_q,
+    input fifo_seq_t                  hold_seq
 );
 
   localparam int unsigned CAPTURE_LATENCY = 3;
@@ -155,11 +155,11 @@ module sgt_skew_fifo_checker
       <<< FINE_W;
   localparam time_diff_t AHEAD_LIMIT = time_diff_t'(AHEAD_MARGIN_CYCLES + COMMIT_SLACK) <<< FINE_W;
 
-  logic                ever_q;
-  logic [CYCLES_W:0]   since_q;
-  logic [CYCLES_W-1:0] window_q;
-  logic [CYCLES_W:0]   window_floor;
-  time_diff_t          watermark_age;
+  logic                      ever_q;
+  logic       [  CYCLES_W:0] since_q;
+  logic       [CYCLES_W-1:0] window_q;
+  logic       [  CYCLES_W:0] window_floor;
+  time_diff_t                watermark_age;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

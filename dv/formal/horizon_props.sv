@@ -4,16 +4,16 @@ module horizon_props
 #(
     parameter int unsigned SOURCES = 2
 ) (
-    input logic                        clk_i,
-    input logic                        rst_ni,
-    input logic                        run_start_i,
-    input coarse_t                     now_i,
-    input logic      [SOURCES-1:0]     cfg_enable_i,
-    input logic      [ CYCLES_W-1:0]   cfg_late_timeout_i [SOURCES],
-    input sgt_time_t                   watermark_i        [SOURCES],
-    input logic      [SOURCES-1:0]     watermark_valid_i,
-    input logic      [SOURCES-1:0]     commit_i,
-    input sgt_time_t                   frontier_i
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic                     run_start_i,
+    input coarse_t                  now_i,
+    input logic      [ SOURCES-1:0] cfg_enable_i,
+    input logic      [CYCLES_W-1:0] cfg_late_timeout_i[SOURCES],
+    input sgt_time_t                watermark_i       [SOURCES],
+    input logic      [ SOURCES-1:0] watermark_valid_i,
+    input logic      [ SOURCES-1:0] commit_i,
+    input sgt_time_t                frontier_i
 );
 
   localparam int unsigned LAG = 3;  // tree latency
@@ -71,11 +71,11 @@ module horizon_props
   logic [SOURCES-1:0] over_timeout;
 
   for (genvar s = 0; s < SOURCES; s++) begin : g_source
-    assign rejoin_met_q[s] = valid_q[s] && committed_q[s]
-        && time_after(watermark_q[s], frontier_q);
+    assign rejoin_met_q[s] = valid_q[s] && committed_q[s] && time_after(watermark_q[s], frontier_q);
     assign eligible[s] = cfg_enable_i[s] && watermark_valid_i[s] && (!late[s] || rejoin_met_q[s]);
-    assign over_timeout[s] = time_diff(coarse_to_time(now_q), watermark_q[s])
-        > time_diff_t'({timeout_q[s], 8'h00});
+    assign over_timeout[s] = time_diff(
+        coarse_to_time(now_q), watermark_q[s]
+    ) > time_diff_t'({timeout_q[s], 8'h00});
   end
 
   assign included = cfg_enable_i & watermark_valid_i & ~late;
@@ -101,13 +101,13 @@ module horizon_props
         eligible_q[d] <= '0;
       end
     end else begin
-      started_q   <= 1'b1;
-      run_start_q <= run_start_i;
-      now_q       <= now_i;
-      frontier_q  <= frontier_i;
-      enable_q    <= cfg_enable_i;
-      late_q      <= late;
-      valid_q     <= watermark_valid_i;
+      started_q     <= 1'b1;
+      run_start_q   <= run_start_i;
+      now_q         <= now_i;
+      frontier_q    <= frontier_i;
+      enable_q      <= cfg_enable_i;
+      late_q        <= late;
+      valid_q       <= watermark_valid_i;
       eligible_q[0] <= eligible;
       for (int unsigned d = 1; d < LAG; d++) begin
         eligible_q[d] <= eligible_q[d-1];
@@ -135,11 +135,15 @@ module horizon_props
   assume property (@(posedge clk_i) init_q || run_start_q || now_i == now_q + coarse_t'(1));
 
   for (genvar s = 0; s < SOURCES; s++) begin : g_environment
-    assume property (@(posedge clk_i) !watermark_valid_i[s]
-        || (time_diff(coarse_to_time(now_i), watermark_i[s]) < AGE_BOUND
-            && time_diff(coarse_to_time(now_i), watermark_i[s]) > -AGE_BOUND));
+    assume property (@(posedge clk_i) !watermark_valid_i[s] || (time_diff(
+        coarse_to_time(now_i), watermark_i[s]
+    ) < AGE_BOUND && time_diff(
+        coarse_to_time(now_i), watermark_i[s]
+    ) > -AGE_BOUND));
     assume property (@(posedge clk_i) init_q || run_start_q || !valid_q[s] || !watermark_valid_i[s]
-        || !time_after(watermark_q[s], watermark_i[s]));
+        || !time_after(
+        watermark_q[s], watermark_i[s]
+    ));
     assume property (@(posedge clk_i) init_q || run_start_q
         || cfg_late_timeout_i[s] == timeout_q[s]);
   end
@@ -149,8 +153,9 @@ module horizon_props
   logic [SOURCES-1:0] source_found;
 
   for (genvar s = 0; s < SOURCES; s++) begin : g_horizon
-    assign never_ahead[s] = !horizon_valid || !included[s]
-        || !time_after(horizon_time, watermark_i[s]);
+    assign never_ahead[s] = !horizon_valid || !included[s] || !time_after(
+        horizon_time, watermark_i[s]
+    );
     assign source_found[s] = eligible_q[LAG-1][s] && stamp_q[s][LAG-1] == horizon_time;
   end
 

@@ -1,18 +1,22 @@
 [tasks]
 framing
 queue
+queue_cover
 
 [options]
 framing: mode prove
 framing: depth 4
 queue: mode bmc
 queue: depth 12
+queue_cover: mode cover
+queue_cover: depth 12
 
 [engines]
 smtbmc yices
 
 [script]
 framing: read_slang -D PROOF_FRAMING sgt_pkg.sv sgt_crc32.sv sgt_link_tx.sv link_tx_props.sv --top link_tx_props
+queue_cover: read_slang -D PROOF_QUEUE -D COVER sgt_pkg.sv sgt_crc32.sv sgt_link_tx.sv link_tx_props.sv --top link_tx_props
 queue: read_slang -D PROOF_QUEUE sgt_pkg.sv sgt_crc32.sv sgt_link_tx.sv link_tx_props.sv --top link_tx_props
 prep -top link_tx_props
 

@@ -147,8 +147,7 @@ module link_tx_props
   assert property (@(posedge clk_i) !rst_ni || tx_valid || idle_run_q < COUNT_W'(IDLE_LIMIT));
 
   // ONE OUTCOME PER CANDIDATE
-  assert property (@(posedge clk_i) !rst_ni
-      || tx_stats_valid == (cond_tx_valid_i && !run_start_i));
+  assert property (@(posedge clk_i) !rst_ni || tx_stats_valid == (cond_tx_valid_i && !run_start_i));
   assert property (@(posedge clk_i) !rst_ni || !tx_stats_valid
       || tx_stats_outcome == ((queued == COUNT_W'(QUEUE_DEPTH)) ? OUT_FULL : OUT_ACCEPTED));
   assert property (@(posedge clk_i) !rst_ni || queued <= COUNT_W'(QUEUE_DEPTH));
@@ -158,7 +157,7 @@ module link_tx_props
   logic [2:0] word_kind;
   logic [COUNT_W-1:0] prim_words;
 
-  assign word_kind = u_link_tx.word_kind_q;
+  assign word_kind  = u_link_tx.word_kind_q;
   assign prim_words = COUNT_W'(u_link_tx.frame_prims_q) << 1;
 
   assert property (@(posedge clk_i) !rst_ni || queued == u_link_tx.queue_level_q);
@@ -198,8 +197,9 @@ module link_tx_props
   coarse_t preset_q;
 
   assign preset_time = coarse_to_time(cfg_preset_i);
-  assign bound = (track_tx_valid_i && time_after(merge_tx_frontier_i, track_tx_oldest_i))
-      ? track_tx_oldest_i : merge_tx_frontier_i;
+  assign bound = (track_tx_valid_i && time_after(
+      merge_tx_frontier_i, track_tx_oldest_i
+  )) ? track_tx_oldest_i : merge_tx_frontier_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -235,10 +235,12 @@ module link_tx_props
   assume property (@(posedge clk_i) !cond_tx_valid_i || in_span(cond_tx_time_i));
   assume property (@(posedge clk_i) !loaded_q || merge_tx_frontier_i != '0);
   assume property (@(posedge clk_i) !loaded_q || !time_after(bound_q, bound));
-  assume property (@(posedge clk_i) merge_tx_frontier_i == '0 || !cond_tx_valid_i
-      || !time_after(bound, cond_tx_time_i));
-  assume property (@(posedge clk_i) !candidate_seen_q || !cond_tx_valid_i
-      || !time_after(candidate_q, cond_tx_time_i));
+  assume property (@(posedge clk_i) merge_tx_frontier_i == '0 || !cond_tx_valid_i || !time_after(
+      bound, cond_tx_time_i
+  ));
+  assume property (@(posedge clk_i) !candidate_seen_q || !cond_tx_valid_i || !time_after(
+      candidate_q, cond_tx_time_i
+  ));
 
   // TRACKED PRIMITIVE
   // One accepted candidate carries the token, and no other candidate of the run does.
@@ -291,6 +293,11 @@ module link_tx_props
   // Sent in its place with its time and payload, and never elsewhere
   assert property (@(posedge clk_i) !rst_ni || !word_b || token_link == token_word_b_q);
   assert property (@(posedge clk_i) !rst_ni || !token_word_b_q || word_b);
+`ifdef COVER
+  cover property (@(posedge clk_i) tracked_q && word_a && ahead_q != '0);
+  cover property (@(posedge clk_i) token_word_b_q && word_b);
+  cover property (@(posedge clk_i) word_heartbeat_data && tracked_q);
+`endif
 
   // HEARTBEAT
   sgt_time_t heartbeat_q;
@@ -318,11 +325,15 @@ module link_tx_props
   end
 
   assert property (@(posedge clk_i) !rst_ni || !word_heartbeat_data || !heartbeat_seen_q
-      || !time_after(heartbeat_q, heartbeat_value));
-  assert property (@(posedge clk_i) !rst_ni || !word_heartbeat_data || !tracked_q
-      || !time_after(heartbeat_value, token.stamp));
-  assert property (@(posedge clk_i) !rst_ni || !word_heartbeat_data || !sent_seen_q
-      || !time_after(sent_q, heartbeat_value));
+      || !time_after(
+      heartbeat_q, heartbeat_value
+  ));
+  assert property (@(posedge clk_i) !rst_ni || !word_heartbeat_data || !tracked_q || !time_after(
+      heartbeat_value, token.stamp
+  ));
+  assert property (@(posedge clk_i) !rst_ni || !word_heartbeat_data || !sent_seen_q || !time_after(
+      sent_q, heartbeat_value
+  ));
 `endif
 
 endmodule

@@ -2,25 +2,25 @@
 module skew_fifo_props
   import sgt_pkg::*;
 (
-    input logic                      clk_i,
-    input logic                      rst_ni,
-    input logic                      run_start_i,
-    input coarse_t                   now_i,
-    input coarse_t                   cfg_preset_i,
-    input logic      [CYCLES_W-1:0]  cfg_arrival_window_i,
-    input logic                      rx_fifo_write_i,
-    input prim_t                     rx_fifo_prim_i,
-    input logic                      rx_fifo_commit_i,
-    input sgt_time_t                 rx_fifo_commit_watermark_i,
-    input sgt_time_t                 rx_fifo_commit_first_i,
-    input logic                      rx_fifo_commit_seq_gap_i,
-    input logic                      rx_fifo_abort_i,
-    input logic                      rx_fifo_link_down_i,
-    input logic      [         1:0]  merge_fifo_pop_i,
-    input fifo_seq_t                 hold_step_i,
-    input sgt_time_t                 merge_fifo_retire_i,
-    input logic                      record_fifo_req_i,
-    input fifo_seq_t                 record_fifo_seq_i
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic                     run_start_i,
+    input coarse_t                  now_i,
+    input coarse_t                  cfg_preset_i,
+    input logic      [CYCLES_W-1:0] cfg_arrival_window_i,
+    input logic                     rx_fifo_write_i,
+    input prim_t                    rx_fifo_prim_i,
+    input logic                     rx_fifo_commit_i,
+    input sgt_time_t                rx_fifo_commit_watermark_i,
+    input sgt_time_t                rx_fifo_commit_first_i,
+    input logic                     rx_fifo_commit_seq_gap_i,
+    input logic                     rx_fifo_abort_i,
+    input logic                     rx_fifo_link_down_i,
+    input logic      [         1:0] merge_fifo_pop_i,
+    input fifo_seq_t                hold_step_i,
+    input sgt_time_t                merge_fifo_retire_i,
+    input logic                     record_fifo_req_i,
+    input fifo_seq_t                record_fifo_seq_i
 );
 
   localparam int unsigned SLACK = 64;  // cycles from the range check to the commit
@@ -184,12 +184,16 @@ module skew_fifo_props
   assume property (@(posedge clk_i) !rx_fifo_write_i || (!rx_fifo_commit_i && !rx_fifo_abort_i));
   assume property (@(posedge clk_i) !(rx_fifo_commit_i && rx_fifo_link_down_i));
   assume property (@(posedge clk_i) !rx_fifo_write_i || !full);
-  assume property (@(posedge clk_i) !rx_fifo_commit_i
-      || (in_range(rx_fifo_commit_watermark_i, now_i, cfg_arrival_window_i)
-          && (!last_valid_q || in_range(last_stamp_q, now_i, cfg_arrival_window_i))));
-  assume property (@(posedge clk_i) !rx_fifo_commit_i || !watermark_valid
-      || (!time_after(watermark, rx_fifo_commit_watermark_i)
-          && (!last_valid_q || !time_after(watermark, last_stamp_q))));
+  assume property (@(posedge clk_i) !rx_fifo_commit_i || (in_range(
+      rx_fifo_commit_watermark_i, now_i, cfg_arrival_window_i
+  ) && (!last_valid_q || in_range(
+      last_stamp_q, now_i, cfg_arrival_window_i
+  ))));
+  assume property (@(posedge clk_i) !rx_fifo_commit_i || !watermark_valid || (!time_after(
+      watermark, rx_fifo_commit_watermark_i
+  ) && (!last_valid_q || !time_after(
+      watermark, last_stamp_q
+  ))));
 
   // The merge pops only valid heads, and its hold follows the read pointer.
   assume property (@(posedge clk_i) merge_fifo_pop_i <= 2'(head_valid[0]) + 2'(head_valid[1]));
@@ -212,7 +216,9 @@ module skew_fifo_props
 
   // WATERMARK NEVER MOVES BACK
   assert property (@(posedge clk_i) !rst_ni || init_q || run_start_q || !watermark_valid_q
-      || !watermark_valid || !time_after(watermark_q, watermark));
+      || !watermark_valid || !time_after(
+      watermark_q, watermark
+  ));
 
   // INDUCTION HELPERS
   assert property (@(posedge clk_i) !rst_ni || u_fifo.idle_left_q
@@ -300,6 +306,34 @@ module skew_fifo_props
   end
 
   assert property (@(posedge clk_i) !rst_ni || empty == (shadow_read_q == shadow_commit_q));
+
+  // Capture reads of the token return it unchanged, and no other capture read returns it
+  localparam int unsigned CAPTURE_LATENCY = 3;
+
+  logic [CAPTURE_LATENCY-1:0] capture_track_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capture_track_q <= '0;
+    end else if (run_start_i) begin
+      capture_track_q <= '0;
+    end else begin
+      capture_track_q <= {
+        capture_track_q[CAPTURE_LATENCY-2:0],
+        record_gnt && record_fifo_seq_i == track_seq_q && track_q == TRACK_READ
+      };
+    end
+  end
+
+  assert property (@(posedge clk_i) !rst_ni || !capture_track_q[CAPTURE_LATENCY-1]
+                   || (record_valid && record_prim == token));
+  assert property (@(posedge clk_i) !rst_ni || !record_valid || record_prim != token
+                   || capture_track_q[CAPTURE_LATENCY-1]);
+`ifdef COVER
+  cover property (@(posedge clk_i) track_due[0] || track_due[1]);
+  cover property (@(posedge clk_i) track_q == TRACK_DROPPED && merge_fifo_pop_i != '0);
+  cover property (@(posedge clk_i) capture_track_q[CAPTURE_LATENCY-1]);
+`endif
 `endif
 
 endmodule
