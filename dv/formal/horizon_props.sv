@@ -47,7 +47,6 @@ module horizon_props
 
   // RESET AND HISTORY
   logic init_q = 1'b1;
-  logic started_q;  // a cycle out of reset has passed
   logic run_start_q;
   coarse_t now_q;
   sgt_time_t frontier_q;
@@ -66,13 +65,13 @@ module horizon_props
 
   // A late source may feed the tree only once it meets the rejoin rule.
   logic [SOURCES-1:0] eligible;
-  logic [SOURCES-1:0] rejoin_met_q;
+  logic [SOURCES-1:0] rejoin_met;
   logic [SOURCES-1:0] included;
   logic [SOURCES-1:0] over_timeout;
 
   for (genvar s = 0; s < SOURCES; s++) begin : g_source
-    assign rejoin_met_q[s] = valid_q[s] && committed_q[s] && time_after(watermark_q[s], frontier_q);
-    assign eligible[s] = cfg_enable_i[s] && watermark_valid_i[s] && (!late[s] || rejoin_met_q[s]);
+    assign rejoin_met[s] = valid_q[s] && committed_q[s] && time_after(watermark_q[s], frontier_q);
+    assign eligible[s] = cfg_enable_i[s] && watermark_valid_i[s] && (!late[s] || rejoin_met[s]);
     assign over_timeout[s] = time_diff(
         coarse_to_time(now_q), watermark_q[s]
     ) > time_diff_t'({timeout_q[s], 8'h00});
@@ -82,7 +81,6 @@ module horizon_props
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      started_q   <= 1'b0;
       run_start_q <= 1'b0;
       now_q       <= '0;
       frontier_q  <= '0;
@@ -101,7 +99,6 @@ module horizon_props
         eligible_q[d] <= '0;
       end
     end else begin
-      started_q     <= 1'b1;
       run_start_q   <= run_start_i;
       now_q         <= now_i;
       frontier_q    <= frontier_i;
@@ -174,7 +171,7 @@ module horizon_props
   for (genvar s = 0; s < SOURCES; s++) begin : g_late
     assign late_sticky[s] = !late_q[s] || late[s] || rejoined[s] || !enable_q[s] || run_start_q;
     assign rejoin_rule[s] = !rejoined[s]
-        || (late_q[s] && rejoin_met_q[s] && enable_q[s] && !run_start_q);
+        || (late_q[s] && rejoin_met[s] && enable_q[s] && !run_start_q);
     assign declare_rule[s] = !declared[s] || (enable_q[s] && !late_q[s] && !run_start_q
         && (!valid_q[s] || over_timeout[s]));
   end

@@ -34,7 +34,9 @@ run_one() {
   elif grep -q "DONE (PASS" "$dir.log"; then
     echo "RESULT $name pass ${seconds}s"
   else
-    echo "RESULT $name $(grep -o 'DONE ([A-Z]*' "$dir.log" | tail -n 1 | tr -d 'DONE (' | tr 'A-Z' 'a-z') ${seconds}s"
+    local status_word
+    status_word=$(grep -o 'DONE ([A-Z]*' "$dir.log" | tail -n 1 | sed 's/DONE (//' | tr 'A-Z' 'a-z')
+    echo "RESULT $name ${status_word:-error} ${seconds}s"
   fi
 }
 export -f run_one
