@@ -354,12 +354,53 @@ announcements follow the state: when the announced state differs from the actual
 slot carries the actual state, so fast toggling collapses. Periodic, random and calibration requests are
 suppressed and counted while choke or error is set.
 
-Periodic streams A and B fire every PERIOD cycles from START to STOP cycles after spill start. The random
-stream fires in a cycle when a 32-bit pseudo-random number is below RANDOM_THRESHOLD. A calibration (the
-CALIBRATE command or every CALIB_PERIOD cycles) claims slot C = max(now + CALIB_OFFSET + 8, last reserved
-slot + SPACING), fires ``calib_pulse_o`` at C - CALIB_OFFSET and its strobe at C. It is never moved, and
-only one is in flight. Spill start and stop come from the inputs, or from an internal generator
-(SPILL_PERIOD, SPILL_LENGTH) when SPILL_MODE selects it.
+A request of a type that is already pending, or a calibration request while one is pending or in flight,
+is merged and counted under its type. A choke or error announcement that is withdrawn before it goes out,
+because the state returned to the announced one, is counted as merged under the withdrawn type. While
+choke or error is set, a new periodic, random or calibration request is suppressed and counted instead,
+and one that was already pending waits until both clear. A SCALER or CALIBRATE command and the period
+tick of the same type in one cycle make one request. The generator does not look at RUN or
+TRIGGER_ENABLE.
+
+The spill is active between a spill start and the next spill stop. With SPILL_MODE 0 the spill follows
+rising edges of ``spill_start_i`` and ``spill_stop_i``, which need at least two cycles low between
+pulses. An edge that would not change the spill state is ignored, so a start while the spill is active
+and a stop while it is stopped do nothing, and of a start and a stop seen in one cycle the one that
+changes the state is taken. Each change is a spill start or spill stop request and switches STATUS[2].
+With SPILL_MODE 1 the inputs are ignored and an internal generator counts a position p from 0 to
+SPILL_PERIOD - 1, starting at 0 in the first cycle of the run. The spill starts at p = 0 and stops at
+p = SPILL_LENGTH, so it lasts SPILL_LENGTH cycles of every SPILL_PERIOD. SPILL_PERIOD 0 or SPILL_LENGTH 0
+gives no spill, and SPILL_LENGTH >= SPILL_PERIOD gives a spill that never stops. Spill start and stop are
+seen 3 cycles after the input edge, and 1 cycle after p reaches its value.
+
+Times below count from the spill start cycle s, the cycle in which STATUS[2] first reads 1 (the cycle of
+the spill start pulse inside the block). Periodic stream A (and likewise B) fires at offsets
+START + k x PERIOD (k = 0, 1, ...) after s + 1 while the offset is below STOP and the firing cycle is
+before the spill stop cycle, and PERIOD 0 disables the stream. A new spill restarts the stream at k = 0.
+
+The random stream uses a 32-bit Galois generator with polynomial x^32 + x^22 + x^2 + x + 1 (state x
+shifted right, XOR with 0x80200003 when the bit shifted out is 1). The state is 0x00000001 in the first
+cycle of the run (and in the first cycle after reset) and moves 32 generator steps every cycle. The
+stream fires in a cycle whose state is at most RANDOM_THRESHOLD, that is when the pseudo-random number
+(state - 1) is below RANDOM_THRESHOLD. Over the generator period of 2^32 - 1 cycles the probability per
+cycle is exactly RANDOM_THRESHOLD / (2^32 - 1), so the mean rate is RANDOM_THRESHOLD x 96 MHz / 2^32 to
+within 2^-32. RANDOM_THRESHOLD 0 disables the stream.
+
+CALIB_PERIOD and SCALER_PERIOD ticks come in the cycles with now = preset + k x PERIOD (k >= 1) after a
+run start, and PERIOD 0 disables them. A calibration claims slot C = max(now + CALIB_OFFSET + 8, last
+reserved slot + SPACING), fires ``calib_pulse_o`` for one cycle when ``now`` equals C - CALIB_OFFSET (so
+with CALIB_OFFSET 0 in the cycle of its strobe) and its strobe at C. It is never moved, only one is in
+flight, and the CALIB_OFFSET in force at the claim applies. A calibration dropped at release has had its
+pre-pulse.
+
+A periodic or random firing or a period tick becomes a pending request 2 cycles later. A command, a
+change of the choke or error state and a spill change (from cycle s) become one 1 cycle later. The
+scheduler places a pending request in a free slot from then on.
+
+A run start clears every pending request, the calibration in flight and its pre-pulse, the spill state
+(without a spill stop request), the periodic streams, the period ticks and the internal spill position,
+reloads the random generator with 0x00000001 and sets the announced choke and error states to off, so a
+run that starts with choke or error set announces it first. Reset does the same.
 
 Throttle and emulators
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -479,7 +520,33 @@ Address  Name            Kind      Reset         Fields
 =======  ==============  ========  ============  ================================================================
 
 Writing 1 to a COMMAND bit starts the command. RUN_START acts as ``run_start_i``. COMMIT while a commit
-is pending is merged with it.
+is pending is merged with it. STATUS[1] stays set from a COMMIT while running until the decision set
+has switched.
+
+Spill boundary
+~~~~~~~~~~~~~~
+
+A COMMIT while the run is active waits for the next spill start B (the spill start input, or the
+internal generator). We switch the settings in two steps:
+
+- In the cycle of the spill start the real-time set switches: throttle, emulator and special settings
+  and RECORD_MARKS.
+- The merge holds the first reference with T >= {B, 0}. When the merge frontier has reached {B, 0} and
+  every earlier reference has left the merge, coincidence, condition and admission stages under the old
+  settings, the decision set switches (source settings, conditions, prescalers, LATENCY, SPACING), and
+  the merge goes on with the held reference.
+
+Shadow writes of decision settings (the throttle and special block included) are refused from the cycle
+of B until the decision set has switched. The switch waits for the frontier, so it does not happen
+while every enabled source is silent and late. The open rules are settled as follows:
+
+- Clearing RUN while a commit is pending or the boundary is open applies the rest of the commit at once.
+- A run start while the boundary is open switches the decision set at once, because the decision
+  pipeline is empty after it. A commit still waiting for B stays pending across a run start.
+- A lower L applies to the first candidate after the switch. Candidates whose slot then falls before the
+  last reservation die with cause spacing.
+- The prescaler of a condition whose PRESCALE was written is cleared in the cycle the decision set
+  switches.
 
 Source registers
 ~~~~~~~~~~~~~~~~
@@ -526,7 +593,7 @@ Address  Name                 Reset   Fields
 0x408    AUTOCHOKE_PERIOD     0       [23:0] leak period in cycles, 0 disables
 0x40C    AUTOCHOKE_MARKS      0       [7:0] high mark, [15:8] low mark
 0x410    LOCK                 0       [0] lock enable
-0x420    EMU_DEPTH            0       [6:0] D, 1 to 64, 0 disables the emulator
+0x420    EMU_DEPTH            0       [6:0] D, 0 to 64, 0 disables the emulator
 0x424    EMU_READOUT          1       [15:0] R, 1 to 65535
 0x480    PERIODIC_A_PERIOD    0       [23:0] cycles, 0 disables
 0x484    PERIODIC_A_START     0       cycles after spill start
@@ -535,7 +602,7 @@ Address  Name                 Reset   Fields
 0x494    PERIODIC_B_START     0       as A
 0x498    PERIODIC_B_STOP      0       as A
 0x4A0    RANDOM_THRESHOLD     0       probability per cycle x 2^32, 0 disables
-0x4A4    CALIB_OFFSET         0       [15:0] cycles from pre-pulse to strobe
+0x4A4    CALIB_OFFSET         0       [15:0] cycles from pre-pulse to strobe, 0 to 65535
 0x4A8    CALIB_PERIOD         0       [23:0] cycles, 0 disables
 0x4AC    SPILL_MODE           0       [0] internal spill generator
 0x4B0    SPILL_PERIOD         0       cycles
@@ -543,10 +610,15 @@ Address  Name                 Reset   Fields
 0x4B8    SCALER_PERIOD        0       [23:0] cycles, 0 disables
 =======  ===================  ======  ==========================================================
 
+The range of EMU_DEPTH, EMU_READOUT and CALIB_OFFSET applies to the whole written word, so a write
+with bits set above the field is refused. The other registers of this block take the bits of their
+fields and ignore the rest. The COMMAND bits LOCK_RELEASE, CALIBRATE and SCALER act in the cycle after
+the end of the COMMAND write, and they are accepted whether the run is active or not.
+
 Status and counters
 ~~~~~~~~~~~~~~~~~~~
 
-Counters are 32 bits, wrap, and clear at run start. SOURCE_STATUS of source s is at 0x800 + 4 x s.
+Counters are 32 bits and saturate at 2^32 - 1. SOURCE_STATUS of source s is at 0x800 + 4 x s.
 
 =======  =================  ===============================================================================
 Address  Name               Fields
@@ -600,6 +672,40 @@ Offset     Counter
 
 References skipped while the reference source is late never reach the condition stage and are counted
 only at 0x1840.
+
+Statistics bank
+~~~~~~~~~~~~~~~
+
+Every counter of the map from 0x1000 to 0x1FFF is a live counter with one latched copy, the bank, read at
+the same address plus 0x2000 (0x3000 to 0x3FFF). The addresses 0x2000 to 0x2FFF are unmapped.
+
+- A spill end (spill stop while the run is active) and a run start latch the live set into the bank and
+  restart the live counters from 0.
+- Counters of link events, late, rejoin, discarded and skipped references, strobes, records and
+  specials are latched in the spill-end cycle.
+- Outcome and condition counters follow the statistics epoch of the reference. A reference with T before
+  the spill end belongs to the ended spill, and its outcome is added to the bank even when it comes after
+  the latch. References from the spill end on count in the live set.
+- The bank is ready (STATUS[3]) when the merge frontier has passed the spill end and no candidate of the
+  ended spill is left in the decision pipeline or the pending queue. A run start makes it ready at once.
+- The flush counts of a run start (admitted triggers that were not released) are added to the bank
+  latched at that run start, so raw = prescaled + accepted + dead holds for every condition in every
+  bank.
+- STATUS[4] is set when a latch replaces a bank that was not read, and a read of a ready bank clears it.
+  The bank counts as read after any of its counters is read while STATUS[3] is set.
+- A spill end that comes before the previous bank is ready ends the collection of that bank, whose
+  remaining outcomes are then lost, and sets STATUS[4] unless it was read.
+
+Special trigger counters are kept by trigger type code t (0 to 15, codes without a type stay 0).
+
+=========  ======================================================
+Address    Counter
+=========  ======================================================
+0x1900+4t  specials sent (strobes)
+0x1940+4t  requests merged into a pending request of the same type
+0x1980+4t  requests suppressed while choke or error was set
+0x19C0+4t  specials dropped at release (calibration)
+=========  ======================================================
 
 Requests that meet
 ------------------

@@ -50,6 +50,8 @@ module sgt_central
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .run_start_i    (run_start_i),
+      .spill_start_i  (spill_start_i),
+      .spill_stop_i   (spill_stop_i),
       .link_valid_i   (link_valid_i),
       .link_ctrl_i    (link_ctrl_i),
       .link_data_i    (link_data),
@@ -68,12 +70,10 @@ module sgt_central
       .m_axis_tlast_o (m_axis_tlast_o),
       .strobe_o       (strobe_o),
       .lane_o         (lane_o),
+      .calib_pulse_o  (calib_pulse_o),
       .tx_valid_o     (),
       .tx_ctrl_o      (),
       .tx_data_o      ()
   );
-
-  // The special trigger generator and the throttle are not in this build yet.
-  assign calib_pulse_o = 1'b0;
 
 endmodule

@@ -42,6 +42,8 @@ module sgt_local
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .run_start_i    (run_start_i),
+      .spill_start_i  (spill_start_i),
+      .spill_stop_i   (spill_stop_i),
       .link_valid_i   (link_valid_i),
       .link_ctrl_i    (link_ctrl_i),
       .link_data_i    (link_data),
@@ -60,6 +62,7 @@ module sgt_local
       .m_axis_tlast_o (),
       .strobe_o       (),
       .lane_o         (),
+      .calib_pulse_o  (),
       .tx_valid_o     (tx_valid_o),
       .tx_ctrl_o      (tx_ctrl_o),
       .tx_data_o      (tx_data_o)
