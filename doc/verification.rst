@@ -107,54 +107,58 @@ tracked case is reached within the bound.
      - Engine
      - Result
      - Proof
-   * - A valid watermark is never above the horizon, and the horizon is the watermark of a source
-       that was enabled, valid and not late (or met the rejoin rule) three cycles before
+   * - The horizon is never above a valid watermark of an enabled, non-late source. It is the
+       watermark of a source that was enabled, valid and not late (or met the rejoin rule) three
+       cycles before.
      - ``sgt_horizon``
      - unbounded, k-induction (k = 8)
      - smtbmc yices
-     - pass, 70 s
+     - pass, 30 s
      - ``horizon_never_ahead``
-   * - Late stays set until a rejoin, disable or run start; a rejoin follows a commit since the
-       declaration with the watermark valid and past the frontier; a declaration needs an invalid
-       watermark or an age above LATE_TIMEOUT
+   * - Late stays set until a rejoin, disable or run start. A rejoin follows a commit since the
+       declaration with the watermark valid and past the frontier. A declaration needs an invalid
+       watermark or an age above LATE_TIMEOUT.
      - ``sgt_horizon``
      - unbounded, k-induction (k = 8)
      - smtbmc yices
-     - pass, 19 s
+     - pass, 6 s
      - ``horizon_late_state``
    * - A watermark is valid exactly until ARRIVAL_WINDOW cycles (at least one) after the last commit
-       or run start; a valid watermark is at most 2 x (2^24 - 1) + 64 cycles old and at most 128
-       cycles ahead; a valid watermark never moves back
+       or run start. A valid watermark is at most 2 x (2^24 - 1) + 64 cycles old and at most 128
+       cycles ahead, and it never moves back while it stays valid.
      - ``sgt_skew_fifo``
      - unbounded, k-induction (k = 6)
      - smtbmc yices
-     - pass, 30 s
+     - pass, 26 s
      - ``skew_fifo_watermark``
-   * - Every pop is the next committed entry; the token leaves once, in its place, unchanged, and
-       never after a rollback of its frame; the empty flag is exact
+   * - Every pop is the next committed entry. The token leaves once, in its place and unchanged,
+       and never after a rollback of its frame. A capture read of its place returns it, and no other
+       capture read does. The empty flag is exact.
      - ``sgt_skew_fifo``, ``sgt_sram_model``
      - bounded, 12 cycles
      - smtbmc bitwuzla
-     - pass, 48 s
+     - pass, 52 s
      - ``skew_fifo_entries``
-   * - Frames of at most 32 contiguous words with the control flag in place; at most 32 idle cycles;
-       one outcome per offered candidate, full exactly when 64 primitives are queued
+   * - Frames are at most 32 contiguous words with the control flag in place, and the link is idle
+       for at most 32 cycles. Each offered candidate gets one outcome, full exactly when 64
+       primitives are queued.
      - ``sgt_link_tx``
      - unbounded, k-induction (k = 4)
      - smtbmc yices
-     - pass, 2 s
+     - pass, 1 s
      - ``link_tx_framing``
-   * - The token is sent once, in its place, with its time and payload; heartbeats never move back,
-       never pass a queued primitive and never fall below a primitive sent
+   * - The token is sent once, in its place, with its time and payload. Heartbeats never move back,
+       never pass a queued primitive and never fall below a primitive sent.
      - ``sgt_link_tx``
      - bounded, 12 cycles
      - smtbmc yices
-     - pass, 51 s
+     - pass, 22 s
      - ``link_tx_queue``
 
 ``skew_fifo_entries_cover`` and ``link_tx_queue_cover`` reach the token's read, a pop after its
-rollback, a primitive sent ahead of the token and a heartbeat while it is queued. The whole run takes
-about two minutes on two cores.
+rollback, a capture read of the token, a primitive sent ahead of the token and a heartbeat while it
+is queued. The whole run takes
+about a minute and a half on two cores.
 
 What is not proved:
 
