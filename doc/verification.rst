@@ -147,8 +147,15 @@ tracked case is reached within the bound.
      - smtbmc yices
      - pass, 1 s
      - ``link_tx_framing``
-   * - The token is sent once, in its place, with its time and payload. Heartbeats never move back,
-       never pass a queued primitive and never fall below a primitive sent.
+   * - An accepted token is the next primitive sent after those queued before it, with its time and
+       payload, and no other primitive carries it.
+     - ``sgt_link_tx``
+     - unbounded, k-induction (k = 4)
+     - smtbmc bitwuzla
+     - pass, 113 s
+     - ``link_tx_token``
+   * - The same at 12 cycles, and heartbeats never move back, never pass a queued primitive and never
+       fall below a primitive sent.
      - ``sgt_link_tx``
      - bounded, 12 cycles
      - smtbmc yices
@@ -158,13 +165,13 @@ tracked case is reached within the bound.
 ``skew_fifo_entries_cover`` and ``link_tx_queue_cover`` reach the token's read, a pop after its
 rollback, a capture read of the token, a primitive sent ahead of the token and a heartbeat while it
 is queued. The whole run takes
-about a minute and a half on two cores.
+about three minutes on two cores.
 
 What is not proved:
 
-- The FIFO entry and outbound queue properties hold for 12 cycles from reset, which covers one or two
-  frames. Pointer wrap, a full FIFO and a full outbound queue are not reached by these proofs (the
-  full outcome itself is proved unbounded from the occupancy).
+- The FIFO entry properties and the heartbeat bounds of the outbound link hold for 12 cycles from
+  reset, which covers one or two frames. Pointer wrap and a full FIFO are not reached by these
+  proofs. The outbound queue order and the full outcome are proved unbounded.
 - No progress bound is proved, so a primitive that stays queued for ever is not caught formally.
 - Watermark validity against a changing ARRIVAL_WINDOW is proved for the value of the last commit,
   and the horizon with LATE_TIMEOUT held.

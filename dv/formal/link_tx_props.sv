@@ -153,6 +153,9 @@ module link_tx_props
   assert property (@(posedge clk_i) !rst_ni || queued <= COUNT_W'(QUEUE_DEPTH));
   assert property (@(posedge clk_i) !rst_ni || !word_a || queued_q != '0);
 
+`endif
+
+`ifdef FRAMING_HELPERS
   // INDUCTION HELPERS
   logic [2:0] word_kind;
   logic [COUNT_W-1:0] prim_words;
@@ -242,6 +245,9 @@ module link_tx_props
       candidate_q, cond_tx_time_i
   ));
 
+`endif
+
+`ifdef PROOF_TOKEN
   // TRACKED PRIMITIVE
   // One accepted candidate carries the token, and no other candidate of the run does.
   prim_t token;  // any value, held from the initial state
@@ -293,12 +299,64 @@ module link_tx_props
   // Sent in its place with its time and payload, and never elsewhere
   assert property (@(posedge clk_i) !rst_ni || !word_b || token_link == token_word_b_q);
   assert property (@(posedge clk_i) !rst_ni || !token_word_b_q || word_b);
+`ifdef TOKEN_HELPERS
+  // INDUCTION HELPERS
+  // Place the token in the next register or the store, and nowhere else.
+  localparam int unsigned ADDR_W = 6;
+
+  logic [2:0] kind;
+  logic [COUNT_W-1:0] token_place;
+  logic token_on_link;
+  logic token_inside;
+  logic [COUNT_W-1:0] read_pointer;
+  logic [COUNT_W-1:0] stored;
+  logic next_valid;
+  logic [COUNT_W-1:0] place_in_store;
+  logic [QUEUE_DEPTH-1:0] store_clear;
+  logic [QUEUE_DEPTH-1:0] store_token;
+
+  assign kind = u_link_tx.word_kind_q;
+  assign token_on_link = kind == 3'd2 && tracked_q && ahead_q == '0;
+  assign token_inside = tracked_q && !token_on_link;
+  assign token_place = ahead_q - COUNT_W'(kind == 3'd2);
+  assign read_pointer = u_link_tx.store_read_q;
+  assign stored = u_link_tx.store_write_q - u_link_tx.store_read_q;
+  assign next_valid = u_link_tx.next_valid_q;
+  assign place_in_store = token_place - COUNT_W'(next_valid);
+
+  for (genvar j = 0; j < QUEUE_DEPTH; j++) begin : g_store
+    logic [ADDR_W-1:0] offset;
+    assign offset = ADDR_W'(j) - read_pointer[ADDR_W-1:0];
+    assign store_token[j] = u_link_tx.store_entry_q[j] == token;
+    assign store_clear[j] = COUNT_W'(offset) >= stored
+        || (token_inside && (!next_valid || token_place != '0) && COUNT_W'(offset) == place_in_store)
+        || !store_token[j];
+  end
+
+  assert property (@(posedge clk_i) !rst_ni || store_clear == '1);
+  assert property (@(posedge clk_i) !rst_ni || !next_valid || (token_inside && token_place == '0)
+                   || u_link_tx.next_prim_q != token);
+  assert property (@(posedge clk_i) !rst_ni || !token_inside || (token_place < queued
+                   && (next_valid && token_place == '0 ? u_link_tx.next_prim_q == token
+                   : store_token[ADDR_W'(read_pointer[ADDR_W-1:0] + place_in_store[ADDR_W-1:0])])));
+  assert property (@(posedge clk_i) !rst_ni || kind != 3'd3 || tx_data == u_link_tx.prim_low_q);
+  assert property (@(posedge clk_i) !rst_ni || kind != 3'd2
+                   || ({tx_data, u_link_tx.prim_low_q} == token) == token_on_link);
+  assert property (@(posedge clk_i) !rst_ni || kind != 3'd3
+                   || ({word_a_q, u_link_tx.prim_low_q} == token) == token_word_b_q);
+  assert property (@(posedge clk_i) !rst_ni || !tracked_q || (used_q && ahead_q <= queued));
+  assert property (@(posedge clk_i) !rst_ni || !token_word_b_q || (used_q && !tracked_q));
+`endif
+
 `ifdef COVER
   cover property (@(posedge clk_i) tracked_q && word_a && ahead_q != '0);
   cover property (@(posedge clk_i) token_word_b_q && word_b);
   cover property (@(posedge clk_i) word_heartbeat_data && tracked_q);
 `endif
 
+`endif
+
+`ifdef PROOF_QUEUE
   // HEARTBEAT
   sgt_time_t heartbeat_q;
   logic heartbeat_seen_q;
