@@ -113,7 +113,7 @@ tracked case is reached within the bound.
      - ``sgt_horizon``
      - unbounded, k-induction (k = 8)
      - smtbmc yices
-     - pass, 30 s
+     - pass, 31 s
      - ``horizon_never_ahead``
    * - Late stays set until a rejoin, disable or run start. A rejoin follows a commit since the
        declaration with the watermark valid and past the frontier. A declaration needs an invalid
@@ -121,7 +121,7 @@ tracked case is reached within the bound.
      - ``sgt_horizon``
      - unbounded, k-induction (k = 8)
      - smtbmc yices
-     - pass, 6 s
+     - pass, 7 s
      - ``horizon_late_state``
    * - A watermark is valid exactly until ARRIVAL_WINDOW cycles (at least one) after the last commit
        or run start. A valid watermark is at most 2 x (2^24 - 1) + 64 cycles old and at most 128
@@ -129,7 +129,7 @@ tracked case is reached within the bound.
      - ``sgt_skew_fifo``
      - unbounded, k-induction (k = 6)
      - smtbmc yices
-     - pass, 26 s
+     - pass, 17 s
      - ``skew_fifo_watermark``
    * - Every pop is the next committed entry. The token leaves once, in its place and unchanged,
        and never after a rollback of its frame. A capture read of its place returns it, and no other
@@ -137,7 +137,7 @@ tracked case is reached within the bound.
      - ``sgt_skew_fifo``, ``sgt_sram_model``
      - bounded, 12 cycles
      - smtbmc bitwuzla
-     - pass, 52 s
+     - pass, 40 s
      - ``skew_fifo_entries``
    * - Frames are at most 32 contiguous words with the control flag in place, and the link is idle
        for at most 32 cycles. Each offered candidate gets one outcome, full exactly when 64
@@ -152,20 +152,20 @@ tracked case is reached within the bound.
      - ``sgt_link_tx``
      - unbounded, k-induction (k = 4)
      - smtbmc bitwuzla
-     - pass, 113 s
+     - pass, 116 s
      - ``link_tx_token``
    * - The same at 12 cycles, and heartbeats never move back, never pass a queued primitive and never
        fall below a primitive sent.
      - ``sgt_link_tx``
      - bounded, 12 cycles
      - smtbmc yices
-     - pass, 22 s
+     - pass, 23 s
      - ``link_tx_queue``
 
 ``skew_fifo_entries_cover`` and ``link_tx_queue_cover`` reach the token's read, a pop after its
 rollback, a capture read of the token, a primitive sent ahead of the token and a heartbeat while it
 is queued. The whole run takes
-about three minutes on two cores.
+about two minutes on two cores.
 
 What is not proved:
 
