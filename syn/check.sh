@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Runs lint, elab, test and the planted faults of the units whose tests pass, and sums their results.
+# Runs lint, elab, the formal proofs, test and the planted faults of the units whose tests pass, and sums their results.
 set -u
 cd "$(dirname "$0")/.."
 mkdir -p build
@@ -18,6 +18,7 @@ mutant_pid=$!
 # LINT, ELAB AND TEST
 bash syn/lint.sh 2>&1 | tee -a "$log"
 bash syn/elab.sh 2>&1 | tee -a "$log"
+bash dv/formal/run_formal.sh 2>&1 | tee -a "$log"
 JOBS=$jobs bash dv/run_tests.sh 2>&1 | tee -a "$log"
 
 wait "$mutant_pid"
