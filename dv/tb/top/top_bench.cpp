@@ -36,6 +36,7 @@ void Bench::step() {
     if (!phy_active[s] || in_reset) continue;
     PhyWord word = phy[s] ? phy[s]->tick(phy_now[s]) : script[s]->tick(phy_now[s]);
     phy_now[s] = (phy_now[s] + 1) & kCoarseMask;
+    if (swallow(s, word)) word = PhyWord{};
     if (!masked_now) words[s] = word;
   }
 
@@ -54,8 +55,10 @@ void Bench::step() {
   top->link_ctrl_i = static_cast<uint16_t>(ctrl);
   top->choke_i = 0;
   top->error_i = 0;
-  top->spill_start_i = 0;
-  top->spill_stop_i = 0;
+  top->spill_start_i = spill_start_left_ > 0 && !in_reset;
+  top->spill_stop_i = spill_stop_left_ > 0 && !in_reset;
+  if (spill_start_left_ > 0) --spill_start_left_;
+  if (spill_stop_left_ > 0) --spill_stop_left_;
   top->eb_release_i = 0;
   top->pprot_i = 0;
   top->psel_i = apb_state_ != 0;
@@ -176,6 +179,7 @@ void Bench::update_models(const std::array<PhyWord, kSources>& words, bool run_s
     inputs.retire = 0;
     size_t errors_before = model.errors.size();
     size_t commits_before = model.commits.size();
+    const size_t gaps_before = current.decision.gaps(s).size();
     model.step(cycle, inputs);
     if (!model.ambiguities.empty())
       fail(stimulus + ", source " + std::to_string(s), "a stimulus with one expected result",
@@ -196,11 +200,19 @@ void Bench::update_models(const std::array<PhyWord, kSources>& words, bool run_s
         prims.push_back({queue[i].time, queue[i].payload});
         current.committed[s].push_back({queue[i].time, queue[i].payload});
       }
+      const bool was_late = current.decision.is_late(s);
       current.decision.commit(s, prims, event.watermark, event.seq_gap, now, cycle);
+      if (follow_rejoins && was_late) rejoin_check_[s] = true;
     }
+    for (size_t g = gaps_before; g < current.decision.gaps(s).size(); ++g) current.gap_cycle[s].push_back(cycle);
   }
   if (started) {
     current.decision.tick(now, cycle);
+    for (int s = 0; s < kSources; ++s)
+      if (rejoin_check_[s]) {
+        rejoin_check_[s] = false;
+        rejoin_on_commit(s);
+      }
     track_horizon();
   }
 }
@@ -228,7 +240,15 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
   Run& run = runs_[index];
   const Settings& set = run.settings;
   const int ref = set.ref_source;
-  std::vector<DecisionResult> results = run.decision.decide(nullptr);
+  sgt_model::DecisionCounts decision_counts;
+  std::vector<DecisionResult> results = run.decision.decide(&decision_counts);
+  if (decision_counts.skip_unclear != 0)
+    fail(stimulus, "a stimulus that decides whether each reference is skipped",
+         std::to_string(decision_counts.skip_unclear) + " references within the frontier margin of the model");
+  skipped_ = decision_counts.skipped;
+  const std::vector<uint64_t> admit_bound = admission_high(run);
+  late_incomplete(run, results, admit_bound);
+  open_causes_.clear();
   sched::Timeline timeline;
   timeline.configure(set.spacing);
   timeline.run_start();
@@ -274,6 +294,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
     int cause = -1;
     bool strobe = false;
     bool admitted = false;
+    uint16_t causes = 0;
     if (result.outcome == DecisionOutcome::kNoMatch) {
       outcome_counts_[0]++;
     } else if (result.outcome == DecisionOutcome::kPrescaled) {
@@ -281,6 +302,18 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
     } else if (run.inhibited(t)) {
       cause = sched::kInhibit;
       dead_[cause]++;
+    } else if (predict_late && decided &&
+               (causes = open_admission(run, results, i, slot_cycle, admit_bound[i],
+                                        strobe_index < strobes.size() && strobes[strobe_index].cycle == slot_cycle,
+                                        timeline.have_last() && sched::coarse_diff(slot, timeline.last_slot()) <
+                                                                    static_cast<int64_t>(set.spacing))) != 0) {
+      cause = __builtin_ctz(causes);
+      dead_[cause]++;
+      Loss loss{run.horizon_cycle[i] > kDeclareSlack ? run.horizon_cycle[i] - kDeclareSlack : 0, admit_bound[i], cause};
+      loss.alternatives = static_cast<uint16_t>(causes & ~(1u << cause));
+      if (loss.alternatives != 0)
+        open_causes_.push_back({causes, cause, static_cast<uint16_t>(result.matched & result.accepted)});
+      losses_.push_back(loss);
     } else {
       const bool had_last = timeline.have_last();
       const uint64_t previous_last = timeline.last_slot();
@@ -513,9 +546,11 @@ void Bench::check_records() {
         if (after_base && loss.high + kBoundarySlack < at) ++certain;
         bool maybe_after_base = r == 0 || loss.high + kBoundarySlack >= base_cycle;
         if (maybe_after_base && loss.low <= at + kBoundarySlack) ++possible;
-        if (loss.high + kBoundarySlack >= previous_cycle && loss.low <= at + kBoundarySlack)
+        if (loss.high + kBoundarySlack >= previous_cycle && loss.low <= at + kBoundarySlack) {
           causes_possible |= static_cast<uint16_t>(1u << loss.cause);
-        if (loss.low > previous_cycle + kBoundarySlack && loss.high + kBoundarySlack < at)
+          causes_possible |= loss.alternatives;
+        }
+        if (loss.low > previous_cycle + kBoundarySlack && loss.high + kBoundarySlack < at && loss.alternatives == 0)
           causes_certain |= static_cast<uint16_t>(1u << loss.cause);
       }
       if (j == base && r == 0) {
@@ -548,9 +583,37 @@ void Bench::check_counters(bool expect_flush_zero) {
   expect("no match", SGT_NOMATCH, outcome_counts_[0]);
   expect("prescaled", SGT_PRESCALED, outcome_counts_[1]);
   expect("accepted", SGT_ACCEPTED, accepted_);
-  for (int k = 0; k < sched::kNumCauses; ++k)
-    expect(std::string("dead ") + sched::cause_name(k), SGT_DEAD(k), dead_[k]);
-  expect("references skipped", SGT_REF_SKIPPED, 0);
+  // Causes left open: each count lies between its tally less the open ones tallied there and its tally plus
+  // the open ones that may move there, and the dead counts keep their sum
+  auto expect_dead = [&](const std::string& what, const std::function<uint32_t(int)>& address,
+                         const std::function<uint64_t(int)>& tally, uint16_t conditions_mask) {
+    uint64_t sum_want = 0;
+    uint64_t sum_got = 0;
+    std::string observed;
+    bool good = true;
+    std::string range;
+    for (int k = 0; k < sched::kNumCauses; ++k) {
+      uint64_t down = 0;
+      uint64_t up = 0;
+      for (const OpenCause& open : open_causes_) {
+        if (conditions_mask != 0 && !(open.conditions & conditions_mask)) continue;
+        if (open.tallied == k) ++down;
+        else if ((open.causes >> k) & 1u) ++up;
+      }
+      const uint64_t want = tally(k);
+      const uint32_t got = read(address(k));
+      sum_want += want;
+      sum_got += got;
+      if (got + down < want || got > want + up) good = false;
+      range += std::string(k ? ", " : "") + sched::cause_name(k) + " " +
+               (down + up ? std::to_string(want - down) + " to " + std::to_string(want + up) : std::to_string(want));
+      observed += std::string(k ? ", " : "") + sched::cause_name(k) + " " + std::to_string(got);
+    }
+    if (!good || sum_got != sum_want)
+      fail(stimulus, what + "dead " + range + ", summing to " + std::to_string(sum_want), "dead " + observed);
+  };
+  expect_dead("", [](int k) { return SGT_DEAD(k); }, [&](int k) { return dead_[k]; }, 0);
+  expect("references skipped", SGT_REF_SKIPPED, skipped_);
   uint64_t run_strobes = 0;
   for (const StrobeSeen& strobe : strobes_)
     if (strobe.run + 1 == runs_.size()) ++run_strobes;
@@ -574,12 +637,14 @@ void Bench::check_counters(bool expect_flush_zero) {
       fail(stimulus, name + "raw = prescaled + accepted + dead",
            "raw " + std::to_string(raw) + ", sum " + std::to_string(sum));
     if (raw != cond_counts_[c][0]) fail(stimulus, name + "raw " + std::to_string(cond_counts_[c][0]), std::to_string(raw));
+    expect_dead(name, [c](int k) { return SGT_COND_DEAD(c, k); }, [&](int k) { return cond_counts_[c][3 + k]; },
+                static_cast<uint16_t>(1u << c));
     if (prescaled != cond_counts_[c][1])
       fail(stimulus, name + "prescaled " + std::to_string(cond_counts_[c][1]), std::to_string(prescaled));
     if (accepted != cond_counts_[c][2])
       fail(stimulus, name + "accepted " + std::to_string(cond_counts_[c][2]), std::to_string(accepted));
     for (int k = 0; k < sched::kNumCauses; ++k)
-      if (dead[k] != cond_counts_[c][3 + k])
+      if (open_causes_.empty() && dead[k] != cond_counts_[c][3 + k])
         fail(stimulus, name + "dead " + sched::cause_name(k) + " " + std::to_string(cond_counts_[c][3 + k]),
              std::to_string(dead[k]));
   }
@@ -608,8 +673,132 @@ void Bench::check_source_counters() {
     for (int k = 0; k < 7; ++k)
       expect(sgt_model::front::link_err_name(codes[k]), SGT_SRC_COUNTER(s, order[k]),
              errors[static_cast<unsigned>(codes[k])]);
-    expect("late declarations", SGT_SRC_COUNTER(s, SGT_SRC_LATE), 0);
+    uint64_t rejoined = 0;
+    for (const auto& episode : current.decision.late_episodes(s)) rejoined += episode.rejoined;
+    expect("late declarations", SGT_SRC_COUNTER(s, SGT_SRC_LATE), current.decision.late_episodes(s).size());
+    expect("rejoins", SGT_SRC_COUNTER(s, SGT_SRC_REJOIN), rejoined);
   }
+}
+
+// LINK FAULTS, REJOINS AND SPILL INPUTS
+
+void Bench::spill_pulse(bool start, unsigned cycles) {
+  (start ? spill_start_left_ : spill_stop_left_) = cycles;
+  (start ? spill_start_cycles : spill_stop_cycles).push_back(cycle);
+}
+
+// A dropped frame leaves the link idle from its header through its trailer.
+bool Bench::swallow(int s, const PhyWord& word) {
+  int& state = drop_state_[s];
+  if (state == 0 || !word.valid) return false;
+  const uint32_t kind = word.data >> 28;
+  if (state == 1) {
+    if (!word.ctrl || kind != 0x1) return false;
+    state = 2;
+  } else if (state == 2) {
+    if (word.ctrl && kind == 0x2) state = 3;
+  } else if (word.ctrl) {
+    state = 0;
+  }
+  return true;
+}
+
+// The design rejoins at a commit whose watermark is later than the merge frontier. The model rejoins at
+// the first commit whose watermark is later than every value the frontier can have, which is the
+// reference source's watermark, or the frontier bound while the reference source is late. Tests keep
+// the reference source quiet around every rejoin, so either commit leaves the same decisions.
+void Bench::rejoin_on_commit(int s) {
+  Run& current = runs_.back();
+  DecisionModel& model = current.decision;
+  const int ref = current.settings.ref_source;
+  const uint64_t mark = model.watermark(s);
+  if (!seen_after_late_[s]) {
+    seen_after_late_[s] = true;
+    first_after_late_[s] = mark;
+  }
+  bool due = false;
+  if (s == ref) {
+    due = model.ref_rejoin_due(cycle) == sgt_model::DecisionRejoin::kYes;
+  } else if (model.is_late(ref)) {
+    uint64_t high = 0;
+    due = model.frontier_high(cycle, &high) && tdiff(mark, high) > 0;
+  } else {
+    due = tdiff(mark, model.watermark(ref)) > 0;
+  }
+  if (!due) return;
+  model.rejoin(s, mark);
+  rejoins_seen.push_back({s, first_after_late_[s], mark});
+  seen_after_late_[s] = false;
+}
+
+// Latest cycle each reference may be admitted: its window coverage plus the pipeline, or the drain of the
+// backlog ahead of it.
+std::vector<uint64_t> Bench::admission_high(const Run& run) const {
+  std::vector<uint64_t> high(run.horizon_cycle.size());
+  for (size_t i = 0; i < high.size(); ++i) {
+    high[i] = run.horizon_cycle[i] + kAdmissionSlack;
+    if (i > 0) high[i] = std::max(high[i], high[i - 1] + kDrainCycles);
+  }
+  return high;
+}
+
+// A source decided as late does not hold the reference back, so a gap it opens after the decision is not
+// in that reference's incomplete mask. The decision cycle lies between the window coverage and the
+// admission bound.
+void Bench::late_incomplete(const Run& run, std::vector<DecisionResult>& results,
+                            const std::vector<uint64_t>& admit_high) {
+  for (size_t i = 0; i < results.size() && i < run.horizon_cycle.size(); ++i) {
+    DecisionResult& result = results[i];
+    for (int s = 0; s < kSources; ++s) {
+      if (!((result.late >> s) & 1u)) continue;
+      const int64_t hw = run.settings.half_width[s];
+      const uint64_t low = sgt_model::decision_time_add(result.ref_time, -hw);
+      const uint64_t high = sgt_model::decision_time_add(result.ref_time, hw);
+      const auto& gaps = run.decision.gaps(s);
+      bool before = false;
+      bool near = false;
+      for (size_t g = 0; g < gaps.size(); ++g) {
+        if (tdiff(gaps[g].start, high) > 0 || (!gaps[g].open && tdiff(gaps[g].stop, low) < 0)) continue;
+        const uint64_t opened = run.gap_cycle[s][g];
+        if (opened + kDeclareSlack < run.horizon_cycle[i])
+          before = true;
+        else if (opened <= admit_high[i])
+          near = true;
+      }
+      if (near && !before)
+        fail(stimulus + ", reference " + hex(result.ref_time) + ", source " + std::to_string(s),
+             "a stimulus that places each gap of a late source clearly before or after the decision",
+             "gap opened within the decision bounds, cycles " + std::to_string(run.horizon_cycle[i]) + " to " +
+                 std::to_string(admit_high[i]));
+      const uint16_t bit = static_cast<uint16_t>(1u << s);
+      result.incomplete = before ? (result.incomplete | bit) : (result.incomplete & ~bit);
+    }
+  }
+}
+
+// Causes a candidate may die with at admission when the model cannot place the admission cycle, 0 when the
+// ordinary admission applies. Late is certain when the window is covered at the late guard, and possible when
+// the admission bound passes it and the slot has no strobe. The capture queue may be full when at least its
+// depth of candidates were covered within the pipeline allowance before this one.
+uint16_t Bench::open_admission(const Run& run, const std::vector<DecisionResult>& results, size_t index, uint64_t slot_cycle, uint64_t admit_high,
+                               bool strobe_seen, bool spacing_kills) const {
+  const uint64_t guard = slot_cycle - sched::kLateGuard;
+  const uint64_t covered = run.horizon_cycle[index];
+  if (covered + kDeclareSlack >= guard) return 1u << sched::kLate;
+  if (strobe_seen) return 0;
+  size_t crowd = 0;
+  for (size_t k = index; k-- > 0 && run.horizon_cycle[k] + kAdmissionSlack >= covered;)
+    crowd += results[k].outcome == DecisionOutcome::kCandidate;
+  const bool full = crowd >= kCaptureDepth;
+  uint16_t causes = 0;
+  if (admit_high >= guard) causes |= 1u << sched::kLate;
+  if (spacing_kills) {
+    causes |= 1u << sched::kSpacing;
+  } else if (full) {
+    causes |= 1u << sched::kFull;
+  }
+  if (causes == (1u << sched::kSpacing)) return 0;
+  return causes;
 }
 
 // SETTINGS HELPERS

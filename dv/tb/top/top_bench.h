@@ -61,6 +61,9 @@ constexpr uint64_t kDropSlack = 16;       // cycles from a dropped release to th
 constexpr uint64_t kSkipCycles = 4;       // cycles the output stage may take to skip one dropped record
 constexpr uint64_t kReleaseLead = 4;      // cycles the design may count a release before its strobe
 constexpr uint64_t kSendLag = 8;          // cycles the design may count a sent beat after its handshake
+constexpr uint64_t kDrainCycles = 2;      // cycles per reference the decision path may take to drain a backlog
+constexpr uint64_t kDeclareSlack = 4;     // cycles the design may see a late declaration before the model
+constexpr size_t kCaptureDepth = 8;        // capture queue entries
 
 inline std::string hex(uint64_t value) {
   char text[32];
@@ -191,6 +194,7 @@ struct Loss {
   uint64_t low;   // earliest cycle of the loss
   uint64_t high;  // latest cycle of the loss
   int cause;
+  uint16_t alternatives = 0;  // other causes the stimulus leaves open
 };
 
 struct Run {
@@ -201,6 +205,7 @@ struct Run {
   DecisionModel decision;
   std::array<std::vector<record::Prim>, kSources> committed;
   std::vector<uint64_t> horizon_cycle;  // per reference, the cycle every window was covered
+  std::array<std::vector<uint64_t>, kSources> gap_cycle;  // per source, the cycle each model gap opened
   std::vector<std::pair<uint64_t, uint32_t>> latency_from;  // reference time from which L applies
   std::vector<std::pair<uint64_t, bool>> inhibit_from;      // reference time from which CONTROL inhibits
   uint64_t cycle_of(uint64_t slot) const { return start_cycle + ((slot - preset) & kCoarseMask); }
@@ -357,6 +362,14 @@ class Bench {
     losses_.clear();
     lane_frames_.clear();
     released_beats_ = 0;
+    spill_start_cycles.clear();
+    spill_stop_cycles.clear();
+    rejoins_seen.clear();
+    drop_state_.fill(0);
+    seen_after_late_.fill(false);
+    rejoin_check_.fill(false);
+    spill_start_left_ = 0;
+    spill_stop_left_ = 0;
     for (int s = 0; s < kSources; ++s) phy_active[s] = false;
     settings = Settings{};  // every register returns to its reset value
     rst_low_ = true;
@@ -480,6 +493,24 @@ class Bench {
     (void)resume_rate;
   }
 
+  // LINK FAULTS AND SPILL INPUTS
+  bool predict_late = false;    // candidates covered near their slot may die late
+  bool follow_rejoins = false;  // late sources rejoin in the model by the spec's rule
+  std::vector<uint64_t> spill_start_cycles;
+  std::vector<uint64_t> spill_stop_cycles;
+  struct RejoinSeen {
+    int source;
+    uint64_t first_commit;  // watermark of the first commit after the declaration
+    uint64_t boundary;      // first reference time the model sees it rejoined
+  };
+  std::vector<RejoinSeen> rejoins_seen;
+  void drop_frame(int s) { drop_state_[s] = 1; }
+  void spill_pulse(bool start, unsigned cycles = 3);
+  std::vector<uint64_t> admission_high(const Run& run) const;
+  void late_incomplete(const Run& run, std::vector<DecisionResult>& results, const std::vector<uint64_t>& admit_high);
+  uint16_t open_admission(const Run& run, const std::vector<DecisionResult>& results, size_t index, uint64_t slot_cycle, uint64_t admit_high, bool strobe_seen,
+                          bool spacing_kills) const;
+
   // CHECKS
   void check_run(size_t index, bool final, bool expect_no_drops);
   void check_counters(bool expect_flush_zero = true);
@@ -500,6 +531,14 @@ class Bench {
   std::array<std::array<uint64_t, sched::kNumCauses + 3>, kConditions> cond_counts_{};
   uint64_t references_ = 0;
   uint64_t accepted_ = 0;
+  uint64_t skipped_ = 0;
+  // Candidates whose cause of death the stimulus leaves open among several; each is tallied under the first
+  struct OpenCause {
+    uint16_t causes;
+    int tallied;
+    uint16_t conditions;
+  };
+  std::vector<OpenCause> open_causes_;
 
   // per strobe: expected record, window contents and reference source
   struct Expected {
@@ -571,6 +610,15 @@ class Bench {
   int lane_frame_cycle_ = -1;
   uint32_t lane_bits_ = 0;
   std::vector<uint32_t> lane_frames_;
+
+  std::array<int, kSources> drop_state_{};  // 1 waiting for a header, 2 in the frame, 3 after the heartbeat
+  std::array<uint64_t, kSources> first_after_late_{};
+  std::array<bool, kSources> seen_after_late_{};
+  std::array<bool, kSources> rejoin_check_{};
+  unsigned spill_start_left_ = 0;
+  unsigned spill_stop_left_ = 0;
+  bool swallow(int s, const PhyWord& word);
+  void rejoin_on_commit(int s);
 
   void sample_outputs(bool in_reset);
   void update_models(const std::array<PhyWord, kSources>& words, bool run_start_model);
