@@ -173,9 +173,155 @@ void linkfail_run(Bench& bench, uint32_t latency) {
 void test_linkfail_192(Bench& bench) { linkfail_run(bench, 192); }
 void test_linkfail_9600(Bench& bench) { linkfail_run(bench, 9600); }
 
+// EFFICIENCY WITH LATE SOURCES
+
+// Pairs of the reference source and each measured source in turn, every measured source at its own time
+// difference from the reference, while two enabled sources stay silent and late. Condition c requires the
+// presence of measured source c + 1, so one reference measures thirteen differences at once.
+void efficiency_late_run(Bench& bench, uint32_t hw) {
+  constexpr int kMeasured = 13;
+  constexpr unsigned kPairs = 1000;
+  const int span = 2 * static_cast<int>(2 * hw + 1);
+  // cycles between pairs: beyond the window of the neighbouring pair, and within the link's 14 primitives a frame
+  const unsigned gap = std::max(3u, (static_cast<unsigned>(span) + hw + 56) / 256 + 1);
+  Settings set;
+  set.preset = 0x40000000 + (draw(bench.rng, 1u << 16) << 12);
+  set.ref_source = 0;
+  set.latency = 192;
+  set.link_timeout = 16000;
+  for (int s = 0; s < kSources; ++s) {
+    set.enable[s] = true;
+    set.half_width[s] = hw;
+    set.late_timeout[s] = 192;
+  }
+  for (int c = 0; c < kMeasured; ++c) {
+    set.cond[c].enable = true;
+    set.set_code(c, SGT_FLAG_PRESENCE(c + 1), SGT_CODE_REQUIRE);
+  }
+  bench.reset();
+  bench.configure(set);
+  bench.write(SGT_CONTROL, SGT_CONTROL_RUN);
+  for (int s = 0; s <= kMeasured; ++s) bench.make_script(s);
+  bench.stimulus = "reference source 0 and sources 1 to 13 in pairs, half-width " + std::to_string(hw) +
+                   " fine steps, sources 14 and 15 enabled and silent, " + std::to_string(kPairs) +
+                   " pairs per time difference, " + std::to_string(gap) + " cycles between pairs";
+  bench.run_start(set.preset);
+  bench.start_sources();
+  bench.run(600);
+
+  // Every difference once, dealt to the measured sources in random order
+  std::vector<int> differences;
+  for (int dt = -span; dt <= span; ++dt) differences.push_back(dt);
+  std::shuffle(differences.begin(), differences.end(), bench.rng);
+  struct Round {
+    uint64_t first;  // reference times of the round
+    uint64_t last;
+    std::array<int, kMeasured> dt;
+    std::array<uint32_t, kMeasured> raw;
+    uint32_t references;
+  };
+  std::vector<Round> rounds;
+  std::array<uint32_t, kMeasured> raw_before{};
+  uint32_t refs_before = bench.read(SGT_REFERENCES);
+  for (size_t next = 0; next < differences.size();) {
+    Round round{};
+    round.dt.fill(INT32_MIN);
+    for (int c = 0; c < kMeasured && next < differences.size(); ++c) round.dt[c] = differences[next++];
+    const uint64_t base = bench.now + 40;
+    for (unsigned k = 0; k < kPairs; ++k) {
+      const uint64_t t = (((base + gap * k) << 8) + 100 + draw(bench.rng, 56)) & kTimeMask;
+      if (k == 0) round.first = t;
+      round.last = t;
+      bench.script[0]->add(t, static_cast<uint16_t>(k));
+      for (int c = 0; c < kMeasured; ++c)
+        if (round.dt[c] != INT32_MIN)
+          bench.script[c + 1]->add(sgt_model::decision_time_add(t, round.dt[c]), static_cast<uint16_t>(k));
+    }
+    bench.run(40 + gap * kPairs + 400);
+    const uint32_t refs = bench.read(SGT_REFERENCES);
+    round.references = refs - refs_before;
+    refs_before = refs;
+    for (int c = 0; c < kMeasured; ++c) {
+      const uint32_t raw = bench.read(SGT_COND_RAW(c));
+      round.raw[c] = raw - raw_before[c];
+      raw_before[c] = raw;
+    }
+    rounds.push_back(round);
+  }
+
+  // Model counts per round and condition
+  const Run& run = bench.runs_.back();
+  const std::vector<DecisionResult> results = run.decision.decide(nullptr);
+  size_t index = 0;
+  std::map<int, double> curve;
+  for (const Round& round : rounds) {
+    std::array<uint32_t, kMeasured> model{};
+    uint32_t references = 0;
+    while (index < results.size() && tdiff(results[index].ref_time, round.first) < 0) ++index;
+    for (; index < results.size() && tdiff(results[index].ref_time, round.last) <= 0; ++index) {
+      ++references;
+      if ((results[index].late & 0xC000u) != 0xC000u)
+        bench.fail(bench.stimulus + ", reference " + hex(results[index].ref_time), "sources 14 and 15 late (model)",
+                   "late mask " + hex(results[index].late));
+      for (int c = 0; c < kMeasured; ++c) model[c] += (results[index].matched >> c) & 1u;
+    }
+    if (round.references != kPairs || references != kPairs)
+      bench.fail(bench.stimulus + ", round from reference " + hex(round.first),
+                 std::to_string(kPairs) + " references (model " + std::to_string(references) + ")",
+                 std::to_string(round.references));
+    for (int c = 0; c < kMeasured; ++c) {
+      if (round.dt[c] == INT32_MIN) continue;
+      if (round.raw[c] != model[c])
+        bench.fail(bench.stimulus + ", source " + std::to_string(c + 1) + " at dt " + std::to_string(round.dt[c]),
+                   std::to_string(model[c]) + " coincidences (condition " + std::to_string(c) + " raw)",
+                   std::to_string(round.raw[c]));
+      curve[round.dt[c]] = static_cast<double>(round.raw[c]) / kPairs;
+    }
+  }
+  for (int s : {14, 15}) {
+    const uint32_t status = bench.read(SGT_SOURCE_STATUS(s));
+    if (!(status & 1u)) bench.fail(bench.stimulus, "SOURCE_STATUS of silent source " + std::to_string(s) + " late", hex(status));
+  }
+
+  double plateau = 1.0;
+  double outside = 0.0;
+  int edges = 0;
+  double previous = -1;
+  for (const auto& point : curve) {
+    if (std::abs(point.first) <= static_cast<int>(hw))
+      plateau = std::min(plateau, point.second);
+    else
+      outside = std::max(outside, point.second);
+    if (previous >= 0 && ((previous < 0.001 && point.second > 0.999) || (previous > 0.999 && point.second < 0.001)))
+      ++edges;
+    previous = point.second;
+  }
+  for (const auto& point : curve)
+    if (std::abs(std::abs(point.first) - static_cast<int>(hw)) <= 1)
+      std::printf("  dt %+5d  efficiency %.4f\n", point.first, point.second);
+  const std::string width = " at half-width " + std::to_string(hw) + " with two late sources";
+  bench.figure("plateau efficiency" + width, plateau, "> 0.999");
+  bench.figure("efficiency outside the window" + width, outside, "< 0.001");
+  bench.figure("window edges of one fine step" + width, edges, "2");
+  if (curve.size() != differences.size() || plateau <= 0.999 || outside >= 0.001 || edges != 2)
+    bench.fail(bench.stimulus, "plateau > 0.999, outside < 0.001 and two edges of one fine step over " +
+                                   std::to_string(differences.size()) + " differences",
+               "plateau " + std::to_string(plateau) + ", outside " + std::to_string(outside) + ", sharp edges " +
+                   std::to_string(edges) + " over " + std::to_string(curve.size()) + " differences");
+  bench.pass();
+}
+
+void test_efficiency_late(Bench& bench) { efficiency_late_run(bench, 64); }
+void test_efficiency_late_768(Bench& bench) {
+  bench.watchdog = 20000000;
+  efficiency_late_run(bench, 768);
+}
+
 const TestRegistrar kSpillTests({
     {"linkfail_192", test_linkfail_192},
     {"linkfail_9600", test_linkfail_9600},
+    {"efficiency_late", test_efficiency_late},
+    {"efficiency_late_768", test_efficiency_late_768},
 });
 
 }  // namespace
