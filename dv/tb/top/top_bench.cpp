@@ -213,10 +213,13 @@ void Bench::update_models(const std::array<PhyWord, kSources>& words, bool run_s
     if (!started) continue;
     for (size_t e = errors_before; e < model.errors.size(); ++e) {
       LinkErr code = model.errors[e].code;
-      if (code == LinkErr::Down)
+      if (code == LinkErr::Down) {
         current.decision.link_down(s, now, cycle);
-      else if (code != LinkErr::Sequence)
+        for (auto& entry : current.decision_from) entry.second.link_down(s, now, cycle);
+      } else if (code != LinkErr::Sequence) {
         current.decision.abort(s, now, cycle);
+        for (auto& entry : current.decision_from) entry.second.abort(s, now, cycle);
+      }
     }
     for (size_t k = commits_before; k < model.commits.size(); ++k) {
       const auto& event = model.commits[k];
@@ -228,12 +231,14 @@ void Bench::update_models(const std::array<PhyWord, kSources>& words, bool run_s
       }
       const bool was_late = current.decision.is_late(s);
       current.decision.commit(s, prims, event.watermark, event.seq_gap, now, cycle);
+      for (auto& entry : current.decision_from) entry.second.commit(s, prims, event.watermark, event.seq_gap, now, cycle);
       if (follow_rejoins && was_late) rejoin_check_[s] = true;
     }
     for (size_t g = gaps_before; g < current.decision.gaps(s).size(); ++g) current.gap_cycle[s].push_back(cycle);
   }
   if (started) {
     current.decision.tick(now, cycle);
+    for (auto& entry : current.decision_from) entry.second.tick(now, cycle);
     for (int s = 0; s < kSources; ++s)
       if (rejoin_check_[s]) {
         rejoin_check_[s] = false;
@@ -267,7 +272,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
   const Settings& set = run.settings;
   const int ref = set.ref_source;
   sgt_model::DecisionCounts decision_counts;
-  std::vector<DecisionResult> results = run.decision.decide(&decision_counts);
+  std::vector<DecisionResult> results = decide_run(run, &decision_counts);
   if (decision_counts.skip_unclear != 0)
     fail(stimulus, "a stimulus that decides whether each reference is skipped",
          std::to_string(decision_counts.skip_unclear) + " references within the frontier margin of the model");
@@ -841,8 +846,38 @@ void Bench::rejoin_on_commit(int s) {
   }
   if (!due) return;
   model.rejoin(s, mark);
+  for (auto& entry : current.decision_from) entry.second.rejoin(s, mark);
   rejoins_seen.push_back({s, first_after_late_[s], mark});
   seen_after_late_[s] = false;
+}
+
+// The staged model starts as a copy of the first, so it has seen every input of the run.
+void Bench::stage_decision(const Settings& next) {
+  Run& current = runs_.back();
+  DecisionModel model = current.decision;
+  model.configure(next.decision());
+  current.decision_from.push_back({~0ULL, std::move(model)});
+}
+
+void Bench::apply_decision(uint64_t ref_time_from) { runs_.back().decision_from.back().first = ref_time_from & kTimeMask; }
+
+// Each reference is decided by the set in force at its time. Prescaler counts of a later set run from the
+// run start, so tests keep PRESCALE at 1 across a switch.
+std::vector<DecisionResult> Bench::decide_run(const Run& run, sgt_model::DecisionCounts* counts) {
+  std::vector<DecisionResult> results = run.decision.decide(counts);
+  for (const auto& entry : run.decision_from) {
+    if (entry.first == ~0ULL) continue;
+    const std::vector<DecisionResult> later = entry.second.decide(nullptr);
+    size_t k = 0;
+    for (DecisionResult& result : results) {
+      if (tdiff(result.ref_time, entry.first) < 0) continue;
+      while (k < later.size() && tdiff(later[k].ref_time, result.ref_time) < 0) ++k;
+      if (k == later.size() || later[k].ref_time != result.ref_time)
+        fail("model", "every decision set deciding the same references", "reference " + hex(result.ref_time));
+      result = later[k++];
+    }
+  }
+  return results;
 }
 
 // Latest cycle each reference may be admitted: its window coverage plus the pipeline, or the drain of the

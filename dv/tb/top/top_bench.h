@@ -224,6 +224,9 @@ struct Run {
   std::array<std::vector<record::Prim>, kSources> committed;
   std::vector<uint64_t> horizon_cycle;  // per reference, the cycle every window was covered
   std::array<std::vector<uint64_t>, kSources> gap_cycle;  // per source, the cycle each model gap opened
+  // Decision sets committed during the run, each with the first reference time it decides (all ones until
+  // its spill start is known) and a model fed like the first
+  std::vector<std::pair<uint64_t, DecisionModel>> decision_from;
   std::vector<std::pair<uint64_t, uint32_t>> latency_from;  // reference time from which L applies
   std::vector<std::pair<uint64_t, bool>> inhibit_from;      // reference time from which CONTROL inhibits
   std::vector<std::pair<uint64_t, ThrottleSettings>> throttle_from;  // cycle from which the settings apply
@@ -597,6 +600,10 @@ class Bench {
   void drop_frame(int s) { drop_state_[s] = 1; }
   void spill_pulse(bool start, unsigned cycles = 3);
   std::vector<uint64_t> admission_high(const Run& run) const;
+  // Decision settings staged by a COMMIT during the run, and the reference time from which they apply
+  void stage_decision(const Settings& next);
+  void apply_decision(uint64_t ref_time_from);
+  std::vector<DecisionResult> decide_run(const Run& run, sgt_model::DecisionCounts* counts);
   void late_incomplete(const Run& run, std::vector<DecisionResult>& results, const std::vector<uint64_t>& admit_high);
   uint16_t open_admission(const Run& run, const std::vector<DecisionResult>& results, size_t index, uint64_t slot_cycle, uint64_t admit_high, bool strobe_seen,
                           bool spacing_kills) const;
