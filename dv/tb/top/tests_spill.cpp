@@ -173,6 +173,169 @@ void linkfail_run(Bench& bench, uint32_t latency) {
 void test_linkfail_192(Bench& bench) { linkfail_run(bench, 192); }
 void test_linkfail_9600(Bench& bench) { linkfail_run(bench, 9600); }
 
+// SPILL BOUNDARY
+
+constexpr unsigned kSpillPulse = 3;          // cycles a spill input is held high
+constexpr uint64_t kSpillSeen = 3;           // cycles from the input edge to the spill start inside the block
+constexpr uint64_t kBoundaryQuiet = 300;     // cycles without references on either side of a spill start
+constexpr uint64_t kSwitchAllowance = 2000;  // cycles from a spill start to the end of a pending commit
+
+uint32_t status_of(Bench& bench) { return bench.read(SGT_STATUS); }
+
+void expect_status(Bench& bench, const std::string& when, uint32_t mask, uint32_t want) {
+  const uint32_t status = status_of(bench);
+  if ((status & mask) != want)
+    bench.fail(bench.stimulus + ", " + when, "STATUS & " + hex(mask) + " = " + hex(want), "STATUS " + hex(status));
+}
+
+// Spill start on the input; returns the time from which a commit pending at it applies.
+uint64_t spill_start(Bench& bench) {
+  bench.spill_pulse(true, kSpillPulse);
+  const uint64_t boundary = ((bench.now + kSpillSeen) << 8) & kTimeMask;
+  bench.run(kSpillPulse + 8);
+  expect_status(bench, "spill start", SGT_STATUS_SPILL, SGT_STATUS_SPILL);
+  return boundary;
+}
+
+void spill_stop(Bench& bench) {
+  bench.spill_pulse(false, kSpillPulse);
+  bench.run(kSpillPulse + 8);
+  expect_status(bench, "spill stop", SGT_STATUS_SPILL, 0);
+}
+
+// Decision settings written one register at a time at random cycles of a spill, then committed: thresholds,
+// multiplicities, the codes of the mixed conditions and L all change. PRESCALE stays 1.
+Settings write_during_spill(Bench& bench, const Settings& old, uint64_t spill_cycles, uint32_t latency) {
+  Settings next = old;
+  std::mt19937_64& rng = bench.rng;
+  for (int s = 0; s < kSources; ++s) {
+    next.mult[s] = 1 + static_cast<uint32_t>(draw(rng, 3));
+    next.thresh0[s] = static_cast<uint16_t>(draw(rng, 0x8000));
+    next.thresh1[s] = static_cast<uint16_t>(0x8000 + draw(rng, 0x8000));
+  }
+  for (int c = 0; c < 6; ++c) {
+    next.cond[c].code = {};
+    next.set_code(c, SGT_FLAG_PRESENCE(static_cast<int>(draw(rng, kSources))), SGT_CODE_REQUIRE);
+    next.set_code(c, SGT_FLAG_THRESH0(static_cast<int>(draw(rng, kSources))), SGT_CODE_REQUIRE);
+    next.set_code(c, SGT_FLAG_MULT(static_cast<int>(draw(rng, kSources))), draw(rng, 2) ? SGT_CODE_VETO : SGT_CODE_REQUIRE);
+  }
+  next.latency = latency;
+
+  std::vector<std::pair<uint32_t, uint32_t>> writes;
+  for (int s = 0; s < kSources; ++s) {
+    writes.push_back({SGT_SOURCE_CFG(s), (next.enable[s] ? SGT_SOURCE_CFG_ENABLE : 0u) | SGT_SOURCE_CFG_MULT(next.mult[s]) |
+                                             SGT_SOURCE_CFG_HW(next.half_width[s])});
+    writes.push_back({SGT_THRESHOLDS(s), next.thresh0[s] | (uint32_t{next.thresh1[s]} << 16)});
+  }
+  for (int c = 0; c < 6; ++c)
+    for (int k = 0; k < 4; ++k) writes.push_back({SGT_CODE(c, k), next.cond[c].code[k]});
+  writes.push_back({SGT_LATENCY, latency});
+  std::shuffle(writes.begin(), writes.end(), rng);
+  const uint64_t per_write = spill_cycles / (writes.size() + 2);
+  for (const auto& [addr, data] : writes) {
+    bench.run(draw(rng, per_write));
+    bench.write(addr, data);
+    if (bench.read(addr) != data) bench.fail(bench.stimulus + ", shadow write " + hex(addr), "reads " + hex(data), "other");
+  }
+  bench.run(draw(rng, per_write));
+  bench.write(SGT_COMMAND, SGT_COMMAND_COMMIT);
+  bench.stage_decision(next);
+  expect_status(bench, "COMMIT in a spill", SGT_STATUS_COMMIT_PENDING, SGT_STATUS_COMMIT_PENDING);
+  return next;
+}
+
+// References of the run decided with the first set and with the staged one that differ in their matched
+// conditions, among those from the given time on or before it
+uint64_t settings_visible(const Run& run, uint64_t boundary, bool after) {
+  const std::vector<DecisionResult> first = run.decision.decide(nullptr);
+  const std::vector<DecisionResult> second = run.decision_from.back().second.decide(nullptr);
+  uint64_t differ = 0;
+  for (size_t i = 0; i < first.size() && i < second.size(); ++i)
+    if ((tdiff(first[i].ref_time, boundary) >= 0) == after && first[i].matched != second[i].matched) ++differ;
+  return differ;
+}
+
+// Spill one carries the writes and the COMMIT; spill two starts with the new set. With held, a source
+// falls silent just before the second spill start, so references that arrived before it are decided after it.
+void spill_commit_run(Bench& bench, bool held) {
+  TrafficOptions options;
+  options.tweak = [](Settings& set) {
+    for (int c = 0; c < kConditions; ++c) set.cond[c].prescale = 1;
+  };
+  const Settings set = traffic_start(bench, options);
+  bench.predict_late = true;
+  const int ref = set.ref_source;
+  const int silent = (ref + 1 + static_cast<int>(draw(bench.rng, kSources - 1))) % kSources;
+  const uint32_t next_latency = 600;
+  bench.stimulus += std::string(", spill with decision writes and COMMIT, L to ") + std::to_string(next_latency) +
+                    " at the next spill start" + (held ? ", source " + std::to_string(silent) + " silent across it" : "");
+
+  bench.run(4000);
+  expect_status(bench, "before the first spill", SGT_STATUS_SPILL | SGT_STATUS_COMMIT_PENDING, 0);
+  spill_start(bench);
+  write_during_spill(bench, set, 30000, next_latency);
+  bench.run(draw(bench.rng, 3000));
+  expect_status(bench, "in the spill after the COMMIT", SGT_STATUS_COMMIT_PENDING, SGT_STATUS_COMMIT_PENDING);
+  spill_stop(bench);
+  bench.run(5000);
+  expect_status(bench, "between spills", SGT_STATUS_COMMIT_PENDING, SGT_STATUS_COMMIT_PENDING);
+
+  // Quiet reference source around the spill start, and in the held case a silent source before it
+  const uint64_t hold = 200;
+  const uint64_t before = held ? 50 : kBoundaryQuiet;
+  if (held) {
+    bench.run(kBoundaryQuiet - hold);
+    bench.phy[silent]->silence(static_cast<unsigned>(hold + 100));
+    bench.run(hold - before);
+  } else {
+    bench.run(kBoundaryQuiet - before);
+  }
+  bench.phy[ref]->config().rate = 0;
+  bench.run(before);
+  const uint64_t start_cycle = bench.cycle + kSpillSeen;
+  const uint64_t boundary = spill_start(bench);
+  bench.apply_decision(boundary);
+  bench.set_latency_phase(boundary, next_latency);
+  bench.run(kBoundaryQuiet);
+  bench.phy[ref]->config().rate = kRate10MHz;
+  bench.run(kSwitchAllowance);
+  expect_status(bench, std::to_string(kSwitchAllowance) + " cycles into the second spill", SGT_STATUS_COMMIT_PENDING, 0);
+  bench.run(30000);
+  spill_stop(bench);
+  bench.run(3000);
+  traffic_check(bench, true);
+
+  // The stimulus must show a wrong switch
+  const Run& run = bench.runs_.back();
+  const uint64_t visible_after = settings_visible(run, boundary, true);
+  const uint64_t visible_before = settings_visible(run, boundary, false);
+  const auto& refs = run.committed[ref];
+  uint64_t straddling = 0;
+  for (size_t i = 0; i < refs.size() && i < run.horizon_cycle.size(); ++i)
+    if (tdiff(refs[i].time, boundary) < 0 && run.horizon_cycle[i] > start_cycle) ++straddling;
+  size_t spill_strobes[2] = {0, 0};
+  for (const StrobeSeen& strobe : bench.strobes_) {
+    if (strobe.type == SGT_TYPE_SPILL_START) ++spill_strobes[0];
+    if (strobe.type == SGT_TYPE_SPILL_STOP) ++spill_strobes[1];
+  }
+  bench.figure("references from the spill start whose matches the new set changes", static_cast<double>(visible_after), "> 0");
+  bench.figure("references before it whose matches the new set would change", static_cast<double>(visible_before), "> 0");
+  bench.figure("references arrived before the spill start and decided after it", static_cast<double>(straddling),
+               held ? "> 0" : "any");
+  if (visible_after == 0 || visible_before == 0 || (held && straddling == 0))
+    bench.fail(bench.stimulus, "a stimulus in which the settings switch is visible on both sides" +
+                                   std::string(held ? " and references straddle the spill start" : ""),
+               std::to_string(visible_after) + " after, " + std::to_string(visible_before) + " before, " +
+                   std::to_string(straddling) + " straddling");
+  if (spill_strobes[0] != 2 || spill_strobes[1] != 2)
+    bench.fail(bench.stimulus, "two spill start and two spill stop strobes",
+               std::to_string(spill_strobes[0]) + " and " + std::to_string(spill_strobes[1]));
+  bench.pass();
+}
+
+void test_spill_commit(Bench& bench) { spill_commit_run(bench, false); }
+void test_spill_commit_held(Bench& bench) { spill_commit_run(bench, true); }
+
 // EFFICIENCY WITH LATE SOURCES
 
 // Pairs of the reference source and each measured source in turn, every measured source at its own time
@@ -320,6 +483,8 @@ void test_efficiency_late_768(Bench& bench) {
 const TestRegistrar kSpillTests({
     {"linkfail_192", test_linkfail_192},
     {"linkfail_9600", test_linkfail_9600},
+    {"spill_commit", test_spill_commit},
+    {"spill_commit_held", test_spill_commit_held},
     {"efficiency_late", test_efficiency_late},
     {"efficiency_late_768", test_efficiency_late_768},
 });
