@@ -23,3 +23,4 @@ dv/tb/top/tests_throttle.cpp
 dv/tb/top/tests_special.cpp
 dv/model/throttle_model.cpp
 dv/model/special_model.cpp
+dv/model/stats_model.cpp

@@ -173,10 +173,166 @@ void linkfail_run(Bench& bench, uint32_t latency) {
 void test_linkfail_192(Bench& bench) { linkfail_run(bench, 192); }
 void test_linkfail_9600(Bench& bench) { linkfail_run(bench, 9600); }
 
+// STATISTICS EPOCHS
+
+using sgt_model::stats::CounterImage;
+using sgt_model::stats::kBankOffset;
+
+std::vector<uint32_t> counter_addresses() {
+  std::vector<uint32_t> list = {SGT_REFERENCES, SGT_NOMATCH, SGT_PRESCALED, SGT_ACCEPTED};
+  for (int k = 0; k < sched::kNumCauses; ++k) list.push_back(SGT_DEAD(k));
+  for (uint32_t addr : {SGT_REF_SKIPPED, SGT_STROBES, SGT_RECORDS}) list.push_back(addr);
+  for (int c = 0; c < kConditions; ++c)
+    for (uint32_t k = 0; k < 3 + sched::kNumCauses; ++k) list.push_back(SGT_COND_RAW(c) + 4 * k);
+  for (int s = 0; s < kSources; ++s)
+    for (uint32_t k = 0; k <= SGT_SRC_DISCARD; ++k) list.push_back(SGT_SRC_COUNTER(s, k));
+  for (uint32_t t = 0; t < 16; ++t)
+    for (uint32_t addr : {SGT_SPECIAL_SENT(t), SGT_SPECIAL_MERGED(t), SGT_SPECIAL_SUPPRESSED(t), SGT_SPECIAL_DROPPED(t)})
+      list.push_back(addr);
+  return list;
+}
+
+std::map<uint32_t, uint32_t> read_counters(Bench& bench, uint32_t offset) {
+  std::map<uint32_t, uint32_t> values;
+  for (uint32_t addr : counter_addresses()) values[addr] = bench.read(addr + offset);
+  return values;
+}
+
+// Counters of one statistics epoch of the last run, from the outcomes of its last check and the link models
+CounterImage epoch_image(Bench& bench, size_t epoch) {
+  const size_t index = bench.runs_.size() - 1;
+  const Run& run = bench.runs_[index];
+  const auto& epochs = run.epochs;
+  CounterImage image;
+  const LinkErr codes[] = {LinkErr::Crc, LinkErr::Malformed, LinkErr::Order, LinkErr::Range,
+                           LinkErr::Overflow, LinkErr::Sequence, LinkErr::Down};
+  const unsigned counters[] = {SGT_SRC_CRC, SGT_SRC_MALFORMED, SGT_SRC_ORDER, SGT_SRC_RANGE,
+                               SGT_SRC_OVERFLOW, SGT_SRC_SEQUENCE, SGT_SRC_LINK_DOWN};
+
+  // Outcomes by reference time
+  for (const Bench::OutcomeEntry& entry : bench.outcome_log_) {
+    if (epochs.of_time(entry.ref_time) != epoch) continue;
+    image.add(SGT_REFERENCES);
+    const uint32_t kinds[] = {SGT_NOMATCH, SGT_PRESCALED, SGT_ACCEPTED};
+    image.add(entry.kind < 3 ? kinds[entry.kind] : SGT_DEAD(entry.cause));
+    if (entry.open_causes != 0)
+      image.open({entry.open_causes, entry.cause, static_cast<uint16_t>(entry.matched & entry.accepted)});
+    for (int c = 0; c < kConditions; ++c) {
+      if (!((entry.matched >> c) & 1u)) continue;
+      image.add(SGT_COND_RAW(c));
+      if (!((entry.accepted >> c) & 1u))
+        image.add(SGT_COND_PRESCALED(c));
+      else if (entry.kind == 2)
+        image.add(SGT_COND_ACCEPTED(c));
+      else
+        image.add(SGT_COND_DEAD(c, entry.cause));
+    }
+  }
+
+  // Strobes, specials and records by cycle
+  for (const StrobeSeen& strobe : bench.strobes_) {
+    if (strobe.run != index || epochs.of_cycle(strobe.cycle) != epoch) continue;
+    image.add(SGT_STROBES);
+    if (strobe.type != sched::kTypePhysics && strobe.type != 0) image.add(SGT_SPECIAL_SENT(strobe.type));
+  }
+  for (uint64_t end : bench.record_end_cycle_)
+    if (end >= run.start_cycle && epochs.of_cycle(end) == epoch) image.add(SGT_RECORDS);
+
+  // Link events, late declarations and rejoins by cycle
+  for (int s = 0; s < kSources; ++s) {
+    for (const auto& commit : bench.front_[s]->commits)
+      if (commit.cycle >= run.start_cycle && epochs.of_cycle(commit.cycle) == epoch)
+        image.add(SGT_SRC_COUNTER(s, SGT_SRC_PRIMITIVES), commit.prims);
+    for (const auto& error : bench.front_[s]->errors) {
+      if (error.cycle < run.start_cycle || epochs.of_cycle(error.cycle) != epoch) continue;
+      for (int k = 0; k < 7; ++k)
+        if (error.code == codes[k]) image.add(SGT_SRC_COUNTER(s, counters[k]));
+    }
+    for (const auto& episode : run.decision.late_episodes(s)) {
+      if (epochs.of_cycle(episode.declared_cycle) == epoch) image.add(SGT_SRC_COUNTER(s, SGT_SRC_LATE));
+      if (episode.rejoined && epochs.of_cycle(episode.rejoin_cycle) == epoch)
+        image.add(SGT_SRC_COUNTER(s, SGT_SRC_REJOIN));
+    }
+  }
+  return image;
+}
+
+// Counters against an image: exact ones equal, dead ones within the causes left open with their sum kept
+void compare_image(Bench& bench, const CounterImage& image, const std::map<uint32_t, uint32_t>& observed,
+                   const std::string& what) {
+  auto dead_block = [&](const std::string& name, uint32_t first, uint16_t conditions) {
+    uint64_t sum_want = 0;
+    uint64_t sum_got = 0;
+    bool good = true;
+    std::string range;
+    std::string got_text;
+    for (int k = 0; k < sched::kNumCauses; ++k) {
+      const uint32_t addr = first + 4 * static_cast<uint32_t>(k);
+      uint64_t low = 0;
+      uint64_t high = 0;
+      image.dead_range(k, image.exact(addr), conditions, &low, &high);
+      const uint32_t got = observed.at(addr);
+      sum_want += image.exact(addr);
+      sum_got += got;
+      good = good && got >= low && got <= high;
+      range += std::string(k ? ", " : "") + std::to_string(low) + (low != high ? "-" + std::to_string(high) : "");
+      got_text += std::string(k ? ", " : "") + std::to_string(got);
+    }
+    if (!good || sum_got != sum_want)
+      bench.fail(bench.stimulus + ", " + what, name + " dead by cause " + range + " summing to " + std::to_string(sum_want),
+                 got_text);
+  };
+  dead_block("outcome counters:", SGT_DEAD(0), 0);
+  for (int c = 0; c < kConditions; ++c)
+    dead_block("condition " + std::to_string(c) + ":", SGT_COND_DEAD(c, 0), static_cast<uint16_t>(1u << c));
+  for (const auto& [addr, got] : observed) {
+    const bool outcome_dead = addr >= SGT_DEAD(0) && addr <= SGT_DEAD(sched::kNumCauses - 1);
+    const bool condition_dead = addr >= 0x1C00 && addr < 0x2000 && (addr & 0x3F) >= 0x0C;
+    if (outcome_dead || condition_dead) continue;
+    if (got != image.value(addr))
+      bench.fail(bench.stimulus + ", " + what,
+                 sgt_model::stats::counter_name(addr) + " (" + hex(addr) + ") = " + std::to_string(image.value(addr)),
+                 std::to_string(got));
+  }
+}
+
+// The live set after the drain against the last epoch of the run
+void check_live_epoch(Bench& bench) {
+  if (bench.skipped_ != 0)
+    bench.fail(bench.stimulus, "a stimulus without skipped references, whose cycle the model does not place",
+               std::to_string(bench.skipped_) + " skipped");
+  const Run& run = bench.runs_.back();
+  if (std::getenv("TB_DEBUG")) {
+    for (int s = 0; s < kSources; ++s) std::printf(" %u", bench.read(SGT_SRC_COUNTER(s, SGT_SRC_DISCARD)));
+    std::printf(" discarded by source\n");
+    for (const StrobeSeen& strobe : bench.strobes_)
+      if (strobe.type == SGT_TYPE_SPILL_START || strobe.type == SGT_TYPE_SPILL_STOP) {
+        const auto& pulses = strobe.type == SGT_TYPE_SPILL_START ? bench.spill_start_cycles : bench.spill_stop_cycles;
+        uint64_t pulse = 0;
+        for (uint64_t at : pulses) if (at <= strobe.cycle) pulse = at;
+        std::printf("spill %s strobe %llu cycles after its input edge\n", strobe.type == SGT_TYPE_SPILL_START ? "start" : "stop",
+                    static_cast<unsigned long long>(strobe.cycle - pulse));
+      }
+    const uint64_t end = run.epochs.end_time(run.epochs.count() - 2);
+    for (const auto& entry : bench.outcome_log_)
+      if (std::llabs(tdiff(entry.ref_time, end)) < 64 * 256)
+        std::printf("ref %s (%+lld fine from the end) kind %d cause %d\n", hex(entry.ref_time).c_str(),
+                    static_cast<long long>(tdiff(entry.ref_time, end)), entry.kind, entry.cause);
+  }
+  compare_image(bench, epoch_image(bench, run.epochs.count() - 1), read_counters(bench, 0),
+                "live counters of epoch " + std::to_string(run.epochs.count() - 1));
+}
+
+void spill_verify(Bench& bench) {
+  bench.drain();
+  for (size_t r = 0; r < bench.runs_.size(); ++r) bench.check_run(r, r + 1 == bench.runs_.size(), true);
+  bench.check_records();
+  check_live_epoch(bench);
+}
+
 // SPILL BOUNDARY
 
 constexpr unsigned kSpillPulse = 3;          // cycles a spill input is held high
-constexpr uint64_t kSpillSeen = 3;           // cycles from the input edge to the spill start inside the block
 constexpr uint64_t kBoundaryQuiet = 300;     // cycles without references on either side of a spill start
 constexpr uint64_t kSwitchAllowance = 2000;  // cycles from a spill start to the end of a pending commit
 
@@ -303,7 +459,7 @@ void spill_commit_run(Bench& bench, bool held) {
   bench.run(30000);
   spill_stop(bench);
   bench.run(3000);
-  traffic_check(bench, true);
+  spill_verify(bench);
 
   // The stimulus must show a wrong switch
   const Run& run = bench.runs_.back();

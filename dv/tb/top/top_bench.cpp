@@ -30,6 +30,8 @@ void Bench::step() {
     now = runs_.back().preset;
     now_known = true;
     runs_.back().decision.run_start(now, cycle);
+    runs_.back().epochs.run_start(cycle);
+    spill_active_ = false;
   }
 
   // Link words
@@ -280,6 +282,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
   const std::vector<uint64_t> admit_bound = admission_high(run);
   late_incomplete(run, results, admit_bound);
   open_causes_.clear();
+  outcome_log_.clear();
   sched::Timeline timeline;
   timeline.configure(set.spacing);
   timeline.run_start();
@@ -574,6 +577,14 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       else
         cond_counts_[c][3 + cause]++;
     }
+    const uint64_t outcome_cycle = strobe || admitted ? slot_cycle : decided ? run.horizon_cycle[i] : slot_cycle;
+    const int kind = result.outcome == DecisionOutcome::kNoMatch    ? 0
+                     : result.outcome == DecisionOutcome::kPrescaled ? 1
+                     : strobe                                        ? 2
+                                                                     : 3;
+    outcome_log_.push_back({t, kind, cause, result.matched, result.accepted,
+                            static_cast<uint16_t>(kind == 3 && cause >= 0 && causes & ~(1u << cause) ? causes : 0),
+                            outcome_cycle});
   }
   if (fewest_outstanding_at_log_drop_ != ~0ULL && most_outstanding_at_strobe_ >= fewest_outstanding_at_log_drop_ + kLogTolerance)
     fail(stimulus, "one release log depth: drops below the beat marks only with more released records unsent than at any strobe",
@@ -801,9 +812,13 @@ void Bench::check_source_counters() {
 
 // LINK FAULTS, REJOINS AND SPILL INPUTS
 
+// A spill stop that ends an active spill closes a statistics epoch in the cycle it is seen inside the block.
 void Bench::spill_pulse(bool start, unsigned cycles) {
   (start ? spill_start_until_ : spill_stop_until_) = cycle + cycles;
   (start ? spill_start_cycles : spill_stop_cycles).push_back(cycle);
+  if (!start && spill_active_ && !runs_.empty())
+    runs_.back().epochs.spill_end(cycle + kSpillSeen, (now + kSpillSeen) & kCoarseMask);
+  spill_active_ = start;
 }
 
 // A dropped frame leaves the link idle from its header through its trailer.

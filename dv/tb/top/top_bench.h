@@ -24,6 +24,7 @@
 #include "sched_model.h"
 #include "sgt_regs.h"
 #include "special_model.h"
+#include "stats_model.h"
 #include "throttle_model.h"
 #include "verilated.h"
 
@@ -68,6 +69,7 @@ constexpr uint64_t kSendLag = 8;          // cycles the design may count a sent 
 constexpr uint64_t kDrainCycles = 2;      // cycles per reference the decision path may take to drain a backlog
 constexpr uint64_t kDeclareSlack = 4;     // cycles the design may see a late declaration before the model
 constexpr size_t kCaptureDepth = 8;        // capture queue entries
+constexpr uint64_t kSpillSeen = 3;         // cycles from a spill input edge to the spill change inside the block
 
 inline std::string hex(uint64_t value) {
   char text[32];
@@ -227,6 +229,7 @@ struct Run {
   // Decision sets committed during the run, each with the first reference time it decides (all ones until
   // its spill start is known) and a model fed like the first
   std::vector<std::pair<uint64_t, DecisionModel>> decision_from;
+  sgt_model::stats::Epochs epochs;
   std::vector<std::pair<uint64_t, uint32_t>> latency_from;  // reference time from which L applies
   std::vector<std::pair<uint64_t, bool>> inhibit_from;      // reference time from which CONTROL inhibits
   std::vector<std::pair<uint64_t, ThrottleSettings>> throttle_from;  // cycle from which the settings apply
@@ -646,6 +649,18 @@ class Bench {
     uint16_t conditions;
   };
   std::vector<OpenCause> open_causes_;
+  // Outcome of every reference of the last checked run, for the statistics epochs
+  struct OutcomeEntry {
+    uint64_t ref_time;
+    int kind;  // 0 no match, 1 prescaled, 2 accepted, 3 dead
+    int cause;
+    uint16_t matched;
+    uint16_t accepted;
+    uint16_t open_causes;     // nonzero when the cause is left open among these
+    uint64_t outcome_cycle;   // earliest cycle of the outcome: the slot of an admitted candidate, else its coverage
+  };
+  std::vector<OutcomeEntry> outcome_log_;
+  bool spill_active_ = false;
 
   // per strobe: expected record, window contents and reference source
   struct Expected {

@@ -1,0 +1,106 @@
+// Statistics epochs, counter images and banks of the register map.
+#include "stats_model.h"
+
+#include <algorithm>
+#include <cstdio>
+
+#include "sgt_regs.h"
+
+namespace sgt_model {
+namespace stats {
+
+uint64_t CounterImage::exact(uint32_t address) const {
+  auto found = counts_.find(address);
+  return found == counts_.end() ? 0 : found->second;
+}
+
+uint32_t CounterImage::value(uint32_t address) const {
+  return static_cast<uint32_t>(std::min(exact(address), kCounterMax));
+}
+
+void CounterImage::dead_range(int cause, uint64_t tally, uint16_t conditions, uint64_t* low, uint64_t* high) const {
+  uint64_t down = 0;
+  uint64_t up = 0;
+  for (const OpenCause& entry : open_) {
+    if (conditions != 0 && !(entry.conditions & conditions)) continue;
+    if (entry.tallied == cause)
+      ++down;
+    else if ((entry.causes >> cause) & 1u)
+      ++up;
+  }
+  *low = tally - std::min(tally, down);
+  *high = std::min(tally + up, kCounterMax);
+}
+
+void Epochs::run_start(uint64_t cycle) {
+  start_cycle_ = cycle;
+  ends_.clear();
+}
+
+void Epochs::spill_end(uint64_t cycle, uint64_t now_coarse) {
+  ends_.push_back({cycle, (now_coarse << 8) & ((uint64_t{1} << 48) - 1)});
+}
+
+size_t Epochs::of_cycle(uint64_t cycle) const {
+  size_t epoch = 0;
+  while (epoch < ends_.size() && cycle >= ends_[epoch].cycle) ++epoch;
+  return epoch;
+}
+
+size_t Epochs::of_time(uint64_t time) const {
+  size_t epoch = 0;
+  while (epoch < ends_.size()) {
+    uint64_t raw = (time - ends_[epoch].time) & ((uint64_t{1} << 48) - 1);
+    const bool before = (raw >> 47) & 1u;
+    if (before) break;
+    ++epoch;
+  }
+  return epoch;
+}
+
+bool Epochs::near_end(uint64_t cycle, uint64_t margin) const {
+  for (const End& end : ends_)
+    if (cycle + margin >= end.cycle && cycle <= end.cycle + margin) return true;
+  return false;
+}
+
+// BANK FLAGS
+
+void BankFlags::run_start_latch() {
+  if (latched_ && !read_) overwritten_ = true;
+  latched_ = true;
+  read_ = false;
+  ready_ = true;
+}
+
+// A spill end replaces the bank; it was read only when a counter was read while ready.
+void BankFlags::spill_end_latch() {
+  if (latched_ && !read_) overwritten_ = true;
+  latched_ = true;
+  read_ = false;
+  ready_ = false;
+}
+
+void BankFlags::ready() { ready_ = true; }
+
+void BankFlags::read_while_ready() {
+  if (!ready_) return;
+  read_ = true;
+  overwritten_ = false;
+}
+
+std::string counter_name(uint32_t address) {
+  char text[48];
+  if (address >= 0x1000 && address < 0x1400)
+    std::snprintf(text, sizeof text, "source %u counter %u", (address - 0x1000) / 0x40, (address & 0x3F) / 4);
+  else if (address >= 0x1C00 && address < 0x2000)
+    std::snprintf(text, sizeof text, "condition %u counter %u", (address - 0x1C00) / 0x40, (address & 0x3F) / 4);
+  else if (address >= 0x1900 && address < 0x1A00)
+    std::snprintf(text, sizeof text, "special counter %u of block %u", (address & 0x3F) / 4, (address - 0x1900) / 0x40);
+  else
+    std::snprintf(text, sizeof text, "outcome counter 0x%x", address);
+  return text;
+}
+
+}  // namespace stats
+}  // namespace sgt_model

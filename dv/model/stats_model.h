@@ -1,0 +1,85 @@
+// Statistics epochs, counter images and banks of the register map.
+#pragma once
+
+#include <cstdint>
+#include <map>
+#include <string>
+#include <vector>
+
+namespace sgt_model {
+namespace stats {
+
+constexpr uint32_t kBankOffset = 0x2000;
+constexpr uint64_t kCounterMax = 0xFFFFFFFFull;  // counters saturate
+
+// A candidate whose cause of death the stimulus leaves open among several. It is tallied under one of them.
+struct OpenCause {
+  uint16_t causes;
+  int tallied;
+  uint16_t conditions;  // conditions that share its outcome
+};
+
+// Expected values of one counter set, live or banked, by live address
+class CounterImage {
+ public:
+  void add(uint32_t address, uint64_t count = 1) { counts_[address] += count; }
+  uint64_t exact(uint32_t address) const;
+  uint32_t value(uint32_t address) const;
+  void open(const OpenCause& cause) { open_.push_back(cause); }
+  const std::vector<OpenCause>& open_causes() const { return open_; }
+  // Range of a dead counter of the given cause: the tally less the open ones tallied there, up to the tally
+  // plus the open ones that may move there. conditions 0 selects every open cause.
+  void dead_range(int cause, uint64_t tally, uint16_t conditions, uint64_t* low, uint64_t* high) const;
+  const std::map<uint32_t, uint64_t>& counts() const { return counts_; }
+
+ private:
+  std::map<uint32_t, uint64_t> counts_;
+  std::vector<OpenCause> open_;
+};
+
+// Statistics epochs of one run. Epoch 0 starts at the run start, and each spill end closes one: events
+// counted by cycle belong to the epoch of their cycle, and reference outcomes to the epoch of the reference
+// time.
+class Epochs {
+ public:
+  void run_start(uint64_t cycle);
+  // Spill end inside the block in the given cycle, with now in that cycle
+  void spill_end(uint64_t cycle, uint64_t now_coarse);
+  size_t count() const { return ends_.size() + 1; }
+  size_t of_cycle(uint64_t cycle) const;
+  size_t of_time(uint64_t time) const;
+  uint64_t end_cycle(size_t epoch) const { return ends_[epoch].cycle; }
+  uint64_t end_time(size_t epoch) const { return ends_[epoch].time; }
+  // Cycles from an end within which an event counted by cycle is left undecided
+  bool near_end(uint64_t cycle, uint64_t margin) const;
+
+ private:
+  struct End {
+    uint64_t cycle;
+    uint64_t time;
+  };
+  uint64_t start_cycle_ = 0;
+  std::vector<End> ends_;
+};
+
+// Status flags of the bank: ready and overwritten before read
+class BankFlags {
+ public:
+  void run_start_latch();
+  void spill_end_latch();
+  void ready();
+  void read_while_ready();
+  bool is_ready() const { return ready_; }
+  bool overwritten() const { return overwritten_; }
+
+ private:
+  bool ready_ = false;
+  bool read_ = false;
+  bool overwritten_ = false;
+  bool latched_ = false;
+};
+
+std::string counter_name(uint32_t address);
+
+}  // namespace stats
+}  // namespace sgt_model
