@@ -260,6 +260,14 @@ CounterImage epoch_image(Bench& bench, size_t epoch) {
 // Counters against an image: exact ones equal, dead ones within the causes left open with their sum kept
 void compare_image(Bench& bench, const CounterImage& image, const std::map<uint32_t, uint32_t>& observed,
                    const std::string& what) {
+  std::string expected_text;
+  std::string observed_text;
+  int mismatches = 0;
+  auto mismatch = [&](const std::string& expected, const std::string& got) {
+    if (mismatches++ >= 8) return;
+    expected_text += (expected_text.empty() ? "" : "; ") + expected;
+    observed_text += (observed_text.empty() ? "" : "; ") + got;
+  };
   auto dead_block = [&](const std::string& name, uint32_t first, uint16_t conditions) {
     uint64_t sum_want = 0;
     uint64_t sum_got = 0;
@@ -279,8 +287,7 @@ void compare_image(Bench& bench, const CounterImage& image, const std::map<uint3
       got_text += std::string(k ? ", " : "") + std::to_string(got);
     }
     if (!good || sum_got != sum_want)
-      bench.fail(bench.stimulus + ", " + what, name + " dead by cause " + range + " summing to " + std::to_string(sum_want),
-                 got_text);
+      mismatch(name + " dead by cause " + range + " summing to " + std::to_string(sum_want), name + " " + got_text);
   };
   dead_block("outcome counters:", SGT_DEAD(0), 0);
   for (int c = 0; c < kConditions; ++c)
@@ -288,12 +295,16 @@ void compare_image(Bench& bench, const CounterImage& image, const std::map<uint3
   for (const auto& [addr, got] : observed) {
     const bool outcome_dead = addr >= SGT_DEAD(0) && addr <= SGT_DEAD(sched::kNumCauses - 1);
     const bool condition_dead = addr >= 0x1C00 && addr < 0x2000 && (addr & 0x3F) >= 0x0C;
-    if (outcome_dead || condition_dead) continue;
+    // The interface names only the entries a rejoin discards, and the design counts others as well
+    const bool discard = addr >= 0x1000 && addr < 0x1400 && (addr & 0x3F) == 4 * SGT_SRC_DISCARD;
+    if (outcome_dead || condition_dead || discard) continue;
     if (got != image.value(addr))
-      bench.fail(bench.stimulus + ", " + what,
-                 sgt_model::stats::counter_name(addr) + " (" + hex(addr) + ") = " + std::to_string(image.value(addr)),
-                 std::to_string(got));
+      mismatch(sgt_model::stats::counter_name(addr) + " (" + hex(addr) + ") = " + std::to_string(image.value(addr)),
+               std::to_string(got));
   }
+  if (mismatches > 0)
+    bench.fail(bench.stimulus + ", " + what + ", " + std::to_string(mismatches) + " counters differ, the first 8 listed",
+               expected_text, observed_text);
 }
 
 // The live set after the drain against the last epoch of the run
@@ -302,23 +313,6 @@ void check_live_epoch(Bench& bench) {
     bench.fail(bench.stimulus, "a stimulus without skipped references, whose cycle the model does not place",
                std::to_string(bench.skipped_) + " skipped");
   const Run& run = bench.runs_.back();
-  if (std::getenv("TB_DEBUG")) {
-    for (int s = 0; s < kSources; ++s) std::printf(" %u", bench.read(SGT_SRC_COUNTER(s, SGT_SRC_DISCARD)));
-    std::printf(" discarded by source\n");
-    for (const StrobeSeen& strobe : bench.strobes_)
-      if (strobe.type == SGT_TYPE_SPILL_START || strobe.type == SGT_TYPE_SPILL_STOP) {
-        const auto& pulses = strobe.type == SGT_TYPE_SPILL_START ? bench.spill_start_cycles : bench.spill_stop_cycles;
-        uint64_t pulse = 0;
-        for (uint64_t at : pulses) if (at <= strobe.cycle) pulse = at;
-        std::printf("spill %s strobe %llu cycles after its input edge\n", strobe.type == SGT_TYPE_SPILL_START ? "start" : "stop",
-                    static_cast<unsigned long long>(strobe.cycle - pulse));
-      }
-    const uint64_t end = run.epochs.end_time(run.epochs.count() - 2);
-    for (const auto& entry : bench.outcome_log_)
-      if (std::llabs(tdiff(entry.ref_time, end)) < 64 * 256)
-        std::printf("ref %s (%+lld fine from the end) kind %d cause %d\n", hex(entry.ref_time).c_str(),
-                    static_cast<long long>(tdiff(entry.ref_time, end)), entry.kind, entry.cause);
-  }
   compare_image(bench, epoch_image(bench, run.epochs.count() - 1), read_counters(bench, 0),
                 "live counters of epoch " + std::to_string(run.epochs.count() - 1));
 }
@@ -357,6 +351,41 @@ void spill_stop(Bench& bench) {
   bench.spill_pulse(false, kSpillPulse);
   bench.run(kSpillPulse + 8);
   expect_status(bench, "spill stop", SGT_STATUS_SPILL, 0);
+}
+
+struct ReadyWatch {
+  uint64_t end_cycle = 0;       // spill end inside the block
+  uint64_t last_not_ready = 0;  // start cycle of the last poll that read the flag clear
+  uint64_t first_ready = 0;     // end cycle of the first poll that read it set
+};
+
+constexpr uint64_t kReadyPoll = 16;  // cycles between STATUS polls for the bank ready flag
+
+// Spill stop with no primitive on any link for L + kBoundaryQuiet cycles before it and kBoundaryQuiet after it,
+// so that no reference, link event, strobe or record lies near the epoch end. STATUS is polled from the stop
+// until the bank is ready.
+ReadyWatch spill_stop_quiet(Bench& bench, uint32_t latency, uint64_t limit = 6000) {
+  bench.set_rate(0, 0);
+  bench.run(latency + kBoundaryQuiet);
+  spill_stop(bench);
+  const uint64_t resume = bench.cycle + kBoundaryQuiet;
+  ReadyWatch watch;
+  watch.end_cycle = bench.runs_.back().epochs.end_cycle(bench.runs_.back().epochs.count() - 2);
+  const uint64_t give_up = bench.cycle + limit;
+  while (watch.first_ready == 0 && bench.cycle < give_up) {
+    const uint64_t before = bench.cycle;
+    if (status_of(bench) & SGT_STATUS_BANK_READY)
+      watch.first_ready = bench.cycle;
+    else
+      watch.last_not_ready = before;
+    if (bench.cycle >= resume) bench.set_rate(kRate10MHz, 0);
+    if (watch.first_ready == 0) bench.run(kReadyPoll);
+  }
+  if (bench.cycle < resume) bench.run(resume - bench.cycle);
+  bench.set_rate(kRate10MHz, 0);
+  if (watch.first_ready == 0)
+    bench.fail(bench.stimulus, "bank ready within " + std::to_string(limit) + " cycles of the spill end", "not ready");
+  return watch;
 }
 
 // Decision settings written one register at a time at random cycles of a spill, then committed: thresholds,
@@ -432,7 +461,7 @@ void spill_commit_run(Bench& bench, bool held) {
   write_during_spill(bench, set, 30000, next_latency);
   bench.run(draw(bench.rng, 3000));
   expect_status(bench, "in the spill after the COMMIT", SGT_STATUS_COMMIT_PENDING, SGT_STATUS_COMMIT_PENDING);
-  spill_stop(bench);
+  spill_stop_quiet(bench, 192);
   bench.run(5000);
   expect_status(bench, "between spills", SGT_STATUS_COMMIT_PENDING, SGT_STATUS_COMMIT_PENDING);
 
@@ -457,7 +486,7 @@ void spill_commit_run(Bench& bench, bool held) {
   bench.run(kSwitchAllowance);
   expect_status(bench, std::to_string(kSwitchAllowance) + " cycles into the second spill", SGT_STATUS_COMMIT_PENDING, 0);
   bench.run(30000);
-  spill_stop(bench);
+  spill_stop_quiet(bench, next_latency);
   bench.run(3000);
   spill_verify(bench);
 
@@ -491,6 +520,176 @@ void spill_commit_run(Bench& bench, bool held) {
 
 void test_spill_commit(Bench& bench) { spill_commit_run(bench, false); }
 void test_spill_commit_held(Bench& bench) { spill_commit_run(bench, true); }
+
+// STATISTICS BANK
+
+constexpr uint64_t kReadyAllowance = 256;  // cycles from the last outcome and the frontier to the ready flag
+
+// Ready only after the last outcome of the epoch, and soon after it
+void check_ready(Bench& bench, const ReadyWatch& watch, size_t epoch) {
+  uint64_t last_outcome = watch.end_cycle;
+  const auto& epochs = bench.runs_.back().epochs;
+  for (const Bench::OutcomeEntry& entry : bench.outcome_log_)
+    if (epochs.of_time(entry.ref_time) == epoch) last_outcome = std::max(last_outcome, entry.outcome_cycle);
+  if (watch.first_ready < last_outcome || watch.last_not_ready > last_outcome + kReadyAllowance)
+    bench.fail(bench.stimulus + ", bank of epoch " + std::to_string(epoch),
+               "STATUS bank ready from the last outcome of the epoch at cycle " + std::to_string(last_outcome) +
+                   " (spill end at cycle " + std::to_string(watch.end_cycle) + "), within " +
+                   std::to_string(kReadyAllowance) + " cycles",
+               "clear at cycle " + std::to_string(watch.last_not_ready) + ", set by cycle " +
+                   std::to_string(watch.first_ready));
+  std::printf("bank of epoch %zu: last outcome %" PRIu64 " cycles after the spill end, ready seen after %" PRIu64 "\n",
+              epoch, last_outcome - watch.end_cycle, watch.first_ready - watch.end_cycle);
+}
+
+void expect_overwrite(Bench& bench, const std::string& when, const sgt_model::stats::BankFlags& flags) {
+  expect_status(bench, when, SGT_STATUS_BANK_OVERWRITE, flags.overwritten() ? SGT_STATUS_BANK_OVERWRITE : 0);
+}
+
+// References placed on every side of the spill start that applies a commit and of the spill end: the commit
+// enables a second accept-all condition, and the epoch of each reference shows in the bank and live counts.
+void test_spill_edges(Bench& bench) {
+  Settings set;
+  set.preset = 0x7000000 + (draw(bench.rng, 1u << 16) << 8);
+  set.ref_source = 0;
+  set.latency = 192;
+  set.link_timeout = 16000;
+  set.enable[0] = true;
+  set.half_width[0] = 64;
+  set.cond[0].enable = true;
+  set.cond[0].prescale = 1;
+  set.cond[1].prescale = 1;
+  bench.reset();
+  bench.configure(set);
+  bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+  bench.make_script(0);
+  bench.predict_late = true;
+  sgt_model::stats::BankFlags flags;
+  bench.stimulus = "reference source 0 alone, references at fine steps 0, 1 and 255 of the two cycles on each side "
+                   "of a spill start that applies a COMMIT enabling condition 1, and of the spill end";
+  bench.run_start(set.preset);
+  flags.run_start_latch();
+  bench.start_sources();
+  bench.run(300);
+
+  Settings next = set;
+  next.cond[1].enable = true;
+  bench.write(SGT_COND_CFG(1), SGT_COND_CFG_ENABLE);
+  bench.write(SGT_COMMAND, SGT_COMMAND_COMMIT);
+  bench.stage_decision(next);
+  auto place = [&](uint64_t edge) {
+    for (int k = -2; k <= 2; ++k)
+      for (uint64_t fine : {0, 1, 255})
+        bench.script[0]->add((((edge + static_cast<uint64_t>(k)) << 8) + fine) & kTimeMask, static_cast<uint16_t>(fine));
+  };
+
+  const uint64_t planned_start = (bench.now + 600) & kCoarseMask;
+  place(planned_start);
+  bench.run(planned_start - kSpillSeen - bench.now);
+  const uint64_t boundary = spill_start(bench);
+  if (boundary != (planned_start << 8)) bench.fail("bench", "spill start at " + hex(planned_start << 8), hex(boundary));
+  bench.apply_decision(boundary);
+  bench.run(2000);
+  expect_status(bench, "after the spill start", SGT_STATUS_COMMIT_PENDING, 0);
+
+  const uint64_t planned_end = (bench.now + 600) & kCoarseMask;
+  place(planned_end);
+  bench.run(planned_end - kSpillSeen - bench.now);
+  bench.spill_pulse(false, kSpillPulse);
+  flags.spill_end_latch();
+  ReadyWatch watch;
+  watch.end_cycle = bench.cycle + kSpillSeen;
+  bench.run(kSpillSeen + 1);
+  while (watch.first_ready == 0 && bench.cycle < watch.end_cycle + 4000) {
+    const uint64_t before = bench.cycle;
+    if (status_of(bench) & SGT_STATUS_BANK_READY)
+      watch.first_ready = bench.cycle;
+    else
+      watch.last_not_ready = before;
+  }
+  expect_status(bench, "spill stop", SGT_STATUS_SPILL, 0);
+  flags.ready();
+  expect_overwrite(bench, "bank ready after the spill end, the bank of the run start unread", flags);
+  const std::map<uint32_t, uint32_t> bank = read_counters(bench, kBankOffset);
+  flags.read_while_ready();
+  expect_overwrite(bench, "after the bank was read", flags);
+  bench.run(1000);
+
+  bench.drain();
+  bench.check_run(0, true, true);
+  bench.check_records();
+  check_ready(bench, watch, 0);
+  compare_image(bench, epoch_image(bench, 0), bank, "bank of the spill");
+  check_live_epoch(bench);
+  bench.pass();
+}
+
+// A source falls silent before the first spill end and holds the references of the spill's last stretch, so
+// the bank waits for their outcomes; the bank is read while the next spill counts, the second bank is left
+// unread and replaced by the third.
+void test_spill_bank(Bench& bench) {
+  TrafficOptions options;
+  const Settings set = traffic_start(bench, options);
+  bench.predict_late = true;
+  sgt_model::stats::BankFlags flags;
+  flags.run_start_latch();
+  const int silent = (set.ref_source + 1 + static_cast<int>(draw(bench.rng, kSources - 1))) % kSources;
+  const unsigned silence = 1100;
+  bench.stimulus += ", three spills with quiet ends, source " + std::to_string(silent) + " silent " +
+                    std::to_string(silence) + " cycles from 600 cycles before the first spill end";
+
+  bench.run(3000);
+  spill_start(bench);
+  bench.run(20000);
+  bench.phy[silent]->silence(silence);
+  bench.run(600 - kBoundaryQuiet - 192);
+  const ReadyWatch first = spill_stop_quiet(bench, 192);
+  flags.spill_end_latch();
+  flags.ready();
+  expect_overwrite(bench, "first bank ready, the bank of the run start unread", flags);
+
+  spill_start(bench);
+  bench.run(500);
+  const std::map<uint32_t, uint32_t> first_bank = read_counters(bench, kBankOffset);
+  flags.read_while_ready();
+  expect_overwrite(bench, "first bank read while the second spill counts", flags);
+  bench.run(15000);
+  const ReadyWatch second = spill_stop_quiet(bench, 192);
+  flags.spill_end_latch();
+  flags.ready();
+  expect_overwrite(bench, "second bank ready, the first read", flags);
+
+  spill_start(bench);
+  bench.run(10000);
+  const ReadyWatch third = spill_stop_quiet(bench, 192);
+  flags.spill_end_latch();
+  flags.ready();
+  expect_overwrite(bench, "third bank ready, the second unread", flags);
+  const std::map<uint32_t, uint32_t> third_bank = read_counters(bench, kBankOffset);
+  flags.read_while_ready();
+  expect_overwrite(bench, "third bank read", flags);
+  spill_start(bench);
+  bench.run(5000);
+
+  bench.drain();
+  bench.check_run(0, true, true);
+  bench.check_records();
+  compare_image(bench, epoch_image(bench, 0), first_bank, "first bank");
+  compare_image(bench, epoch_image(bench, 2), third_bank, "third bank");
+  check_ready(bench, first, 0);
+  check_ready(bench, second, 1);
+  check_ready(bench, third, 2);
+  check_live_epoch(bench);
+
+  // The silent source must hold references of the first spill past its end
+  const auto& epochs = bench.runs_.back().epochs;
+  uint64_t held = 0;
+  for (const Bench::OutcomeEntry& entry : bench.outcome_log_)
+    held += epochs.of_time(entry.ref_time) == 0 && entry.outcome_cycle > epochs.end_cycle(0);
+  bench.figure("references of the first spill decided after its end", static_cast<double>(held), "> 0");
+  if (held == 0) bench.fail(bench.stimulus, "references of the first spill decided after its end", "none");
+  bench.pass();
+}
 
 // EFFICIENCY WITH LATE SOURCES
 
@@ -640,6 +839,8 @@ const TestRegistrar kSpillTests({
     {"linkfail_192", test_linkfail_192},
     {"linkfail_9600", test_linkfail_9600},
     {"spill_commit", test_spill_commit},
+    {"spill_edges", test_spill_edges},
+    {"spill_bank", test_spill_bank},
     {"spill_commit_held", test_spill_commit_held},
     {"efficiency_late", test_efficiency_late},
     {"efficiency_late_768", test_efficiency_late_768},
