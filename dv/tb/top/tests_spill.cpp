@@ -47,131 +47,75 @@ void check_rejoin_quiet(Bench& bench) {
   }
 }
 
-// Sixteen sources at 10 MHz with random link faults, one source dying and returning, and the reference
-// source dying and returning.
-void linkfail_run(Bench& bench, uint32_t latency) {
-  TrafficOptions options;
-  options.latency = latency;
-  options.cycles = 100000;
-  options.tweak = [](Settings& set) {
-    set.link_timeout = kLinkFailLinkTimeout;
-    set.late_timeout.fill(kLinkFailLateTimeout);
-  };
-  const Settings set = traffic_start(bench, options);
-  bench.predict_late = true;
-  bench.follow_rejoins = true;
-  const int ref = set.ref_source;
-  const int dying = (ref + 1 + static_cast<int>(draw(bench.rng, kSources - 1))) % kSources;
-  const uint64_t start = bench.cycle;
-  const uint64_t dying_at = 25000 + draw(bench.rng, 5000);
-  const uint64_t ref_dying_at = 60000 + draw(bench.rng, 5000);
-  std::vector<Busy> busy = {{dying, dying_at - 500, dying_at + kDeathCycles + 2000},
-                            {ref, dying_at + kLinkFailLinkTimeout - 2 * kQuietBefore, dying_at + kDeathCycles + 2 * kQuietAfter},
-                            {ref, ref_dying_at - 500, ref_dying_at + kDeathCycles + 2 * kQuietAfter}};
-  std::ostringstream text;
-  text << bench.stimulus << ", LATE_TIMEOUT " << kLinkFailLateTimeout << ", LINK_TIMEOUT " << kLinkFailLinkTimeout
-       << ", source " << dying << " silent " << kDeathCycles << " cycles from cycle " << dying_at
-       << ", reference source silent " << kDeathCycles << " cycles from cycle " << ref_dying_at;
+// SPILL BOUNDARY
 
-  std::array<std::array<uint64_t, 5>, kSources> injected{};
-  auto is_busy = [&](int s, uint64_t at) {
-    for (const Busy& span : busy)
-      if (span.source == s && at >= span.from && at < span.to) return true;
-    return false;
-  };
-  auto run_to = [&](uint64_t at) {
-    while (bench.cycle - start < at) {
-      const uint64_t next = std::min<uint64_t>(at, bench.cycle - start + 300 + draw(bench.rng, 300));
-      bench.run(next - (bench.cycle - start));
-      if (bench.cycle - start >= at) break;
-      const int s = static_cast<int>(draw(bench.rng, kSources));
-      if (is_busy(s, bench.cycle - start)) continue;
-      const Fault fault = static_cast<Fault>(draw(bench.rng, 5));
-      switch (fault) {
-        case Fault::kCrc: bench.phy[s]->inject(sgt_model::front::PhyFault::Crc); break;
-        case Fault::kCrcPayload: bench.phy[s]->inject(sgt_model::front::PhyFault::CrcPayload); break;
-        case Fault::kSequence: bench.phy[s]->inject(sgt_model::front::PhyFault::SeqSkip); break;
-        case Fault::kDrop: bench.drop_frame(s); break;
-        case Fault::kSilence:
-          bench.phy[s]->silence(50 + static_cast<unsigned>(draw(bench.rng, kShortSilenceMax - 50)));
-          break;
-      }
-      injected[s][static_cast<int>(fault)]++;
-    }
-  };
+constexpr unsigned kSpillPulse = 3;          // cycles a spill input is held high
+constexpr uint64_t kBoundaryQuiet = 300;     // cycles without references on either side of a spill start
+constexpr uint64_t kSwitchAllowance = 2000;  // cycles from a spill start to the end of a pending commit
 
-  // Source dying mid-run and returning while the reference source is quiet; the reference source is quiet
-  // around its link-down declaration as well, which opens a gap
-  run_to(dying_at);
-  bench.phy[dying]->silence(kDeathCycles);
-  run_to(dying_at + kLinkFailLinkTimeout - kQuietBefore);
-  bench.phy[ref]->config().rate = 0;
-  run_to(dying_at + kLinkFailLinkTimeout + kQuietBefore / 2);
-  bench.phy[ref]->config().rate = kRate10MHz;
-  run_to(dying_at + kDeathCycles - kQuietBefore);
-  bench.phy[ref]->config().rate = 0;
-  run_to(dying_at + kDeathCycles + kQuietAfter);
-  bench.phy[ref]->config().rate = kRate10MHz;
+uint32_t status_of(Bench& bench) { return bench.read(SGT_STATUS); }
 
-  // Reference source dying and returning with heartbeats only at first
-  run_to(ref_dying_at);
-  bench.phy[ref]->silence(kDeathCycles);
-  run_to(ref_dying_at + kDeathCycles - kQuietBefore);
-  bench.phy[ref]->config().rate = 0;
-  run_to(ref_dying_at + kDeathCycles + kQuietAfter);
-  bench.phy[ref]->config().rate = kRate10MHz;
-  run_to(options.cycles);
-
-  uint64_t faults = 0;
-  text << ", random faults (crc/crc payload/sequence/drop/silence):";
-  for (int s = 0; s < kSources; ++s) {
-    text << " " << s << ":";
-    for (int k = 0; k < 5; ++k) {
-      text << (k ? "/" : "") << injected[s][k];
-      faults += injected[s][k];
-    }
-  }
-  bench.stimulus = text.str();
-  traffic_check(bench, true);
-  check_rejoin_quiet(bench);
-
-  // The stimulus must reach what the test is for
-  const Run& run = bench.runs_.back();
-  uint64_t late_refs = 0;
-  uint64_t incomplete_refs = 0;
-  uint64_t late_strobes = 0;
-  for (const DecisionResult& result : run.decision.decide(nullptr)) {
-    late_refs += result.late != 0;
-    incomplete_refs += result.incomplete != 0;
-  }
-  for (const auto& expected : bench.expected_) late_strobes += expected.fields.late != 0;
-  const size_t dying_episodes = run.decision.late_episodes(dying).size();
-  const size_t ref_episodes = run.decision.late_episodes(ref).size();
-  bench.figure("references seeing a late source (model)", static_cast<double>(late_refs), "> 0");
-  bench.figure("strobes whose record carries a late mask", static_cast<double>(late_strobes), "> 0");
-  bench.figure("references with an incomplete window (model)", static_cast<double>(incomplete_refs), "> 0");
-  bench.figure("dead late (model, matched by the design)", static_cast<double>(bench.dead_[sched::kLate]),
-               latency < 1000 ? "as the model" : "0");
-  bench.figure("candidates whose cause of death the stimulus leaves open", static_cast<double>(bench.open_causes_.size()),
-               "few");
-  bench.figure("random link faults injected", static_cast<double>(faults), "> 0");
-  if (late_refs == 0 || late_strobes == 0 || incomplete_refs == 0 || dying_episodes != 1 || ref_episodes != 1 ||
-      bench.rejoins_seen.size() != 2)
-    bench.fail(bench.stimulus,
-               "references seeing a late source with strobes, incomplete windows, one late declaration and rejoin of "
-               "source " + std::to_string(dying) + " and of the reference source",
-               std::to_string(late_refs) + " late, " + std::to_string(late_strobes) + " late strobes, " +
-                   std::to_string(incomplete_refs) + " incomplete, " + std::to_string(dying_episodes) + " and " +
-                   std::to_string(ref_episodes) + " declarations, " + std::to_string(bench.rejoins_seen.size()) +
-                   " rejoins");
-  if (latency >= 1000 && bench.dead_[sched::kLate] != 0)
-    bench.fail(bench.stimulus, "no late outcome at L = " + std::to_string(latency),
-               std::to_string(bench.dead_[sched::kLate]) + " in the model");
-  bench.pass();
+void expect_status(Bench& bench, const std::string& when, uint32_t mask, uint32_t want) {
+  const uint32_t status = status_of(bench);
+  if ((status & mask) != want)
+    bench.fail(bench.stimulus + ", " + when, "STATUS & " + hex(mask) + " = " + hex(want), "STATUS " + hex(status));
 }
 
-void test_linkfail_192(Bench& bench) { linkfail_run(bench, 192); }
-void test_linkfail_9600(Bench& bench) { linkfail_run(bench, 9600); }
+// Spill start on the input; returns the time from which a commit pending at it applies.
+uint64_t spill_start(Bench& bench) {
+  bench.spill_pulse(true, kSpillPulse);
+  const uint64_t boundary = ((bench.now + kSpillSeen) << 8) & kTimeMask;
+  bench.run(kSpillPulse + 8);
+  expect_status(bench, "spill start", SGT_STATUS_SPILL, SGT_STATUS_SPILL);
+  return boundary;
+}
+
+void spill_stop(Bench& bench) {
+  bench.spill_pulse(false, kSpillPulse);
+  bench.run(kSpillPulse + 8);
+  expect_status(bench, "spill stop", SGT_STATUS_SPILL, 0);
+}
+
+struct ReadyWatch {
+  uint64_t end_cycle = 0;       // spill end inside the block
+  uint64_t last_not_ready = 0;  // start cycle of the last poll that read the flag clear
+  uint64_t first_ready = 0;     // end cycle of the first poll that read it set
+};
+
+constexpr uint64_t kReadyPoll = 16;  // cycles between STATUS polls for the bank ready flag
+
+// Spill stop with no primitive on any link for L + kBoundaryQuiet cycles before it and kBoundaryQuiet after it,
+// so that no reference, link event, strobe or record lies near the epoch end. STATUS is polled from the stop
+// until the bank is ready.
+ReadyWatch poll_ready(Bench& bench, uint64_t resume, uint64_t limit);
+
+ReadyWatch spill_stop_quiet(Bench& bench, uint32_t latency, uint64_t limit = 6000) {
+  bench.set_rate(0, 0);
+  bench.run(latency + kBoundaryQuiet);
+  spill_stop(bench);
+  return poll_ready(bench, bench.cycle + kBoundaryQuiet, limit);
+}
+
+// Polls STATUS from the spill end until the bank is ready; the links resume their primitives at resume.
+ReadyWatch poll_ready(Bench& bench, uint64_t resume, uint64_t limit) {
+  ReadyWatch watch;
+  watch.end_cycle = bench.runs_.back().epochs.end_cycle(bench.runs_.back().epochs.count() - 2);
+  const uint64_t give_up = bench.cycle + limit;
+  while (watch.first_ready == 0 && bench.cycle < give_up) {
+    const uint64_t before = bench.cycle;
+    if (status_of(bench) & SGT_STATUS_BANK_READY)
+      watch.first_ready = bench.cycle;
+    else
+      watch.last_not_ready = before;
+    if (bench.cycle >= resume) bench.set_rate(kRate10MHz, 0);
+    if (watch.first_ready == 0) bench.run(kReadyPoll);
+  }
+  if (bench.cycle < resume) bench.run(resume - bench.cycle);
+  bench.set_rate(kRate10MHz, 0);
+  if (watch.first_ready == 0)
+    bench.fail(bench.stimulus, "bank ready within " + std::to_string(limit) + " cycles of the spill end", "not ready");
+  return watch;
+}
 
 // STATISTICS EPOCHS
 
@@ -322,70 +266,6 @@ void spill_verify(Bench& bench) {
   for (size_t r = 0; r < bench.runs_.size(); ++r) bench.check_run(r, r + 1 == bench.runs_.size(), true);
   bench.check_records();
   check_live_epoch(bench);
-}
-
-// SPILL BOUNDARY
-
-constexpr unsigned kSpillPulse = 3;          // cycles a spill input is held high
-constexpr uint64_t kBoundaryQuiet = 300;     // cycles without references on either side of a spill start
-constexpr uint64_t kSwitchAllowance = 2000;  // cycles from a spill start to the end of a pending commit
-
-uint32_t status_of(Bench& bench) { return bench.read(SGT_STATUS); }
-
-void expect_status(Bench& bench, const std::string& when, uint32_t mask, uint32_t want) {
-  const uint32_t status = status_of(bench);
-  if ((status & mask) != want)
-    bench.fail(bench.stimulus + ", " + when, "STATUS & " + hex(mask) + " = " + hex(want), "STATUS " + hex(status));
-}
-
-// Spill start on the input; returns the time from which a commit pending at it applies.
-uint64_t spill_start(Bench& bench) {
-  bench.spill_pulse(true, kSpillPulse);
-  const uint64_t boundary = ((bench.now + kSpillSeen) << 8) & kTimeMask;
-  bench.run(kSpillPulse + 8);
-  expect_status(bench, "spill start", SGT_STATUS_SPILL, SGT_STATUS_SPILL);
-  return boundary;
-}
-
-void spill_stop(Bench& bench) {
-  bench.spill_pulse(false, kSpillPulse);
-  bench.run(kSpillPulse + 8);
-  expect_status(bench, "spill stop", SGT_STATUS_SPILL, 0);
-}
-
-struct ReadyWatch {
-  uint64_t end_cycle = 0;       // spill end inside the block
-  uint64_t last_not_ready = 0;  // start cycle of the last poll that read the flag clear
-  uint64_t first_ready = 0;     // end cycle of the first poll that read it set
-};
-
-constexpr uint64_t kReadyPoll = 16;  // cycles between STATUS polls for the bank ready flag
-
-// Spill stop with no primitive on any link for L + kBoundaryQuiet cycles before it and kBoundaryQuiet after it,
-// so that no reference, link event, strobe or record lies near the epoch end. STATUS is polled from the stop
-// until the bank is ready.
-ReadyWatch spill_stop_quiet(Bench& bench, uint32_t latency, uint64_t limit = 6000) {
-  bench.set_rate(0, 0);
-  bench.run(latency + kBoundaryQuiet);
-  spill_stop(bench);
-  const uint64_t resume = bench.cycle + kBoundaryQuiet;
-  ReadyWatch watch;
-  watch.end_cycle = bench.runs_.back().epochs.end_cycle(bench.runs_.back().epochs.count() - 2);
-  const uint64_t give_up = bench.cycle + limit;
-  while (watch.first_ready == 0 && bench.cycle < give_up) {
-    const uint64_t before = bench.cycle;
-    if (status_of(bench) & SGT_STATUS_BANK_READY)
-      watch.first_ready = bench.cycle;
-    else
-      watch.last_not_ready = before;
-    if (bench.cycle >= resume) bench.set_rate(kRate10MHz, 0);
-    if (watch.first_ready == 0) bench.run(kReadyPoll);
-  }
-  if (bench.cycle < resume) bench.run(resume - bench.cycle);
-  bench.set_rate(kRate10MHz, 0);
-  if (watch.first_ready == 0)
-    bench.fail(bench.stimulus, "bank ready within " + std::to_string(limit) + " cycles of the spill end", "not ready");
-  return watch;
 }
 
 // Decision settings written one register at a time at random cycles of a spill, then committed: thresholds,
@@ -545,6 +425,158 @@ void check_ready(Bench& bench, const ReadyWatch& watch, size_t epoch) {
 void expect_overwrite(Bench& bench, const std::string& when, const sgt_model::stats::BankFlags& flags) {
   expect_status(bench, when, SGT_STATUS_BANK_OVERWRITE, flags.overwritten() ? SGT_STATUS_BANK_OVERWRITE : 0);
 }
+
+// LINK FAILURES
+
+// Sixteen sources at 10 MHz with random link faults, one source dying and returning, and the reference
+// source dying and returning. A spill end between the two deaths closes the first statistics epoch, whose
+// bank is read while the second spill counts.
+void linkfail_run(Bench& bench, uint32_t latency) {
+  TrafficOptions options;
+  options.latency = latency;
+  options.cycles = 100000;
+  options.tweak = [](Settings& set) {
+    set.link_timeout = kLinkFailLinkTimeout;
+    set.late_timeout.fill(kLinkFailLateTimeout);
+  };
+  const Settings set = traffic_start(bench, options);
+  bench.predict_late = true;
+  bench.follow_rejoins = true;
+  spill_start(bench);
+  const int ref = set.ref_source;
+  const int dying = (ref + 1 + static_cast<int>(draw(bench.rng, kSources - 1))) % kSources;
+  const uint64_t start = bench.cycle;
+  const uint64_t dying_at = 25000 + draw(bench.rng, 5000);
+  const uint64_t ref_dying_at = 60000 + draw(bench.rng, 5000);
+  const uint64_t spill_end_at = 45000;
+  std::vector<Busy> busy = {{dying, dying_at - 500, dying_at + kDeathCycles + 2000},
+                            {ref, dying_at + kLinkFailLinkTimeout - 2 * kQuietBefore, dying_at + kDeathCycles + 2 * kQuietAfter},
+                            {ref, ref_dying_at - 500, ref_dying_at + kDeathCycles + 2 * kQuietAfter}};
+  for (int s = 0; s < kSources; ++s) busy.push_back({s, spill_end_at - 2 * kBoundaryQuiet, spill_end_at + 2 * kBoundaryQuiet});
+  std::ostringstream text;
+  text << bench.stimulus << ", LATE_TIMEOUT " << kLinkFailLateTimeout << ", LINK_TIMEOUT " << kLinkFailLinkTimeout
+       << ", source " << dying << " silent " << kDeathCycles << " cycles from cycle " << dying_at
+       << ", reference source silent " << kDeathCycles << " cycles from cycle " << ref_dying_at;
+
+  std::array<std::array<uint64_t, 5>, kSources> injected{};
+  auto is_busy = [&](int s, uint64_t at) {
+    for (const Busy& span : busy)
+      if (span.source == s && at >= span.from && at < span.to) return true;
+    return false;
+  };
+  auto run_to = [&](uint64_t at) {
+    while (bench.cycle - start < at) {
+      const uint64_t next = std::min<uint64_t>(at, bench.cycle - start + 300 + draw(bench.rng, 300));
+      bench.run(next - (bench.cycle - start));
+      if (bench.cycle - start >= at) break;
+      const int s = static_cast<int>(draw(bench.rng, kSources));
+      if (is_busy(s, bench.cycle - start)) continue;
+      const Fault fault = static_cast<Fault>(draw(bench.rng, 5));
+      switch (fault) {
+        case Fault::kCrc: bench.phy[s]->inject(sgt_model::front::PhyFault::Crc); break;
+        case Fault::kCrcPayload: bench.phy[s]->inject(sgt_model::front::PhyFault::CrcPayload); break;
+        case Fault::kSequence: bench.phy[s]->inject(sgt_model::front::PhyFault::SeqSkip); break;
+        case Fault::kDrop: bench.drop_frame(s); break;
+        case Fault::kSilence:
+          bench.phy[s]->silence(50 + static_cast<unsigned>(draw(bench.rng, kShortSilenceMax - 50)));
+          break;
+      }
+      injected[s][static_cast<int>(fault)]++;
+    }
+  };
+
+  // Source dying mid-run and returning while the reference source is quiet; the reference source is quiet
+  // around its link-down declaration as well, which opens a gap
+  run_to(dying_at);
+  bench.phy[dying]->silence(kDeathCycles);
+  run_to(dying_at + kLinkFailLinkTimeout - kQuietBefore);
+  bench.phy[ref]->config().rate = 0;
+  run_to(dying_at + kLinkFailLinkTimeout + kQuietBefore / 2);
+  bench.phy[ref]->config().rate = kRate10MHz;
+  run_to(dying_at + kDeathCycles - kQuietBefore);
+  bench.phy[ref]->config().rate = 0;
+  run_to(dying_at + kDeathCycles + kQuietAfter);
+  bench.phy[ref]->config().rate = kRate10MHz;
+
+  // Reference source dying and returning with heartbeats only at first
+  // Spill end with no reference whose slot or time lies near it and no primitive on any link around it
+  run_to(spill_end_at - latency - kBoundaryQuiet);
+  bench.phy[ref]->config().rate = 0;
+  if (latency > 2 * kBoundaryQuiet) {
+    run_to(spill_end_at - latency + kBoundaryQuiet);
+    bench.phy[ref]->config().rate = kRate10MHz;
+  }
+  run_to(spill_end_at - kBoundaryQuiet);
+  bench.set_rate(0, 0);
+  run_to(spill_end_at - kSpillSeen);
+  spill_stop(bench);
+  const ReadyWatch watch = poll_ready(bench, start + spill_end_at + kBoundaryQuiet, latency + 6000);
+  spill_start(bench);
+  const std::map<uint32_t, uint32_t> bank = read_counters(bench, kBankOffset);
+
+  run_to(ref_dying_at);
+  bench.phy[ref]->silence(kDeathCycles);
+  run_to(ref_dying_at + kDeathCycles - kQuietBefore);
+  bench.phy[ref]->config().rate = 0;
+  run_to(ref_dying_at + kDeathCycles + kQuietAfter);
+  bench.phy[ref]->config().rate = kRate10MHz;
+  run_to(options.cycles);
+
+  uint64_t faults = 0;
+  text << ", random faults (crc/crc payload/sequence/drop/silence):";
+  for (int s = 0; s < kSources; ++s) {
+    text << " " << s << ":";
+    for (int k = 0; k < 5; ++k) {
+      text << (k ? "/" : "") << injected[s][k];
+      faults += injected[s][k];
+    }
+  }
+  bench.stimulus = text.str();
+  bench.drain();
+  bench.check_run(0, true, true);
+  bench.check_records();
+  check_ready(bench, watch, 0);
+  compare_image(bench, epoch_image(bench, 0), bank, "bank of the first spill");
+  check_live_epoch(bench);
+  check_rejoin_quiet(bench);
+
+  // The stimulus must reach what the test is for
+  const Run& run = bench.runs_.back();
+  uint64_t late_refs = 0;
+  uint64_t incomplete_refs = 0;
+  uint64_t late_strobes = 0;
+  for (const DecisionResult& result : run.decision.decide(nullptr)) {
+    late_refs += result.late != 0;
+    incomplete_refs += result.incomplete != 0;
+  }
+  for (const auto& expected : bench.expected_) late_strobes += expected.fields.late != 0;
+  const size_t dying_episodes = run.decision.late_episodes(dying).size();
+  const size_t ref_episodes = run.decision.late_episodes(ref).size();
+  bench.figure("references seeing a late source (model)", static_cast<double>(late_refs), "> 0");
+  bench.figure("strobes whose record carries a late mask", static_cast<double>(late_strobes), "> 0");
+  bench.figure("references with an incomplete window (model)", static_cast<double>(incomplete_refs), "> 0");
+  bench.figure("dead late (model, matched by the design)", static_cast<double>(bench.dead_[sched::kLate]),
+               latency < 1000 ? "as the model" : "0");
+  bench.figure("candidates whose cause of death the stimulus leaves open", static_cast<double>(bench.open_causes_.size()),
+               "few");
+  bench.figure("random link faults injected", static_cast<double>(faults), "> 0");
+  if (late_refs == 0 || late_strobes == 0 || incomplete_refs == 0 || dying_episodes != 1 || ref_episodes != 1 ||
+      bench.rejoins_seen.size() != 2)
+    bench.fail(bench.stimulus,
+               "references seeing a late source with strobes, incomplete windows, one late declaration and rejoin of "
+               "source " + std::to_string(dying) + " and of the reference source",
+               std::to_string(late_refs) + " late, " + std::to_string(late_strobes) + " late strobes, " +
+                   std::to_string(incomplete_refs) + " incomplete, " + std::to_string(dying_episodes) + " and " +
+                   std::to_string(ref_episodes) + " declarations, " + std::to_string(bench.rejoins_seen.size()) +
+                   " rejoins");
+  if (latency >= 1000 && bench.dead_[sched::kLate] != 0)
+    bench.fail(bench.stimulus, "no late outcome at L = " + std::to_string(latency),
+               std::to_string(bench.dead_[sched::kLate]) + " in the model");
+  bench.pass();
+}
+
+void test_linkfail_192(Bench& bench) { linkfail_run(bench, 192); }
+void test_linkfail_9600(Bench& bench) { linkfail_run(bench, 9600); }
 
 // References placed on every side of the spill start that applies a commit and of the spill end: the commit
 // enables a second accept-all condition, and the epoch of each reference shows in the bank and live counts.
