@@ -23,6 +23,7 @@ void Bench::step() {
     next.throttle_from.push_back({0, settings.throttle});
     next.spacing_from.push_back({0, settings.spacing});
     runs_.push_back(std::move(next));
+    spill_active_ = false;
   }
   bool run_start_model = !runs_.empty() && runs_.back().start_cycle == cycle + 1;
   bool masked_now = pulse || masked || run_start_model;
@@ -31,7 +32,6 @@ void Bench::step() {
     now_known = true;
     runs_.back().decision.run_start(now, cycle);
     runs_.back().epochs.run_start(cycle);
-    spill_active_ = false;
   }
 
   // Link words
