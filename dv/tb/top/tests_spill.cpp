@@ -723,6 +723,47 @@ void test_spill_bank(Bench& bench) {
   bench.pass();
 }
 
+// Reset in traffic with a spill active and a commit pending; the next run counts a spill under backpressure.
+void test_spill_reset(Bench& bench) {
+  TrafficOptions options;
+  traffic_start(bench, options);
+  bench.ready_probability = 0.8;
+  spill_start(bench);
+  bench.run(3000);
+  bench.write(SGT_LATENCY, 500);
+  bench.write(SGT_COMMAND, SGT_COMMAND_COMMIT);
+  bench.run(5000);
+  expect_status(bench, "before the reset", SGT_STATUS_SPILL | SGT_STATUS_COMMIT_PENDING,
+                SGT_STATUS_SPILL | SGT_STATUS_COMMIT_PENDING);
+  bench.stimulus += ", reset in a spill with a COMMIT pending and TREADY random 0.8";
+  bench.reset();
+  expect_status(bench, "after the reset", 0xFFFFFFFFu, 0);
+  for (uint32_t offset : {0u, kBankOffset})
+    for (const auto& [addr, value] : read_counters(bench, offset))
+      if (value != 0)
+        bench.fail(bench.stimulus, sgt_model::stats::counter_name(addr) + (offset ? " in the bank" : "") + " 0 after reset",
+                   std::to_string(value));
+  if (bench.read(SGT_LATENCY) != 192) bench.fail(bench.stimulus, "LATENCY at its reset value 192 after reset", "other");
+
+  traffic_start(bench, options);
+  bench.stimulus += ", after a reset in a spill with a COMMIT pending, TREADY random 0.7";
+  bench.ready_probability = 0.7;
+  bench.predict_late = true;
+  spill_start(bench);
+  bench.run(15000);
+  const ReadyWatch watch = spill_stop_quiet(bench, 192);
+  spill_start(bench);
+  const std::map<uint32_t, uint32_t> bank = read_counters(bench, kBankOffset);
+  bench.run(8000);
+  bench.drain();
+  bench.check_run(0, true, true);
+  bench.check_records();
+  check_ready(bench, watch, 0);
+  compare_image(bench, epoch_image(bench, 0), bank, "bank of the spill after the reset");
+  check_live_epoch(bench);
+  bench.pass();
+}
+
 // EFFICIENCY WITH LATE SOURCES
 
 // Pairs of the reference source and each measured source in turn, every measured source at its own time
@@ -873,6 +914,7 @@ const TestRegistrar kSpillTests({
     {"spill_commit", test_spill_commit},
     {"spill_edges", test_spill_edges},
     {"spill_bank", test_spill_bank},
+    {"spill_reset", test_spill_reset},
     {"spill_commit_held", test_spill_commit_held},
     {"efficiency_late", test_efficiency_late},
     {"efficiency_late_768", test_efficiency_late_768},
