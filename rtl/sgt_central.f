@@ -25,10 +25,10 @@ rtl/sgt_record_buffer.sv
 rtl/sgt_record_log.sv
 rtl/sgt_record_output.sv
 rtl/sgt_record.sv
+rtl/sgt_stats_counter.sv
 rtl/sgt_special_spill.sv
 rtl/sgt_special_streams.sv
 rtl/sgt_special.sv
-rtl/sgt_stats_counter.sv
 rtl/sgt_stats.sv
 rtl/sgt_ctrl_rt.sv
 rtl/sgt_ctrl.sv

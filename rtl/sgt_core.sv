@@ -9,12 +9,13 @@ module sgt_core
     input  logic                                clk_i,
     input  logic                                rst_ni,
     input  logic                                run_start_i,
-    input  logic                                spill_start_i,
-    input  logic                                spill_stop_i,
     // links
     input  logic        [NUM_SOURCES-1:0]       link_valid_i,
     input  logic        [NUM_SOURCES-1:0]       link_ctrl_i,
     input  logic        [LINK_W-1:0]            link_data_i [NUM_SOURCES],
+    // accelerator inputs, asynchronous
+    input  logic                                spill_start_i,
+    input  logic                                spill_stop_i,
     // APB4
     input  logic                                psel_i,
     input  logic                                penable_i,
@@ -32,7 +33,12 @@ module sgt_core
     output logic                                m_axis_tlast_o,
     // distribution
     output logic                                strobe_o,
-    output logic        [NUM_LANES-1:0]         lane_o
+    output logic        [NUM_LANES-1:0]         lane_o,
+    output logic                                calib_pulse_o,
+    // outbound link
+    output logic                                tx_valid_o,
+    output logic                                tx_ctrl_o,
+    output logic        [LINK_W-1:0]            tx_data_o
 );
 
   // RESET AND RUN CONTROL
@@ -51,6 +57,7 @@ module sgt_core
   logic        [SOURCE_W-1:0]       cfg_ref_source;
   logic        [CYCLES_W-1:0]       cfg_arrival_window;
   logic        [CYCLES_W-1:0]       cfg_link_timeout;
+  logic        [LINK_ID_W-1:0]      cfg_tx_source_id;
   logic signed [OFFSET_W-1:0]       cfg_offset [NUM_SOURCES];
   logic                             cfg_trigger_enable;
   logic        [NUM_SOURCES-1:0]    cfg_enable;
@@ -358,6 +365,15 @@ module sgt_core
     cond_sched_cand_epoch.epoch = stats_cond_epoch;
   end
 
+  // DECISION OUTCOMES
+  logic                             sched_ctrl_outcome_valid;
+  outcome_e                         sched_ctrl_outcome;
+  logic        [NUM_CONDITIONS-1:0] sched_ctrl_accepted;
+  logic                             sched_ctrl_strobe;
+  logic                             sched_ctrl_epoch;
+  logic                             record_ctrl_record;
+
+  if (!LOCAL_BUILD) begin : g_central
   // SCHEDULER
   logic                             record_sched_capture_ready;
   logic        [RECORD_ADDR_W:0]    record_sched_free_beats;
@@ -380,11 +396,6 @@ module sgt_core
   logic                             sched_dist_fire;
   trigger_type_e                    sched_dist_type;
   logic        [EVENT_W-1:0]        sched_dist_event;
-  logic                             sched_ctrl_outcome_valid;
-  outcome_e                         sched_ctrl_outcome;
-  logic        [NUM_CONDITIONS-1:0] sched_ctrl_accepted;
-  logic                             sched_ctrl_epoch;
-  logic                             sched_ctrl_strobe;
 
   // The throttle is not part of this build, so no release check of its own ever drops a trigger.
   sgt_sched u_sched (
@@ -440,8 +451,6 @@ module sgt_core
   );
 
   // RECORD BUILDER
-  logic record_ctrl_record;
-
   sgt_record #(
       .NUM_SOURCES(NUM_SOURCES)
   ) u_record (
@@ -482,6 +491,69 @@ module sgt_core
       .record_ctrl_record_o              (record_ctrl_record)
   );
 
+  assign tx_valid_o = 1'b0;
+  assign tx_ctrl_o  = 1'b0;
+  assign tx_data_o  = '0;
+  end
+
+  // LOCAL OUTBOUND LINK
+  if (LOCAL_BUILD) begin : g_local
+    logic      track_tx_valid;
+    sgt_time_t track_tx_oldest;
+
+    sgt_link_tx_track u_link_tx_track (
+        .clk_i              (clk_i),
+        .rst_ni             (rst_n),
+        .run_start_i        (run_start),
+        .merge_track_start_i(merge_coinc_valid),
+        .merge_track_time_i (merge_coinc_ref_time),
+        .cond_track_done_i  (cond_sched_valid || cond_merge_resolve),
+        .track_tx_valid_o   (track_tx_valid),
+        .track_tx_oldest_o  (track_tx_oldest)
+    );
+
+    sgt_link_tx u_link_tx (
+        .clk_i              (clk_i),
+        .rst_ni             (rst_n),
+        .run_start_i        (run_start),
+        .cfg_preset_i       (cfg_preset),
+        .cfg_tx_source_id_i (cfg_tx_source_id),
+        .cond_tx_valid_i    (cond_sched_valid),
+        .cond_tx_time_i     (cond_sched_cand.ref_time),
+        .cond_tx_accepted_i (cond_sched_cand.accepted),
+        .merge_tx_frontier_i(merge_horizon_frontier),
+        .track_tx_valid_i   (track_tx_valid),
+        .track_tx_oldest_i  (track_tx_oldest),
+        .tx_stats_valid_o   (sched_ctrl_outcome_valid),
+        .tx_stats_outcome_o (sched_ctrl_outcome),
+        .tx_stats_accepted_o(sched_ctrl_accepted),
+        .tx_valid_o         (tx_valid_o),
+        .tx_ctrl_o          (tx_ctrl_o),
+        .tx_data_o          (tx_data_o)
+    );
+
+    // A candidate leaves the decision pipeline when it meets the queue, and no record reads its
+    // primitives, so its pin is released at once.
+    assign sched_merge_resolve      = cond_sched_valid;
+    assign sched_merge_resolve_tag  = cond_sched_cand.tag;
+    assign record_merge_resolve     = 1'b0;
+    assign record_merge_resolve_tag = '0;
+    assign record_fifo_req          = '0;
+    for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_record_port
+      assign record_fifo_seq[s] = '0;
+    end
+
+    assign sched_ctrl_strobe  = 1'b0;
+    assign sched_ctrl_epoch   = stats_cond_epoch;
+    assign record_ctrl_record = 1'b0;
+
+    assign m_axis_tvalid_o = 1'b0;
+    assign m_axis_tdata_o  = '0;
+    assign m_axis_tlast_o  = 1'b0;
+    assign strobe_o        = 1'b0;
+    assign lane_o          = '0;
+  end
+
   // CONTROL AND STATISTICS
   logic        [15:0]               ctrl_stats_addr;
   logic        [31:0]               stats_ctrl_data;
@@ -516,48 +588,16 @@ module sgt_core
   logic                             ctrl_stats_spill_stop;
   logic                             stats_ctrl_bank_ready;
   logic                             stats_ctrl_bank_overwritten;
-
-  // Spill edges come straight from the inputs until the special trigger generator provides them.
   logic                             special_ctrl_spill_start;
   logic                             special_ctrl_spill_stop;
   logic                             special_ctrl_spill_active;
-  logic        [1:0]                spill_input;
-  logic        [1:0]                spill_input_q;
-  logic                             spill_active_q;
-
-  sgt_sync #(
-      .WIDTH(2)
-  ) u_spill_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_n),
-      .data_i({spill_stop_i, spill_start_i}),
-      .data_o(spill_input)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      spill_input_q <= '0;
-      spill_active_q <= 1'b0;
-    end else begin
-      spill_input_q <= spill_input;
-      if (special_ctrl_spill_start) begin
-        spill_active_q <= 1'b1;
-      end else if (special_ctrl_spill_stop) begin
-        spill_active_q <= 1'b0;
-      end
-    end
-  end
-
-  assign special_ctrl_spill_start = spill_input[0] && !spill_input_q[0];
-  assign special_ctrl_spill_stop = spill_input[1] && !spill_input_q[1];
-  assign special_ctrl_spill_active = spill_active_q;
+  logic        [NUM_TYPE_CODES-1:0] special_stats_merged;
+  logic        [NUM_TYPE_CODES-1:0] special_stats_suppressed;
 
   // Producers of these events are not in this build, so they are tied off here.
   logic                             sched_stats_special;
   trigger_type_e                    sched_stats_special_type;
   logic                             sched_stats_special_drop;
-  logic        [NUM_TYPE_CODES-1:0] special_stats_merged;
-  logic        [NUM_TYPE_CODES-1:0] special_stats_suppressed;
   logic                             sched_stats_flush;
   logic        [FLUSH_COUNT_W-1:0]  sched_stats_flush_count [NUM_CONDITIONS];
   logic        [FLUSH_COUNT_W-1:0]  sched_stats_flush_total;
@@ -565,8 +605,6 @@ module sgt_core
   assign sched_stats_special = 1'b0;
   assign sched_stats_special_type = TYPE_PHYSICS;
   assign sched_stats_special_drop = 1'b0;
-  assign special_stats_merged = '0;
-  assign special_stats_suppressed = '0;
   assign sched_stats_flush = 1'b0;
   assign sched_stats_flush_total = '0;
   for (genvar c = 0; c < NUM_CONDITIONS; c++) begin : g_flush_tie
@@ -595,6 +633,7 @@ module sgt_core
       .cfg_ref_source_o        (cfg_ref_source),
       .cfg_arrival_window_o    (cfg_arrival_window),
       .cfg_link_timeout_o      (cfg_link_timeout),
+      .cfg_tx_source_id_o      (cfg_tx_source_id),
       .cfg_offset_o            (cfg_offset),
       .cfg_trigger_enable_o    (cfg_trigger_enable),
       .cfg_enable_o            (cfg_enable),
@@ -702,5 +741,72 @@ module sgt_core
       .stats_ctrl_bank_ready_o  (stats_ctrl_bank_ready),
       .stats_ctrl_bank_overwritten_o(stats_ctrl_bank_overwritten)
   );
+
+  // SPECIAL TRIGGERS
+  // The scheduler does not place specials or claim calibrations in this build yet, and the throttle
+  // is not built, so those inputs are tied off and the requests stay pending.
+  logic          special_sched_req;
+  trigger_type_e special_sched_type;
+  logic          special_sched_calib_req;
+
+  if (!LOCAL_BUILD) begin : g_special
+    sgt_special u_special (
+        .clk_i                      (clk_i),
+        .rst_ni                     (rst_n),
+        .run_start_i                (run_start),
+        .now_i                      (now),
+        .spill_start_i              (spill_start_i),
+        .spill_stop_i               (spill_stop_i),
+        .cfg_periodic_period_i      (cfg_periodic_period),
+        .cfg_periodic_start_i       (cfg_periodic_start),
+        .cfg_periodic_stop_i        (cfg_periodic_stop),
+        .cfg_random_threshold_i     (cfg_random_threshold),
+        .cfg_calib_offset_i         (cfg_calib_offset),
+        .cfg_calib_period_i         (cfg_calib_period),
+        .cfg_spill_mode_i           (cfg_spill_mode),
+        .cfg_spill_period_i         (cfg_spill_period),
+        .cfg_spill_length_i         (cfg_spill_length),
+        .cfg_scaler_period_i        (cfg_scaler_period),
+        .ctrl_calibrate_i           (ctrl_calibrate),
+        .ctrl_scaler_i              (ctrl_scaler),
+        .throttle_special_choke_i   (1'b0),
+        .throttle_special_error_i   (1'b0),
+        .special_sched_req_o        (special_sched_req),
+        .special_sched_type_o       (special_sched_type),
+        .sched_special_place_i      (1'b0),
+        .special_sched_calib_req_o  (special_sched_calib_req),
+        .sched_special_calib_claim_i(1'b0),
+        .sched_special_calib_slot_i ('0),
+        .sched_special_calib_busy_i (1'b0),
+        .calib_pulse_o              (calib_pulse_o),
+        .special_ctrl_spill_start_o (special_ctrl_spill_start),
+        .special_ctrl_spill_stop_o  (special_ctrl_spill_stop),
+        .special_ctrl_spill_active_o(special_ctrl_spill_active),
+        .special_stats_merged_o     (special_stats_merged),
+        .special_stats_suppressed_o (special_stats_suppressed)
+    );
+  end else begin : g_spill
+    // The Local build keeps the spill state for its settings switch and statistics only.
+    sgt_special_spill u_spill (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_n),
+        .run_start_i       (run_start),
+        .spill_start_i     (spill_start_i),
+        .spill_stop_i      (spill_stop_i),
+        .cfg_spill_mode_i  (cfg_spill_mode),
+        .cfg_spill_period_i(cfg_spill_period),
+        .cfg_spill_length_i(cfg_spill_length),
+        .spill_start_o     (special_ctrl_spill_start),
+        .spill_stop_o      (special_ctrl_spill_stop),
+        .spill_active_o    (special_ctrl_spill_active)
+    );
+
+    assign special_sched_req        = 1'b0;
+    assign special_sched_type       = TYPE_PHYSICS;
+    assign special_sched_calib_req  = 1'b0;
+    assign special_stats_merged     = '0;
+    assign special_stats_suppressed = '0;
+    assign calib_pulse_o            = 1'b0;
+  end
 
 endmodule
