@@ -4,7 +4,6 @@
 #include <algorithm>
 #include <cstdio>
 
-#include "sgt_regs.h"
 
 namespace sgt_model {
 namespace stats {
@@ -90,13 +89,14 @@ void BankFlags::read_while_ready() {
 }
 
 std::string counter_name(uint32_t address) {
+  static const char* const blocks[] = {"sent", "merged", "suppressed", "dropped"};
   char text[48];
   if (address >= 0x1000 && address < 0x1400)
     std::snprintf(text, sizeof text, "source %u counter %u", (address - 0x1000) / 0x40, (address & 0x3F) / 4);
   else if (address >= 0x1C00 && address < 0x2000)
     std::snprintf(text, sizeof text, "condition %u counter %u", (address - 0x1C00) / 0x40, (address & 0x3F) / 4);
   else if (address >= 0x1900 && address < 0x1A00)
-    std::snprintf(text, sizeof text, "special counter %u of block %u", (address & 0x3F) / 4, (address - 0x1900) / 0x40);
+    std::snprintf(text, sizeof text, "specials %s of type %u", blocks[(address - 0x1900) / 0x40], (address & 0x3F) / 4);
   else
     std::snprintf(text, sizeof text, "outcome counter 0x%x", address);
   return text;

@@ -815,7 +815,6 @@ void Bench::check_source_counters() {
 // A spill stop that ends an active spill closes a statistics epoch in the cycle it is seen inside the block.
 void Bench::spill_pulse(bool start, unsigned cycles) {
   (start ? spill_start_until_ : spill_stop_until_) = cycle + cycles;
-  (start ? spill_start_cycles : spill_stop_cycles).push_back(cycle);
   if (!start && spill_active_ && !runs_.empty())
     runs_.back().epochs.spill_end(cycle + kSpillSeen, (now + kSpillSeen) & kCoarseMask);
   spill_active_ = start;

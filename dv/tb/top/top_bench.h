@@ -452,8 +452,6 @@ class Bench {
     losses_.clear();
     lane_frames_.clear();
     released_beats_ = 0;
-    spill_start_cycles.clear();
-    spill_stop_cycles.clear();
     rejoins_seen.clear();
     drop_state_.fill(0);
     seen_after_late_.fill(false);
@@ -592,8 +590,6 @@ class Bench {
   // LINK FAULTS AND SPILL INPUTS
   bool predict_late = false;    // candidates covered near their slot may die late
   bool follow_rejoins = false;  // late sources rejoin in the model by the spec's rule
-  std::vector<uint64_t> spill_start_cycles;
-  std::vector<uint64_t> spill_stop_cycles;
   struct RejoinSeen {
     int source;
     uint64_t first_commit;  // watermark of the first commit after the declaration
