@@ -16,6 +16,7 @@ dv/checkers/sgt_stats_checker.sv
 dv/checkers/sgt_stats_counter_checker.sv
 dv/tb/top/top_bench.cpp
 dv/tb/top/tests_base.cpp
+dv/tb/top/tests_spill.cpp
 dv/tb/top/tests_ctrl.cpp
 dv/tb/top/tb_main.cpp
 dv/model/link_phy.cpp
@@ -27,3 +28,4 @@ dv/tb/top/tests_throttle.cpp
 dv/tb/top/tests_special.cpp
 dv/model/throttle_model.cpp
 dv/model/special_model.cpp
+dv/model/stats_model.cpp

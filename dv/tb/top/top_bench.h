@@ -24,6 +24,7 @@
 #include "sched_model.h"
 #include "sgt_regs.h"
 #include "special_model.h"
+#include "stats_model.h"
 #include "throttle_model.h"
 #include "verilated.h"
 
@@ -65,6 +66,10 @@ constexpr uint64_t kDropSlack = 16;       // cycles from a dropped release to th
 constexpr uint64_t kSkipCycles = 4;       // cycles the output stage may take to skip one dropped record
 constexpr uint64_t kReleaseLead = 4;      // cycles the design may count a release before its strobe
 constexpr uint64_t kSendLag = 8;          // cycles the design may count a sent beat after its handshake
+constexpr uint64_t kDrainCycles = 2;      // cycles per reference the decision path may take to drain a backlog
+constexpr uint64_t kDeclareSlack = 4;     // cycles the design may see a late declaration before the model
+constexpr size_t kCaptureDepth = 8;        // capture queue entries
+constexpr uint64_t kSpillSeen = 3;         // cycles from a spill input edge to the spill change inside the block
 
 inline std::string hex(uint64_t value) {
   char text[32];
@@ -209,6 +214,7 @@ struct Loss {
   uint64_t low;   // earliest cycle of the loss
   uint64_t high;  // latest cycle of the loss
   int cause;
+  uint16_t alternatives = 0;  // other causes the stimulus leaves open
 };
 
 struct Run {
@@ -219,6 +225,11 @@ struct Run {
   DecisionModel decision;
   std::array<std::vector<record::Prim>, kSources> committed;
   std::vector<uint64_t> horizon_cycle;  // per reference, the cycle every window was covered
+  std::array<std::vector<uint64_t>, kSources> gap_cycle;  // per source, the cycle each model gap opened
+  // Decision sets committed during the run, each with the first reference time it decides (all ones until
+  // its spill start is known) and a model fed like the first
+  std::vector<std::pair<uint64_t, DecisionModel>> decision_from;
+  sgt_model::stats::Epochs epochs;
   std::vector<std::pair<uint64_t, uint32_t>> latency_from;  // reference time from which L applies
   std::vector<std::pair<uint64_t, bool>> inhibit_from;      // reference time from which CONTROL inhibits
   std::vector<std::pair<uint64_t, ThrottleSettings>> throttle_from;  // cycle from which the settings apply
@@ -441,6 +452,12 @@ class Bench {
     losses_.clear();
     lane_frames_.clear();
     released_beats_ = 0;
+    rejoins_seen.clear();
+    drop_state_.fill(0);
+    seen_after_late_.fill(false);
+    rejoin_check_.fill(false);
+    spill_start_until_ = 0;
+    spill_stop_until_ = 0;
     choke_in = 0;
     error_in = 0;
     eb_release_in = false;
@@ -570,6 +587,26 @@ class Bench {
     (void)resume_rate;
   }
 
+  // LINK FAULTS AND SPILL INPUTS
+  bool predict_late = false;    // candidates covered near their slot may die late
+  bool follow_rejoins = false;  // late sources rejoin in the model by the spec's rule
+  struct RejoinSeen {
+    int source;
+    uint64_t first_commit;  // watermark of the first commit after the declaration
+    uint64_t boundary;      // first reference time the model sees it rejoined
+  };
+  std::vector<RejoinSeen> rejoins_seen;
+  void drop_frame(int s) { drop_state_[s] = 1; }
+  void spill_pulse(bool start, unsigned cycles = 3);
+  std::vector<uint64_t> admission_high(const Run& run) const;
+  // Decision settings staged by a COMMIT during the run, and the reference time from which they apply
+  void stage_decision(const Settings& next);
+  void apply_decision(uint64_t ref_time_from);
+  std::vector<DecisionResult> decide_run(const Run& run, sgt_model::DecisionCounts* counts);
+  void late_incomplete(const Run& run, std::vector<DecisionResult>& results, const std::vector<uint64_t>& admit_high);
+  uint16_t open_admission(const Run& run, const std::vector<DecisionResult>& results, size_t index, uint64_t slot_cycle, uint64_t admit_high, bool strobe_seen,
+                          bool spacing_kills) const;
+
   // CHECKS
   void check_run(size_t index, bool final, bool expect_no_drops);
   void check_counters(bool expect_flush_zero = true);
@@ -600,6 +637,26 @@ class Bench {
   std::array<std::array<uint64_t, sched::kNumCauses + 3>, kConditions> cond_counts_{};
   uint64_t references_ = 0;
   uint64_t accepted_ = 0;
+  uint64_t skipped_ = 0;
+  // Candidates whose cause of death the stimulus leaves open among several; each is tallied under the first
+  struct OpenCause {
+    uint16_t causes;
+    int tallied;
+    uint16_t conditions;
+  };
+  std::vector<OpenCause> open_causes_;
+  // Outcome of every reference of the last checked run, for the statistics epochs
+  struct OutcomeEntry {
+    uint64_t ref_time;
+    int kind;  // 0 no match, 1 prescaled, 2 accepted, 3 dead
+    int cause;
+    uint16_t matched;
+    uint16_t accepted;
+    uint16_t open_causes;     // nonzero when the cause is left open among these
+    uint64_t outcome_cycle;   // earliest cycle of the outcome: the slot of an admitted candidate, else its coverage
+  };
+  std::vector<OutcomeEntry> outcome_log_;
+  bool spill_active_ = false;
 
   // per strobe: expected record, window contents and reference source
   struct Expected {
@@ -672,6 +729,15 @@ class Bench {
   int lane_frame_cycle_ = -1;
   uint32_t lane_bits_ = 0;
   std::vector<uint32_t> lane_frames_;
+
+  std::array<int, kSources> drop_state_{};  // 1 waiting for a header, 2 in the frame, 3 after the heartbeat
+  std::array<uint64_t, kSources> first_after_late_{};
+  std::array<bool, kSources> seen_after_late_{};
+  std::array<bool, kSources> rejoin_check_{};
+  uint64_t spill_start_until_ = 0;  // cycle in which a spill pulse of the harness ends
+  uint64_t spill_stop_until_ = 0;
+  bool swallow(int s, const PhyWord& word);
+  void rejoin_on_commit(int s);
 
   void sample_outputs(bool in_reset);
   void update_models(const std::array<PhyWord, kSources>& words, bool run_start_model);
