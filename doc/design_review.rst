@@ -2,7 +2,8 @@ Design review
 =============
 
 The plan was reviewed before design work by readers who had no part in it. They worked concrete cases
-through it and reported only faults they could show. A second reading of the plan added cases 12 to 15, and the protocol model added case 16.
+through it and reported only faults they could show. A second reading of the plan added cases 12 to 15, the protocol model added case 16, and the
+review of the throttle and the Local build added cases 17 to 19.
 Each row gives the failing case, its severity, the change made, and the test or run that covers it. A
 row without a test says so.
 
@@ -72,14 +73,16 @@ row without a test says so.
        of that spill is counted.
      - medium
      - Ready only when the merge frontier has passed spill end and no candidate of that spill remains.
-     - not built yet (statistics banks)
+     - top bench: ``spill_bank`` (a source silent across the spill end, the bank read while the next
+       spill counts); the statistics checker asserts that no outcome of a ready bank's epoch follows
    * - 9
      - The Local build's heartbeat passes an accepted candidate still in the decision pipeline, and the
        Central build aborts the next frame as an order error.
      - high
      - The outbound watermark is the minimum of the merge frontier, the oldest reference in the decision
        pipeline and the head of the outbound FIFO.
-     - not built yet (Local build)
+     - chain bench: ``chain_watermark``, ``chain_load``; link_tx bench: ``watermark_inflight``;
+       ``make formal``: ``link_tx_queue`` (bounded, 12 cycles)
    * - 10
      - The tail of a 64-primitive burst is discarded one entry per cycle after the next reference starts,
        which then dies late at L = 192.
@@ -120,7 +123,7 @@ row without a test says so.
        candidates die with cause emulator although the derandomizer is empty.
      - medium
      - After a drop with nothing pending the projection takes the exact state.
-     - not built yet (emulators); the rule is in the specification
+     - emu bench: ``drop_alone``, ``depth1``, ``random``; top bench: ``emu_depth1``
    * - 16
      - The Murphi model of the watermark protocol: the reference source goes late, the frontier becomes
        the horizon and the other sources discard below it. The reference source then commits old
@@ -128,3 +131,26 @@ row without a test says so.
      - high
      - The frontier never moves back, and a reference committed below it is skipped and counted.
      - decision bench: ``ref_late_catchup``, ``ref_late_rejoin``; ``make model``
+   * - 17
+     - The Local build's outbound watermark (the minimum of the frontier, the oldest reference in flight
+       and the queue head) falls below a primitive it has already sent, and the Central build aborts the
+       frame as an order error.
+     - high
+     - A heartbeat carries the larger of the outbound watermark and the last primitive sent.
+     - chain bench: ``chain_load``, ``chain_watermark``; ``make formal``: ``link_tx_queue`` (bounded,
+       12 cycles)
+   * - 18
+     - A run start counts only the reservations in the pending queue as flush. A candidate at admission
+       or a death still waiting to be reported then has no outcome, and raw no longer equals the sum
+       of outcomes for its conditions.
+     - medium
+     - Flush counts every candidate past the condition stage that has no outcome yet, per condition,
+       into the bank of the run that ended.
+     - top bench: ``reconcile_192``, ``reconcile_9600`` (listed known issues); the scheduler checker
+       compares the flush counts with its own outstanding set
+   * - 19
+     - A new EMU_READOUT reaches the exact emulator state one cycle before the projection, so a strobe
+       in that cycle is checked against a finish time built with the other R.
+     - medium
+     - Every emulator path takes a new depth or readout two cycles after the switch.
+     - emu bench: ``settings_change``, ``reset_traffic``
