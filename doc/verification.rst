@@ -4,10 +4,12 @@ Verification
 We check the block against one transaction-level C++ model written from ``doc/interface.rst`` by
 engineers who did not read the RTL. The model lives in ``dv/model/``: the link source model
 (``link_phy``), the receiver and FIFO (``frontend_model``), the references and their outcomes
-(``decision_model``), and the timeline, lanes and records (``sched_model``, ``record_model``).
+(``decision_model``), the timeline, lanes and records (``sched_model``, ``record_model``), the
+throttle and emulators (``throttle_model``), the special triggers (``special_model``), the banked
+statistics (``stats_model``) and the Local build's outbound link (``link_tx_model``).
 Expected values come from the model or from zlib for the CRC, never from the design.
 
-Three Verilator benches drive the RTL from C++. Every bench compiles with ``--assert``, so the bound
+Eight Verilator benches drive the RTL from C++. Every bench compiles with ``--assert``, so the bound
 checkers in ``dv/checkers/`` run in every test, and starts from random initial state
 (``+verilator+rand+reset+2``). Each test ends with ``PASS`` or with the first mismatch as stimulus,
 expected and observed, and has a cycle watchdog.
@@ -32,9 +34,29 @@ Benches
        outcome and the per-condition counts are compared with the model.
    * - ``top``
      - ``sgt_central``
-     - Sixteen links, an APB master through ``sw/sgt_regs.h``, a DAQ sink with backpressure, strobe,
-       lane and record monitors. Strobe cycles, lane frames, records field by field and counters are
+     - Sixteen links, an APB master through ``sw/sgt_regs.h``, a DAQ sink with backpressure, choke,
+       error, event-builder release and spill drivers, strobe, lane, record and calibration pulse
+       monitors. Strobe cycles, lane frames, records field by field and live and banked counters are
        compared with the model, and the targets are measured.
+   * - ``emu``
+     - one ``sgt_throttle_emu``
+     - Admissions, releases, drops and specials at random depth and readout, compared with the
+       emulator model cycle by cycle.
+   * - ``special``
+     - ``sgt_special``
+     - Spill inputs, commands, settings and a stand-in scheduler that grants and claims in chosen
+       cycles, compared with a small reference of the generator's rules.
+   * - ``link_tx``
+     - ``sgt_link_tx``
+     - Candidates, frontier and in-flight minimum driven directly. An independent decoder checks
+       framing, CRC, sequence, heartbeat spacing and the watermark rule.
+   * - ``local_regs``
+     - ``sgt_local``
+     - The Local build's register map and spill registers against the specification's tables.
+   * - ``chain``
+     - ``sgt_local`` feeding one source of ``sgt_central``
+     - Both builds under load. Every coincidence the Local build accepts is followed to the Central
+       build and compared with the outbound-link model.
 
 Tests
 -----
