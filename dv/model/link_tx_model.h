@@ -58,6 +58,7 @@ class TxMonitor {
  public:
   explicit TxMonitor(const TxConfig& config) : config_(config) {}
   void set_config(const TxConfig& config) { config_ = config; }
+  const TxConfig& config() const { return config_; }
 
   // A reset or run start of the Local build: the frame in progress ends, the next frame carries sequence
   // number 0, and the given cycle is the first idle cycle.

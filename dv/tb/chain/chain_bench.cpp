@@ -409,6 +409,18 @@ void Chain::arm_monitor(uint64_t first_cycle) {
   monitor_armed = true;
 }
 
+// A header sent while the write completes may carry either value, so the write is made just after a
+// trailer: with the run stopped the queue is empty and the next header is 32 idle cycles away.
+void Chain::set_tx_source_id(uint8_t id) {
+  while (!top->local_tx_valid_o) step();
+  while (top->local_tx_valid_o) step();
+  local.write(SGT_TX_SOURCE_ID, id);
+  local.settings.tx_source_id = id;
+  tx::TxConfig config = monitor.config();
+  config.source_id = id;
+  monitor.set_config(config);
+}
+
 void Chain::step() {
   if (cycle >= watchdog)
     fail(stimulus, "test end within " + std::to_string(watchdog) + " cycles", "watchdog expired");

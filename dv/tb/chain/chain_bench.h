@@ -242,6 +242,7 @@ class Chain {
   void run(uint64_t cycles);
   // Heartbeat spacing is checked from the cycle after a restart of the Local's outbound link.
   void arm_monitor(uint64_t first_cycle);
+  void set_tx_source_id(uint8_t id);
 
   // Checks
   struct LocalResult {

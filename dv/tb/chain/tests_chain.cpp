@@ -65,10 +65,13 @@ void check_local_map(Chain& chain) {
   if (!seen.empty())
     chain.fail("Local APB accesses to registers of the Central build only", "PSLVERR on each (unmapped in the Local build)",
                "no PSLVERR on " + seen);
-  chain.local.write(SGT_TX_SOURCE_ID, 0x5A);
+  // Every header carries the TX_SOURCE_ID in force, and heartbeat frames go on while the run is stopped.
+  const uint8_t in_force = chain.local.settings.tx_source_id;
+  chain.set_tx_source_id(0x5A);
   const uint32_t id = chain.local.read(SGT_TX_SOURCE_ID);
   if (id != 0x5A) chain.fail("Local APB write of TX_SOURCE_ID = 0x5a", "read back 0x5a", hex(id));
-  chain.local.write(SGT_TX_SOURCE_ID, 0);
+  chain.run(200);
+  chain.set_tx_source_id(in_force);
   chain.local.write(SGT_SPILL_LENGTH, 1234);
   const uint32_t length = chain.local.read(SGT_SPILL_LENGTH);
   chain.local.write(SGT_COMMAND, SGT_COMMAND_COMMIT);
