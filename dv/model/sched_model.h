@@ -61,14 +61,15 @@ class Timeline {
     have_claim_ = false;
   }
 
-  // A special placed at slot counts as the last slot when it is later than the last reservation.
+  // A placed special, or a calibration that sent its strobe, is the last slot when it is later than the last
+  // reservation.
   void place(uint64_t slot) {
     if (!have_last_ || coarse_diff(slot, last_slot_) > 0) last_slot_ = slot;
     have_last_ = true;
   }
-  // A calibration claim is a reservation; candidates too near it die with cause spacing.
+  // A claimed calibration does not move the last slot; candidates within SPACING of it on either side die with
+  // cause spacing until it is released or dropped.
   void claim(uint64_t slot) {
-    place(slot);
     have_claim_ = true;
     claim_slot_ = slot;
   }

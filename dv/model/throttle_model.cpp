@@ -23,7 +23,7 @@ void Emulator::follow(int64_t now) {
 
 void Emulator::strobe(int64_t t) {
   exact_ = std::max(exact_, t) + settings_.readout;
-  events_.push_back({t, exact_});
+  events_.push_back({t, exact_, settings_.readout});
   occupancy(t);
 }
 
@@ -48,14 +48,14 @@ uint32_t Emulator::occupancy(int64_t now) {
 // AUTOCHOKE
 
 void Autochoke::tick(bool physics_strobe) {
-  if (physics_strobe) ++bucket_;
-  if (period_ != 0 && ++count_ >= period_) {
+  if (period_ == 0) {
+    clear();
+    return;
+  }
+  if (physics_strobe) bucket_ = std::min<uint64_t>(bucket_ + 1, kBucketMax);
+  if (++count_ >= period_) {
     count_ = 0;
     if (bucket_ > 0) --bucket_;
-  }
-  if (period_ == 0) {
-    choking_ = false;
-    return;
   }
   if (bucket_ > high_) choking_ = true;
   if (bucket_ < low_) choking_ = false;

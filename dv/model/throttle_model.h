@@ -1,6 +1,7 @@
 // Throttle model: derandomizer emulators, autochoke bucket, lock, detector inputs and release checks.
 #pragma once
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <deque>
@@ -14,6 +15,7 @@ constexpr int kDetectors = 16;
 constexpr unsigned kSyncCycles = 2;  // an asynchronous input is seen two cycles after it settles
 constexpr uint32_t kDepthMax = 64;
 constexpr uint32_t kReadoutMax = 65535;
+constexpr uint64_t kBucketMax = 511;
 
 // Times are cycles on one unwrapped axis (the bench's cycle count), so no comparison wraps.
 
@@ -44,6 +46,8 @@ class Emulator {
   void strobe(int64_t t);
   // A reservation at slot
   void reserve(int64_t slot);
+  // A special strobe at slot (placed, or a calibration that passed its checks)
+  void special(int64_t slot) { projection_ = std::max(projection_, slot) + settings_.readout; }
   // A reserved trigger dropped at release; last_reserved is the last reserved slot when one is pending
   void drop(bool later_pending, int64_t last_reserved);
 
@@ -56,6 +60,12 @@ class Emulator {
   // Events admitted minus events read out at now
   uint32_t occupancy(int64_t now);
   uint32_t peak() const { return peak_; }
+  // The occupancy bound D holds only while the buffered events share one readout time
+  bool one_readout() const {
+    for (const Event& event : events_)
+      if (event.readout != events_.front().readout) return false;
+    return true;
+  }
 
  private:
   bool admits(int64_t finish, int64_t t) const { return !settings_.enabled() || finish - t <= settings_.allowance(); }
@@ -66,6 +76,7 @@ class Emulator {
   struct Event {
     int64_t admitted;
     int64_t finish;
+    uint32_t readout;
   };
   std::deque<Event> events_;
   uint32_t peak_ = 0;

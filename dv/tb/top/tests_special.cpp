@@ -4,21 +4,25 @@
 namespace sgt_top {
 namespace {
 
-uint64_t sent(const Bench& bench, unsigned type) {
+// Specials of a type sent in the last run, and those since its last spill end (the live counter)
+uint64_t sent(const Bench& bench, unsigned type, bool live_only) {
   uint64_t count = 0;
   for (const StrobeSeen& strobe : bench.strobes_)
-    if (strobe.type == type && strobe.run + 1 == bench.runs_.size()) ++count;
+    if (strobe.type == type && strobe.run + 1 == bench.runs_.size() &&
+        (!live_only || !bench.live_epoch_ || strobe.cycle >= bench.live_from_cycle_))
+      ++count;
   return count;
 }
 
 // Specials sent by type against the design's counters and against a floor the stimulus guarantees
 void expect_sent(Bench& bench, unsigned type, uint64_t at_least) {
-  const uint64_t count = sent(bench, type);
+  const uint64_t live = sent(bench, type, true);
   const uint32_t counter = bench.read(0x1900u + 4u * type);
-  if (counter != count)
+  if (counter != live)
     bench.fail(bench.stimulus, std::string(special::type_name(type)) + " specials sent counter = " +
-                                   std::to_string(count) + " strobes seen",
+                                   std::to_string(live) + " strobes seen since the last spill end",
                std::to_string(counter));
+  const uint64_t count = sent(bench, type, false);
   if (count < at_least)
     bench.fail(bench.stimulus, "at least " + std::to_string(at_least) + " " + special::type_name(type) + " strobes",
                std::to_string(count));

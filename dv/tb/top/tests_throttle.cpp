@@ -38,12 +38,21 @@ void directed_check(Bench& bench) {
 
 namespace {
 
-// Random choke and error toggling on all sixteen detectors, held at least two cycles
-void random_detectors(Bench& bench, double toggle_rate) {
+// Random choke and error pulses on all sixteen detectors, each held 50 to 400 cycles
+void random_detectors(Bench& bench, double rate, std::array<uint64_t, 2 * throttle::kDetectors>& fall) {
   std::uniform_real_distribution<double> unit(0, 1);
   for (int d = 0; d < throttle::kDetectors; ++d) {
-    if (unit(bench.rng) < toggle_rate) bench.choke_in ^= static_cast<uint16_t>(1u << d);
-    if (unit(bench.rng) < toggle_rate / 4) bench.error_in ^= static_cast<uint16_t>(1u << d);
+    const uint16_t bit = static_cast<uint16_t>(1u << d);
+    for (int kind = 0; kind < 2; ++kind) {
+      uint16_t& level = kind == 0 ? bench.choke_in : bench.error_in;
+      uint64_t& until = fall[2 * d + kind];
+      if ((level & bit) && bench.cycle >= until) level &= static_cast<uint16_t>(~bit);
+      const double chance = kind == 0 ? rate : rate / 4;
+      if (!(level & bit) && bench.cycle >= until + 2 && unit(bench.rng) < chance) {
+        level |= bit;
+        until = bench.cycle + 50 + draw(bench.rng, 351);
+      }
+    }
   }
 }
 
@@ -71,12 +80,13 @@ void reconcile(Bench& bench, uint32_t latency) {
   Settings set = traffic_start(bench, options);
   bench.stalls = {{bench.cycle + 20000, bench.cycle + 26000}, {bench.cycle + 70000, bench.cycle + 80000}};
   uint64_t next_release = bench.cycle + 50;
+  std::array<uint64_t, 2 * throttle::kDetectors> fall{};
   bench.driver = [&](Bench& b) {
-    random_detectors(b, 1.0 / 3000);
+    random_detectors(b, 1.0 / 30000, fall);
     b.eb_release_in = b.cycle >= next_release && b.cycle < next_release + 2;
     if (b.cycle == next_release + 2) next_release = b.cycle + 20 + draw(b.rng, 200);
   };
-  bench.stimulus += ", random choke and error on 16 detectors (enables " + hex(set.throttle.choke_enable) + "/" +
+  bench.stimulus += ", random choke and error pulses of 50 to 400 cycles on 16 detectors (enables " + hex(set.throttle.choke_enable) + "/" +
                     hex(set.throttle.error_enable) + "), autochoke 60/12/4, lock with random release, emulators "
                     "4x90, 1x25, 16x40, TREADY 0.85 with long stalls, RECORD_MARKS 400/200, run start in traffic";
   bench.run(50000);
@@ -93,6 +103,7 @@ void reconcile(Bench& bench, uint32_t latency) {
   bench.error_in = 0;
   bench.drain();
   traffic_verify(bench, false);
+  bench.check_flush_bank(0);
   for (int e = 0; e < 3; ++e)
     bench.figure("emulator " + std::to_string(e) + " peak occupancy", bench.emulator_peak_[e],
                  "<= D " + std::to_string(set.throttle.emu[e].depth));
@@ -144,12 +155,13 @@ void test_emu_depth1(Bench& bench) {
   const uint32_t latency = 200;
   directed_start(bench, latency, t);
   bench.stimulus = "reference source alone, L 200, emulator 0 D 1 R 300, references 120 cycles apart, choke 0 "
-                   "over the second slot";
+                   "over the fourth slot";
   std::vector<uint64_t> slots;
   for (int k = 0; k < 6; ++k) slots.push_back(directed_reference(bench, 100 + 120 * k, latency));
-  const uint64_t second = slots[1];
-  bench.driver = [second](Bench& b) {
-    b.choke_in = (b.cycle + throttle::kSyncCycles >= second - 2 && b.cycle + throttle::kSyncCycles < second + 3) ? 1 : 0;
+  // The second and third references die at admission, so the choke covers the fourth, the next reservation
+  const uint64_t fourth = slots[3];
+  bench.driver = [fourth](Bench& b) {
+    b.choke_in = (b.cycle + throttle::kSyncCycles >= fourth - 2 && b.cycle + throttle::kSyncCycles < fourth + 3) ? 1 : 0;
   };
   bench.run(3000);
   directed_check(bench);

@@ -7,6 +7,12 @@ void Bench::step() {
   if (cycle >= watchdog)
     fail(stimulus, "test end within " + std::to_string(watchdog) + " cycles", "watchdog expired");
   const bool in_reset = rst_low_ || reset_tail_ > 0;
+  if (!in_reset && leaving_reset_) {
+    // the coarse counter restarts at 0 in the first cycle out of reset
+    leaving_reset_ = false;
+    now = 0;
+    now_known = true;
+  }
 
   // Run start timing: run_start_i in cycle c, now equals the preset in c + 2
   const bool pulse = start_pulse_;
@@ -49,6 +55,10 @@ void Bench::step() {
   choke_trace[cycle] = choke_in;
   error_trace[cycle] = error_in;
   release_trace[cycle] = eb_release_in;
+  spill_start_trace.resize(cycle + 1, 0);
+  spill_stop_trace.resize(cycle + 1, 0);
+  spill_start_trace[cycle] = spill_start_in;
+  spill_stop_trace[cycle] = spill_stop_in;
 
   // Inputs
   top->clk_i = 0;
@@ -148,14 +158,14 @@ void Bench::sample_outputs(bool in_reset) {
   // Strobe and lanes
   if (top->calib_pulse_o) calib_pulses.push_back(cycle);
   if (top->strobe_o) {
-    if (!now_known || runs_.empty()) fail(stimulus, "no strobe before a run start", "strobe");
+    if (!now_known) fail(stimulus, "no strobe in reset", "strobe");
     if (lane_frame_cycle_ >= 0) fail(stimulus, "strobes at least SPACING apart", "strobe inside a lane frame");
-    size_t run = runs_.size() - 1;
-    if (run > 0 && cycle < runs_[run].start_cycle) {
+    size_t run = runs_.empty() ? kBeforeRuns : runs_.size() - 1;
+    if (run != kBeforeRuns && run > 0 && cycle < runs_[run].start_cycle) {
       fail(stimulus, "no strobe in the two cycles of a run start (no slot pending there)", "strobe");
     }
     if (!strobes_.empty() && strobes_.back().run == run) {
-      const uint32_t spacing = runs_[run].spacing_at(cycle);
+      const uint32_t spacing = run == kBeforeRuns ? settings.spacing : runs_[run].spacing_at(cycle);
       if (cycle - strobes_.back().cycle < spacing)
         fail(stimulus, "strobes at least SPACING (" + std::to_string(spacing) + ") apart",
              "strobes at now " + hex(strobes_.back().now) + " and " + hex(now));
@@ -273,14 +283,51 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
   if (throttle_checks) build_replay(index, &replay);
   throttle::EmulatorBank projection;
   projection.clear(static_cast<int64_t>(run.start_cycle));
-  std::deque<uint64_t> drops;  // cycles of releases dropped, not yet applied to the projection
   std::vector<uint64_t> admitted_slots;
-  auto apply_drop = [&](throttle::EmulatorBank& bank, uint64_t at) {
+
+  // Specials of the run. A placed special is the last slot from its placement cycle P - 1, and a claimed
+  // calibration slot C (calib_pulse_o at C - CALIB_OFFSET) keeps candidates SPACING away on either side.
+  std::set<uint64_t> special_slots;
+  std::set<uint64_t> claimed_slots;
+  for (const StrobeSeen& strobe : strobes_)
+    if (strobe.run == index && special::is_special(strobe.type) && strobe.type != special::kCalibration)
+      special_slots.insert(strobe.cycle);
+  for (uint64_t pulse : calib_pulses)
+    if (pulse >= run.start_cycle && pulse < run.end_cycle)
+      claimed_slots.insert(pulse + run.throttle_at(pulse).special.calib_offset);
+
+  // Projection events in cycle order: a special strobe at P adds R in P - 1 ahead of that cycle's admission,
+  // a drop at release corrects it in S - 1 after that cycle's admission.
+  struct ProjectionEvent {
+    bool drop;
+    uint64_t slot;
+  };
+  std::multimap<uint64_t, ProjectionEvent> events;
+  if (throttle_checks) {
+    for (uint64_t p : special_slots) events.insert({p - 1, {false, p}});
+    for (uint64_t c : claimed_slots)
+      if (strobe_cycles_all_.count(c)) events.insert({c - 1, {false, c}});
+  }
+  auto apply_event = [&](throttle::EmulatorBank& bank, uint64_t at, const ProjectionEvent& event) {
     configure_bank(bank, run.throttle_at(at));
-    const bool later = !admitted_slots.empty() && admitted_slots.back() > at;
+    if (!event.drop) {
+      for (throttle::Emulator& e : bank.emulator) e.special(static_cast<int64_t>(event.slot));
+      return;
+    }
+    const bool later = !admitted_slots.empty() && admitted_slots.back() > event.slot;
     const int64_t last = admitted_slots.empty() ? 0 : static_cast<int64_t>(admitted_slots.back());
     for (int e = 0; e < throttle::kEmulators; ++e) bank.emulator[e].set_exact(replay.exact(e, at));
     bank.drop(later, last);
+  };
+  // Events certainly before an admission in cycle admit_low are applied for good.
+  auto settle_events = [&](uint64_t admit_low) {
+    while (!events.empty()) {
+      auto first = events.begin();
+      const bool before = first->second.drop ? first->first < admit_low : first->first <= admit_low;
+      if (!before) break;
+      apply_event(projection, first->first, first->second);
+      events.erase(first);
+    }
   };
 
   outcome_counts_.fill(0);
@@ -292,23 +339,86 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
   uint64_t& released_beats = released_beats_;
   std::set<uint64_t> strobe_cycles;
   for (const StrobeSeen& strobe : strobes) strobe_cycles.insert(strobe.cycle);
+  strobe_cycles_all_.clear();
+  for (const StrobeSeen& strobe : strobes_) strobe_cycles_all_.insert(strobe.cycle);
   uint64_t last_admitted_slot = 0;
   sched::RecordSpace space;
   uint64_t most_outstanding_in_run = 0;
   for (const StrobeSeen& strobe : strobes)
     most_outstanding_in_run = std::max(most_outstanding_in_run, outstanding_records(strobe.cycle));
 
+  RunTally tally;
+  live_epoch_ = false;
+  if (final) {
+    const std::vector<uint64_t> ends = spill_ends(index);
+    if (!ends.empty()) {
+      live_epoch_ = true;
+      live_from_cycle_ = ends.back();
+      live_from_time_ = ((run.preset + (ends.back() - run.start_cycle)) & kCoarseMask) << 8;
+    }
+  }
+
   for (size_t i = 0; i < results.size(); ++i) {
     const DecisionResult& result = results[i];
     const uint64_t t = result.ref_time;
+    // Outcomes of references before the last spill end went into the bank
+    const bool live = !live_epoch_ || tdiff(t, live_from_time_) >= 0;
+    const auto saved_outcomes = outcome_counts_;
+    const auto saved_dead = dead_;
+    const auto saved_conditions = cond_counts_;
+    const uint64_t saved_references = references_;
+    const uint64_t saved_accepted = accepted_;
     const uint32_t latency = run.latency_for(t);
     const uint64_t slot = sched::slot_of(t, latency);
     const uint64_t slot_cycle = run.cycle_of(slot);
     const bool decided = i < run.horizon_cycle.size();
-    if (!final) {
-      // Only references whose slot passed before the run ended are judged
-      if (slot_cycle >= run.end_cycle) break;
-    } else if (!decided) {
+    if (!final && slot_cycle >= run.end_cycle) {
+      // Only references whose slot passed before the run ended are judged. Candidates covered before the run
+      // start and reserved after its end are flushed; those certainly admitted bound the flush count from below.
+      if (!decided || run.horizon_cycle[i] >= run.end_cycle) break;
+      const bool candidate = result.outcome != DecisionOutcome::kNoMatch &&
+                             result.outcome != DecisionOutcome::kPrescaled && !run.inhibited(t);
+      if (!candidate) continue;
+      ++tally.flush_possible;
+      const uint32_t spacing = run.spacing_at(run.horizon_cycle[i]);
+      timeline.configure(spacing);
+      auto special_after = special_slots.lower_bound(slot_cycle > spacing ? slot_cycle - spacing + 1 : 0);
+      auto claim_near = claimed_slots.lower_bound(slot_cycle > spacing ? slot_cycle - spacing + 1 : 0);
+      if ((special_after != special_slots.end() && *special_after < slot_cycle) ||
+          (claim_near != claimed_slots.end() && *claim_near < slot_cycle + spacing))
+        continue;
+      const bool had_last = timeline.have_last();
+      const uint64_t previous_last = timeline.last_slot();
+      if (!timeline.admit(t, latency).admitted) continue;
+      const uint64_t admit_low = run.horizon_cycle[i];
+      const uint64_t admit_high = std::min(admit_low + kAdmissionSlack, slot_cycle - sched::kLateGuard - 1);
+      uint32_t beats = record::kHeaderBeats;
+      for (int s = 0; s < kSources; ++s)
+        if (set.enable[s] && !((result.late >> s) & 1u)) beats += result.range_count[s];
+      bool fits = space.check(beats, admit_low, admit_high) == sched::RecordSpace::kFits;
+      if (throttle_checks) {
+        settle_events(admit_low);
+        configure_bank(projection, run.throttle_at(admit_low));
+        throttle::EmulatorBank pessimistic = projection;
+        for (const auto& event : events) {
+          if (event.first > admit_high) break;
+          if (!event.second.drop) apply_event(pessimistic, event.first, event.second);
+        }
+        configure_bank(pessimistic, run.throttle_at(admit_low));
+        fits = fits && pessimistic.projection_admits(static_cast<int64_t>(slot_cycle));
+      }
+      if (!fits || admit_high + 2 >= run.end_cycle) {
+        timeline.restore(had_last, previous_last);
+        continue;
+      }
+      projection.reserve(static_cast<int64_t>(slot_cycle));
+      admitted_slots.push_back(slot_cycle);
+      space.admit(beats, slot_cycle);
+      space.set_return(slot_cycle, slot_cycle + kDropSlack, kSkipCycles);
+      ++tally.flush_certain;
+      continue;
+    }
+    if (final && !decided) {
       fail(stimulus, "every reference covered by the horizon after drain",
            "reference " + hex(t) + " never covered in the model");
     }
@@ -327,7 +437,25 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
     } else {
       const bool had_last = timeline.have_last();
       const uint64_t previous_last = timeline.last_slot();
-      sched::Admission admission = timeline.admit(t, latency);
+      const uint64_t spacing_cycle = decided ? run.horizon_cycle[i] : slot_cycle;
+      const uint32_t spacing = run.spacing_at(spacing_cycle);
+      timeline.configure(spacing);
+
+      // A candidate within SPACING after a placed special, or on either side of a claimed calibration slot,
+      // was admitted after the placement or claim (the special and the claim keep SPACING from earlier
+      // reservations), so it saw them.
+      bool near_special = false;
+      auto special_after = special_slots.lower_bound(slot_cycle > spacing ? slot_cycle - spacing + 1 : 0);
+      if (special_after != special_slots.end() && *special_after < slot_cycle) near_special = true;
+      auto claim_near = claimed_slots.lower_bound(slot_cycle > spacing ? slot_cycle - spacing + 1 : 0);
+      if (claim_near != claimed_slots.end() && *claim_near < slot_cycle + spacing) near_special = true;
+      sched::Admission admission;
+      if (near_special) {
+        admission.slot = slot;
+        admission.cause = sched::kSpacing;
+      } else {
+        admission = timeline.admit(t, latency);
+      }
 
       // Record space: the admission cycle lies between the window coverage and the slot less the late guard
       uint32_t beats = record::kHeaderBeats;
@@ -367,19 +495,33 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
 
         // Emulator projection: drops before the admission window are applied, those inside it may be
         if (throttle_checks) {
-          while (!drops.empty() && drops.front() < admit_low) {
-            apply_drop(projection, drops.front());
-            drops.pop_front();
-          }
+          settle_events(admit_low);
           configure_bank(projection, run.throttle_at(admit_low));
-          bool fits = projection.projection_admits(static_cast<int64_t>(slot_cycle));
+          // Events inside the admission window: drops may have lowered the projection, specials raised it
           throttle::EmulatorBank optimistic = projection;
-          for (uint64_t at : drops)
-            if (at <= admit_high) apply_drop(optimistic, at);
+          throttle::EmulatorBank pessimistic = projection;
+          for (const auto& event : events) {
+            if (event.first > admit_high) break;
+            apply_event(event.second.drop ? optimistic : pessimistic, event.first, event.second);
+          }
+          configure_bank(optimistic, run.throttle_at(admit_low));
+          configure_bank(pessimistic, run.throttle_at(admit_low));
+          bool fits = pessimistic.projection_admits(static_cast<int64_t>(slot_cycle));
           const bool fits_optimistic = optimistic.projection_admits(static_cast<int64_t>(slot_cycle));
           if (fits != fits_optimistic) {
             ++emulator_either_;
-            fits = seen || !release_possible(replay, run, slot_cycle);
+            // Without a strobe the trigger died at admission or was dropped at release. The causes carried by
+            // the next records tell the two apart where only one of them fits.
+            if (!seen) {
+              const throttle::ReleaseView view = release_view(replay, run, slot_cycle);
+              int release = throttle::release_cause(view);
+              if (release < 0 && choke_possible(slot_cycle, set)) release = sched::kBackpressure;
+              const bool dropped = release >= 0 && ((lost_causes_after(slot_cycle - 1) >> release) & 1u);
+              const bool died = ((lost_causes_after(admit_low) | lost_causes_after(admit_high)) >> sched::kEmulator) & 1u;
+              fits = dropped || !died;
+            } else {
+              fits = true;
+            }
           }
           if (!fits && !full) {
             if (seen)
@@ -442,14 +584,15 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
         } else if (throttle_cause >= 0) {
           cause = throttle_cause;
           losses_.push_back({slot_cycle, slot_cycle, cause});
-          drops.push_back(slot_cycle);
+          events.insert({slot_cycle - 1, {true, slot_cycle}});
         } else {
-          if (throttle_checks) drops.push_back(slot_cycle);
+          if (throttle_checks) events.insert({slot_cycle - 1, {true, slot_cycle}});
           // A drop below the beat marks is left to a full release log, whose depth the interface does not give
           if (!expect_no_drops && !marks.possible())
             fewest_outstanding_at_log_drop_ = std::min(fewest_outstanding_at_log_drop_, outstanding);
           if (expect_no_drops || (throttle_checks && !marks.possible()))
-            fail(stimulus + ", reference " + hex(t) + " (covered by every watermark " +
+            fail(stimulus + ", reference " + hex(t) + (throttle_checks ? " (" + replay_describe(replay, run, slot_cycle) + ")" : "") +
+                     " (covered by every watermark " +
                      std::to_string(static_cast<int64_t>(run.horizon_cycle[i] - run.cycle_of(t >> 8))) +
                      " cycles after its coarse time), L " + std::to_string(latency) + ", dead late counter " +
                      std::to_string(read_quiet(SGT_DEAD(sched::kLate))) + ", released records not yet sent " +
@@ -517,6 +660,13 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       else
         cond_counts_[c][3 + cause]++;
     }
+    if (!live) {
+      outcome_counts_ = saved_outcomes;
+      dead_ = saved_dead;
+      cond_counts_ = saved_conditions;
+      references_ = saved_references;
+      accepted_ = saved_accepted;
+    }
   }
   if (fewest_outstanding_at_log_drop_ != ~0ULL && most_outstanding_at_strobe_ >= fewest_outstanding_at_log_drop_ + kLogTolerance)
     fail(stimulus, "one release log depth: drops below the beat marks only with more released records unsent than at any strobe",
@@ -527,6 +677,11 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
          std::to_string(strobes.size() - strobe_index) + " strobes beyond the model's reservations, first at now " +
              hex(strobes[strobe_index].now));
   check_specials(index, replay);
+  tally.references = references_;
+  tally.accepted = accepted_;
+  tally.dead = dead_;
+  if (tallies_.size() <= index) tallies_.resize(index + 1);
+  tallies_[index] = tally;
   std::printf("run %zu: %" PRIu64 " references, %" PRIu64 " no match, %" PRIu64 " prescaled, %" PRIu64
               " strobes, dead spacing %" PRIu64 ", dead backpressure %" PRIu64 ", records so far %zu\n",
               index, references_, outcome_counts_[0], outcome_counts_[1], accepted_, dead_[sched::kSpacing],
@@ -639,20 +794,32 @@ void Bench::check_counters(bool expect_flush_zero) {
     if (got != static_cast<uint32_t>(want))
       fail(stimulus, what + " (" + hex(addr) + ") = " + std::to_string(want), std::to_string(got));
   };
-  expect("references", SGT_REFERENCES, references_);
-  expect("no match", SGT_NOMATCH, outcome_counts_[0]);
-  expect("prescaled", SGT_PRESCALED, outcome_counts_[1]);
-  expect("accepted", SGT_ACCEPTED, accepted_);
+  // Outcome counters are compared as one set, so that a failure shows every difference
+  std::string want_outcomes;
+  std::string got_outcomes;
+  bool outcomes_differ = false;
+  auto outcome = [&](const std::string& what, uint32_t addr, uint64_t want) {
+    const uint32_t got = read(addr);
+    want_outcomes += (want_outcomes.empty() ? "" : ", ") + what + " " + std::to_string(want);
+    got_outcomes += (got_outcomes.empty() ? "" : ", ") + what + " " + std::to_string(got);
+    outcomes_differ |= got != static_cast<uint32_t>(want);
+  };
+  outcome("references", SGT_REFERENCES, references_);
+  outcome("no match", SGT_NOMATCH, outcome_counts_[0]);
+  outcome("prescaled", SGT_PRESCALED, outcome_counts_[1]);
+  outcome("accepted", SGT_ACCEPTED, accepted_);
   for (int k = 0; k < sched::kNumCauses; ++k)
-    expect(std::string("dead ") + sched::cause_name(k), SGT_DEAD(k), dead_[k]);
+    outcome(std::string("dead ") + sched::cause_name(k), SGT_DEAD(k), dead_[k]);
+  if (outcomes_differ) fail(stimulus, "outcome counters " + want_outcomes, got_outcomes);
   expect("references skipped", SGT_REF_SKIPPED, 0);
+  const uint64_t live_from = live_epoch_ ? live_from_cycle_ : runs_.back().start_cycle;
   uint64_t run_strobes = 0;
   for (const StrobeSeen& strobe : strobes_)
-    if (strobe.run + 1 == runs_.size()) ++run_strobes;
+    if (strobe.run + 1 == runs_.size() && strobe.cycle >= live_from) ++run_strobes;
   expect("strobes", SGT_STROBES, run_strobes);
   uint64_t run_records = 0;
   for (size_t k = 0; k < records_.size(); ++k)
-    if (record_end_cycle_[k] >= runs_.back().start_cycle) ++run_records;
+    if (record_end_cycle_[k] >= live_from) ++run_records;
   expect("records sent", SGT_RECORDS, run_records);
   for (int c = 0; c < kConditions; ++c) {
     const std::string name = "condition " + std::to_string(c) + " ";
@@ -802,6 +969,7 @@ Settings traffic_start(Bench& bench, const TrafficOptions& options) {
 }
 
 void traffic_verify(Bench& bench, bool expect_no_drops) {
+  bench.check_before_runs();
   for (size_t r = 0; r < bench.runs_.size(); ++r) bench.check_run(r, r + 1 == bench.runs_.size(), expect_no_drops);
   bench.check_records();
   bench.check_counters();
@@ -853,7 +1021,7 @@ void Bench::build_replay(size_t index, ThrottleReplay* replay) {
     const size_t i = x - run.start_cycle;
     bank.follow(static_cast<int64_t>(x));
     for (int e = 0; e < throttle::kEmulators; ++e) replay->finish[i][e] = bank.emulator[e].exact();
-    replay->emulator_full[i] = !bank.exact_admits(static_cast<int64_t>(x));
+    replay->emulator_full[i] = !bank.exact_admits(static_cast<int64_t>(x) + 1);
     const bool release_edge = seen(release_trace, x) && !seen(release_trace, x - 1);
     if (release_edge || command_clears.count(x)) lock.release();
     replay->lock[i] = lock.held();
@@ -861,12 +1029,13 @@ void Bench::build_replay(size_t index, ThrottleReplay* replay) {
     replay->bucket[i] = static_cast<uint32_t>(autochoke.bucket());
     auto found = strobe_at.find(x);
     const bool physics = found != strobe_at.end() && found->second->type == sched::kTypePhysics;
-    if (found != strobe_at.end()) {
+    if (found != strobe_at.end() && i > 0) {
+      // Release and placement checks are made in the cycle before the strobe
       const StrobeSeen& strobe = *found->second;
-      if (replay->emulator_full[i])
+      if (replay->emulator_full[i - 1])
         fail(stimulus + ", strobe of type " + special::type_name(strobe.type) + " at now " + hex(strobe.now),
              "no strobe while an emulator is full (" + replay_describe(*replay, run, x) + ")", "strobe");
-      if (replay->lock[i])
+      if (replay->lock[i - 1])
         fail(stimulus + ", strobe of type " + special::type_name(strobe.type) + " at now " + hex(strobe.now),
              "no strobe while the event-builder lock is set", "strobe");
       bank.strobe(static_cast<int64_t>(x));
@@ -875,7 +1044,7 @@ void Bench::build_replay(size_t index, ThrottleReplay* replay) {
         if (!emu.enabled()) continue;
         const uint32_t occupancy = bank.emulator[e].occupancy(static_cast<int64_t>(x));
         emulator_peak_[e] = std::max(emulator_peak_[e], occupancy);
-        if (occupancy > emu.depth)
+        if (occupancy > emu.depth && bank.emulator[e].one_readout())
           fail(stimulus + ", strobe at now " + hex(strobe.now),
                "emulator " + std::to_string(e) + " occupancy at most D = " + std::to_string(emu.depth),
                std::to_string(occupancy) + " events admitted and not read out");
@@ -886,8 +1055,9 @@ void Bench::build_replay(size_t index, ThrottleReplay* replay) {
   }
 }
 
-throttle::ReleaseView Bench::release_view(const ThrottleReplay& replay, const Run& run, uint64_t at) const {
+throttle::ReleaseView Bench::release_view(const ThrottleReplay& replay, const Run& run, uint64_t slot) const {
   throttle::ReleaseView view;
+  const uint64_t at = slot - 1;
   if (!replay.covers(at)) return view;
   const size_t i = at - replay.start;
   const ThrottleSettings& set = run.throttle_at(at);
@@ -899,14 +1069,15 @@ throttle::ReleaseView Bench::release_view(const ThrottleReplay& replay, const Ru
   return view;
 }
 
-bool Bench::release_possible(const ThrottleReplay& replay, const Run& run, uint64_t at) const {
-  return throttle::release_cause(release_view(replay, run, at)) >= 0 || choke_possible(at, run.settings);
+bool Bench::release_possible(const ThrottleReplay& replay, const Run& run, uint64_t slot) const {
+  return throttle::release_cause(release_view(replay, run, slot)) >= 0 || choke_possible(slot, run.settings);
 }
 
-std::string Bench::replay_describe(const ThrottleReplay& replay, const Run& run, uint64_t at) const {
+std::string Bench::replay_describe(const ThrottleReplay& replay, const Run& run, uint64_t slot) const {
   std::ostringstream text;
+  const uint64_t at = slot - 1;
   const ThrottleSettings& set = run.throttle_at(at);
-  text << "cycle " << at;
+  text << "release checks in cycle " << at;
   for (int e = 0; e < throttle::kEmulators; ++e)
     if (set.emu[e].enabled())
       text << ", emulator " << e << " D " << set.emu[e].depth << " R " << set.emu[e].readout << " F - now "
@@ -980,6 +1151,101 @@ void Bench::check_specials(size_t index, const ThrottleReplay& replay) {
     if (!strobe_follows && pulse + offset < cycle && !release_possible(replay, run, pulse + offset))
       fail(stimulus + ", calib_pulse_o at cycle " + std::to_string(pulse),
            "a calibration strobe CALIB_OFFSET (" + std::to_string(offset) + ") later", "none");
+  }
+}
+
+std::vector<uint64_t> Bench::spill_ends(size_t index) const {
+  const Run& run = runs_[index];
+  const uint64_t end = std::min<uint64_t>(run.end_cycle, cycle);
+  const special::Settings& sp = run.throttle_at(run.start_cycle).special;
+  std::vector<uint64_t> ends;
+  if (sp.spill_internal) {
+    // p is 0 in the first cycle of the run; the stop at p = SPILL_LENGTH is seen one cycle later
+    if (sp.spill_period == 0 || sp.spill_length == 0 || sp.spill_length >= sp.spill_period) return ends;
+    for (uint64_t at = run.start_cycle + sp.spill_length + 1; at < end; at += sp.spill_period) ends.push_back(at);
+    return ends;
+  }
+  // Rising edges are seen three cycles later; an edge that would not change the state is ignored
+  bool active = false;
+  for (uint64_t edge = run.start_cycle > 3 ? run.start_cycle - 3 : 1; edge + 3 < end; ++edge) {
+    if (edge >= spill_start_trace.size()) break;
+    const bool start = spill_start_trace[edge] && !spill_start_trace[edge - 1];
+    const bool stop = spill_stop_trace[edge] && !spill_stop_trace[edge - 1];
+    if (start && !active) {
+      active = true;
+    } else if (stop && active) {
+      active = false;
+      ends.push_back(edge + 3);
+    }
+  }
+  return ends;
+}
+
+void Bench::check_flush_bank(size_t index) {
+  const RunTally& tally = tallies_[index];
+  const std::string where = stimulus + ", statistics bank latched at the run start that ended run " +
+                            std::to_string(index);
+  auto bank = [&](uint32_t addr) { return read(SGT_BANK(addr)); };
+  const uint32_t flush = bank(SGT_DEAD(sched::kFlush));
+  const uint32_t accepted = bank(SGT_ACCEPTED);
+  if (accepted != tally.accepted)
+    fail(where, "accepted " + std::to_string(tally.accepted) + " (strobes of the run)", std::to_string(accepted));
+  if (flush < tally.flush_certain || flush > tally.flush_possible)
+    fail(where,
+         "flush between " + std::to_string(tally.flush_certain) + " (candidates admitted well before the run start "
+         "with their slot after it) and " + std::to_string(tally.flush_possible) +
+             " (candidates covered before the run start with their slot after it)",
+         std::to_string(flush));
+  // Release causes are final before the run start; admission causes may add candidates decided near it
+  uint64_t extra = flush;
+  for (int k = 0; k < sched::kFlush; ++k) {
+    const uint32_t dead = bank(SGT_DEAD(k));
+    const bool release = k >= sched::kLock;
+    if (release ? dead != tally.dead[k] : dead < tally.dead[k])
+      fail(where, std::string("dead ") + sched::cause_name(k) + (release ? " " : " at least ") +
+                      std::to_string(tally.dead[k]),
+           std::to_string(dead));
+    if (!release) extra += dead - tally.dead[k];
+  }
+  if (extra > tally.flush_possible)
+    fail(where, "flush plus admission deaths beyond the judged ones at most " + std::to_string(tally.flush_possible),
+         std::to_string(extra));
+  for (int c = 0; c < kConditions; ++c) {
+    uint64_t sum = uint64_t{bank(SGT_COND_PRESCALED(c))} + bank(SGT_COND_ACCEPTED(c));
+    for (int k = 0; k < sched::kNumCauses; ++k) sum += bank(SGT_COND_DEAD(c, k));
+    const uint32_t raw = bank(SGT_COND_RAW(c));
+    if (sum != raw)
+      fail(where, "condition " + std::to_string(c) + " raw = prescaled + accepted + dead",
+           "raw " + std::to_string(raw) + ", sum " + std::to_string(sum));
+  }
+}
+
+uint16_t Bench::lost_causes_after(uint64_t at) const {
+  for (size_t k = 0; k < strobes_.size(); ++k)
+    if (strobes_[k].cycle > at) {
+      if (k >= records_.size() || records_[k].empty()) return 0x7FF;
+      return static_cast<uint16_t>((records_[k][0] >> 16) & 0x7FF);
+    }
+  return 0x7FF;
+}
+
+// Specials may go out once RUN and TRIGGER_ENABLE are set, before the first run start; their event numbers count
+// from reset and their records carry the coarse time since reset.
+void Bench::check_before_runs() {
+  for (size_t k = 0; k < strobes_.size() && strobes_[k].run == kBeforeRuns; ++k) {
+    const StrobeSeen& strobe = strobes_[k];
+    if (!special::is_special(strobe.type))
+      fail(stimulus + ", strobe at cycle " + std::to_string(strobe.cycle) + " before the first run start",
+           "a special trigger only", "type " + std::to_string(strobe.type));
+    Expected expected;
+    expected.valid = true;
+    expected.ref_source = settings.ref_source;
+    expected.run = kBeforeRuns;
+    expected.fields.event = static_cast<uint32_t>(k);
+    expected.fields.type = strobe.type;
+    expected.fields.ref_time = (strobe.now << 8) & kTimeMask;
+    if (expected_.size() <= k) expected_.resize(k + 1);
+    expected_[k] = expected;
   }
 }
 

@@ -250,6 +250,8 @@ struct Run {
   }
 };
 
+constexpr size_t kBeforeRuns = ~size_t{0};  // run index of a special sent before the first run start
+
 struct StrobeSeen {
   uint64_t cycle;
   uint64_t now;
@@ -362,6 +364,8 @@ class Bench {
   std::vector<uint16_t> choke_trace;
   std::vector<uint16_t> error_trace;
   std::vector<uint8_t> release_trace;
+  std::vector<uint8_t> spill_start_trace;
+  std::vector<uint8_t> spill_stop_trace;
   std::vector<uint64_t> lock_commands;  // cycles in which a LOCK_RELEASE write completed
   std::vector<uint64_t> calib_pulses;   // cycles with calib_pulse_o high
   bool throttle_checks = false;         // release and special checks of the throttle tests
@@ -452,9 +456,9 @@ class Bench {
     for (int i = 0; i < 4; ++i) step();
     rst_low_ = false;
     reset_tail_ = kResetCycles;
+    leaving_reset_ = true;
     step();
     step();
-    now_known = false;
   }
 
   Settings settings;
@@ -576,6 +580,16 @@ class Bench {
   void check_source_counters();
   void check_records();
   void check_specials(size_t index, const ThrottleReplay& replay);
+  void check_before_runs();
+  // Causes of the candidates lost before the first strobe after a cycle, from that strobe's record
+  uint16_t lost_causes_after(uint64_t at) const;
+  // Spill-end cycles of a run (spill stops while it is active), from the spill inputs or the internal generator
+  std::vector<uint64_t> spill_ends(size_t index) const;
+  // Live counters restart at the last spill end of the last run; strobes, records and specials from that cycle
+  // on and references from that time on are counted live.
+  bool live_epoch_ = false;
+  uint64_t live_from_cycle_ = 0;
+  uint64_t live_from_time_ = 0;
   void build_replay(size_t index, ThrottleReplay* replay);
   throttle::ReleaseView release_view(const ThrottleReplay& replay, const Run& run, uint64_t at) const;
   bool release_possible(const ThrottleReplay& replay, const Run& run, uint64_t at) const;
@@ -583,10 +597,22 @@ class Bench {
   std::vector<std::pair<uint64_t, uint64_t>> admitted_;  // slot cycle and latest admission cycle, last run checked
   uint64_t throttle_drops_ = 0;
   std::array<uint64_t, special::kTypes> specials_sent_{};
+  std::set<uint64_t> strobe_cycles_all_;  // every strobe cycle, physics and special
   uint64_t emulator_either_ = 0;  // admissions the emulator projection bounds left to the strobe
   std::array<uint32_t, throttle::kEmulators> emulator_peak_{};
   uint64_t model_outcome(int kind) const { return outcome_counts_[kind]; }
 
+  // Outcomes of each checked run, with bounds on the flush count of the run start that ended it
+  struct RunTally {
+    uint64_t references = 0;
+    uint64_t accepted = 0;
+    std::array<uint64_t, sched::kNumCauses> dead{};
+    uint64_t flush_certain = 0;
+    uint64_t flush_possible = 0;
+  };
+  std::vector<RunTally> tallies_;
+  // The bank latched at the run start that ended a run against that run's outcomes
+  void check_flush_bank(size_t index);
   std::vector<Run> runs_;
   std::vector<StrobeSeen> strobes_;
   std::vector<std::vector<uint64_t>> records_;
@@ -658,6 +684,7 @@ class Bench {
 
   bool rst_low_ = false;
   unsigned reset_tail_ = 0;
+  bool leaving_reset_ = false;
   bool start_pulse_ = false;
   uint64_t run_start_cycle_ = 0;
   uint64_t pending_preset_ = 0;
