@@ -1,4 +1,6 @@
 // Special trigger tests of the sgt_central bench.
+#include <memory>
+
 #include "top_bench.h"
 
 namespace sgt_top {
@@ -27,6 +29,76 @@ void expect_sent(Bench& bench, unsigned type, uint64_t at_least) {
     bench.fail(bench.stimulus, "at least " + std::to_string(at_least) + " " + special::type_name(type) + " strobes",
                std::to_string(count));
 }
+
+// Input pulses as cycle windows [from, to)
+struct Pulses {
+  std::vector<std::pair<uint64_t, uint64_t>> spill_start, spill_stop, choke, error, release;
+  uint16_t choke_bits = 0;
+  uint16_t error_bits = 0;
+};
+
+bool within(const std::vector<std::pair<uint64_t, uint64_t>>& windows, uint64_t at) {
+  for (const auto& window : windows)
+    if (at >= window.first && at < window.second) return true;
+  return false;
+}
+
+void drive(Bench& bench, std::shared_ptr<Pulses> pulses) {
+  bench.driver = [pulses](Bench& b) {
+    b.spill_start_in = within(pulses->spill_start, b.cycle);
+    b.spill_stop_in = within(pulses->spill_stop, b.cycle);
+    b.choke_in = within(pulses->choke, b.cycle) ? pulses->choke_bits : 0;
+    b.error_in = within(pulses->error, b.cycle) ? pulses->error_bits : 0;
+    b.eb_release_in = within(pulses->release, b.cycle);
+  };
+}
+
+// A COMMAND write timed so that its bits act in cycle at, the cycle after the end of the write
+uint64_t command_at(Bench& bench, uint64_t at, uint32_t bits) {
+  static uint64_t write_cycles = 0;
+  if (write_cycles == 0) {
+    const uint64_t before = bench.cycle;
+    bench.read(SGT_STATUS);
+    write_cycles = bench.cycle - before;
+  }
+  if (bench.cycle + write_cycles > at) bench.fail(bench.stimulus, "a COMMAND write acting in cycle " + std::to_string(at), "too late in the bench");
+  bench.run(at - write_cycles - bench.cycle);
+  if (bits & SGT_COMMAND_LOCK_RELEASE)
+    bench.lock_release_command();
+  else
+    bench.write(SGT_COMMAND, bits);
+  if (bench.cycle != at)
+    bench.fail(bench.stimulus, "a COMMAND write acting in cycle " + std::to_string(at), "cycle " + std::to_string(bench.cycle));
+  return at;
+}
+
+std::vector<uint64_t> cycles_of(const Bench& bench, unsigned type) {
+  std::vector<uint64_t> cycles;
+  for (const StrobeSeen& strobe : bench.strobes_)
+    if (strobe.type == type) cycles.push_back(strobe.cycle);
+  return cycles;
+}
+
+std::string list(const std::vector<uint64_t>& cycles) {
+  std::string text;
+  for (uint64_t at : cycles) text += (text.empty() ? "" : " ") + std::to_string(at);
+  return text.empty() ? "none" : text;
+}
+
+void expect_cycles(Bench& bench, unsigned type, const std::vector<uint64_t>& want, const std::string& rule) {
+  const std::vector<uint64_t> got = cycles_of(bench, type);
+  if (got != want)
+    bench.fail(bench.stimulus, std::string(special::type_name(type)) + " strobes in cycles " + list(want) + " (" + rule + ")",
+               "cycles " + list(got));
+}
+
+void expect_counter(Bench& bench, const std::string& what, uint32_t addr, uint64_t want) {
+  const uint32_t got = bench.read(addr);
+  if (got != want) bench.fail(bench.stimulus, what + " (" + hex(addr) + ") = " + std::to_string(want), std::to_string(got));
+}
+
+constexpr uint32_t kMerged = 0x1940;
+constexpr uint32_t kSuppressed = 0x1980;
 
 // Each type alone, without physics traffic
 void test_special_each(Bench& bench) {
@@ -156,12 +228,238 @@ void specials_load(Bench& bench, uint32_t latency) {
 void test_specials_load_192(Bench& bench) { specials_load(bench, 192); }
 void test_specials_load_9600(Bench& bench) { specials_load(bench, 9600); }
 
+// Placement cycles of a command, a spill input, a choke input and a calibration
+void test_special_cycles(Bench& bench) {
+  ThrottleSettings t;
+  t.choke_enable = 0x0004;
+  t.special.calib_offset = 30;
+  directed_start(bench, 192, t);
+  bench.stimulus = "reference source idle, SPACING 8, CALIB_OFFSET 30; SCALER command, spill start pulse, choke 2 "
+                   "high for 100 cycles, CALIBRATE command, each alone";
+  auto pulses = std::make_shared<Pulses>();
+  pulses->choke_bits = 0x0004;
+  drive(bench, pulses);
+  bench.run(100);
+  const uint64_t scaler = command_at(bench, bench.cycle + 20, SGT_COMMAND_SCALER);
+  const uint64_t spill = bench.cycle + 100;
+  pulses->spill_start.push_back({spill, spill + 1});
+  const uint64_t choke = spill + 100;
+  pulses->choke.push_back({choke, choke + 100});
+  bench.run(choke + 300 - bench.cycle);
+  const uint64_t calibrate = command_at(bench, bench.cycle + 20, SGT_COMMAND_CALIBRATE);
+  bench.run(300);
+  bench.driver = nullptr;
+  directed_check(bench);
+  expect_cycles(bench, special::kSpillStart, {spill + 5},
+                "input edge in cycle " + std::to_string(spill) + ", spill start 3 cycles later, pending 1 after that");
+  expect_cycles(bench, special::kChokeOn, {choke + 4},
+                "input high from cycle " + std::to_string(choke) + ", seen 2 cycles later, pending 1 after that");
+  expect_cycles(bench, special::kChokeOff, {choke + 104}, "input low from cycle " + std::to_string(choke + 100));
+  expect_cycles(bench, special::kScaler, {scaler + 2},
+                "command acting in cycle " + std::to_string(scaler) + ", pending one cycle later, placed there");
+  expect_cycles(bench, special::kCalibration, {calibrate + 1 + 30 + special::kCalibGuard},
+                "command acting in cycle " + std::to_string(calibrate) + ", claimed one cycle later at now + 30 + 8");
+  if (!std::binary_search(bench.calib_pulses.begin(), bench.calib_pulses.end(), calibrate + 1 + special::kCalibGuard))
+    bench.fail(bench.stimulus, "calib_pulse_o in cycle " + std::to_string(calibrate + 9), "cycles " + list(bench.calib_pulses));
+  bench.pass();
+}
+
+// Periodic streams started by spill starts and ended by a spill stop or by their STOP offset
+void test_periodic_spill_edges(Bench& bench) {
+  ThrottleSettings t;
+  t.special.periodic[0] = {40, 35, 1000};
+  t.special.periodic[1] = {50, 7, 120};
+  directed_start(bench, 192, t);
+  bench.stimulus = "reference source idle, SPACING 8, periodic A period 40 start 35 stop 1000, periodic B period 50 "
+                   "start 7 stop 120, spill inputs: start, stop 300 cycles later, start again, stop 390 cycles later";
+  auto pulses = std::make_shared<Pulses>();
+  drive(bench, pulses);
+  const uint64_t first = bench.cycle + 50;
+  const uint64_t second = first + 600;
+  pulses->spill_start = {{first, first + 1}, {second, second + 1}};
+  pulses->spill_stop = {{first + 300, first + 301}, {second + 390, second + 391}};
+  bench.run(second + 600 - bench.cycle);
+  bench.driver = nullptr;
+  directed_check(bench);
+
+  // Spill start s three cycles after the edge; a firing at s + 1 + offset is pending two cycles later
+  std::vector<uint64_t> want_a, want_b, want_start, want_stop;
+  for (const auto& spill : {std::make_pair(first + 3, first + 303), std::make_pair(second + 3, second + 393)}) {
+    const uint64_t s = spill.first;
+    want_start.push_back(s + 2);
+    want_stop.push_back(spill.second + 2);
+    for (const auto& stream : {std::make_pair(&t.special.periodic[0], &want_a), std::make_pair(&t.special.periodic[1], &want_b)})
+      for (uint64_t offset : special::periodic_offsets(*stream.first, ~0ULL))
+        if (s + 1 + offset < spill.second) stream.second->push_back(s + 1 + offset + 3);
+  }
+  expect_cycles(bench, special::kSpillStart, want_start, "spill start 3 cycles after the edge, pending 1 cycle later");
+  expect_cycles(bench, special::kSpillStop, want_stop, "spill stop 3 cycles after the edge, pending 1 cycle later");
+  expect_cycles(bench, special::kPeriodicA, want_a, "firings at s + 1 + 35 + 40k before the spill stop, pending 2 cycles later");
+  expect_cycles(bench, special::kPeriodicB, want_b, "firings at s + 1 + 7 + 50k below offset 120, pending 2 cycles later");
+  expect_sent(bench, special::kPeriodicA, want_a.size());
+  expect_sent(bench, special::kPeriodicB, want_b.size());
+  bench.pass();
+}
+
+// Spill inputs toggling every three cycles with SPACING 40: requests of a pending type merge
+void test_spill_toggle_fast(Bench& bench) {
+  ThrottleSettings t;
+  directed_start(bench, 192, t, 40);
+  bench.stimulus = "reference source idle, SPACING 40, ten spill start pulses 6 cycles apart with spill stop pulses 3 "
+                   "cycles after each";
+  auto pulses = std::make_shared<Pulses>();
+  drive(bench, pulses);
+  const uint64_t first = bench.cycle + 50;
+  for (uint64_t i = 0; i < 10; ++i) {
+    pulses->spill_start.push_back({first + 6 * i, first + 6 * i + 1});
+    pulses->spill_stop.push_back({first + 6 * i + 3, first + 6 * i + 4});
+  }
+  bench.run(first + 400 - bench.cycle);
+  bench.driver = nullptr;
+  directed_check(bench);
+
+  // Requests: start at first + 6i + 4, stop at first + 6i + 7. The first start goes out at once, later ones
+  // wait for a free slot SPACING after the last strobe, spill start ahead of spill stop.
+  expect_cycles(bench, special::kSpillStart, {first + 5, first + 45, first + 85},
+                "start requests merge while one is pending; placed SPACING apart ahead of the stop");
+  expect_cycles(bench, special::kSpillStop, {first + 125}, "stop requests merge while one is pending");
+  // Each stop ends a spill and latches the bank; the last ends at first + 60
+  expect_counter(bench, "spill start requests merged since the last spill end", kMerged + 4 * special::kSpillStart, 0);
+  expect_counter(bench, "spill stop requests merged since the last spill end (the stop request at first + 61)",
+                 kMerged + 4 * special::kSpillStop, 1);
+  expect_counter(bench, "banked spill start merges between the last two spill ends (first + 58)",
+                 SGT_BANK(kMerged + 4 * special::kSpillStart), 1);
+  expect_counter(bench, "banked spill stop merges between the last two spill ends (first + 55)",
+                 SGT_BANK(kMerged + 4 * special::kSpillStop), 1);
+  if (bench.read(SGT_STATUS) & SGT_STATUS_SPILL) bench.fail(bench.stimulus, "STATUS[2] clear after the last stop", "set");
+  bench.pass();
+}
+
+// A calibration claimed around the admission of a candidate within SPACING of the claimed slot
+void test_calib_race(Bench& bench) {
+  ThrottleSettings t;
+  const uint32_t latency = 400;
+  const uint32_t spacing = 200;
+  t.special.calib_offset = latency - 9 - 20;
+  directed_start(bench, latency, t, spacing);
+  bench.stimulus = "reference source alone, L 400, SPACING 200, CALIB_OFFSET 371; per trial a CALIBRATE command and a "
+                   "reference x cycles from it (x = -40 to 0), so that the claimed slot is 20 + x from the slot and "
+                   "the admission races the claim";
+  struct Trial {
+    int x;
+    uint64_t slot;
+    uint64_t claim;
+  };
+  std::vector<Trial> trials;
+  for (int x = -40; x <= 0; ++x) {
+    const uint64_t act = bench.cycle + 150;
+    const uint64_t slot = directed_reference(bench, static_cast<uint64_t>(150 + x), latency);
+    const uint64_t acted = command_at(bench, act, SGT_COMMAND_CALIBRATE);
+    trials.push_back({x, slot, acted + 1 + t.special.calib_offset + special::kCalibGuard});
+    bench.run(std::max(slot + spacing, trials.back().claim) + 300 - bench.cycle);
+  }
+  directed_check(bench);
+  const std::vector<uint64_t> physics = cycles_of(bench, sched::kTypePhysics);
+  const std::vector<uint64_t> calibration = cycles_of(bench, special::kCalibration);
+  int admitted = 0;
+  bool claimed_first = false;
+  for (const Trial& trial : trials) {
+    const bool strobe = std::binary_search(physics.begin(), physics.end(), trial.slot);
+    const uint64_t want = strobe ? trial.slot + spacing : trial.claim;
+    const std::string label = "trial x = " + std::to_string(trial.x) + ", slot " + std::to_string(trial.slot);
+    if (!std::binary_search(calibration.begin(), calibration.end(), want))
+      bench.fail(bench.stimulus + ", " + label,
+                 strobe ? "calibration at slot + SPACING (the claim counts the candidate admitted before or with it)"
+                        : "calibration at the claim now + CALIB_OFFSET + 8 (the candidate saw the claim and died)",
+                 "calibrations " + list(calibration));
+    if (strobe && claimed_first)
+      bench.fail(bench.stimulus + ", " + label, "admission before the claim only for earlier references", "admitted");
+    admitted += strobe;
+    claimed_first |= !strobe;
+  }
+  if (admitted == 0 || !claimed_first)
+    bench.fail(bench.stimulus, "both outcomes over the sweep", std::to_string(admitted) + " of " +
+                                                                   std::to_string(trials.size()) + " admitted");
+  bench.figure("trials admitted before the claim", admitted, "between 1 and 40");
+  bench.pass();
+}
+
+// A special wanted inside SPACING before a reservation, between two reservations closer than twice SPACING,
+// between two reservations with a free slot, and in a reserved slot
+void test_special_reserved_gap(Bench& bench) {
+  ThrottleSettings t;
+  const uint32_t latency = 300;
+  const uint32_t spacing = 20;
+  directed_start(bench, latency, t, spacing);
+  bench.stimulus = "reference source alone, L 300, SPACING 20; SCALER pending 5 cycles before slot S1 with S2 = S1 + 30, "
+                   "2 cycles after S3 with S4 = S3 + 45, and 1 cycle before S5";
+  const uint64_t s1 = directed_reference(bench, 100, latency);
+  const uint64_t s2 = directed_reference(bench, 130, latency);
+  const uint64_t s3 = directed_reference(bench, 600, latency);
+  const uint64_t s4 = directed_reference(bench, 645, latency);
+  const uint64_t s5 = directed_reference(bench, 1000, latency);
+  command_at(bench, s1 - 6, SGT_COMMAND_SCALER);
+  command_at(bench, s3 + 1, SGT_COMMAND_SCALER);
+  command_at(bench, s5 - 2, SGT_COMMAND_SCALER);
+  bench.run(400);
+  directed_check(bench);
+  expect_cycles(bench, sched::kTypePhysics, {s1, s2, s3, s4, s5}, "every reference admitted");
+  expect_cycles(bench, special::kScaler, {s2 + spacing, s3 + spacing, s5 + spacing},
+                "first free slot: SPACING after the last strobe and before the next reservation");
+  bench.pass();
+}
+
+// Specials held by the lock and released by LOCK_RELEASE and eb_release_i; merged and suppressed requests
+void test_lock_specials(Bench& bench) {
+  ThrottleSettings t;
+  t.lock = true;
+  t.choke_enable = 0x0002;
+  directed_start(bench, 192, t);
+  bench.stimulus = "reference source idle, SPACING 8, lock on; SCALER, two SCALER under the lock, LOCK_RELEASE, SCALER, "
+                   "eb_release_i pulse, choke 1 high with LOCK_RELEASE, CALIBRATE under choke, choke low, LOCK_RELEASE";
+  auto pulses = std::make_shared<Pulses>();
+  pulses->choke_bits = 0x0002;
+  drive(bench, pulses);
+  const uint64_t a1 = command_at(bench, bench.cycle + 30, SGT_COMMAND_SCALER);
+  const uint64_t a2 = command_at(bench, a1 + 40, SGT_COMMAND_SCALER);
+  command_at(bench, a2 + 20, SGT_COMMAND_SCALER);
+  const uint64_t a4 = command_at(bench, a2 + 60, SGT_COMMAND_LOCK_RELEASE);
+  const uint64_t a5 = command_at(bench, a4 + 40, SGT_COMMAND_SCALER);
+  const uint64_t release = a5 + 30;
+  pulses->release.push_back({release, release + 2});
+  const uint64_t choke = release + 60;
+  pulses->choke.push_back({choke, choke + 200});
+  const uint64_t a6 = command_at(bench, choke + 20, SGT_COMMAND_LOCK_RELEASE);
+  command_at(bench, choke + 60, SGT_COMMAND_CALIBRATE);
+  const uint64_t a8 = command_at(bench, choke + 260, SGT_COMMAND_LOCK_RELEASE);
+  bench.run(300);
+  bench.driver = nullptr;
+  directed_check(bench);
+  expect_cycles(bench, special::kScaler, {a1 + 2, a4 + 1, release + 3},
+                "a pending special goes out in the cycle after the lock clears; LOCK_RELEASE in cycle " +
+                    std::to_string(a4) + ", eb_release_i edge seen in cycle " + std::to_string(release + 2));
+  expect_cycles(bench, special::kChokeOn, {a6 + 1}, "choke on waits for LOCK_RELEASE in cycle " + std::to_string(a6));
+  expect_cycles(bench, special::kChokeOff, {a8 + 1}, "choke off waits for LOCK_RELEASE in cycle " + std::to_string(a8));
+  expect_cycles(bench, special::kCalibration, {}, "CALIBRATE under choke is suppressed");
+  expect_counter(bench, "scaler requests merged", kMerged + 4 * special::kScaler, 1);
+  expect_counter(bench, "calibration requests suppressed", kSuppressed + 4 * special::kCalibration, 1);
+  expect_counter(bench, "calibration requests merged", kMerged + 4 * special::kCalibration, 0);
+  expect_sent(bench, special::kScaler, 3);
+  bench.pass();
+}
+
 const TestRegistrar kSpecialTests({
     {"special_each", test_special_each},
     {"random_rate", test_random_rate},
     {"calib_limits", test_calib_limits},
     {"specials_load_192", test_specials_load_192},
     {"specials_load_9600", test_specials_load_9600},
+    {"special_cycles", test_special_cycles},
+    {"periodic_spill_edges", test_periodic_spill_edges},
+    {"spill_toggle_fast", test_spill_toggle_fast},
+    {"calib_race", test_calib_race},
+    {"special_reserved_gap", test_special_reserved_gap},
+    {"lock_specials", test_lock_specials},
 });
 
 }  // namespace

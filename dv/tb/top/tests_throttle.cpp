@@ -4,10 +4,11 @@
 namespace sgt_top {
 
 // Reference source 0 alone, with one accept-all condition, scripted primitives and the throttle set.
-Settings directed_start(Bench& bench, uint32_t latency, const ThrottleSettings& throttle_settings) {
+Settings directed_start(Bench& bench, uint32_t latency, const ThrottleSettings& throttle_settings, uint32_t spacing) {
   Settings set;
   set.preset = 0x1000;
   set.latency = latency;
+  set.spacing = spacing;
   set.enable[0] = true;
   set.link_timeout = 0xFFFFFF;  // the other links stay silent
   set.cond[0].enable = true;

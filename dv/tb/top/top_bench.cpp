@@ -1037,7 +1037,9 @@ void Bench::build_replay(size_t index, ThrottleReplay* replay) {
              "no strobe while an emulator is full (" + replay_describe(*replay, run, x) + ")", "strobe");
       if (replay->lock[i - 1])
         fail(stimulus + ", strobe of type " + special::type_name(strobe.type) + " at now " + hex(strobe.now),
-             "no strobe while the event-builder lock is set", "strobe");
+             "no strobe while the event-builder lock is set at the check in cycle " + std::to_string(x - 1) +
+                 " (release edges and LOCK_RELEASE commands up to then clear it in their own cycle)",
+             "strobe in cycle " + std::to_string(x));
       bank.strobe(static_cast<int64_t>(x));
       for (int e = 0; e < throttle::kEmulators; ++e) {
         const throttle::EmuSettings& emu = bank.emulator[e].settings();
