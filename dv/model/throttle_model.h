@@ -53,6 +53,7 @@ class Emulator {
 
   // Exact state taken from elsewhere (a bench that replays the strobes on its own)
   void set_exact(int64_t finish) { exact_ = finish; }
+  void set_projection(int64_t finish) { projection_ = finish; }
 
   int64_t exact() const { return exact_; }
   int64_t projection() const { return projection_; }

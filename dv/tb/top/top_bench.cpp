@@ -281,8 +281,12 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
   // Throttle state of every cycle of the run, replayed from the inputs and every strobe that went out
   ThrottleReplay replay;
   if (throttle_checks) build_replay(index, &replay);
+  // Two projections bound the design's: a drop inside a candidate's admission window may come before or after
+  // its reservation, and the drop corrects the projection less when it comes first.
   throttle::EmulatorBank projection;
+  throttle::EmulatorBank projection_high;
   projection.clear(static_cast<int64_t>(run.start_cycle));
+  projection_high.clear(static_cast<int64_t>(run.start_cycle));
   std::vector<uint64_t> admitted_slots;
 
   // Specials of the run. A placed special is the last slot from its placement cycle P - 1, and a claimed
@@ -301,12 +305,13 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
   struct ProjectionEvent {
     bool drop;
     uint64_t slot;
+    bool high_done = false;  // already in the upper projection
   };
   std::multimap<uint64_t, ProjectionEvent> events;
   if (throttle_checks) {
-    for (uint64_t p : special_slots) events.insert({p - 1, {false, p}});
+    for (uint64_t p : special_slots) events.insert({p - 1, {false, p, false}});
     for (uint64_t c : claimed_slots)
-      if (strobe_cycles_all_.count(c)) events.insert({c - 1, {false, c}});
+      if (strobe_cycles_all_.count(c)) events.insert({c - 1, {false, c, false}});
   }
   auto apply_event = [&](throttle::EmulatorBank& bank, uint64_t at, const ProjectionEvent& event) {
     configure_bank(bank, run.throttle_at(at));
@@ -326,6 +331,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       const bool before = first->second.drop ? first->first < admit_low : first->first <= admit_low;
       if (!before) break;
       apply_event(projection, first->first, first->second);
+      if (!first->second.high_done) apply_event(projection_high, first->first, first->second);
       events.erase(first);
     }
   };
@@ -399,7 +405,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       if (throttle_checks) {
         settle_events(admit_low);
         configure_bank(projection, run.throttle_at(admit_low));
-        throttle::EmulatorBank pessimistic = projection;
+        throttle::EmulatorBank pessimistic = projection_high;
         for (const auto& event : events) {
           if (event.first > admit_high) break;
           if (!event.second.drop) apply_event(pessimistic, event.first, event.second);
@@ -412,6 +418,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
         continue;
       }
       projection.reserve(static_cast<int64_t>(slot_cycle));
+      projection_high.reserve(static_cast<int64_t>(slot_cycle));
       admitted_slots.push_back(slot_cycle);
       space.admit(beats, slot_cycle);
       space.set_return(slot_cycle, slot_cycle + kDropSlack, kSkipCycles);
@@ -499,7 +506,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
           configure_bank(projection, run.throttle_at(admit_low));
           // Events inside the admission window: drops may have lowered the projection, specials raised it
           throttle::EmulatorBank optimistic = projection;
-          throttle::EmulatorBank pessimistic = projection;
+          throttle::EmulatorBank pessimistic = projection_high;
           for (const auto& event : events) {
             if (event.first > admit_high) break;
             apply_event(event.second.drop ? optimistic : pessimistic, event.first, event.second);
@@ -542,8 +549,28 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       }
       if (admission.admitted) {
         last_admitted_slot = admission.slot;
+        std::vector<std::multimap<uint64_t, ProjectionEvent>::iterator> window;
+        throttle::EmulatorBank drops_first = projection_high;
+        if (throttle_checks) {
+          for (auto it = events.begin(); it != events.end() && it->first <= admit_high; ++it)
+            if (it->second.drop && !it->second.high_done) window.push_back(it);
+          for (auto it : window) apply_event(drops_first, it->first, it->second);
+          configure_bank(drops_first, run.throttle_at(admit_low));
+          drops_first.reserve(static_cast<int64_t>(slot_cycle));
+          configure_bank(projection_high, run.throttle_at(admit_low));
+          projection_high.reserve(static_cast<int64_t>(slot_cycle));
+        }
         projection.reserve(static_cast<int64_t>(slot_cycle));
         admitted_slots.push_back(slot_cycle);
+        if (throttle_checks) {
+          for (auto it : window) {
+            apply_event(projection_high, it->first, it->second);
+            it->second.high_done = true;
+          }
+          for (int e = 0; e < throttle::kEmulators; ++e)
+            projection_high.emulator[e].set_projection(
+                std::max(projection_high.emulator[e].projection(), drops_first.emulator[e].projection()));
+        }
         admitted_.push_back({slot_cycle, admit_high});
         space.admit(beats, slot_cycle);
         admitted = true;
