@@ -251,6 +251,9 @@ module sgt_ctrl
   logic                             lock_release_q;
   logic                             calibrate_q;
   logic                             scaler_q;
+  logic                             lock_release_act_q;
+  logic                             calibrate_act_q;
+  logic                             scaler_act_q;
 
   logic                             rt_hit;
   logic                             rt_range_error;
@@ -483,6 +486,9 @@ module sgt_ctrl
       lock_release_q <= 1'b0;
       calibrate_q <= 1'b0;
       scaler_q <= 1'b0;
+      lock_release_act_q <= 1'b0;
+      calibrate_act_q <= 1'b0;
+      scaler_act_q <= 1'b0;
       now_q <= '0;
       now_high_q <= '0;
     end else begin
@@ -490,6 +496,9 @@ module sgt_ctrl
       lock_release_q <= decode_write && !decode_error && command_lock_release;
       calibrate_q <= decode_write && !decode_error && command_calibrate;
       scaler_q <= decode_write && !decode_error && command_scaler;
+      lock_release_act_q <= lock_release_q;
+      calibrate_act_q <= calibrate_q;
+      scaler_act_q <= scaler_q;
       if (run_start_q) begin
         now_q <= preset_q;
       end else begin
@@ -722,9 +731,10 @@ module sgt_ctrl
   );
 
   // OUTPUTS
-  assign ctrl_lock_release_o = lock_release_q;
-  assign ctrl_calibrate_o = calibrate_q;
-  assign ctrl_scaler_o = scaler_q;
+  // The command bits act in the cycle after the response, one cycle behind the access's last cycle.
+  assign ctrl_lock_release_o = lock_release_act_q;
+  assign ctrl_calibrate_o = calibrate_act_q;
+  assign ctrl_scaler_o = scaler_act_q;
   assign ctrl_run_start_o = run_start_q;
   assign ctrl_stats_spill_stop_o = special_ctrl_spill_stop_i && run_q;
   assign ctrl_merge_boundary_valid_o = boundary_valid_q;
