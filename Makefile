@@ -10,7 +10,7 @@ VFLAGS_SIM  := --cc --exe --build --assert --timing -O2 --x-assign unique --x-in
                -Wno-fatal -Wno-lint -Wno-style -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/sw" \
                -LDFLAGS -lz --prefix Vtb
 
-.PHONY: all check lint test elab model formal bench mutants synth clean
+.PHONY: all check lint test long elab model formal bench mutants synth clean
 
 all: check
 
@@ -26,6 +26,10 @@ elab:
 test:
 	JOBS=$(RUN_JOBS) bash dv/run_tests.sh
 
+# Target runs too long for the check; a shorter run of each stays in dv/tests.list.
+long:
+	TEST_LIST=dv/tests_long.list TEST_TIMEOUT=3600 JOBS=$(RUN_JOBS) bash dv/run_tests.sh
+
 # One Verilator bench: dv/tb/$(BENCH)/bench.f names its top, RTL lists, checkers and C++ files.
 bench:
 	@mkdir -p $(BUILD)/tb_$(BENCH)
@@ -40,8 +44,10 @@ formal:
 mutants:
 	JOBS=$(RUN_JOBS) bash dv/mutants/run_mutants.sh
 
+# make synth [SYNTH_BUILD=central|local]
+SYNTH_BUILD ?= central
 synth:
-	bash syn/synth.sh
+	bash syn/synth.sh $(SYNTH_BUILD)
 
 clean:
 	rm -rf $(BUILD)

@@ -3,7 +3,7 @@
 set -u
 cd "$(dirname "$0")/.."
 root=$PWD
-list=dv/tests.list
+list=${TEST_LIST:-dv/tests.list}
 known=dv/known_issues.list
 jobs=${JOBS:-$(nproc)}
 limit=${TEST_TIMEOUT:-600}
