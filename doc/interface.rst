@@ -334,14 +334,14 @@ Scheduler
 
 A reference that passes its prescalers is a candidate for slot S = coarse(T) + L, with L from LATENCY
 (192 to 9,600 cycles). Candidates are admitted in reference order, one per cycle. Admission checks late,
-spacing, emulator and full in the order of the outcome table, and the first failing check is the
-cause. The spacing check is one-sided and signed against the last slot on the timeline, which is the
-latest reservation or placed special, so admitted slots strictly increase, and a candidate whose slot
-falls before the last one (for example after L is lowered) dies with cause spacing. Run start clears
-the last slot, so the first candidate of a run never fails spacing, while the gap to a strobe sent before
-the run start still holds for a special. It also fails when
-S is less than SPACING away, in either direction, from a claimed calibration slot, or from a special
-placed in the same cycle. An admitted trigger is never moved.
+spacing, emulator and full in the order of the outcome table, and the first failing check is the cause.
+The spacing check is one-sided and signed against the last slot on the timeline, which is the later of
+the latest reservation and the latest placed special, so admitted slots strictly increase, and a
+candidate whose slot falls before the last one (for example after L is lowered) dies with cause spacing.
+Run start clears the last slot, so the first candidate of a run never fails spacing, while the gap to a
+strobe sent before the run start still holds for a special. It also fails when S is less than SPACING
+away, in either direction, from a claimed calibration slot, or from a special placed in the same cycle.
+An admitted trigger is never moved.
 
 Every reserved trigger is released in cycle S - 1, where the release checks are made in the order of
 the outcome table: emulator (exact state), lock, error, choke, autochoke, backpressure. Each check uses
@@ -374,12 +374,13 @@ A placed special takes the next event number, sends its strobe and lane frame at
 and writes a four-beat record through the release log. It counts as a strobe, sets the lock and updates
 both emulator states. Placement does not check error, choke, autochoke or backpressure.
 
-A calibration request is claimed in a cycle in which triggers are enabled and no special is placed. The claim takes
-C = max(now + CALIB_OFFSET + 8, last + SPACING), where last includes a candidate admitted in the claim
-cycle. The claim is seen by admission and placement from the next cycle. At C - 1 the calibration goes
-through the release checks of a physics trigger. When it passes it sends its strobe at C and is handled
-as a placed special; when it fails it is dropped and counted as a dropped special, with no record and
-no event number. It is never moved, and only one is in flight.
+A calibration request is claimed in a cycle in which triggers are enabled and no special is placed. The
+claim takes C = max(now + CALIB_OFFSET + 8, last + SPACING), where last includes a candidate admitted in
+the claim cycle and SPACING is the value of the cycle before the claim. The claim is seen by admission
+and placement from the next cycle. At C - 1 the calibration goes through the release checks of a physics
+trigger. When it passes it sends its strobe at C and is handled as a placed special; when it fails it is
+dropped and counted as a dropped special, with no record and no event number. It is never moved, and
+only one is in flight.
 
 Special triggers
 ~~~~~~~~~~~~~~~~
@@ -607,6 +608,9 @@ while every enabled source is silent and late. The open rules are settled as fol
   pipeline is empty after it. A commit still waiting for B stays pending across a run start.
 - A lower L applies to the first candidate after the switch. Candidates whose slot then falls before the
   last reservation die with cause spacing.
+- A new SPACING applies to admission and placement from the first cycle after the switch, and to the
+  calibration claim one cycle later. Slots already on the timeline keep their gaps, so strobes near the
+  switch may be as close as the old SPACING.
 - The prescaler of a condition whose PRESCALE was written is cleared in the cycle the decision set
   switches.
 

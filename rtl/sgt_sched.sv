@@ -180,6 +180,7 @@ module sgt_sched
   logic                 death;
   outcome_e             death_cause;
   logic                 pending_full;
+  logic                 pending_empty;
   death_t               death_entry;
 
   assign late_diff = slot_s1 - now_i - coarse_t'(LATE_BOUND);
@@ -219,8 +220,9 @@ module sgt_sched
 
   // TIMELINE
   // The last slot ages out after 2^16 cycles, so a stored time never gets old enough for the
-  // modular difference to wrap. A placed special is the last slot unless a candidate is admitted
-  // behind it in the same cycle.
+  // modular difference to wrap. A special is placed ahead of every pending reservation, so it
+  // becomes the last slot only on an empty queue and when no candidate is admitted behind it.
+  // The spaced copy for the calibration claim follows a SPACING switch one cycle late.
   coarse_t last_spaced_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -235,15 +237,18 @@ module sgt_sched
     end else if (admit) begin
       last_valid_q  <= 1'b1;
       last_slot_q   <= slot_s1;
-      last_spaced_q <= slot_spaced_s1;
+      last_spaced_q <= slot_s1 + coarse_t'(cfg_spacing_i);
       last_age_q    <= '0;
-    end else if (place) begin
+    end else if (place && pending_empty) begin
       last_valid_q  <= 1'b1;
       last_slot_q   <= now_i + coarse_t'(1);
       last_spaced_q <= now_i + coarse_t'(1) + coarse_t'(cfg_spacing_i);
       last_age_q    <= '0;
-    end else if (last_age_q != '1) begin
-      last_age_q <= last_age_q + 1'b1;
+    end else begin
+      last_spaced_q <= last_slot_q + coarse_t'(cfg_spacing_i);
+      if (last_age_q != '1) begin
+        last_age_q <= last_age_q + 1'b1;
+      end
     end
   end
 
@@ -270,7 +275,6 @@ module sgt_sched
           spare: '0
       };
 
-  logic pending_empty;
   logic pending_several;
 
   sgt_sched_pending u_pending (

@@ -46,12 +46,13 @@ their thresholds a cycle ahead, and registers S + spacing for the calibration cl
 placed special is a registered compare of the lead with the spacing, so the late placement decision only
 selects it.
 
-Last is the slot of the latest reservation or placed special. Run start and reset clear it, so the first candidate of a
-run never fails spacing. It is stored as a slot plus a 16-bit saturating age that counts cycles since the
-slot was stored. A saturated age reads as a slot far in the past, so spacing passes and a long quiet
-period never lets the modular difference wrap. Because the check is one-sided, admitted slots strictly
-increase. When L is lowered, candidates whose new slot falls at or before the last reservation die with
-cause spacing, and the queue stays in slot order.
+Last is the slot of the latest reservation or placed special. A special is placed ahead of every pending
+reservation, so it becomes the last slot only while the queue is empty. Run start and reset clear it, so
+the first candidate of a run never fails spacing. It is stored as a slot plus a 16-bit saturating age
+that counts cycles since the slot was stored. A saturated age reads as a slot far in the past, so
+spacing passes and a long quiet period never lets the modular difference wrap. Because the check is
+one-sided, admitted slots strictly increase. When L is lowered, candidates whose new slot falls at or
+before the last reservation die with cause spacing, and the queue stays in slot order.
 
 An admitted candidate is pushed onto the pending queue and, in the same cycle, ``sched_record_capture_o``
 carries the candidate, ``record_sched_alloc_addr_i`` as its record address, and its length. The record

@@ -260,18 +260,20 @@ module sgt_sched_checker
 
   // SHADOW TIMELINE
   // Admitted slots are rebuilt from the captured candidate and the latency of its input cycle.
-  reservation_t                      shadow_q      [        $];
+  reservation_t                      shadow_q        [        $];
   logic         [     PIN_DEPTH-1:0] outstanding_q;
   logic         [     LATENCY_W-1:0] latency_q;
   coarse_t                           last_slot_q;
   logic                              last_valid_q;
+  coarse_t                           special_slot_q;
+  logic                              special_valid_q;
   logic         [       EVENT_W-1:0] strobes_q;
   int unsigned                       since_fire_q;
   int unsigned                       spacing_age_q;
   logic         [     SPACING_W-1:0] spacing_q;
   logic                              calib_busy_q;
   coarse_t                           calib_slot_q;
-  logic         [NUM_CONDITIONS-1:0] tag_accepted_q[PIN_DEPTH];
+  logic         [NUM_CONDITIONS-1:0] tag_accepted_q  [PIN_DEPTH];
 
   // The spacing is held to the setting once it has been stable for longer than any reservation.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -298,6 +300,8 @@ module sgt_sched_checker
       outstanding_q <= '0;
       last_valid_q <= 1'b0;
       last_slot_q <= '0;
+      special_valid_q <= 1'b0;
+      special_slot_q <= '0;
       strobes_q <= '0;
       since_fire_q <= 32'hffff;
       calib_busy_q <= 1'b0;
@@ -347,6 +351,7 @@ module sgt_sched_checker
         shadow_q.delete();
         outstanding_q <= '0;
         last_valid_q <= 1'b0;
+        special_valid_q <= 1'b0;
         strobes_q <= '0;
         calib_busy_q <= 1'b0;
       end else begin
@@ -363,6 +368,30 @@ module sgt_sched_checker
           automatic coarse_t floor = now_i + coarse_t'(cfg_calib_offset_i) + coarse_t'(8);
           assert ($signed(sched_special_calib_slot_o - floor) >= 0)
           else $error("calibration slot inside its pre-pulse margin");
+          // the claim sees the admission of its cycle and the SPACING of the cycle before
+          if (sched_record_capture_o || last_valid_q) begin
+            automatic
+            coarse_t
+            last = sched_record_capture_o ?
+                sched_record_capture_cand_o.ref_time[TIME_W-1:FINE_W] + coarse_t'(latency_q) :
+                last_slot_q;
+            assert ($signed(sched_special_calib_slot_o - last) >= $signed(40'(spacing_q)))
+            else
+              $error(
+                  "calibration slot %0h too near the reservation at %0h",
+                  sched_special_calib_slot_o,
+                  last
+              );
+          end
+          if (special_valid_q) begin
+            assert ($signed(sched_special_calib_slot_o - special_slot_q) >= $signed(40'(spacing_q)))
+            else
+              $error(
+                  "calibration slot %0h too near the special at %0h",
+                  sched_special_calib_slot_o,
+                  special_slot_q
+              );
+          end
           calib_busy_q <= 1'b1;
           calib_slot_q <= sched_special_calib_slot_o;
         end
@@ -385,6 +414,8 @@ module sgt_sched_checker
             else
               $error("special at %0h too near the calibration at %0h", now_i + 1'b1, calib_slot_q);
           end
+          special_slot_q  <= now_i + 1'b1;
+          special_valid_q <= 1'b1;
         end
 
         // release in the cycle before the slot, in queue order
@@ -435,6 +466,13 @@ module sgt_sched_checker
           if (last_valid_q) begin
             assert ($signed(slot - last_slot_q) >= $signed(40'(cfg_spacing_i)))
             else $error("admitted slot %0h after %0h breaks the spacing", slot, last_slot_q);
+          end
+          if (place) begin
+            assert ($signed(slot - now_i - 1'b1) >= $signed(40'(cfg_spacing_i)))
+            else $error("admitted slot %0h too near the special placed at %0h", slot, now_i + 1'b1);
+          end else if (special_valid_q) begin
+            assert ($signed(slot - special_slot_q) >= $signed(40'(cfg_spacing_i)))
+            else $error("admitted slot %0h too near the special at %0h", slot, special_slot_q);
           end
           if (calib_busy_q) begin
             assert ($signed(
