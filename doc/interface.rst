@@ -354,7 +354,10 @@ The strobe of a trigger released at S is high for the one cycle in which ``now``
 strobes are closer than SPACING cycles (6 to 255), physics and special alike.
 
 The event number is the count of strobes since run start, physics and special, the first strobe
-carrying 0. Records carry all 32 bits and lanes the low 14. Every strobe's record carries the count and
+carrying 0. A strobe that goes out before the cycle in which ``now`` first equals the new preset was
+decided before the run start, so it takes the next number of the run that ended (before the first run
+start, of the count since reset), and the first strobe of the new run, which comes later, carries 0.
+Records carry all 32 bits and lanes the low 14. Every strobe's record carries the count and
 causes of the candidates lost since the previous strobe. A dropped calibration is not a candidate, so it
 is counted only as a dropped special.
 
@@ -477,7 +480,8 @@ two states:
   F_proj = max(F_proj, P) + R_k, which adds R_k when reservations are pending. A calibration claim does
   not change the projection.
 - A physics trigger dropped at release corrects the projection. With a later reservation still pending
-  it becomes max(F_proj - R_k, last reserved slot + R_k), and with none pending it becomes F_rel.
+  it becomes max(F_proj - R_k, last reserved slot + R_k), and with none pending it becomes F_rel. The
+  correction is made in the release cycle S - 1, so an admission in an earlier cycle does not see it.
 
 Within one cycle a special comes first, then the admission, then the correction of a drop, and a
 candidate admitted in the cycle of a drop counts as a later reservation. A special and a drop never meet.
