@@ -69,23 +69,43 @@ Tests
      - Tests
    * - ``frontend``
      - ``worked_example``, ``clean_random``, ``clean_burst``, ``err_crc``, ``err_malformed``,
-       ``err_order``, ``err_range``, ``range_edge``, ``err_overflow``, ``err_overflow_hold``,
-       ``err_sequence``, ``err_mixed``, ``rollback``, ``link_down``, ``offset_limits``,
-       ``run_start_old``, ``reset_midframe``, ``random_init``, ``wm_invalid``, ``gap_queue``,
+       ``err_order``, ``err_range``, ``err_overflow``, ``err_overflow_hold``, ``err_sequence``,
+       ``err_mixed``, ``rollback``, ``link_down``, ``offset_limits``, ``run_start_old``,
+       ``reset_midframe``, ``random_init``, ``wm_invalid``, ``gap_queue``, ``range_edge``,
        ``burst_lag``
    * - ``decision``
      - ``burst9_ref``, ``burst64_ref``, ``burst9_other``, ``burst64_other``, ``hw_pending``,
        ``quiet_ref``, ``backlog``, ``edge_hw0``, ``edge_hw1``, ``edge_hw768``, ``wrap``, ``gaps``,
-       ``late``, ``late_invalid``, ``dead_ref``, ``ref_late_catchup``, ``ref_late_rejoin``,
-       ``random``, ``random_inhibit``, ``random_all``
+       ``late``, ``late_invalid``, ``dead_ref``, ``random``, ``random_all``, ``random_inhibit``,
+       ``ref_late_catchup``, ``ref_late_rejoin``
    * - ``top``
-     - ``latency_192``, ``latency_9600``, ``latency_9600_arrival``, ``bursts``, ``bursts_9600``,
-       ``bursts_equal``, ``bursts_link_rate``, ``bursts_apart``, ``min_latency``, ``reset``,
-       ``run_start``, ``accept_all_free``, ``accept_all_choke``, ``latency_change``, ``record_close``,
-       ``apb``, ``apb_limits``, ``counters``, ``inhibit``, ``efficiency``
+     - ``latency_192``, ``latency_9600``, ``latency_9600_arrival``, ``bursts``, ``min_latency``,
+       ``reset``, ``run_start``, ``accept_all_free``, ``accept_all_choke``, ``latency_change``,
+       ``record_close``, ``apb``, ``counters``, ``efficiency``, ``bursts_9600``, ``bursts_equal``,
+       ``inhibit``, ``apb_limits``, ``bursts_link_rate``, ``bursts_apart``, ``ctrl_registers``,
+       ``ctrl_commit``, ``ctrl_bank``, ``linkfail_192``, ``linkfail_9600``, ``efficiency_late``,
+       ``spill_commit``, ``spill_commit_held``, ``spill_edges``, ``spill_bank``, ``spill_reset``,
+       ``reconcile_192``, ``reconcile_9600``, ``choke_edges``, ``emu_depth1``, ``settings_pending``,
+       ``lock_slot``, ``reset_choke``, ``special_each``, ``random_rate``, ``calib_limits``,
+       ``specials_load_192``, ``specials_load_9600``, ``special_cycles``, ``periodic_spill_edges``,
+       ``spill_toggle_fast``, ``calib_race``, ``special_reserved_gap``, ``lock_specials``
+   * - ``emu``
+     - ``random``, ``depth1``, ``drop_alone``, ``settings_change``, ``reset_traffic``, ``run_start``
+   * - ``special``
+     - ``each_type``, ``periodic_inputs``, ``periodic_internal``, ``spill_toggle``, ``random_rate``,
+       ``merge_suppress``, ``priority_all``, ``calib_offset``, ``calib_merge``, ``announce_collapse``,
+       ``reset_mid``, ``run_start_mid``
+   * - ``link_tx``
+     - ``worked_example``, ``random``, ``full``, ``watermark_inflight``, ``reset_midframe``,
+       ``run_start``
+   * - ``local_regs``
+     - ``local_map``, ``local_spill``
+   * - ``chain``
+     - ``chain_load``, ``chain_watermark``, ``local_reset``, ``local_queue_full``, ``local_late``
 
 ``dv/tests.list`` gives the seed of every run, and ``dv/known_issues.list`` names the tests that fail
-for a listed reason. The README gives the measured figures.
+for a listed reason. ``dv/tests_long.list`` holds the runs too long for the check (``make long``), each
+with a shorter run of the same check in ``dv/tests.list``. The README gives the measured figures.
 
 Formal proofs
 -------------
