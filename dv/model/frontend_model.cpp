@@ -422,5 +422,19 @@ void FrontendModel::commit(uint64_t cycle, uint64_t now, uint64_t heartbeat) {
   state_ = RxState::Idle;
 }
 
+uint64_t FrontendModel::primitives_since(uint64_t cycle) const {
+  uint64_t prims = 0;
+  for (const auto& commit : commits)
+    if (commit.cycle >= cycle) prims += commit.prims;
+  return prims;
+}
+
+std::array<uint64_t, kNumLinkErr> FrontendModel::errors_since(uint64_t cycle) const {
+  std::array<uint64_t, kNumLinkErr> counts{};
+  for (const auto& error : errors)
+    if (error.cycle >= cycle) counts[static_cast<unsigned>(error.code)]++;
+  return counts;
+}
+
 }  // namespace front
 }  // namespace sgt_model

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <deque>
 #include <string>
@@ -133,6 +134,10 @@ class FrontendModel {
 
   // Reasons the stimulus left the expected result open; a test with any of these cannot be judged.
   std::vector<std::string> ambiguities;
+
+  // Committed primitives and errors by kind from the given cycle on, as the source counters count them.
+  uint64_t primitives_since(uint64_t cycle) const;
+  std::array<uint64_t, kNumLinkErr> errors_since(uint64_t cycle) const;
 
  private:
   enum class RxState { Hunt, Idle, Element, WordB, HeartbeatData, Trailer };

@@ -328,12 +328,8 @@ void Side::check_source_counters() {
   const Run& current = runs.back();
   for (int s = 0; s < sources; ++s) {
     const FrontendModel& model = *front[s];
-    uint64_t prims = 0;
-    std::array<uint64_t, 7> errors{};
-    for (const auto& commit : model.commits)
-      if (commit.cycle >= current.start_cycle) prims += commit.prims;
-    for (const auto& error : model.errors)
-      if (error.cycle >= current.start_cycle) errors[static_cast<unsigned>(error.code)]++;
+    const uint64_t prims = model.primitives_since(current.start_cycle);
+    const auto errors = model.errors_since(current.start_cycle);
     auto expect = [&](const std::string& what, uint32_t addr, uint64_t want) {
       const uint32_t got = read(addr);
       if (got != static_cast<uint32_t>(want))
