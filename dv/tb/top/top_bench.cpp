@@ -170,10 +170,10 @@ void Bench::sample_outputs(bool in_reset) {
   if (top->strobe_o) {
     if (!now_known) fail(stimulus, "no strobe in reset", "strobe");
     if (lane_frame_cycle_ >= 0) fail(stimulus, "strobes at least SPACING apart", "strobe inside a lane frame");
+    // A strobe before now first equals the new preset (cycles c and c + 1 of run_start_i) was decided before
+    // the run start, so it is numbered in the run that ended, or from reset before the first run.
     size_t run = runs_.empty() ? kBeforeRuns : runs_.size() - 1;
-    if (run != kBeforeRuns && run > 0 && cycle < runs_[run].start_cycle) {
-      fail(stimulus, "no strobe in the two cycles of a run start (no slot pending there)", "strobe");
-    }
+    if (run != kBeforeRuns && cycle < runs_[run].start_cycle) run = run == 0 ? kBeforeRuns : run - 1;
     if (!strobes_.empty() && strobes_.back().run == run) {
       const uint32_t spacing = run == kBeforeRuns ? settings.spacing : runs_[run].spacing_at(cycle);
       if (cycle - strobes_.back().cycle < spacing)
@@ -322,8 +322,11 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
   // Throttle state of every cycle of the run, replayed from the inputs and every strobe that went out
   ThrottleReplay replay;
   if (throttle_checks) build_replay(index, &replay);
-  // Two projections bound the design's: a drop inside a candidate's admission window may come before or after
-  // its reservation, and the drop corrects the projection less when it comes first.
+  // Two projections bound the design's. A drop corrects the projection from the cycle after its release
+  // cycle S - 1, so an admission in that cycle or earlier does not see it. The upper bound leaves out every drop
+  // that may come at or after the admission of the candidate (leaving a drop out never lowers the projection),
+  // and takes a drop in only once every candidate that may have been admitted before it is reserved, as the
+  // larger of the drop after all of them and the drop before any one of them.
   throttle::EmulatorBank projection;
   throttle::EmulatorBank projection_high;
   projection.clear(static_cast<int64_t>(run.start_cycle));
@@ -346,24 +349,46 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
   struct ProjectionEvent {
     bool drop;
     uint64_t slot;
-    bool high_done = false;  // already in the upper projection
+    bool before_some = false;              // may come before a reservation already made
+    throttle::EmulatorBank drop_first;     // upper bound with the drop before one of those reservations
+    bool maybe = false;                    // the slot may never have been reserved
+    throttle::EmulatorBank died;           // upper bound without that reservation
   };
   std::multimap<uint64_t, ProjectionEvent> events;
   if (throttle_checks) {
-    for (uint64_t p : special_slots) events.insert({p - 1, {false, p, false}});
+    for (uint64_t p : special_slots) events.insert({p - 1, {false, p}});
     for (uint64_t c : claimed_slots)
-      if (strobe_cycles_all_.count(c)) events.insert({c - 1, {false, c, false}});
+      if (strobe_cycles_all_.count(c)) events.insert({c - 1, {false, c}});
   }
-  auto apply_event = [&](throttle::EmulatorBank& bank, uint64_t at, const ProjectionEvent& event) {
+  // Slots of candidates that either died at admission or were dropped at release (the lost cause does not tell)
+  std::set<uint64_t> maybe_slots;
+  std::pair<uint64_t, uint32_t> maybe_spacing{0, 0};  // latest such slot and the SPACING it keeps
+  auto apply_event = [&](throttle::EmulatorBank& bank, uint64_t at, const ProjectionEvent& event, bool lower) {
     configure_bank(bank, run.throttle_at(at));
     if (!event.drop) {
       for (throttle::Emulator& e : bank.emulator) e.special(static_cast<int64_t>(event.slot));
       return;
     }
-    const bool later = !admitted_slots.empty() && admitted_slots.back() > event.slot;
-    const int64_t last = admitted_slots.empty() ? 0 : static_cast<int64_t>(admitted_slots.back());
+    // The settled projection is the lower one, so it takes those slots as never reserved
+    auto newest = admitted_slots.rbegin();
+    if (lower)
+      while (newest != admitted_slots.rend() && maybe_slots.count(*newest)) ++newest;
+    const bool later = newest != admitted_slots.rend() && *newest > event.slot;
+    const int64_t last = newest == admitted_slots.rend() ? 0 : static_cast<int64_t>(*newest);
     for (int e = 0; e < throttle::kEmulators; ++e) bank.emulator[e].set_exact(replay.exact(e, at));
     bank.drop(later, last);
+  };
+  // A drop in the settled (lower) projection. For a slot that may never have been reserved this takes the lower of
+  // the projection without it and the same projection corrected as if it had been reserved and dropped.
+  auto lower_drop = [&](throttle::EmulatorBank& bank, uint64_t at, const ProjectionEvent& event) {
+    if (!event.maybe) {
+      apply_event(bank, at, event, true);
+      return;
+    }
+    throttle::EmulatorBank dropped = bank;
+    apply_event(dropped, at, event, false);
+    for (int e = 0; e < throttle::kEmulators; ++e)
+      bank.emulator[e].set_projection(std::min(bank.emulator[e].projection(), dropped.emulator[e].projection()));
   };
   // Events certainly before an admission in cycle admit_low are applied for good.
   auto settle_events = [&](uint64_t admit_low) {
@@ -371,10 +396,79 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       auto first = events.begin();
       const bool before = first->second.drop ? first->first < admit_low : first->first <= admit_low;
       if (!before) break;
-      apply_event(projection, first->first, first->second);
-      if (!first->second.high_done) apply_event(projection_high, first->first, first->second);
+      ProjectionEvent& event = first->second;
+      if (event.drop)
+        lower_drop(projection, first->first, event);
+      else
+        apply_event(projection, first->first, event, true);
+      apply_event(projection_high, first->first, event, false);
+      if (event.maybe)
+        for (int e = 0; e < throttle::kEmulators; ++e)
+          projection_high.emulator[e].set_projection(
+              std::max(projection_high.emulator[e].projection(), event.died.emulator[e].projection()));
+      if (event.drop && event.before_some) {
+        for (int e = 0; e < throttle::kEmulators; ++e)
+          projection_high.emulator[e].set_projection(
+              std::max(projection_high.emulator[e].projection(), event.drop_first.emulator[e].projection()));
+      }
+      for (auto& other : events) {
+        if (&other.second == &event || !other.second.drop) continue;
+        if (!event.drop && other.second.before_some) apply_event(other.second.drop_first, first->first, event, false);
+        if (other.second.maybe) apply_event(other.second.died, first->first, event, false);
+      }
       events.erase(first);
     }
+  };
+
+  // Upper bound at an admission between admit_low and admit_high: specials inside the window are added, and it
+  // never lies below the settled projection.
+  auto upper_bound = [&](uint64_t admit_low, uint64_t admit_high) {
+    throttle::EmulatorBank pessimistic = projection_high;
+    throttle::EmulatorBank settled = projection;
+    for (const auto& event : events) {
+      if (event.first > admit_high) break;
+      if (event.second.drop) continue;
+      apply_event(pessimistic, event.first, event.second, false);
+      apply_event(settled, event.first, event.second, true);
+    }
+    for (int e = 0; e < throttle::kEmulators; ++e)
+      pessimistic.emulator[e].set_projection(
+          std::max(pessimistic.emulator[e].projection(), settled.emulator[e].projection()));
+    configure_bank(pessimistic, run.throttle_at(admit_low));
+    return pessimistic;
+  };
+  // A reservation in the upper bound; call before the slot joins admitted_slots. Every drop not yet taken in
+  // whose correction may come before this admission gets the alternative of coming just before it.
+  auto reserve_high = [&](uint64_t slot_cycle, uint64_t admit_low, uint64_t admit_high) {
+    configure_bank(projection_high, run.throttle_at(admit_low));
+    for (auto& entry : events) {
+      ProjectionEvent& event = entry.second;
+      if (!event.drop) continue;
+      if (event.maybe) {
+        configure_bank(event.died, run.throttle_at(admit_low));
+        event.died.reserve(static_cast<int64_t>(slot_cycle));
+      }
+      throttle::EmulatorBank alternative;
+      const bool drop_before = entry.first < admit_high;
+      if (drop_before) {
+        alternative = projection_high;
+        apply_event(alternative, entry.first, event, false);
+        configure_bank(alternative, run.throttle_at(admit_low));
+        alternative.reserve(static_cast<int64_t>(slot_cycle));
+      }
+      if (event.before_some) {
+        configure_bank(event.drop_first, run.throttle_at(admit_low));
+        event.drop_first.reserve(static_cast<int64_t>(slot_cycle));
+        if (drop_before)
+          for (int e = 0; e < throttle::kEmulators; ++e)
+            event.drop_first.emulator[e].set_projection(
+                std::max(event.drop_first.emulator[e].projection(), alternative.emulator[e].projection()));
+      } else if (drop_before) {
+        event.drop_first = alternative;
+        event.before_some = true;
+      }
+    }
+    projection_high.reserve(static_cast<int64_t>(slot_cycle));
   };
 
   outcome_counts_.fill(0);
@@ -446,12 +540,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       if (throttle_checks) {
         settle_events(admit_low);
         configure_bank(projection, run.throttle_at(admit_low));
-        throttle::EmulatorBank pessimistic = projection_high;
-        for (const auto& event : events) {
-          if (event.first > admit_high) break;
-          if (!event.second.drop) apply_event(pessimistic, event.first, event.second);
-        }
-        configure_bank(pessimistic, run.throttle_at(admit_low));
+        const throttle::EmulatorBank pessimistic = upper_bound(admit_low, admit_high);
         fits = fits && pessimistic.projection_admits(static_cast<int64_t>(slot_cycle));
       }
       if (!fits || admit_high + 2 >= run.end_cycle) {
@@ -459,7 +548,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
         continue;
       }
       projection.reserve(static_cast<int64_t>(slot_cycle));
-      projection_high.reserve(static_cast<int64_t>(slot_cycle));
+      if (throttle_checks) reserve_high(slot_cycle, admit_low, admit_high);
       admitted_slots.push_back(slot_cycle);
       space.admit(beats, slot_cycle);
       space.set_return(slot_cycle, slot_cycle + kDropSlack, kSkipCycles);
@@ -511,8 +600,18 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       if (special_after != special_slots.end() && *special_after < slot_cycle) special_near = true;
       auto claim_near = claimed_slots.lower_bound(slot_cycle > spacing ? slot_cycle - spacing + 1 : 0);
       if (claim_near != claimed_slots.end() && *claim_near < slot_cycle + spacing) special_near = true;
+      // A slot that may have been reserved before: a candidate within SPACING after it that sends no strobe
+      // died with cause spacing; one that strobes shows the slot was never reserved.
+      const bool strobe_here = strobe_index < strobes.size() && strobes[strobe_index].cycle == slot_cycle;
+      bool maybe_near = false;
+      if (maybe_spacing.first != 0 && slot_cycle > maybe_spacing.first) {
+        if (slot_cycle - maybe_spacing.first < maybe_spacing.second)
+          maybe_near = !strobe_here;
+        else
+          maybe_spacing = {0, 0};
+      }
       sched::Admission admission;
-      if (special_near) {
+      if (special_near || maybe_near) {
         admission.slot = slot;
         admission.cause = sched::kSpacing;
       } else {
@@ -525,6 +624,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
         if (set.enable[s] && !((result.late >> s) & 1u)) beats += result.range_count[s];
       const uint64_t admit_low = decided ? run.horizon_cycle[i] : slot_cycle;
       const uint64_t admit_high = std::min(admit_low + kAdmissionSlack, slot_cycle - sched::kLateGuard - 1);
+      int maybe_cause = -1;
       if (admission.admitted) {
         const sched::RecordSpace::Answer answer = space.check(beats, admit_low, admit_high);
         // Evidence at the slot: a strobe whose record carries this reference time
@@ -561,13 +661,12 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
           configure_bank(projection, run.throttle_at(admit_low));
           // Events inside the admission window: drops may have lowered the projection, specials raised it
           throttle::EmulatorBank optimistic = projection;
-          throttle::EmulatorBank pessimistic = projection_high;
           for (const auto& event : events) {
             if (event.first > admit_high) break;
-            apply_event(event.second.drop ? optimistic : pessimistic, event.first, event.second);
+            if (event.second.drop) lower_drop(optimistic, event.first, event.second);
           }
           configure_bank(optimistic, run.throttle_at(admit_low));
-          configure_bank(pessimistic, run.throttle_at(admit_low));
+          const throttle::EmulatorBank pessimistic = upper_bound(admit_low, admit_high);
           bool fits = pessimistic.projection_admits(static_cast<int64_t>(slot_cycle));
           const bool fits_optimistic = optimistic.projection_admits(static_cast<int64_t>(slot_cycle));
           if (fits != fits_optimistic) {
@@ -581,11 +680,29 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
               const bool dropped = release >= 0 && ((lost_causes_after(slot_cycle - 1) >> release) & 1u);
               const bool died = ((lost_causes_after(admit_low) | lost_causes_after(admit_high)) >> sched::kEmulator) & 1u;
               fits = dropped || !died;
+              if (dropped && died) {
+                maybe_cause = release;
+                fits = false;
+              }
             } else {
               fits = true;
             }
           }
-          if (!fits && !full) {
+          if (maybe_cause >= 0 && !full) {
+            // Both stay open: the upper projection holds the reservation without its drop, the settled one
+            // neither, and the timeline keeps the slot out until a later candidate tells the two apart.
+            timeline.restore(had_last, previous_last);
+            ProjectionEvent release_drop{true, slot_cycle};
+            release_drop.maybe = true;
+            release_drop.died = projection_high;
+            reserve_high(slot_cycle, admit_low, admit_high);
+            admitted_slots.push_back(slot_cycle);
+            maybe_slots.insert(slot_cycle);
+            events.insert({slot_cycle - 1, release_drop});
+            maybe_spacing = {slot_cycle, spacing};
+            admission.admitted = false;
+            admission.cause = sched::kEmulator;
+          } else if (!fits && !full) {
             if (seen)
               fail(stimulus + ", reference " + hex(t) + ", admission between cycles " + std::to_string(admit_low) +
                        " and " + std::to_string(admit_high),
@@ -604,35 +721,32 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       }
       if (admission.admitted) {
         last_admitted_slot = admission.slot;
-        std::vector<std::multimap<uint64_t, ProjectionEvent>::iterator> window;
-        throttle::EmulatorBank drops_first = projection_high;
-        if (throttle_checks) {
-          for (auto it = events.begin(); it != events.end() && it->first <= admit_high; ++it)
-            if (it->second.drop && !it->second.high_done) window.push_back(it);
-          for (auto it : window) apply_event(drops_first, it->first, it->second);
-          configure_bank(drops_first, run.throttle_at(admit_low));
-          drops_first.reserve(static_cast<int64_t>(slot_cycle));
-          configure_bank(projection_high, run.throttle_at(admit_low));
-          projection_high.reserve(static_cast<int64_t>(slot_cycle));
-        }
+        if (throttle_checks) reserve_high(slot_cycle, admit_low, admit_high);
         projection.reserve(static_cast<int64_t>(slot_cycle));
         admitted_slots.push_back(slot_cycle);
-        if (throttle_checks) {
-          for (auto it : window) {
-            apply_event(projection_high, it->first, it->second);
-            it->second.high_done = true;
-          }
-          for (int e = 0; e < throttle::kEmulators; ++e)
-            projection_high.emulator[e].set_projection(
-                std::max(projection_high.emulator[e].projection(), drops_first.emulator[e].projection()));
-        }
         admitted_.push_back({slot_cycle, admit_high});
         space.admit(beats, slot_cycle);
         admitted = true;
       }
       if (!admission.admitted) {
         cause = admission.cause;
-        losses_.push_back({run.horizon_cycle[i], slot_cycle - sched::kLateGuard - 1, cause});
+        Loss loss{run.horizon_cycle[i], slot_cycle - sched::kLateGuard - 1, cause};
+        if (maybe_slots.count(slot_cycle)) {
+          loss.high = slot_cycle;
+          if (maybe_cause >= 0 && maybe_cause != cause) loss.alternatives = static_cast<uint16_t>(1u << maybe_cause);
+        }
+        if (maybe_near) {
+          // With the slot never reserved it was admitted and lost at admission or at release
+          for (int k : {sched::kEmulator, sched::kFull, sched::kLock, sched::kError, sched::kChoke, sched::kAutochoke,
+                        sched::kBackpressure})
+            loss.alternatives |= static_cast<uint16_t>(1u << k);
+          loss.alternatives &= static_cast<uint16_t>(~(1u << cause));
+          loss.high = slot_cycle;
+        }
+        if (loss.alternatives != 0)
+          open_causes_.push_back({static_cast<uint16_t>(loss.alternatives | (1u << cause)), cause,
+                                  static_cast<uint16_t>(result.matched & result.accepted)});
+        losses_.push_back(loss);
       } else {
         // Release at the slot
         uint64_t sent = slot_cycle < sent_beats_.size() ? sent_beats_[slot_cycle] : beats_total_;
@@ -966,8 +1080,10 @@ void Bench::check_source_counters() {
   const Run& current = runs_.back();
   for (int s = 0; s < kSources; ++s) {
     const FrontendModel& model = *front_[s];
-    const uint64_t prims = model.primitives_since(current.start_cycle);
-    const auto errors = model.errors_since(current.start_cycle);
+    // Source counters are live counters, restarted at the last spill end
+    const uint64_t live_from = live_epoch_ ? live_from_cycle_ : current.start_cycle;
+    const uint64_t prims = model.primitives_since(live_from);
+    const auto errors = model.errors_since(live_from);
     auto expect = [&](const std::string& what, uint32_t addr, uint64_t want) {
       uint32_t got = read(addr);
       if (got != static_cast<uint32_t>(want))
