@@ -76,8 +76,10 @@ module sgt_throttle
   assign error = |(error_sync & cfg_error_enable_i);
 
   // EVENT-BUILDER LOCK
-  // A strobe in the cycle of a release sets the lock again, because the event builder has not yet
-  // seen that event. A release already counts for the checks of its own cycle.
+  // The scheduler reports a strobe in the cycle before its slot. A release in that slot cycle leaves
+  // the lock set, because the event builder has not yet seen that event, so the strobe is held for one
+  // cycle. A release already counts for the checks of its own cycle.
+  logic strobe_slot_q;
   logic release_sync_q;
   logic release_edge;
   logic lock_q;
@@ -89,12 +91,14 @@ module sgt_throttle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       release_sync_q <= 1'b0;
+      strobe_slot_q  <= 1'b0;
       lock_q         <= 1'b0;
     end else begin
       release_sync_q <= release_sync;
+      strobe_slot_q  <= sched_throttle_strobe_i;
       if (run_start_i || !cfg_lock_enable_i) begin
         lock_q <= 1'b0;
-      end else if (sched_throttle_strobe_i) begin
+      end else if (sched_throttle_strobe_i || strobe_slot_q) begin
         lock_q <= 1'b1;
       end else if (release_edge || ctrl_lock_release_i) begin
         lock_q <= 1'b0;

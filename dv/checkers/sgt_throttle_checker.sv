@@ -33,6 +33,7 @@ module sgt_throttle_checker
   logic        [MAX_SOURCES-1:0] error_d2;
   logic        [            2:0] release_d;
   logic                          lock_q;
+  logic                          strobe_slot_q;  // strobe on the pin in this cycle
   int unsigned                   bucket_q;
   int unsigned                   leak_q;
   logic                          autochoke_q;
@@ -45,6 +46,7 @@ module sgt_throttle_checker
       error_d2 <= '0;
       release_d <= '0;
       lock_q <= 1'b0;
+      strobe_slot_q <= 1'b0;
       bucket_q <= 0;
       leak_q <= 0;
       autochoke_q <= 1'b0;
@@ -59,9 +61,10 @@ module sgt_throttle_checker
       error_d2  <= error_d1;
       release_d <= {release_d[1:0], eb_release_i};
 
+      strobe_slot_q <= sched_throttle_strobe_i;
       if (run_start_i || !cfg_lock_enable_i) begin
         lock_q <= 1'b0;
-      end else if (sched_throttle_strobe_i) begin
+      end else if (sched_throttle_strobe_i || strobe_slot_q) begin
         lock_q <= 1'b1;
       end else if ((release_d[1] && !release_d[2]) || ctrl_lock_release_i) begin
         lock_q <= 1'b0;
