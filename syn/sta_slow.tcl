@@ -1,13 +1,140 @@
 set platform $env(FLOW_HOME)/platforms/ihp-sg13g2
 set sram $env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib
+set sdc [file dirname [file normalize [info script]]]/constraint.sdc
+
+proc fail {message} {
+  puts "FAIL sta: $message"
+  exit 1
+}
+
+proc stamp {step} {
+  puts [format "step %-24s %6d s" $step [expr {[clock seconds] - $::start}]]
+}
+
+proc design_figures {label} {
+  set block [ord::get_db_block]
+  set dbu [$block getDbUnitsPerMicron]
+  set cells 0
+  set macros 0
+  set buffers 0
+  set area 0.0
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    incr cells
+    if {[$master getType] eq "BLOCK"} {
+      incr macros
+    }
+    if {[string match "sg13g2_buf_*" [$master getName]]} {
+      incr buffers
+    }
+    set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+  }
+  puts [format "cells %s %d buffers %d macros %d area %.0f um2 (%.2f mm2)" \
+    $label $cells $buffers $macros $area [expr {$area / 1e6}]]
+}
+
+# Unit of an instance: its first named child of the core, generate indices dropped
+proc unit_of {name} {
+  set top [lindex [split $name /] 0]
+  if {![string match "u_core.*" $top]} {
+    return top
+  }
+  foreach part [split [string range $top 7 end] .] {
+    if {[string match "u_*" $part]} {
+      return [string range $part 2 end]
+    }
+  }
+  return core
+}
+
+set start [clock seconds]
+
+# LOAD
+if {![info exists env(ODB)] || ![file exists $env(ODB)]} {
+  fail "no synthesized database (set ODB to 1_synth.odb)"
+}
+read_db $env(ODB)
 read_liberty $platform/lib/sg13g2_stdcell_slow_1p08V_125C.lib
-read_liberty $sram/RM_IHPSG13_1P_512x64_c2_bm_bist_slow_1p08V_125C.lib
-read_liberty $sram/RM_IHPSG13_1P_1024x64_c2_bm_bist_slow_1p08V_125C.lib
-read_verilog $env(NETLIST)
-link_design sgt_central
-read_sdc [file dirname [info script]]/constraint.sdc
-# Before placement only data pins are timed, because the reset tree is not buffered yet.
-set_false_path -to [get_pins -hierarchical */RESET_B]
-report_checks -path_delay max -group_path_count 5 -format full_clock_expanded -digits 3
-report_wns
-report_tns
+foreach lib [glob $sram/RM_IHPSG13_1P_*_slow_1p08V_125C.lib] {
+  read_liberty $lib
+}
+read_sdc $sdc
+stamp load
+
+# PORT CONSTRAINTS
+set written [file join $env(TMPDIR) sgt_sta_[pid].sdc]
+write_sdc -no_timestamp $written
+set file [open $written]
+set constraints [dict create]
+foreach line [split [read $file] \n] {
+  if {[regexp {^set_(input|output)_delay \S+ -clock \S+ \S+ -(min|max) .*get_ports \{(.+)\}\]$} \
+      $line -> direction delay port]} {
+    dict set constraints $port $direction $delay 1
+  }
+}
+close $file
+file delete $written
+set ports 0
+foreach term [[ord::get_db_block] getBTerms] {
+  set name [$term getName]
+  set io [string tolower [$term getIoType]]
+  if {$name eq "clk_i"} {
+    continue
+  }
+  foreach delay {min max} {
+    if {![dict exists $constraints $name $io $delay]} {
+      fail "port $name has no $delay $io delay"
+    }
+  }
+  incr ports
+}
+puts "ports $ports constrained with min and max delays, clock clk_i"
+check_setup -verbose -no_input_delay -no_output_delay -no_clock -loops
+stamp ports
+
+design_figures synthesized
+
+# BUFFERING
+# The design is not placed, so every instance sits at the origin and wires have no load. Buffer
+# trees and sizing come from the Liberty slew, capacitance and fanout limits alone.
+set_max_fanout 24 [current_design]
+repair_design -pre_placement
+stamp repair_design
+design_figures buffered
+
+# PATH GROUPS
+set units [dict create]
+foreach cell [all_registers -cells] {
+  dict lappend units [unit_of [get_full_name $cell]] $cell
+}
+foreach unit [lsort [dict keys $units]] {
+  group_path -name $unit -to [dict get $units $unit]
+}
+group_path -name outputs -to [all_outputs]
+stamp groups
+
+# SETUP AT THE SLOW CORNER
+puts "units [llength [dict keys $units]]: [lsort [dict keys $units]]"
+foreach unit [concat [lsort [dict keys $units]] outputs] {
+  set paths [find_timing_paths -path_group $unit -path_delay max -group_path_count 1000000 \
+    -endpoint_path_count 1 -slack_max 0]
+  set tns 0.0
+  foreach path $paths {
+    set tns [expr {$tns + [get_property $path slack]}]
+  }
+  set worst [find_timing_paths -path_group $unit -path_delay max -group_path_count 1]
+  if {[llength $worst] == 0} {
+    puts [format "unit %-14s no constrained path" $unit]
+    continue
+  }
+  set path [lindex $worst 0]
+  puts [format "unit %-14s wns %9.3f tns %12.3f failing %7d from %s to %s" $unit \
+    [get_property $path slack] $tns [llength $paths] \
+    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+}
+stamp units
+
+report_checks -path_delay max -group_path_count 1 -format full -fields {fanout cap slew} -digits 3
+report_wns -digits 3
+report_tns -digits 3
+stamp done

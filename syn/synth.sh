@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Synthesizes one build (central by default, or local) with the IHP macros in the OpenROAD flow and
-# times the netlist at the slow corner with OpenSTA.
+# times the buffered netlist at the slow corner with OpenROAD.
 set -u
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
@@ -23,8 +23,6 @@ make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$work" \
   tail -n 20 "$work/synth.log"
   exit 1
 }
-netlist=$(find "$work/results" -name 1_synth.v -o -name 1_2_yosys.v | head -n 1)
-[ -n "$netlist" ] || { echo "FAIL synth: no netlist"; exit 1; }
-NETLIST="$netlist" sta -no_init -exit syn/sta_slow.tcl >"$work/sta_slow.log" 2>&1
-grep -E "cells|slack|wns|tns" "$work/sta_slow.log" | head -n 20
-grep -q "^wns" "$work/sta_slow.log" || { echo "FAIL synth: no timing summary"; exit 1; }
+odb=$(find "$work/results" -name 1_synth.odb | head -n 1)
+[ -n "$odb" ] || { echo "FAIL synth: no 1_synth.odb"; exit 1; }
+bash syn/sta.sh "$odb" "$work/sta_slow.log"

@@ -1,0 +1,48 @@
+#!/usr/bin/env bash
+# Maps one unit alone with the flow's ABC area script on the slow Liberty and times it with ideal
+# clock and ports after buffering, for comparing a unit's worst path before and after a change.
+set -u
+cd "$(dirname "$0")/.."
+export TMPDIR=/tmp
+unit=${1:?usage: syn/unit_sta.sh <module> [paths]}
+paths=${2:-5}
+lib=$FLOW_HOME/platforms/ihp-sg13g2/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+sram=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/lib
+work=build/unit_sta/$unit
+mkdir -p "$work"
+yosys -q -l "$work/synth.log" -p "
+    read_verilog -lib syn/sram_macros.v
+    read_slang -DSGT_IHP_SRAM --top $unit -f rtl/sgt_central.f
+    synth -top $unit -flatten
+    dfflibmap -liberty $lib
+    abc -script $FLOW_HOME/scripts/abc_area.script -liberty $lib -D 10417
+    hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO
+    opt_clean -purge
+    stat -liberty $lib
+    write_verilog -noattr $work/netlist.v
+  " >/dev/null 2>&1 || { echo "FAIL unit_sta: yosys stopped, see $work/synth.log"; exit 1; }
+cat >"$work/sta.tcl" <<TCL
+read_lef $FLOW_HOME/platforms/ihp-sg13g2/lef/sg13g2_tech.lef
+read_lef $FLOW_HOME/platforms/ihp-sg13g2/lef/sg13g2_stdcell.lef
+foreach macro {512x64 1024x64} {
+  read_lef $PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/lef/RM_IHPSG13_1P_\${macro}_c2_bm_bist.lef
+  read_liberty $sram/RM_IHPSG13_1P_\${macro}_c2_bm_bist_slow_1p08V_125C.lib
+}
+read_liberty $lib
+read_verilog $work/netlist.v
+link_design $unit
+create_clock -name core_clock -period 10.417 [get_ports clk_i]
+set_clock_uncertainty 0.2 [get_clocks core_clock]
+set_input_delay -max 2.0 -clock core_clock [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
+set_output_delay -max 2.0 -clock core_clock [all_outputs]
+set_false_path -from [get_ports rst_ni]
+set_max_fanout 24 [current_design]
+repair_design -pre_placement
+report_checks -path_delay max -group_path_count $paths -endpoint_path_count 1 -format end
+report_checks -path_delay max -format full -fields {fanout} -digits 3
+report_wns -digits 3
+report_tns -digits 3
+TCL
+openroad -no_init -exit "$work/sta.tcl" >"$work/sta.log" 2>&1
+grep -E "Chip area|cells$" "$work/synth.log" | tail -n 2
+grep -E "^(wns|tns)" "$work/sta.log" || { echo "FAIL unit_sta: no timing summary, see $work/sta.log"; exit 1; }
