@@ -101,6 +101,9 @@ set_max_fanout 24 [current_design]
 repair_design -pre_placement
 stamp repair_design
 design_figures buffered
+if {[info exists env(BUFFERED_ODB)]} {
+  write_db $env(BUFFERED_ODB)
+}
 
 # PATH GROUPS
 set units [dict create]
@@ -134,7 +137,17 @@ foreach unit [concat [lsort [dict keys $units]] outputs] {
 }
 stamp units
 
+# FAILING PATH FAMILIES
+foreach unit [concat [lsort [dict keys $units]] outputs] {
+  foreach path [find_timing_paths -path_group $unit -path_delay max -group_path_count 12 \
+      -endpoint_path_count 1 -unique_paths_to_endpoint -slack_max 0] {
+    puts [format "path %-14s %9.3f from %s to %s" $unit [get_property $path slack] \
+      [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+  }
+}
+
 report_checks -path_delay max -group_path_count 1 -format full -fields {fanout cap slew} -digits 3
+report_worst_slack -max -digits 3
 report_wns -digits 3
 report_tns -digits 3
 stamp done
