@@ -8,7 +8,7 @@ log=${2:-$(dirname "$odb")/sta_slow.log}
 [ -f "$odb" ] || { echo "FAIL sta: no database $odb"; exit 1; }
 ODB=$(realpath "$odb") openroad -no_init -exit syn/sta_slow.tcl >"$log" 2>&1
 status=$?
-grep -E "^(ports|cells|unit|path|worst slack|wns|tns)" "$log"
+grep -E "^(ports|cells|unit|path|worst slack|wns|tns|wireload)" "$log"
 for section in "^ports " "^cells synthesized" "^cells buffered" "^unit " "^wns max" "^tns max"; do
   grep -q "$section" "$log" || { echo "FAIL sta: no '$section' line, see $log"; exit 1; }
 done

@@ -151,3 +151,15 @@ report_worst_slack -max -digits 3
 report_wns -digits 3
 report_tns -digits 3
 stamp done
+
+# LIBRARY WIRE LOAD
+# The same buffered netlist with the library's default wire load model (1k), as a rough margin
+# against the wires that placement adds.
+set_wire_load_model -name 1k
+foreach unit [concat [lsort [dict keys $units]] outputs] {
+  set worst [find_timing_paths -path_group $unit -path_delay max -group_path_count 1]
+  if {[llength $worst] > 0} {
+    puts [format "wireload %-14s wns %9.3f" $unit [get_property [lindex $worst 0] slack]]
+  }
+}
+stamp wireload
