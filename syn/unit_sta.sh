@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
-# Maps one unit alone with the flow's ABC area script on the slow Liberty and times it with ideal
-# clock and ports after buffering, for comparing a unit's worst path before and after a change.
+# Maps one unit alone as the flow does (fast adders, ABC area script, slow Liberty) and times it
+# after buffering with an ideal clock and 2 ns port delays, to compare a unit before and after a change.
 set -u
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
@@ -10,14 +10,19 @@ lib=$FLOW_HOME/platforms/ihp-sg13g2/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 sram=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/lib
 work=build/unit_sta/$unit
 mkdir -p "$work"
+printf 'set_driving_cell sg13g2_buf_4\nset_load 6.0\n' >"$work/abc.constr"
 yosys -q -l "$work/synth.log" -p "
     read_verilog -lib syn/sram_macros.v
     read_slang -DSGT_IHP_SRAM --top $unit -f rtl/sgt_central.f
-    synth -top $unit -flatten
-    dfflibmap -liberty $lib
-    abc -script $FLOW_HOME/scripts/abc_area.script -liberty $lib -D 10417
-    hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO
+    synth -top $unit -flatten -noabc -extra-map $FLOW_HOME/platforms/common/lcu_kogge_stone.v
+    techmap -map $FLOW_HOME/platforms/ihp-sg13g2/cells_latch.v
+    dfflibmap -liberty $lib -dont_use sg13g2_dfrbp_2
+    opt
+    setundef -zero
+    abc -script $FLOW_HOME/scripts/abc_area.script -liberty $lib -constr $work/abc.constr -D 10417
+    splitnets
     opt_clean -purge
+    hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO
     stat -liberty $lib
     write_verilog -noattr $work/netlist.v
   " >/dev/null 2>&1 || { echo "FAIL unit_sta: yosys stopped, see $work/synth.log"; exit 1; }
@@ -40,9 +45,10 @@ set_max_fanout 24 [current_design]
 repair_design -pre_placement
 report_checks -path_delay max -group_path_count $paths -endpoint_path_count 1 -format end
 report_checks -path_delay max -format full -fields {fanout} -digits 3
+report_worst_slack -max -digits 3
 report_wns -digits 3
 report_tns -digits 3
 TCL
 openroad -no_init -exit "$work/sta.tcl" >"$work/sta.log" 2>&1
 grep -E "Chip area|cells$" "$work/synth.log" | tail -n 2
-grep -E "^(wns|tns)" "$work/sta.log" || { echo "FAIL unit_sta: no timing summary, see $work/sta.log"; exit 1; }
+grep -E "^(worst slack|wns|tns)" "$work/sta.log" || { echo "FAIL unit_sta: no timing summary, see $work/sta.log"; exit 1; }
