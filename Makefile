@@ -1,6 +1,8 @@
 # Suir-GT build and check targets.
 SHELL       := /bin/bash
 JOBS        ?= 2
+# Test and planted-fault runs use every core unless JOBS is given.
+RUN_JOBS    := $(if $(filter file,$(origin JOBS)),$(shell nproc),$(JOBS))
 BUILD       := build
 CENTRAL_F   := rtl/sgt_central.f
 VERILATOR   ?= verilator
@@ -8,12 +10,12 @@ VFLAGS_SIM  := --cc --exe --build --assert --timing -O2 --x-assign unique --x-in
                -Wno-fatal -Wno-lint -Wno-style -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/sw" \
                -LDFLAGS -lz --prefix Vtb
 
-.PHONY: all check lint test elab model bench mutants synth clean
+.PHONY: all check lint test elab model formal bench mutants synth clean
 
 all: check
 
 check:
-	bash syn/check.sh
+	JOBS=$(RUN_JOBS) bash syn/check.sh
 
 lint:
 	bash syn/lint.sh
@@ -22,7 +24,7 @@ elab:
 	bash syn/elab.sh
 
 test:
-	bash dv/run_tests.sh
+	JOBS=$(RUN_JOBS) bash dv/run_tests.sh
 
 # One Verilator bench: dv/tb/$(BENCH)/bench.f names its top, RTL lists, checkers and C++ files.
 bench:
@@ -32,8 +34,11 @@ bench:
 model:
 	bash dv/formal/run_model.sh
 
+formal:
+	bash dv/formal/run_formal.sh
+
 mutants:
-	bash dv/mutants/run_mutants.sh
+	JOBS=$(RUN_JOBS) bash dv/mutants/run_mutants.sh
 
 synth:
 	bash syn/synth.sh

@@ -109,7 +109,9 @@ after its own run start. The primitives emptied from the queue had been counted 
 run that ended and are not sent.
 
 In the Local build BUILD reads 0x108 (eight sources, bit 8 set). TX_SOURCE_ID is used as the
-header's source ID and must equal the index of the Central link the Local build drives. The
+header's source ID and must equal the index of the Central link the Local build drives. It is not
+latched at run start. Every header carries the value in force in the cycle it is sent, and heartbeat
+frames go on while the run is stopped, so a write while stopped shows in the next header. The
 registers of sources 8 to 15 are unmapped, and so are LATENCY, SPACING, RECORD_MARKS, the throttle
 and special registers other than the spill registers, the strobe and record counters (0x1844 and
 0x1848), and the dead counters of causes late, spacing, emulator, lock, error, choke, autochoke,
@@ -166,7 +168,8 @@ final XOR 0xFFFFFFFF). It covers the data of every word from the header through 
 each word taken least significant byte first. The ctrl flag is not covered.
 
 A source must close a frame within 32 cycles of its header, send a heartbeat frame after at most 32 idle
-cycles, and give in each heartbeat its watermark as of the cycle the heartbeat is sent. The watermark W
+cycles, and give in each heartbeat its watermark as of the cycle the heartbeat is sent. While primitives
+wait, a source fills each frame up to 14 primitives and starts the next frame right after the trailer. The watermark W
 promises that every later primitive of that source has time >= W. Equal times may follow, so a primitive
 at time t alone promises only W = t.
 
@@ -244,9 +247,11 @@ The state is sticky. A late source is left out of the horizon and flagged. It re
 committed after the declaration and its watermark is valid and later than the merge frontier. Its entries
 older than the frontier minus the half-width are then discarded and counted.
 
-LATE_TIMEOUT must cover the source's arrival skew plus the worst watermark lag of a healthy source: 32
-idle cycles, a frame of 32 cycles and the backlog of a 64-primitive burst (about 150 cycles in all).
-Values below 192 are refused.
+LATE_TIMEOUT must cover the source's arrival skew plus the worst watermark lag of a healthy source. A
+64-primitive burst on top of a 10 MHz load keeps the watermark up to 145 cycles behind with one primitive
+per cycle and up to 166 cycles when the 64 share one time stamp. Values below 192 are refused, which
+covers one such burst in flight. A source that can start a second burst before the first has left needs
+a larger value, since the carrying times add up.
 
 The merge frontier is the time of the next reference to be started. When the reference source has no
 committed reference, it is the smaller of the reference source's watermark and the horizon, and when
@@ -309,15 +314,15 @@ no match        no condition matched                                         con
 prescaled       no matched condition passed its prescaler                    condition stage
 inhibit         run not active or triggers disabled (CONTROL)                condition stage
 late            slot S <= now + 8 at admission                               admission
-spacing         S - last slot < SPACING, or too near a calibration slot      admission
+spacing         S - last < SPACING, or too near a calibration or a special   admission
 emulator        an emulator would overflow at S                              admission, release
 full            pending queue, capture queue or record buffer full           admission
-lock            event-builder lock set at S                                  release
-error           an enabled detector error input set at S                     release
-choke           an enabled detector choke input set at S                     release
-autochoke       autochoke bucket above its high mark at S                    release
-backpressure    record output above its high mark or release log full at S   release
-flush           run start while admitted and not released                    run start
+lock            event-builder lock set at S - 1                              release
+error           an enabled detector error input seen at S - 1                release
+choke           an enabled detector choke input seen at S - 1                release
+autochoke       autochoke set at S - 1                                       release
+backpressure    record output above its high mark or log full at S - 1       release
+flush           run start while past the condition stage without an outcome  run start
 accepted        strobe sent at S                                             release
 ==============  ===========================================================  ================
 
@@ -330,17 +335,53 @@ Scheduler
 ---------
 
 A reference that passes its prescalers is a candidate for slot S = coarse(T) + L, with L from LATENCY
-(192 to 9,600 cycles). Candidates are admitted in reference order. The spacing check is one-sided and
-signed, so admitted slots strictly increase, and a candidate whose slot falls before the last
-reservation (for example after L is lowered) dies with cause spacing. An admitted trigger is never moved.
-At S it is released with its strobe or dropped, counted with the cause of the first failing release
-check, and its record is skipped.
+(192 to 9,600 cycles). Candidates are admitted in reference order, one per cycle. Admission checks late,
+spacing, emulator and full in the order of the outcome table, and the first failing check is the
+cause. The spacing check is one-sided and signed against the last slot on the timeline, which is the
+latest reservation or placed special, so admitted slots strictly increase, and a candidate whose slot
+falls before the last one (for example after L is lowered) dies with cause spacing. Run start clears
+the last slot, so the first candidate of a run never fails spacing, while the gap to a strobe sent before
+the run start still holds for a special. It also fails when
+S is less than SPACING away, in either direction, from a claimed calibration slot, or from a special
+placed in the same cycle. An admitted trigger is never moved.
+
+Every reserved trigger is released in cycle S - 1, where the release checks are made in the order of
+the outcome table: emulator (exact state), lock, error, choke, autochoke, backpressure. Each check uses
+the state of cycle S - 1. A trigger that passes sends its strobe at S. One that fails is dropped,
+counted with the cause of the first failing check, and its record is skipped.
 
 The strobe of a trigger released at S is high for the one cycle in which ``now`` equals S. No two
-strobes are closer than SPACING cycles (6 to 255).
+strobes are closer than SPACING cycles (6 to 255), physics and special alike.
 
-The event number is the count of strobes since run start, the first strobe carrying 0. Records carry all
-32 bits and lanes the low 14.
+The event number is the count of strobes since run start, physics and special, the first strobe
+carrying 0. Records carry all 32 bits and lanes the low 14. Every strobe's record carries the count and
+causes of the candidates lost since the previous strobe. A dropped calibration is not a candidate, so it
+is counted only as a dropped special.
+
+Special placement
+~~~~~~~~~~~~~~~~~
+
+A special request is placed in the first cycle in which triggers are enabled (RUN and TRIGGER_ENABLE),
+its slot P = now + 1 is free and the following hold:
+
+- P is at least SPACING after the last strobe.
+- The pending queue is empty, or its earliest reservation is at least SPACING after P. A reservation
+  admitted in the previous two cycles may not yet be visible, so the special waits while the queue holds
+  reservations none of which is visible.
+- No calibration is claimed, or the claimed slot is at least SPACING after P.
+- The lock is clear, every enabled emulator's exact state admits a strobe at P, and the release log has
+  space.
+
+A placed special takes the next event number, sends its strobe and lane frame at P with its type code,
+and writes a four-beat record through the release log. It counts as a strobe, sets the lock and updates
+both emulator states. Placement does not check error, choke, autochoke or backpressure.
+
+A calibration request is claimed in a cycle in which triggers are enabled and no special is placed. The claim takes
+C = max(now + CALIB_OFFSET + 8, last + SPACING), where last includes a candidate admitted in the claim
+cycle. The claim is seen by admission and placement from the next cycle. At C - 1 the calibration goes
+through the release checks of a physics trigger. When it passes it sends its strobe at C and is handled
+as a placed special; when it fails it is dropped and counted as a dropped special, with no record and
+no event number. It is never moved, and only one is in flight.
 
 Special triggers
 ~~~~~~~~~~~~~~~~
@@ -405,20 +446,43 @@ run that starts with choke or error set announces it first. Reset does the same.
 Throttle and emulators
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Choke and error inputs each have an enable bit. The autochoke bucket gains one token per released
-physics strobe and loses one every AUTOCHOKE_PERIOD cycles. Above the high mark it chokes, and below the
-low mark it stops.
+Choke and error inputs each have an enable bit. A release check sees the synchronized inputs, so an
+input that is high from cycle t on drops the triggers released from cycle t + 2 on (slots from t + 3 on).
+The special trigger generator gets the OR of the enabled choke inputs and the OR of the enabled error
+inputs on the same cycle.
+
+The autochoke bucket gains one token in the cycle after each released physics strobe and loses one every
+AUTOCHOKE_PERIOD cycles, counted from run start. It does not go below 0 and saturates at 511. Autochoke is
+set when the bucket is above the high mark and cleared when it is below the low mark, and it follows the
+bucket in the same cycle. AUTOCHOKE_PERIOD = 0 disables the autochoke and empties the bucket.
+
+With the lock enabled, every strobe (physics or special) sets the lock from its slot on. The rising edge
+of the synchronized ``eb_release_i`` or the LOCK_RELEASE command pulse clears it, and the checks of
+that same cycle already see it clear. A strobe and a release in the same cycle leave the lock set for
+the following cycles, because the event builder has not yet seen that strobe. While the lock is
+disabled it is clear. Physics releases under lock are dropped with cause lock, specials wait until it
+clears, and a calibration at its slot is dropped.
 
 Emulator k models a derandomizer of depth D_k events read out in R_k cycles per event. Its state is the
 finish time F of the last event's readout, and F follows max(F, now) every cycle. An event at t is
-admissible when F - t <= (D_k - 1) x R_k, and admitting it sets F = max(F, t) + R_k. Admission checks a
-projection over every reservation, and release and every special check the exact state of the strobes
-that went out, so no emulator ever overflows. A trigger dropped at release corrects the projection: with
-a later reservation still pending the projection becomes max(F_proj - R_k, last reserved slot + R_k), and
-with none pending it becomes the exact state.
+admissible when F - t <= (D_k - 1) x R_k, and admitting it sets F = max(F, t) + R_k. Each emulator keeps
+two states:
 
-With the lock enabled every strobe sets the lock, and ``eb_release_i`` or the LOCK_RELEASE command clears
-it. Physics releases under lock are dropped with cause lock, and specials stay pending until it clears.
+- The exact state F_rel covers the strobes that went out. It is checked at every release and for every
+  special, and it is updated by every strobe.
+- The projection F_proj covers every reservation. It is checked at admission at the candidate's slot S,
+  and an admitted candidate sets F_proj = max(F_proj, S) + R_k.
+- A special strobe at P (placed, or a calibration that passed its checks) sets
+  F_proj = max(F_proj, P) + R_k, which adds R_k when reservations are pending. A calibration claim does
+  not change the projection.
+- A physics trigger dropped at release corrects the projection. With a later reservation still pending
+  it becomes max(F_proj - R_k, last reserved slot + R_k), and with none pending it becomes F_rel.
+
+Within one cycle a special comes first, then the admission, then the correction of a drop, and a
+candidate admitted in the cycle of a drop counts as a later reservation. A special and a drop never meet.
+An emulator with D_k = 0 admits everything. New depth and readout values apply two cycles after they
+switch. The finish-time rule bounds the events in the derandomizer to D_k only while they share one
+readout time, so after R_k changes the bound holds again once the events of the old R_k are read out. Run start clears both states, the lock and the bucket.
 
 Distribution lanes
 ------------------
@@ -696,7 +760,8 @@ the same address plus 0x2000 (0x3000 to 0x3FFF). The addresses 0x2000 to 0x2FFF 
 - A spill end that comes before the previous bank is ready ends the collection of that bank, whose
   remaining outcomes are then lost, and sets STATUS[4] unless it was read.
 
-Special trigger counters are kept by trigger type code t (0 to 15, codes without a type stay 0).
+Special trigger counters are kept by trigger type code t (0 to 15, codes without a type stay 0). In the
+Local build they are mapped and read 0.
 
 =========  ======================================================
 Address    Counter
@@ -715,11 +780,18 @@ The outcome where two requests meet on one resource in one cycle:
 - Special placement and admission: the special is placed first and the admission sees it.
 - Release and admission: both take effect. The admission compares with the last reserved slot, which a
   release does not change.
+- A dropped release and an admission: the admission checks the emulator projection before the
+  correction of the drop, and the correction counts the admitted candidate as a later reservation.
+- A calibration claim and an admission: the claim comes after the admission and counts its slot. A
+  calibration claim and a special placement: the special is placed and the claim waits a cycle.
+- A strobe and a lock release: the lock stays set.
 - A shadow write and a commit: a commit while stopped takes effect at the end of the COMMAND write, so no
   other access can meet it. A shadow write in the cycle of a spill start that applies a commit is refused.
 - Run start and a frame on a link: the frame is dropped and the receiver hunts for the next header.
 - Run start and an APB write: the write takes effect. Run start does not change registers.
 - Run start and a record on the stream: records already released are delivered. Admitted triggers that
-  were not released count as flush and their records are discarded.
+  were not released count as flush and their records are discarded. So do the candidate that leaves the
+  condition stage in the run-start cycle, the candidate at admission and admission deaths still waiting
+  for their outcome, because none of them gets another outcome. A claimed calibration is forgotten.
 - COMMIT and RUN_START in one write: the run start happens first.
 - A second calibration request while one is in flight is merged and counted.

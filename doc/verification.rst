@@ -4,10 +4,12 @@ Verification
 We check the block against one transaction-level C++ model written from ``doc/interface.rst`` by
 engineers who did not read the RTL. The model lives in ``dv/model/``: the link source model
 (``link_phy``), the receiver and FIFO (``frontend_model``), the references and their outcomes
-(``decision_model``), and the timeline, lanes and records (``sched_model``, ``record_model``).
+(``decision_model``), the timeline, lanes and records (``sched_model``, ``record_model``), the
+throttle and emulators (``throttle_model``), the special triggers (``special_model``), the banked
+statistics (``stats_model``) and the Local build's outbound link (``link_tx_model``).
 Expected values come from the model or from zlib for the CRC, never from the design.
 
-Three Verilator benches drive the RTL from C++. Every bench compiles with ``--assert``, so the bound
+Eight Verilator benches drive the RTL from C++. Every bench compiles with ``--assert``, so the bound
 checkers in ``dv/checkers/`` run in every test, and starts from random initial state
 (``+verilator+rand+reset+2``). Each test ends with ``PASS`` or with the first mismatch as stimulus,
 expected and observed, and has a cycle watchdog.
@@ -32,9 +34,29 @@ Benches
        outcome and the per-condition counts are compared with the model.
    * - ``top``
      - ``sgt_central``
-     - Sixteen links, an APB master through ``sw/sgt_regs.h``, a DAQ sink with backpressure, strobe,
-       lane and record monitors. Strobe cycles, lane frames, records field by field and counters are
+     - Sixteen links, an APB master through ``sw/sgt_regs.h``, a DAQ sink with backpressure, choke,
+       error, event-builder release and spill drivers, strobe, lane, record and calibration pulse
+       monitors. Strobe cycles, lane frames, records field by field and live and banked counters are
        compared with the model, and the targets are measured.
+   * - ``emu``
+     - one ``sgt_throttle_emu``
+     - Admissions, releases, drops and specials at random depth and readout, compared with the
+       emulator model cycle by cycle.
+   * - ``special``
+     - ``sgt_special``
+     - Spill inputs, commands, settings and a stand-in scheduler that grants and claims in chosen
+       cycles, compared with a small reference of the generator's rules.
+   * - ``link_tx``
+     - ``sgt_link_tx``
+     - Candidates, frontier and in-flight minimum driven directly. An independent decoder checks
+       framing, CRC, sequence, heartbeat spacing and the watermark rule.
+   * - ``local_regs``
+     - ``sgt_local``
+     - The Local build's register map and spill registers against the specification's tables.
+   * - ``chain``
+     - ``sgt_local`` feeding one source of ``sgt_central``
+     - Both builds under load. Every coincidence the Local build accepts is followed to the Central
+       build and compared with the outbound-link model.
 
 Tests
 -----
@@ -49,7 +71,8 @@ Tests
      - ``worked_example``, ``clean_random``, ``clean_burst``, ``err_crc``, ``err_malformed``,
        ``err_order``, ``err_range``, ``range_edge``, ``err_overflow``, ``err_overflow_hold``,
        ``err_sequence``, ``err_mixed``, ``rollback``, ``link_down``, ``offset_limits``,
-       ``run_start_old``, ``reset_midframe``, ``random_init``, ``wm_invalid``, ``gap_queue``
+       ``run_start_old``, ``reset_midframe``, ``random_init``, ``wm_invalid``, ``gap_queue``,
+       ``burst_lag``
    * - ``decision``
      - ``burst9_ref``, ``burst64_ref``, ``burst9_other``, ``burst64_other``, ``hw_pending``,
        ``quiet_ref``, ``backlog``, ``edge_hw0``, ``edge_hw1``, ``edge_hw768``, ``wrap``, ``gaps``,
@@ -57,16 +80,130 @@ Tests
        ``random``, ``random_inhibit``, ``random_all``
    * - ``top``
      - ``latency_192``, ``latency_9600``, ``latency_9600_arrival``, ``bursts``, ``bursts_9600``,
-       ``bursts_equal``, ``min_latency``, ``reset``, ``run_start``, ``accept_all_free``,
-       ``accept_all_choke``, ``latency_change``, ``record_close``, ``apb``, ``apb_limits``,
-       ``counters``, ``inhibit``, ``efficiency``
+       ``bursts_equal``, ``bursts_link_rate``, ``bursts_apart``, ``min_latency``, ``reset``,
+       ``run_start``, ``accept_all_free``, ``accept_all_choke``, ``latency_change``, ``record_close``,
+       ``apb``, ``apb_limits``, ``counters``, ``inhibit``, ``efficiency``
 
 ``dv/tests.list`` gives the seed of every run, and ``dv/known_issues.list`` names the tests that fail
 for a listed reason. The README gives the measured figures.
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the tasks of ``dv/formal/*.sby`` and prints ``PASS formal
+<file>_<task>`` or ``FAIL formal <file>_<task>`` for each, then ``formal: N passed, N failed``. A
+failed, undecided or timed-out proof (240 s each) or a missing tool is a failure. A proof named in
+``dv/formal/known_issues.list`` prints ``KNOWN`` and does not fail the run. Each unit has a proof
+wrapper (``dv/formal/<unit>_props.sv``) that instantiates it, drives its inputs under the stated
+assumptions and keeps the past values the one-expression assertions need. The same properties are
+written as concurrent assertions in the unit's bound checker and run in every Verilator test.
+
+We prove at the unit's real widths. The horizon runs with two sources, which still fills one
+four-leaf group of its tree. The source FIFO and the outbound link have no size parameter, so they
+run at full size (1,024 entries, 64 queue entries).
+
+The assumptions are those of the interface:
+
+- The coarse counter counts every cycle and loads the preset at a run start.
+- Horizon: a valid watermark never moves back and lies within 2^45 fine steps of ``now``, which the
+  FIFO proof shows with a wide margin. LATE_TIMEOUT is held.
+- FIFO: the receiver ends a frame with one commit or abort, writes below full, and at a commit every
+  time of the frame lies between ``now`` - ARRIVAL_WINDOW - 64 cycles and ``now`` + 128 cycles and
+  at or above the valid committed watermark. The merge pops valid heads only and its hold follows the
+  read pointer.
+- Outbound link: candidates come in time order within a run and never below the decision bound (the
+  frontier, or the oldest reference in flight when older), which moves only forward once the frontier
+  is loaded. Every time lies within 2^46 fine steps of the preset.
+
+The tracked-entry proofs use a token: any value, fixed from the initial state, that one write (one
+accepted candidate) of the run carries and no other does. The token must leave once, from its own
+place and with its data, and never after its frame was rolled back. Cover tasks show that each
+tracked case is reached within the bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 18 14 10 12
+
+   * - Property
+     - Unit
+     - Kind
+     - Engine
+     - Result
+     - Proof
+   * - The horizon is never above a valid watermark of an enabled, non-late source. It is the
+       watermark of a source that was enabled, valid and not late (or met the rejoin rule) three
+       cycles before.
+     - ``sgt_horizon``
+     - unbounded, k-induction (k = 8)
+     - smtbmc yices
+     - pass, 31 s
+     - ``horizon_never_ahead``
+   * - Late stays set until a rejoin, disable or run start. A rejoin follows a commit since the
+       declaration with the watermark valid and past the frontier. A declaration needs an invalid
+       watermark or an age above LATE_TIMEOUT.
+     - ``sgt_horizon``
+     - unbounded, k-induction (k = 8)
+     - smtbmc yices
+     - pass, 7 s
+     - ``horizon_late_state``
+   * - A watermark is valid exactly until ARRIVAL_WINDOW cycles (at least one) after the last commit
+       or run start. A valid watermark is at most 2 x (2^24 - 1) + 64 cycles old and at most 128
+       cycles ahead, and it never moves back while it stays valid.
+     - ``sgt_skew_fifo``
+     - unbounded, k-induction (k = 6)
+     - smtbmc yices
+     - pass, 17 s
+     - ``skew_fifo_watermark``
+   * - Every pop is the next committed entry. The token leaves once, in its place and unchanged,
+       and never after a rollback of its frame. A capture read of its place returns it, and no other
+       capture read does. The empty flag is exact.
+     - ``sgt_skew_fifo``, ``sgt_sram_model``
+     - bounded, 12 cycles
+     - smtbmc bitwuzla
+     - pass, 40 s
+     - ``skew_fifo_entries``
+   * - Frames are at most 32 contiguous words with the control flag in place, and the link is idle
+       for at most 32 cycles. Each offered candidate gets one outcome, full exactly when 64
+       primitives are queued.
+     - ``sgt_link_tx``
+     - unbounded, k-induction (k = 4)
+     - smtbmc yices
+     - pass, 1 s
+     - ``link_tx_framing``
+   * - An accepted token is the next primitive sent after those queued before it, with its time and
+       payload, and no other primitive carries it.
+     - ``sgt_link_tx``
+     - unbounded, k-induction (k = 4)
+     - smtbmc bitwuzla
+     - pass, 116 s
+     - ``link_tx_token``
+   * - The same at 12 cycles, and heartbeats never move back, never pass a queued primitive and never
+       fall below a primitive sent.
+     - ``sgt_link_tx``
+     - bounded, 12 cycles
+     - smtbmc yices
+     - pass, 23 s
+     - ``link_tx_queue``
+
+``skew_fifo_entries_cover`` and ``link_tx_queue_cover`` reach the token's read, a pop after its
+rollback, a capture read of the token, a primitive sent ahead of the token and a heartbeat while it
+is queued. The whole run takes
+about two minutes on two cores.
+
+What is not proved:
+
+- The FIFO entry properties and the heartbeat bounds of the outbound link hold for 12 cycles from
+  reset, which covers one or two frames. Pointer wrap and a full FIFO are not reached by these
+  proofs. The outbound queue order and the full outcome are proved unbounded.
+- No progress bound is proved, so a primitive that stays queued for ever is not caught formally.
+- Watermark validity against a changing ARRIVAL_WINDOW is proved for the value of the last commit,
+  and the horizon with LATE_TIMEOUT held.
+- The last-strobe age of row 7 of the design review belongs to the scheduler and is not proved here.
 
 Other checks
 ------------
 
 - ``make model`` runs the Murphi model of the watermark protocol (``doc/model.rst``).
 - The planted faults of ``dv/mutants/`` run in ``make check`` (``doc/mutants.rst``).
-- No coverage run and no formal proof exist yet.
+- ``make formal`` runs the proofs above.
+- No coverage run exists yet.

@@ -153,6 +153,11 @@ package sgt_pkg;
   localparam int unsigned LANE_FRAME_W = 20;
   localparam int unsigned LANE_FRAME_CYCLES = 5;
 
+  // THROTTLE
+  localparam int unsigned EMU_LEAD_W = 16;  // slot minus now of an admission candidate
+  localparam int unsigned EMU_BACKLOG_W = 26;  // finish time minus now
+  localparam int unsigned AUTOCHOKE_BUCKET_W = 9;
+
   // RECORD BUFFER
   localparam int unsigned RECORD_DEPTH = 8192;  // 64-bit beats
   localparam int unsigned RECORD_ADDR_W = 13;

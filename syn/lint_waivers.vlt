@@ -3,17 +3,6 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/sgt_pkg.sv"
 // APB protection attributes are ignored by the register port.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_central.sv" -match "*'pprot_i'*"
-// The throttle is not in this build yet, so these inputs are unused until it lands.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_central.sv" -match "*'choke_i'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_central.sv" -match "*'error_i'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_central.sv" -match "*'eb_release_i'*"
-// The throttle and the special trigger generator consume these settings and commands once they are built.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_choke_enable'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_error_enable'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_autochoke_*'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_lock_enable'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_emu_*'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'ctrl_lock_release'*"
 // Each top leaves open the core outputs of the other build, which the core drives low in it.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/sgt_central.sv" -match "*'tx_*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/sgt_local.sv" -match "*'m_axis_t*"
@@ -36,10 +25,24 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_high_mark'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_low_mark'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'fifo_record_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cond_sched_cand'*"
+// The Local build has no throttle, so the detector inputs of the core and the throttle settings are unused
+// in it.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'choke_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'error_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'eb_release_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_choke_enable'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_error_enable'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_autochoke_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_lock_enable'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_emu_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'ctrl_lock_release'*"
 // The Local build sends candidates on its outbound link, which carries no statistics epoch.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cond_sched_cand_epoch'*"
-// The scheduler places specials and claims calibrations once its side of the interface is built.
+// The Local build has no scheduler, throttle or special trigger generator, so the signals between them
+// are unused there.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'special_sched_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'sched_special_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'throttle_special_*'*"
 // The Local build keeps only the spill state of the special trigger generator, so the stream and
 // calibration settings, their commands and the generator's package constants are unused in it.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_periodic_*'*"
@@ -49,3 +52,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_scaler_period
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'ctrl_calibrate'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'ctrl_scaler'*"
 lint_off -rule UNUSEDPARAM -file "*rtl/sgt_special_pkg.sv"
+// The Local build has no special triggers, so the statistics unit keeps no counters for their events.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_stats.sv" -match "*'special_event'*"

@@ -2,32 +2,34 @@
 module sgt_skew_fifo_checker
   import sgt_pkg::*;
 (
-    input logic              clk_i,
-    input logic              rst_ni,
-    input logic              run_start_i,
-    input logic              rx_fifo_write_i,
-    input prim_t             rx_fifo_prim_i,
-    input logic              rx_fifo_commit_i,
-    input logic              rx_fifo_abort_i,
-    input logic              rx_fifo_link_down_i,
-    input sgt_time_t         fifo_rx_watermark_o,
-    input logic              fifo_rx_watermark_valid_o,
-    input logic              fifo_rx_full_o,
-    input fifo_entry_t [1:0] fifo_merge_head_o,
-    input logic        [1:0] fifo_merge_head_valid_o,
-    input logic              fifo_merge_empty_o,
-    input logic        [1:0] merge_fifo_pop_i,
-    input fifo_seq_t         merge_fifo_hold_i,
-    input logic              merge_fifo_hold_valid_i,
-    input logic              record_fifo_req_i,
-    input fifo_seq_t         record_fifo_seq_i,
-    input logic              fifo_record_gnt_o,
-    input logic              fifo_record_valid_o,
-    input prim_t             fifo_record_prim_o,
-    input fifo_seq_t         write_seq_q,
-    input fifo_seq_t         commit_seq_q,
-    input fifo_seq_t         read_seq_q,
-    input fifo_seq_t         hold_seq
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic                       run_start_i,
+    input coarse_t                    now_i,
+    input logic        [CYCLES_W-1:0] cfg_arrival_window_i,
+    input logic                       rx_fifo_write_i,
+    input prim_t                      rx_fifo_prim_i,
+    input logic                       rx_fifo_commit_i,
+    input logic                       rx_fifo_abort_i,
+    input logic                       rx_fifo_link_down_i,
+    input sgt_time_t                  fifo_rx_watermark_o,
+    input logic                       fifo_rx_watermark_valid_o,
+    input logic                       fifo_rx_full_o,
+    input fifo_entry_t [         1:0] fifo_merge_head_o,
+    input logic        [         1:0] fifo_merge_head_valid_o,
+    input logic                       fifo_merge_empty_o,
+    input logic        [         1:0] merge_fifo_pop_i,
+    input fifo_seq_t                  merge_fifo_hold_i,
+    input logic                       merge_fifo_hold_valid_i,
+    input logic                       record_fifo_req_i,
+    input fifo_seq_t                  record_fifo_seq_i,
+    input logic                       fifo_record_gnt_o,
+    input logic                       fifo_record_valid_o,
+    input prim_t                      fifo_record_prim_o,
+    input fifo_seq_t                  write_seq_q,
+    input fifo_seq_t                  commit_seq_q,
+    input fifo_seq_t                  read_seq_q,
+    input fifo_seq_t                  hold_seq
 );
 
   localparam int unsigned CAPTURE_LATENCY = 3;
@@ -144,6 +146,45 @@ module sgt_skew_fifo_checker
       $past(fifo_rx_watermark_o), fifo_rx_watermark_o
   ));
 
+  // WATERMARK EXPIRY AND AGE
+  // A valid watermark is at most two arrival windows and the commit delay old, far inside the
+  // modular compare, and it is invalid once a window has passed without a commit.
+  localparam int unsigned COMMIT_SLACK = 64;  // cycles from the range check to the commit
+  localparam time_diff_t WINDOW_MAX = time_diff_t'({CYCLES_W{1'b1}});
+  localparam time_diff_t AGE_LIMIT = (WINDOW_MAX + WINDOW_MAX + time_diff_t'(COMMIT_SLACK))
+      <<< FINE_W;
+  localparam time_diff_t AHEAD_LIMIT = time_diff_t'(AHEAD_MARGIN_CYCLES + COMMIT_SLACK) <<< FINE_W;
+
+  logic                      ever_q;
+  logic       [  CYCLES_W:0] since_q;
+  logic       [CYCLES_W-1:0] window_q;
+  logic       [  CYCLES_W:0] window_floor;
+  time_diff_t                watermark_age;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ever_q   <= 1'b0;
+      since_q  <= '0;
+      window_q <= '0;
+    end else if (run_start_i || rx_fifo_commit_i) begin
+      ever_q   <= 1'b1;
+      since_q  <= '0;
+      window_q <= cfg_arrival_window_i;
+    end else if (since_q != '1) begin
+      since_q <= since_q + 1'b1;
+    end
+  end
+
+  assign window_floor  = (window_q == '0) ? (CYCLES_W + 1)'(1) : (CYCLES_W + 1)'(window_q);
+  assign watermark_age = time_diff(coarse_to_time(now_i), fifo_rx_watermark_o);
+
+  a_watermark_expiry :
+  assert property (fifo_rx_watermark_valid_o == (ever_q && since_q < window_floor));
+
+  a_watermark_age :
+  assert property (settled && fifo_rx_watermark_valid_o |->
+                   watermark_age <= AGE_LIMIT && watermark_age >= -AHEAD_LIMIT);
+
   // CAPTURE PORT
   a_grant_needs_request :
   assert property (fifo_record_gnt_o |-> record_fifo_req_i);
@@ -181,6 +222,8 @@ bind sgt_skew_fifo sgt_skew_fifo_checker u_skew_fifo_checker (
     .clk_i                    (clk_i),
     .rst_ni                   (rst_ni),
     .run_start_i              (run_start_i),
+    .now_i                    (now_i),
+    .cfg_arrival_window_i     (cfg_arrival_window_i),
     .rx_fifo_write_i          (rx_fifo_write_i),
     .rx_fifo_prim_i           (rx_fifo_prim_i),
     .rx_fifo_commit_i         (rx_fifo_commit_i),

@@ -9,8 +9,14 @@ dv/checkers/sgt_merge_checker.sv
 dv/checkers/sgt_record_checker.sv
 dv/checkers/sgt_sched_checker.sv
 dv/checkers/sgt_skew_fifo_checker.sv
+dv/checkers/sgt_throttle_checker.sv
+dv/checkers/sgt_throttle_emu_checker.sv
+dv/checkers/sgt_ctrl_checker.sv
+dv/checkers/sgt_stats_checker.sv
+dv/checkers/sgt_stats_counter_checker.sv
 dv/tb/top/top_bench.cpp
 dv/tb/top/tests_base.cpp
+dv/tb/top/tests_spill.cpp
 dv/tb/top/tests_ctrl.cpp
 dv/tb/top/tb_main.cpp
 dv/model/link_phy.cpp
@@ -18,3 +24,8 @@ dv/model/frontend_model.cpp
 dv/model/decision_model.cpp
 dv/model/sched_model.cpp
 dv/model/record_model.cpp
+dv/tb/top/tests_throttle.cpp
+dv/tb/top/tests_special.cpp
+dv/model/throttle_model.cpp
+dv/model/special_model.cpp
+dv/model/stats_model.cpp

@@ -7,6 +7,12 @@ void Bench::step() {
   if (cycle >= watchdog)
     fail(stimulus, "test end within " + std::to_string(watchdog) + " cycles", "watchdog expired");
   const bool in_reset = rst_low_ || reset_tail_ > 0;
+  if (!in_reset && leaving_reset_) {
+    // the coarse counter restarts at 0 in the first cycle out of reset
+    leaving_reset_ = false;
+    now = 0;
+    now_known = true;
+  }
 
   // Run start timing: run_start_i in cycle c, now equals the preset in c + 2
   const bool pulse = start_pulse_;
@@ -20,7 +26,10 @@ void Bench::step() {
     next.start_cycle = cycle + 2;
     next.decision.configure(settings.decision());
     next.latency_from.push_back({0, settings.latency});
+    next.throttle_from.push_back({0, settings.throttle});
+    next.spacing_from.push_back({0, settings.spacing});
     runs_.push_back(std::move(next));
+    spill_active_ = false;
   }
   bool run_start_model = !runs_.empty() && runs_.back().start_cycle == cycle + 1;
   bool masked_now = pulse || masked || run_start_model;
@@ -28,6 +37,7 @@ void Bench::step() {
     now = runs_.back().preset;
     now_known = true;
     runs_.back().decision.run_start(now, cycle);
+    runs_.back().epochs.run_start(cycle);
   }
 
   // Link words
@@ -36,8 +46,26 @@ void Bench::step() {
     if (!phy_active[s] || in_reset) continue;
     PhyWord word = phy[s] ? phy[s]->tick(phy_now[s]) : script[s]->tick(phy_now[s]);
     phy_now[s] = (phy_now[s] + 1) & kCoarseMask;
+    if (swallow(s, word)) word = PhyWord{};
     if (!masked_now) words[s] = word;
   }
+
+  // Detector, lock and spill inputs
+  if (driver) driver(*this);
+  if (cycle < spill_start_until_) spill_start_in = true;
+  if (cycle == spill_start_until_) spill_start_in = false;
+  if (cycle < spill_stop_until_) spill_stop_in = true;
+  if (cycle == spill_stop_until_) spill_stop_in = false;
+  choke_trace.resize(cycle + 1, 0);
+  error_trace.resize(cycle + 1, 0);
+  release_trace.resize(cycle + 1, 0);
+  choke_trace[cycle] = choke_in;
+  error_trace[cycle] = error_in;
+  release_trace[cycle] = eb_release_in;
+  spill_start_trace.resize(cycle + 1, 0);
+  spill_stop_trace.resize(cycle + 1, 0);
+  spill_start_trace[cycle] = spill_start_in;
+  spill_stop_trace[cycle] = spill_stop_in;
 
   // Inputs
   top->clk_i = 0;
@@ -54,9 +82,12 @@ void Bench::step() {
   top->link_ctrl_i = static_cast<uint16_t>(ctrl);
   top->choke_i = 0;
   top->error_i = 0;
-  top->spill_start_i = 0;
-  top->spill_stop_i = 0;
   top->eb_release_i = 0;
+  top->choke_i = choke_in;
+  top->error_i = error_in;
+  top->spill_start_i = spill_start_in;
+  top->spill_stop_i = spill_stop_in;
+  top->eb_release_i = eb_release_in;
   top->pprot_i = 0;
   top->psel_i = apb_state_ != 0;
   top->penable_i = apb_state_ == 2;
@@ -135,13 +166,19 @@ void Bench::sample_outputs(bool in_reset) {
   last_last_ = last;
 
   // Strobe and lanes
-  if (top->calib_pulse_o) fail(stimulus, "no calibration pulse in this build", "calib_pulse_o high");
+  if (top->calib_pulse_o) calib_pulses.push_back(cycle);
   if (top->strobe_o) {
-    if (!now_known || runs_.empty()) fail(stimulus, "no strobe before a run start", "strobe");
+    if (!now_known) fail(stimulus, "no strobe in reset", "strobe");
     if (lane_frame_cycle_ >= 0) fail(stimulus, "strobes at least SPACING apart", "strobe inside a lane frame");
-    size_t run = runs_.size() - 1;
-    if (run > 0 && cycle < runs_[run].start_cycle) {
+    size_t run = runs_.empty() ? kBeforeRuns : runs_.size() - 1;
+    if (run != kBeforeRuns && run > 0 && cycle < runs_[run].start_cycle) {
       fail(stimulus, "no strobe in the two cycles of a run start (no slot pending there)", "strobe");
+    }
+    if (!strobes_.empty() && strobes_.back().run == run) {
+      const uint32_t spacing = run == kBeforeRuns ? settings.spacing : runs_[run].spacing_at(cycle);
+      if (cycle - strobes_.back().cycle < spacing)
+        fail(stimulus, "strobes at least SPACING (" + std::to_string(spacing) + ") apart",
+             "strobes at now " + hex(strobes_.back().now) + " and " + hex(now));
     }
     strobes_.push_back({cycle, now, run});
     lane_frame_cycle_ = 0;
@@ -152,6 +189,10 @@ void Bench::sample_outputs(bool in_reset) {
     lane_bits_ |= lanes << (4 * lane_frame_cycle_);
     if (++lane_frame_cycle_ == static_cast<int>(sched::kFrameCycles)) {
       lane_frames_.push_back(lane_bits_);
+      unsigned type = 0;
+      uint32_t event = 0;
+      sched::lane_decode(lane_bits_, &type, &event);
+      if (lane_frames_.size() <= strobes_.size()) strobes_[lane_frames_.size() - 1].type = type;
       lane_frame_cycle_ = -1;
     }
   } else if (lanes != 0) {
@@ -176,6 +217,7 @@ void Bench::update_models(const std::array<PhyWord, kSources>& words, bool run_s
     inputs.retire = 0;
     size_t errors_before = model.errors.size();
     size_t commits_before = model.commits.size();
+    const size_t gaps_before = current.decision.gaps(s).size();
     model.step(cycle, inputs);
     if (!model.ambiguities.empty())
       fail(stimulus + ", source " + std::to_string(s), "a stimulus with one expected result",
@@ -183,10 +225,13 @@ void Bench::update_models(const std::array<PhyWord, kSources>& words, bool run_s
     if (!started) continue;
     for (size_t e = errors_before; e < model.errors.size(); ++e) {
       LinkErr code = model.errors[e].code;
-      if (code == LinkErr::Down)
+      if (code == LinkErr::Down) {
         current.decision.link_down(s, now, cycle);
-      else if (code != LinkErr::Sequence)
+        for (auto& entry : current.decision_from) entry.second.link_down(s, now, cycle);
+      } else if (code != LinkErr::Sequence) {
         current.decision.abort(s, now, cycle);
+        for (auto& entry : current.decision_from) entry.second.abort(s, now, cycle);
+      }
     }
     for (size_t k = commits_before; k < model.commits.size(); ++k) {
       const auto& event = model.commits[k];
@@ -196,11 +241,21 @@ void Bench::update_models(const std::array<PhyWord, kSources>& words, bool run_s
         prims.push_back({queue[i].time, queue[i].payload});
         current.committed[s].push_back({queue[i].time, queue[i].payload});
       }
+      const bool was_late = current.decision.is_late(s);
       current.decision.commit(s, prims, event.watermark, event.seq_gap, now, cycle);
+      for (auto& entry : current.decision_from) entry.second.commit(s, prims, event.watermark, event.seq_gap, now, cycle);
+      if (follow_rejoins && was_late) rejoin_check_[s] = true;
     }
+    for (size_t g = gaps_before; g < current.decision.gaps(s).size(); ++g) current.gap_cycle[s].push_back(cycle);
   }
   if (started) {
     current.decision.tick(now, cycle);
+    for (auto& entry : current.decision_from) entry.second.tick(now, cycle);
+    for (int s = 0; s < kSources; ++s)
+      if (rejoin_check_[s]) {
+        rejoin_check_[s] = false;
+        rejoin_on_commit(s);
+      }
     track_horizon();
   }
 }
@@ -228,17 +283,99 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
   Run& run = runs_[index];
   const Settings& set = run.settings;
   const int ref = set.ref_source;
-  std::vector<DecisionResult> results = run.decision.decide(nullptr);
+  sgt_model::DecisionCounts decision_counts;
+  std::vector<DecisionResult> results = decide_run(run, &decision_counts);
+  if (decision_counts.skip_unclear != 0)
+    fail(stimulus, "a stimulus that decides whether each reference is skipped",
+         std::to_string(decision_counts.skip_unclear) + " references within the frontier margin of the model");
+  skipped_ = decision_counts.skipped;
+  const std::vector<uint64_t> admit_bound = admission_high(run);
+  late_incomplete(run, results, admit_bound);
+  open_causes_.clear();
+  outcome_log_.clear();
   sched::Timeline timeline;
   timeline.configure(set.spacing);
   timeline.run_start();
 
+  // Physics strobes of the run in order, with their index among all strobes
   std::vector<StrobeSeen> strobes;
+  std::vector<size_t> strobe_global;
+  for (size_t k = 0; k < strobes_.size(); ++k)
+    if (strobes_[k].run == index && (strobes_[k].type == sched::kTypePhysics || strobes_[k].type == 0)) {
+      strobes.push_back(strobes_[k]);
+      strobe_global.push_back(k);
+    }
+  std::vector<uint64_t> special_cycles;
   for (const StrobeSeen& strobe : strobes_)
-    if (strobe.run == index) strobes.push_back(strobe);
+    if (strobe.run == index && strobe.type != sched::kTypePhysics && strobe.type != 0) special_cycles.push_back(strobe.cycle);
+  // A special placed before the admission is the last slot it compares with
+  auto near_special = [&](uint64_t slot_cycle) {
+    auto found = std::lower_bound(special_cycles.begin(), special_cycles.end(), slot_cycle + 1 - run.spacing_at(slot_cycle));
+    return found != special_cycles.end() && *found <= slot_cycle;
+  };
   size_t strobe_index = 0;
   size_t first_strobe_global = 0;
   while (first_strobe_global < strobes_.size() && strobes_[first_strobe_global].run != index) ++first_strobe_global;
+  if (expected_.size() < strobes_.size()) expected_.resize(strobes_.size());
+  admitted_.clear();
+
+  // Throttle state of every cycle of the run, replayed from the inputs and every strobe that went out
+  ThrottleReplay replay;
+  if (throttle_checks) build_replay(index, &replay);
+  // Two projections bound the design's: a drop inside a candidate's admission window may come before or after
+  // its reservation, and the drop corrects the projection less when it comes first.
+  throttle::EmulatorBank projection;
+  throttle::EmulatorBank projection_high;
+  projection.clear(static_cast<int64_t>(run.start_cycle));
+  projection_high.clear(static_cast<int64_t>(run.start_cycle));
+  std::vector<uint64_t> admitted_slots;
+
+  // Specials of the run. A placed special is the last slot from its placement cycle P - 1, and a claimed
+  // calibration slot C (calib_pulse_o at C - CALIB_OFFSET) keeps candidates SPACING away on either side.
+  std::set<uint64_t> special_slots;
+  std::set<uint64_t> claimed_slots;
+  for (const StrobeSeen& strobe : strobes_)
+    if (strobe.run == index && special::is_special(strobe.type) && strobe.type != special::kCalibration)
+      special_slots.insert(strobe.cycle);
+  for (uint64_t pulse : calib_pulses)
+    if (pulse >= run.start_cycle && pulse < run.end_cycle)
+      claimed_slots.insert(pulse + run.throttle_at(pulse).special.calib_offset);
+
+  // Projection events in cycle order: a special strobe at P adds R in P - 1 ahead of that cycle's admission,
+  // a drop at release corrects it in S - 1 after that cycle's admission.
+  struct ProjectionEvent {
+    bool drop;
+    uint64_t slot;
+    bool high_done = false;  // already in the upper projection
+  };
+  std::multimap<uint64_t, ProjectionEvent> events;
+  if (throttle_checks) {
+    for (uint64_t p : special_slots) events.insert({p - 1, {false, p, false}});
+    for (uint64_t c : claimed_slots)
+      if (strobe_cycles_all_.count(c)) events.insert({c - 1, {false, c, false}});
+  }
+  auto apply_event = [&](throttle::EmulatorBank& bank, uint64_t at, const ProjectionEvent& event) {
+    configure_bank(bank, run.throttle_at(at));
+    if (!event.drop) {
+      for (throttle::Emulator& e : bank.emulator) e.special(static_cast<int64_t>(event.slot));
+      return;
+    }
+    const bool later = !admitted_slots.empty() && admitted_slots.back() > event.slot;
+    const int64_t last = admitted_slots.empty() ? 0 : static_cast<int64_t>(admitted_slots.back());
+    for (int e = 0; e < throttle::kEmulators; ++e) bank.emulator[e].set_exact(replay.exact(e, at));
+    bank.drop(later, last);
+  };
+  // Events certainly before an admission in cycle admit_low are applied for good.
+  auto settle_events = [&](uint64_t admit_low) {
+    while (!events.empty()) {
+      auto first = events.begin();
+      const bool before = first->second.drop ? first->first < admit_low : first->first <= admit_low;
+      if (!before) break;
+      apply_event(projection, first->first, first->second);
+      if (!first->second.high_done) apply_event(projection_high, first->first, first->second);
+      events.erase(first);
+    }
+  };
 
   outcome_counts_.fill(0);
   dead_.fill(0);
@@ -249,23 +386,87 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
   uint64_t& released_beats = released_beats_;
   std::set<uint64_t> strobe_cycles;
   for (const StrobeSeen& strobe : strobes) strobe_cycles.insert(strobe.cycle);
+  strobe_cycles_all_.clear();
+  for (const StrobeSeen& strobe : strobes_) strobe_cycles_all_.insert(strobe.cycle);
   uint64_t last_admitted_slot = 0;
   sched::RecordSpace space;
   uint64_t most_outstanding_in_run = 0;
   for (const StrobeSeen& strobe : strobes)
     most_outstanding_in_run = std::max(most_outstanding_in_run, outstanding_records(strobe.cycle));
 
+  RunTally tally;
+  live_epoch_ = false;
+  if (final) {
+    const std::vector<uint64_t> ends = spill_ends(index);
+    if (!ends.empty()) {
+      live_epoch_ = true;
+      live_from_cycle_ = ends.back();
+      live_from_time_ = ((run.preset + (ends.back() - run.start_cycle)) & kCoarseMask) << 8;
+    }
+  }
+
   for (size_t i = 0; i < results.size(); ++i) {
     const DecisionResult& result = results[i];
     const uint64_t t = result.ref_time;
+    // Outcomes of references before the last spill end went into the bank
+    const bool live = !live_epoch_ || tdiff(t, live_from_time_) >= 0;
+    const auto saved_outcomes = outcome_counts_;
+    const auto saved_dead = dead_;
+    const auto saved_conditions = cond_counts_;
+    const uint64_t saved_references = references_;
+    const uint64_t saved_accepted = accepted_;
     const uint32_t latency = run.latency_for(t);
     const uint64_t slot = sched::slot_of(t, latency);
     const uint64_t slot_cycle = run.cycle_of(slot);
     const bool decided = i < run.horizon_cycle.size();
-    if (!final) {
-      // Only references whose slot passed before the run ended are judged
-      if (slot_cycle >= run.end_cycle) break;
-    } else if (!decided) {
+    if (!final && slot_cycle >= run.end_cycle) {
+      // Only references whose slot passed before the run ended are judged. Candidates covered before the run
+      // start and reserved after its end are flushed; those certainly admitted bound the flush count from below.
+      if (!decided || run.horizon_cycle[i] >= run.end_cycle) break;
+      const bool candidate = result.outcome != DecisionOutcome::kNoMatch &&
+                             result.outcome != DecisionOutcome::kPrescaled && !run.inhibited(t);
+      if (!candidate) continue;
+      ++tally.flush_possible;
+      const uint32_t spacing = run.spacing_at(run.horizon_cycle[i]);
+      timeline.configure(spacing);
+      auto special_after = special_slots.lower_bound(slot_cycle > spacing ? slot_cycle - spacing + 1 : 0);
+      auto claim_near = claimed_slots.lower_bound(slot_cycle > spacing ? slot_cycle - spacing + 1 : 0);
+      if ((special_after != special_slots.end() && *special_after < slot_cycle) ||
+          (claim_near != claimed_slots.end() && *claim_near < slot_cycle + spacing))
+        continue;
+      const bool had_last = timeline.have_last();
+      const uint64_t previous_last = timeline.last_slot();
+      if (!timeline.admit(t, latency).admitted) continue;
+      const uint64_t admit_low = run.horizon_cycle[i];
+      const uint64_t admit_high = std::min(admit_low + kAdmissionSlack, slot_cycle - sched::kLateGuard - 1);
+      uint32_t beats = record::kHeaderBeats;
+      for (int s = 0; s < kSources; ++s)
+        if (set.enable[s] && !((result.late >> s) & 1u)) beats += result.range_count[s];
+      bool fits = space.check(beats, admit_low, admit_high) == sched::RecordSpace::kFits;
+      if (throttle_checks) {
+        settle_events(admit_low);
+        configure_bank(projection, run.throttle_at(admit_low));
+        throttle::EmulatorBank pessimistic = projection_high;
+        for (const auto& event : events) {
+          if (event.first > admit_high) break;
+          if (!event.second.drop) apply_event(pessimistic, event.first, event.second);
+        }
+        configure_bank(pessimistic, run.throttle_at(admit_low));
+        fits = fits && pessimistic.projection_admits(static_cast<int64_t>(slot_cycle));
+      }
+      if (!fits || admit_high + 2 >= run.end_cycle) {
+        timeline.restore(had_last, previous_last);
+        continue;
+      }
+      projection.reserve(static_cast<int64_t>(slot_cycle));
+      projection_high.reserve(static_cast<int64_t>(slot_cycle));
+      admitted_slots.push_back(slot_cycle);
+      space.admit(beats, slot_cycle);
+      space.set_return(slot_cycle, slot_cycle + kDropSlack, kSkipCycles);
+      ++tally.flush_certain;
+      continue;
+    }
+    if (final && !decided) {
       fail(stimulus, "every reference covered by the horizon after drain",
            "reference " + hex(t) + " never covered in the model");
     }
@@ -274,6 +475,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
     int cause = -1;
     bool strobe = false;
     bool admitted = false;
+    uint16_t causes = 0;
     if (result.outcome == DecisionOutcome::kNoMatch) {
       outcome_counts_[0]++;
     } else if (result.outcome == DecisionOutcome::kPrescaled) {
@@ -281,10 +483,41 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
     } else if (run.inhibited(t)) {
       cause = sched::kInhibit;
       dead_[cause]++;
+    } else if (predict_late && decided &&
+               (causes = open_admission(run, results, i, slot_cycle, admit_bound[i],
+                                        strobe_index < strobes.size() && strobes[strobe_index].cycle == slot_cycle,
+                                        near_special(slot_cycle) ||
+                                  (timeline.have_last() && sched::coarse_diff(slot, timeline.last_slot()) <
+                                                               static_cast<int64_t>(set.spacing)))) != 0) {
+      cause = __builtin_ctz(causes);
+      dead_[cause]++;
+      Loss loss{run.horizon_cycle[i] > kDeclareSlack ? run.horizon_cycle[i] - kDeclareSlack : 0, admit_bound[i], cause};
+      loss.alternatives = static_cast<uint16_t>(causes & ~(1u << cause));
+      if (loss.alternatives != 0)
+        open_causes_.push_back({causes, cause, static_cast<uint16_t>(result.matched & result.accepted)});
+      losses_.push_back(loss);
     } else {
       const bool had_last = timeline.have_last();
       const uint64_t previous_last = timeline.last_slot();
-      sched::Admission admission = timeline.admit(t, latency);
+      const uint64_t spacing_cycle = decided ? run.horizon_cycle[i] : slot_cycle;
+      const uint32_t spacing = run.spacing_at(spacing_cycle);
+      timeline.configure(spacing);
+
+      // A candidate within SPACING after a placed special, or on either side of a claimed calibration slot,
+      // was admitted after the placement or claim (the special and the claim keep SPACING from earlier
+      // reservations), so it saw them.
+      bool special_near = false;
+      auto special_after = special_slots.lower_bound(slot_cycle > spacing ? slot_cycle - spacing + 1 : 0);
+      if (special_after != special_slots.end() && *special_after < slot_cycle) special_near = true;
+      auto claim_near = claimed_slots.lower_bound(slot_cycle > spacing ? slot_cycle - spacing + 1 : 0);
+      if (claim_near != claimed_slots.end() && *claim_near < slot_cycle + spacing) special_near = true;
+      sched::Admission admission;
+      if (special_near) {
+        admission.slot = slot;
+        admission.cause = sched::kSpacing;
+      } else {
+        admission = timeline.admit(t, latency);
+      }
 
       // Record space: the admission cycle lies between the window coverage and the slot less the late guard
       uint32_t beats = record::kHeaderBeats;
@@ -297,7 +530,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
         // Evidence at the slot: a strobe whose record carries this reference time
         bool seen = false;
         if (strobe_index < strobes.size() && strobes[strobe_index].cycle == slot_cycle) {
-          const size_t global = first_strobe_global + strobe_index;
+          const size_t global = strobe_global[strobe_index];
           seen = global >= records_.size() || records_[global].size() < 2 ||
                  (records_[global][1] & kTimeMask) == t;
         }
@@ -321,6 +554,48 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
           full = true;
         }
         if (answer == sched::RecordSpace::kEither) ++full_either_;
+
+        // Emulator projection: drops before the admission window are applied, those inside it may be
+        if (throttle_checks) {
+          settle_events(admit_low);
+          configure_bank(projection, run.throttle_at(admit_low));
+          // Events inside the admission window: drops may have lowered the projection, specials raised it
+          throttle::EmulatorBank optimistic = projection;
+          throttle::EmulatorBank pessimistic = projection_high;
+          for (const auto& event : events) {
+            if (event.first > admit_high) break;
+            apply_event(event.second.drop ? optimistic : pessimistic, event.first, event.second);
+          }
+          configure_bank(optimistic, run.throttle_at(admit_low));
+          configure_bank(pessimistic, run.throttle_at(admit_low));
+          bool fits = pessimistic.projection_admits(static_cast<int64_t>(slot_cycle));
+          const bool fits_optimistic = optimistic.projection_admits(static_cast<int64_t>(slot_cycle));
+          if (fits != fits_optimistic) {
+            ++emulator_either_;
+            // Without a strobe the trigger died at admission or was dropped at release. The causes carried by
+            // the next records tell the two apart where only one of them fits.
+            if (!seen) {
+              const throttle::ReleaseView view = release_view(replay, run, slot_cycle);
+              int release = throttle::release_cause(view);
+              if (release < 0 && choke_possible(slot_cycle, set)) release = sched::kBackpressure;
+              const bool dropped = release >= 0 && ((lost_causes_after(slot_cycle - 1) >> release) & 1u);
+              const bool died = ((lost_causes_after(admit_low) | lost_causes_after(admit_high)) >> sched::kEmulator) & 1u;
+              fits = dropped || !died;
+            } else {
+              fits = true;
+            }
+          }
+          if (!fits && !full) {
+            if (seen)
+              fail(stimulus + ", reference " + hex(t) + ", admission between cycles " + std::to_string(admit_low) +
+                       " and " + std::to_string(admit_high),
+                   "death with cause emulator (projection over the reservations overflows at slot " + hex(slot) + ")",
+                   "strobe at now " + hex(slot));
+            timeline.restore(had_last, previous_last);
+            admission.admitted = false;
+            admission.cause = sched::kEmulator;
+          }
+        }
         if (full) {
           timeline.restore(had_last, previous_last);
           admission.admitted = false;
@@ -329,6 +604,29 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       }
       if (admission.admitted) {
         last_admitted_slot = admission.slot;
+        std::vector<std::multimap<uint64_t, ProjectionEvent>::iterator> window;
+        throttle::EmulatorBank drops_first = projection_high;
+        if (throttle_checks) {
+          for (auto it = events.begin(); it != events.end() && it->first <= admit_high; ++it)
+            if (it->second.drop && !it->second.high_done) window.push_back(it);
+          for (auto it : window) apply_event(drops_first, it->first, it->second);
+          configure_bank(drops_first, run.throttle_at(admit_low));
+          drops_first.reserve(static_cast<int64_t>(slot_cycle));
+          configure_bank(projection_high, run.throttle_at(admit_low));
+          projection_high.reserve(static_cast<int64_t>(slot_cycle));
+        }
+        projection.reserve(static_cast<int64_t>(slot_cycle));
+        admitted_slots.push_back(slot_cycle);
+        if (throttle_checks) {
+          for (auto it : window) {
+            apply_event(projection_high, it->first, it->second);
+            it->second.high_done = true;
+          }
+          for (int e = 0; e < throttle::kEmulators; ++e)
+            projection_high.emulator[e].set_projection(
+                std::max(projection_high.emulator[e].projection(), drops_first.emulator[e].projection()));
+        }
+        admitted_.push_back({slot_cycle, admit_high});
         space.admit(beats, slot_cycle);
         admitted = true;
       }
@@ -346,19 +644,37 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
                    hex(last_admitted_slot) + "; " + outcome_summary() + ")");
         }
         const uint64_t outstanding = outstanding_records(slot_cycle);
+        throttle::ReleaseView view;
+        int throttle_cause = -1;
+        if (throttle_checks) {
+          view = release_view(replay, run, slot_cycle);
+          throttle_cause = throttle::release_cause(view);
+        }
         if (strobe_index < strobes.size() && strobes[strobe_index].cycle == slot_cycle) {
+          if (throttle_cause >= 0)
+            fail(stimulus + ", reference " + hex(t) + " reserved at slot " + hex(slot) + " (cycle " +
+                     std::to_string(slot_cycle) + "); " + replay_describe(replay, run, slot_cycle),
+                 "drop at release with cause " + std::string(sched::cause_name(throttle_cause)) + " (" +
+                     throttle::describe(view) + ")",
+                 "strobe");
           most_outstanding_at_strobe_ = std::max(most_outstanding_at_strobe_, outstanding);
           if (marks.certain())
             fail(stimulus, "release at " + hex(slot) + " dropped with cause backpressure (unsent beats above the high mark)",
                  "strobe");
           strobe = true;
           ++strobe_index;
+        } else if (throttle_cause >= 0) {
+          cause = throttle_cause;
+          losses_.push_back({slot_cycle, slot_cycle, cause});
+          events.insert({slot_cycle - 1, {true, slot_cycle}});
         } else {
+          if (throttle_checks) events.insert({slot_cycle - 1, {true, slot_cycle}});
           // A drop below the beat marks is left to a full release log, whose depth the interface does not give
           if (!expect_no_drops && !marks.possible())
             fewest_outstanding_at_log_drop_ = std::min(fewest_outstanding_at_log_drop_, outstanding);
-          if (expect_no_drops)
-            fail(stimulus + ", reference " + hex(t) + " (covered by every watermark " +
+          if (expect_no_drops || (throttle_checks && !marks.possible()))
+            fail(stimulus + ", reference " + hex(t) + (throttle_checks ? " (" + replay_describe(replay, run, slot_cycle) + ")" : "") +
+                     " (covered by every watermark " +
                      std::to_string(static_cast<int64_t>(run.horizon_cycle[i] - run.cycle_of(t >> 8))) +
                      " cycles after its coarse time), L " + std::to_string(latency) + ", dead late counter " +
                      std::to_string(read_quiet(SGT_DEAD(sched::kLate))) + ", released records not yet sent " +
@@ -378,7 +694,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
         expected.ref_source = ref;
         expected.run = index;
         record::Fields& fields = expected.fields;
-        fields.event = static_cast<uint32_t>(strobe_index - 1);
+        fields.event = static_cast<uint32_t>(strobe_global[strobe_index - 1] - first_strobe_global);
         fields.type = sched::kTypePhysics;
         fields.ref_time = t;
         fields.truncated = result.truncated;
@@ -398,7 +714,8 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
         }
         released_beats += fields.beats();
         marks.update(static_cast<int64_t>(released_beats) - static_cast<int64_t>(sent_beats_[std::min(slot_cycle + 1, sent_beats_.size() - 1)]));
-        expected_.push_back(expected);
+        expected.valid = true;
+        expected_[strobe_global[strobe_index - 1]] = expected;
         if (fields.beats() != beats) fail("model", "record size at admission and release agree", std::to_string(beats));
       } else if (cause >= 0) {
         dead_[cause]++;
@@ -406,7 +723,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
 
       // Return of the record space, sent or skipped in slot order
       if (admitted && strobe) {
-        const size_t global = first_strobe_global + strobe_index - 1;
+        const size_t global = strobe_global[strobe_index - 1];
         if (global < record_end_cycle_.size())
           space.set_return(record_end_cycle_[global], record_end_cycle_[global] + kReturnSlack, 0);
         else
@@ -425,6 +742,21 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       else
         cond_counts_[c][3 + cause]++;
     }
+    const uint64_t outcome_cycle = strobe || admitted ? slot_cycle : decided ? run.horizon_cycle[i] : slot_cycle;
+    const int kind = result.outcome == DecisionOutcome::kNoMatch    ? 0
+                     : result.outcome == DecisionOutcome::kPrescaled ? 1
+                     : strobe                                        ? 2
+                                                                     : 3;
+    outcome_log_.push_back({t, kind, cause, result.matched, result.accepted,
+                            static_cast<uint16_t>(kind == 3 && cause >= 0 && causes & ~(1u << cause) ? causes : 0),
+                            outcome_cycle});
+    if (!live) {
+      outcome_counts_ = saved_outcomes;
+      dead_ = saved_dead;
+      cond_counts_ = saved_conditions;
+      references_ = saved_references;
+      accepted_ = saved_accepted;
+    }
   }
   if (fewest_outstanding_at_log_drop_ != ~0ULL && most_outstanding_at_strobe_ >= fewest_outstanding_at_log_drop_ + kLogTolerance)
     fail(stimulus, "one release log depth: drops below the beat marks only with more released records unsent than at any strobe",
@@ -434,6 +766,12 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
     fail(stimulus, "strobes only at reserved slots",
          std::to_string(strobes.size() - strobe_index) + " strobes beyond the model's reservations, first at now " +
              hex(strobes[strobe_index].now));
+  check_specials(index, replay);
+  tally.references = references_;
+  tally.accepted = accepted_;
+  tally.dead = dead_;
+  if (tallies_.size() <= index) tallies_.resize(index + 1);
+  tallies_[index] = tally;
   std::printf("run %zu: %" PRIu64 " references, %" PRIu64 " no match, %" PRIu64 " prescaled, %" PRIu64
               " strobes, dead spacing %" PRIu64 ", dead backpressure %" PRIu64 ", records so far %zu\n",
               index, references_, outcome_counts_[0], outcome_counts_[1], accepted_, dead_[sched::kSpacing],
@@ -458,7 +796,7 @@ void Bench::check_records() {
     unsigned type = 0;
     uint32_t event = 0;
     bool good = sched::lane_decode(frames[k], &type, &event);
-    if (k >= expected_.size()) break;
+    if (k >= expected_.size() || !expected_[k].valid) break;
     uint32_t want = sched::lane_frame(expected_[k].fields.type, expected_[k].fields.event);
     if (frames[k] != want || !good)
       fail(stimulus + ", strobe at now " + hex(strobes_[k].now),
@@ -470,8 +808,10 @@ void Bench::check_records() {
   if (records_.size() != strobes_.size())
     fail(stimulus, std::to_string(strobes_.size()) + " records, one per strobe",
          std::to_string(records_.size()) + " records");
-  if (expected_.size() != strobes_.size())
-    fail(stimulus, std::to_string(expected_.size()) + " strobes from the model",
+  size_t modelled = 0;
+  for (const Expected& expected : expected_) modelled += expected.valid;
+  if (expected_.size() != strobes_.size() || modelled != strobes_.size())
+    fail(stimulus, std::to_string(modelled) + " strobes from the model",
          std::to_string(strobes_.size()) + " strobes");
 
   // Losses of each run, counted into the records of that run
@@ -513,9 +853,11 @@ void Bench::check_records() {
         if (after_base && loss.high + kBoundarySlack < at) ++certain;
         bool maybe_after_base = r == 0 || loss.high + kBoundarySlack >= base_cycle;
         if (maybe_after_base && loss.low <= at + kBoundarySlack) ++possible;
-        if (loss.high + kBoundarySlack >= previous_cycle && loss.low <= at + kBoundarySlack)
+        if (loss.high + kBoundarySlack >= previous_cycle && loss.low <= at + kBoundarySlack) {
           causes_possible |= static_cast<uint16_t>(1u << loss.cause);
-        if (loss.low > previous_cycle + kBoundarySlack && loss.high + kBoundarySlack < at)
+          causes_possible |= loss.alternatives;
+        }
+        if (loss.low > previous_cycle + kBoundarySlack && loss.high + kBoundarySlack < at && loss.alternatives == 0)
           causes_certain |= static_cast<uint16_t>(1u << loss.cause);
       }
       if (j == base && r == 0) {
@@ -548,16 +890,45 @@ void Bench::check_counters(bool expect_flush_zero) {
   expect("no match", SGT_NOMATCH, outcome_counts_[0]);
   expect("prescaled", SGT_PRESCALED, outcome_counts_[1]);
   expect("accepted", SGT_ACCEPTED, accepted_);
-  for (int k = 0; k < sched::kNumCauses; ++k)
-    expect(std::string("dead ") + sched::cause_name(k), SGT_DEAD(k), dead_[k]);
-  expect("references skipped", SGT_REF_SKIPPED, 0);
+  // Causes left open: each count lies between its tally less the open ones tallied there and its tally plus
+  // the open ones that may move there, and the dead counts keep their sum
+  auto expect_dead = [&](const std::string& what, const std::function<uint32_t(int)>& address,
+                         const std::function<uint64_t(int)>& tally, uint16_t conditions_mask) {
+    uint64_t sum_want = 0;
+    uint64_t sum_got = 0;
+    std::string observed;
+    bool good = true;
+    std::string range;
+    for (int k = 0; k < sched::kNumCauses; ++k) {
+      uint64_t down = 0;
+      uint64_t up = 0;
+      for (const OpenCause& open : open_causes_) {
+        if (conditions_mask != 0 && !(open.conditions & conditions_mask)) continue;
+        if (open.tallied == k) ++down;
+        else if ((open.causes >> k) & 1u) ++up;
+      }
+      const uint64_t want = tally(k);
+      const uint32_t got = read(address(k));
+      sum_want += want;
+      sum_got += got;
+      if (got + down < want || got > want + up) good = false;
+      range += std::string(k ? ", " : "") + sched::cause_name(k) + " " +
+               (down + up ? std::to_string(want - down) + " to " + std::to_string(want + up) : std::to_string(want));
+      observed += std::string(k ? ", " : "") + sched::cause_name(k) + " " + std::to_string(got);
+    }
+    if (!good || sum_got != sum_want)
+      fail(stimulus, what + "dead " + range + ", summing to " + std::to_string(sum_want), "dead " + observed);
+  };
+  expect_dead("", [](int k) { return SGT_DEAD(k); }, [&](int k) { return dead_[k]; }, 0);
+  expect("references skipped", SGT_REF_SKIPPED, skipped_);
+  const uint64_t live_from = live_epoch_ ? live_from_cycle_ : runs_.back().start_cycle;
   uint64_t run_strobes = 0;
   for (const StrobeSeen& strobe : strobes_)
-    if (strobe.run + 1 == runs_.size()) ++run_strobes;
+    if (strobe.run + 1 == runs_.size() && strobe.cycle >= live_from) ++run_strobes;
   expect("strobes", SGT_STROBES, run_strobes);
   uint64_t run_records = 0;
   for (size_t k = 0; k < records_.size(); ++k)
-    if (record_end_cycle_[k] >= runs_.back().start_cycle) ++run_records;
+    if (record_end_cycle_[k] >= live_from) ++run_records;
   expect("records sent", SGT_RECORDS, run_records);
   for (int c = 0; c < kConditions; ++c) {
     const std::string name = "condition " + std::to_string(c) + " ";
@@ -574,12 +945,14 @@ void Bench::check_counters(bool expect_flush_zero) {
       fail(stimulus, name + "raw = prescaled + accepted + dead",
            "raw " + std::to_string(raw) + ", sum " + std::to_string(sum));
     if (raw != cond_counts_[c][0]) fail(stimulus, name + "raw " + std::to_string(cond_counts_[c][0]), std::to_string(raw));
+    expect_dead(name, [c](int k) { return SGT_COND_DEAD(c, k); }, [&](int k) { return cond_counts_[c][3 + k]; },
+                static_cast<uint16_t>(1u << c));
     if (prescaled != cond_counts_[c][1])
       fail(stimulus, name + "prescaled " + std::to_string(cond_counts_[c][1]), std::to_string(prescaled));
     if (accepted != cond_counts_[c][2])
       fail(stimulus, name + "accepted " + std::to_string(cond_counts_[c][2]), std::to_string(accepted));
     for (int k = 0; k < sched::kNumCauses; ++k)
-      if (dead[k] != cond_counts_[c][3 + k])
+      if (open_causes_.empty() && dead[k] != cond_counts_[c][3 + k])
         fail(stimulus, name + "dead " + sched::cause_name(k) + " " + std::to_string(cond_counts_[c][3 + k]),
              std::to_string(dead[k]));
   }
@@ -608,8 +981,165 @@ void Bench::check_source_counters() {
     for (int k = 0; k < 7; ++k)
       expect(sgt_model::front::link_err_name(codes[k]), SGT_SRC_COUNTER(s, order[k]),
              errors[static_cast<unsigned>(codes[k])]);
-    expect("late declarations", SGT_SRC_COUNTER(s, SGT_SRC_LATE), 0);
+    uint64_t rejoined = 0;
+    for (const auto& episode : current.decision.late_episodes(s)) rejoined += episode.rejoined;
+    expect("late declarations", SGT_SRC_COUNTER(s, SGT_SRC_LATE), current.decision.late_episodes(s).size());
+    expect("rejoins", SGT_SRC_COUNTER(s, SGT_SRC_REJOIN), rejoined);
   }
+}
+
+// LINK FAULTS, REJOINS AND SPILL INPUTS
+
+// A spill stop that ends an active spill closes a statistics epoch in the cycle it is seen inside the block.
+void Bench::spill_pulse(bool start, unsigned cycles) {
+  (start ? spill_start_until_ : spill_stop_until_) = cycle + cycles;
+  if (!start && spill_active_ && !runs_.empty())
+    runs_.back().epochs.spill_end(cycle + kSpillSeen, (now + kSpillSeen) & kCoarseMask);
+  spill_active_ = start;
+}
+
+// A dropped frame leaves the link idle from its header through its trailer.
+bool Bench::swallow(int s, const PhyWord& word) {
+  int& state = drop_state_[s];
+  if (state == 0 || !word.valid) return false;
+  const uint32_t kind = word.data >> 28;
+  if (state == 1) {
+    if (!word.ctrl || kind != 0x1) return false;
+    state = 2;
+  } else if (state == 2) {
+    if (word.ctrl && kind == 0x2) state = 3;
+  } else if (word.ctrl) {
+    state = 0;
+  }
+  return true;
+}
+
+// The design rejoins at a commit whose watermark is later than the merge frontier. The model rejoins at
+// the first commit whose watermark is later than every value the frontier can have, which is the
+// reference source's watermark, or the frontier bound while the reference source is late. Tests keep
+// the reference source quiet around every rejoin, so either commit leaves the same decisions.
+void Bench::rejoin_on_commit(int s) {
+  Run& current = runs_.back();
+  DecisionModel& model = current.decision;
+  const int ref = current.settings.ref_source;
+  const uint64_t mark = model.watermark(s);
+  if (!seen_after_late_[s]) {
+    seen_after_late_[s] = true;
+    first_after_late_[s] = mark;
+  }
+  bool due = false;
+  if (s == ref) {
+    due = model.ref_rejoin_due(cycle) == sgt_model::DecisionRejoin::kYes;
+  } else if (model.is_late(ref)) {
+    uint64_t high = 0;
+    due = model.frontier_high(cycle, &high) && tdiff(mark, high) > 0;
+  } else {
+    due = tdiff(mark, model.watermark(ref)) > 0;
+  }
+  if (!due) return;
+  model.rejoin(s, mark);
+  for (auto& entry : current.decision_from) entry.second.rejoin(s, mark);
+  rejoins_seen.push_back({s, first_after_late_[s], mark});
+  seen_after_late_[s] = false;
+}
+
+// The staged model starts as a copy of the first, so it has seen every input of the run.
+void Bench::stage_decision(const Settings& next) {
+  Run& current = runs_.back();
+  DecisionModel model = current.decision;
+  model.configure(next.decision());
+  current.decision_from.push_back({~0ULL, std::move(model)});
+}
+
+void Bench::apply_decision(uint64_t ref_time_from) { runs_.back().decision_from.back().first = ref_time_from & kTimeMask; }
+
+// Each reference is decided by the set in force at its time. Prescaler counts of a later set run from the
+// run start, so tests keep PRESCALE at 1 across a switch.
+std::vector<DecisionResult> Bench::decide_run(const Run& run, sgt_model::DecisionCounts* counts) {
+  std::vector<DecisionResult> results = run.decision.decide(counts);
+  for (const auto& entry : run.decision_from) {
+    if (entry.first == ~0ULL) continue;
+    const std::vector<DecisionResult> later = entry.second.decide(nullptr);
+    size_t k = 0;
+    for (DecisionResult& result : results) {
+      if (tdiff(result.ref_time, entry.first) < 0) continue;
+      while (k < later.size() && tdiff(later[k].ref_time, result.ref_time) < 0) ++k;
+      if (k == later.size() || later[k].ref_time != result.ref_time)
+        fail("model", "every decision set deciding the same references", "reference " + hex(result.ref_time));
+      result = later[k++];
+    }
+  }
+  return results;
+}
+
+// Latest cycle each reference may be admitted: its window coverage plus the pipeline, or the drain of the
+// backlog ahead of it.
+std::vector<uint64_t> Bench::admission_high(const Run& run) const {
+  std::vector<uint64_t> high(run.horizon_cycle.size());
+  for (size_t i = 0; i < high.size(); ++i) {
+    high[i] = run.horizon_cycle[i] + kAdmissionSlack;
+    if (i > 0) high[i] = std::max(high[i], high[i - 1] + kDrainCycles);
+  }
+  return high;
+}
+
+// A source decided as late does not hold the reference back, so a gap it opens after the decision is not
+// in that reference's incomplete mask. The decision cycle lies between the window coverage and the
+// admission bound.
+void Bench::late_incomplete(const Run& run, std::vector<DecisionResult>& results,
+                            const std::vector<uint64_t>& admit_high) {
+  for (size_t i = 0; i < results.size() && i < run.horizon_cycle.size(); ++i) {
+    DecisionResult& result = results[i];
+    for (int s = 0; s < kSources; ++s) {
+      if (!((result.late >> s) & 1u)) continue;
+      const int64_t hw = run.settings.half_width[s];
+      const uint64_t low = sgt_model::decision_time_add(result.ref_time, -hw);
+      const uint64_t high = sgt_model::decision_time_add(result.ref_time, hw);
+      const auto& gaps = run.decision.gaps(s);
+      bool before = false;
+      bool near = false;
+      for (size_t g = 0; g < gaps.size(); ++g) {
+        if (tdiff(gaps[g].start, high) > 0 || (!gaps[g].open && tdiff(gaps[g].stop, low) < 0)) continue;
+        const uint64_t opened = run.gap_cycle[s][g];
+        if (opened + kDeclareSlack < run.horizon_cycle[i])
+          before = true;
+        else if (opened <= admit_high[i])
+          near = true;
+      }
+      if (near && !before)
+        fail(stimulus + ", reference " + hex(result.ref_time) + ", source " + std::to_string(s),
+             "a stimulus that places each gap of a late source clearly before or after the decision",
+             "gap opened within the decision bounds, cycles " + std::to_string(run.horizon_cycle[i]) + " to " +
+                 std::to_string(admit_high[i]));
+      const uint16_t bit = static_cast<uint16_t>(1u << s);
+      result.incomplete = before ? (result.incomplete | bit) : (result.incomplete & ~bit);
+    }
+  }
+}
+
+// Causes a candidate may die with at admission when the model cannot place the admission cycle, 0 when the
+// ordinary admission applies. Late is certain when the window is covered at the late guard, and possible when
+// the admission bound passes it and the slot has no strobe. The capture queue may be full when at least its
+// depth of candidates were covered within the pipeline allowance before this one.
+uint16_t Bench::open_admission(const Run& run, const std::vector<DecisionResult>& results, size_t index, uint64_t slot_cycle, uint64_t admit_high,
+                               bool strobe_seen, bool spacing_kills) const {
+  const uint64_t guard = slot_cycle - sched::kLateGuard;
+  const uint64_t covered = run.horizon_cycle[index];
+  if (covered + kDeclareSlack >= guard) return 1u << sched::kLate;
+  if (strobe_seen) return 0;
+  size_t crowd = 0;
+  for (size_t k = index; k-- > 0 && run.horizon_cycle[k] + kAdmissionSlack >= covered;)
+    crowd += results[k].outcome == DecisionOutcome::kCandidate;
+  const bool full = crowd >= kCaptureDepth;
+  uint16_t causes = 0;
+  if (admit_high >= guard) causes |= 1u << sched::kLate;
+  if (spacing_kills) {
+    causes |= 1u << sched::kSpacing;
+  } else if (full) {
+    causes |= 1u << sched::kFull;
+  }
+  if (causes == (1u << sched::kSpacing)) return 0;
+  return causes;
 }
 
 // SETTINGS HELPERS
@@ -687,6 +1217,8 @@ Settings traffic_start(Bench& bench, const TrafficOptions& options) {
       bench.phy[s]->config().burst_probability = options.burst_probability;
       bench.phy[s]->config().burst_spread = !options.burst_equal;
       bench.phy[s]->config().burst_equal = options.burst_equal;
+      bench.phy[s]->config().burst_rate = options.burst_rate;
+      bench.phy[s]->config().burst_apart = options.burst_apart;
     }
   }
   std::ostringstream text;
@@ -695,7 +1227,9 @@ Settings traffic_start(Bench& bench, const TrafficOptions& options) {
        << ", preset " << hex(set.preset);
   if (options.burst_probability > 0)
     text << ", bursts of 64 on sources " << other << " and " << set.ref_source
-         << (options.burst_equal ? " at one time" : " one per cycle");
+         << (options.burst_equal ? " at one time"
+                                 : options.burst_rate < 1.0 ? " at the link's rate" : " one per cycle")
+         << (options.burst_apart ? ", never two in flight on one source" : "");
   bench.stimulus = text.str();
   bench.run_start(set.preset);
   bench.start_sources();
@@ -703,6 +1237,7 @@ Settings traffic_start(Bench& bench, const TrafficOptions& options) {
 }
 
 void traffic_verify(Bench& bench, bool expect_no_drops) {
+  bench.check_before_runs();
   for (size_t r = 0; r < bench.runs_.size(); ++r) bench.check_run(r, r + 1 == bench.runs_.size(), expect_no_drops);
   bench.check_records();
   bench.check_counters();
@@ -718,6 +1253,316 @@ void traffic_run(Bench& bench, const TrafficOptions& options) {
   traffic_start(bench, options);
   bench.run(options.cycles);
   traffic_check(bench, true);
+}
+
+// THROTTLE REPLAY AND SPECIALS
+
+void Bench::build_replay(size_t index, ThrottleReplay* replay) {
+  const Run& run = runs_[index];
+  const uint64_t end = std::min<uint64_t>(run.end_cycle, cycle);
+  const uint64_t count = end > run.start_cycle ? end - run.start_cycle : 0;
+  replay->start = run.start_cycle;
+  replay->finish.assign(count, {});
+  replay->emulator_full.assign(count, 0);
+  replay->lock.assign(count, 0);
+  replay->autochoke.assign(count, 0);
+  replay->bucket.assign(count, 0);
+  std::map<uint64_t, const StrobeSeen*> strobe_at;
+  for (const StrobeSeen& strobe : strobes_)
+    if (strobe.run == index) strobe_at[strobe.cycle] = &strobe;
+  std::set<uint64_t> command_clears;
+  for (uint64_t at : lock_commands) command_clears.insert(at + 1);
+
+  throttle::EmulatorBank bank;
+  throttle::Lock lock;
+  throttle::Autochoke autochoke;
+  bank.clear(static_cast<int64_t>(run.start_cycle));
+  const ThrottleSettings* active = nullptr;
+  for (uint64_t x = run.start_cycle; x < end; ++x) {
+    const ThrottleSettings& set = run.throttle_at(x);
+    if (&set != active) {
+      configure_bank(bank, set);
+      lock.configure(set.lock);
+      autochoke.configure(set.autochoke_period, set.autochoke_high, set.autochoke_low);
+      active = &set;
+    }
+    const size_t i = x - run.start_cycle;
+    bank.follow(static_cast<int64_t>(x));
+    for (int e = 0; e < throttle::kEmulators; ++e) replay->finish[i][e] = bank.emulator[e].exact();
+    replay->emulator_full[i] = !bank.exact_admits(static_cast<int64_t>(x) + 1);
+    const bool release_edge = seen(release_trace, x) && !seen(release_trace, x - 1);
+    if (release_edge || command_clears.count(x)) lock.release();
+    replay->lock[i] = lock.held();
+    replay->autochoke[i] = autochoke.choking();
+    replay->bucket[i] = static_cast<uint32_t>(autochoke.bucket());
+    auto found = strobe_at.find(x);
+    const bool physics = found != strobe_at.end() && found->second->type == sched::kTypePhysics;
+    if (found != strobe_at.end() && i > 0) {
+      // Release and placement checks are made in the cycle before the strobe
+      const StrobeSeen& strobe = *found->second;
+      if (replay->emulator_full[i - 1])
+        fail(stimulus + ", strobe of type " + special::type_name(strobe.type) + " at now " + hex(strobe.now),
+             "no strobe while an emulator is full (" + replay_describe(*replay, run, x) + ")", "strobe");
+      if (replay->lock[i - 1])
+        fail(stimulus + ", strobe of type " + special::type_name(strobe.type) + " at now " + hex(strobe.now),
+             "no strobe while the event-builder lock is set at the check in cycle " + std::to_string(x - 1) +
+                 " (release edges and LOCK_RELEASE commands up to then clear it in their own cycle)",
+             "strobe in cycle " + std::to_string(x));
+      bank.strobe(static_cast<int64_t>(x));
+      for (int e = 0; e < throttle::kEmulators; ++e) {
+        const throttle::EmuSettings& emu = bank.emulator[e].settings();
+        if (!emu.enabled()) continue;
+        const uint32_t occupancy = bank.emulator[e].occupancy(static_cast<int64_t>(x));
+        emulator_peak_[e] = std::max(emulator_peak_[e], occupancy);
+        if (occupancy > emu.depth && bank.emulator[e].one_readout())
+          fail(stimulus + ", strobe at now " + hex(strobe.now),
+               "emulator " + std::to_string(e) + " occupancy at most D = " + std::to_string(emu.depth),
+               std::to_string(occupancy) + " events admitted and not read out");
+      }
+      lock.strobe();
+    }
+    autochoke.tick(physics);
+  }
+}
+
+throttle::ReleaseView Bench::release_view(const ThrottleReplay& replay, const Run& run, uint64_t slot) const {
+  throttle::ReleaseView view;
+  const uint64_t at = slot - 1;
+  if (!replay.covers(at)) return view;
+  const size_t i = at - replay.start;
+  const ThrottleSettings& set = run.throttle_at(at);
+  view.emulator_full = replay.emulator_full[i];
+  view.lock = replay.lock[i];
+  view.error = throttle::any_enabled(seen(error_trace, at), set.error_enable);
+  view.choke = throttle::any_enabled(seen(choke_trace, at), set.choke_enable);
+  view.autochoke = replay.autochoke[i];
+  return view;
+}
+
+bool Bench::release_possible(const ThrottleReplay& replay, const Run& run, uint64_t slot) const {
+  return throttle::release_cause(release_view(replay, run, slot)) >= 0 || choke_possible(slot, run.settings);
+}
+
+std::string Bench::replay_describe(const ThrottleReplay& replay, const Run& run, uint64_t slot) const {
+  std::ostringstream text;
+  const uint64_t at = slot - 1;
+  const ThrottleSettings& set = run.throttle_at(at);
+  text << "release checks in cycle " << at;
+  for (int e = 0; e < throttle::kEmulators; ++e)
+    if (set.emu[e].enabled())
+      text << ", emulator " << e << " D " << set.emu[e].depth << " R " << set.emu[e].readout << " F - now "
+           << (replay.exact(e, at) - static_cast<int64_t>(at));
+  if (replay.covers(at)) {
+    const size_t i = at - replay.start;
+    text << ", lock " << int{replay.lock[i]} << ", bucket " << replay.bucket[i] << ", autochoke "
+         << int{replay.autochoke[i]};
+  }
+  text << ", choke seen " << hex(seen(choke_trace, at)) << " enable " << hex(set.choke_enable) << ", error seen "
+       << hex(seen(error_trace, at)) << " enable " << hex(set.error_enable);
+  return text.str();
+}
+
+void Bench::check_specials(size_t index, const ThrottleReplay& replay) {
+  const Run& run = runs_[index];
+  size_t first = 0;
+  while (first < strobes_.size() && strobes_[first].run != index) ++first;
+  std::vector<uint64_t> calib_strobes;
+  for (size_t k = first; k < strobes_.size() && strobes_[k].run == index; ++k) {
+    const StrobeSeen& strobe = strobes_[k];
+    if (strobe.type == sched::kTypePhysics || strobe.type == 0) continue;
+    if (!special::is_special(strobe.type))
+      fail(stimulus + ", strobe at now " + hex(strobe.now), "a physics or special trigger type",
+           "type " + std::to_string(strobe.type));
+    ++specials_sent_[strobe.type];
+    const uint32_t spacing = run.spacing_at(strobe.cycle);
+
+    // Free slot: no reservation made before it lies within SPACING after it
+    for (const auto& admitted : admitted_)
+      if (admitted.first > strobe.cycle && admitted.first - strobe.cycle < spacing && admitted.second < strobe.cycle)
+        fail(stimulus + ", " + special::type_name(strobe.type) + " strobe at now " + hex(strobe.now),
+             "specials only in free slots (SPACING " + std::to_string(spacing) + ")",
+             "a reservation at now " + hex((strobe.now + (admitted.first - strobe.cycle)) & kCoarseMask) +
+                 " made before it");
+    if (strobe.type == special::kCalibration) calib_strobes.push_back(strobe.cycle);
+
+    Expected expected;
+    expected.valid = true;
+    expected.ref_source = run.settings.ref_source;
+    expected.run = index;
+    expected.fields.event = static_cast<uint32_t>(k - first);
+    expected.fields.type = strobe.type;
+    expected.fields.ref_time = (strobe.now << 8) & kTimeMask;
+    if (expected_.size() <= k) expected_.resize(k + 1);
+    expected_[k] = expected;
+  }
+
+  // Calibration pulse CALIB_OFFSET before each calibration strobe; claimed slots keep other specials away
+  for (uint64_t at : calib_strobes) {
+    const uint64_t offset = run.throttle_at(at).special.calib_offset;
+    const uint64_t pulse = at - offset;
+    if (!std::binary_search(calib_pulses.begin(), calib_pulses.end(), pulse))
+      fail(stimulus + ", calibration strobe at cycle " + std::to_string(at),
+           "calib_pulse_o at cycle " + std::to_string(pulse) + " (CALIB_OFFSET " + std::to_string(offset) + ")",
+           "no pulse there");
+    const uint32_t spacing = run.spacing_at(at);
+    for (size_t k = first; k < strobes_.size() && strobes_[k].run == index; ++k) {
+      const StrobeSeen& other = strobes_[k];
+      if (other.cycle >= pulse && other.cycle < at && at - other.cycle < spacing && other.type != sched::kTypePhysics)
+        fail(stimulus + ", calibration slot at cycle " + std::to_string(at) + " claimed before cycle " +
+                 std::to_string(pulse),
+             "no special within SPACING before a claimed slot",
+             std::string(special::type_name(other.type)) + " strobe at cycle " + std::to_string(other.cycle));
+    }
+  }
+  for (uint64_t pulse : calib_pulses) {
+    if (pulse < run.start_cycle || pulse >= run.end_cycle) continue;
+    const uint64_t offset = run.throttle_at(pulse).special.calib_offset;
+    const bool strobe_follows = std::binary_search(calib_strobes.begin(), calib_strobes.end(), pulse + offset);
+    if (!strobe_follows && pulse + offset < cycle && !release_possible(replay, run, pulse + offset))
+      fail(stimulus + ", calib_pulse_o at cycle " + std::to_string(pulse),
+           "a calibration strobe CALIB_OFFSET (" + std::to_string(offset) + ") later", "none");
+  }
+}
+
+std::vector<uint64_t> Bench::spill_ends(size_t index) const {
+  const Run& run = runs_[index];
+  const uint64_t end = std::min<uint64_t>(run.end_cycle, cycle);
+  const special::Settings& sp = run.throttle_at(run.start_cycle).special;
+  std::vector<uint64_t> ends;
+  if (sp.spill_internal) {
+    // p is 0 in the first cycle of the run; the stop at p = SPILL_LENGTH is seen one cycle later
+    if (sp.spill_period == 0 || sp.spill_length == 0 || sp.spill_length >= sp.spill_period) return ends;
+    for (uint64_t at = run.start_cycle + sp.spill_length + 1; at < end; at += sp.spill_period) ends.push_back(at);
+    return ends;
+  }
+  // Rising edges are seen three cycles later; an edge that would not change the state is ignored
+  bool active = false;
+  for (uint64_t edge = run.start_cycle > 3 ? run.start_cycle - 3 : 1; edge + 3 < end; ++edge) {
+    if (edge >= spill_start_trace.size()) break;
+    const bool start = spill_start_trace[edge] && !spill_start_trace[edge - 1];
+    const bool stop = spill_stop_trace[edge] && !spill_stop_trace[edge - 1];
+    if (start && !active) {
+      active = true;
+    } else if (stop && active) {
+      active = false;
+      ends.push_back(edge + 3);
+    }
+  }
+  return ends;
+}
+
+void Bench::check_flush_bank(size_t index) {
+  const RunTally& tally = tallies_[index];
+  const std::string where = stimulus + ", statistics bank latched at the run start that ended run " +
+                            std::to_string(index);
+  auto bank = [&](uint32_t addr) { return read(SGT_BANK(addr)); };
+  const uint32_t flush = bank(SGT_DEAD(sched::kFlush));
+  const uint32_t accepted = bank(SGT_ACCEPTED);
+  if (accepted != tally.accepted)
+    fail(where, "accepted " + std::to_string(tally.accepted) + " (strobes of the run)", std::to_string(accepted));
+  if (flush < tally.flush_certain || flush > tally.flush_possible)
+    fail(where,
+         "flush between " + std::to_string(tally.flush_certain) + " (candidates admitted well before the run start "
+         "with their slot after it) and " + std::to_string(tally.flush_possible) +
+             " (candidates covered before the run start with their slot after it)",
+         std::to_string(flush));
+  // Release causes are final before the run start; admission causes may add candidates decided near it
+  uint64_t extra = flush;
+  for (int k = 0; k < sched::kFlush; ++k) {
+    const uint32_t dead = bank(SGT_DEAD(k));
+    const bool release = k >= sched::kLock;
+    if (release ? dead != tally.dead[k] : dead < tally.dead[k])
+      fail(where, std::string("dead ") + sched::cause_name(k) + (release ? " " : " at least ") +
+                      std::to_string(tally.dead[k]),
+           std::to_string(dead));
+    if (!release) extra += dead - tally.dead[k];
+  }
+  if (extra > tally.flush_possible)
+    fail(where, "flush plus admission deaths beyond the judged ones at most " + std::to_string(tally.flush_possible),
+         std::to_string(extra));
+  for (int c = 0; c < kConditions; ++c) {
+    uint64_t sum = uint64_t{bank(SGT_COND_PRESCALED(c))} + bank(SGT_COND_ACCEPTED(c));
+    for (int k = 0; k < sched::kNumCauses; ++k) sum += bank(SGT_COND_DEAD(c, k));
+    const uint32_t raw = bank(SGT_COND_RAW(c));
+    if (sum != raw)
+      fail(where, "condition " + std::to_string(c) + " raw = prescaled + accepted + dead",
+           "raw " + std::to_string(raw) + ", sum " + std::to_string(sum));
+  }
+}
+
+uint16_t Bench::lost_causes_after(uint64_t at) const {
+  for (size_t k = 0; k < strobes_.size(); ++k)
+    if (strobes_[k].cycle > at) {
+      if (k >= records_.size() || records_[k].empty()) return 0x7FF;
+      return static_cast<uint16_t>((records_[k][0] >> 16) & 0x7FF);
+    }
+  return 0x7FF;
+}
+
+// Specials may go out once RUN and TRIGGER_ENABLE are set, before the first run start; their event numbers count
+// from reset and their records carry the coarse time since reset.
+void Bench::check_before_runs() {
+  for (size_t k = 0; k < strobes_.size() && strobes_[k].run == kBeforeRuns; ++k) {
+    const StrobeSeen& strobe = strobes_[k];
+    if (!special::is_special(strobe.type))
+      fail(stimulus + ", strobe at cycle " + std::to_string(strobe.cycle) + " before the first run start",
+           "a special trigger only", "type " + std::to_string(strobe.type));
+    Expected expected;
+    expected.valid = true;
+    expected.ref_source = settings.ref_source;
+    expected.run = kBeforeRuns;
+    expected.fields.event = static_cast<uint32_t>(k);
+    expected.fields.type = strobe.type;
+    expected.fields.ref_time = (strobe.now << 8) & kTimeMask;
+    if (expected_.size() <= k) expected_.resize(k + 1);
+    expected_[k] = expected;
+  }
+}
+
+void Bench::configure_throttle(const ThrottleSettings& next) {
+  write(SGT_CHOKE_ENABLE, next.choke_enable);
+  write(SGT_ERROR_ENABLE, next.error_enable);
+  write(SGT_AUTOCHOKE_PERIOD, next.autochoke_period);
+  write(SGT_AUTOCHOKE_MARKS, (next.autochoke_high & 0xFFu) | ((next.autochoke_low & 0xFFu) << 8));
+  write(SGT_LOCK, next.lock ? 1u : 0u);
+  for (int e = 0; e < throttle::kEmulators; ++e) {
+    write(SGT_EMU_DEPTH(e), next.emu[e].depth);
+    write(SGT_EMU_READOUT(e), next.emu[e].readout);
+  }
+  const special::Settings& sp = next.special;
+  write(SGT_PERIODIC_A_PERIOD, sp.periodic[0].period);
+  write(SGT_PERIODIC_A_START, sp.periodic[0].start);
+  write(SGT_PERIODIC_A_STOP, sp.periodic[0].stop);
+  write(SGT_PERIODIC_B_PERIOD, sp.periodic[1].period);
+  write(SGT_PERIODIC_B_START, sp.periodic[1].start);
+  write(SGT_PERIODIC_B_STOP, sp.periodic[1].stop);
+  write(SGT_RANDOM_THRESHOLD, sp.random_threshold);
+  write(SGT_CALIB_OFFSET, sp.calib_offset);
+  write(SGT_CALIB_PERIOD, sp.calib_period);
+  write(SGT_SPILL_MODE, sp.spill_internal ? 1u : 0u);
+  write(SGT_SPILL_PERIOD, sp.spill_period);
+  write(SGT_SPILL_LENGTH, sp.spill_length);
+  write(SGT_SCALER_PERIOD, sp.scaler_period);
+}
+
+// The reference source pauses around the stop, so that every reference is decided wholly before or after it.
+void Bench::commit_throttle(const ThrottleSettings& next, uint32_t spacing) {
+  const int ref = settings.ref_source;
+  const double rate = phy[ref] ? phy[ref]->config().rate : 0;
+  if (phy[ref]) phy[ref]->config().rate = 0;
+  run(600);
+  write(SGT_CONTROL, 0);
+  set_inhibit_phase(now << 8, true);
+  configure_throttle(next);
+  write(SGT_SPACING, spacing);
+  write(SGT_COMMAND, SGT_COMMAND_COMMIT);
+  runs_.back().throttle_from.push_back({cycle, next});
+  runs_.back().spacing_from.push_back({cycle, spacing});
+  write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+  set_inhibit_phase(now << 8, false);
+  if (phy[ref]) phy[ref]->config().rate = rate;
+  settings.throttle = next;
+  settings.spacing = spacing;
 }
 
 std::map<std::string, TestFn>& test_registry() {

@@ -23,6 +23,9 @@
 #include "record_model.h"
 #include "sched_model.h"
 #include "sgt_regs.h"
+#include "special_model.h"
+#include "stats_model.h"
+#include "throttle_model.h"
 #include "verilated.h"
 
 using sgt_model::DecisionModel;
@@ -40,6 +43,8 @@ using sgt_model::front::PhyPrim;
 using sgt_model::front::PhyWord;
 namespace sched = sgt_model::sched;
 namespace record = sgt_model::record;
+namespace throttle = sgt_model::throttle;
+namespace special = sgt_model::special;
 
 namespace sgt_top {
 
@@ -61,6 +66,10 @@ constexpr uint64_t kDropSlack = 16;       // cycles from a dropped release to th
 constexpr uint64_t kSkipCycles = 4;       // cycles the output stage may take to skip one dropped record
 constexpr uint64_t kReleaseLead = 4;      // cycles the design may count a release before its strobe
 constexpr uint64_t kSendLag = 8;          // cycles the design may count a sent beat after its handshake
+constexpr uint64_t kDrainCycles = 2;      // cycles per reference the decision path may take to drain a backlog
+constexpr uint64_t kDeclareSlack = 4;     // cycles the design may see a late declaration before the model
+constexpr size_t kCaptureDepth = 8;        // capture queue entries
+constexpr uint64_t kSpillSeen = 3;         // cycles from a spill input edge to the spill change inside the block
 
 inline std::string hex(uint64_t value) {
   char text[32];
@@ -130,6 +139,18 @@ struct Condition {
   std::array<uint32_t, 4> code{};
 };
 
+// Throttle and special trigger settings, written only by the tests that use them
+struct ThrottleSettings {
+  uint16_t choke_enable = 0;
+  uint16_t error_enable = 0;
+  uint32_t autochoke_period = 0;
+  uint32_t autochoke_high = 0;
+  uint32_t autochoke_low = 0;
+  bool lock = false;
+  std::array<throttle::EmuSettings, throttle::kEmulators> emu{};
+  special::Settings special;
+};
+
 struct Settings {
   uint64_t preset = 0;
   int ref_source = 0;
@@ -147,6 +168,8 @@ struct Settings {
   std::array<uint16_t, kSources> thresh1{};
   std::array<uint32_t, kSources> late_timeout{};
   std::array<Condition, kConditions> cond{};
+  bool write_throttle = false;
+  ThrottleSettings throttle;
 
   Settings() {
     enable.fill(false);
@@ -191,6 +214,7 @@ struct Loss {
   uint64_t low;   // earliest cycle of the loss
   uint64_t high;  // latest cycle of the loss
   int cause;
+  uint16_t alternatives = 0;  // other causes the stimulus leaves open
 };
 
 struct Run {
@@ -201,8 +225,27 @@ struct Run {
   DecisionModel decision;
   std::array<std::vector<record::Prim>, kSources> committed;
   std::vector<uint64_t> horizon_cycle;  // per reference, the cycle every window was covered
+  std::array<std::vector<uint64_t>, kSources> gap_cycle;  // per source, the cycle each model gap opened
+  // Decision sets committed during the run, each with the first reference time it decides (all ones until
+  // its spill start is known) and a model fed like the first
+  std::vector<std::pair<uint64_t, DecisionModel>> decision_from;
+  sgt_model::stats::Epochs epochs;
   std::vector<std::pair<uint64_t, uint32_t>> latency_from;  // reference time from which L applies
   std::vector<std::pair<uint64_t, bool>> inhibit_from;      // reference time from which CONTROL inhibits
+  std::vector<std::pair<uint64_t, ThrottleSettings>> throttle_from;  // cycle from which the settings apply
+  std::vector<std::pair<uint64_t, uint32_t>> spacing_from;           // cycle from which SPACING applies
+  const ThrottleSettings& throttle_at(uint64_t at) const {
+    const ThrottleSettings* found = &throttle_from.front().second;
+    for (const auto& entry : throttle_from)
+      if (at >= entry.first) found = &entry.second;
+    return *found;
+  }
+  uint32_t spacing_at(uint64_t at) const {
+    uint32_t spacing = spacing_from.front().second;
+    for (const auto& entry : spacing_from)
+      if (at >= entry.first) spacing = entry.second;
+    return spacing;
+  }
   uint64_t cycle_of(uint64_t slot) const { return start_cycle + ((slot - preset) & kCoarseMask); }
   uint32_t latency_for(uint64_t ref_time) const {
     uint32_t latency = latency_from.front().second;
@@ -218,10 +261,13 @@ struct Run {
   }
 };
 
+constexpr size_t kBeforeRuns = ~size_t{0};  // run index of a special sent before the first run start
+
 struct StrobeSeen {
   uint64_t cycle;
   uint64_t now;
   size_t run;
+  unsigned type = 0;  // from the lane frame, 0 until it has been received
 };
 
 struct ApbResult {
@@ -230,6 +276,26 @@ struct ApbResult {
 };
 
 class Failure {};
+
+// Throttle state of each cycle of a run, replayed from the inputs and the strobes that went out
+struct ThrottleReplay {
+  uint64_t start = 0;
+  std::vector<std::array<int64_t, throttle::kEmulators>> finish;  // exact F before the cycle's strobe
+  std::vector<uint8_t> emulator_full;
+  std::vector<uint8_t> lock;
+  std::vector<uint8_t> autochoke;
+  std::vector<uint32_t> bucket;
+  bool covers(uint64_t at) const { return at >= start && at - start < lock.size(); }
+  int64_t exact(int e, uint64_t at) const {
+    if (finish.empty()) return static_cast<int64_t>(at);
+    const uint64_t i = std::min<uint64_t>(at < start ? 0 : at - start, finish.size() - 1);
+    return std::max<int64_t>(finish[i][e], static_cast<int64_t>(at));
+  }
+};
+
+inline void configure_bank(throttle::EmulatorBank& bank, const ThrottleSettings& set) {
+  for (int e = 0; e < throttle::kEmulators; ++e) bank.emulator[e].configure(set.emu[e]);
+}
 
 // BENCH
 
@@ -297,6 +363,39 @@ class Bench {
       }
   }
 
+  // DETECTOR, LOCK AND SPILL INPUTS
+  // Levels driven in the next cycle; driver runs first in every cycle and may change them.
+  uint16_t choke_in = 0;
+  uint16_t error_in = 0;
+  bool eb_release_in = false;
+  bool spill_start_in = false;
+  bool spill_stop_in = false;
+  std::function<void(Bench&)> driver;
+  // Per cycle, the levels driven
+  std::vector<uint16_t> choke_trace;
+  std::vector<uint16_t> error_trace;
+  std::vector<uint8_t> release_trace;
+  std::vector<uint8_t> spill_start_trace;
+  std::vector<uint8_t> spill_stop_trace;
+  std::vector<uint64_t> lock_commands;  // cycles in which a LOCK_RELEASE write completed
+  std::vector<uint64_t> calib_pulses;   // cycles with calib_pulse_o high
+  bool throttle_checks = false;         // release and special checks of the throttle tests
+
+  // Synchronized level of an input trace in a cycle
+  template <typename Trace>
+  auto seen(const Trace& trace, uint64_t at) const -> typename Trace::value_type {
+    if (at < throttle::kSyncCycles || at - throttle::kSyncCycles >= trace.size()) return 0;
+    return trace[at - throttle::kSyncCycles];
+  }
+
+  void configure_throttle(const ThrottleSettings& next);
+  // A committed change of throttle or spacing settings while stopped, applying from the cycle after the write
+  void commit_throttle(const ThrottleSettings& next, uint32_t spacing);
+  void lock_release_command() {
+    write(SGT_COMMAND, SGT_COMMAND_LOCK_RELEASE);
+    lock_commands.push_back(cycle - 1);
+  }
+
   // SINK
   double ready_probability = 1.0;
   std::vector<std::pair<uint64_t, uint64_t>> stalls;  // cycles [from, to) with TREADY low
@@ -357,15 +456,26 @@ class Bench {
     losses_.clear();
     lane_frames_.clear();
     released_beats_ = 0;
+    rejoins_seen.clear();
+    drop_state_.fill(0);
+    seen_after_late_.fill(false);
+    rejoin_check_.fill(false);
+    spill_start_until_ = 0;
+    spill_stop_until_ = 0;
+    choke_in = 0;
+    error_in = 0;
+    eb_release_in = false;
+    spill_start_in = false;
+    spill_stop_in = false;
     for (int s = 0; s < kSources; ++s) phy_active[s] = false;
     settings = Settings{};  // every register returns to its reset value
     rst_low_ = true;
     for (int i = 0; i < 4; ++i) step();
     rst_low_ = false;
     reset_tail_ = kResetCycles;
+    leaving_reset_ = true;
     step();
     step();
-    now_known = false;
   }
 
   Settings settings;
@@ -397,6 +507,7 @@ class Bench {
       write(SGT_PRESCALE(c), settings.cond[c].prescale);
       for (int k = 0; k < 4; ++k) write(SGT_CODE(c, k), settings.cond[c].code[k]);
     }
+    if (settings.write_throttle) configure_throttle(settings.throttle);
     write(SGT_COMMAND, SGT_COMMAND_COMMIT);
   }
 
@@ -480,13 +591,65 @@ class Bench {
     (void)resume_rate;
   }
 
+  // LINK FAULTS AND SPILL INPUTS
+  bool predict_late = false;    // candidates covered near their slot may die late
+  bool follow_rejoins = false;  // late sources rejoin in the model by the spec's rule
+  struct RejoinSeen {
+    int source;
+    uint64_t first_commit;  // watermark of the first commit after the declaration
+    uint64_t boundary;      // first reference time the model sees it rejoined
+  };
+  std::vector<RejoinSeen> rejoins_seen;
+  void drop_frame(int s) { drop_state_[s] = 1; }
+  void spill_pulse(bool start, unsigned cycles = 3);
+  std::vector<uint64_t> admission_high(const Run& run) const;
+  // Decision settings staged by a COMMIT during the run, and the reference time from which they apply
+  void stage_decision(const Settings& next);
+  void apply_decision(uint64_t ref_time_from);
+  std::vector<DecisionResult> decide_run(const Run& run, sgt_model::DecisionCounts* counts);
+  void late_incomplete(const Run& run, std::vector<DecisionResult>& results, const std::vector<uint64_t>& admit_high);
+  uint16_t open_admission(const Run& run, const std::vector<DecisionResult>& results, size_t index, uint64_t slot_cycle, uint64_t admit_high, bool strobe_seen,
+                          bool spacing_kills) const;
+
   // CHECKS
   void check_run(size_t index, bool final, bool expect_no_drops);
   void check_counters(bool expect_flush_zero = true);
   void check_source_counters();
   void check_records();
+  void check_specials(size_t index, const ThrottleReplay& replay);
+  void check_before_runs();
+  // Causes of the candidates lost before the first strobe after a cycle, from that strobe's record
+  uint16_t lost_causes_after(uint64_t at) const;
+  // Spill-end cycles of a run (spill stops while it is active), from the spill inputs or the internal generator
+  std::vector<uint64_t> spill_ends(size_t index) const;
+  // Live counters restart at the last spill end of the last run; strobes, records and specials from that cycle
+  // on and references from that time on are counted live.
+  bool live_epoch_ = false;
+  uint64_t live_from_cycle_ = 0;
+  uint64_t live_from_time_ = 0;
+  void build_replay(size_t index, ThrottleReplay* replay);
+  throttle::ReleaseView release_view(const ThrottleReplay& replay, const Run& run, uint64_t at) const;
+  bool release_possible(const ThrottleReplay& replay, const Run& run, uint64_t at) const;
+  std::string replay_describe(const ThrottleReplay& replay, const Run& run, uint64_t at) const;
+  std::vector<std::pair<uint64_t, uint64_t>> admitted_;  // slot cycle and latest admission cycle, last run checked
+  uint64_t throttle_drops_ = 0;
+  std::array<uint64_t, special::kTypes> specials_sent_{};
+  std::set<uint64_t> strobe_cycles_all_;  // every strobe cycle, physics and special
+  uint64_t emulator_either_ = 0;  // admissions the emulator projection bounds left to the strobe
+  std::array<uint32_t, throttle::kEmulators> emulator_peak_{};
   uint64_t model_outcome(int kind) const { return outcome_counts_[kind]; }
 
+  // Outcomes of each checked run, with bounds on the flush count of the run start that ended it
+  struct RunTally {
+    uint64_t references = 0;
+    uint64_t accepted = 0;
+    std::array<uint64_t, sched::kNumCauses> dead{};
+    uint64_t flush_certain = 0;
+    uint64_t flush_possible = 0;
+  };
+  std::vector<RunTally> tallies_;
+  // The bank latched at the run start that ended a run against that run's outcomes
+  void check_flush_bank(size_t index);
   std::vector<Run> runs_;
   std::vector<StrobeSeen> strobes_;
   std::vector<std::vector<uint64_t>> records_;
@@ -500,9 +663,30 @@ class Bench {
   std::array<std::array<uint64_t, sched::kNumCauses + 3>, kConditions> cond_counts_{};
   uint64_t references_ = 0;
   uint64_t accepted_ = 0;
+  uint64_t skipped_ = 0;
+  // Candidates whose cause of death the stimulus leaves open among several; each is tallied under the first
+  struct OpenCause {
+    uint16_t causes;
+    int tallied;
+    uint16_t conditions;
+  };
+  std::vector<OpenCause> open_causes_;
+  // Outcome of every reference of the last checked run, for the statistics epochs
+  struct OutcomeEntry {
+    uint64_t ref_time;
+    int kind;  // 0 no match, 1 prescaled, 2 accepted, 3 dead
+    int cause;
+    uint16_t matched;
+    uint16_t accepted;
+    uint16_t open_causes;     // nonzero when the cause is left open among these
+    uint64_t outcome_cycle;   // earliest cycle of the outcome: the slot of an admitted candidate, else its coverage
+  };
+  std::vector<OutcomeEntry> outcome_log_;
+  bool spill_active_ = false;
 
   // per strobe: expected record, window contents and reference source
   struct Expected {
+    bool valid = false;
     record::Fields fields;
     std::array<std::vector<record::Prim>, kSources> in_window;
     int ref_source;
@@ -557,6 +741,7 @@ class Bench {
 
   bool rst_low_ = false;
   unsigned reset_tail_ = 0;
+  bool leaving_reset_ = false;
   bool start_pulse_ = false;
   uint64_t run_start_cycle_ = 0;
   uint64_t pending_preset_ = 0;
@@ -571,6 +756,15 @@ class Bench {
   int lane_frame_cycle_ = -1;
   uint32_t lane_bits_ = 0;
   std::vector<uint32_t> lane_frames_;
+
+  std::array<int, kSources> drop_state_{};  // 1 waiting for a header, 2 in the frame, 3 after the heartbeat
+  std::array<uint64_t, kSources> first_after_late_{};
+  std::array<bool, kSources> seen_after_late_{};
+  std::array<bool, kSources> rejoin_check_{};
+  uint64_t spill_start_until_ = 0;  // cycle in which a spill pulse of the harness ends
+  uint64_t spill_stop_until_ = 0;
+  bool swallow(int s, const PhyWord& word);
+  void rejoin_on_commit(int s);
 
   void sample_outputs(bool in_reset);
   void update_models(const std::array<PhyWord, kSources>& words, bool run_start_model);
@@ -592,6 +786,8 @@ struct TrafficOptions {
   uint64_t cycles = 120000;
   double burst_probability = 0;
   bool burst_equal = false;  // the 64 primitives of a burst in one cycle at one time
+  double burst_rate = 1.0;   // primitives per cycle of a spread burst
+  bool burst_apart = false;  // a source starts no burst while its previous one is on the link
   std::function<void(Settings&)> tweak;
 };
 
@@ -599,6 +795,10 @@ Settings traffic_start(Bench& bench, const TrafficOptions& options);
 void traffic_verify(Bench& bench, bool expect_no_drops);
 void traffic_check(Bench& bench, bool expect_no_drops);
 void traffic_run(Bench& bench, const TrafficOptions& options);
+Settings directed_start(Bench& bench, uint32_t latency, const ThrottleSettings& throttle_settings,
+                        uint32_t spacing = 8);
+uint64_t directed_reference(Bench& bench, uint64_t lead, uint32_t latency);
+void directed_check(Bench& bench);
 
 // TEST REGISTRY
 using TestFn = std::function<void(Bench&)>;

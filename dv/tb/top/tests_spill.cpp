@@ -1,0 +1,924 @@
+// Link-failure, spill-boundary, statistics-bank and late-source efficiency tests of the sgt_central bench.
+#include "top_bench.h"
+
+namespace sgt_top {
+namespace {
+
+constexpr uint32_t kLinkFailLateTimeout = 400;
+constexpr uint32_t kLinkFailLinkTimeout = 2000;
+constexpr unsigned kDeathCycles = 3000;     // longer than the link and late timeouts
+constexpr unsigned kShortSilenceMax = 200;  // shorter than the late timeout less the watermark lag
+constexpr uint64_t kQuietBefore = 400;      // cycles without references before a source returns
+constexpr uint64_t kQuietAfter = 900;       // and after
+constexpr uint64_t kRejoinGuard = 300;      // cycles around a rejoin that must hold no reference
+
+enum class Fault { kCrc, kCrcPayload, kSequence, kDrop, kSilence };
+
+const char* fault_name(Fault fault) {
+  switch (fault) {
+    case Fault::kCrc: return "crc";
+    case Fault::kCrcPayload: return "crc payload";
+    case Fault::kSequence: return "sequence gap";
+    case Fault::kDrop: return "dropped frame";
+    case Fault::kSilence: return "silence";
+  }
+  return "?";
+}
+
+// A span of cycles (from the traffic start) in which a source takes no random fault
+struct Busy {
+  int source;
+  uint64_t from;
+  uint64_t to;
+};
+
+// No reference may lie near a rejoin, so that the model's rejoin boundary decides every reference.
+void check_rejoin_quiet(Bench& bench) {
+  const Run& run = bench.runs_.back();
+  const auto& refs = run.committed[run.settings.ref_source];
+  for (const Bench::RejoinSeen& rejoin : bench.rejoins_seen) {
+    const uint64_t low = sgt_model::decision_time_add(rejoin.first_commit, -static_cast<int64_t>(kRejoinGuard * kFine));
+    const uint64_t high = sgt_model::decision_time_add(rejoin.boundary, static_cast<int64_t>(kRejoinGuard * kFine));
+    for (const record::Prim& prim : refs)
+      if (tdiff(prim.time, low) >= 0 && tdiff(prim.time, high) <= 0)
+        bench.fail(bench.stimulus + ", rejoin of source " + std::to_string(rejoin.source) + " between " + hex(low) +
+                       " and " + hex(high),
+                   "a stimulus with no reference near a rejoin", "reference at " + hex(prim.time));
+  }
+}
+
+// SPILL BOUNDARY
+
+constexpr unsigned kSpillPulse = 3;          // cycles a spill input is held high
+constexpr uint64_t kBoundaryQuiet = 300;     // cycles without references on either side of a spill start
+constexpr uint64_t kSwitchAllowance = 2000;  // cycles from a spill start to the end of a pending commit
+
+uint32_t status_of(Bench& bench) { return bench.read(SGT_STATUS); }
+
+void expect_status(Bench& bench, const std::string& when, uint32_t mask, uint32_t want) {
+  const uint32_t status = status_of(bench);
+  if ((status & mask) != want)
+    bench.fail(bench.stimulus + ", " + when, "STATUS & " + hex(mask) + " = " + hex(want), "STATUS " + hex(status));
+}
+
+// Spill start on the input; returns the time from which a commit pending at it applies.
+uint64_t spill_start(Bench& bench) {
+  bench.spill_pulse(true, kSpillPulse);
+  const uint64_t boundary = ((bench.now + kSpillSeen) << 8) & kTimeMask;
+  bench.run(kSpillPulse + 8);
+  expect_status(bench, "spill start", SGT_STATUS_SPILL, SGT_STATUS_SPILL);
+  return boundary;
+}
+
+void spill_stop(Bench& bench) {
+  bench.spill_pulse(false, kSpillPulse);
+  bench.run(kSpillPulse + 8);
+  expect_status(bench, "spill stop", SGT_STATUS_SPILL, 0);
+}
+
+struct ReadyWatch {
+  uint64_t end_cycle = 0;       // spill end inside the block
+  uint64_t last_not_ready = 0;  // start cycle of the last poll that read the flag clear
+  uint64_t first_ready = 0;     // end cycle of the first poll that read it set
+};
+
+constexpr uint64_t kReadyPoll = 16;  // cycles between STATUS polls for the bank ready flag
+
+// Spill stop with no primitive on any link for L + kBoundaryQuiet cycles before it and kBoundaryQuiet after it,
+// so that no reference, link event, strobe or record lies near the epoch end. STATUS is polled from the stop
+// until the bank is ready.
+ReadyWatch poll_ready(Bench& bench, uint64_t resume, uint64_t limit);
+
+ReadyWatch spill_stop_quiet(Bench& bench, uint32_t latency, uint64_t limit = 6000) {
+  bench.set_rate(0, 0);
+  bench.run(latency + kBoundaryQuiet);
+  spill_stop(bench);
+  return poll_ready(bench, bench.cycle + kBoundaryQuiet, limit);
+}
+
+// Polls STATUS from the spill end until the bank is ready; the links resume their primitives at resume.
+ReadyWatch poll_ready(Bench& bench, uint64_t resume, uint64_t limit) {
+  ReadyWatch watch;
+  watch.end_cycle = bench.runs_.back().epochs.end_cycle(bench.runs_.back().epochs.count() - 2);
+  const uint64_t give_up = bench.cycle + limit;
+  while (watch.first_ready == 0 && bench.cycle < give_up) {
+    const uint64_t before = bench.cycle;
+    if (status_of(bench) & SGT_STATUS_BANK_READY)
+      watch.first_ready = bench.cycle;
+    else
+      watch.last_not_ready = before;
+    if (bench.cycle >= resume) bench.set_rate(kRate10MHz, 0);
+    if (watch.first_ready == 0) bench.run(kReadyPoll);
+  }
+  if (bench.cycle < resume) bench.run(resume - bench.cycle);
+  bench.set_rate(kRate10MHz, 0);
+  if (watch.first_ready == 0)
+    bench.fail(bench.stimulus, "bank ready within " + std::to_string(limit) + " cycles of the spill end", "not ready");
+  return watch;
+}
+
+// STATISTICS EPOCHS
+
+using sgt_model::stats::CounterImage;
+using sgt_model::stats::kBankOffset;
+
+std::vector<uint32_t> counter_addresses() {
+  std::vector<uint32_t> list = {SGT_REFERENCES, SGT_NOMATCH, SGT_PRESCALED, SGT_ACCEPTED};
+  for (int k = 0; k < sched::kNumCauses; ++k) list.push_back(SGT_DEAD(k));
+  for (uint32_t addr : {SGT_REF_SKIPPED, SGT_STROBES, SGT_RECORDS}) list.push_back(addr);
+  for (int c = 0; c < kConditions; ++c)
+    for (uint32_t k = 0; k < 3 + sched::kNumCauses; ++k) list.push_back(SGT_COND_RAW(c) + 4 * k);
+  for (int s = 0; s < kSources; ++s)
+    for (uint32_t k = 0; k <= SGT_SRC_DISCARD; ++k) list.push_back(SGT_SRC_COUNTER(s, k));
+  for (uint32_t t = 0; t < 16; ++t)
+    for (uint32_t addr : {SGT_SPECIAL_SENT(t), SGT_SPECIAL_MERGED(t), SGT_SPECIAL_SUPPRESSED(t), SGT_SPECIAL_DROPPED(t)})
+      list.push_back(addr);
+  return list;
+}
+
+std::map<uint32_t, uint32_t> read_counters(Bench& bench, uint32_t offset) {
+  std::map<uint32_t, uint32_t> values;
+  for (uint32_t addr : counter_addresses()) values[addr] = bench.read(addr + offset);
+  return values;
+}
+
+// Counters of one statistics epoch of the last run, from the outcomes of its last check and the link models
+CounterImage epoch_image(Bench& bench, size_t epoch) {
+  const size_t index = bench.runs_.size() - 1;
+  const Run& run = bench.runs_[index];
+  const auto& epochs = run.epochs;
+  CounterImage image;
+  const LinkErr codes[] = {LinkErr::Crc, LinkErr::Malformed, LinkErr::Order, LinkErr::Range,
+                           LinkErr::Overflow, LinkErr::Sequence, LinkErr::Down};
+  const unsigned counters[] = {SGT_SRC_CRC, SGT_SRC_MALFORMED, SGT_SRC_ORDER, SGT_SRC_RANGE,
+                               SGT_SRC_OVERFLOW, SGT_SRC_SEQUENCE, SGT_SRC_LINK_DOWN};
+
+  // Outcomes by reference time
+  for (const Bench::OutcomeEntry& entry : bench.outcome_log_) {
+    if (epochs.of_time(entry.ref_time) != epoch) continue;
+    image.add(SGT_REFERENCES);
+    const uint32_t kinds[] = {SGT_NOMATCH, SGT_PRESCALED, SGT_ACCEPTED};
+    image.add(entry.kind < 3 ? kinds[entry.kind] : SGT_DEAD(entry.cause));
+    if (entry.open_causes != 0)
+      image.open({entry.open_causes, entry.cause, static_cast<uint16_t>(entry.matched & entry.accepted)});
+    for (int c = 0; c < kConditions; ++c) {
+      if (!((entry.matched >> c) & 1u)) continue;
+      image.add(SGT_COND_RAW(c));
+      if (!((entry.accepted >> c) & 1u))
+        image.add(SGT_COND_PRESCALED(c));
+      else if (entry.kind == 2)
+        image.add(SGT_COND_ACCEPTED(c));
+      else
+        image.add(SGT_COND_DEAD(c, entry.cause));
+    }
+  }
+
+  // Strobes, specials and records by cycle
+  for (const StrobeSeen& strobe : bench.strobes_) {
+    if (strobe.run != index || epochs.of_cycle(strobe.cycle) != epoch) continue;
+    image.add(SGT_STROBES);
+    if (strobe.type != sched::kTypePhysics && strobe.type != 0) image.add(SGT_SPECIAL_SENT(strobe.type));
+  }
+  for (uint64_t end : bench.record_end_cycle_)
+    if (end >= run.start_cycle && epochs.of_cycle(end) == epoch) image.add(SGT_RECORDS);
+
+  // Link events, late declarations and rejoins by cycle
+  for (int s = 0; s < kSources; ++s) {
+    for (const auto& commit : bench.front_[s]->commits)
+      if (commit.cycle >= run.start_cycle && epochs.of_cycle(commit.cycle) == epoch)
+        image.add(SGT_SRC_COUNTER(s, SGT_SRC_PRIMITIVES), commit.prims);
+    for (const auto& error : bench.front_[s]->errors) {
+      if (error.cycle < run.start_cycle || epochs.of_cycle(error.cycle) != epoch) continue;
+      for (int k = 0; k < 7; ++k)
+        if (error.code == codes[k]) image.add(SGT_SRC_COUNTER(s, counters[k]));
+    }
+    for (const auto& episode : run.decision.late_episodes(s)) {
+      if (epochs.of_cycle(episode.declared_cycle) == epoch) image.add(SGT_SRC_COUNTER(s, SGT_SRC_LATE));
+      if (episode.rejoined && epochs.of_cycle(episode.rejoin_cycle) == epoch)
+        image.add(SGT_SRC_COUNTER(s, SGT_SRC_REJOIN));
+    }
+  }
+  return image;
+}
+
+// Counters against an image: exact ones equal, dead ones within the causes left open with their sum kept
+void compare_image(Bench& bench, const CounterImage& image, const std::map<uint32_t, uint32_t>& observed,
+                   const std::string& what) {
+  std::string expected_text;
+  std::string observed_text;
+  int mismatches = 0;
+  auto mismatch = [&](const std::string& expected, const std::string& got) {
+    if (mismatches++ >= 8) return;
+    expected_text += (expected_text.empty() ? "" : "; ") + expected;
+    observed_text += (observed_text.empty() ? "" : "; ") + got;
+  };
+  auto dead_block = [&](const std::string& name, uint32_t first, uint16_t conditions) {
+    uint64_t sum_want = 0;
+    uint64_t sum_got = 0;
+    bool good = true;
+    std::string range;
+    std::string got_text;
+    for (int k = 0; k < sched::kNumCauses; ++k) {
+      const uint32_t addr = first + 4 * static_cast<uint32_t>(k);
+      uint64_t low = 0;
+      uint64_t high = 0;
+      image.dead_range(k, image.exact(addr), conditions, &low, &high);
+      const uint32_t got = observed.at(addr);
+      sum_want += image.exact(addr);
+      sum_got += got;
+      good = good && got >= low && got <= high;
+      range += std::string(k ? ", " : "") + std::to_string(low) + (low != high ? "-" + std::to_string(high) : "");
+      got_text += std::string(k ? ", " : "") + std::to_string(got);
+    }
+    if (!good || sum_got != sum_want)
+      mismatch(name + " dead by cause " + range + " summing to " + std::to_string(sum_want), name + " " + got_text);
+  };
+  dead_block("outcome counters:", SGT_DEAD(0), 0);
+  for (int c = 0; c < kConditions; ++c)
+    dead_block("condition " + std::to_string(c) + ":", SGT_COND_DEAD(c, 0), static_cast<uint16_t>(1u << c));
+  for (const auto& [addr, got] : observed) {
+    const bool outcome_dead = addr >= SGT_DEAD(0) && addr <= SGT_DEAD(sched::kNumCauses - 1);
+    const bool condition_dead = addr >= 0x1C00 && addr < 0x2000 && (addr & 0x3F) >= 0x0C;
+    // The interface names only the entries a rejoin discards, and the design counts others as well
+    const bool discard = addr >= 0x1000 && addr < 0x1400 && (addr & 0x3F) == 4 * SGT_SRC_DISCARD;
+    if (outcome_dead || condition_dead || discard) continue;
+    if (got != image.value(addr))
+      mismatch(sgt_model::stats::counter_name(addr) + " (" + hex(addr) + ") = " + std::to_string(image.value(addr)),
+               std::to_string(got));
+  }
+  if (mismatches > 0)
+    bench.fail(bench.stimulus + ", " + what + ", " + std::to_string(mismatches) + " counters differ, the first 8 listed",
+               expected_text, observed_text);
+}
+
+// The live set after the drain against the last epoch of the run
+void check_live_epoch(Bench& bench) {
+  if (bench.skipped_ != 0)
+    bench.fail(bench.stimulus, "a stimulus without skipped references, whose cycle the model does not place",
+               std::to_string(bench.skipped_) + " skipped");
+  const Run& run = bench.runs_.back();
+  compare_image(bench, epoch_image(bench, run.epochs.count() - 1), read_counters(bench, 0),
+                "live counters of epoch " + std::to_string(run.epochs.count() - 1));
+}
+
+void spill_verify(Bench& bench) {
+  bench.drain();
+  for (size_t r = 0; r < bench.runs_.size(); ++r) bench.check_run(r, r + 1 == bench.runs_.size(), true);
+  bench.check_records();
+  check_live_epoch(bench);
+}
+
+// Decision settings written one register at a time at random cycles of a spill, then committed: thresholds,
+// multiplicities, the codes of the mixed conditions and L all change. PRESCALE stays 1.
+Settings write_during_spill(Bench& bench, const Settings& old, uint64_t spill_cycles, uint32_t latency) {
+  Settings next = old;
+  std::mt19937_64& rng = bench.rng;
+  for (int s = 0; s < kSources; ++s) {
+    next.mult[s] = 1 + static_cast<uint32_t>(draw(rng, 3));
+    next.thresh0[s] = static_cast<uint16_t>(draw(rng, 0x8000));
+    next.thresh1[s] = static_cast<uint16_t>(0x8000 + draw(rng, 0x8000));
+  }
+  for (int c = 0; c < 6; ++c) {
+    next.cond[c].code = {};
+    next.set_code(c, SGT_FLAG_PRESENCE(static_cast<int>(draw(rng, kSources))), SGT_CODE_REQUIRE);
+    next.set_code(c, SGT_FLAG_THRESH0(static_cast<int>(draw(rng, kSources))), SGT_CODE_REQUIRE);
+    next.set_code(c, SGT_FLAG_MULT(static_cast<int>(draw(rng, kSources))), draw(rng, 2) ? SGT_CODE_VETO : SGT_CODE_REQUIRE);
+  }
+  next.latency = latency;
+
+  std::vector<std::pair<uint32_t, uint32_t>> writes;
+  for (int s = 0; s < kSources; ++s) {
+    writes.push_back({SGT_SOURCE_CFG(s), (next.enable[s] ? SGT_SOURCE_CFG_ENABLE : 0u) | SGT_SOURCE_CFG_MULT(next.mult[s]) |
+                                             SGT_SOURCE_CFG_HW(next.half_width[s])});
+    writes.push_back({SGT_THRESHOLDS(s), next.thresh0[s] | (uint32_t{next.thresh1[s]} << 16)});
+  }
+  for (int c = 0; c < 6; ++c)
+    for (int k = 0; k < 4; ++k) writes.push_back({SGT_CODE(c, k), next.cond[c].code[k]});
+  writes.push_back({SGT_LATENCY, latency});
+  std::shuffle(writes.begin(), writes.end(), rng);
+  const uint64_t per_write = spill_cycles / (writes.size() + 2);
+  for (const auto& [addr, data] : writes) {
+    bench.run(draw(rng, per_write));
+    bench.write(addr, data);
+    if (bench.read(addr) != data) bench.fail(bench.stimulus + ", shadow write " + hex(addr), "reads " + hex(data), "other");
+  }
+  bench.run(draw(rng, per_write));
+  bench.write(SGT_COMMAND, SGT_COMMAND_COMMIT);
+  bench.stage_decision(next);
+  expect_status(bench, "COMMIT in a spill", SGT_STATUS_COMMIT_PENDING, SGT_STATUS_COMMIT_PENDING);
+  return next;
+}
+
+// References of the run decided with the first set and with the staged one that differ in their matched
+// conditions, among those from the given time on or before it
+uint64_t settings_visible(const Run& run, uint64_t boundary, bool after) {
+  const std::vector<DecisionResult> first = run.decision.decide(nullptr);
+  const std::vector<DecisionResult> second = run.decision_from.back().second.decide(nullptr);
+  uint64_t differ = 0;
+  for (size_t i = 0; i < first.size() && i < second.size(); ++i)
+    if ((tdiff(first[i].ref_time, boundary) >= 0) == after && first[i].matched != second[i].matched) ++differ;
+  return differ;
+}
+
+// Spill one carries the writes and the COMMIT; spill two starts with the new set. With held, a source
+// falls silent just before the second spill start, so references that arrived before it are decided after it.
+void spill_commit_run(Bench& bench, bool held) {
+  TrafficOptions options;
+  options.tweak = [](Settings& set) {
+    for (int c = 0; c < kConditions; ++c) set.cond[c].prescale = 1;
+  };
+  const Settings set = traffic_start(bench, options);
+  bench.predict_late = true;
+  const int ref = set.ref_source;
+  const int silent = (ref + 1 + static_cast<int>(draw(bench.rng, kSources - 1))) % kSources;
+  const uint32_t next_latency = 600;
+  bench.stimulus += std::string(", spill with decision writes and COMMIT, L to ") + std::to_string(next_latency) +
+                    " at the next spill start" + (held ? ", source " + std::to_string(silent) + " silent across it" : "");
+
+  bench.run(4000);
+  expect_status(bench, "before the first spill", SGT_STATUS_SPILL | SGT_STATUS_COMMIT_PENDING, 0);
+  spill_start(bench);
+  write_during_spill(bench, set, 30000, next_latency);
+  bench.run(draw(bench.rng, 3000));
+  expect_status(bench, "in the spill after the COMMIT", SGT_STATUS_COMMIT_PENDING, SGT_STATUS_COMMIT_PENDING);
+  spill_stop_quiet(bench, 192);
+  bench.run(5000);
+  expect_status(bench, "between spills", SGT_STATUS_COMMIT_PENDING, SGT_STATUS_COMMIT_PENDING);
+
+  // Quiet reference source around the spill start, and in the held case a silent source before it
+  const uint64_t hold = 200;
+  const uint64_t before = held ? 50 : kBoundaryQuiet;
+  if (held) {
+    bench.run(kBoundaryQuiet - hold);
+    bench.phy[silent]->silence(static_cast<unsigned>(hold + 100));
+    bench.run(hold - before);
+  } else {
+    bench.run(kBoundaryQuiet - before);
+  }
+  bench.phy[ref]->config().rate = 0;
+  bench.run(before);
+  const uint64_t start_cycle = bench.cycle + kSpillSeen;
+  const uint64_t boundary = spill_start(bench);
+  bench.apply_decision(boundary);
+  bench.set_latency_phase(boundary, next_latency);
+  bench.run(kBoundaryQuiet);
+  bench.phy[ref]->config().rate = kRate10MHz;
+  bench.run(kSwitchAllowance);
+  expect_status(bench, std::to_string(kSwitchAllowance) + " cycles into the second spill", SGT_STATUS_COMMIT_PENDING, 0);
+  bench.run(30000);
+  spill_stop_quiet(bench, next_latency);
+  bench.run(3000);
+  spill_verify(bench);
+
+  // The stimulus must show a wrong switch
+  const Run& run = bench.runs_.back();
+  const uint64_t visible_after = settings_visible(run, boundary, true);
+  const uint64_t visible_before = settings_visible(run, boundary, false);
+  const auto& refs = run.committed[ref];
+  uint64_t straddling = 0;
+  for (size_t i = 0; i < refs.size() && i < run.horizon_cycle.size(); ++i)
+    if (tdiff(refs[i].time, boundary) < 0 && run.horizon_cycle[i] > start_cycle) ++straddling;
+  size_t spill_strobes[2] = {0, 0};
+  for (const StrobeSeen& strobe : bench.strobes_) {
+    if (strobe.type == SGT_TYPE_SPILL_START) ++spill_strobes[0];
+    if (strobe.type == SGT_TYPE_SPILL_STOP) ++spill_strobes[1];
+  }
+  bench.figure("references from the spill start whose matches the new set changes", static_cast<double>(visible_after), "> 0");
+  bench.figure("references before it whose matches the new set would change", static_cast<double>(visible_before), "> 0");
+  bench.figure("references arrived before the spill start and decided after it", static_cast<double>(straddling),
+               held ? "> 0" : "any");
+  if (visible_after == 0 || visible_before == 0 || (held && straddling == 0))
+    bench.fail(bench.stimulus, "a stimulus in which the settings switch is visible on both sides" +
+                                   std::string(held ? " and references straddle the spill start" : ""),
+               std::to_string(visible_after) + " after, " + std::to_string(visible_before) + " before, " +
+                   std::to_string(straddling) + " straddling");
+  if (spill_strobes[0] != 2 || spill_strobes[1] != 2)
+    bench.fail(bench.stimulus, "two spill start and two spill stop strobes",
+               std::to_string(spill_strobes[0]) + " and " + std::to_string(spill_strobes[1]));
+  bench.pass();
+}
+
+void test_spill_commit(Bench& bench) { spill_commit_run(bench, false); }
+void test_spill_commit_held(Bench& bench) { spill_commit_run(bench, true); }
+
+// STATISTICS BANK
+
+constexpr uint64_t kReadyAllowance = 256;  // cycles from the last outcome and the frontier to the ready flag
+
+// Ready only after the last outcome of the epoch, and soon after it
+void check_ready(Bench& bench, const ReadyWatch& watch, size_t epoch) {
+  uint64_t last_outcome = watch.end_cycle;
+  const auto& epochs = bench.runs_.back().epochs;
+  for (const Bench::OutcomeEntry& entry : bench.outcome_log_)
+    if (epochs.of_time(entry.ref_time) == epoch) last_outcome = std::max(last_outcome, entry.outcome_cycle);
+  if (watch.first_ready < last_outcome || watch.last_not_ready > last_outcome + kReadyAllowance)
+    bench.fail(bench.stimulus + ", bank of epoch " + std::to_string(epoch),
+               "STATUS bank ready from the last outcome of the epoch at cycle " + std::to_string(last_outcome) +
+                   " (spill end at cycle " + std::to_string(watch.end_cycle) + "), within " +
+                   std::to_string(kReadyAllowance) + " cycles",
+               "clear at cycle " + std::to_string(watch.last_not_ready) + ", set by cycle " +
+                   std::to_string(watch.first_ready));
+  std::printf("bank of epoch %zu: last outcome %" PRIu64 " cycles after the spill end, ready seen after %" PRIu64 "\n",
+              epoch, last_outcome - watch.end_cycle, watch.first_ready - watch.end_cycle);
+}
+
+void expect_overwrite(Bench& bench, const std::string& when, const sgt_model::stats::BankFlags& flags) {
+  expect_status(bench, when, SGT_STATUS_BANK_OVERWRITE, flags.overwritten() ? SGT_STATUS_BANK_OVERWRITE : 0);
+}
+
+// LINK FAILURES
+
+// Sixteen sources at 10 MHz with random link faults, one source dying and returning, and the reference
+// source dying and returning. A spill end between the two deaths closes the first statistics epoch, whose
+// bank is read while the second spill counts.
+void linkfail_run(Bench& bench, uint32_t latency) {
+  TrafficOptions options;
+  options.latency = latency;
+  options.cycles = 100000;
+  options.tweak = [](Settings& set) {
+    set.link_timeout = kLinkFailLinkTimeout;
+    set.late_timeout.fill(kLinkFailLateTimeout);
+  };
+  const Settings set = traffic_start(bench, options);
+  bench.predict_late = true;
+  bench.follow_rejoins = true;
+  spill_start(bench);
+  const int ref = set.ref_source;
+  const int dying = (ref + 1 + static_cast<int>(draw(bench.rng, kSources - 1))) % kSources;
+  const uint64_t start = bench.cycle;
+  const uint64_t dying_at = 25000 + draw(bench.rng, 5000);
+  const uint64_t ref_dying_at = 60000 + draw(bench.rng, 5000);
+  const uint64_t spill_end_at = 45000;
+  std::vector<Busy> busy = {{dying, dying_at - 500, dying_at + kDeathCycles + 2000},
+                            {ref, dying_at + kLinkFailLinkTimeout - 2 * kQuietBefore, dying_at + kDeathCycles + 2 * kQuietAfter},
+                            {ref, ref_dying_at - 500, ref_dying_at + kDeathCycles + 2 * kQuietAfter}};
+  for (int s = 0; s < kSources; ++s) busy.push_back({s, spill_end_at - 2 * kBoundaryQuiet, spill_end_at + 2 * kBoundaryQuiet});
+  std::ostringstream text;
+  text << bench.stimulus << ", LATE_TIMEOUT " << kLinkFailLateTimeout << ", LINK_TIMEOUT " << kLinkFailLinkTimeout
+       << ", source " << dying << " silent " << kDeathCycles << " cycles from cycle " << dying_at
+       << ", reference source silent " << kDeathCycles << " cycles from cycle " << ref_dying_at;
+
+  std::array<std::array<uint64_t, 5>, kSources> injected{};
+  auto is_busy = [&](int s, uint64_t at) {
+    for (const Busy& span : busy)
+      if (span.source == s && at >= span.from && at < span.to) return true;
+    return false;
+  };
+  auto run_to = [&](uint64_t at) {
+    while (bench.cycle - start < at) {
+      const uint64_t next = std::min<uint64_t>(at, bench.cycle - start + 300 + draw(bench.rng, 300));
+      bench.run(next - (bench.cycle - start));
+      if (bench.cycle - start >= at) break;
+      const int s = static_cast<int>(draw(bench.rng, kSources));
+      if (is_busy(s, bench.cycle - start)) continue;
+      const Fault fault = static_cast<Fault>(draw(bench.rng, 5));
+      switch (fault) {
+        case Fault::kCrc: bench.phy[s]->inject(sgt_model::front::PhyFault::Crc); break;
+        case Fault::kCrcPayload: bench.phy[s]->inject(sgt_model::front::PhyFault::CrcPayload); break;
+        case Fault::kSequence: bench.phy[s]->inject(sgt_model::front::PhyFault::SeqSkip); break;
+        case Fault::kDrop: bench.drop_frame(s); break;
+        case Fault::kSilence:
+          bench.phy[s]->silence(50 + static_cast<unsigned>(draw(bench.rng, kShortSilenceMax - 50)));
+          break;
+      }
+      injected[s][static_cast<int>(fault)]++;
+    }
+  };
+
+  // Source dying mid-run and returning while the reference source is quiet; the reference source is quiet
+  // around its link-down declaration as well, which opens a gap
+  run_to(dying_at);
+  bench.phy[dying]->silence(kDeathCycles);
+  run_to(dying_at + kLinkFailLinkTimeout - kQuietBefore);
+  bench.phy[ref]->config().rate = 0;
+  run_to(dying_at + kLinkFailLinkTimeout + kQuietBefore / 2);
+  bench.phy[ref]->config().rate = kRate10MHz;
+  run_to(dying_at + kDeathCycles - kQuietBefore);
+  bench.phy[ref]->config().rate = 0;
+  run_to(dying_at + kDeathCycles + kQuietAfter);
+  bench.phy[ref]->config().rate = kRate10MHz;
+
+  // Reference source dying and returning with heartbeats only at first
+  // Spill end with no reference whose slot or time lies near it and no primitive on any link around it
+  run_to(spill_end_at - latency - kBoundaryQuiet);
+  bench.phy[ref]->config().rate = 0;
+  if (latency > 2 * kBoundaryQuiet) {
+    run_to(spill_end_at - latency + kBoundaryQuiet);
+    bench.phy[ref]->config().rate = kRate10MHz;
+  }
+  run_to(spill_end_at - kBoundaryQuiet);
+  bench.set_rate(0, 0);
+  run_to(spill_end_at - kSpillSeen);
+  spill_stop(bench);
+  const ReadyWatch watch = poll_ready(bench, start + spill_end_at + kBoundaryQuiet, latency + 6000);
+  spill_start(bench);
+  const std::map<uint32_t, uint32_t> bank = read_counters(bench, kBankOffset);
+
+  run_to(ref_dying_at);
+  bench.phy[ref]->silence(kDeathCycles);
+  run_to(ref_dying_at + kDeathCycles - kQuietBefore);
+  bench.phy[ref]->config().rate = 0;
+  run_to(ref_dying_at + kDeathCycles + kQuietAfter);
+  bench.phy[ref]->config().rate = kRate10MHz;
+  run_to(options.cycles);
+
+  uint64_t faults = 0;
+  text << ", random faults (crc/crc payload/sequence/drop/silence):";
+  for (int s = 0; s < kSources; ++s) {
+    text << " " << s << ":";
+    for (int k = 0; k < 5; ++k) {
+      text << (k ? "/" : "") << injected[s][k];
+      faults += injected[s][k];
+    }
+  }
+  bench.stimulus = text.str();
+  bench.drain();
+  bench.check_run(0, true, true);
+  bench.check_records();
+  check_ready(bench, watch, 0);
+  compare_image(bench, epoch_image(bench, 0), bank, "bank of the first spill");
+  check_live_epoch(bench);
+  check_rejoin_quiet(bench);
+
+  // The stimulus must reach what the test is for
+  const Run& run = bench.runs_.back();
+  uint64_t late_refs = 0;
+  uint64_t incomplete_refs = 0;
+  uint64_t late_strobes = 0;
+  for (const DecisionResult& result : run.decision.decide(nullptr)) {
+    late_refs += result.late != 0;
+    incomplete_refs += result.incomplete != 0;
+  }
+  for (const auto& expected : bench.expected_) late_strobes += expected.fields.late != 0;
+  const size_t dying_episodes = run.decision.late_episodes(dying).size();
+  const size_t ref_episodes = run.decision.late_episodes(ref).size();
+  bench.figure("references seeing a late source (model)", static_cast<double>(late_refs), "> 0");
+  bench.figure("strobes whose record carries a late mask", static_cast<double>(late_strobes), "> 0");
+  bench.figure("references with an incomplete window (model)", static_cast<double>(incomplete_refs), "> 0");
+  bench.figure("dead late (model, matched by the design)", static_cast<double>(bench.dead_[sched::kLate]),
+               latency < 1000 ? "as the model" : "0");
+  bench.figure("candidates whose cause of death the stimulus leaves open", static_cast<double>(bench.open_causes_.size()),
+               "few");
+  bench.figure("random link faults injected", static_cast<double>(faults), "> 0");
+  if (late_refs == 0 || late_strobes == 0 || incomplete_refs == 0 || dying_episodes != 1 || ref_episodes != 1 ||
+      bench.rejoins_seen.size() != 2)
+    bench.fail(bench.stimulus,
+               "references seeing a late source with strobes, incomplete windows, one late declaration and rejoin of "
+               "source " + std::to_string(dying) + " and of the reference source",
+               std::to_string(late_refs) + " late, " + std::to_string(late_strobes) + " late strobes, " +
+                   std::to_string(incomplete_refs) + " incomplete, " + std::to_string(dying_episodes) + " and " +
+                   std::to_string(ref_episodes) + " declarations, " + std::to_string(bench.rejoins_seen.size()) +
+                   " rejoins");
+  if (latency >= 1000 && bench.dead_[sched::kLate] != 0)
+    bench.fail(bench.stimulus, "no late outcome at L = " + std::to_string(latency),
+               std::to_string(bench.dead_[sched::kLate]) + " in the model");
+  bench.pass();
+}
+
+void test_linkfail_192(Bench& bench) { linkfail_run(bench, 192); }
+void test_linkfail_9600(Bench& bench) { linkfail_run(bench, 9600); }
+
+// References placed on every side of the spill start that applies a commit and of the spill end: the commit
+// enables a second accept-all condition, and the epoch of each reference shows in the bank and live counts.
+void test_spill_edges(Bench& bench) {
+  Settings set;
+  set.preset = 0x7000000 + (draw(bench.rng, 1u << 16) << 8);
+  set.ref_source = 0;
+  set.latency = 192;
+  set.link_timeout = 16000;
+  set.enable[0] = true;
+  set.half_width[0] = 64;
+  set.cond[0].enable = true;
+  set.cond[0].prescale = 1;
+  set.cond[1].prescale = 1;
+  bench.reset();
+  bench.configure(set);
+  bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+  bench.make_script(0);
+  bench.predict_late = true;
+  sgt_model::stats::BankFlags flags;
+  bench.stimulus = "reference source 0 alone, references at fine steps 0, 1 and 255 of the two cycles on each side "
+                   "of a spill start that applies a COMMIT enabling condition 1, and of the spill end";
+  bench.run_start(set.preset);
+  flags.run_start_latch();
+  bench.start_sources();
+  bench.run(300);
+
+  Settings next = set;
+  next.cond[1].enable = true;
+  bench.write(SGT_COND_CFG(1), SGT_COND_CFG_ENABLE);
+  bench.write(SGT_COMMAND, SGT_COMMAND_COMMIT);
+  bench.stage_decision(next);
+  auto place = [&](uint64_t edge) {
+    for (int k = -2; k <= 2; ++k)
+      for (uint64_t fine : {0, 1, 255})
+        bench.script[0]->add((((edge + static_cast<uint64_t>(k)) << 8) + fine) & kTimeMask, static_cast<uint16_t>(fine));
+  };
+
+  const uint64_t planned_start = (bench.now + 600) & kCoarseMask;
+  place(planned_start);
+  bench.run(planned_start - kSpillSeen - bench.now);
+  const uint64_t boundary = spill_start(bench);
+  if (boundary != (planned_start << 8)) bench.fail("bench", "spill start at " + hex(planned_start << 8), hex(boundary));
+  bench.apply_decision(boundary);
+  bench.run(2000);
+  expect_status(bench, "after the spill start", SGT_STATUS_COMMIT_PENDING, 0);
+
+  const uint64_t planned_end = (bench.now + 600) & kCoarseMask;
+  place(planned_end);
+  bench.run(planned_end - kSpillSeen - bench.now);
+  bench.spill_pulse(false, kSpillPulse);
+  flags.spill_end_latch();
+  ReadyWatch watch;
+  watch.end_cycle = bench.cycle + kSpillSeen;
+  bench.run(kSpillSeen + 1);
+  while (watch.first_ready == 0 && bench.cycle < watch.end_cycle + 4000) {
+    const uint64_t before = bench.cycle;
+    if (status_of(bench) & SGT_STATUS_BANK_READY)
+      watch.first_ready = bench.cycle;
+    else
+      watch.last_not_ready = before;
+  }
+  expect_status(bench, "spill stop", SGT_STATUS_SPILL, 0);
+  flags.ready();
+  expect_overwrite(bench, "bank ready after the spill end, the bank of the run start unread", flags);
+  const std::map<uint32_t, uint32_t> bank = read_counters(bench, kBankOffset);
+  flags.read_while_ready();
+  expect_overwrite(bench, "after the bank was read", flags);
+  bench.run(1000);
+
+  bench.drain();
+  bench.check_run(0, true, true);
+  bench.check_records();
+  check_ready(bench, watch, 0);
+  compare_image(bench, epoch_image(bench, 0), bank, "bank of the spill");
+  check_live_epoch(bench);
+  bench.pass();
+}
+
+// A source falls silent before the first spill end and holds the references of the spill's last stretch, so
+// the bank waits for their outcomes; the bank is read while the next spill counts, the second bank is left
+// unread and replaced by the third.
+void test_spill_bank(Bench& bench) {
+  TrafficOptions options;
+  const Settings set = traffic_start(bench, options);
+  bench.predict_late = true;
+  sgt_model::stats::BankFlags flags;
+  flags.run_start_latch();
+  const int silent = (set.ref_source + 1 + static_cast<int>(draw(bench.rng, kSources - 1))) % kSources;
+  const unsigned silence = 1100;
+  bench.stimulus += ", three spills with quiet ends, source " + std::to_string(silent) + " silent " +
+                    std::to_string(silence) + " cycles from 600 cycles before the first spill end";
+
+  bench.run(3000);
+  spill_start(bench);
+  bench.run(20000);
+  bench.phy[silent]->silence(silence);
+  bench.run(600 - kBoundaryQuiet - 192);
+  const ReadyWatch first = spill_stop_quiet(bench, 192);
+  flags.spill_end_latch();
+  flags.ready();
+  expect_overwrite(bench, "first bank ready, the bank of the run start unread", flags);
+
+  spill_start(bench);
+  bench.run(500);
+  const std::map<uint32_t, uint32_t> first_bank = read_counters(bench, kBankOffset);
+  flags.read_while_ready();
+  expect_overwrite(bench, "first bank read while the second spill counts", flags);
+  bench.run(15000);
+  const ReadyWatch second = spill_stop_quiet(bench, 192);
+  flags.spill_end_latch();
+  flags.ready();
+  expect_overwrite(bench, "second bank ready, the first read", flags);
+
+  spill_start(bench);
+  bench.run(10000);
+  const ReadyWatch third = spill_stop_quiet(bench, 192);
+  flags.spill_end_latch();
+  flags.ready();
+  expect_overwrite(bench, "third bank ready, the second unread", flags);
+  const std::map<uint32_t, uint32_t> third_bank = read_counters(bench, kBankOffset);
+  flags.read_while_ready();
+  expect_overwrite(bench, "third bank read", flags);
+  spill_start(bench);
+  bench.run(5000);
+
+  bench.drain();
+  bench.check_run(0, true, true);
+  bench.check_records();
+  compare_image(bench, epoch_image(bench, 0), first_bank, "first bank");
+  compare_image(bench, epoch_image(bench, 2), third_bank, "third bank");
+  check_ready(bench, first, 0);
+  check_ready(bench, second, 1);
+  check_ready(bench, third, 2);
+  check_live_epoch(bench);
+
+  // The silent source must hold references of the first spill past its end
+  const auto& epochs = bench.runs_.back().epochs;
+  uint64_t held = 0;
+  for (const Bench::OutcomeEntry& entry : bench.outcome_log_)
+    held += epochs.of_time(entry.ref_time) == 0 && entry.outcome_cycle > epochs.end_cycle(0);
+  bench.figure("references of the first spill decided after its end", static_cast<double>(held), "> 0");
+  if (held == 0) bench.fail(bench.stimulus, "references of the first spill decided after its end", "none");
+  bench.pass();
+}
+
+// Reset in traffic with a spill active and a commit pending; the next run counts a spill under backpressure.
+void test_spill_reset(Bench& bench) {
+  TrafficOptions options;
+  traffic_start(bench, options);
+  bench.ready_probability = 0.8;
+  spill_start(bench);
+  bench.run(3000);
+  bench.write(SGT_LATENCY, 500);
+  bench.write(SGT_COMMAND, SGT_COMMAND_COMMIT);
+  bench.run(5000);
+  expect_status(bench, "before the reset", SGT_STATUS_SPILL | SGT_STATUS_COMMIT_PENDING,
+                SGT_STATUS_SPILL | SGT_STATUS_COMMIT_PENDING);
+  bench.stimulus += ", reset in a spill with a COMMIT pending and TREADY random 0.8";
+  bench.reset();
+  expect_status(bench, "after the reset", 0xFFFFFFFFu, 0);
+  for (uint32_t offset : {0u, kBankOffset})
+    for (const auto& [addr, value] : read_counters(bench, offset))
+      if (value != 0)
+        bench.fail(bench.stimulus, sgt_model::stats::counter_name(addr) + (offset ? " in the bank" : "") + " 0 after reset",
+                   std::to_string(value));
+  if (bench.read(SGT_LATENCY) != 192) bench.fail(bench.stimulus, "LATENCY at its reset value 192 after reset", "other");
+
+  traffic_start(bench, options);
+  bench.stimulus += ", after a reset in a spill with a COMMIT pending, TREADY random 0.7";
+  bench.ready_probability = 0.7;
+  bench.predict_late = true;
+  spill_start(bench);
+  bench.run(15000);
+  const ReadyWatch watch = spill_stop_quiet(bench, 192);
+  spill_start(bench);
+  const std::map<uint32_t, uint32_t> bank = read_counters(bench, kBankOffset);
+  bench.run(8000);
+  bench.drain();
+  bench.check_run(0, true, true);
+  bench.check_records();
+  check_ready(bench, watch, 0);
+  compare_image(bench, epoch_image(bench, 0), bank, "bank of the spill after the reset");
+  check_live_epoch(bench);
+  bench.pass();
+}
+
+// EFFICIENCY WITH LATE SOURCES
+
+// Pairs of the reference source and each measured source in turn, every measured source at its own time
+// difference from the reference, while two enabled sources stay silent and late. Condition c requires the
+// presence of measured source c + 1, so one reference measures thirteen differences at once.
+void efficiency_late_run(Bench& bench, uint32_t hw) {
+  constexpr int kMeasured = 13;
+  constexpr unsigned kPairs = 1000;
+  const int span = 2 * static_cast<int>(2 * hw + 1);
+  // cycles between pairs: beyond the window of the neighbouring pair, and within the link's 14 primitives a frame
+  const unsigned gap = std::max(3u, (static_cast<unsigned>(span) + hw + 56) / 256 + 1);
+  Settings set;
+  set.preset = 0x40000000 + (draw(bench.rng, 1u << 16) << 12);
+  set.ref_source = 0;
+  set.latency = 192;
+  set.link_timeout = 16000;
+  for (int s = 0; s < kSources; ++s) {
+    set.enable[s] = true;
+    set.half_width[s] = hw;
+    set.late_timeout[s] = 192;
+  }
+  for (int c = 0; c < kMeasured; ++c) {
+    set.cond[c].enable = true;
+    set.set_code(c, SGT_FLAG_PRESENCE(c + 1), SGT_CODE_REQUIRE);
+  }
+  bench.reset();
+  bench.configure(set);
+  bench.write(SGT_CONTROL, SGT_CONTROL_RUN);
+  for (int s = 0; s <= kMeasured; ++s) bench.make_script(s);
+  bench.stimulus = "reference source 0 and sources 1 to 13 in pairs, half-width " + std::to_string(hw) +
+                   " fine steps, sources 14 and 15 enabled and silent, " + std::to_string(kPairs) +
+                   " pairs per time difference, " + std::to_string(gap) + " cycles between pairs";
+  bench.run_start(set.preset);
+  bench.start_sources();
+  bench.run(600);
+
+  // Every difference once, dealt to the measured sources in random order
+  std::vector<int> differences;
+  for (int dt = -span; dt <= span; ++dt) differences.push_back(dt);
+  std::shuffle(differences.begin(), differences.end(), bench.rng);
+  struct Round {
+    uint64_t first;  // reference times of the round
+    uint64_t last;
+    std::array<int, kMeasured> dt;
+    std::array<uint32_t, kMeasured> raw;
+    uint32_t references;
+  };
+  std::vector<Round> rounds;
+  std::array<uint32_t, kMeasured> raw_before{};
+  uint32_t refs_before = bench.read(SGT_REFERENCES);
+  for (size_t next = 0; next < differences.size();) {
+    Round round{};
+    round.dt.fill(INT32_MIN);
+    for (int c = 0; c < kMeasured && next < differences.size(); ++c) round.dt[c] = differences[next++];
+    const uint64_t base = bench.now + 40;
+    for (unsigned k = 0; k < kPairs; ++k) {
+      const uint64_t t = (((base + gap * k) << 8) + 100 + draw(bench.rng, 56)) & kTimeMask;
+      if (k == 0) round.first = t;
+      round.last = t;
+      bench.script[0]->add(t, static_cast<uint16_t>(k));
+      for (int c = 0; c < kMeasured; ++c)
+        if (round.dt[c] != INT32_MIN)
+          bench.script[c + 1]->add(sgt_model::decision_time_add(t, round.dt[c]), static_cast<uint16_t>(k));
+    }
+    bench.run(40 + gap * kPairs + 400);
+    const uint32_t refs = bench.read(SGT_REFERENCES);
+    round.references = refs - refs_before;
+    refs_before = refs;
+    for (int c = 0; c < kMeasured; ++c) {
+      const uint32_t raw = bench.read(SGT_COND_RAW(c));
+      round.raw[c] = raw - raw_before[c];
+      raw_before[c] = raw;
+    }
+    rounds.push_back(round);
+  }
+
+  // Model counts per round and condition
+  const Run& run = bench.runs_.back();
+  const std::vector<DecisionResult> results = run.decision.decide(nullptr);
+  size_t index = 0;
+  std::map<int, double> curve;
+  for (const Round& round : rounds) {
+    std::array<uint32_t, kMeasured> model{};
+    uint32_t references = 0;
+    while (index < results.size() && tdiff(results[index].ref_time, round.first) < 0) ++index;
+    for (; index < results.size() && tdiff(results[index].ref_time, round.last) <= 0; ++index) {
+      ++references;
+      if ((results[index].late & 0xC000u) != 0xC000u)
+        bench.fail(bench.stimulus + ", reference " + hex(results[index].ref_time), "sources 14 and 15 late (model)",
+                   "late mask " + hex(results[index].late));
+      for (int c = 0; c < kMeasured; ++c) model[c] += (results[index].matched >> c) & 1u;
+    }
+    if (round.references != kPairs || references != kPairs)
+      bench.fail(bench.stimulus + ", round from reference " + hex(round.first),
+                 std::to_string(kPairs) + " references (model " + std::to_string(references) + ")",
+                 std::to_string(round.references));
+    for (int c = 0; c < kMeasured; ++c) {
+      if (round.dt[c] == INT32_MIN) continue;
+      if (round.raw[c] != model[c])
+        bench.fail(bench.stimulus + ", source " + std::to_string(c + 1) + " at dt " + std::to_string(round.dt[c]),
+                   std::to_string(model[c]) + " coincidences (condition " + std::to_string(c) + " raw)",
+                   std::to_string(round.raw[c]));
+      curve[round.dt[c]] = static_cast<double>(round.raw[c]) / kPairs;
+    }
+  }
+  for (int s : {14, 15}) {
+    const uint32_t status = bench.read(SGT_SOURCE_STATUS(s));
+    if (!(status & 1u)) bench.fail(bench.stimulus, "SOURCE_STATUS of silent source " + std::to_string(s) + " late", hex(status));
+  }
+
+  double plateau = 1.0;
+  double outside = 0.0;
+  int edges = 0;
+  double previous = -1;
+  for (const auto& point : curve) {
+    if (std::abs(point.first) <= static_cast<int>(hw))
+      plateau = std::min(plateau, point.second);
+    else
+      outside = std::max(outside, point.second);
+    if (previous >= 0 && ((previous < 0.001 && point.second > 0.999) || (previous > 0.999 && point.second < 0.001)))
+      ++edges;
+    previous = point.second;
+  }
+  for (const auto& point : curve)
+    if (std::abs(std::abs(point.first) - static_cast<int>(hw)) <= 1)
+      std::printf("  dt %+5d  efficiency %.4f\n", point.first, point.second);
+  const std::string width = " at half-width " + std::to_string(hw) + " with two late sources";
+  bench.figure("plateau efficiency" + width, plateau, "> 0.999");
+  bench.figure("efficiency outside the window" + width, outside, "< 0.001");
+  bench.figure("window edges of one fine step" + width, edges, "2");
+  if (curve.size() != differences.size() || plateau <= 0.999 || outside >= 0.001 || edges != 2)
+    bench.fail(bench.stimulus, "plateau > 0.999, outside < 0.001 and two edges of one fine step over " +
+                                   std::to_string(differences.size()) + " differences",
+               "plateau " + std::to_string(plateau) + ", outside " + std::to_string(outside) + ", sharp edges " +
+                   std::to_string(edges) + " over " + std::to_string(curve.size()) + " differences");
+  bench.pass();
+}
+
+void test_efficiency_late(Bench& bench) { efficiency_late_run(bench, 64); }
+void test_efficiency_late_768(Bench& bench) {
+  bench.watchdog = 20000000;
+  efficiency_late_run(bench, 768);
+}
+
+const TestRegistrar kSpillTests({
+    {"linkfail_192", test_linkfail_192},
+    {"linkfail_9600", test_linkfail_9600},
+    {"spill_commit", test_spill_commit},
+    {"spill_edges", test_spill_edges},
+    {"spill_bank", test_spill_bank},
+    {"spill_reset", test_spill_reset},
+    {"spill_commit_held", test_spill_commit_held},
+    {"efficiency_late", test_efficiency_late},
+    {"efficiency_late_768", test_efficiency_late_768},
+});
+
+}  // namespace
+}  // namespace sgt_top
