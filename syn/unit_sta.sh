@@ -13,7 +13,7 @@ mkdir -p "$work"
 printf 'set_driving_cell sg13g2_buf_4\nset_load 6.0\n' >"$work/abc.constr"
 yosys -q -l "$work/synth.log" -p "
     read_verilog -lib syn/sram_macros.v
-    read_slang -DSGT_IHP_SRAM --top $unit -f rtl/sgt_central.f
+    read_slang -DSGT_IHP_SRAM --top $unit -f ${FILELIST:-rtl/sgt_central.f}
     synth -top $unit -flatten -noabc -extra-map $FLOW_HOME/platforms/common/lcu_kogge_stone.v
     techmap -map $FLOW_HOME/platforms/ihp-sg13g2/cells_latch.v
     dfflibmap -liberty $lib -dont_use sg13g2_dfrbp_2
