@@ -131,7 +131,7 @@ foreach unit [concat [lsort [dict keys $units]] outputs] {
     continue
   }
   set path [lindex $worst 0]
-  puts [format "unit %-14s wns %9.3f tns %12.3f failing %7d from %s to %s" $unit \
+  puts [format "unit %-14s slack %9.3f tns %12.3f failing %7d from %s to %s" $unit \
     [get_property $path slack] $tns [llength $paths] \
     [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
 }
@@ -159,7 +159,7 @@ set_wire_load_model -name 1k
 foreach unit [concat [lsort [dict keys $units]] outputs] {
   set worst [find_timing_paths -path_group $unit -path_delay max -group_path_count 1]
   if {[llength $worst] > 0} {
-    puts [format "wireload %-14s wns %9.3f" $unit [get_property [lindex $worst 0] slack]]
+    puts [format "wireload %-14s slack %9.3f" $unit [get_property [lindex $worst 0] slack]]
   }
 }
 stamp wireload
