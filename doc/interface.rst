@@ -336,14 +336,14 @@ Scheduler
 
 A reference that passes its prescalers is a candidate for slot S = coarse(T) + L, with L from LATENCY
 (192 to 9,600 cycles). Candidates are admitted in reference order, one per cycle. Admission checks late,
-spacing, emulator and full in the order of the outcome table, and the first failing check is the
-cause. The spacing check is one-sided and signed against the last slot on the timeline, which is the
-latest reservation or placed special, so admitted slots strictly increase, and a candidate whose slot
-falls before the last one (for example after L is lowered) dies with cause spacing. Run start clears
-the last slot, so the first candidate of a run never fails spacing, while the gap to a strobe sent before
-the run start still holds for a special. It also fails when
-S is less than SPACING away, in either direction, from a claimed calibration slot, or from a special
-placed in the same cycle. An admitted trigger is never moved.
+spacing, emulator and full in the order of the outcome table, and the first failing check is the cause.
+The spacing check is one-sided and signed against the last slot on the timeline, which is the later of
+the latest reservation and the latest placed special, so admitted slots strictly increase, and a
+candidate whose slot falls before the last one (for example after L is lowered) dies with cause spacing.
+Run start clears the last slot, so the first candidate of a run never fails spacing, while the gap to a
+strobe sent before the run start still holds for a special. It also fails when S is less than SPACING
+away, in either direction, from a claimed calibration slot, or from a special placed in the same cycle.
+An admitted trigger is never moved.
 
 Every reserved trigger is released in cycle S - 1, where the release checks are made in the order of
 the outcome table: emulator (exact state), lock, error, choke, autochoke, backpressure. Each check uses
@@ -354,7 +354,10 @@ The strobe of a trigger released at S is high for the one cycle in which ``now``
 strobes are closer than SPACING cycles (6 to 255), physics and special alike.
 
 The event number is the count of strobes since run start, physics and special, the first strobe
-carrying 0. Records carry all 32 bits and lanes the low 14. Every strobe's record carries the count and
+carrying 0. A strobe that goes out before the cycle in which ``now`` first equals the new preset was
+decided before the run start, so it takes the next number of the run that ended (before the first run
+start, of the count since reset), and the first strobe of the new run, which comes later, carries 0.
+Records carry all 32 bits and lanes the low 14. Every strobe's record carries the count and
 causes of the candidates lost since the previous strobe. A dropped calibration is not a candidate, so it
 is counted only as a dropped special.
 
@@ -376,12 +379,13 @@ A placed special takes the next event number, sends its strobe and lane frame at
 and writes a four-beat record through the release log. It counts as a strobe, sets the lock and updates
 both emulator states. Placement does not check error, choke, autochoke or backpressure.
 
-A calibration request is claimed in a cycle in which triggers are enabled and no special is placed. The claim takes
-C = max(now + CALIB_OFFSET + 8, last + SPACING), where last includes a candidate admitted in the claim
-cycle. The claim is seen by admission and placement from the next cycle. At C - 1 the calibration goes
-through the release checks of a physics trigger. When it passes it sends its strobe at C and is handled
-as a placed special; when it fails it is dropped and counted as a dropped special, with no record and
-no event number. It is never moved, and only one is in flight.
+A calibration request is claimed in a cycle in which triggers are enabled and no special is placed. The
+claim takes C = max(now + CALIB_OFFSET + 8, last + SPACING), where last includes a candidate admitted in
+the claim cycle and SPACING is the value of the cycle before the claim. The claim is seen by admission
+and placement from the next cycle. At C - 1 the calibration goes through the release checks of a physics
+trigger. When it passes it sends its strobe at C and is handled as a placed special; when it fails it is
+dropped and counted as a dropped special, with no record and no event number. It is never moved, and
+only one is in flight.
 
 Special triggers
 ~~~~~~~~~~~~~~~~
@@ -476,7 +480,8 @@ two states:
   F_proj = max(F_proj, P) + R_k, which adds R_k when reservations are pending. A calibration claim does
   not change the projection.
 - A physics trigger dropped at release corrects the projection. With a later reservation still pending
-  it becomes max(F_proj - R_k, last reserved slot + R_k), and with none pending it becomes F_rel.
+  it becomes max(F_proj - R_k, last reserved slot + R_k), and with none pending it becomes F_rel. The
+  correction is made in the release cycle S - 1, so an admission in an earlier cycle does not see it.
 
 Within one cycle a special comes first, then the admission, then the correction of a drop, and a
 candidate admitted in the cycle of a drop counts as a later reservation. A special and a drop never meet.
@@ -609,6 +614,9 @@ while every enabled source is silent and late. The open rules are settled as fol
   pipeline is empty after it. A commit still waiting for B stays pending across a run start.
 - A lower L applies to the first candidate after the switch. Candidates whose slot then falls before the
   last reservation die with cause spacing.
+- A new SPACING applies to admission and placement from the first cycle after the switch, and to the
+  calibration claim one cycle later. Slots already on the timeline keep their gaps, so strobes near the
+  switch may be as close as the old SPACING.
 - The prescaler of a condition whose PRESCALE was written is cleared in the cycle the decision set
   switches.
 
