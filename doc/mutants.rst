@@ -92,7 +92,8 @@ Table columns
      - Whole line before and after the change, without its indentation
    * - ``bench``, ``test``
      - Test that should catch the fault, named as in ``dv/tests.list``; ``-`` while no test on that
-       bench fits
+       bench fits. ``test@seed`` runs the line with that seed instead of the first one, for a fault
+       that shows only as an unknown value, which each seed fills differently
    * - ``status``
      - ``pending`` until run, then the last result
 

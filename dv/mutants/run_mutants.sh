@@ -26,8 +26,12 @@ row_field() {
   awk -F'\t' -v id="$1" -v column="$2" '$1 == id { print $column; exit }' "$root/$table"
 }
 
+# A test named test@seed runs the line of dv/tests.list with that seed, otherwise its first line.
 test_line() {
-  awk -v bench="$1" -v test="$2" '$1 == bench && $2 == test { $1 = ""; $2 = ""; sub(/^ +/, ""); print; exit }' \
+  local name=${2%@*} seed=
+  [ "$name" != "$2" ] && seed=${2##*@}
+  awk -v bench="$1" -v test="$name" -v seed="$seed" \
+    '$1 == bench && $2 == test && (seed == "" || $3 == seed) { $1 = ""; $2 = ""; sub(/^ +/, ""); print; exit }' \
     "$root/dv/tests.list"
 }
 
@@ -70,7 +74,7 @@ run_base() {
     entry=$(test_line "$bench" "$test")
     [ -n "$entry" ] || continue
     read -r seed args <<<"$entry"
-    echo "$test $(run_test "$dir" "$bench" "$test" "$seed" "$args" "$dir/$test.log")" >>"$dir/result"
+    echo "$test $(run_test "$dir" "$bench" "${test%@*}" "$seed" "$args" "$dir/$test.log")" >>"$dir/result"
   done
 }
 
@@ -120,7 +124,7 @@ EOF
     return
   fi
   local outcome
-  outcome=$(run_test "$dir" "$bench" "$test" "$seed" "$args" "$dir/test.log")
+  outcome=$(run_test "$dir" "$bench" "${test%@*}" "$seed" "$args" "$dir/test.log")
   case "$outcome" in
     PASS) echo "SURVIVED $id $unit $bench $test seed=$seed" ;;
     TIMEOUT) echo "TIMEOUT $id $unit $bench $test seed=$seed (wall clock, not a kill)" ;;
