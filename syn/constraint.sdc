@@ -1,5 +1,3 @@
-current_design sgt_central
-
 set clk_name core_clock
 set clk_port_name clk_i
 set clk_period 10.417
