@@ -39,16 +39,12 @@ module sgt_link_rx
   // CONSTANTS AND TYPES
   localparam int unsigned CRC_W = 32;
   localparam logic [CRC_W-1:0] CRC_INIT = '1;
-  localparam int unsigned KIND_W = 4;
   localparam int unsigned PRIM_COUNT_W = 4;
   localparam int unsigned SEQ_W = LINK_SEQ_W;
   localparam int unsigned BYPASS_CYCLES = 3;  // commit pulse to FIFO watermark output, at most
   localparam int unsigned BYPASS_W = 2;
   localparam sgt_time_t AHEAD_MARGIN = sgt_time_t'(AHEAD_MARGIN_CYCLES) << FINE_W;
   localparam logic [CYCLES_W-1:0] IDLE_MAX = '1;
-  localparam int unsigned HIGH_W = TIME_W - LINK_W;
-  localparam int unsigned HEADER_RESERVED_W = LINK_W - KIND_W - LINK_ID_W - SEQ_W;
-  localparam int unsigned HEARTBEAT_RESERVED_W = LINK_W - KIND_W - HIGH_W;
 
   typedef enum logic [1:0] {
     PARSE_HUNT,
@@ -65,24 +61,6 @@ module sgt_link_rx
     ITEM_TRAILER,
     ITEM_MALFORMED
   } item_kind_e;
-
-  typedef struct packed {
-    logic [KIND_W-1:0] kind;
-    logic [HEADER_RESERVED_W-1:0] reserved;
-    logic [LINK_ID_W-1:0] source;
-    logic [SEQ_W-1:0] seq;
-  } header_word_t;
-
-  typedef struct packed {
-    logic [KIND_W-1:0] kind;
-    logic [HEARTBEAT_RESERVED_W-1:0] reserved;
-    logic [HIGH_W-1:0] watermark_high;
-  } heartbeat_word_t;
-
-  typedef struct packed {
-    logic [HIGH_W-1:0] time_low;
-    logic [PAYLOAD_W-1:0] payload;
-  } word_b_t;
 
   typedef struct packed {
     logic header_good;
@@ -131,16 +109,16 @@ module sgt_link_rx
   logic parse_word_a_valid_d;
   logic [LINK_W-1:0] parse_word_a_q;
   logic parse_word_a_load;
-  logic [HIGH_W-1:0] parse_heartbeat_high_q;
+  logic [LINK_SPLIT_W-1:0] parse_heartbeat_high_q;
   logic parse_heartbeat_high_load;
   logic [CRC_W-1:0] parse_crc_q;
   logic [CRC_W-1:0] parse_crc_base;
   logic [CRC_W-1:0] parse_crc_next;
   logic parse_crc_load;
 
-  header_word_t word_as_header;
-  heartbeat_word_t word_as_heartbeat;
-  word_b_t word_as_b;
+  link_header_t word_as_header;
+  link_heartbeat_t word_as_heartbeat;
+  link_word_b_t word_as_b;
   logic word_header;
   logic word_header_good;
   logic word_heartbeat_good;

@@ -35,10 +35,6 @@ module sgt_link_tx
   localparam int unsigned PRIM_COUNT_W = 4;
   localparam int unsigned CRC_W = 32;
   localparam logic [CRC_W-1:0] CRC_INIT = '1;
-  localparam int unsigned KIND_W = 4;
-  localparam int unsigned HIGH_W = TIME_W - LINK_W;
-  localparam int unsigned HEADER_RESERVED_W = LINK_W - KIND_W - LINK_ID_W - LINK_SEQ_W;
-  localparam int unsigned HEARTBEAT_RESERVED_W = LINK_W - KIND_W - HIGH_W;
 
   // The output is idle in the first cycle after reset or run start, which counts as idle cycle 1.
   localparam logic [IDLE_COUNT_W-1:0] IDLE_FIRST = IDLE_COUNT_W'(1);
@@ -54,24 +50,6 @@ module sgt_link_tx
     WORD_HEARTBEAT_DATA,
     WORD_TRAILER
   } word_kind_e;
-
-  typedef struct packed {
-    logic [KIND_W-1:0] kind;
-    logic [HEADER_RESERVED_W-1:0] reserved;
-    logic [LINK_ID_W-1:0] source;
-    logic [LINK_SEQ_W-1:0] seq;
-  } header_word_t;
-
-  typedef struct packed {
-    logic [KIND_W-1:0] kind;
-    logic [HEARTBEAT_RESERVED_W-1:0] reserved;
-    logic [HIGH_W-1:0] watermark_high;
-  } heartbeat_word_t;
-
-  typedef struct packed {
-    logic [HIGH_W-1:0] time_low;
-    logic [PAYLOAD_W-1:0] payload;
-  } word_b_t;
 
   function automatic sgt_time_t time_min(sgt_time_t a, sgt_time_t b);
     return time_after(a, b) ? b : a;
@@ -244,9 +222,9 @@ module sgt_link_tx
   logic            [IDLE_COUNT_W-1:0] idle_count_q;
   logic                               frame_start;
   logic                               prim_room;
-  header_word_t                       header_word;
-  heartbeat_word_t                    heartbeat_word;
-  word_b_t                            prim_low_q;
+  link_header_t                       header_word;
+  link_heartbeat_t                    heartbeat_word;
+  link_word_b_t                            prim_low_q;
   logic            [      LINK_W-1:0] heartbeat_low_q;
   logic            [      LINK_W-1:0] word_data;
   logic                               word_covered;
@@ -293,7 +271,7 @@ module sgt_link_tx
   always_comb begin
     unique case (word_kind_d)
       WORD_HEADER: word_data = header_word;
-      WORD_PRIM_A: word_data = next_prim_q.stamp[TIME_W-1:HIGH_W];
+      WORD_PRIM_A: word_data = next_prim_q.stamp[TIME_W-1:LINK_SPLIT_W];
       WORD_PRIM_B: word_data = prim_low_q;
       WORD_HEARTBEAT: word_data = heartbeat_word;
       WORD_HEARTBEAT_DATA: word_data = heartbeat_low_q;
@@ -306,7 +284,7 @@ module sgt_link_tx
 
   always_ff @(posedge clk_i) begin
     if (queue_pop) begin
-      prim_low_q <= '{time_low: next_prim_q.stamp[HIGH_W-1:0], payload: next_prim_q.payload};
+      prim_low_q <= '{time_low: next_prim_q.stamp[LINK_SPLIT_W-1:0], payload: next_prim_q.payload};
     end
     if (word_kind_d == WORD_HEARTBEAT) begin
       heartbeat_low_q <= heartbeat_value_q[LINK_W-1:0];

@@ -35,6 +35,26 @@ package sgt_pkg;
   localparam int unsigned LINK_SEQ_W = 16;
   localparam int unsigned LINK_ID_W = 8;
   localparam int unsigned AHEAD_MARGIN_CYCLES = 64;
+  localparam int unsigned LINK_KIND_W = 4;
+  localparam int unsigned LINK_SPLIT_W = TIME_W - LINK_W;  // time bits outside the first word
+
+  typedef struct packed {
+    logic [LINK_KIND_W-1:0] kind;
+    logic [LINK_W-LINK_KIND_W-LINK_ID_W-LINK_SEQ_W-1:0] reserved;
+    logic [LINK_ID_W-1:0] source;
+    logic [LINK_SEQ_W-1:0] seq;
+  } link_header_t;
+
+  typedef struct packed {
+    logic [LINK_KIND_W-1:0] kind;
+    logic [LINK_W-LINK_KIND_W-LINK_SPLIT_W-1:0] reserved;
+    logic [LINK_SPLIT_W-1:0] watermark_high;
+  } link_heartbeat_t;
+
+  typedef struct packed {
+    logic [LINK_SPLIT_W-1:0] time_low;
+    logic [PAYLOAD_W-1:0] payload;
+  } link_word_b_t;
 
   typedef enum logic [2:0] {
     LINK_ERR_CRC       = 3'd0,
