@@ -108,7 +108,7 @@ synthesizes a build with the IHP macros in the OpenROAD flow and times it at the
 | Formal proofs | all pass | 9 of 9 (5 unbounded, 2 bounded at 12 cycles, 2 covers) | `make formal` |
 | Central build size after synthesis, RTL before the throttle was merged | | 2,215,835 cells, 31.96 mm2, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
 | Worst setup slack of the same netlist at the slow corner, after buffering, zero wire load, ideal clock | >= 0 ns | -1.661 ns (tns -8,536 ns), 12 of 14 units met | `make synth` (timing step `syn/sta.sh`) |
-| Planted faults killed | every row killed, at most 2 waived | see `make mutants` | `make mutants` |
+| Planted faults in the check (55 drawn, 4 throttle rows not yet in the check) | every row killed, at most 2 waived | 49 killed, 2 waived of 51 | `make mutants` |
 
 ## Known issues
 
@@ -152,3 +152,7 @@ synthesizes a build with the IHP macros in the OpenROAD flow and times it at the
   specification allows. The emulator depth bound holds only while the buffered events share one
   readout time.
 - `rtl/sgt_ctrl.sv` has about 745 lines and is not yet split at the 600-line guideline.
+- The four planted faults of the throttle (m51 to m54) are not in the check yet. One of them names
+  `top reconcile_192`, which fails on the unchanged RTL, so its kill would not count.
+- `make check` took 24 minutes on 8 cores in a clean clone, most of it the planted faults, whose
+  bench builds compete with the test benches at the start.
