@@ -154,5 +154,5 @@ synthesizes a build with the IHP macros in the OpenROAD flow and times it at the
 - `rtl/sgt_ctrl.sv` has about 745 lines and is not yet split at the 600-line guideline.
 - The four planted faults of the throttle (m51 to m54) are not in the check yet. One of them names
   `top reconcile_192`, which fails on the unchanged RTL, so its kill would not count.
-- `make check` took 24 minutes on 8 cores in a clean clone, most of it the planted faults, whose
-  bench builds compete with the test benches at the start.
+- `make check` took 24 minutes on 8 cores in a clean clone. Lint, elab, formal and test took about 22
+  of them, past the 10-minute aim, because the planted-fault builds share the cores from the start.
