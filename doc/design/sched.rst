@@ -173,6 +173,8 @@ Checker
 ``sgt_sched_checker`` is bound to every instance and keeps its own copy of the timeline.
 
 - Admitted slots lie more than 8 cycles ahead of now and at least the spacing after the previous one.
+- The last slot is read only while its age is below saturation, it is never older than its age, a
+  saturated age stays saturated until the next reservation or placement, and run start clears it.
 - Every reservation is released in the cycle before its slot, in order, with its own address, length,
   accepted vector and epoch, and no slot passes without its release.
 - Strobes are at least 6 cycles apart, and at least the spacing once the setting has been stable for

@@ -69,7 +69,12 @@ module sgt_sched_checker
     input logic                                place,
     input logic                                calib_active,
     input logic                                calib_fire,
-    input logic                                calib_drop
+    input logic                                calib_drop,
+    input logic                                pending_empty,
+    input coarse_t                             last_slot_q,
+    input logic                                last_valid_q,
+    input logic          [               15:0] last_age_q,
+    input logic                                last_far
 );
 
   localparam int RELEASE_MARGIN = 8;
@@ -192,6 +197,31 @@ module sgt_sched_checker
       (sched_record_capture_o || sched_record_release_o) |-> !run_start_i)
   else $error("capture or release in the run-start cycle");
 
+  // LAST-SLOT AGE
+  // The spacing check reads the last slot only while its age is below saturation, so the slot it
+  // compares is never more than 2^16 cycles old and the signed difference cannot wrap.
+  logic signed [COARSE_W-1:0] last_behind;
+  logic signed [COARSE_W-1:0] last_age_wide;
+
+  assign last_behind   = now_i - last_slot_q;
+  assign last_age_wide = COARSE_W'(last_age_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      last_far == (!last_valid_q || last_age_q == '1))
+  else $error("last slot used past its age");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      last_valid_q && !last_far |-> last_behind <= last_age_wide)
+  else $error("last slot %0h older than its age %0d at now %0h", last_slot_q, last_age_q, now_i);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      last_age_q == '1 && !run_start_i && !sched_record_capture_o && !(place && pending_empty) |=>
+      last_age_q == '1)
+  else $error("saturated last-slot age moved without an update");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) run_start_i |=> last_far)
+  else $error("last slot kept across a run start");
+
   // QUEUES
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(death_push && death_count_q == ($clog2(
       PIN_DEPTH
@@ -260,11 +290,11 @@ module sgt_sched_checker
 
   // SHADOW TIMELINE
   // Admitted slots are rebuilt from the captured candidate and the latency of its input cycle.
-  reservation_t                      shadow_q        [        $];
+  reservation_t                      shadow_q            [        $];
   logic         [     PIN_DEPTH-1:0] outstanding_q;
   logic         [     LATENCY_W-1:0] latency_q;
-  coarse_t                           last_slot_q;
-  logic                              last_valid_q;
+  coarse_t                           shadow_last_slot_q;
+  logic                              shadow_last_valid_q;
   coarse_t                           special_slot_q;
   logic                              special_valid_q;
   logic         [       EVENT_W-1:0] strobes_q;
@@ -273,7 +303,7 @@ module sgt_sched_checker
   logic         [     SPACING_W-1:0] spacing_q;
   logic                              calib_busy_q;
   coarse_t                           calib_slot_q;
-  logic         [NUM_CONDITIONS-1:0] tag_accepted_q  [PIN_DEPTH];
+  logic         [NUM_CONDITIONS-1:0] tag_accepted_q      [PIN_DEPTH];
 
   // The spacing is held to the setting once it has been stable for longer than any reservation.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -298,8 +328,8 @@ module sgt_sched_checker
     if (!rst_ni) begin
       shadow_q.delete();
       outstanding_q <= '0;
-      last_valid_q <= 1'b0;
-      last_slot_q <= '0;
+      shadow_last_valid_q <= 1'b0;
+      shadow_last_slot_q <= '0;
       special_valid_q <= 1'b0;
       special_slot_q <= '0;
       strobes_q <= '0;
@@ -350,7 +380,7 @@ module sgt_sched_checker
         else $error("flush total %0d, expected %0d", sched_stats_flush_total_o, total);
         shadow_q.delete();
         outstanding_q <= '0;
-        last_valid_q <= 1'b0;
+        shadow_last_valid_q <= 1'b0;
         special_valid_q <= 1'b0;
         strobes_q <= '0;
         calib_busy_q <= 1'b0;
@@ -369,12 +399,12 @@ module sgt_sched_checker
           assert ($signed(sched_special_calib_slot_o - floor) >= 0)
           else $error("calibration slot inside its pre-pulse margin");
           // the claim sees the admission of its cycle and the SPACING of the cycle before
-          if (sched_record_capture_o || last_valid_q) begin
+          if (sched_record_capture_o || shadow_last_valid_q) begin
             automatic
             coarse_t
             last = sched_record_capture_o ?
                 sched_record_capture_cand_o.ref_time[TIME_W-1:FINE_W] + coarse_t'(latency_q) :
-                last_slot_q;
+                shadow_last_slot_q;
             assert ($signed(sched_special_calib_slot_o - last) >= $signed(40'(spacing_q)))
             else
               $error(
@@ -463,9 +493,9 @@ module sgt_sched_checker
           outstanding[sched_record_capture_cand_o.tag] = 1'b0;
           assert ($signed(slot - now_i) > 40'(RELEASE_MARGIN))
           else $error("admitted slot %0h inside the release margin of %0h", slot, now_i);
-          if (last_valid_q) begin
-            assert ($signed(slot - last_slot_q) >= $signed(40'(cfg_spacing_i)))
-            else $error("admitted slot %0h after %0h breaks the spacing", slot, last_slot_q);
+          if (shadow_last_valid_q) begin
+            assert ($signed(slot - shadow_last_slot_q) >= $signed(40'(cfg_spacing_i)))
+            else $error("admitted slot %0h after %0h breaks the spacing", slot, shadow_last_slot_q);
           end
           if (place) begin
             assert ($signed(slot - now_i - 1'b1) >= $signed(40'(cfg_spacing_i)))
@@ -492,8 +522,8 @@ module sgt_sched_checker
                              record_addr: sched_record_capture_addr_o,
                              record_len: sched_record_capture_len_o,
                              epoch: sched_record_capture_cand_o.epoch});
-          last_slot_q  <= slot;
-          last_valid_q <= 1'b1;
+          shadow_last_slot_q  <= slot;
+          shadow_last_valid_q <= 1'b1;
         end
 
         // arrivals
