@@ -343,7 +343,9 @@ candidate whose slot falls before the last one (for example after L is lowered) 
 Run start clears the last slot, so the first candidate of a run never fails spacing, while the gap to a
 strobe sent before the run start still holds for a special. It also fails when S is less than SPACING
 away, in either direction, from a claimed calibration slot, or from a special placed in the same cycle.
-An admitted trigger is never moved.
+An admitted trigger is never moved. A candidate that dies at admission reserves nothing, so a special
+placed later may take a slot within SPACING of its slot, and that slot has no release and no
+correction of the projection.
 
 Every reserved trigger is released in cycle S - 1, where the release checks are made in the order of
 the outcome table: emulator (exact state), lock, error, choke, autochoke, backpressure. Each check uses
