@@ -254,7 +254,54 @@ void test_reset_choke(Bench& bench) {
   bench.pass();
 }
 
+// Autochoke: strobes fill the bucket over the high mark, the leak empties it below the low mark
+void test_autochoke_leak(Bench& bench) {
+  ThrottleSettings t;
+  t.autochoke_period = 300;
+  t.autochoke_high = 2;
+  t.autochoke_low = 1;
+  const uint32_t latency = 200;
+  directed_start(bench, latency, t);
+  // Slots stay 30 cycles or more away from the leak ticks, whose phase after the run start the interface
+  // leaves open by a cycle or two.
+  bench.stimulus = "reference source alone, L 200, AUTOCHOKE_PERIOD 300, marks 2/1, six references 30 cycles apart "
+                   "from 130 cycles after the run start, then six more 300 cycles apart from 1,500 cycles on";
+  for (int k = 0; k < 6; ++k) directed_reference(bench, 130 + 30 * k, latency);
+  for (int k = 0; k < 6; ++k) directed_reference(bench, 1500 + 300 * k, latency);
+  bench.run(4000);
+  directed_check(bench);
+  if (bench.dead_[sched::kAutochoke] == 0 || bench.accepted_ < 6)
+    bench.fail(bench.stimulus, "the model has autochoke deaths and strobes after the leak", "not so");
+  bench.pass();
+}
+
+// The lock set by a strobe, the lock disabled and enabled again by commits while stopped
+void test_lock_disable(Bench& bench) {
+  ThrottleSettings t;
+  t.lock = true;
+  const uint32_t latency = 200;
+  directed_start(bench, latency, t);
+  bench.stimulus = "reference source alone, L 200, lock on, one reference, LOCK 0 and then 1 committed while stopped "
+                   "with no release, three more references";
+  directed_reference(bench, 100, latency);
+  bench.run(600);
+  ThrottleSettings off = t;
+  off.lock = false;
+  bench.commit_throttle(off, 8);
+  bench.run(50);
+  bench.commit_throttle(t, 8);
+  bench.run(50);
+  for (int k = 0; k < 3; ++k) directed_reference(bench, 100 + 400 * k, latency);
+  bench.run(1600);
+  directed_check(bench);
+  if (bench.accepted_ < 2 || bench.dead_[sched::kLock] == 0)
+    bench.fail(bench.stimulus, "the model has a strobe after the lock was disabled and a lock death after it", "not so");
+  bench.pass();
+}
+
 const TestRegistrar kThrottleTests({
+    {"autochoke_leak", test_autochoke_leak},
+    {"lock_disable", test_lock_disable},
     {"reconcile_192", test_reconcile_192},
     {"reconcile_9600", test_reconcile_9600},
     {"choke_edges", test_choke_edges},

@@ -422,15 +422,33 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
 
   // Upper bound at an admission between admit_low and admit_high: specials inside the window are added, and it
   // never lies below the settled projection.
+  // A drop in the window with nothing pending after it sets the projection to F_rel, which may lie above it, so
+  // the exact state of such a drop, with the specials after it, is taken in as well.
   auto upper_bound = [&](uint64_t admit_low, uint64_t admit_high) {
     throttle::EmulatorBank pessimistic = projection_high;
     throttle::EmulatorBank settled = projection;
+    std::vector<throttle::EmulatorBank> after_drop;
     for (const auto& event : events) {
       if (event.first > admit_high) break;
-      if (event.second.drop) continue;
+      if (event.second.drop) {
+        if (event.first >= admit_high) continue;
+        throttle::EmulatorBank reset;
+        configure_bank(reset, run.throttle_at(event.first));
+        for (int e = 0; e < throttle::kEmulators; ++e) {
+          reset.emulator[e].set_projection(replay.exact(e, event.first));
+          reset.emulator[e].set_exact(replay.exact(e, event.first));
+        }
+        after_drop.push_back(reset);
+        continue;
+      }
       apply_event(pessimistic, event.first, event.second, false);
       apply_event(settled, event.first, event.second, true);
+      for (throttle::EmulatorBank& reset : after_drop) apply_event(reset, event.first, event.second, false);
     }
+    for (const throttle::EmulatorBank& reset : after_drop)
+      for (int e = 0; e < throttle::kEmulators; ++e)
+        pessimistic.emulator[e].set_projection(
+            std::max(pessimistic.emulator[e].projection(), reset.emulator[e].projection()));
     for (int e = 0; e < throttle::kEmulators; ++e)
       pessimistic.emulator[e].set_projection(
           std::max(pessimistic.emulator[e].projection(), settled.emulator[e].projection()));
@@ -600,12 +618,13 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       if (special_after != special_slots.end() && *special_after < slot_cycle) special_near = true;
       auto claim_near = claimed_slots.lower_bound(slot_cycle > spacing ? slot_cycle - spacing + 1 : 0);
       if (claim_near != claimed_slots.end() && *claim_near < slot_cycle + spacing) special_near = true;
-      // A slot that may have been reserved before: a candidate within SPACING after it that sends no strobe
-      // died with cause spacing; one that strobes shows the slot was never reserved.
+      // A slot that may have been reserved before: a candidate less than SPACING after it (the same slot
+      // included) that sends no strobe died with cause spacing; one that strobes shows the slot was never
+      // reserved.
       const bool strobe_here = strobe_index < strobes.size() && strobes[strobe_index].cycle == slot_cycle;
       bool maybe_near = false;
-      if (maybe_spacing.first != 0 && slot_cycle > maybe_spacing.first) {
-        if (slot_cycle - maybe_spacing.first < maybe_spacing.second)
+      if (maybe_spacing.first != 0) {
+        if (static_cast<int64_t>(slot_cycle - maybe_spacing.first) < static_cast<int64_t>(maybe_spacing.second))
           maybe_near = !strobe_here;
         else
           maybe_spacing = {0, 0};
@@ -625,6 +644,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       const uint64_t admit_low = decided ? run.horizon_cycle[i] : slot_cycle;
       const uint64_t admit_high = std::min(admit_low + kAdmissionSlack, slot_cycle - sched::kLateGuard - 1);
       int maybe_cause = -1;
+      std::string projection_text;  // bounds of F_proj - S at the admission, for a failure report
       if (admission.admitted) {
         const sched::RecordSpace::Answer answer = space.check(beats, admit_low, admit_high);
         // Evidence at the slot: a strobe whose record carries this reference time
@@ -669,6 +689,16 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
           const throttle::EmulatorBank pessimistic = upper_bound(admit_low, admit_high);
           bool fits = pessimistic.projection_admits(static_cast<int64_t>(slot_cycle));
           const bool fits_optimistic = optimistic.projection_admits(static_cast<int64_t>(slot_cycle));
+          for (int e = 0; e < throttle::kEmulators; ++e) {
+            const throttle::EmuSettings& emu = pessimistic.emulator[e].settings();
+            if (!emu.enabled()) continue;
+            projection_text += ", emulator " + std::to_string(e) + " " + std::to_string(emu.depth) + "x" +
+                               std::to_string(emu.readout) + " F_proj - S " +
+                               std::to_string(optimistic.emulator[e].projection() - static_cast<int64_t>(slot_cycle)) +
+                               " to " +
+                               std::to_string(pessimistic.emulator[e].projection() - static_cast<int64_t>(slot_cycle)) +
+                               " (allowance " + std::to_string(emu.allowance()) + ")";
+          }
           if (fits != fits_optimistic) {
             ++emulator_either_;
             // Without a strobe the trigger died at admission or was dropped at release. The causes carried by
@@ -792,10 +822,12 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
                      std::to_string(static_cast<int64_t>(run.horizon_cycle[i] - run.cycle_of(t >> 8))) +
                      " cycles after its coarse time), L " + std::to_string(latency) + ", dead late counter " +
                      std::to_string(read_quiet(SGT_DEAD(sched::kLate))) + ", released records not yet sent " +
-                     std::to_string(outstanding) + "; " + outcome_summary(),
+                     std::to_string(outstanding) + "; admission between cycles " + std::to_string(admit_low) +
+                     " and " + std::to_string(admit_high) + projection_text + "; " + outcome_summary(),
                  "strobe at now " + hex(slot) + " (cycle " + std::to_string(slot_cycle) + ")",
-                 strobe_index < strobes.size() ? "next strobe at now " + hex(strobes[strobe_index].now)
-                                               : std::string("no strobe"));
+                 (strobe_index < strobes.size() ? "next strobe at now " + hex(strobes[strobe_index].now)
+                                                : std::string("no strobe")) +
+                     ", " + lost_describe(slot_cycle - 1));
           cause = sched::kBackpressure;
           losses_.push_back({slot_cycle, slot_cycle, cause});
         }
@@ -884,12 +916,21 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
   tally.references = references_;
   tally.accepted = accepted_;
   tally.dead = dead_;
+  for (const OpenCause& open : open_causes_)
+    for (int k = 0; k < sched::kNumCauses; ++k) {
+      if (open.tallied == k) ++tally.open_down[k];
+      else if ((open.causes >> k) & 1u) ++tally.open_up[k];
+    }
   if (tallies_.size() <= index) tallies_.resize(index + 1);
   tallies_[index] = tally;
   std::printf("run %zu: %" PRIu64 " references, %" PRIu64 " no match, %" PRIu64 " prescaled, %" PRIu64
               " strobes, dead spacing %" PRIu64 ", dead backpressure %" PRIu64 ", records so far %zu\n",
               index, references_, outcome_counts_[0], outcome_counts_[1], accepted_, dead_[sched::kSpacing],
               dead_[sched::kBackpressure], records_.size());
+  if (std::getenv("TB_DEBUG"))
+    for (int k = 0; k < sched::kNumCauses; ++k)
+      std::printf("cause %s tallied %llu open down %llu up %llu\n", sched::cause_name(k), (unsigned long long)dead_[k],
+                  (unsigned long long)tally.open_down[k], (unsigned long long)tally.open_up[k]);
   if (std::getenv("TB_DEBUG"))
     for (int s = 0; s < kSources; ++s)
       std::printf("source %d commits %zu errors %zu prims %zu\n", s, front_[s]->commits.size(), front_[s]->errors.size(),
@@ -1578,17 +1619,26 @@ void Bench::check_flush_bank(size_t index) {
          "with their slot after it) and " + std::to_string(tally.flush_possible) +
              " (candidates covered before the run start with their slot after it)",
          std::to_string(flush));
-  // Release causes are final before the run start; admission causes may add candidates decided near it
-  uint64_t extra = flush;
+  // Release causes are final before the run start; admission causes may add candidates decided near it. A
+  // death whose cause the stimulus leaves open may sit under any of its causes.
+  uint64_t judged = 0;
+  uint64_t counted = 0;
   for (int k = 0; k < sched::kFlush; ++k) {
     const uint32_t dead = bank(SGT_DEAD(k));
     const bool release = k >= sched::kLock;
-    if (release ? dead != tally.dead[k] : dead < tally.dead[k])
-      fail(where, std::string("dead ") + sched::cause_name(k) + (release ? " " : " at least ") +
-                      std::to_string(tally.dead[k]),
+    const uint64_t low = tally.dead[k] - tally.open_down[k];
+    const uint64_t high = tally.dead[k] + tally.open_up[k];
+    if (dead < low || (release && dead > high))
+      fail(where, std::string("dead ") + sched::cause_name(k) + " " + std::to_string(low) +
+                      (release ? " to " + std::to_string(high) : std::string(" or more")),
            std::to_string(dead));
-    if (!release) extra += dead - tally.dead[k];
+    judged += tally.dead[k];
+    counted += dead;
   }
+  if (counted < judged)
+    fail(where, "dead counts summing to at least " + std::to_string(judged) + " (the judged deaths)",
+         std::to_string(counted));
+  const uint64_t extra = flush + counted - judged;
   if (extra > tally.flush_possible)
     fail(where, "flush plus admission deaths beyond the judged ones at most " + std::to_string(tally.flush_possible),
          std::to_string(extra));
@@ -1600,6 +1650,21 @@ void Bench::check_flush_bank(size_t index) {
       fail(where, "condition " + std::to_string(c) + " raw = prescaled + accepted + dead",
            "raw " + std::to_string(raw) + ", sum " + std::to_string(sum));
   }
+}
+
+std::string Bench::lost_describe(uint64_t at) const {
+  for (size_t k = 0; k < strobes_.size(); ++k)
+    if (strobes_[k].cycle > at) {
+      if (k >= records_.size() || records_[k].empty()) return "its record not received";
+      const uint64_t header = records_[k][0];
+      std::string causes;
+      for (int c = 0; c < sched::kNumCauses; ++c)
+        if ((header >> (16 + c)) & 1u) causes += std::string(causes.empty() ? "" : " ") + sched::cause_name(c);
+      const uint64_t previous = k > 0 ? strobes_[k - 1].cycle : 0;
+      return "whose record counts " + std::to_string(header & 0xFFFF) + " candidates lost since the strobe in cycle " +
+             std::to_string(previous) + " with causes {" + causes + "}";
+    }
+  return "no later strobe";
 }
 
 uint16_t Bench::lost_causes_after(uint64_t at) const {

@@ -620,6 +620,8 @@ class Bench {
   void check_before_runs();
   // Causes of the candidates lost before the first strobe after a cycle, from that strobe's record
   uint16_t lost_causes_after(uint64_t at) const;
+  // Loss count and causes of the first record after a cycle, in words
+  std::string lost_describe(uint64_t at) const;
   // Spill-end cycles of a run (spill stops while it is active), from the spill inputs or the internal generator
   std::vector<uint64_t> spill_ends(size_t index) const;
   // Live counters restart at the last spill end of the last run; strobes, records and specials from that cycle
@@ -644,6 +646,8 @@ class Bench {
     uint64_t references = 0;
     uint64_t accepted = 0;
     std::array<uint64_t, sched::kNumCauses> dead{};
+    std::array<uint64_t, sched::kNumCauses> open_down{};  // open deaths tallied under the cause
+    std::array<uint64_t, sched::kNumCauses> open_up{};    // open deaths that may belong to the cause
     uint64_t flush_certain = 0;
     uint64_t flush_possible = 0;
   };
