@@ -547,6 +547,13 @@ dropped record, has skipped it. The output stage takes records in strobe order, 
 record waits behind the records released before it. A candidate dies with cause full when its record
 does not fit, when the 8-entry capture queue is full, or when the 2,048-entry pending queue is full.
 
+Every release, physics or special, dropped or not, also takes an entry of the 32-entry release log. The
+output stage takes the entries in order, each when it starts that record or skips it, and the entry
+leaves the log then. A dropped physics release that follows a dropped entry still waiting in the log
+(not at its head) shares that entry. The log counts as full while fewer than 4 entries are free, and a
+physics release that finds it full at S - 1 is dropped with cause backpressure. The log therefore fills
+only while the stream is stalled or the output stage waits for a record's copy.
+
 Registers
 ---------
 
