@@ -551,8 +551,7 @@ Every release, physics or special, dropped or not, also takes an entry of the 32
 output stage takes the entries in order, each when it starts that record or skips it, and the entry
 leaves the log then. A dropped physics release that follows a dropped entry still waiting in the log
 (not at its head) shares that entry. The log counts as full while fewer than 4 entries are free, and a
-physics release that finds it full at S - 1 is dropped with cause backpressure. The log therefore fills
-only while the stream is stalled or the output stage waits for a record's copy.
+physics release that finds it full at S - 1 is dropped with cause backpressure.
 
 Registers
 ---------
