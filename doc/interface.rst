@@ -457,8 +457,10 @@ input that is high from cycle t on drops the triggers released from cycle t + 2 
 The special trigger generator gets the OR of the enabled choke inputs and the OR of the enabled error
 inputs on the same cycle.
 
-The autochoke bucket gains one token in the cycle after each released physics strobe and loses one every
-AUTOCHOKE_PERIOD cycles, counted from run start. It does not go below 0 and saturates at 511. Autochoke is
+The autochoke bucket gains one token for each released physics trigger, held from its strobe's cycle S,
+and loses one for each leak tick, from the cycle after the tick. The ticks fall in the cycles run start +
+k x AUTOCHOKE_PERIOD (k >= 1), counted instead from the cycle AUTOCHOKE_PERIOD becomes non-zero when
+that is later. A tick in the release cycle S - 1 of a physics trigger cancels its token. It does not go below 0 and saturates at 511. Autochoke is
 set when the bucket is above the high mark and cleared when it is below the low mark, and it follows the
 bucket in the same cycle. AUTOCHOKE_PERIOD = 0 disables the autochoke and empties the bucket.
 
