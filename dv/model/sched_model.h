@@ -126,6 +126,8 @@ class RecordMarks {
 // An admission whose cycle is known only within bounds is answered fits, full or either.
 constexpr uint32_t kRecordRingBeats = 8192;
 constexpr uint32_t kPendingDepth = 2048;
+constexpr uint32_t kReleaseLogEntries = 32;
+constexpr uint32_t kReleaseLogReserve = 4;  // the log counts as full while fewer entries are free
 
 class RecordSpace {
  public:

@@ -47,16 +47,14 @@ uint32_t Emulator::occupancy(int64_t now) {
 
 // AUTOCHOKE
 
-void Autochoke::tick(bool physics_strobe) {
+void Autochoke::advance(int64_t now, bool physics_strobe) {
   if (period_ == 0) {
-    clear();
+    clear(now);
     return;
   }
-  if (physics_strobe) bucket_ = std::min<uint64_t>(bucket_ + 1, kBucketMax);
-  if (++count_ >= period_) {
-    count_ = 0;
-    if (bucket_ > 0) --bucket_;
-  }
+  int64_t bucket = static_cast<int64_t>(bucket_) + (physics_strobe ? 1 : 0) - (tick_before_ ? 1 : 0);
+  bucket_ = static_cast<uint64_t>(std::clamp<int64_t>(bucket, 0, static_cast<int64_t>(kBucketMax)));
+  tick_before_ = tick(now);
   if (bucket_ > high_) choking_ = true;
   if (bucket_ < low_) choking_ = false;
 }

@@ -83,7 +83,8 @@ class Emulator {
   uint32_t peak_ = 0;
 };
 
-// Autochoke bucket with hysteresis between the marks.
+// Autochoke bucket with hysteresis between the marks. Leak ticks fall in the cycles base + k x period
+// (k >= 1), where the base is the run start or the last cycle with the period 0.
 class Autochoke {
  public:
   void configure(uint32_t period, uint32_t high, uint32_t low) {
@@ -91,23 +92,28 @@ class Autochoke {
     high_ = high;
     low_ = low;
   }
-  void clear() {
+  void clear(int64_t now) {
     bucket_ = 0;
-    count_ = 0;
     choking_ = false;
+    tick_before_ = false;
+    base_ = now;
   }
-  // One cycle: the leak counter advances, and a released physics strobe adds a token.
-  void tick(bool physics_strobe);
+  // The bucket of cycle now: a physics strobe in this cycle adds its token, and a tick in the cycle before
+  // takes one away, so a tick in a release cycle cancels that release's token.
+  void advance(int64_t now, bool physics_strobe);
   bool choking() const { return choking_; }
   uint64_t bucket() const { return bucket_; }
   bool enabled() const { return period_ != 0; }
+  // A leak tick falls in cycle now
+  bool tick(int64_t now) const { return period_ != 0 && now > base_ && (now - base_) % period_ == 0; }
 
  private:
   uint32_t period_ = 0;
   uint32_t high_ = 0;
   uint32_t low_ = 0;
   uint64_t bucket_ = 0;
-  uint32_t count_ = 0;
+  int64_t base_ = 0;
+  bool tick_before_ = false;
   bool choking_ = false;
 };
 

@@ -134,6 +134,7 @@ void Bench::sample_outputs(bool in_reset) {
                std::to_string(top->lane_o));
     last_valid_ = false;
     beat_buffer_.clear();
+    head_cycle_ = ~0ULL;
     lane_frame_cycle_ = -1;
     if (apb_state_ != 0) apb_state_ = 1;
     return;
@@ -151,12 +152,15 @@ void Bench::sample_outputs(bool in_reset) {
     if (!valid || data != last_data_ || last != last_last_)
       fail(stimulus + ", TREADY low", "TVALID, TDATA and TLAST held", "beat changed while stalled: " + hex(data));
   }
+  if (valid && beat_buffer_.empty() && head_cycle_ == ~0ULL) head_cycle_ = cycle;
   if (valid && ready) {
     beat_buffer_.push_back(data);
     ++beats_total_;
     if (last) {
       records_.push_back(beat_buffer_);
       record_end_cycle_.push_back(cycle);
+      record_head_cycle_.push_back(head_cycle_);
+      head_cycle_ = ~0ULL;
       beat_buffer_.clear();
     }
   }
@@ -308,10 +312,10 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
   std::vector<uint64_t> special_cycles;
   for (const StrobeSeen& strobe : strobes_)
     if (strobe.run == index && strobe.type != sched::kTypePhysics && strobe.type != 0) special_cycles.push_back(strobe.cycle);
-  // A special placed before the admission is the last slot it compares with
-  auto near_special = [&](uint64_t slot_cycle) {
+  // A special placed (in P - 1) at or before the admission is the last slot it compares with
+  auto near_special = [&](uint64_t slot_cycle, uint64_t admit_high) {
     auto found = std::lower_bound(special_cycles.begin(), special_cycles.end(), slot_cycle + 1 - run.spacing_at(slot_cycle));
-    return found != special_cycles.end() && *found <= slot_cycle;
+    return found != special_cycles.end() && *found <= slot_cycle && *found - 1 <= admit_high;
   };
   size_t strobe_index = 0;
   size_t first_strobe_global = 0;
@@ -343,6 +347,12 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
   for (uint64_t pulse : calib_pulses)
     if (pulse >= run.start_cycle && pulse < run.end_cycle)
       claimed_slots.insert(pulse + run.throttle_at(pulse).special.calib_offset);
+  {
+    std::set<uint64_t> sent;
+    for (const StrobeSeen& strobe : strobes_) sent.insert(strobe.cycle);
+    for (uint64_t c : claimed_slots)
+      if (!sent.count(c)) log_drops_[c - 1] = kLogCalibration;
+  }
 
   // Projection events in cycle order: a special strobe at P adds R in P - 1 ahead of that cycle's admission,
   // a drop at release corrects it in S - 1 after that cycle's admission.
@@ -352,7 +362,6 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
     bool before_some = false;              // may come before a reservation already made
     throttle::EmulatorBank drop_first;     // upper bound with the drop before one of those reservations
     bool maybe = false;                    // the slot may never have been reserved
-    throttle::EmulatorBank died;           // upper bound without that reservation
   };
   std::multimap<uint64_t, ProjectionEvent> events;
   if (throttle_checks) {
@@ -401,11 +410,15 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
         lower_drop(projection, first->first, event);
       else
         apply_event(projection, first->first, event, true);
+      // A slot that may never have been reserved keeps the upper bound uncorrected. The reservation only
+      // raises the projection, so the bound covers the candidate dead at admission as well as reserved and
+      // dropped.
+      const throttle::EmulatorBank uncorrected = projection_high;
       apply_event(projection_high, first->first, event, false);
       if (event.maybe)
         for (int e = 0; e < throttle::kEmulators; ++e)
           projection_high.emulator[e].set_projection(
-              std::max(projection_high.emulator[e].projection(), event.died.emulator[e].projection()));
+              std::max(projection_high.emulator[e].projection(), uncorrected.emulator[e].projection()));
       if (event.drop && event.before_some) {
         for (int e = 0; e < throttle::kEmulators; ++e)
           projection_high.emulator[e].set_projection(
@@ -414,7 +427,6 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       for (auto& other : events) {
         if (&other.second == &event || !other.second.drop) continue;
         if (!event.drop && other.second.before_some) apply_event(other.second.drop_first, first->first, event, false);
-        if (other.second.maybe) apply_event(other.second.died, first->first, event, false);
       }
       events.erase(first);
     }
@@ -455,28 +467,46 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
     configure_bank(pessimistic, run.throttle_at(admit_low));
     return pessimistic;
   };
+  // A reservation in an upper bound. An admitted candidate found F_proj - S <= (D - 1) x R on every enabled
+  // emulator, so it leaves F_proj at most S + D x R (under the settings of either end of the admission
+  // window). For a slot that may never have been reserved the bound before it stays as well.
+  auto reserve_capped = [&](throttle::EmulatorBank& bank, uint64_t slot_cycle, uint64_t admit_low, uint64_t admit_high,
+                            bool certain) {
+    const throttle::EmulatorBank before = bank;
+    bank.reserve(static_cast<int64_t>(slot_cycle));
+    for (int e = 0; e < throttle::kEmulators; ++e) {
+      int64_t cap = 0;
+      for (uint64_t at : {admit_low, admit_high + 2}) {
+        const throttle::EmuSettings& emu = run.throttle_at(at).emu[e];
+        if (!emu.enabled()) {
+          cap = std::numeric_limits<int64_t>::max();
+          break;
+        }
+        cap = std::max(cap, static_cast<int64_t>(slot_cycle) + static_cast<int64_t>(emu.depth) * emu.readout);
+      }
+      int64_t projection = std::min(bank.emulator[e].projection(), cap);
+      if (!certain) projection = std::max(projection, before.emulator[e].projection());
+      bank.emulator[e].set_projection(projection);
+    }
+  };
   // A reservation in the upper bound; call before the slot joins admitted_slots. Every drop not yet taken in
   // whose correction may come before this admission gets the alternative of coming just before it.
-  auto reserve_high = [&](uint64_t slot_cycle, uint64_t admit_low, uint64_t admit_high) {
+  auto reserve_high = [&](uint64_t slot_cycle, uint64_t admit_low, uint64_t admit_high, bool certain) {
     configure_bank(projection_high, run.throttle_at(admit_low));
     for (auto& entry : events) {
       ProjectionEvent& event = entry.second;
       if (!event.drop) continue;
-      if (event.maybe) {
-        configure_bank(event.died, run.throttle_at(admit_low));
-        event.died.reserve(static_cast<int64_t>(slot_cycle));
-      }
       throttle::EmulatorBank alternative;
       const bool drop_before = entry.first < admit_high;
       if (drop_before) {
         alternative = projection_high;
         apply_event(alternative, entry.first, event, false);
         configure_bank(alternative, run.throttle_at(admit_low));
-        alternative.reserve(static_cast<int64_t>(slot_cycle));
+        reserve_capped(alternative, slot_cycle, admit_low, admit_high, certain);
       }
       if (event.before_some) {
         configure_bank(event.drop_first, run.throttle_at(admit_low));
-        event.drop_first.reserve(static_cast<int64_t>(slot_cycle));
+        reserve_capped(event.drop_first, slot_cycle, admit_low, admit_high, certain);
         if (drop_before)
           for (int e = 0; e < throttle::kEmulators; ++e)
             event.drop_first.emulator[e].set_projection(
@@ -486,7 +516,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
         event.before_some = true;
       }
     }
-    projection_high.reserve(static_cast<int64_t>(slot_cycle));
+    reserve_capped(projection_high, slot_cycle, admit_low, admit_high, certain);
   };
 
   outcome_counts_.fill(0);
@@ -502,9 +532,6 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
   for (const StrobeSeen& strobe : strobes_) strobe_cycles_all_.insert(strobe.cycle);
   uint64_t last_admitted_slot = 0;
   sched::RecordSpace space;
-  uint64_t most_outstanding_in_run = 0;
-  for (const StrobeSeen& strobe : strobes)
-    most_outstanding_in_run = std::max(most_outstanding_in_run, outstanding_records(strobe.cycle));
 
   RunTally tally;
   live_epoch_ = false;
@@ -539,16 +566,25 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
                              result.outcome != DecisionOutcome::kPrescaled && !run.inhibited(t);
       if (!candidate) continue;
       ++tally.flush_possible;
+      // One not certainly admitted may have died at admission before the run ended, counted in a record of
+      // this run, or been flushed
+      Loss open_loss{run.horizon_cycle[i], run.end_cycle, sched::kSpacing};
+      open_loss.alternatives = static_cast<uint16_t>((1u << sched::kEmulator) | (1u << sched::kFull));
       const uint32_t spacing = run.spacing_at(run.horizon_cycle[i]);
       timeline.configure(spacing);
       auto special_after = special_slots.lower_bound(slot_cycle > spacing ? slot_cycle - spacing + 1 : 0);
       auto claim_near = claimed_slots.lower_bound(slot_cycle > spacing ? slot_cycle - spacing + 1 : 0);
       if ((special_after != special_slots.end() && *special_after < slot_cycle) ||
-          (claim_near != claimed_slots.end() && *claim_near < slot_cycle + spacing))
+          (claim_near != claimed_slots.end() && *claim_near < slot_cycle + spacing)) {
+        losses_.push_back(open_loss);
         continue;
+      }
       const bool had_last = timeline.have_last();
       const uint64_t previous_last = timeline.last_slot();
-      if (!timeline.admit(t, latency).admitted) continue;
+      if (!timeline.admit(t, latency).admitted) {
+        losses_.push_back(open_loss);
+        continue;
+      }
       const uint64_t admit_low = run.horizon_cycle[i];
       const uint64_t admit_high = std::min(admit_low + kAdmissionSlack, slot_cycle - sched::kLateGuard - 1);
       uint32_t beats = record::kHeaderBeats;
@@ -563,10 +599,11 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       }
       if (!fits || admit_high + 2 >= run.end_cycle) {
         timeline.restore(had_last, previous_last);
+        losses_.push_back(open_loss);
         continue;
       }
       projection.reserve(static_cast<int64_t>(slot_cycle));
-      if (throttle_checks) reserve_high(slot_cycle, admit_low, admit_high);
+      if (throttle_checks) reserve_high(slot_cycle, admit_low, admit_high, true);
       admitted_slots.push_back(slot_cycle);
       space.admit(beats, slot_cycle);
       space.set_return(slot_cycle, slot_cycle + kDropSlack, kSkipCycles);
@@ -593,7 +630,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
     } else if (predict_late && decided &&
                (causes = open_admission(run, results, i, slot_cycle, admit_bound[i],
                                         strobe_index < strobes.size() && strobes[strobe_index].cycle == slot_cycle,
-                                        near_special(slot_cycle) ||
+                                        near_special(slot_cycle, admit_bound[i]) ||
                                   (timeline.have_last() && sched::coarse_diff(slot, timeline.last_slot()) <
                                                                static_cast<int64_t>(set.spacing)))) != 0) {
       cause = __builtin_ctz(causes);
@@ -610,12 +647,29 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       const uint32_t spacing = run.spacing_at(spacing_cycle);
       timeline.configure(spacing);
 
-      // A candidate within SPACING after a placed special, or on either side of a claimed calibration slot,
-      // was admitted after the placement or claim (the special and the claim keep SPACING from earlier
-      // reservations), so it saw them.
+      // Record space and projection: the admission cycle lies between the window coverage and the slot less
+      // the late guard
+      const uint64_t admit_low = decided ? run.horizon_cycle[i] : slot_cycle;
+      const uint64_t admit_high = std::min(admit_low + kAdmissionSlack, slot_cycle - sched::kLateGuard - 1);
+
+      // A special placed in P - 1 with its slot P less than SPACING before the candidate's keeps SPACING from
+      // every reservation then pending, so the slot was never reserved. Placed at or before the admission it
+      // was seen and the candidate died with cause spacing. Placed after it, the candidate died at admission
+      // of its own, since a dead candidate holds no slot. Placed within the admission window, either.
+      // A candidate on either side of a claimed calibration slot was admitted after the claim, so it saw it.
       bool special_near = false;
+      bool special_open = false;
+      bool unreserved = false;
       auto special_after = special_slots.lower_bound(slot_cycle > spacing ? slot_cycle - spacing + 1 : 0);
-      if (special_after != special_slots.end() && *special_after < slot_cycle) special_near = true;
+      if (special_after != special_slots.end() && *special_after < slot_cycle) {
+        const uint64_t placed = *special_after - 1;
+        if (placed <= admit_low)
+          special_near = true;
+        else if (placed <= admit_high)
+          special_open = true;
+        else
+          unreserved = true;
+      }
       auto claim_near = claimed_slots.lower_bound(slot_cycle > spacing ? slot_cycle - spacing + 1 : 0);
       if (claim_near != claimed_slots.end() && *claim_near < slot_cycle + spacing) special_near = true;
       // A slot that may have been reserved before: a candidate less than SPACING after it (the same slot
@@ -637,12 +691,10 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
         admission = timeline.admit(t, latency);
       }
 
-      // Record space: the admission cycle lies between the window coverage and the slot less the late guard
       uint32_t beats = record::kHeaderBeats;
       for (int s = 0; s < kSources; ++s)
         if (set.enable[s] && !((result.late >> s) & 1u)) beats += result.range_count[s];
-      const uint64_t admit_low = decided ? run.horizon_cycle[i] : slot_cycle;
-      const uint64_t admit_high = std::min(admit_low + kAdmissionSlack, slot_cycle - sched::kLateGuard - 1);
+      const bool never_reserved = unreserved || special_open;
       int maybe_cause = -1;
       std::string projection_text;  // bounds of F_proj - S at the admission, for a failure report
       if (admission.admitted) {
@@ -661,10 +713,9 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
                "death with cause full (record beats held at least " + std::to_string(space.held_lower(admit_high)) +
                    " of " + std::to_string(sched::kRecordRingBeats) + ")",
                "strobe at now " + hex(slot) + " with its record");
-        if (answer == sched::RecordSpace::kEither && !seen) {
+        if (answer == sched::RecordSpace::kEither && !seen && !never_reserved) {
           // Either full at admission or dropped at release; a drop needs the marks or a full release log
-          const bool log_possible = outstanding_records(slot_cycle) + kLogTolerance > most_outstanding_in_run;
-          if (choke_possible(slot_cycle, set) || log_possible)
+          if (choke_possible(slot_cycle, set) || log_full_possible(slot_cycle - 1))
             fail(stimulus + ", reference " + hex(t) + " (" + std::to_string(beats) +
                      " beats, admission between cycles " + std::to_string(admit_low) + " and " +
                      std::to_string(admit_high) + ", record beats held " +
@@ -703,10 +754,13 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
             ++emulator_either_;
             // Without a strobe the trigger died at admission or was dropped at release. The causes carried by
             // the next records tell the two apart where only one of them fits.
-            if (!seen) {
+            if (never_reserved) {
+              fits = false;
+            } else if (!seen) {
               const throttle::ReleaseView view = release_view(replay, run, slot_cycle);
               int release = throttle::release_cause(view);
-              if (release < 0 && choke_possible(slot_cycle, set)) release = sched::kBackpressure;
+              if (release < 0 && (choke_possible(slot_cycle, set) || log_full_possible(slot_cycle - 1)))
+                release = sched::kBackpressure;
               const bool dropped = release >= 0 && ((lost_causes_after(slot_cycle - 1) >> release) & 1u);
               const bool died = ((lost_causes_after(admit_low) | lost_causes_after(admit_high)) >> sched::kEmulator) & 1u;
               fits = dropped || !died;
@@ -724,11 +778,11 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
             timeline.restore(had_last, previous_last);
             ProjectionEvent release_drop{true, slot_cycle};
             release_drop.maybe = true;
-            release_drop.died = projection_high;
-            reserve_high(slot_cycle, admit_low, admit_high);
+            reserve_high(slot_cycle, admit_low, admit_high, false);
             admitted_slots.push_back(slot_cycle);
             maybe_slots.insert(slot_cycle);
             events.insert({slot_cycle - 1, release_drop});
+            log_drops_.emplace(slot_cycle - 1, kLogPhysics);
             maybe_spacing = {slot_cycle, spacing};
             admission.admitted = false;
             admission.cause = sched::kEmulator;
@@ -748,10 +802,27 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
           admission.admitted = false;
           admission.cause = sched::kFull;
         }
+        if (admission.admitted && unreserved)
+          fail(stimulus + ", reference " + hex(t) + ", admission between cycles " + std::to_string(admit_low) + " and " +
+                   std::to_string(admit_high) + projection_text,
+               "no special placed less than SPACING before the reserved slot " + hex(slot),
+               "special at cycle " + std::to_string(*special_after) + " placed in cycle " +
+                   std::to_string(*special_after - 1) + ", after the admission");
+        if (admission.admitted && special_open) {
+          timeline.restore(had_last, previous_last);
+          admission.admitted = false;
+          admission.cause = sched::kSpacing;
+        }
+      }
+      // Placed within the admission window, the special was seen or the candidate died of its own
+      int special_alternative = -1;
+      if (special_open && !admission.admitted && admission.cause != sched::kSpacing) {
+        special_alternative = admission.cause;
+        admission.cause = sched::kSpacing;
       }
       if (admission.admitted) {
         last_admitted_slot = admission.slot;
-        if (throttle_checks) reserve_high(slot_cycle, admit_low, admit_high);
+        if (throttle_checks) reserve_high(slot_cycle, admit_low, admit_high, true);
         projection.reserve(static_cast<int64_t>(slot_cycle));
         admitted_slots.push_back(slot_cycle);
         admitted_.push_back({slot_cycle, admit_high});
@@ -765,11 +836,20 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
           loss.high = slot_cycle;
           if (maybe_cause >= 0 && maybe_cause != cause) loss.alternatives = static_cast<uint16_t>(1u << maybe_cause);
         }
+        if (special_alternative >= 0) loss.alternatives |= static_cast<uint16_t>(1u << special_alternative);
         if (maybe_near) {
-          // With the slot never reserved it was admitted and lost at admission or at release
-          for (int k : {sched::kEmulator, sched::kFull, sched::kLock, sched::kError, sched::kChoke, sched::kAutochoke,
-                        sched::kBackpressure})
-            loss.alternatives |= static_cast<uint16_t>(1u << k);
+          // With the slot never reserved it was admitted and lost at admission, or at release with the first
+          // failing check of its release cycle
+          loss.alternatives |= static_cast<uint16_t>((1u << sched::kEmulator) | (1u << sched::kFull));
+          if (throttle_checks) {
+            int release = throttle::release_cause(release_view(replay, run, slot_cycle));
+            if (release < 0 && (choke_possible(slot_cycle, set) || log_full_possible(slot_cycle - 1)))
+              release = sched::kBackpressure;
+            if (release >= 0) loss.alternatives |= static_cast<uint16_t>(1u << release);
+          } else {
+            for (int k : {sched::kLock, sched::kError, sched::kChoke, sched::kAutochoke, sched::kBackpressure})
+              loss.alternatives |= static_cast<uint16_t>(1u << k);
+          }
           loss.alternatives &= static_cast<uint16_t>(~(1u << cause));
           loss.high = slot_cycle;
         }
@@ -811,12 +891,15 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
           cause = throttle_cause;
           losses_.push_back({slot_cycle, slot_cycle, cause});
           events.insert({slot_cycle - 1, {true, slot_cycle}});
+          log_drops_[slot_cycle - 1] = kLogPhysics;
         } else {
           if (throttle_checks) events.insert({slot_cycle - 1, {true, slot_cycle}});
-          // A drop below the beat marks is left to a full release log, whose depth the interface does not give
+          log_drops_[slot_cycle - 1] = kLogPhysics;
+          const bool log_full = log_full_possible(slot_cycle - 1);
+          // A drop below the beat marks needs a release log that may be full
           if (!expect_no_drops && !marks.possible())
             fewest_outstanding_at_log_drop_ = std::min(fewest_outstanding_at_log_drop_, outstanding);
-          if (expect_no_drops || (throttle_checks && !marks.possible()))
+          if (expect_no_drops || (!marks.possible() && !log_full))
             fail(stimulus + ", reference " + hex(t) + (throttle_checks ? " (" + replay_describe(replay, run, slot_cycle) + ")" : "") +
                      " (covered by every watermark " +
                      std::to_string(static_cast<int64_t>(run.horizon_cycle[i] - run.cycle_of(t >> 8))) +
@@ -904,10 +987,6 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       accepted_ = saved_accepted;
     }
   }
-  if (fewest_outstanding_at_log_drop_ != ~0ULL && most_outstanding_at_strobe_ >= fewest_outstanding_at_log_drop_ + kLogTolerance)
-    fail(stimulus, "one release log depth: drops below the beat marks only with more released records unsent than at any strobe",
-         "a drop with " + std::to_string(fewest_outstanding_at_log_drop_) + " records unsent and a strobe with " +
-             std::to_string(most_outstanding_at_strobe_));
   if (strobe_index < strobes.size())
     fail(stimulus, "strobes only at reserved slots",
          std::to_string(strobes.size() - strobe_index) + " strobes beyond the model's reservations, first at now " +
@@ -921,6 +1000,11 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       if (open.tallied == k) ++tally.open_down[k];
       else if ((open.causes >> k) & 1u) ++tally.open_up[k];
     }
+  if (std::getenv("TB_DEBUG")) {
+    std::map<std::pair<int, int>, int> patterns;
+    for (const OpenCause& open : open_causes_) patterns[{open.tallied, open.causes}]++;
+    for (const auto& p : patterns) std::printf("open %s causes %x: %d\n", sched::cause_name(p.first.first), p.first.second, p.second);
+  }
   if (tallies_.size() <= index) tallies_.resize(index + 1);
   tallies_[index] = tally;
   std::printf("run %zu: %" PRIu64 " references, %" PRIu64 " no match, %" PRIu64 " prescaled, %" PRIu64
@@ -1017,6 +1101,15 @@ void Bench::check_records() {
       }
       if (j == base && r == 0) {
         // from run start
+      }
+      if ((total < certain || total > possible) && std::getenv("TB_DEBUG")) {
+        for (const Loss& loss : losses_)
+          if (loss.low >= runs_[r].start_cycle && loss.low < runs_[r].end_cycle)
+            std::printf("loss %llu %llu %s alt %x\n", (unsigned long long)loss.low, (unsigned long long)loss.high,
+                        sched::cause_name(loss.cause), loss.alternatives);
+        for (size_t j2 = 0; j2 < list.size(); ++j2)
+          std::printf("record %zu cycle %llu lost %u causes %x\n", list[j2], (unsigned long long)strobes_[list[j2]].cycle,
+                      parsed[list[j2]].lost_count, parsed[list[j2]].lost_causes);
       }
       if (total < certain || total > possible)
         fail(stimulus + ", record " + std::to_string(k) + " (strobe at now " + hex(strobes_[k].now) + ")",
@@ -1430,6 +1523,7 @@ void Bench::build_replay(size_t index, ThrottleReplay* replay) {
   throttle::Lock lock;
   throttle::Autochoke autochoke;
   bank.clear(static_cast<int64_t>(run.start_cycle));
+  autochoke.clear(static_cast<int64_t>(run.start_cycle));
   const ThrottleSettings* active = nullptr;
   for (uint64_t x = run.start_cycle; x < end; ++x) {
     const ThrottleSettings& set = run.throttle_at(x);
@@ -1446,10 +1540,11 @@ void Bench::build_replay(size_t index, ThrottleReplay* replay) {
     const bool release_edge = seen(release_trace, x) && !seen(release_trace, x - 1);
     if (release_edge || command_clears.count(x)) lock.release();
     replay->lock[i] = lock.held();
-    replay->autochoke[i] = autochoke.choking();
-    replay->bucket[i] = static_cast<uint32_t>(autochoke.bucket());
     auto found = strobe_at.find(x);
     const bool physics = found != strobe_at.end() && found->second->type == sched::kTypePhysics;
+    autochoke.advance(static_cast<int64_t>(x), physics);
+    replay->autochoke[i] = autochoke.choking();
+    replay->bucket[i] = static_cast<uint32_t>(autochoke.bucket());
     if (found != strobe_at.end() && i > 0) {
       // Release and placement checks are made in the cycle before the strobe
       const StrobeSeen& strobe = *found->second;
@@ -1474,8 +1569,40 @@ void Bench::build_replay(size_t index, ThrottleReplay* replay) {
       }
       lock.strobe();
     }
-    autochoke.tick(physics);
   }
+}
+
+// Entries that may still be in the release log at cycle at. Entries leave in release order, so counting
+// stops at the newest record whose first beat was on the port by then. A run of consecutive physics drops
+// holds at most two entries, one at the head and one shared by the drops behind it.
+bool Bench::log_full_possible(uint64_t at) const {
+  size_t k = static_cast<size_t>(
+      std::upper_bound(strobes_.begin(), strobes_.end(), at, [](uint64_t c, const StrobeSeen& s) { return c < s.cycle; }) -
+      strobes_.begin());
+  auto drop = log_drops_.lower_bound(at);
+  uint64_t entries = 0;
+  const uint64_t limit = sched::kReleaseLogEntries - sched::kReleaseLogReserve;
+  while (true) {
+    const uint64_t run_from = k > 0 ? strobes_[k - 1].cycle - 1 : 0;
+    uint64_t physics = 0;
+    uint64_t calibrations = 0;
+    while (drop != log_drops_.begin()) {
+      auto before = std::prev(drop);
+      if (before->first <= run_from) break;
+      drop = before;
+      if (drop->second == kLogPhysics)
+        ++physics;
+      else
+        ++calibrations;
+    }
+    entries += std::min<uint64_t>(physics, 2) + 2 * calibrations;
+    if (entries > limit || k == 0) break;
+    --k;
+    const uint64_t head = k < record_head_cycle_.size() ? record_head_cycle_[k] : ~0ULL;
+    if (head != ~0ULL && head + kLogLag <= at) break;
+    ++entries;
+  }
+  return entries > limit;
 }
 
 throttle::ReleaseView Bench::release_view(const ThrottleReplay& replay, const Run& run, uint64_t slot) const {

@@ -56,7 +56,7 @@ constexpr uint64_t kFine = 256;
 constexpr unsigned kResetCycles = 2;       // cycles after rst_ni rises before the logic leaves reset
 constexpr uint64_t kBoundarySlack = 4;     // cycles a loss may sit on either side of a record boundary
 constexpr uint32_t kMarkTolerance = 48;    // beats the design's unsent count may differ from the port's
-constexpr uint64_t kLogTolerance = 2;      // records the design's release log count may differ from the port's
+constexpr uint64_t kLogLag = 2;            // cycles from a record's first beat on the port to its log entry being free
 constexpr int64_t kSkewLimit = 1228800;    // 50 us in fine steps
 constexpr unsigned kArrivalLimit = 4800;   // 50 us in cycles
 constexpr double kRate10MHz = 10.0 / 96.0;
@@ -452,6 +452,9 @@ class Bench {
     strobes_.clear();
     records_.clear();
     record_end_cycle_.clear();
+    record_head_cycle_.clear();
+    head_cycle_ = ~0ULL;
+    log_drops_.clear();
     expected_.clear();
     losses_.clear();
     lane_frames_.clear();
@@ -658,6 +661,14 @@ class Bench {
   std::vector<StrobeSeen> strobes_;
   std::vector<std::vector<uint64_t>> records_;
   std::vector<uint64_t> record_end_cycle_;
+  std::vector<uint64_t> record_head_cycle_;  // first cycle with the record's first beat valid
+  uint64_t head_cycle_ = ~0ULL;
+  // Dropped releases by release cycle S - 1, for the release log: physics drops (certain or possible) and
+  // dropped calibrations
+  enum LogDrop { kLogPhysics, kLogCalibration };
+  std::map<uint64_t, LogDrop> log_drops_;
+  // Whether the release log may be full at a release check in cycle at
+  bool log_full_possible(uint64_t at) const;
   std::vector<uint64_t> sent_beats_;  // beats handshaken before each cycle
   std::vector<std::unique_ptr<FrontendModel>> front_;
 
