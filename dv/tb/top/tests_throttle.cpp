@@ -275,6 +275,33 @@ void test_autochoke_leak(Bench& bench) {
   bench.pass();
 }
 
+// Releases in the cycles T - 3 to T around T = run start + k x AUTOCHOKE_PERIOD, each after two strobes that
+// leave the bucket at the high mark. A tick in the cycle after the release lets the token set autochoke, a tick
+// in the release cycle cancels it.
+void test_autochoke_tick(Bench& bench) {
+  ThrottleSettings t;
+  t.autochoke_period = 300;
+  t.autochoke_high = 2;
+  t.autochoke_low = 1;
+  const uint32_t latency = 200;
+  directed_start(bench, latency, t);
+  const uint64_t start = bench.runs_.back().start_cycle;
+  bench.stimulus = "reference source alone, L 200, AUTOCHOKE_PERIOD 300, marks 2/1, run_start_i 2 cycles before now "
+                   "equals the preset (cycle s), at T = s + 600, 1,500, 2,400 and 3,300: slots T - 200, T - 150, a "
+                   "release in T - 3, T - 2, T - 1 and T in turn, then slots 40 and 80 cycles after T";
+  uint64_t before = 3;
+  for (uint64_t tick : {start + 600, start + 1500, start + 2400, start + 3300}) {
+    for (uint64_t slot : {tick - 200, tick - 150, tick + 1 - before, tick + 40, tick + 80})
+      directed_reference(bench, slot - latency - bench.cycle, latency);
+    --before;
+  }
+  bench.run(4000);
+  directed_check(bench);
+  if (bench.dead_[sched::kAutochoke] == 0 || bench.accepted_ < 12)
+    bench.fail(bench.stimulus, "the model has autochoke deaths and strobes around the ticks", "not so");
+  bench.pass();
+}
+
 // The lock set by a strobe, the lock disabled and enabled again by commits while stopped
 void test_lock_disable(Bench& bench) {
   ThrottleSettings t;
@@ -301,6 +328,7 @@ void test_lock_disable(Bench& bench) {
 
 const TestRegistrar kThrottleTests({
     {"autochoke_leak", test_autochoke_leak},
+    {"autochoke_tick", test_autochoke_tick},
     {"lock_disable", test_lock_disable},
     {"reconcile_192", test_reconcile_192},
     {"reconcile_9600", test_reconcile_9600},
