@@ -120,7 +120,8 @@ written as concurrent assertions in the unit's bound checker and run in every Ve
 
 We prove at the unit's real widths. The horizon runs with two sources, which still fills one
 four-leaf group of its tree. The source FIFO and the outbound link have no size parameter, so they
-run at full size (1,024 entries, 64 queue entries).
+run at full size (1,024 entries, 64 queue entries). The statistics counter runs at its 32 bits with
+the 13-bit step of ``sgt_stats``, so the proof covers saturation, which no test reaches.
 
 The assumptions are those of the interface:
 
@@ -204,6 +205,15 @@ tracked case is reached within the bound.
      - smtbmc yices
      - pass, 23 s
      - ``link_tx_queue``
+   * - A live or bank count never wraps and stays at 2^32 - 1 once there. Below the maximum a step
+       adds exactly, and past it the count stops at the maximum. A latch restarts the live count
+       from the step of its cycle and moves the live count of that cycle, plus the bank step, into
+       the bank.
+     - ``sgt_stats_counter``
+     - unbounded, k-induction (k = 2)
+     - smtbmc yices
+     - pass, 4 s
+     - ``stats_counter_saturation``
 
 ``skew_fifo_entries_cover`` and ``link_tx_queue_cover`` reach the token's read, a pop after its
 rollback, a capture read of the token, a primitive sent ahead of the token and a heartbeat while it
@@ -218,6 +228,9 @@ What is not proved:
 - No progress bound is proved, so a primitive that stays queued for ever is not caught formally.
 - Watermark validity against a changing ARRIVAL_WINDOW is proved for the value of the last commit,
   and the horizon with LATE_TIMEOUT held.
+- No cover reaches a saturated counter from reset, which takes at least 2^19 cycles at the largest
+  step. The saturation proof rests on the induction step, which starts from any count, and a
+  counter planted to wrap fails it.
 - The last-strobe age of row 7 of the design review belongs to the scheduler and is not proved here.
 
 Other checks

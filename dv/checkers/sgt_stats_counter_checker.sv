@@ -73,6 +73,28 @@ module sgt_stats_counter_checker #(
         )
     );
 
+  assert_live_exact_below_max :
+  assert property (!latch_i && {1'b0, live_o} + 33'(live_step_i) <= 33'(COUNTER_MAX)
+      |=> live_o == $past(
+      live_o
+  ) + 32'($past(
+      live_step_i
+  )))
+  else $error("live counter below the maximum did not add its step exactly");
+
+  assert_bank_exact_below_max :
+  assert property (!latch_i && {1'b0, bank_o} + 33'(bank_step_i) <= 33'(COUNTER_MAX)
+      |=> bank_o == $past(
+      bank_o
+  ) + 32'($past(
+      bank_step_i
+  )))
+  else $error("bank counter below the maximum did not add its step exactly");
+
+  assert_bank_copy_at_latch :
+  assert property (latch_i && bank_step_i == '0 |=> bank_o == $past(live_o))
+  else $error("bank %0d is not the live count %0d of the latch cycle", bank_o, $past(live_o));
+
   assert_latch_moves_live :
   assert property (latch_i |=> bank_o == saturated(
       $past(live_o), $past(bank_step_i)

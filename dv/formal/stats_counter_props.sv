@@ -1,0 +1,99 @@
+// Proof wrapper of one saturating statistics counter with its bank copy.
+module stats_counter_props #(
+    parameter int unsigned STEP_W = 13
+) (
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic              latch_i,
+    input logic [STEP_W-1:0] live_step_i,
+    input logic [STEP_W-1:0] bank_step_i
+);
+
+  localparam logic [31:0] COUNTER_MAX = '1;
+
+  logic [31:0] live;
+  logic [31:0] bank;
+
+  sgt_stats_counter #(
+      .STEP_W(STEP_W)
+  ) u_counter (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .latch_i    (latch_i),
+      .live_step_i(live_step_i),
+      .bank_step_i(bank_step_i),
+      .live_o     (live),
+      .bank_o     (bank)
+  );
+
+  // RESET AND HISTORY
+  logic              init_q = 1'b1;
+  logic              past_valid_q;
+  logic              latch_q;
+  logic [STEP_W-1:0] live_step_q;
+  logic [STEP_W-1:0] bank_step_q;
+  logic [      31:0] live_q;
+  logic [      31:0] bank_q;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_valid_q <= 1'b0;
+      latch_q      <= 1'b0;
+      live_step_q  <= '0;
+      bank_step_q  <= '0;
+      live_q       <= '0;
+      bank_q       <= '0;
+    end else begin
+      past_valid_q <= 1'b1;
+      latch_q      <= latch_i;
+      live_step_q  <= live_step_i;
+      bank_step_q  <= bank_step_i;
+      live_q       <= live;
+      bank_q       <= bank;
+    end
+  end
+
+  // ENVIRONMENT
+  // Reset is low in the first cycle only. Every other input is free.
+  assume property (@(posedge clk_i) rst_ni == !init_q);
+
+  // EXPECTED VALUES
+  logic [32:0] live_sum;
+  logic [32:0] bank_sum;
+  logic [32:0] latch_bank_sum;
+  logic        checked;
+
+  assign live_sum = {1'b0, live_q} + 33'(live_step_q);
+  assign bank_sum = {1'b0, bank_q} + 33'(bank_step_q);
+  assign latch_bank_sum = {1'b0, live_q} + 33'(bank_step_q);
+  assign checked = rst_ni && past_valid_q;
+
+  // NEVER WRAPS
+  assert property (@(posedge clk_i) !checked || latch_q || live >= live_q);
+  assert property (@(posedge clk_i) !checked || latch_q || bank >= bank_q);
+  assert property (@(posedge clk_i) !checked || latch_q || live_q != COUNTER_MAX
+      || live == COUNTER_MAX);
+  assert property (@(posedge clk_i) !checked || latch_q || bank_q != COUNTER_MAX
+      || bank == COUNTER_MAX);
+
+  // EXACT BELOW THE MAXIMUM
+  assert property (@(posedge clk_i) !checked || latch_q || live_sum[32] || live == live_sum[31:0]);
+  assert property (@(posedge clk_i) !checked || latch_q || bank_sum[32] || bank == bank_sum[31:0]);
+  assert property (@(posedge clk_i) !checked || latch_q || !live_sum[32] || live == COUNTER_MAX);
+  assert property (@(posedge clk_i) !checked || latch_q || !bank_sum[32] || bank == COUNTER_MAX);
+
+  // LATCH
+  // The live count restarts from the step of the latch cycle, and the bank takes the live count
+  // of that cycle plus its own step.
+  assert property (@(posedge clk_i) !checked || !latch_q || live == 32'(live_step_q));
+  assert property (@(posedge clk_i) !checked || !latch_q || latch_bank_sum[32]
+      || bank == latch_bank_sum[31:0]);
+  assert property (@(posedge clk_i) !checked || !latch_q || !latch_bank_sum[32]
+      || bank == COUNTER_MAX);
+  assert property (@(posedge clk_i) !checked || !latch_q || bank_step_q != '0 || bank == live_q);
+
+endmodule
