@@ -754,7 +754,17 @@ the same address plus 0x2000 (0x3000 to 0x3FFF). The addresses 0x2000 to 0x2FFF 
 - A spill end (spill stop while the run is active) and a run start latch the live set into the bank and
   restart the live counters from 0.
 - Counters of link events, late, rejoin, discarded and skipped references, strobes, records and
-  specials are latched in the spill-end cycle.
+  specials count by the cycle of the event. An event before the boundary cycle is counted in the bank,
+  and one in it or later in the live set. The boundary cycle is the spill-end cycle, in which the spill
+  stop is seen inside the block (3 cycles after the input edge, 1 cycle after p reaches SPILL_LENGTH),
+  or at a run start the first cycle of the new run (``now`` equal to the preset).
+- The cycle of an event is where it shows at the ports. The primitives committed and the error of a
+  frame take the cycle in which the word that decides the frame (its trailer, or the word that fails
+  it) is on the link. A strobe and a special sent take the cycle of ``strobe_o``, a special dropped
+  at release the cycle its strobe would have had, and a record the cycle in which its last beat is
+  taken. A link-down declaration takes the cycle LINK_TIMEOUT + 1 cycles after that of the last
+  commit. Late declarations, rejoins, discarded and skipped references and merged and suppressed
+  requests take the cycle in which the block decides them.
 - Outcome and condition counters follow the statistics epoch of the reference. A reference with T before
   the spill end belongs to the ended spill, and its outcome is added to the bank even when it comes after
   the latch. References from the spill end on count in the live set.

@@ -86,6 +86,7 @@ module sgt_stats
   localparam int unsigned PENDING_COUNT_W = PENDING_ADDR_W + 2;
   localparam int unsigned STEP_W = FLUSH_COUNT_W + 1;
   localparam int unsigned DRAIN_CYCLES = 8;  // frontier past spill end to the last old outcome at the condition stage
+  localparam int unsigned LINK_EVENT_DELAY = 4;  // word on the link to its commit or error at the receiver
   localparam logic [15:0] SOURCE_BASE = 16'h1000;
   localparam logic [15:0] GLOBAL_BASE = 16'h1800;
   localparam logic [15:0] SKIPPED_ADDR = 16'h1840;
@@ -106,6 +107,61 @@ module sgt_stats
 
   typedef logic [31:0] counter_t;
   typedef logic [STEP_W-1:0] step_t;
+
+  // LATCH ALIGNMENT
+  // Counters of events counted by cycle latch when their events reach the boundary cycle, which is
+  // the spill-end cycle or the cycle after a run start. Receiver events come LINK_EVENT_DELAY cycles
+  // after their word was on the link and record counts one cycle after the last beat, so their
+  // latches come that much later. Strobe and special events come one cycle ahead of strobe_o and
+  // are registered here to line up with it. A delayed latch keeps the bank adder out of these
+  // counters. From the cycle after the common latch up to its own latch, a read of the bank
+  // returns the live register, which holds only events of the ended set, and a read of the live
+  // counter returns 0, so every counter reads as latched from the same cycle.
+  localparam int unsigned HISTORY_W = LINK_EVENT_DELAY + 1;
+
+  logic          [HISTORY_W-1:0] spill_end_history_q;  // bit k: spill end k + 1 cycles ago
+  logic          [HISTORY_W-1:0] run_start_history_q;
+  logic                          spill_end;
+  logic                          latch_decided;
+  logic                          latch_link;
+  logic                          latch_record;
+  logic                          pending_decided;
+  logic                          pending_record;
+  logic                          pending_link;
+  logic                          strobe_q;
+  logic                          special_q;
+  logic                          special_drop_q;
+  trigger_type_e                 special_type_q;
+
+  assign spill_end = ctrl_stats_spill_stop_i && !run_start_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spill_end_history_q <= '0;
+      run_start_history_q <= '0;
+      strobe_q <= 1'b0;
+      special_q <= 1'b0;
+      special_drop_q <= 1'b0;
+      special_type_q <= trigger_type_e'('0);
+    end else begin
+      spill_end_history_q <= {spill_end_history_q[HISTORY_W-2:0], spill_end};
+      run_start_history_q <= {run_start_history_q[HISTORY_W-2:0], run_start_i};
+      strobe_q <= sched_stats_strobe_i;
+      special_q <= sched_stats_special_i;
+      special_drop_q <= sched_stats_special_drop_i;
+      if (sched_stats_special_i || sched_stats_special_drop_i) begin
+        special_type_q <= sched_stats_special_type_i;
+      end
+    end
+  end
+
+  assign latch_decided = spill_end || run_start_history_q[0];
+  assign latch_record = spill_end_history_q[0] || run_start_history_q[1];
+  assign latch_link = spill_end_history_q[LINK_EVENT_DELAY-1] || run_start_history_q[LINK_EVENT_DELAY];
+  assign pending_decided = run_start_history_q[0];
+  assign pending_record = spill_end_history_q[0] || run_start_history_q[1:0] != '0;
+  assign pending_link = spill_end_history_q[LINK_EVENT_DELAY-1:0] != '0
+      || run_start_history_q[LINK_EVENT_DELAY:0] != '0;
 
   // EPOCHS AND LATCH
   // The epoch bit turns over at every spill end. References before the spill end keep the old
@@ -248,7 +304,8 @@ module sgt_stats
   counter_t source_bank[NUM_SOURCES][SOURCE_COUNTERS];
 
   for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source
-    step_t source_step[SOURCE_COUNTERS];
+    step_t source_step [SOURCE_COUNTERS];
+    logic  source_latch[SOURCE_COUNTERS];
 
     always_comb begin
       source_step[SRC_PRIMS] = rx_stats_commit_i[s] ? step_t'(rx_stats_commit_prims_i[s]) : '0;
@@ -258,6 +315,9 @@ module sgt_stats
       source_step[SRC_LATE] = step_t'(horizon_stats_late_i[s]);
       source_step[SRC_REJOIN] = step_t'(horizon_stats_rejoin_i[s]);
       source_step[SRC_DISCARD] = step_t'(merge_stats_discard_i[s]);
+      for (int k = 0; k < SOURCE_COUNTERS; k++) begin
+        source_latch[k] = k < SRC_LATE ? latch_link : latch_decided;
+      end
     end
 
     for (genvar k = 0; k < SOURCE_COUNTERS; k++) begin : g_counter
@@ -266,7 +326,7 @@ module sgt_stats
       ) u_counter (
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),
-          .latch_i    (latch),
+          .latch_i    (source_latch[k]),
           .live_step_i(source_step[k]),
           .bank_step_i('0),
           .live_o     (source_live[s][k]),
@@ -325,10 +385,14 @@ module sgt_stats
   counter_t misc_live [MISC_COUNTERS];
   counter_t misc_bank [MISC_COUNTERS];
   step_t    misc_step [MISC_COUNTERS];
+  logic     misc_latch[MISC_COUNTERS];
 
-  assign misc_step[MISC_SKIPPED] = step_t'(merge_stats_ref_skipped_i);
-  assign misc_step[MISC_STROBES] = step_t'(sched_stats_strobe_i);
-  assign misc_step[MISC_RECORDS] = step_t'(record_stats_record_i);
+  assign misc_step[MISC_SKIPPED]  = step_t'(merge_stats_ref_skipped_i);
+  assign misc_step[MISC_STROBES]  = step_t'(strobe_q);
+  assign misc_step[MISC_RECORDS]  = step_t'(record_stats_record_i);
+  assign misc_latch[MISC_SKIPPED] = latch_decided;
+  assign misc_latch[MISC_STROBES] = latch_decided;
+  assign misc_latch[MISC_RECORDS] = latch_record;
 
   for (genvar k = 0; k < MISC_COUNTERS; k++) begin : g_misc
     if (MISC_MAPPED[k]) begin : g_counter
@@ -337,7 +401,7 @@ module sgt_stats
       ) u_counter (
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),
-          .latch_i    (latch),
+          .latch_i    (misc_latch[k]),
           .live_step_i(misc_step[k]),
           .bank_step_i('0),
           .live_o     (misc_live[k]),
@@ -412,8 +476,8 @@ module sgt_stats
   always_comb begin
     special_event[SPECIAL_SENT] = '0;
     special_event[SPECIAL_DROPPED] = '0;
-    special_event[SPECIAL_SENT][sched_stats_special_type_i] = sched_stats_special_i;
-    special_event[SPECIAL_DROPPED][sched_stats_special_type_i] = sched_stats_special_drop_i;
+    special_event[SPECIAL_SENT][special_type_q] = special_q;
+    special_event[SPECIAL_DROPPED][special_type_q] = special_drop_q;
     special_event[SPECIAL_MERGED] = special_stats_merged_i;
     special_event[SPECIAL_SUPPRESSED] = special_stats_suppressed_i;
   end
@@ -427,7 +491,7 @@ module sgt_stats
         ) u_counter (
             .clk_i      (clk_i),
             .rst_ni     (rst_ni),
-            .latch_i    (latch),
+            .latch_i    (latch_decided),
             .live_step_i(step_t'(special_event[k][t])),
             .bank_step_i('0),
             .live_o     (special_live[k][t]),
@@ -451,6 +515,9 @@ module sgt_stats
   /* verilator lint_on UNUSEDSIGNAL */
   logic            read_bank;
   counter_t        read_data;
+  counter_t        read_live;
+  counter_t        read_banked;
+  logic            read_pending;
   logic            read_hit;
 
   assign read_bank = ctrl_stats_addr_i[13];
@@ -461,28 +528,43 @@ module sgt_stats
   assign special_offset = map_addr - SPECIAL_BASE;
 
   always_comb begin
-    read_data = '0;
-    read_hit  = 1'b0;
+    read_live = '0;
+    read_banked = '0;
+    read_pending = 1'b0;
+    read_hit = 1'b0;
     if (map_addr >= SOURCE_BASE && map_addr < SOURCE_BASE + 16'(64 * NUM_SOURCES) &&
         source_offset[5:2] < 4'(SOURCE_COUNTERS)) begin
       read_hit = 1'b1;
-      read_data = read_bank ? source_bank[source_offset[6+:SOURCE_INDEX_W]][source_offset[5:2]] :
-          source_live[source_offset[6+:SOURCE_INDEX_W]][source_offset[5:2]];
+      read_live = source_live[source_offset[6+:SOURCE_INDEX_W]][source_offset[5:2]];
+      read_banked = source_bank[source_offset[6+:SOURCE_INDEX_W]][source_offset[5:2]];
+      read_pending = source_offset[5:2] < 4'(SRC_LATE) ? pending_link : pending_decided;
     end else if (map_addr >= GLOBAL_BASE && map_addr < GLOBAL_BASE + 16'(4 * GLOBAL_COUNTERS)) begin
-      read_hit  = GLOBAL_MAPPED[global_offset[5:2]];
-      read_data = read_bank ? global_bank[global_offset[5:2]] : global_live[global_offset[5:2]];
+      read_hit = GLOBAL_MAPPED[global_offset[5:2]];
+      read_live = global_live[global_offset[5:2]];
+      read_banked = global_bank[global_offset[5:2]];
     end else if (map_addr >= SKIPPED_ADDR && map_addr <= RECORDS_ADDR) begin
-      read_hit  = MISC_MAPPED[global_offset[3:2]];
-      read_data = read_bank ? misc_bank[global_offset[3:2]] : misc_live[global_offset[3:2]];
+      read_hit = MISC_MAPPED[global_offset[3:2]];
+      read_live = misc_live[global_offset[3:2]];
+      read_banked = misc_bank[global_offset[3:2]];
+      read_pending = global_offset[3:2] == 2'(MISC_RECORDS) ? pending_record : pending_decided;
     end else if (map_addr >= SPECIAL_BASE && map_addr < SPECIAL_BASE + 16'h0100) begin
       read_hit = 1'b1;
-      read_data = read_bank ? special_bank[special_offset[7:6]][special_offset[5:2]] :
-          special_live[special_offset[7:6]][special_offset[5:2]];
+      read_live = special_live[special_offset[7:6]][special_offset[5:2]];
+      read_banked = special_bank[special_offset[7:6]][special_offset[5:2]];
+      read_pending = pending_decided;
     end else if (map_addr >= COND_BASE && map_addr < COND_BASE + 16'h0400 &&
                  cond_offset[5:2] < 4'(COND_COUNTERS)) begin
       read_hit = COND_MAPPED[cond_offset[5:2]];
-      read_data = read_bank ? cond_bank[cond_offset[9:6]][cond_offset[5:2]] :
-          cond_live[cond_offset[9:6]][cond_offset[5:2]];
+      read_live = cond_live[cond_offset[9:6]][cond_offset[5:2]];
+      read_banked = cond_bank[cond_offset[9:6]][cond_offset[5:2]];
+    end
+  end
+
+  always_comb begin
+    if (read_pending) begin
+      read_data = read_bank ? read_live : '0;
+    end else begin
+      read_data = read_bank ? read_banked : read_live;
     end
   end
 
