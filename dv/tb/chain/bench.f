@@ -17,10 +17,12 @@ dv/checkers/sgt_link_tx_track_checker.sv
 dv/tb/chain/tb_chain.sv
 dv/tb/chain/chain_bench.cpp
 dv/tb/chain/tests_chain.cpp
-dv/tb/chain/tb_main.cpp
 dv/model/link_phy.cpp
 dv/model/frontend_model.cpp
 dv/model/decision_model.cpp
 dv/model/sched_model.cpp
 dv/model/record_model.cpp
 dv/model/link_tx_model.cpp
+dv/tb/common/apb.cpp
+dv/tb/common/settings.cpp
+dv/tb/common/tb_main.cpp

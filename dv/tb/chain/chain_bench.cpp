@@ -1,68 +1,15 @@
 // Cycle, monitors, model checks and set-up of the chained bench.
 #include "chain_bench.h"
 
-namespace sgt_chain {
+#include "../common/tb_main.h"
 
-uint64_t draw(std::mt19937_64& rng, uint64_t bound) { return bound ? rng() % bound : 0; }
+namespace sgt_chain {
 
 // SETTINGS
 
-DecisionSettings Settings::decision() const {
-  DecisionSettings d;
-  d.num_sources = sources;
-  d.ref_source = ref_source;
-  d.enable = 0;
-  for (int s = 0; s < sources; ++s) {
-    if (enable[s]) d.enable |= 1u << s;
-    d.half_width[s] = half_width[s];
-    d.mult[s] = mult[s];
-    d.thresh0[s] = thresh0[s];
-    d.thresh1[s] = thresh1[s];
-    d.late_timeout[s] = late_timeout[s];
-  }
-  d.arrival_window = arrival_window;
-  d.trigger_enable = trigger_enable;
-  d.cond_enable = 0;
-  for (int c = 0; c < kConditions; ++c) {
-    if (cond[c].enable) d.cond_enable |= 1u << c;
-    d.prescale[c] = cond[c].prescale;
-    d.codes[c][0] = uint64_t{cond[c].code[0]} | (uint64_t{cond[c].code[1]} << 32);
-    d.codes[c][1] = uint64_t{cond[c].code[2]} | (uint64_t{cond[c].code[3]} << 32);
-  }
-  return d;
-}
-
 Settings random_settings(std::mt19937_64& rng, int sources, bool skew) {
   Settings set(sources);
-  set.preset = (draw(rng, 1u << 20) << 12) | 0x5A0;
-  set.ref_source = static_cast<int>(draw(rng, static_cast<uint64_t>(sources)));
-  set.link_timeout = 16000;
-  for (int s = 0; s < sources; ++s) {
-    set.enable[s] = true;
-    set.half_width[s] = 64 + static_cast<uint32_t>(draw(rng, 449));
-    set.mult[s] = 1 + static_cast<uint32_t>(draw(rng, 3));
-    set.thresh0[s] = static_cast<uint16_t>(draw(rng, 0x8000));
-    set.thresh1[s] = static_cast<uint16_t>(0x8000 + draw(rng, 0x8000));
-    set.offset[s] = skew ? static_cast<int64_t>(draw(rng, 2 * kSkewLimit + 1)) - kSkewLimit : 0;
-  }
-  for (int c = 0; c < 6; ++c) {
-    set.cond[c].enable = true;
-    set.cond[c].prescale = 1 + static_cast<uint32_t>(draw(rng, 3));
-    const unsigned first = static_cast<unsigned>(draw(rng, static_cast<uint64_t>(sources)));
-    const unsigned second = static_cast<unsigned>(draw(rng, static_cast<uint64_t>(sources)));
-    set.set_code(c, SGT_FLAG_PRESENCE(first), SGT_CODE_REQUIRE);
-    switch (c % 3) {
-      case 0: set.set_code(c, SGT_FLAG_THRESH0(second), SGT_CODE_REQUIRE); break;
-      case 1: set.set_code(c, SGT_FLAG_THRESH1(second), SGT_CODE_VETO); break;
-      default: set.set_code(c, SGT_FLAG_MULT(set.ref_source), SGT_CODE_REQUIRE); break;
-    }
-  }
-  set.cond[6].enable = true;
-  set.cond[6].prescale = 2;
-  set.set_code(6, SGT_FLAG_THRESH0(set.ref_source), SGT_CODE_REQUIRE);
-  set.cond[7].enable = true;
-  set.cond[7].prescale = 0;  // acts as 1
-  set.set_code(7, SGT_FLAG_THRESH1(set.ref_source), SGT_CODE_REQUIRE);
+  sgt_tb::randomize(rng, skew, &set);
   return set;
 }
 
@@ -70,6 +17,7 @@ Settings random_settings(std::mt19937_64& rng, int sources, bool skew) {
 
 Side::Side(Chain& chain, const std::string& side_name, int count, ApbPins pins)
     : name(side_name), sources(count), settings(count), chain_(chain), pins_(pins) {
+  apb_port_.connect(pins);
   phy.resize(static_cast<size_t>(count));
   phy_now.assign(static_cast<size_t>(count), 0);
   phy_active.assign(static_cast<size_t>(count), false);
@@ -83,15 +31,10 @@ Side::Side(Chain& chain, const std::string& side_name, int count, ApbPins pins)
 }
 
 ApbResult Side::apb(bool write, uint32_t addr, uint32_t data, uint32_t strobe) {
-  op_ = ApbOp{write, addr, data, strobe};
-  apb_state_ = 1;
-  const uint64_t start = chain_.cycle;
-  while (apb_state_ != 0) {
-    chain_.step();
-    if (chain_.cycle - start > 64)
-      chain_.fail(name + " APB " + (write ? "write " : "read ") + hex(addr), "PREADY", "none in 64 cycles");
-  }
-  return result_;
+  ApbResult result;
+  if (!apb_port_.transfer(write, addr, data, strobe, [this] { chain_.step(); }, &result))
+    chain_.fail(name + " APB " + (write ? "write " : "read ") + hex(addr), "PREADY", "none in 64 cycles");
+  return result;
 }
 
 uint32_t Side::read(uint32_t addr) {
@@ -107,11 +50,7 @@ void Side::write(uint32_t addr, uint32_t data) {
 
 void Side::configure(const Settings& next) {
   settings = next;
-  write(SGT_PRESET_LO, static_cast<uint32_t>(settings.preset));
-  write(SGT_PRESET_HI, static_cast<uint32_t>(settings.preset >> 32) & 0xFFu);
-  write(SGT_REF_SOURCE, static_cast<uint32_t>(settings.ref_source));
-  write(SGT_ARRIVAL_WINDOW, settings.arrival_window);
-  write(SGT_LINK_TIMEOUT, settings.link_timeout);
+  for (const auto& [address, data] : sgt_tb::static_registers(settings)) write(address, data);
   if (sources == kLocalSources) {
     write(SGT_TX_SOURCE_ID, settings.tx_source_id);
   } else {
@@ -119,22 +58,11 @@ void Side::configure(const Settings& next) {
     write(SGT_SPACING, settings.spacing);
   }
   for (int s = 0; s < sources; ++s) {
-    write(SGT_OFFSET(s), static_cast<uint32_t>(settings.offset[s]) & 0xFFFFFFu);
-    write(SGT_SOURCE_CFG(s), (settings.enable[s] ? SGT_SOURCE_CFG_ENABLE : 0u) | SGT_SOURCE_CFG_MULT(settings.mult[s]) |
-                                 SGT_SOURCE_CFG_HW(settings.half_width[s]));
-    write(SGT_THRESHOLDS(s), settings.thresh0[s] | (uint32_t{settings.thresh1[s]} << 16));
-    write(SGT_LATE_TIMEOUT(s), settings.late_timeout[s]);
-    FrontConfig config = front[s]->config();
-    config.offset = settings.offset[s];
-    config.arrival_window = settings.arrival_window;
-    config.link_timeout = settings.link_timeout;
-    front[s]->set_config(config);
+    for (const auto& [address, data] : sgt_tb::source_registers(settings, s)) write(address, data);
+    sgt_tb::configure_front(settings, s, front[s].get());
   }
-  for (int c = 0; c < kConditions; ++c) {
-    write(SGT_COND_CFG(c), settings.cond[c].enable ? SGT_COND_CFG_ENABLE : 0u);
-    write(SGT_PRESCALE(c), settings.cond[c].prescale);
-    for (int k = 0; k < 4; ++k) write(SGT_CODE(c, k), settings.cond[c].code[k]);
-  }
+  for (int c = 0; c < kConditions; ++c)
+    for (const auto& [address, data] : sgt_tb::condition_registers(settings, c)) write(address, data);
   write(SGT_COMMAND, SGT_COMMAND_COMMIT);
   write(SGT_CONTROL, SGT_CONTROL_RUN | (settings.trigger_enable ? SGT_CONTROL_TRIGGER_EN : 0u));
 }
@@ -213,34 +141,16 @@ void Side::begin_cycle(uint64_t cycle, std::vector<PhyWord>* words, bool* pulse,
   }
 }
 
-void Side::drive_apb() {
-  *pins_.psel = apb_state_ == 1 || apb_state_ == 2;
-  *pins_.penable = apb_state_ == 2;
-  *pins_.pwrite = op_.write;
-  *pins_.paddr = static_cast<SData>(op_.addr);
-  *pins_.pwdata = op_.data;
-  *pins_.pstrb = static_cast<CData>(op_.strobe);
-}
+void Side::drive_apb() { apb_port_.drive(); }
 
 void Side::sample_apb() {
-  if (in_reset()) {
-    if (chain_.cycle > 0 && (*pins_.pready || *pins_.pslverr))
-      chain_.fail(chain_.stimulus + ", " + name + " reset", "PREADY and PSLVERR low in reset", "high");
-    if (apb_state_ != 0) apb_state_ = 1;
-    return;
-  }
-  if (apb_state_ == 2 && *pins_.pready) {
-    result_.data = *pins_.prdata;
-    result_.error = *pins_.pslverr;
-    apb_state_ = 3;
-  }
+  if (in_reset() && chain_.cycle > 0 && (*pins_.pready || *pins_.pslverr))
+    chain_.fail(chain_.stimulus + ", " + name + " reset", "PREADY and PSLVERR low in reset", "high");
+  apb_port_.sample(in_reset());
 }
 
 void Side::end_cycle() {
-  if (apb_state_ == 1)
-    apb_state_ = 2;
-  else if (apb_state_ == 3)
-    apb_state_ = 0;
+  apb_port_.end_cycle();
   if (!rst_low_ && reset_tail_ > 0) --reset_tail_;
   now = (now + 1) & kCoarseMask;
 }
@@ -868,24 +778,14 @@ void chain_start(Chain& chain, const ChainOptions& options) {
   chain.central.configure(central_set);
   chain.local.configure(local_set);
   for (int s = 0; s < kLocalSources; ++s) {
-    PhyConfig config;
-    config.source_id = static_cast<uint8_t>(s);
-    config.offset = local_set.offset[s];
-    config.arrival_delay =
+    const unsigned delay =
         options.local_arrival_max ? static_cast<unsigned>(draw(chain.rng, options.local_arrival_max + 1)) : 0;
-    config.rate = options.local_rate;
-    config.arrival_window = local_set.arrival_window;
-    config.first_seq = static_cast<uint16_t>(s * 1000);
+    const PhyConfig config = sgt_tb::phy_config(s, local_set, delay, options.local_rate);
     chain.local.phy[s] = std::make_unique<LinkPhy>(config, chain.rng());
   }
   for (int s = 0; s < kCentralSources; ++s) {
     if (s == k) continue;
-    PhyConfig config;
-    config.source_id = static_cast<uint8_t>(s);
-    config.offset = central_set.offset[s];
-    config.rate = options.central_rate;
-    config.arrival_window = central_set.arrival_window;
-    config.first_seq = static_cast<uint16_t>(s * 1000);
+    const PhyConfig config = sgt_tb::phy_config(s, central_set, 0, options.central_rate);
     chain.central.phy[s] = std::make_unique<LinkPhy>(config, chain.rng());
   }
   std::ostringstream text;
@@ -920,3 +820,7 @@ std::map<std::string, TestFn>& test_registry() {
 }
 
 }  // namespace sgt_chain
+
+int sgt_tb::run_test(VerilatedContext* context, const TestArgs& args) {
+  return run_registered<sgt_chain::Chain, sgt_chain::Failure>(context, args, sgt_chain::test_registry(), 11);
+}

@@ -14,6 +14,8 @@
 #include <string>
 #include <vector>
 
+#include "../common/apb.h"
+#include "../common/settings.h"
 #include "Vtb.h"
 #include "decision_model.h"
 #include "frontend_model.h"
@@ -43,64 +45,31 @@ namespace sched = sgt_model::sched;
 namespace record = sgt_model::record;
 namespace tx = sgt_model::tx;
 
-constexpr int kMaxSources = 16;
+using sgt_tb::kConditions;
+using sgt_tb::kMaxSources;
 constexpr int kLocalSources = 8;
 constexpr int kCentralSources = 16;
-constexpr int kConditions = 16;
 constexpr uint64_t kTimeMask = (uint64_t{1} << 48) - 1;
 constexpr uint64_t kCoarseMask = (uint64_t{1} << 40) - 1;
 constexpr uint64_t kFine = 256;
 constexpr unsigned kResetCycles = 2;      // cycles after rst_ni rises before the logic leaves reset
 constexpr uint64_t kAdmissionSlack = 64;  // cycles from a reference's window coverage to its admission
-constexpr int64_t kSkewLimit = 1228800;   // 50 us in fine steps
 constexpr int64_t kOffsetLimit = 2457600;
 constexpr double kRate10MHz = 10.0 / 96.0;
 
 inline std::string hex(uint64_t value) { return tx::hex(value); }
 inline int64_t tdiff(uint64_t a, uint64_t b) { return sgt_model::decision_time_diff(a, b); }
-uint64_t draw(std::mt19937_64& rng, uint64_t bound);
+using sgt_tb::Condition;
+using sgt_tb::draw;
 
 // SETTINGS
 
-struct Condition {
-  bool enable = false;
-  uint32_t prescale = 1;
-  std::array<uint32_t, 4> code{};
-};
-
-struct Settings {
-  int sources = kCentralSources;
-  uint64_t preset = 0;
-  int ref_source = 0;
-  uint32_t arrival_window = 16384;
-  uint32_t link_timeout = 4096;
-  uint32_t latency = 192;
-  uint32_t spacing = 8;
+struct Settings : sgt_tb::CoreSettings {
   uint8_t tx_source_id = 0;
-  bool trigger_enable = true;
-  std::array<int64_t, kMaxSources> offset{};
-  std::array<bool, kMaxSources> enable{};
-  std::array<uint32_t, kMaxSources> mult{};
-  std::array<uint32_t, kMaxSources> half_width{};
-  std::array<uint16_t, kMaxSources> thresh0{};
-  std::array<uint16_t, kMaxSources> thresh1{};
-  std::array<uint32_t, kMaxSources> late_timeout{};
-  std::array<Condition, kConditions> cond{};
 
-  explicit Settings(int count = kCentralSources) : sources(count) {
-    enable.fill(false);
-    mult.fill(1);
-    late_timeout.fill(4096);
-  }
-  void set_code(int c, unsigned flag, unsigned code) {
-    cond[c].code[flag / 16] &= ~(3u << (2 * (flag % 16)));
-    cond[c].code[flag / 16] |= (code & 3u) << (2 * (flag % 16));
-  }
-  DecisionSettings decision() const;
+  explicit Settings(int count = kCentralSources) : CoreSettings(count) {}
 };
 
-// Enabled sources with random half-widths, thresholds and multiplicities, and conditions of presence,
-// multiplicity, threshold and veto codes with small prescales.
 Settings random_settings(std::mt19937_64& rng, int sources, bool skew);
 
 // RUN
@@ -115,22 +84,8 @@ struct Run {
   uint64_t cycle_of(uint64_t slot) const { return start_cycle + ((slot - preset) & kCoarseMask); }
 };
 
-struct ApbResult {
-  uint32_t data = 0;
-  bool error = false;
-};
-
-struct ApbPins {
-  CData* psel;
-  CData* penable;
-  CData* pwrite;
-  SData* paddr;
-  IData* pwdata;
-  CData* pstrb;
-  IData* prdata;
-  CData* pready;
-  CData* pslverr;
-};
+using sgt_tb::ApbPins;
+using sgt_tb::ApbResult;
 
 class Failure {};
 class Chain;
@@ -179,19 +134,11 @@ class Side {
   bool reset_pin() const { return !rst_low_; }
 
  private:
-  struct ApbOp {
-    bool write;
-    uint32_t addr;
-    uint32_t data;
-    uint32_t strobe;
-  };
   void track_coverage(uint64_t cycle);
 
   Chain& chain_;
   ApbPins pins_;
-  ApbOp op_{};
-  int apb_state_ = 0;  // 0 idle, 1 setup, 2 access, 3 done
-  ApbResult result_;
+  sgt_tb::ApbMaster apb_port_;
   bool rst_low_ = false;
   unsigned reset_tail_ = 0;
   bool start_pulse_ = false;

@@ -18,7 +18,6 @@ dv/tb/top/top_bench.cpp
 dv/tb/top/tests_base.cpp
 dv/tb/top/tests_spill.cpp
 dv/tb/top/tests_ctrl.cpp
-dv/tb/top/tb_main.cpp
 dv/model/link_phy.cpp
 dv/model/frontend_model.cpp
 dv/model/decision_model.cpp
@@ -29,3 +28,6 @@ dv/tb/top/tests_special.cpp
 dv/model/throttle_model.cpp
 dv/model/special_model.cpp
 dv/model/stats_model.cpp
+dv/tb/common/apb.cpp
+dv/tb/common/settings.cpp
+dv/tb/common/tb_main.cpp

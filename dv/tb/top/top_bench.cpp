@@ -1,6 +1,8 @@
 // Bench cycle, monitors, model checks and traffic set-up of the sgt_central bench.
 #include "top_bench.h"
 
+#include "../common/tb_main.h"
+
 namespace sgt_top {
 
 void Bench::step() {
@@ -89,12 +91,7 @@ void Bench::step() {
   top->spill_stop_i = spill_stop_in;
   top->eb_release_i = eb_release_in;
   top->pprot_i = 0;
-  top->psel_i = apb_state_ != 0;
-  top->penable_i = apb_state_ == 2;
-  top->pwrite_i = apb_op_.write;
-  top->paddr_i = static_cast<uint16_t>(apb_op_.addr);
-  top->pwdata_i = apb_op_.data;
-  top->pstrb_i = apb_op_.strobe;
+  apb_port_.drive();
   bool ready = ready_probability >= 1.0 || std::uniform_real_distribution<double>(0, 1)(rng) < ready_probability;
   for (const auto& stall : stalls)
     if (cycle >= stall.first && cycle < stall.second) ready = false;
@@ -107,10 +104,7 @@ void Bench::step() {
   top->clk_i = 1;
   top->eval();
 
-  if (apb_state_ == 1)
-    apb_state_ = 2;
-  else if (apb_state_ == 3)
-    apb_state_ = 0;
+  apb_port_.end_cycle();
   if (!rst_low_ && reset_tail_ > 0) --reset_tail_;
   ++cycle;
   now = (now + 1) & kCoarseMask;
@@ -135,16 +129,12 @@ void Bench::sample_outputs(bool in_reset) {
     last_valid_ = false;
     beat_buffer_.clear();
     lane_frame_cycle_ = -1;
-    if (apb_state_ != 0) apb_state_ = 1;
+    apb_port_.sample(true);
     return;
   }
 
   // APB completion
-  if (apb_state_ == 2 && top->pready_o) {
-    apb_result_.data = top->prdata_o;
-    apb_result_.error = top->pslverr_o;
-    apb_state_ = 3;
-  }
+  apb_port_.sample(false);
 
   // Stream
   if (last_valid_ && !last_ready_) {
@@ -1256,59 +1246,14 @@ uint16_t Bench::open_admission(const Run& run, const std::vector<DecisionResult>
 
 // SETTINGS HELPERS
 
-uint64_t draw(std::mt19937_64& rng, uint64_t bound) { return bound ? rng() % bound : 0; }
-
-// Sixteen enabled sources with random half-widths, thresholds and multiplicities, and conditions that mix
-// presence, multiplicity, threshold and veto codes with small prescales.
 Settings traffic_settings(std::mt19937_64& rng, uint32_t latency, bool skew, uint32_t late_timeout) {
   Settings set;
-  set.preset = (draw(rng, 1u << 20) << 12) | 0x5A0;
-  set.ref_source = static_cast<int>(draw(rng, kSources));
+  sgt_tb::randomize(rng, skew, &set);
   set.latency = latency;
   set.spacing = 8;
-  set.link_timeout = 16000;
-  for (int s = 0; s < kSources; ++s) {
-    set.enable[s] = true;
-    set.half_width[s] = 64 + static_cast<uint32_t>(draw(rng, 449));
-    set.mult[s] = 1 + static_cast<uint32_t>(draw(rng, 3));
-    set.thresh0[s] = static_cast<uint16_t>(draw(rng, 0x8000));
-    set.thresh1[s] = static_cast<uint16_t>(0x8000 + draw(rng, 0x8000));
-    set.late_timeout[s] = late_timeout;
-    set.offset[s] = skew ? static_cast<int64_t>(draw(rng, 2 * kSkewLimit + 1)) - kSkewLimit : 0;
-  }
-  for (int c = 0; c < 6; ++c) {
-    set.cond[c].enable = true;
-    set.cond[c].prescale = 1 + static_cast<uint32_t>(draw(rng, 3));
-    int first = static_cast<int>(draw(rng, kSources));
-    int second = static_cast<int>(draw(rng, kSources));
-    set.set_code(c, SGT_FLAG_PRESENCE(first), SGT_CODE_REQUIRE);
-    switch (c % 3) {
-      case 0: set.set_code(c, SGT_FLAG_THRESH0(second), SGT_CODE_REQUIRE); break;
-      case 1: set.set_code(c, SGT_FLAG_THRESH1(second), SGT_CODE_VETO); break;
-      default: set.set_code(c, SGT_FLAG_MULT(set.ref_source), SGT_CODE_REQUIRE); break;
-    }
-  }
-  // the reference's own payload keeps a share of references as candidates
-  set.cond[6].enable = true;
-  set.cond[6].prescale = 2;
-  set.set_code(6, SGT_FLAG_THRESH0(set.ref_source), SGT_CODE_REQUIRE);
-  set.cond[7].enable = true;
-  set.cond[7].prescale = 0;  // acts as 1
-  set.set_code(7, SGT_FLAG_THRESH1(set.ref_source), SGT_CODE_REQUIRE);
+  set.late_timeout.fill(late_timeout);
   return set;
 }
-
-PhyConfig phy_config(int s, const Settings& set, unsigned arrival_delay, double rate) {
-  PhyConfig config;
-  config.source_id = static_cast<uint8_t>(s);
-  config.offset = set.offset[s];
-  config.arrival_delay = arrival_delay;
-  config.rate = rate;
-  config.arrival_window = set.arrival_window;
-  config.first_seq = static_cast<uint16_t>(s * 1000);
-  return config;
-}
-
 
 // Reset, configuration, run start and Poisson sources on all sixteen links.
 Settings traffic_start(Bench& bench, const TrafficOptions& options) {
@@ -1683,3 +1628,7 @@ std::map<std::string, TestFn>& test_registry() {
 }
 
 }  // namespace sgt_top
+
+int sgt_tb::run_test(VerilatedContext* context, const TestArgs& args) {
+  return run_registered<sgt_top::Bench, sgt_top::Failure>(context, args, sgt_top::test_registry(), 5);
+}

@@ -16,6 +16,8 @@
 #include <string>
 #include <vector>
 
+#include "../common/apb.h"
+#include "../common/settings.h"
 #include "Vtb.h"
 #include "decision_model.h"
 #include "frontend_model.h"
@@ -57,7 +59,6 @@ constexpr unsigned kResetCycles = 2;       // cycles after rst_ni rises before t
 constexpr uint64_t kBoundarySlack = 4;     // cycles a loss may sit on either side of a record boundary
 constexpr uint32_t kMarkTolerance = 48;    // beats the design's unsent count may differ from the port's
 constexpr uint64_t kLogTolerance = 2;      // records the design's release log count may differ from the port's
-constexpr int64_t kSkewLimit = 1228800;    // 50 us in fine steps
 constexpr unsigned kArrivalLimit = 4800;   // 50 us in cycles
 constexpr double kRate10MHz = 10.0 / 96.0;
 constexpr uint64_t kAdmissionSlack = 64;  // cycles from a reference's window coverage to its admission
@@ -133,11 +134,7 @@ class ScriptSource {
 
 // SETTINGS
 
-struct Condition {
-  bool enable = false;
-  uint32_t prescale = 1;
-  std::array<uint32_t, 4> code{};
-};
+using sgt_tb::Condition;
 
 // Throttle and special trigger settings, written only by the tests that use them
 struct ThrottleSettings {
@@ -151,61 +148,11 @@ struct ThrottleSettings {
   special::Settings special;
 };
 
-struct Settings {
-  uint64_t preset = 0;
-  int ref_source = 0;
-  uint32_t arrival_window = 16384;
-  uint32_t link_timeout = 4096;
-  uint32_t latency = 192;
-  uint32_t spacing = 8;
+struct Settings : sgt_tb::CoreSettings {
   uint32_t mark_high = 6144;
   uint32_t mark_low = 4096;
-  std::array<int64_t, kSources> offset{};
-  std::array<bool, kSources> enable{};
-  std::array<uint32_t, kSources> mult{};
-  std::array<uint32_t, kSources> half_width{};
-  std::array<uint16_t, kSources> thresh0{};
-  std::array<uint16_t, kSources> thresh1{};
-  std::array<uint32_t, kSources> late_timeout{};
-  std::array<Condition, kConditions> cond{};
   bool write_throttle = false;
   ThrottleSettings throttle;
-
-  Settings() {
-    enable.fill(false);
-    mult.fill(1);
-    late_timeout.fill(4096);
-  }
-
-  void set_code(int c, unsigned flag, unsigned code) {
-    cond[c].code[flag / 16] &= ~(3u << (2 * (flag % 16)));
-    cond[c].code[flag / 16] |= (code & 3u) << (2 * (flag % 16));
-  }
-
-  DecisionSettings decision() const {
-    DecisionSettings d;
-    d.num_sources = kSources;
-    d.ref_source = ref_source;
-    d.enable = 0;
-    for (int s = 0; s < kSources; ++s) {
-      if (enable[s]) d.enable |= 1u << s;
-      d.half_width[s] = half_width[s];
-      d.mult[s] = mult[s];
-      d.thresh0[s] = thresh0[s];
-      d.thresh1[s] = thresh1[s];
-      d.late_timeout[s] = late_timeout[s];
-    }
-    d.arrival_window = arrival_window;
-    d.trigger_enable = true;
-    d.cond_enable = 0;
-    for (int c = 0; c < kConditions; ++c) {
-      if (cond[c].enable) d.cond_enable |= 1u << c;
-      d.prescale[c] = cond[c].prescale;
-      d.codes[c][0] = uint64_t{cond[c].code[0]} | (uint64_t{cond[c].code[1]} << 32);
-      d.codes[c][1] = uint64_t{cond[c].code[2]} | (uint64_t{cond[c].code[3]} << 32);
-    }
-    return d;
-  }
 };
 
 // RUN MODEL
@@ -270,10 +217,7 @@ struct StrobeSeen {
   unsigned type = 0;  // from the lane frame, 0 until it has been received
 };
 
-struct ApbResult {
-  uint32_t data = 0;
-  bool error = false;
-};
+using sgt_tb::ApbResult;
 
 class Failure {};
 
@@ -307,6 +251,7 @@ class Bench {
     top->rst_ni = 1;
     top->m_axis_tready_i = 1;
     top->eval();
+    apb_port_.connect(sgt_tb::apb_pins(top.get()));
     for (int s = 0; s < kSources; ++s) {
       FrontConfig config;
       config.source_id = static_cast<uint8_t>(s);
@@ -401,22 +346,11 @@ class Bench {
   std::vector<std::pair<uint64_t, uint64_t>> stalls;  // cycles [from, to) with TREADY low
 
   // APB
-  struct ApbOp {
-    bool write;
-    uint32_t addr;
-    uint32_t data;
-    uint32_t strobe;
-  };
-
   ApbResult apb(bool write, uint32_t addr, uint32_t data = 0, uint32_t strobe = 0xF) {
-    apb_op_ = ApbOp{write, addr, data, strobe};
-    apb_state_ = 1;
-    uint64_t start = cycle;
-    while (apb_state_ != 0) {
-      step();
-      if (cycle - start > 64) fail("APB " + std::string(write ? "write " : "read ") + hex(addr), "PREADY", "none in 64 cycles");
-    }
-    return apb_result_;
+    ApbResult result;
+    if (!apb_port_.transfer(write, addr, data, strobe, [this] { step(); }, &result))
+      fail("APB " + std::string(write ? "write " : "read ") + hex(addr), "PREADY", "none in 64 cycles");
+    return result;
   }
   // Read for a diagnostic inside a failure report
   uint32_t read_quiet(uint32_t addr) { return apb(false, addr).data; }
@@ -482,31 +416,16 @@ class Bench {
 
   void configure(const Settings& next) {
     settings = next;
-    write(SGT_PRESET_LO, static_cast<uint32_t>(settings.preset));
-    write(SGT_PRESET_HI, static_cast<uint32_t>(settings.preset >> 32) & 0xFFu);
-    write(SGT_REF_SOURCE, static_cast<uint32_t>(settings.ref_source));
-    write(SGT_ARRIVAL_WINDOW, settings.arrival_window);
-    write(SGT_LINK_TIMEOUT, settings.link_timeout);
+    for (const auto& [address, data] : sgt_tb::static_registers(settings)) write(address, data);
     write(SGT_LATENCY, settings.latency);
     write(SGT_SPACING, settings.spacing);
     write(SGT_RECORD_MARKS, SGT_RECORD_MARKS_HIGH(settings.mark_high) | SGT_RECORD_MARKS_LOW(settings.mark_low));
     for (int s = 0; s < kSources; ++s) {
-      write(SGT_OFFSET(s), static_cast<uint32_t>(settings.offset[s]) & 0xFFFFFFu);
-      write(SGT_SOURCE_CFG(s), (settings.enable[s] ? SGT_SOURCE_CFG_ENABLE : 0u) |
-                                   SGT_SOURCE_CFG_MULT(settings.mult[s]) | SGT_SOURCE_CFG_HW(settings.half_width[s]));
-      write(SGT_THRESHOLDS(s), settings.thresh0[s] | (uint32_t{settings.thresh1[s]} << 16));
-      write(SGT_LATE_TIMEOUT(s), settings.late_timeout[s]);
-      FrontConfig config = front_[s]->config();
-      config.offset = settings.offset[s];
-      config.arrival_window = settings.arrival_window;
-      config.link_timeout = settings.link_timeout;
-      front_[s]->set_config(config);
+      for (const auto& [address, data] : sgt_tb::source_registers(settings, s)) write(address, data);
+      sgt_tb::configure_front(settings, s, front_[s].get());
     }
-    for (int c = 0; c < kConditions; ++c) {
-      write(SGT_COND_CFG(c), settings.cond[c].enable ? SGT_COND_CFG_ENABLE : 0u);
-      write(SGT_PRESCALE(c), settings.cond[c].prescale);
-      for (int k = 0; k < 4; ++k) write(SGT_CODE(c, k), settings.cond[c].code[k]);
-    }
+    for (int c = 0; c < kConditions; ++c)
+      for (const auto& [address, data] : sgt_tb::condition_registers(settings, c)) write(address, data);
     if (settings.write_throttle) configure_throttle(settings.throttle);
     write(SGT_COMMAND, SGT_COMMAND_COMMIT);
   }
@@ -735,9 +654,7 @@ class Bench {
   std::string name_;
 
   // APB state
-  ApbOp apb_op_{};
-  int apb_state_ = 0;  // 0 idle, 1 setup, 2 access
-  ApbResult apb_result_;
+  sgt_tb::ApbMaster apb_port_;
 
   bool rst_low_ = false;
   unsigned reset_tail_ = 0;
@@ -775,9 +692,9 @@ class Bench {
 };
 
 // SETTINGS HELPERS
-uint64_t draw(std::mt19937_64& rng, uint64_t bound);
+using sgt_tb::draw;
+using sgt_tb::phy_config;
 Settings traffic_settings(std::mt19937_64& rng, uint32_t latency, bool skew, uint32_t late_timeout);
-PhyConfig phy_config(int s, const Settings& set, unsigned arrival_delay, double rate);
 
 struct TrafficOptions {
   uint32_t latency = 192;
