@@ -9,3 +9,4 @@ dv/checkers/sgt_cond_checker.sv
 dv/tb/decision/tb_decision.sv
 dv/tb/decision/tb_decision.cpp
 dv/model/decision_model.cpp
+dv/tb/common/tb_main.cpp

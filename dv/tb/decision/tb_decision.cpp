@@ -13,6 +13,8 @@
 #include "decision_model.h"
 #include "verilated.h"
 
+#include "../common/tb_main.h"
+
 using sgt_model::DecisionCounts;
 using sgt_model::DecisionModel;
 using sgt_model::DecisionOutcome;
@@ -1336,21 +1338,12 @@ bool build_plan(const std::string& test, Bench& bench) {
 
 }  // namespace
 
-int main(int argc, char** argv) {
-  Verilated::commandArgs(argc, argv);
-  std::string test;
-  uint64_t seed = 1;
-  for (int i = 1; i < argc; ++i) {
-    std::string arg = argv[i];
-    if (arg.rfind("+test=", 0) == 0) test = arg.substr(6);
-    if (arg.rfind("+seed=", 0) == 0) seed = std::strtoull(arg.c_str() + 6, nullptr, 0);
-  }
-  Bench bench(test, seed);
-  for (int i = 1; i < argc; ++i) {
-    if (std::string(argv[i]) == "+verbose") bench.verbose_ = true;
-  }
-  if (!build_plan(test, bench)) {
-    std::printf("FAIL unknown test '%s'\n", test.c_str());
+int sgt_tb::run_test(VerilatedContext* context, const TestArgs& args) {
+  (void)context;  // each run makes its own context
+  Bench bench(args.test, args.seed);
+  bench.verbose_ = args.verbose;
+  if (!build_plan(args.test, bench)) {
+    std::printf("FAIL unknown test '%s'\n", args.test.c_str());
     return 1;
   }
   return bench.run();

@@ -6,3 +6,4 @@ dv/checkers/sgt_skew_fifo_checker.sv
 dv/tb/frontend/tb_frontend.cpp
 dv/model/link_phy.cpp
 dv/model/frontend_model.cpp
+dv/tb/common/tb_main.cpp

@@ -17,6 +17,8 @@
 #include "sgt_crc.h"
 #include "verilated.h"
 
+#include "../common/tb_main.h"
+
 using namespace sgt_model::front;
 
 namespace {
@@ -1607,21 +1609,14 @@ void test_range_edge(Bench& bench) {
 
 }  // namespace
 
-int main(int argc, char** argv) {
-  auto context = std::make_unique<VerilatedContext>();
-  context->commandArgs(argc, argv);
-  std::string test;
-  uint64_t seed = 1;
+int sgt_tb::run_test(VerilatedContext* context, const TestArgs& args) {
   uint64_t trace_from = ~0ULL;
   uint64_t trace_to = 0;
-  for (int i = 1; i < argc; ++i) {
-    if (std::strncmp(argv[i], "+test=", 6) == 0) test = argv[i] + 6;
-    if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 10);
-    if (std::strncmp(argv[i], "+trace=", 7) == 0) {
-      char* rest = nullptr;
-      trace_from = std::strtoull(argv[i] + 7, &rest, 10);
-      trace_to = (rest && *rest == ':') ? std::strtoull(rest + 1, nullptr, 10) : trace_from + 200;
-    }
+  const char* trace = context->commandArgsPlusMatch("trace=");
+  if (trace[0] != '\0') {
+    char* rest = nullptr;
+    trace_from = std::strtoull(trace + 7, &rest, 10);
+    trace_to = (rest && *rest == ':') ? std::strtoull(rest + 1, nullptr, 10) : trace_from + 200;
   }
   const std::map<std::string, std::function<void(Bench&)>> tests = {
       {"clean_random", test_clean_random},
@@ -1646,16 +1641,13 @@ int main(int argc, char** argv) {
       {"gap_queue", test_gap_queue},
       {"range_edge", test_range_edge},
   };
-  auto found = tests.find(test);
-  if (found == tests.end()) {
-    std::printf("FAIL unknown test '%s'\n", test.c_str());
-    return 1;
-  }
-  Bench bench(context.get(), test, seed);
+  const auto* test = find_test(tests, args.test);
+  if (test == nullptr) return 1;
+  Bench bench(context, args.test, args.seed);
   bench.trace_from = trace_from;
   bench.trace_to = trace_to;
-  bench.seed_ = seed;
-  bench.rng.seed(seed * 0x9E3779B97F4A7C15ULL + 17);
-  found->second(bench);
+  bench.seed_ = args.seed;
+  bench.rng.seed(args.seed * 0x9E3779B97F4A7C15ULL + 17);
+  (*test)(bench);
   return 0;
 }

@@ -15,6 +15,8 @@
 #include "sgt_crc.h"
 #include "verilated.h"
 
+#include "../common/tb_main.h"
+
 namespace {
 
 constexpr uint64_t kTimeMask = (1ULL << 48) - 1;
@@ -466,15 +468,7 @@ void test_run_start(Bench& b) {
 
 }  // namespace
 
-int main(int argc, char** argv) {
-  auto context = std::make_unique<VerilatedContext>();
-  context->commandArgs(argc, argv);
-  std::string test;
-  uint64_t seed = 1;
-  for (int i = 1; i < argc; ++i) {
-    if (std::strncmp(argv[i], "+test=", 6) == 0) test = argv[i] + 6;
-    if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 10);
-  }
+int sgt_tb::run_test(VerilatedContext* context, const TestArgs& args) {
   const std::map<std::string, std::function<void(Bench&)>> tests = {
       {"worked_example", test_worked_example},
       {"random", test_random},
@@ -483,13 +477,10 @@ int main(int argc, char** argv) {
       {"reset_midframe", test_reset_midframe},
       {"run_start", test_run_start},
   };
-  auto found = tests.find(test);
-  if (found == tests.end()) {
-    std::printf("FAIL unknown test '%s'\n", test.c_str());
-    return 1;
-  }
-  Bench bench(context.get(), test, seed);
-  found->second(bench);
+  const auto* test = find_test(tests, args.test);
+  if (test == nullptr) return 1;
+  Bench bench(context, args.test, args.seed);
+  (*test)(bench);
   bench.top->final();
   return bench.failed ? 1 : 0;
 }

@@ -13,6 +13,8 @@
 #include "sgt_regs.h"
 #include "verilated.h"
 
+#include "../common/tb_main.h"
+
 namespace {
 
 constexpr int kLocalSources = 8;
@@ -335,20 +337,12 @@ const std::map<std::string, std::function<void(Bench&)>> kTests = {
 
 }  // namespace
 
-int main(int argc, char** argv) {
-  auto context = std::make_unique<VerilatedContext>();
-  context->commandArgs(argc, argv);
-  std::string name;
-  for (int i = 1; i < argc; ++i)
-    if (std::strncmp(argv[i], "+test=", 6) == 0) name = argv[i] + 6;
-  auto found = kTests.find(name);
-  if (found == kTests.end()) {
-    std::printf("FAIL unknown test '%s'\n", name.c_str());
-    return 1;
-  }
-  Bench bench(context.get(), name);
+int sgt_tb::run_test(VerilatedContext* context, const TestArgs& args) {
+  const auto* test = find_test(kTests, args.test);
+  if (test == nullptr) return 1;
+  Bench bench(context, args.test);
   try {
-    found->second(bench);
+    (*test)(bench);
   } catch (const Failure&) {
     bench.top->final();
     return 1;

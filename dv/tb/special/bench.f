@@ -3,3 +3,4 @@
 dv/checkers/sgt_special_checker.sv
 dv/tb/special/tb_special.sv
 dv/tb/special/tb_special.cpp
+dv/tb/common/tb_main.cpp

@@ -13,6 +13,8 @@
 #include "special_ref.h"
 #include "verilated.h"
 
+#include "../common/tb_main.h"
+
 using namespace special_ref;
 
 namespace {
@@ -764,23 +766,11 @@ const std::map<std::string, std::function<int(Bench&)>> kTests = {
 
 }  // namespace
 
-int main(int argc, char** argv) {
-  Verilated::commandArgs(argc, argv);
-  std::string test;
-  uint64_t seed = 1;
-  bool verbose = false;
-  for (int i = 1; i < argc; ++i) {
-    std::string arg = argv[i];
-    if (arg.rfind("+test=", 0) == 0) test = arg.substr(6);
-    if (arg.rfind("+seed=", 0) == 0) seed = std::strtoull(arg.c_str() + 6, nullptr, 0);
-    if (arg == "+verbose") verbose = true;
-  }
-  auto found = kTests.find(test);
-  if (found == kTests.end()) {
-    std::printf("FAIL unknown test '%s'\n", test.c_str());
-    return 1;
-  }
-  Bench bench(test, seed);
-  bench.verbose = verbose;
-  return found->second(bench);
+int sgt_tb::run_test(VerilatedContext* context, const TestArgs& args) {
+  (void)context;  // each run makes its own context
+  const auto* test = find_test(kTests, args.test);
+  if (test == nullptr) return 1;
+  Bench bench(args.test, args.seed);
+  bench.verbose = args.verbose;
+  return (*test)(bench);
 }
