@@ -30,7 +30,7 @@ ApbPins apb_pins(Top* top) {
                  &top->pstrb_i, &top->prdata_o,  &top->pready_o, &top->pslverr_o};
 }
 
-// APB requester, one transfer at a time: setup in the first cycle, access until PREADY.
+// One transfer at a time, a setup cycle and then access cycles until PREADY
 class ApbMaster {
  public:
   void connect(const ApbPins& pins) { pins_ = pins; }
@@ -39,7 +39,7 @@ class ApbMaster {
   bool transfer(bool write, uint32_t addr, uint32_t data, uint32_t strobe, const std::function<void()>& step,
                 ApbResult* result);
 
-  // Cycle hooks: drive before the falling-edge evaluation, sample after it, end after the rising edge
+  // Pins before the clock-low evaluation, PREADY after it, state after the rising edge
   void drive() const;
   void sample(bool in_reset);
   void end_cycle();
