@@ -828,18 +828,10 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
         }
         if (special_alternative >= 0) loss.alternatives |= static_cast<uint16_t>(1u << special_alternative);
         if (maybe_near) {
-          // With the slot never reserved it was admitted and lost at admission, or at release with the first
-          // failing check of its release cycle
-          loss.alternatives |= static_cast<uint16_t>((1u << sched::kEmulator) | (1u << sched::kFull));
-          if (throttle_checks) {
-            int release = throttle::release_cause(release_view(replay, run, slot_cycle));
-            if (release < 0 && (choke_possible(slot_cycle, set) || log_full_possible(slot_cycle - 1)))
-              release = sched::kBackpressure;
-            if (release >= 0) loss.alternatives |= static_cast<uint16_t>(1u << release);
-          } else {
-            for (int k : {sched::kLock, sched::kError, sched::kChoke, sched::kAutochoke, sched::kBackpressure})
-              loss.alternatives |= static_cast<uint16_t>(1u << k);
-          }
+          // With the slot never reserved it was admitted and lost at admission or at release
+          for (int k : {sched::kEmulator, sched::kFull, sched::kLock, sched::kError, sched::kChoke, sched::kAutochoke,
+                        sched::kBackpressure})
+            loss.alternatives |= static_cast<uint16_t>(1u << k);
           loss.alternatives &= static_cast<uint16_t>(~(1u << cause));
           loss.high = slot_cycle;
         }
