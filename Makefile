@@ -7,10 +7,13 @@ BUILD       := build
 CENTRAL_F   := rtl/sgt_central.f
 VERILATOR   ?= verilator
 VFLAGS_SIM  := --cc --exe --build --assert --timing -O2 --x-assign unique --x-initial unique \
-               -Wno-fatal -Wno-lint -Wno-style -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/sw" \
+               -Wno-fatal -Wno-lint -Wno-style -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/coverage -I$(CURDIR)/sw" \
                -LDFLAGS -lz --prefix Vtb
+# Test benches count line and branch coverage and the checkers' cover properties (COVERAGE=0 to leave out).
+COVERAGE    ?= 1
+VFLAGS_COV  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 
-.PHONY: all check lint test long elab model formal bench mutants synth clean
+.PHONY: all check lint test coverage long elab model formal bench bench_sources bench_compile mutants synth clean
 
 all: check
 
@@ -26,6 +29,10 @@ elab:
 test:
 	JOBS=$(RUN_JOBS) bash dv/run_tests.sh
 
+# The test run with coverage, then the line, branch and cover-point figures of dv/coverage/.
+coverage:
+	JOBS=$(RUN_JOBS) bash dv/run_tests.sh; bash dv/coverage/report.sh
+
 # Target runs too long for the check; a shorter run of each stays in dv/tests.list.
 long:
 	TEST_LIST=dv/tests_long.list TEST_TIMEOUT=3600 JOBS=$(RUN_JOBS) bash dv/run_tests.sh
@@ -33,7 +40,19 @@ long:
 # One Verilator bench: dv/tb/$(BENCH)/bench.f names its top, RTL lists, checkers and C++ files.
 bench:
 	@mkdir -p $(BUILD)/tb_$(BENCH)
-	$(VERILATOR) $(VFLAGS_SIM) -j $(JOBS) -Mdir $(BUILD)/tb_$(BENCH) -o Vtb -f dv/tb/$(BENCH)/bench.f
+	$(VERILATOR) $(VFLAGS_SIM) $(VFLAGS_COV) -j $(JOBS) -Mdir $(BUILD)/tb_$(BENCH) -o Vtb -f dv/tb/$(BENCH)/bench.f
+
+# The same in two steps for test runs: bench_sources writes the C++ of one bench, and bench_compile
+# compiles the benches named in BENCHES in one pool of JOBS processes, so a large bench takes the
+# cores that the small ones leave.
+bench_sources:
+	@mkdir -p $(BUILD)/tb_$(BENCH)
+	$(VERILATOR) $(filter-out --build,$(VFLAGS_SIM)) $(VFLAGS_COV) -Mdir $(BUILD)/tb_$(BENCH) -o Vtb -f dv/tb/$(BENCH)/bench.f
+
+bench_compile: $(addprefix bench_compile_,$(BENCHES))
+
+bench_compile_%:
+	+$(MAKE) --no-print-directory -C $(BUILD)/tb_$* -f Vtb.mk >>$(BUILD)/bench_$*.log 2>&1
 
 model:
 	bash dv/formal/run_model.sh

@@ -1,4 +1,5 @@
 // Entry of the chained bench: runs the test named by +test= with the seed of +seed=.
+#include "coverage_write.h"
 #include "chain_bench.h"
 
 using namespace sgt_chain;
@@ -6,6 +7,7 @@ using namespace sgt_chain;
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
+  const CoverageWrite coverage_write(context.get());
   std::string test;
   uint64_t seed = 1;
   for (int i = 1; i < argc; ++i) {

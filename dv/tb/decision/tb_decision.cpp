@@ -9,6 +9,7 @@
 #include <string>
 #include <vector>
 
+#include "coverage_write.h"
 #include "Vtb.h"
 #include "decision_model.h"
 #include "verilated.h"
@@ -191,6 +192,7 @@ class Bench {
   uint64_t seed_;
   Plan plan_;
   std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<CoverageWrite> coverage_write_;
   std::unique_ptr<Vtb> top_;
   DecisionModel model_;
   std::array<SourceState, kSources> sources_;
@@ -876,7 +878,10 @@ int Bench::compare() {
 }
 
 int Bench::run() {
+  // The command line went to the default context, which holds the coverage file name
+  const std::string coverage_file = Verilated::threadContextp()->coverageFilename();
   context_ = std::make_unique<VerilatedContext>();
+  coverage_write_ = std::make_unique<CoverageWrite>(context_.get(), coverage_file);
   context_->randReset(2);
   top_ = std::make_unique<Vtb>(context_.get());
   model_.configure(plan_.settings);

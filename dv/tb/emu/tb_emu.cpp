@@ -10,6 +10,7 @@
 #include <random>
 #include <string>
 
+#include "coverage_write.h"
 #include "Vtb.h"
 #include "throttle_model.h"
 #include "verilated.h"
@@ -402,6 +403,7 @@ void test_run_start(Bench& bench) {
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
+  const CoverageWrite coverage_write(context.get());
   std::string test;
   uint64_t seed = 1;
   for (int i = 1; i < argc; ++i) {

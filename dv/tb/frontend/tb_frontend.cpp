@@ -11,6 +11,7 @@
 #include <string>
 #include <vector>
 
+#include "coverage_write.h"
 #include "Vtb.h"
 #include "frontend_model.h"
 #include "link_phy.h"
@@ -1610,6 +1611,7 @@ void test_range_edge(Bench& bench) {
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
+  const CoverageWrite coverage_write(context.get());
   std::string test;
   uint64_t seed = 1;
   uint64_t trace_from = ~0ULL;

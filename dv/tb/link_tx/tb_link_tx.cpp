@@ -11,6 +11,7 @@
 #include <string>
 #include <vector>
 
+#include "coverage_write.h"
 #include "Vtb.h"
 #include "sgt_crc.h"
 #include "verilated.h"
@@ -469,6 +470,7 @@ void test_run_start(Bench& b) {
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
+  const CoverageWrite coverage_write(context.get());
   std::string test;
   uint64_t seed = 1;
   for (int i = 1; i < argc; ++i) {

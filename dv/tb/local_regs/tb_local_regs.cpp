@@ -9,6 +9,7 @@
 #include <string>
 #include <vector>
 
+#include "coverage_write.h"
 #include "Vtb.h"
 #include "sgt_regs.h"
 #include "verilated.h"
@@ -338,6 +339,7 @@ const std::map<std::string, std::function<void(Bench&)>> kTests = {
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
+  const CoverageWrite coverage_write(context.get());
   std::string name;
   for (int i = 1; i < argc; ++i)
     if (std::strncmp(argv[i], "+test=", 6) == 0) name = argv[i] + 6;

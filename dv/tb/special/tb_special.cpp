@@ -9,6 +9,7 @@
 #include <string>
 #include <vector>
 
+#include "coverage_write.h"
 #include "Vtb.h"
 #include "special_ref.h"
 #include "verilated.h"
@@ -79,7 +80,10 @@ class Bench {
   }
 
   void start() {
+    // The command line went to the default context, which holds the coverage file name
+    const std::string coverage_file = Verilated::threadContextp()->coverageFilename();
     context_ = std::make_unique<VerilatedContext>();
+    coverage_write_ = std::make_unique<CoverageWrite>(context_.get(), coverage_file);
     context_->randReset(2);
     top_ = std::make_unique<Vtb>(context_.get());
     model_ = std::make_unique<Model>(settings);
@@ -284,6 +288,7 @@ class Bench {
   uint64_t seed_;
   std::mt19937_64 rng_;
   std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<CoverageWrite> coverage_write_;
   std::unique_ptr<Vtb> top_;
   std::unique_ptr<Model> model_;
   uint64_t cycle_ = 0;
