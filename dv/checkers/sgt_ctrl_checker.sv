@@ -162,6 +162,16 @@ module sgt_ctrl_checker
   ))
   else $error("active decision setting changed with a reference in flight");
 
+  // COVER POINTS
+  cover_commit_at_spill_start :
+  cover property (realtime_apply && !apply_all);
+
+  cover_decision_switch :
+  cover property (boundary_switch);
+
+  cover_write_refused_in_window :
+  cover property (decode_write && boundary_window && decision_address);
+
 endmodule
 
 bind sgt_core sgt_ctrl_checker #(

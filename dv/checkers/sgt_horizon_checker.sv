@@ -140,6 +140,13 @@ module sgt_horizon_checker
     cover property (horizon_ctrl_rejoined_o[s]);
   end
 
+  // COVER POINTS
+  cover_late_declared :
+  cover property (horizon_ctrl_late_declared_o != '0);
+
+  cover_rejoined :
+  cover property (horizon_ctrl_rejoined_o != '0);
+
 endmodule
 
 bind sgt_horizon sgt_horizon_checker #(

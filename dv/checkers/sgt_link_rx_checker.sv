@@ -91,6 +91,22 @@ module sgt_link_rx_checker
   a_link_down_cleared :
   assert property ((rx_fifo_commit_o || run_start_i) |=> !rx_ctrl_link_down_o);
 
+  // COVER POINTS
+  cover_crc_error :
+  cover property (rx_ctrl_error_o[LINK_ERR_CRC]);
+
+  cover_sequence_gap :
+  cover property (rx_ctrl_error_o[LINK_ERR_SEQUENCE]);
+
+  cover_frame_rollback :
+  cover property (rx_fifo_abort_o);
+
+  cover_link_down :
+  cover property (rx_fifo_link_down_o);
+
+  cover_run_start_in_frame :
+  cover property (run_start_i && frame_open_i);
+
 endmodule
 
 bind sgt_link_rx sgt_link_rx_checker u_link_rx_checker (

@@ -202,6 +202,16 @@ module sgt_link_tx_checker
   a_heartbeat_above_sent :
   assert property ((heartbeat_high_q && sent_valid_q) |-> !time_after(sent_q, heartbeat_value));
 
+  // COVER POINTS
+  cover_queue_full :
+  cover property (tx_stats_valid_o && tx_stats_outcome_o == OUT_FULL);
+
+  cover_heartbeat_at_idle_limit :
+  cover property (word_header && idle_run_q == COUNT_W'(IDLE_LIMIT));
+
+  cover_run_start_in_frame :
+  cover property (run_start_i && frame_open_q);
+
 endmodule
 
 bind sgt_link_tx sgt_link_tx_checker u_link_tx_checker (

@@ -253,6 +253,16 @@ module sgt_merge_checker
   c_pins_full :
   cover property (pin_count == (PIN_TAG_W + 1)'(PIN_DEPTH));
 
+  // COVER POINTS
+  cover_reference_skipped :
+  cover property (merge_ctrl_ref_skipped_o);
+
+  cover_window_truncated :
+  cover property (merge_coinc_valid_o && merge_coinc_truncated_o != '0);
+
+  cover_late_source_in_window :
+  cover property (merge_coinc_valid_o && merge_coinc_late_o != '0);
+
 endmodule
 
 bind sgt_merge sgt_merge_checker #(

@@ -210,6 +210,13 @@ module sgt_record_checker
     end
   end
 
+  // COVER POINTS
+  cover_log_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) record_sched_log_full_o);
+
+  cover_stream_stall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) m_axis_tvalid_o && !m_axis_tready_i);
+
 endmodule
 
 bind sgt_record sgt_record_checker #(

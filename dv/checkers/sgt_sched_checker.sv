@@ -509,6 +509,49 @@ module sgt_sched_checker
     end
   end
 
+  // COVER POINTS
+  cover_death_late :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) death && death_cause == OUT_LATE);
+
+  cover_death_spacing :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) death && death_cause == OUT_SPACING);
+
+  cover_death_emulator :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) death && death_cause == OUT_EMULATOR);
+
+  cover_death_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) death && death_cause == OUT_FULL);
+
+  cover_drop_choke :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) release_active && sched_record_release_dropped_o && sched_ctrl_outcome_o == OUT_CHOKE);
+
+  cover_drop_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) release_active && sched_record_release_dropped_o && sched_ctrl_outcome_o == OUT_ERROR);
+
+  cover_drop_autochoke :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) release_active && sched_record_release_dropped_o && sched_ctrl_outcome_o == OUT_AUTOCHOKE);
+
+  cover_drop_lock :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) release_active && sched_record_release_dropped_o && sched_ctrl_outcome_o == OUT_LOCK);
+
+  cover_drop_emulator :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) release_active && sched_record_release_dropped_o && sched_ctrl_outcome_o == OUT_EMULATOR);
+
+  cover_drop_backpressure :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) release_active && sched_record_release_dropped_o && sched_ctrl_outcome_o == OUT_BACKPRESSURE);
+
+  cover_special_placed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) place);
+
+  cover_calibration_strobe :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) calib_fire);
+
+  cover_calibration_dropped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) calib_drop);
+
+  cover_flush_at_run_start :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) sched_stats_flush_o && sched_stats_flush_total_o != '0);
+
 endmodule
 
 bind sgt_sched sgt_sched_checker u_sched_checker (.*);

@@ -216,6 +216,13 @@ module sgt_skew_fifo_checker
   c_hold_pinned :
   cover property (merge_fifo_hold_valid_i && merge_fifo_hold_i != read_seq_q);
 
+  // COVER POINTS
+  cover_fifo_full :
+  cover property (fifo_rx_full_o);
+
+  cover_capture_read :
+  cover property (fifo_record_gnt_o);
+
 endmodule
 
 bind sgt_skew_fifo sgt_skew_fifo_checker u_skew_fifo_checker (

@@ -95,6 +95,19 @@ module sgt_special_checker
       !special_ctrl_spill_start_o && !special_ctrl_spill_stop_o)
   else $error("spill pulse longer than one cycle");
 
+  // COVER POINTS
+  cover_calibration_pulse :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) calib_pulse_o);
+
+  cover_request_merged :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) special_stats_merged_o != '0);
+
+  cover_request_suppressed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) special_stats_suppressed_o != '0);
+
+  cover_spill_start :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) special_ctrl_spill_start_o);
+
 endmodule
 
 bind sgt_special sgt_special_checker u_special_checker (

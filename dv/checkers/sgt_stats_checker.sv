@@ -81,6 +81,13 @@ module sgt_stats_checker
   assert property (overwritten_q |-> bank_valid_q)
   else $error("bank overwritten flag without a bank");
 
+  // COVER POINTS
+  cover_bank_latch :
+  cover property (latch);
+
+  cover_bank_overwritten :
+  cover property (latch && bank_ready_q);
+
 endmodule
 
 bind sgt_stats sgt_stats_checker u_stats_checker (

@@ -117,6 +117,16 @@ module sgt_throttle_checker
       autochoke_q && !lock && !error && !choke |-> throttle_sched_drop_o)
   else $error("autochoke set but the release passes");
 
+  // COVER POINTS
+  cover_lock_release_in_slot :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cfg_lock_enable_i && sched_throttle_strobe_i && release_d[1] && !release_d[2]);
+
+  cover_lock_release_command :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) lock_q && ctrl_lock_release_i);
+
+  cover_autochoke_set :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) autochoke_q && !lock && !error && !choke);
+
 endmodule
 
 bind sgt_throttle sgt_throttle_checker u_throttle_checker (.*);

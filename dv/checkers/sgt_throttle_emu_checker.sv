@@ -13,6 +13,7 @@ module sgt_throttle_emu_checker
     input logic                     sched_emu_special_i,
     input logic                     sched_emu_strobe_i,
     input logic                     sched_emu_drop_i,
+    input logic                     sched_emu_drop_later_i,
     input logic                     emu_sched_release_ok_o,
     input logic [EMU_BACKLOG_W-1:0] emu_proj_backlog_o,
     input logic [EMU_BACKLOG_W-1:0] emu_rel_backlog_o
@@ -114,6 +115,16 @@ module sgt_throttle_emu_checker
       end
     end
   end
+
+  // COVER POINTS
+  cover_emulator_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cfg_depth_i != '0 && !emu_sched_release_ok_o);
+
+  cover_drop_nothing_pending :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) sched_emu_drop_i && !sched_emu_drop_later_i);
+
+  cover_drop_meets_admission :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) sched_emu_drop_i && sched_emu_admit_i);
 
 endmodule
 
