@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Builds the benches named in dv/tests.list in parallel, then runs the tests on every core.
+# Builds the benches named in dv/tests.list in parallel, then runs the tests on every core. Each test
+# writes its coverage counts to build/coverage/tests/ for dv/coverage/report.sh.
 set -u
 cd "$(dirname "$0")/.."
 root=$PWD
@@ -9,6 +10,8 @@ jobs=${JOBS:-$(nproc)}
 limit=${TEST_TIMEOUT:-600}
 out=build/tests
 times=build/test_times.tsv
+coverage=${COVERAGE:-1}
+coverage_dir=build/coverage/tests
 
 is_known() {
   grep -qE "^$1[[:space:]]+$2[[:space:]]" "$root/$known" 2>/dev/null
@@ -17,7 +20,7 @@ is_known() {
 # ONE BENCH
 build_bench() {
   local bench=$1 threads=$2
-  if make -s bench BENCH="$bench" JOBS="$threads" >"build/bench_$bench.log" 2>&1; then
+  if make -s bench BENCH="$bench" JOBS="$threads" COVERAGE="$coverage" >"build/bench_$bench.log" 2>&1; then
     echo ok >"$out/bench_$bench"
   else
     echo fail >"$out/bench_$bench"
@@ -33,7 +36,7 @@ run_one() {
   start=$(date +%s)
   if [ "$(cat "$out/bench_$bench" 2>/dev/null)" = ok ]; then
     timeout "$limit" "build/tb_$bench/Vtb" "+test=$test" "+seed=$seed" "+verilator+seed+$seed" \
-      "+verilator+rand+reset+2" $args >"$log" 2>&1
+      "+verilator+rand+reset+2" "+verilator+coverage+file+$coverage_dir/$bench.$test.$seed.dat" $args >"$log" 2>&1
     rc=$?
   else
     rc=99
@@ -69,8 +72,8 @@ case "${1:-}" in
 esac
 
 # SELECTION
-rm -rf "$out"
-mkdir -p "$out"
+rm -rf "$out" "$coverage_dir"
+mkdir -p "$out" "$coverage_dir"
 awk '$1 !~ /^#/ && NF >= 3' "$list" | while read -r bench test seed args; do
   if [ -n "${BENCHES:-}" ] && ! grep -qw "$bench" <<<"$BENCHES"; then
     continue

@@ -61,7 +61,7 @@ run_test() {
 run_base() {
   local bench=$1 dir=$work/base_$1
   copy_tree "$dir"
-  if ! (cd "$dir" && make -s bench BENCH="$bench" JOBS=1 BUILD=build) >"$dir/build.log" 2>&1; then
+  if ! (cd "$dir" && make -s bench BENCH="$bench" JOBS=1 BUILD=build COVERAGE=0) >"$dir/build.log" 2>&1; then
     echo "NOBUILD" >"$dir/result"
     return
   fi
@@ -119,7 +119,7 @@ EOF
   fi
   read -r seed args <<<"$entry"
 
-  if ! (cd "$dir" && make -s bench BENCH="$bench" JOBS=1 BUILD=build) >"$dir/build.log" 2>&1; then
+  if ! (cd "$dir" && make -s bench BENCH="$bench" JOBS=1 BUILD=build COVERAGE=0) >"$dir/build.log" 2>&1; then
     echo "NOBUILD $id $unit $bench (see $dir/build.log)" >"$dir/result"
     return
   fi
