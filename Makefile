@@ -42,12 +42,13 @@ bench:
 	@mkdir -p $(BUILD)/tb_$(BENCH)
 	$(VERILATOR) $(VFLAGS_SIM) $(VFLAGS_COV) -j $(JOBS) -Mdir $(BUILD)/tb_$(BENCH) -o Vtb -f dv/tb/$(BENCH)/bench.f
 
-# The same in two steps for test runs: bench_sources writes the C++ of one bench, and bench_compile
-# compiles the benches named in BENCHES in one pool of JOBS processes, so a large bench takes the
-# cores that the small ones leave.
+# The same in two steps for test runs: bench_sources writes the C++ of one bench in JOBS files, and
+# bench_compile compiles the benches named in BENCHES in one pool of JOBS processes, so a large bench
+# takes the cores that the small ones leave.
 bench_sources:
 	@mkdir -p $(BUILD)/tb_$(BENCH)
-	$(VERILATOR) $(filter-out --build,$(VFLAGS_SIM)) $(VFLAGS_COV) -Mdir $(BUILD)/tb_$(BENCH) -o Vtb -f dv/tb/$(BENCH)/bench.f
+	$(VERILATOR) $(filter-out --build,$(VFLAGS_SIM)) $(VFLAGS_COV) --output-groups $(JOBS) -Mdir $(BUILD)/tb_$(BENCH) -o Vtb \
+	  -f dv/tb/$(BENCH)/bench.f
 
 bench_compile: $(addprefix bench_compile_,$(BENCHES))
 

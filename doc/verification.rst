@@ -220,10 +220,206 @@ What is not proved:
   and the horizon with LATE_TIMEOUT held.
 - The last-strobe age of row 7 of the design review belongs to the scheduler and is not proved here.
 
+Coverage
+--------
+
+The test benches are built once with Verilator's line coverage and user coverage
+(``--coverage-line --coverage-user``), and the same builds run the tests. Each test writes its counts to
+``build/coverage/tests/<bench>.<test>.<seed>.dat``. ``dv/coverage/report.sh`` merges them with
+``verilator_coverage``, writes an lcov trace with ``--write-info``, removes the points of
+``dv/coverage/exclusions.txt`` from it and lets ``lcov`` count the lines and branches of ``rtl/*.sv``.
+Checkers, benches and the C++ are not counted. ``make coverage`` runs the tests and the report, and
+``make check`` runs the report after its test run.
+
+Verilator puts a point on every statement block. Line points are the body of each ``always`` block and
+function and each ``case`` item, including ``default``. Branch points are the arms of each ``if``, the
+``else`` arm counted even where it is not written, and of each ``?:`` operator, in procedural code and in
+continuous assignments. The lcov trace counts:
+
+- a line: a source line inside the statements of one or more points, executed when any of them ran;
+- a branch: one branch point, taken when its count is not zero. Case items count as lines only.
+
+Counts are summed over every instance of a module, every bench and every test, so a unit of both builds
+counts once. Verilator places points only in elaborated code, so a generate branch that no bench builds
+has none, and the report names each ``rtl/*.sv`` file without points (the packages, which hold no
+statements).
+
+The check passes when at least 90% of the lines and 90% of the branches of the whole RTL are covered.
+The threshold is fixed. Each exclusion is a row of ``dv/coverage/exclusions.txt`` (file, line or range,
+``lines``, ``branch=<arm>`` or ``all``, the source text of its first line, reason). A row whose text has
+moved is found again by that text when it is unique, and a row that matches nothing fails the check.
+We exclude only what no input can reach, such as assertion-only arms and defaults of complete case
+statements. Logic that is merely hard to reach is not excluded.
+
+The report prints the figures per file and in total, the longest runs of unexecuted lines, and writes
+the annotated sources to ``build/coverage/annotate/`` and every unexecuted line and untaken arm to
+``build/coverage/uncovered.txt``.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points name what the test plan must reach. Each is a ``cover property`` in the bound checker
+of its unit, listed in ``dv/coverage/cover_points.txt``, and the check fails when one is never hit by
+any instance in the test run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 46
+
+   * - Unit
+     - Cover point
+     - Reached when
+   * - ``sgt_link_rx``
+     - ``cover_crc_error``
+     - A frame fails its CRC-32
+   * - ``sgt_link_rx``
+     - ``cover_sequence_gap``
+     - A frame commits after a sequence gap
+   * - ``sgt_link_rx``
+     - ``cover_frame_rollback``
+     - A frame is rolled back (any frame error)
+   * - ``sgt_link_rx``
+     - ``cover_link_down``
+     - A link goes down
+   * - ``sgt_link_rx``
+     - ``cover_run_start_in_frame``
+     - A run start meets a frame in progress
+   * - ``sgt_skew_fifo``
+     - ``cover_fifo_full``
+     - A source FIFO is full
+   * - ``sgt_skew_fifo``
+     - ``cover_capture_read``
+     - The record builder reads a primitive from a FIFO
+   * - ``sgt_horizon``
+     - ``cover_late_declared``
+     - A source is declared late
+   * - ``sgt_horizon``
+     - ``cover_rejoined``
+     - A late source rejoins
+   * - ``sgt_merge``
+     - ``cover_reference_skipped``
+     - A reference is skipped
+   * - ``sgt_merge``
+     - ``cover_window_truncated``
+     - A window is truncated
+   * - ``sgt_merge``
+     - ``cover_late_source_in_window``
+     - A reference starts with a late source
+   * - ``sgt_sched``
+     - ``cover_death_late``
+     - A candidate dies late at admission
+   * - ``sgt_sched``
+     - ``cover_death_spacing``
+     - A candidate dies for spacing at admission
+   * - ``sgt_sched``
+     - ``cover_death_emulator``
+     - An emulator projection refuses an admission
+   * - ``sgt_sched``
+     - ``cover_death_full``
+     - The pending queue or record buffer refuses an admission
+   * - ``sgt_sched``
+     - ``cover_drop_choke``
+     - A release is dropped for choke at its slot
+   * - ``sgt_sched``
+     - ``cover_drop_error``
+     - A release is dropped for error at its slot
+   * - ``sgt_sched``
+     - ``cover_drop_autochoke``
+     - A release is dropped for autochoke
+   * - ``sgt_sched``
+     - ``cover_drop_lock``
+     - A release is dropped under the event-builder lock
+   * - ``sgt_sched``
+     - ``cover_drop_emulator``
+     - A release is dropped by an emulator's exact state
+   * - ``sgt_sched``
+     - ``cover_drop_backpressure``
+     - A release is dropped for record backpressure
+   * - ``sgt_sched``
+     - ``cover_special_placed``
+     - A special trigger is placed in a free slot
+   * - ``sgt_sched``
+     - ``cover_calibration_strobe``
+     - A calibration strobe goes out
+   * - ``sgt_sched``
+     - ``cover_calibration_dropped``
+     - A calibration is dropped at its slot
+   * - ``sgt_sched``
+     - ``cover_flush_at_run_start``
+     - A run start flushes admitted triggers
+   * - ``sgt_throttle``
+     - ``cover_lock_release_in_slot``
+     - An event-builder release meets a strobe in its slot cycle
+   * - ``sgt_throttle``
+     - ``cover_lock_release_command``
+     - LOCK_RELEASE clears a set lock
+   * - ``sgt_throttle``
+     - ``cover_autochoke_set``
+     - Autochoke alone holds the releases
+   * - ``sgt_throttle_emu``
+     - ``cover_emulator_full``
+     - An emulator's exact state is full
+   * - ``sgt_throttle_emu``
+     - ``cover_drop_nothing_pending``
+     - A drop corrects the projection with nothing pending
+   * - ``sgt_throttle_emu``
+     - ``cover_drop_meets_admission``
+     - A dropped release meets an admission
+   * - ``sgt_ctrl``
+     - ``cover_commit_at_spill_start``
+     - A COMMIT while running applies at a spill start
+   * - ``sgt_ctrl``
+     - ``cover_decision_switch``
+     - The decision set switches at the first reference after it
+   * - ``sgt_ctrl``
+     - ``cover_write_refused_in_window``
+     - A shadow write meets the boundary window
+   * - ``sgt_stats``
+     - ``cover_bank_latch``
+     - Counters latch into the bank
+   * - ``sgt_stats``
+     - ``cover_bank_overwritten``
+     - A bank that was not read is overwritten
+   * - ``sgt_record``
+     - ``cover_log_full``
+     - The record log is full
+   * - ``sgt_record``
+     - ``cover_stream_stall``
+     - The DAQ sink holds back the stream
+   * - ``sgt_link_tx``
+     - ``cover_queue_full``
+     - The outbound queue is full at a candidate
+   * - ``sgt_link_tx``
+     - ``cover_heartbeat_at_idle_limit``
+     - A heartbeat frame follows 32 idle cycles
+   * - ``sgt_link_tx``
+     - ``cover_run_start_in_frame``
+     - A run start cuts an outbound frame
+   * - ``sgt_special``
+     - ``cover_calibration_pulse``
+     - The calibration pulse goes out
+   * - ``sgt_special``
+     - ``cover_request_merged``
+     - A special request merges into a pending one
+   * - ``sgt_special``
+     - ``cover_request_suppressed``
+     - A special request is suppressed under choke or error
+   * - ``sgt_special``
+     - ``cover_spill_start``
+     - A spill starts
+
 Other checks
 ------------
 
 - ``make model`` runs the Murphi model of the watermark protocol (``doc/model.rst``).
 - The planted faults of ``dv/mutants/`` run in ``make check`` (``doc/mutants.rst``).
 - ``make formal`` runs the proofs above.
-- No coverage run exists yet.
+
+``make check`` starts lint, elab and the proofs beside the test run's bench builds. The test run first
+writes each bench's C++ in ``JOBS`` files and then compiles every bench in one pool of ``JOBS``
+processes, so the Central bench uses the cores the small benches leave. The coverage report follows the
+tests. The planted faults start at the same time under ``nice -n 19`` and take only idle cores until
+the tests end. Each phase writes ``build/check_<phase>.log``, and ``build/check.log`` gathers them in the
+order lint, elab, formal, test, coverage, mutants, followed by the wall time of each phase and the
+``check: N passed, N failed`` line. A phase that stops with an error and no verdict line counts as a
+failure.

@@ -18,9 +18,11 @@ is_known() {
 }
 
 # ONE BENCH
-build_bench() {
-  local bench=$1 threads=$2
-  if make -s bench BENCH="$bench" JOBS="$threads" COVERAGE="$coverage" >"build/bench_$bench.log" 2>&1; then
+# Verilator's C++ of a bench; the compiles of all benches follow in one pool.
+bench_sources() {
+  local bench=$1
+  rm -f "build/tb_$bench/Vtb"
+  if make -s bench_sources BENCH="$bench" JOBS="$jobs" COVERAGE="$coverage" >"build/bench_$bench.log" 2>&1; then
     echo ok >"$out/bench_$bench"
   else
     echo fail >"$out/bench_$bench"
@@ -61,8 +63,8 @@ run_one() {
 }
 
 case "${1:-}" in
-  --build)
-    build_bench "$2" "$3"
+  --sources)
+    bench_sources "$2"
     exit 0
     ;;
   --one)
@@ -85,14 +87,23 @@ benches=$(awk '{ print $1 }' "$out/lines" | sort -u)
 bench_count=$(wc -w <<<"$benches")
 
 # BUILDS
-# The benches build side by side and share the cores between them.
+# Verilator runs for every bench side by side. The compiles then share one pool of JOBS processes,
+# the bench with the most C++ files first.
+build_start=$(date +%s)
 if [ "$bench_count" -gt 0 ]; then
-  threads=$(((jobs + bench_count - 1) / bench_count))
-  printf '%s\n' $benches | xargs -P "$bench_count" -I{} bash "$0" --build {} "$threads"
+  printf '%s\n' $benches | xargs -P "$bench_count" -I{} bash "$0" --sources {}
+  ready=$(for bench in $benches; do
+    [ "$(cat "$out/bench_$bench")" = ok ] && echo "$(find "build/tb_$bench" -name '*.cpp' | wc -l) $bench"
+  done | sort -k1,1nr | awk '{ print $2 }')
+  [ -z "$ready" ] || make -s -k -j "$jobs" bench_compile BENCHES="$(echo $ready)" >/dev/null 2>&1
 fi
 for bench in $benches; do
+  if [ "$(cat "$out/bench_$bench")" = ok ] && [ ! -x "build/tb_$bench/Vtb" ]; then
+    echo fail >"$out/bench_$bench"
+  fi
   [ "$(cat "$out/bench_$bench")" = ok ] || echo "build of bench $bench failed, see build/bench_$bench.log"
 done
+echo "benches built in $(($(date +%s) - build_start)) s"
 
 # RUNS
 # Tests start longest first by the times of the previous run, so that a long one does not start last.
