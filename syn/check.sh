@@ -63,10 +63,10 @@ report mutants
 {
   echo "phase wall times (seconds, phases overlap):"
   for name in lint elab formal test coverage mutants; do
-    printf '  %-9s %5s\n' "$name" "$(cat "build/check_$name.time" 2>/dev/null || echo '?')"
+    printf '  %-17s %5s\n' "$name" "$(cat "build/check_$name.time" 2>/dev/null || echo '?')"
   done
-  printf '  %-9s %5s\n' "lint to coverage" "$lint_test_wall"
-  printf '  %-9s %5s\n' "check" "$(($(date +%s) - check_start))"
+  printf '  %-17s %5s\n' "lint to coverage" "$lint_test_wall"
+  printf '  %-17s %5s\n' "check" "$(($(date +%s) - check_start))"
 } | tee -a "$log"
 
 # SUMS
