@@ -163,7 +163,7 @@ def points(args):
             match = re.match(r"C '(.*)' (\d+)$", text.strip())
             if not match:
                 continue
-            fields = dict((item[0], item[1:]) for item in match.group(1).split("\x01") if item)
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
             if fields.get("t") != "user":
                 continue
             counts[(os.path.basename(fields.get("f", "")), fields.get("o", ""))] += int(match.group(2))
