@@ -9,7 +9,7 @@
 #include "verilated_cov.h"
 #endif
 
-// Declared right after the context, so that it is destroyed after the bench and before the context.
+// Declared right after the bench, so that the counts are written before the model that holds them goes.
 // The file name comes from +verilator+coverage+file+ on the command line. A bench that parses its
 // arguments into another context passes that context's file name.
 class CoverageWrite {

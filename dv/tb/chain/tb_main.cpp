@@ -7,7 +7,6 @@ using namespace sgt_chain;
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
-  const CoverageWrite coverage_write(context.get());
   std::string test;
   uint64_t seed = 1;
   for (int i = 1; i < argc; ++i) {
@@ -21,6 +20,7 @@ int main(int argc, char** argv) {
     return 1;
   }
   Chain chain(context.get(), test, seed * 0x9E3779B97F4A7C15ULL + 11);
+  const CoverageWrite coverage_write(context.get());
   try {
     found->second(chain);
   } catch (const Failure&) {

@@ -192,8 +192,8 @@ class Bench {
   uint64_t seed_;
   Plan plan_;
   std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<CoverageWrite> coverage_write_;
   std::unique_ptr<Vtb> top_;
+  std::unique_ptr<CoverageWrite> coverage_write_;
   DecisionModel model_;
   std::array<SourceState, kSources> sources_;
   std::vector<Observed> observed_;

@@ -403,7 +403,6 @@ void test_run_start(Bench& bench) {
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
-  const CoverageWrite coverage_write(context.get());
   std::string test;
   uint64_t seed = 1;
   for (int i = 1; i < argc; ++i) {
@@ -420,6 +419,7 @@ int main(int argc, char** argv) {
     return 1;
   }
   Bench bench(context.get(), test, seed * 0x9E3779B97F4A7C15ULL + 11);
+  const CoverageWrite coverage_write(context.get());
   try {
     found->second(bench);
   } catch (const Failure&) {

@@ -1611,7 +1611,6 @@ void test_range_edge(Bench& bench) {
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
-  const CoverageWrite coverage_write(context.get());
   std::string test;
   uint64_t seed = 1;
   uint64_t trace_from = ~0ULL;
@@ -1654,6 +1653,7 @@ int main(int argc, char** argv) {
     return 1;
   }
   Bench bench(context.get(), test, seed);
+  const CoverageWrite coverage_write(context.get());
   bench.trace_from = trace_from;
   bench.trace_to = trace_to;
   bench.seed_ = seed;

@@ -470,7 +470,6 @@ void test_run_start(Bench& b) {
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
-  const CoverageWrite coverage_write(context.get());
   std::string test;
   uint64_t seed = 1;
   for (int i = 1; i < argc; ++i) {
@@ -491,6 +490,7 @@ int main(int argc, char** argv) {
     return 1;
   }
   Bench bench(context.get(), test, seed);
+  const CoverageWrite coverage_write(context.get());
   found->second(bench);
   bench.top->final();
   return bench.failed ? 1 : 0;

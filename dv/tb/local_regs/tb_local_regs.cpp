@@ -339,7 +339,6 @@ const std::map<std::string, std::function<void(Bench&)>> kTests = {
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
-  const CoverageWrite coverage_write(context.get());
   std::string name;
   for (int i = 1; i < argc; ++i)
     if (std::strncmp(argv[i], "+test=", 6) == 0) name = argv[i] + 6;
@@ -349,6 +348,7 @@ int main(int argc, char** argv) {
     return 1;
   }
   Bench bench(context.get(), name);
+  const CoverageWrite coverage_write(context.get());
   try {
     found->second(bench);
   } catch (const Failure&) {

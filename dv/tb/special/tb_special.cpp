@@ -288,8 +288,8 @@ class Bench {
   uint64_t seed_;
   std::mt19937_64 rng_;
   std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<CoverageWrite> coverage_write_;
   std::unique_ptr<Vtb> top_;
+  std::unique_ptr<CoverageWrite> coverage_write_;
   std::unique_ptr<Model> model_;
   uint64_t cycle_ = 0;
   uint64_t now_ = 0;
