@@ -2,7 +2,7 @@
 # Merges the coverage counts of the last test run and checks lines, branches and cover points.
 set -u
 cd "$(dirname "$0")/../.."
-data=build/coverage
+data=${COVERAGE_DATA:-build/coverage}
 threshold=90
 exclusions=dv/coverage/exclusions.txt
 points=dv/coverage/cover_points.txt
