@@ -226,7 +226,8 @@ Coverage
 The test benches are built once with Verilator's line coverage and user coverage
 (``--coverage-line --coverage-user``), and the same builds run the tests. Each test writes its counts to
 ``build/coverage/tests/<bench>.<test>.<seed>.dat``. ``dv/coverage/report.sh`` merges them with
-``verilator_coverage``, writes an lcov trace with ``--write-info``, removes the points of
+``verilator_coverage``, drops the instance path and module copy name of each point so that
+``verilator_coverage`` sums the instances of one source point, writes an lcov trace with ``--write-info``, removes the points of
 ``dv/coverage/exclusions.txt`` from it and lets ``lcov`` count the lines and branches of ``rtl/*.sv``.
 Checkers, benches and the C++ are not counted. ``make coverage`` runs the tests and the report, and
 ``make check`` runs the report after its test run.

@@ -113,6 +113,27 @@ def exclude(args):
     return status
 
 
+# SOURCE POINTS
+# Verilator keeps one point per instance and per specialized module copy. The hierarchy and the copy
+# suffix are dropped, so that verilator_coverage sums the instances of one source point.
+def source(args):
+    with open(args.data) as handle, open(args.output, "w") as output:
+        for text in handle:
+            match = re.match(r"C '(.*)' (\d+)$", text.strip())
+            if not match:
+                output.write(text)
+                continue
+            items = []
+            for item in match.group(1).split("\x01"):
+                if item.startswith("h\x02"):
+                    continue
+                if item.startswith("page\x02"):
+                    item = re.sub(r"__[A-Za-z]+\d+$", "", item)
+                items.append(item)
+            output.write("C '%s' %s\n" % ("\x01".join(items), match.group(2)))
+    return 0
+
+
 # UNCOVERED BLOCKS
 # Runs of unexecuted lines per file, longest first, and if arms never taken.
 def uncovered(args):
@@ -196,6 +217,9 @@ def main():
     command.add_argument("--output", required=True)
     command.add_argument("--keep", default=r"rtl/[^/]+\.sv")
     command.add_argument("--root", default=".")
+    command = commands.add_parser("source")
+    command.add_argument("--data", required=True)
+    command.add_argument("--output", required=True)
     command = commands.add_parser("uncovered")
     command.add_argument("--info", required=True)
     command.add_argument("--output", required=True)
@@ -204,7 +228,7 @@ def main():
     command.add_argument("--data", required=True)
     command.add_argument("--points", required=True)
     args = parser.parse_args()
-    return {"exclude": exclude, "uncovered": uncovered, "points": points}[args.command](args)
+    return {"exclude": exclude, "source": source, "uncovered": uncovered, "points": points}[args.command](args)
 
 
 if __name__ == "__main__":

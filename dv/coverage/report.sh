@@ -27,7 +27,10 @@ tests=$(awk '$1 !~ /^#/ && NF >= 3' "${TEST_LIST:-dv/tests.list}" | wc -l)
 # MERGE
 verilator_coverage --write "$data/merged.dat" "${runs[@]}" >"$data/merge.log" 2>&1 ||
   fail "verilator_coverage could not merge, see $data/merge.log"
-verilator_coverage --write-info "$data/merged.info" "$data/merged.dat" >>"$data/merge.log" 2>&1 ||
+python3 dv/coverage/coverage.py source --data "$data/merged.dat" --output "$data/instances.dat" &&
+  verilator_coverage --write "$data/source.dat" "$data/instances.dat" >>"$data/merge.log" 2>&1 ||
+  fail "verilator_coverage could not sum the instances, see $data/merge.log"
+verilator_coverage --write-info "$data/merged.info" "$data/source.dat" >>"$data/merge.log" 2>&1 ||
   fail "verilator_coverage could not write the trace, see $data/merge.log"
 rm -rf "$data/annotate"
 verilator_coverage --annotate "$data/annotate" --annotate-min 1 "$data/merged.dat" >>"$data/merge.log" 2>&1
