@@ -6,9 +6,12 @@ RUN_JOBS    := $(if $(filter file,$(origin JOBS)),$(shell nproc),$(JOBS))
 BUILD       := build
 CENTRAL_F   := rtl/sgt_central.f
 VERILATOR   ?= verilator
+# The cold code is compiled without optimization: the coverage set-up of the top bench is one function
+# of about 17,000 calls, which takes gcc over 20 minutes at -O1 and 18 s at -O0.
+BENCH_OPT   := OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0
 VFLAGS_SIM  := --cc --exe --build --assert --timing -O2 --x-assign unique --x-initial unique \
-               -Wno-fatal -Wno-lint -Wno-style -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/coverage -I$(CURDIR)/sw" \
-               -LDFLAGS -lz --prefix Vtb
+               -Wno-fatal -Wno-lint -Wno-style -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/coverage -I$(CURDIR)/sw" \
+               -MAKEFLAGS "$(BENCH_OPT)" -LDFLAGS -lz --prefix Vtb
 # Test benches count line and branch coverage and the checkers' cover properties (COVERAGE=0 to leave out).
 COVERAGE    ?= 1
 VFLAGS_COV  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
@@ -53,7 +56,7 @@ bench_sources:
 bench_compile: $(addprefix bench_compile_,$(BENCHES))
 
 bench_compile_%:
-	+$(MAKE) --no-print-directory -C $(BUILD)/tb_$* -f Vtb.mk >>$(BUILD)/bench_$*.log 2>&1
+	+$(MAKE) --no-print-directory -C $(BUILD)/tb_$* -f Vtb.mk $(BENCH_OPT) >>$(BUILD)/bench_$*.log 2>&1
 
 model:
 	bash dv/formal/run_model.sh
