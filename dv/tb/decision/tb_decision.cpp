@@ -9,6 +9,7 @@
 #include <string>
 #include <vector>
 
+#include "coverage_write.h"
 #include "Vtb.h"
 #include "decision_model.h"
 #include "verilated.h"
@@ -194,6 +195,9 @@ class Bench {
   Plan plan_;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vtb> top_;
+  std::unique_ptr<CoverageWrite> coverage_write_;
+  std::string coverage_file_;  // from the command line's context
+  int rand_seed_ = 0;
   DecisionModel model_;
   std::array<SourceState, kSources> sources_;
   std::vector<Observed> observed_;
@@ -879,7 +883,9 @@ int Bench::compare() {
 
 int Bench::run() {
   context_ = std::make_unique<VerilatedContext>();
+  coverage_write_ = std::make_unique<CoverageWrite>(context_.get(), coverage_file_);
   context_->randReset(2);
+  context_->randSeed(rand_seed_);
   top_ = std::make_unique<Vtb>(context_.get());
   model_.configure(plan_.settings);
   generate_traffic();
@@ -1339,9 +1345,11 @@ bool build_plan(const std::string& test, Bench& bench) {
 }  // namespace
 
 int sgt_tb::run_test(VerilatedContext* context, const TestArgs& args) {
-  (void)context;  // each run makes its own context
+  // Each run makes its own context, which takes the command line's coverage file and seed
   Bench bench(args.test, args.seed);
   bench.verbose_ = args.verbose;
+  bench.coverage_file_ = context->coverageFilename();
+  bench.rand_seed_ = context->randSeed();
   if (!build_plan(args.test, bench)) {
     std::printf("FAIL unknown test '%s'\n", args.test.c_str());
     return 1;

@@ -11,6 +11,7 @@
 #include <string>
 #include <vector>
 
+#include "coverage_write.h"
 #include "Vtb.h"
 #include "frontend_model.h"
 #include "link_phy.h"
@@ -1644,6 +1645,7 @@ int sgt_tb::run_test(VerilatedContext* context, const TestArgs& args) {
   const auto* test = find_test(tests, args.test);
   if (test == nullptr) return 1;
   Bench bench(context, args.test, args.seed);
+  const CoverageWrite coverage_write(context);
   bench.trace_from = trace_from;
   bench.trace_to = trace_to;
   bench.seed_ = args.seed;
