@@ -34,6 +34,7 @@ rtl/sgt_special_spill.sv
 rtl/sgt_special_streams.sv
 rtl/sgt_special.sv
 rtl/sgt_stats.sv
+rtl/sgt_ctrl_decision.sv
 rtl/sgt_ctrl_rt.sv
 rtl/sgt_ctrl.sv
 rtl/sgt_core.sv

@@ -125,7 +125,6 @@ module sgt_ctrl
   localparam int unsigned SOURCE_INDEX_W = $clog2(NUM_SOURCES);
   localparam logic [CYCLES_W-1:0] ARRIVAL_WINDOW_RESET = 24'd16384;
   localparam logic [CYCLES_W-1:0] LINK_TIMEOUT_RESET = 24'd4096;
-  localparam logic [CYCLES_W-1:0] LATE_TIMEOUT_RESET = 24'd4096;
   localparam logic [CYCLES_W-1:0] LATE_TIMEOUT_MIN = 24'd192;
   localparam logic [RECORD_ADDR_W:0] HIGH_MARK_RESET = 14'd6144;
   localparam logic [RECORD_ADDR_W:0] LOW_MARK_RESET = 14'd4096;
@@ -134,36 +133,12 @@ module sgt_ctrl
 
   // SETTING TYPES
   typedef struct packed {
-    logic                    enable;
-    logic [COUNT_W-1:0]      mult;
-    logic [HALF_WIDTH_W-1:0] half_width;
-    logic [PAYLOAD_W-1:0]    thresh0;
-    logic [PAYLOAD_W-1:0]    thresh1;
-    logic [CYCLES_W-1:0]     late_timeout;
-  } source_cfg_t;
-
-  typedef struct packed {
-    logic                   enable;
-    logic [PRESCALE_W-1:0]  prescale;
-    logic [2*NUM_FLAGS-1:0] codes;
-  } cond_cfg_t;
-
-  typedef struct packed {
     logic [LATENCY_W-1:0]   latency;
     logic [SPACING_W-1:0]   spacing;
     logic [RECORD_ADDR_W:0] high_mark;
     logic [RECORD_ADDR_W:0] low_mark;
   } global_cfg_t;
 
-  localparam source_cfg_t SOURCE_CFG_RESET = '{
-      enable: 1'b0,
-      mult: 4'd1,
-      half_width: '0,
-      thresh0: '0,
-      thresh1: '0,
-      late_timeout: LATE_TIMEOUT_RESET
-  };
-  localparam cond_cfg_t COND_CFG_RESET = '{enable: 1'b0, prescale: 24'd1, codes: '0};
   localparam global_cfg_t GLOBAL_CFG_RESET = '{
       latency: 14'(LATENCY_MIN),
       spacing: 8'(SPACING_DEFAULT),
@@ -199,14 +174,7 @@ module sgt_ctrl
   logic        [      CYCLES_W-1:0] arrival_window_q;
   logic        [      CYCLES_W-1:0] link_timeout_q;
   logic        [     LINK_ID_W-1:0] tx_source_id_q;
-  logic signed [      OFFSET_W-1:0] offset_q             [   NUM_SOURCES];
 
-  source_cfg_t                      source_shadow_q      [   NUM_SOURCES];
-  source_cfg_t                      source_active_q      [   NUM_SOURCES];
-  cond_cfg_t                        cond_shadow_q        [NUM_CONDITIONS];
-  cond_cfg_t                        cond_active_q        [NUM_CONDITIONS];
-  logic        [NUM_CONDITIONS-1:0] prescale_written_q;
-  logic        [NUM_CONDITIONS-1:0] prescale_clear_q;
   global_cfg_t                      global_shadow_q;
   global_cfg_t                      global_active_q;
 
@@ -260,6 +228,11 @@ module sgt_ctrl
   logic        [              31:0] rt_rdata;
   logic                             rt_write;
 
+  logic        [              31:0] source_rdata;
+  logic        [              31:0] cond_rdata;
+  logic                             source_write;
+  logic                             cond_write;
+
   assign access_start = (apb_state_q == APB_IDLE) && psel_i && penable_i;
   assign decode_write = (apb_state_q == APB_DECODE) && apb_write_q;
 
@@ -295,47 +268,26 @@ module sgt_ctrl
       decode_stats = 1'b1;
       decode_error = apb_write_q;
     end else if (is_source) begin
+      decode_rdata = source_rdata;
       unique case (source_offset[3:2])
         2'd0: begin
-          decode_rdata = 32'(offset_q[source_index]);
           decode_error = apb_write_q && (run_q || wdata_offset > OFFSET_HIGH ||
                                          wdata_offset < OFFSET_LOW);
         end
         2'd1: begin
-          decode_rdata = {
-            6'd0,
-            source_shadow_q[source_index].half_width,
-            8'd0,
-            source_shadow_q[source_index].mult,
-            3'd0,
-            source_shadow_q[source_index].enable
-          };
           decode_error = apb_write_q && (boundary_window || wdata_mult == '0 ||
                                          wdata_mult > 4'(WINDOW_DEPTH) ||
                                          wdata_half_width > 10'(HALF_WIDTH_MAX));
         end
-        2'd2: begin
-          decode_rdata = {
-            source_shadow_q[source_index].thresh1, source_shadow_q[source_index].thresh0
-          };
-          decode_error = apb_write_q && boundary_window;
-        end
+        2'd2: decode_error = apb_write_q && boundary_window;
         default: begin
-          decode_rdata = 32'(source_shadow_q[source_index].late_timeout);
           decode_error = apb_write_q && (boundary_window ||
                                          apb_wdata_q[CYCLES_W-1:0] < LATE_TIMEOUT_MIN);
         end
       endcase
     end else if (is_cond) begin
+      decode_rdata = cond_rdata;
       decode_error = apb_write_q && boundary_window;
-      unique case (cond_word)
-        3'd0: decode_rdata = 32'(cond_shadow_q[cond_index].enable);
-        3'd1: decode_rdata = 32'(cond_shadow_q[cond_index].prescale);
-        3'd2: decode_rdata = cond_shadow_q[cond_index].codes[31:0];
-        3'd3: decode_rdata = cond_shadow_q[cond_index].codes[63:32];
-        3'd4: decode_rdata = cond_shadow_q[cond_index].codes[95:64];
-        default: decode_rdata = cond_shadow_q[cond_index].codes[127:96];
-      endcase
     end else if (rt_hit) begin
       decode_rdata = rt_rdata;
       decode_error = apb_write_q && (boundary_window || rt_range_error);
@@ -535,92 +487,38 @@ module sgt_ctrl
     end
   end
 
-  // SOURCE SETTINGS
-  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source
-    logic source_write;
+  // SOURCE AND CONDITION SETTINGS
+  assign source_write = decode_write && !decode_error && is_source;
+  assign cond_write   = decode_write && !decode_error && is_cond;
 
-    assign source_write = decode_write && !decode_error && is_source &&
-        source_index == SOURCE_INDEX_W'(s);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        offset_q[s] <= '0;
-        source_shadow_q[s] <= SOURCE_CFG_RESET;
-        source_active_q[s] <= SOURCE_CFG_RESET;
-      end else begin
-        if (source_write) begin
-          unique case (source_offset[3:2])
-            2'd0: offset_q[s] <= wdata_offset;
-            2'd1: begin
-              source_shadow_q[s].enable <= apb_wdata_q[0];
-              source_shadow_q[s].mult <= wdata_mult;
-              source_shadow_q[s].half_width <= wdata_half_width;
-            end
-            2'd2: begin
-              source_shadow_q[s].thresh0 <= apb_wdata_q[15:0];
-              source_shadow_q[s].thresh1 <= apb_wdata_q[31:16];
-            end
-            default: source_shadow_q[s].late_timeout <= apb_wdata_q[CYCLES_W-1:0];
-          endcase
-        end
-        if (decision_apply) begin
-          source_active_q[s] <= source_shadow_q[s];
-        end
-      end
-    end
-
-    assign cfg_offset_o[s] = offset_q[s];
-    assign cfg_enable_o[s] = source_active_q[s].enable;
-    assign cfg_mult_o[s] = source_active_q[s].mult;
-    assign cfg_half_width_o[s] = source_active_q[s].half_width;
-    assign cfg_half_width_max_o[s] =
-        source_shadow_q[s].half_width > source_active_q[s].half_width ?
-        source_shadow_q[s].half_width : source_active_q[s].half_width;
-    assign cfg_thresh0_o[s] = source_active_q[s].thresh0;
-    assign cfg_thresh1_o[s] = source_active_q[s].thresh1;
-    assign cfg_late_timeout_o[s] = source_active_q[s].late_timeout;
-  end
-
-  // CONDITION SETTINGS
-  for (genvar c = 0; c < NUM_CONDITIONS; c++) begin : g_cond
-    logic cond_write;
-
-    assign cond_write = decode_write && !decode_error && is_cond && cond_index == 4'(c);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        cond_shadow_q[c] <= COND_CFG_RESET;
-        cond_active_q[c] <= COND_CFG_RESET;
-        prescale_written_q[c] <= 1'b0;
-        prescale_clear_q[c] <= 1'b0;
-      end else begin
-        prescale_clear_q[c] <= decision_apply && prescale_written_q[c];
-        if (decision_apply) begin
-          cond_active_q[c] <= cond_shadow_q[c];
-          prescale_written_q[c] <= 1'b0;
-        end
-        if (cond_write) begin
-          unique case (cond_word)
-            3'd0: cond_shadow_q[c].enable <= apb_wdata_q[0];
-            3'd1: begin
-              cond_shadow_q[c].prescale <= apb_wdata_q[PRESCALE_W-1:0];
-              prescale_written_q[c] <= 1'b1;
-            end
-            3'd2: cond_shadow_q[c].codes[31:0] <= apb_wdata_q;
-            3'd3: cond_shadow_q[c].codes[63:32] <= apb_wdata_q;
-            3'd4: cond_shadow_q[c].codes[95:64] <= apb_wdata_q;
-            default: cond_shadow_q[c].codes[127:96] <= apb_wdata_q;
-          endcase
-        end
-      end
-    end
-
-    assign cfg_cond_enable_o[c] = cond_active_q[c].enable;
-    assign cfg_prescale_o[c] = cond_active_q[c].prescale;
-    assign cfg_codes_o[c] = cond_active_q[c].codes;
-  end
-
-  assign cfg_prescale_clear_o = prescale_clear_q;
+  sgt_ctrl_decision #(
+      .NUM_SOURCES(NUM_SOURCES)
+  ) u_decision (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .decision_source_index_i(source_index),
+      .decision_source_word_i (source_offset[3:2]),
+      .decision_cond_index_i  (cond_index),
+      .decision_cond_word_i   (cond_word),
+      .decision_wdata_i       (apb_wdata_q),
+      .decision_source_write_i(source_write),
+      .decision_cond_write_i  (cond_write),
+      .decision_apply_i       (decision_apply),
+      .decision_source_rdata_o(source_rdata),
+      .decision_cond_rdata_o  (cond_rdata),
+      .cfg_offset_o           (cfg_offset_o),
+      .cfg_enable_o           (cfg_enable_o),
+      .cfg_mult_o             (cfg_mult_o),
+      .cfg_half_width_o       (cfg_half_width_o),
+      .cfg_half_width_max_o   (cfg_half_width_max_o),
+      .cfg_thresh0_o          (cfg_thresh0_o),
+      .cfg_thresh1_o          (cfg_thresh1_o),
+      .cfg_late_timeout_o     (cfg_late_timeout_o),
+      .cfg_cond_enable_o      (cfg_cond_enable_o),
+      .cfg_prescale_o         (cfg_prescale_o),
+      .cfg_prescale_clear_o   (cfg_prescale_clear_o),
+      .cfg_codes_o            (cfg_codes_o)
+  );
 
   // COMMIT AND SPILL BOUNDARY
   // A commit while stopped, or a run stop that finds a commit unfinished, applies every set at

@@ -20,6 +20,7 @@ rtl/sgt_link_tx.sv
 rtl/sgt_special_spill.sv
 rtl/sgt_stats_counter.sv
 rtl/sgt_stats.sv
+rtl/sgt_ctrl_decision.sv
 rtl/sgt_ctrl_rt.sv
 rtl/sgt_ctrl.sv
 rtl/sgt_core.sv

@@ -3,8 +3,9 @@ Register port and statistics
 
 The register port (``sgt_ctrl``) decodes one APB4 access in three cycles: capture, decode and
 response. The decode is one registered step, and counter reads go through the registered read port of
-``sgt_stats``, whose data arrives in the response cycle. The throttle and special registers sit in
-``sgt_ctrl_rt`` behind the same decode.
+``sgt_stats``, whose data arrives in the response cycle. The source and condition registers sit in
+``sgt_ctrl_decision`` and the throttle and special registers in ``sgt_ctrl_rt``, both behind the same
+decode.
 
 Settings
 --------
@@ -23,8 +24,12 @@ The realtime strobe fires at a spill start with a commit pending, and it opens t
 B = now. While the boundary is open the merge holds every reference with T >= {B, 0}, and the decision
 strobe fires when the merge reports that its frontier has reached {B, 0} and no reference has started in
 the last four cycles (merge start to admission is four cycles, with no stall after the merge). The
-merge sees the new half-widths and thresholds in the next cycle and recomputes the bounds of the held
-reference before it starts it.
+merge sees the new decision set one cycle after the switch (see the merge note) and recomputes the
+bounds of the held reference before it starts it.
+
+The maximum half-width per source (the larger of the shadow and active HALF_WIDTH) is a register.
+It is loaded from the next values of both copies, so it equals the maximum of the two registers in
+every cycle and no compare sits between the register port and the merge.
 
 The spill start and stop come from the special trigger generator (``sgt_special``), or in the Local
 build from its spill state alone (``sgt_special_spill``).
