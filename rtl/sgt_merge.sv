@@ -10,18 +10,18 @@ module sgt_merge
     // decision settings
     input  logic        [    SOURCE_W-1:0] cfg_ref_source_i,
     input  logic        [ NUM_SOURCES-1:0] cfg_enable_i,
-    input  logic        [HALF_WIDTH_W-1:0] cfg_half_width_i            [NUM_SOURCES],
-    input  logic        [HALF_WIDTH_W-1:0] cfg_half_width_max_i        [NUM_SOURCES],
-    input  logic        [   PAYLOAD_W-1:0] cfg_thresh0_i               [NUM_SOURCES],
-    input  logic        [   PAYLOAD_W-1:0] cfg_thresh1_i               [NUM_SOURCES],
+    input  logic        [HALF_WIDTH_W-1:0] cfg_half_width_i             [NUM_SOURCES],
+    input  logic        [HALF_WIDTH_W-1:0] cfg_half_width_max_i         [NUM_SOURCES],
+    input  logic        [   PAYLOAD_W-1:0] cfg_thresh0_i                [NUM_SOURCES],
+    input  logic        [   PAYLOAD_W-1:0] cfg_thresh1_i                [NUM_SOURCES],
     // source FIFO read sides
-    input  fifo_entry_t [             1:0] fifo_merge_head_i           [NUM_SOURCES],
-    input  logic        [             1:0] fifo_merge_head_valid_i     [NUM_SOURCES],
+    input  fifo_entry_t [             1:0] fifo_merge_head_i            [NUM_SOURCES],
+    input  logic        [             1:0] fifo_merge_head_valid_i      [NUM_SOURCES],
     input  logic        [ NUM_SOURCES-1:0] fifo_merge_empty_i,
-    input  sgt_time_t                      fifo_merge_watermark_i      [NUM_SOURCES],
+    input  sgt_time_t                      fifo_merge_watermark_i       [NUM_SOURCES],
     input  logic        [ NUM_SOURCES-1:0] fifo_merge_watermark_valid_i,
-    output logic        [             1:0] merge_fifo_pop_o            [NUM_SOURCES],
-    output fifo_seq_t                      merge_fifo_hold_o           [NUM_SOURCES],
+    output logic        [             1:0] merge_fifo_pop_o             [NUM_SOURCES],
+    output fifo_seq_t                      merge_fifo_hold_o            [NUM_SOURCES],
     output logic        [ NUM_SOURCES-1:0] merge_fifo_hold_valid_o,
     output sgt_time_t                      merge_fifo_retire_o,
     // horizon
@@ -40,11 +40,11 @@ module sgt_merge
     output logic                           merge_coinc_valid_o,
     output sgt_time_t                      merge_coinc_ref_time_o,
     output pin_tag_t                       merge_coinc_tag_o,
-    output win_entry_t  [WINDOW_DEPTH-1:0] merge_coinc_window_o        [NUM_SOURCES],
+    output win_entry_t  [WINDOW_DEPTH-1:0] merge_coinc_window_o         [NUM_SOURCES],
     output logic        [ NUM_SOURCES-1:0] merge_coinc_late_o,
     output logic        [ NUM_SOURCES-1:0] merge_coinc_truncated_o,
     // counter events
-    output logic        [             1:0] merge_ctrl_discard_o        [NUM_SOURCES],
+    output logic        [             1:0] merge_ctrl_discard_o         [NUM_SOURCES],
     output logic                           merge_ctrl_ref_skipped_o,
     // decision switch at the spill boundary
     input  logic                           ctrl_merge_boundary_valid_i,
@@ -56,45 +56,53 @@ module sgt_merge
 
   typedef logic [REF_PTR_W-1:0] ref_pointer_t;
 
-  // SETTINGS CHANGE
-  // A changed half-width or threshold blocks starts for two cycles: one to update the window
-  // threshold flags and one to recompute the precomputed bounds of the next reference.
-  logic [HALF_WIDTH_W-1:0] half_width_q    [NUM_SOURCES];
-  logic [HALF_WIDTH_W-1:0] half_width_max_q[NUM_SOURCES];
-  logic [   PAYLOAD_W-1:0] thresh0_q       [NUM_SOURCES];
-  logic [   PAYLOAD_W-1:0] thresh1_q       [NUM_SOURCES];
-  logic [ NUM_SOURCES-1:0] thresh_update;
-  logic [ NUM_SOURCES-1:0] width_update;
-  logic                    settings_change;
+  // SETTINGS COPIES
+  // The merge works from registered copies of its decision settings, one cycle behind the control
+  // block, and the change flags are flops set in the cycle the copies change. A change blocks
+  // starts for two cycles: one to update the window threshold flags and one to recompute the
+  // precomputed bounds of the next reference.
+  logic [ NUM_SOURCES-1:0] enable_q;
+  logic [HALF_WIDTH_W-1:0] half_width_q      [NUM_SOURCES];
+  logic [HALF_WIDTH_W-1:0] half_width_max_q  [NUM_SOURCES];
+  logic [   PAYLOAD_W-1:0] thresh0_q         [NUM_SOURCES];
+  logic [   PAYLOAD_W-1:0] thresh1_q         [NUM_SOURCES];
+  logic [ NUM_SOURCES-1:0] thresh_change;
+  logic [ NUM_SOURCES-1:0] width_change;
+  logic [ NUM_SOURCES-1:0] thresh_update_q;
+  logic                    settings_change_q;
   logic                    recompute_q;
 
   always_comb begin
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      thresh_update[s] = (cfg_thresh0_i[s] != thresh0_q[s]) || (cfg_thresh1_i[s] != thresh1_q[s]);
-      width_update[s] = (cfg_half_width_i[s] != half_width_q[s]) ||
+      thresh_change[s] = (cfg_thresh0_i[s] != thresh0_q[s]) || (cfg_thresh1_i[s] != thresh1_q[s]);
+      width_change[s] = (cfg_half_width_i[s] != half_width_q[s]) ||
           (cfg_half_width_max_i[s] != half_width_max_q[s]);
     end
   end
 
-  assign settings_change = (|thresh_update) || (|width_update);
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      enable_q <= '0;
       for (int s = 0; s < NUM_SOURCES; s++) begin
         half_width_q[s] <= '0;
         half_width_max_q[s] <= '0;
         thresh0_q[s] <= '0;
         thresh1_q[s] <= '0;
       end
+      thresh_update_q <= '0;
+      settings_change_q <= 1'b0;
       recompute_q <= 1'b1;
     end else begin
+      enable_q <= cfg_enable_i;
       for (int s = 0; s < NUM_SOURCES; s++) begin
         half_width_q[s] <= cfg_half_width_i[s];
         half_width_max_q[s] <= cfg_half_width_max_i[s];
         thresh0_q[s] <= cfg_thresh0_i[s];
         thresh1_q[s] <= cfg_thresh1_i[s];
       end
-      recompute_q <= settings_change;
+      thresh_update_q <= thresh_change;
+      settings_change_q <= (|thresh_change) || (|width_change);
+      recompute_q <= settings_change_q;
     end
   end
 
@@ -226,16 +234,31 @@ module sgt_merge
 
   // SPILL BOUNDARY HOLD
   // A reference at or after the boundary is not started until the decision set has switched.
+  // The hold lasts one cycle past the switch, until the copies above carry the new set.
+  logic boundary_valid_q;
+  logic boundary_open;
+  logic boundary_ref_after;
+  logic boundary_frontier_after;
   logic boundary_hold;
 
-  assign boundary_hold = ctrl_merge_boundary_valid_i && ref_valid_q &&
-      !time_after(ctrl_merge_boundary_time_i, ref_stamp_q);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      boundary_valid_q <= 1'b0;
+    end else begin
+      boundary_valid_q <= ctrl_merge_boundary_valid_i;
+    end
+  end
+
+  assign boundary_open = ctrl_merge_boundary_valid_i || boundary_valid_q;
+  assign boundary_ref_after = !time_after(ctrl_merge_boundary_time_i, ref_stamp_q);
+  assign boundary_frontier_after = !time_after(ctrl_merge_boundary_time_i, frontier_q);
+  assign boundary_hold = boundary_open && ref_valid_q && boundary_ref_after;
   assign merge_ctrl_boundary_reached_o = ctrl_merge_boundary_valid_i && frontier_valid_q &&
-      !time_after(ctrl_merge_boundary_time_i, frontier_q) && !start_valid_q;
+      boundary_frontier_after && !start_valid_q;
 
   // NEXT REFERENCE
   assign pin_room = (32'(pin_count) + 32'(start_valid_q)) < PIN_DEPTH;
-  assign ref_advance = ref_valid_q && (&window_ready) && pin_room && !settings_change &&
+  assign ref_advance = ref_valid_q && (&window_ready) && pin_room && !settings_change_q &&
       !recompute_q && !run_start_i && !boundary_hold;
   assign ref_take = !queue_empty && !recompute_q && !run_start_i && (!ref_valid_q || ref_advance);
   assign ref_base = recompute_q ? ref_stamp_q : queue_head_stamp;
@@ -269,9 +292,9 @@ module sgt_merge
       end
     end else if (ref_take || recompute_q) begin
       for (int s = 0; s < NUM_SOURCES; s++) begin
-        ref_high_q[s] <= ref_base + TIME_W'(cfg_half_width_i[s]);
-        ref_low_q[s] <= ref_base - TIME_W'(cfg_half_width_i[s]);
-        ref_cutoff_q[s] <= ref_base - TIME_W'(cfg_half_width_max_i[s]);
+        ref_high_q[s] <= ref_base + TIME_W'(half_width_q[s]);
+        ref_low_q[s] <= ref_base - TIME_W'(half_width_q[s]);
+        ref_cutoff_q[s] <= ref_base - TIME_W'(half_width_max_q[s]);
       end
     end
   end
@@ -394,14 +417,14 @@ module sgt_merge
     end else begin
       frontier_cutoff_valid_q <= frontier_valid_q;
       for (int s = 0; s < NUM_SOURCES; s++) begin
-        frontier_cutoff_q[s] <= frontier_q - TIME_W'(cfg_half_width_max_i[s]);
+        frontier_cutoff_q[s] <= frontier_q - TIME_W'(half_width_max_q[s]);
       end
     end
   end
 
   // WINDOWS
   assign window_next_valid = ref_valid_q && !recompute_q;
-  assign window_cutoff_valid = !settings_change && !recompute_q &&
+  assign window_cutoff_valid = !settings_change_q && !recompute_q &&
       (ref_valid_q || (frontier_cutoff_valid_q && queue_empty));
 
   // The reference source skips every head below the frontier, because other sources may already
@@ -421,12 +444,12 @@ module sgt_merge
         .clk_i                 (clk_i),
         .rst_ni                (rst_ni),
         .clear_i               (run_start_i),
-        .enable_i              (cfg_enable_i[s]),
+        .enable_i              (enable_q[s]),
         .reference_i           (window_reference[s]),
         .late_i                (horizon_merge_late_i[s]),
-        .thresh0_i             (cfg_thresh0_i[s]),
-        .thresh1_i             (cfg_thresh1_i[s]),
-        .thresh_update_i       (thresh_update[s]),
+        .thresh0_i             (thresh0_q[s]),
+        .thresh1_i             (thresh1_q[s]),
+        .thresh_update_i       (thresh_update_q[s]),
         .fifo_head_i           (fifo_merge_head_i[s]),
         .fifo_head_valid_i     (fifo_merge_head_valid_i[s]),
         .fifo_empty_i          (fifo_merge_empty_i[s]),

@@ -124,18 +124,37 @@ of the other sources, because they may lie in the window of the next reference.
 Settings and run start
 ----------------------
 
-A change of any half-width, maximum half-width or threshold blocks starts in the cycle of the
-change and the cycle after, while the window flags and the bounds of the next reference are
-recomputed. Run start clears the windows, the reference queue, the next-reference and start
-registers, the pins, the sequence counters and the frontier. Watermarks and horizon seen in the cycle
-of run start belong to the previous run and are not used. Until the frontier is set again, no head
-is skipped and no source discards. The reference source select must be stable during a run.
+The merge works from its own registered copies of the enables, half-widths, maximum half-widths and
+thresholds, so it sees every change of the decision set one cycle after ``sgt_ctrl`` applies it. A
+change of any copied half-width, maximum half-width or threshold sets a change flag in the cycle the
+copies change. Starts are blocked in that cycle and the cycle after, while the window flags and the
+bounds of the next reference are recomputed from the copies. Run start clears the windows, the
+reference queue, the next-reference and start registers, the pins, the sequence counters and the
+frontier. Watermarks and horizon seen in the cycle of run start belong to the previous run and are not
+used. Until the frontier is set again, no head is skipped and no source discards. The reference
+source select must be stable during a run.
+
+The lag of one cycle is safe for these reasons:
+
+- Every decision in the merge (loads, discards, readiness and the bounds) uses the copies, so the
+  merge behaves as if the commit had come one cycle later, and the two blocked cycles follow the
+  copies.
+- At the spill boundary the hold on references at or after the boundary lasts one cycle past the
+  switch of ``ctrl_merge_boundary_valid_i``. The first such reference therefore starts with the new
+  set, as before, and one cycle later.
+- The maximum half-width from ``sgt_ctrl`` is never below the active half-width, and the copies
+  are taken in the same cycle, so the discard cutoff ``T - hwmax`` never lies above ``T - hw``.
+- A COMMIT while stopped or a run stop with a commit unfinished switches the set without a
+  boundary. A reference started just before such a switch already met the new set in the
+  coincidence engine, and the lag moves that case by one cycle.
 
 Timing
 ------
 
 The longest path runs from the bound registers through one 48-bit compare per window entry, the
-16-source readiness AND and the enables of the start, next-reference and pin registers.
+16-source readiness AND and the enables of the start, next-reference and pin registers. The
+settings inputs only feed the copies and the change flags, so they stay off the paths to the
+discard, the pops and the start.
 ``merge_fifo_pop_o`` leaves after one compare and the load arithmetic, so the FIFO should use it
 in a short path. The frontier register is fed by one compare of the registered candidate against the
 frontier and a mux, and loaded references take it without a compare.

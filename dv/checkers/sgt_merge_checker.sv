@@ -7,6 +7,7 @@ module sgt_merge_checker
     input logic clk_i,
     input logic rst_ni,
     input logic run_start_i,
+    // the merge's registered copies of the settings
     input logic [NUM_SOURCES-1:0] cfg_enable_i,
     input logic [HALF_WIDTH_W-1:0] cfg_half_width_i[NUM_SOURCES],
     input fifo_entry_t [1:0] fifo_merge_head_i[NUM_SOURCES],
@@ -261,8 +262,8 @@ bind sgt_merge sgt_merge_checker #(
     .clk_i                       (clk_i),
     .rst_ni                      (rst_ni),
     .run_start_i                 (run_start_i),
-    .cfg_enable_i                (cfg_enable_i),
-    .cfg_half_width_i            (cfg_half_width_i),
+    .cfg_enable_i                (enable_q),
+    .cfg_half_width_i            (half_width_q),
     .fifo_merge_head_i           (fifo_merge_head_i),
     .fifo_merge_head_valid_i     (fifo_merge_head_valid_i),
     .fifo_merge_empty_i          (fifo_merge_empty_i),
