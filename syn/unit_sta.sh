@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Maps one unit alone as the flow does (fast adders, ABC area script, slow Liberty) and times it
 # after buffering with an ideal clock and 2 ns port delays, to compare a unit before and after a change.
+# The buffers that ABC inserts are removed first, as the flow does at floorplan, so that its chains
+# of small buffers on wide fanouts do not stand in for the repair.
 set -u
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
@@ -42,6 +44,7 @@ set_input_delay -max 2.0 -clock core_clock [delete_from_list [all_inputs] [get_p
 set_output_delay -max 2.0 -clock core_clock [all_outputs]
 set_false_path -from [get_ports rst_ni]
 set_max_fanout 24 [current_design]
+remove_buffers
 repair_design -pre_placement
 report_checks -path_delay max -group_path_count $paths -endpoint_path_count 1 -format end
 report_checks -path_delay max -format full -fields {fanout} -digits 3
