@@ -196,8 +196,6 @@ class Bench {
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vtb> top_;
   std::unique_ptr<CoverageWrite> coverage_write_;
-  std::string coverage_file_;  // from the command line's context
-  int rand_seed_ = 0;
   DecisionModel model_;
   std::array<SourceState, kSources> sources_;
   std::vector<Observed> observed_;
@@ -219,6 +217,8 @@ class Bench {
 
  public:
   bool verbose_ = false;
+  std::string coverage_file_;  // from the command line's context
+  int rand_seed_ = 0;
 };
 
 int Bench::fail(const std::string& text) {

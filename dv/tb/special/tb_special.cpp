@@ -67,6 +67,8 @@ class Bench {
   std::array<uint64_t, 16> suppressed{};
   std::vector<uint64_t> spill_starts, spill_stops;  // cycles of the pulses
   bool verbose = false;
+  std::string coverage_file;  // from the command line's context
+  int rand_seed = 0;
 
   uint64_t cycle() const { return cycle_; }
   uint64_t now() const { return now_; }
@@ -291,8 +293,6 @@ class Bench {
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vtb> top_;
   std::unique_ptr<CoverageWrite> coverage_write_;
-  std::string coverage_file;  // from the command line's context
-  int rand_seed = 0;
   std::unique_ptr<Model> model_;
   uint64_t cycle_ = 0;
   uint64_t now_ = 0;
