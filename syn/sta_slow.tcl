@@ -96,8 +96,11 @@ design_figures synthesized
 
 # BUFFERING
 # The design is not placed, so every instance sits at the origin and wires have no load. Buffer
-# trees and sizing come from the Liberty slew, capacitance and fanout limits alone.
+# trees and sizing come from the Liberty slew, capacitance and fanout limits alone. The buffers that
+# ABC inserted are removed first, as the flow does at floorplan.
 set_max_fanout 24 [current_design]
+remove_buffers
+stamp remove_buffers
 repair_design -pre_placement
 stamp repair_design
 design_figures buffered
