@@ -67,7 +67,8 @@ row without a test says so.
      - Late and link-down are sticky, a watermark is invalid after ARRIVAL_WINDOW cycles without a
        commit and is never compared again, the last strobe is kept with a saturating age.
      - frontend bench: ``wm_invalid``; ``make formal``: ``skew_fifo_watermark``,
-       ``horizon_never_ahead``, ``horizon_late_state``; the last-strobe age is not proved
+       ``horizon_never_ahead``, ``horizon_late_state``; the last-slot age by assertions in the
+       scheduler checker in every top test (not proved)
    * - 8
      - A source silent near spill end lets the statistics bank be flagged ready before the last outcome
        of that spill is counted.

@@ -232,7 +232,8 @@ What is not proved:
 - No cover reaches a saturated counter from reset, which takes at least 2^19 cycles at the largest
   step. The saturation proof rests on the induction step, which starts from any count, and a
   counter planted to wrap fails it.
-- The last-strobe age of row 7 of the design review belongs to the scheduler and is not proved here.
+- The last-slot age of row 7 of the design review is checked by concurrent assertions in the
+  scheduler checker in every top test, but not proved.
 
 Coverage
 --------
