@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Builds the benches named in dv/tests.list in parallel, then runs the tests on every core.
+# Builds the benches named in dv/tests.list in parallel, then runs the tests on every core. Each test
+# writes its coverage counts to build/coverage/tests/ for dv/coverage/report.sh.
 set -u
 cd "$(dirname "$0")/.."
 root=$PWD
@@ -9,15 +10,19 @@ jobs=${JOBS:-$(nproc)}
 limit=${TEST_TIMEOUT:-600}
 out=build/tests
 times=build/test_times.tsv
+coverage=${COVERAGE:-1}
+coverage_dir=build/coverage/tests
 
 is_known() {
   grep -qE "^$1[[:space:]]+$2[[:space:]]" "$root/$known" 2>/dev/null
 }
 
 # ONE BENCH
-build_bench() {
-  local bench=$1 threads=$2
-  if make -s bench BENCH="$bench" JOBS="$threads" >"build/bench_$bench.log" 2>&1; then
+# Verilator's C++ of a bench; the compiles of all benches follow in one pool.
+bench_sources() {
+  local bench=$1
+  rm -f "build/tb_$bench/Vtb"
+  if make -s bench_sources BENCH="$bench" JOBS="$jobs" COVERAGE="$coverage" >"build/bench_$bench.log" 2>&1; then
     echo ok >"$out/bench_$bench"
   else
     echo fail >"$out/bench_$bench"
@@ -33,7 +38,7 @@ run_one() {
   start=$(date +%s)
   if [ "$(cat "$out/bench_$bench" 2>/dev/null)" = ok ]; then
     timeout "$limit" "build/tb_$bench/Vtb" "+test=$test" "+seed=$seed" "+verilator+seed+$seed" \
-      "+verilator+rand+reset+2" $args >"$log" 2>&1
+      "+verilator+rand+reset+2" "+verilator+coverage+file+$coverage_dir/$bench.$test.$seed.dat" $args >"$log" 2>&1
     rc=$?
   else
     rc=99
@@ -58,8 +63,8 @@ run_one() {
 }
 
 case "${1:-}" in
-  --build)
-    build_bench "$2" "$3"
+  --sources)
+    bench_sources "$2"
     exit 0
     ;;
   --one)
@@ -69,8 +74,8 @@ case "${1:-}" in
 esac
 
 # SELECTION
-rm -rf "$out"
-mkdir -p "$out"
+rm -rf "$out" "$coverage_dir"
+mkdir -p "$out" "$coverage_dir"
 awk '$1 !~ /^#/ && NF >= 3' "$list" | while read -r bench test seed args; do
   if [ -n "${BENCHES:-}" ] && ! grep -qw "$bench" <<<"$BENCHES"; then
     continue
@@ -82,14 +87,23 @@ benches=$(awk '{ print $1 }' "$out/lines" | sort -u)
 bench_count=$(wc -w <<<"$benches")
 
 # BUILDS
-# The benches build side by side and share the cores between them.
+# Verilator runs for every bench side by side. The compiles then share one pool of JOBS processes,
+# the bench with the most C++ files first.
+build_start=$(date +%s)
 if [ "$bench_count" -gt 0 ]; then
-  threads=$(((jobs + bench_count - 1) / bench_count))
-  printf '%s\n' $benches | xargs -P "$bench_count" -I{} bash "$0" --build {} "$threads"
+  printf '%s\n' $benches | xargs -P "$bench_count" -I{} bash "$0" --sources {}
+  ready=$(for bench in $benches; do
+    [ "$(cat "$out/bench_$bench")" = ok ] && echo "$(find "build/tb_$bench" -name '*.cpp' | wc -l) $bench"
+  done | sort -k1,1nr | awk '{ print $2 }')
+  [ -z "$ready" ] || make -s -k -j "$jobs" bench_compile BENCHES="$(echo $ready)" >/dev/null 2>&1
 fi
 for bench in $benches; do
+  if [ "$(cat "$out/bench_$bench")" = ok ] && [ ! -x "build/tb_$bench/Vtb" ]; then
+    echo fail >"$out/bench_$bench"
+  fi
   [ "$(cat "$out/bench_$bench")" = ok ] || echo "build of bench $bench failed, see build/bench_$bench.log"
 done
+echo "benches built in $(($(date +%s) - build_start)) s"
 
 # RUNS
 # Tests start longest first by the times of the previous run, so that a long one does not start last.

@@ -162,6 +162,16 @@ module sgt_ctrl_checker
   ))
   else $error("active decision setting changed with a reference in flight");
 
+  // COVER POINTS
+  cover_commit_at_spill_start :
+  cover property (realtime_apply && !apply_all);
+
+  cover_decision_switch :
+  cover property (boundary_switch);
+
+  cover_write_refused_in_window :
+  cover property (decode_write && boundary_window && decision_address);
+
 endmodule
 
 bind sgt_core sgt_ctrl_checker #(
@@ -184,10 +194,10 @@ bind sgt_core sgt_ctrl_checker #(
     .apply_all         (u_ctrl.apply_all),
     .realtime_apply    (u_ctrl.realtime_apply),
     .decision_apply    (u_ctrl.decision_apply),
-    .source_shadow_q   (u_ctrl.source_shadow_q),
-    .source_active_q   (u_ctrl.source_active_q),
-    .cond_shadow_q     (u_ctrl.cond_shadow_q),
-    .cond_active_q     (u_ctrl.cond_active_q),
+    .source_shadow_q   (u_ctrl.u_decision.source_shadow_q),
+    .source_active_q   (u_ctrl.u_decision.source_active_q),
+    .cond_shadow_q     (u_ctrl.u_decision.cond_shadow_q),
+    .cond_active_q     (u_ctrl.u_decision.cond_active_q),
     .global_shadow_q   (u_ctrl.global_shadow_q),
     .global_active_q   (u_ctrl.global_active_q),
     .run_start         (run_start),

@@ -5,6 +5,7 @@
 #include <map>
 #include <string>
 
+#include "coverage_write.h"
 #include "verilated.h"
 
 namespace sgt_tb {
@@ -35,6 +36,7 @@ int run_registered(VerilatedContext* context, const TestArgs& args,
   const auto* test = find_test(tests, args.test);
   if (test == nullptr) return 1;
   Bench bench(context, args.test, args.seed * 0x9E3779B97F4A7C15ULL + salt);
+  const CoverageWrite coverage_write(context);
   try {
     (*test)(bench);
   } catch (const Failure&) {

@@ -10,6 +10,7 @@
 #include <random>
 #include <string>
 
+#include "coverage_write.h"
 #include "Vtb.h"
 #include "throttle_model.h"
 #include "verilated.h"
@@ -418,6 +419,7 @@ int main(int argc, char** argv) {
     return 1;
   }
   Bench bench(context.get(), test, seed * 0x9E3779B97F4A7C15ULL + 11);
+  const CoverageWrite coverage_write(context.get());
   try {
     found->second(bench);
   } catch (const Failure&) {

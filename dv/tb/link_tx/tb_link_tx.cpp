@@ -11,6 +11,7 @@
 #include <string>
 #include <vector>
 
+#include "coverage_write.h"
 #include "Vtb.h"
 #include "sgt_crc.h"
 #include "verilated.h"
@@ -480,6 +481,7 @@ int sgt_tb::run_test(VerilatedContext* context, const TestArgs& args) {
   const auto* test = find_test(tests, args.test);
   if (test == nullptr) return 1;
   Bench bench(context, args.test, args.seed);
+  const CoverageWrite coverage_write(context);
   (*test)(bench);
   bench.top->final();
   return bench.failed ? 1 : 0;

@@ -9,6 +9,7 @@
 #include <string>
 #include <vector>
 
+#include "coverage_write.h"
 #include "Vtb.h"
 #include "sgt_regs.h"
 #include "verilated.h"
@@ -341,6 +342,7 @@ int sgt_tb::run_test(VerilatedContext* context, const TestArgs& args) {
   const auto* test = find_test(kTests, args.test);
   if (test == nullptr) return 1;
   Bench bench(context, args.test);
+  const CoverageWrite coverage_write(context);
   try {
     (*test)(bench);
   } catch (const Failure&) {

@@ -9,6 +9,7 @@
 #include <string>
 #include <vector>
 
+#include "coverage_write.h"
 #include "Vtb.h"
 #include "special_ref.h"
 #include "verilated.h"
@@ -66,6 +67,8 @@ class Bench {
   std::array<uint64_t, 16> suppressed{};
   std::vector<uint64_t> spill_starts, spill_stops;  // cycles of the pulses
   bool verbose = false;
+  std::string coverage_file;  // from the command line's context
+  int rand_seed = 0;
 
   uint64_t cycle() const { return cycle_; }
   uint64_t now() const { return now_; }
@@ -82,7 +85,9 @@ class Bench {
 
   void start() {
     context_ = std::make_unique<VerilatedContext>();
+    coverage_write_ = std::make_unique<CoverageWrite>(context_.get(), coverage_file);
     context_->randReset(2);
+    context_->randSeed(rand_seed);
     top_ = std::make_unique<Vtb>(context_.get());
     model_ = std::make_unique<Model>(settings);
     apply_settings();
@@ -287,6 +292,7 @@ class Bench {
   std::mt19937_64 rng_;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vtb> top_;
+  std::unique_ptr<CoverageWrite> coverage_write_;
   std::unique_ptr<Model> model_;
   uint64_t cycle_ = 0;
   uint64_t now_ = 0;
@@ -767,10 +773,12 @@ const std::map<std::string, std::function<int(Bench&)>> kTests = {
 }  // namespace
 
 int sgt_tb::run_test(VerilatedContext* context, const TestArgs& args) {
-  (void)context;  // each run makes its own context
+  // Each run makes its own context, which takes the command line's coverage file and seed
   const auto* test = find_test(kTests, args.test);
   if (test == nullptr) return 1;
   Bench bench(args.test, args.seed);
   bench.verbose = args.verbose;
+  bench.coverage_file = context->coverageFilename();
+  bench.rand_seed = context->randSeed();
   return (*test)(bench);
 }
