@@ -10,7 +10,7 @@ VFLAGS_SIM  := --cc --exe --build --assert --timing -O2 --x-assign unique --x-in
                -Wno-fatal -Wno-lint -Wno-style -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/sw" \
                -LDFLAGS -lz --prefix Vtb
 
-.PHONY: all check lint test long elab model formal bench mutants synth clean
+.PHONY: all check lint test long elab model formal bench mutants synth pnr clean
 
 all: check
 
@@ -48,6 +48,10 @@ mutants:
 SYNTH_BUILD ?= central
 synth:
 	bash syn/synth.sh $(SYNTH_BUILD)
+
+# make pnr [PNR_UNITS="sgt_dist sgt_cond"]: units of syn/pnr_units.txt through the OpenROAD flow
+pnr:
+	bash syn/pnr.sh $(PNR_UNITS)
 
 clean:
 	rm -rf $(BUILD)

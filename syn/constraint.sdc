@@ -17,4 +17,8 @@ set_output_delay -min $output_delay_min -clock $clk_name [all_outputs]
 # The reset is asynchronous and released through a synchronizer.
 set_false_path -from [get_ports rst_ni]
 # Choke, error, spill and release inputs are asynchronous and enter through two-flop synchronizers.
-set_false_path -from [get_ports {choke_i* error_i* spill_start_i spill_stop_i eb_release_i}]
+# A unit top may have none of them.
+set async_ports [get_ports -quiet {choke_i* error_i* spill_start_i spill_stop_i eb_release_i}]
+if {[llength $async_ports] > 0} {
+  set_false_path -from $async_ports
+}

@@ -1,0 +1,23 @@
+# PNR_UNIT, PNR_BUILD and the floorplan variables come from syn/pnr.sh, one unit of syn/pnr_units.txt
+# at a time. Everything else is shared with the build synthesis.
+include $(dir $(abspath $(lastword $(MAKEFILE_LIST))))config.mk
+
+export DESIGN_NAME     = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+export VERILOG_FILES   = $(addprefix $(PROJECT_DIR)/,$(shell grep -v '^\s*$$' $(PROJECT_DIR)/rtl/sgt_$(PNR_BUILD).f))
+export VERILOG_FILES  += $(SYN_DIR)/sram_macros.v
+
+# A unit is small enough to map flat.
+export SYNTH_HIERARCHICAL = 0
+
+# The IHP power ring needs 20 um between die and core.
+export CORE_MARGIN = 20
+
+# Per-corner setup and hold, routing and router DRC summary for syn/pnr.sh
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_report.tcl
+
+# Units with SRAM macros: Metal5 stripes join the macro pins on Metal4 to the core grid.
+ifeq ($(PNR_MACROS),1)
+export PDN_TCL          = $(SYN_DIR)/pnr_pdn.tcl
+export MACRO_PLACE_HALO = 20 20
+endif

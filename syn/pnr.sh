@@ -1,0 +1,75 @@
+#!/usr/bin/env bash
+# Lays out each unit of syn/pnr_units.txt (or the units named) through the OpenROAD flow to the
+# final report and checks routing, router DRC and setup and hold slack at both corners.
+set -u
+cd "$(dirname "$0")/.."
+export TMPDIR=/tmp
+list=syn/pnr_units.txt
+jobs=${PNR_JOBS:-2}
+top=$PWD
+
+# ONE UNIT
+if [ "${1:-}" = --one ]; then
+  unit=$2
+  read -r _ build floorplan density macros < <(awk -v unit="$unit" '$1 == unit' "$list")
+  work=$top/build/pnr/$unit
+  mkdir -p "$work"
+  case "$floorplan" in
+    util:*) area=(CORE_UTILIZATION="${floorplan#util:}") ;;
+    core:*)
+      side=${floorplan#core:}
+      area=(CORE_UTILIZATION= DIE_AREA="0 0 $((side + 40)) $((side + 40))"
+        CORE_AREA="20 20 $((side + 20)) $((side + 20))") ;;
+    *) echo "FAIL pnr $unit: floorplan '$floorplan' is neither util:N nor core:N"; exit 1 ;;
+  esac
+  final=$work/results/ihp-sg13g2/$unit/base/6_final.odb
+  fresh=0
+  [ -f "$final" ] || fresh=1
+  start=$(date +%s)
+  nice -n 10 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$top/syn/config_pnr.mk" \
+    WORK_HOME="$work" NUM_CORES="${NUM_CORES:-2}" PNR_UNIT="$unit" PNR_BUILD="$build" \
+    PNR_MACROS="$macros" PLACE_DENSITY="$density" "${area[@]}" >"$work/flow.log" 2>&1
+  status=$?
+  [ $fresh -eq 1 ] && echo $(($(date +%s) - start)) >"$work/wall_seconds"
+  reports=$work/reports/ihp-sg13g2/$unit/base
+  check=$reports/6_pnr_check.rpt
+  route=$work/logs/ihp-sg13g2/$unit/base/5_2_route.json
+  if [ $status -ne 0 ]; then
+    echo "FAIL pnr $unit: flow stopped, see $work/flow.log"
+    exit 1
+  fi
+  [ -f "$check" ] || { echo "FAIL pnr $unit: no $check"; exit 1; }
+  [ -f "$route" ] || { echo "FAIL pnr $unit: no $route"; exit 1; }
+  exec python3 "$top/syn/pnr_check.py" "$unit" "$check" "$route" "$work/wall_seconds"
+fi
+
+# ALL UNITS
+if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
+  echo "FAIL pnr: FLOW_HOME does not point at the OpenROAD flow"
+  exit 1
+fi
+units=("$@")
+if [ ${#units[@]} -eq 0 ]; then
+  mapfile -t units < <(awk '!/^#/ && NF { print $1 }' "$list")
+fi
+run=()
+skipped=0
+for unit in "${units[@]}"; do
+  line=$(awk -v unit="$unit" '$1 == unit' "$list")
+  if [ -z "$line" ]; then
+    echo "FAIL pnr $unit: not in $list"
+    exit 1
+  fi
+  if [ "$(echo "$line" | awk '{ print $2 }')" = skip ]; then
+    echo "NOT RUN pnr $unit: $(echo "$line" | cut -d' ' -f2- | sed 's/^ *skip *//')"
+    skipped=$((skipped + 1))
+  else
+    run+=("$unit")
+  fi
+done
+mkdir -p build/pnr
+printf '%s\n' "${run[@]}" | xargs -r -P "$jobs" -I{} bash syn/pnr.sh --one {} | tee build/pnr/summary.txt
+passed=$(grep -c '^PASS' build/pnr/summary.txt)
+failed=$((${#run[@]} - passed))
+echo "pnr: $passed passed, $failed failed, $skipped not run"
+[ $failed -eq 0 ] && [ $skipped -eq 0 ]
