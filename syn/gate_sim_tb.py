@@ -7,8 +7,8 @@ import sys
 netlist_path, top, bench_path = sys.argv[1:4]
 reset_cycles = 8
 run_cycles = 64
-control = re.compile(r"(valid|ready|req|ack|fire|strobe|lane|pulse|claim|busy|full|empty|error|"
-                     r"down|commit|abort|write|read|drop|hit|place|active|flush|epoch|tx_ctrl)")
+# A multi-bit output is control when its name ends in one of these words, data otherwise.
+control = re.compile(r"(valid|ready|req|strobe|lane|error|enable|mask|flags|busy|full|pulse)$")
 
 ports = []
 in_top = False
@@ -45,7 +45,6 @@ for index, (direction, name, width) in enumerate(ports):
     else:
         lines.append(f"  wire [{width - 1}:0] {signal};")
         lines.append(f"  reg {signal}_reported = 1'b0;")
-        # A multi-bit output whose name carries no control word counts as data.
         base = re.sub(r"_o$", "", name.lstrip("\\").split("[")[0])
         is_control = width == 1 or bool(control.search(base))
         outputs.append((signal, name, is_control))
