@@ -68,8 +68,10 @@ for unit in "${units[@]}"; do
   fi
 done
 mkdir -p build/pnr
-printf '%s\n' "${run[@]}" | xargs -r -P "$jobs" -I{} bash syn/pnr.sh --one {} | tee build/pnr/summary.txt
-passed=$(grep -c '^PASS' build/pnr/summary.txt)
+summary=$(mktemp)
+printf '%s\n' "${run[@]}" | xargs -r -P "$jobs" -I{} bash syn/pnr.sh --one {} | tee "$summary"
+passed=$(grep -c '^PASS' "$summary")
+rm -f "$summary"
 failed=$((${#run[@]} - passed))
 echo "pnr: $passed passed, $failed failed, $skipped not run"
 [ $failed -eq 0 ] && [ $skipped -eq 0 ]
