@@ -1,0 +1,95 @@
+Layout
+======
+
+The Central build is about 2.2 million cells after synthesis, and this machine routes about 30,000
+cells in an hour, so a whole-build layout would take days. We lay the design out unit by unit
+instead. Each unit is taken alone through the stock OpenROAD flow on IHP SG13G2 (synthesis,
+floorplan, placement, clock tree, global and detailed routing, extraction and the final report),
+with the same settings and the same constraints as the build synthesis.
+
+Method
+------
+
+``make pnr`` runs ``syn/pnr.sh``, which reads ``syn/pnr_units.txt``. Each line names a unit (its
+module), the build whose file list it comes from, its floorplan and its placement density, and
+whether it holds SRAM macros. ``make pnr PNR_UNITS="sgt_dist sgt_cond"`` lays out only the units
+named. Two flows run at a time with two threads each, at ``nice -n 10``. A unit marked ``skip``
+is printed as ``NOT RUN`` with the reason in its line, and the run ends with a count of units
+passed, failed and not run. It fails while any unit fails or is not laid out.
+
+``syn/config_pnr.mk`` includes ``syn/config.mk`` and sets the unit as ``DESIGN_NAME``. A unit is
+synthesized flat. The floorplan is either a core utilization (``util:40``) or, for a unit too
+small for the power ring, a square core of the given side (``core:100``). There are 20 um between
+die and core for the ring. Units with macros use ``syn/pnr_pdn.tcl``, which adds a macro grid to
+the platform's grid: horizontal Metal5 pairs every 10 um over each macro join its VDD!, VDDARRAY!
+and VSS! bars on Metal4 and reach the TopMetal1 stripes.
+
+Every unit is timed with ``syn/constraint.sdc``: the 10.417 ns clock on ``clk_i`` with 0.2 ns of
+uncertainty, and separate minimum (0.5 ns) and maximum (2.0 ns) delays on every other input and
+output. The reset and the asynchronous inputs (choke, error, spill and release) are false paths
+when the unit has them. The flow runs with the slow and fast corners and a hold margin of 0.2 ns.
+
+At the end of the final report the flow sources ``syn/pnr_report.tcl``, which writes
+``6_pnr_check.rpt`` next to the flow's reports. A unit passes when:
+
+- every port except the clock has a minimum and a maximum delay,
+- every signal net with two or more pins has a routed wire,
+- the detailed router reports no DRC violation (``detailedroute__route__drc_errors``),
+- the worst setup and hold slacks, with extracted parasitics, are at least 0 at both corners.
+
+A missing report or a line that cannot be read fails the unit.
+
+Gate-level reset check
+----------------------
+
+``bash syn/gate_sim.sh <unit> [netlist]`` simulates a synthesized netlist (by default the flow's
+``1_2_yosys.v`` of that unit) in Icarus with the IHP cell models and ``-gno-specify``, and with the
+SRAM models when the netlist holds macros. Every flop starts at X. The inputs are X for the first
+four of eight reset cycles and 0 from then on. For 64 cycles after reset the bench checks each
+output. One-bit outputs and outputs whose names end in valid, ready, req, strobe, lane, error,
+enable, mask, flags, busy, full or pulse are control outputs and must never carry an X or Z bit.
+Other outputs are data and are only listed when unknown.
+
+Results
+-------
+
+The figures below were measured with ``make pnr`` (``syn/pnr.sh``), with two flows sharing a
+machine whose load stood at about 25 on 8 cores, so the wall times are long. Cells are the
+placed instances without fill and decap cells. The slacks are the worst setup and hold slacks after
+detailed routing and extraction.
+
+=============  ======  ===============  ======  ==========  ===============  ===============  ======
+Unit           Cells   Core (um)        Routed  Router DRC  Setup slow/fast  Hold slow/fast   Wall
+=============  ======  ===============  ======  ==========  ===============  ===============  ======
+sgt_dist       144     99.8 x 94.5      yes     0           7.157 / 7.807    0.253 / 0.232    12 min
+sgt_special    5,106   354.7 x 351.5    yes     0           1.176 / 5.479    0.257 / 0.165    85 min
+=============  ======  ===============  ======  ==========  ===============  ===============  ======
+
+Both units pass. The worst setup path of ``sgt_special`` runs from ``cfg_spill_period_i`` into the
+spill position counter of ``sgt_special_spill``.
+
+The gate-level reset check passes on the synthesized netlists of ``sgt_dist``, ``sgt_special`` and
+``sgt_link_rx`` and on the routed netlist of ``sgt_special`` (``6_final.v``). In ``sgt_link_rx``
+the primitive, the two commit times and the commit count stay unknown until the first frame,
+while the write, commit and abort strobes beside them are known.
+
+Not laid out
+------------
+
+The units marked ``skip`` in ``syn/pnr_units.txt`` are not laid out:
+
+- ``sgt_coinc`` (533,000 cells), ``sgt_stats`` (119,000) and ``sgt_horizon`` (103,000) would take
+  from three hours to days each at 30,000 cells an hour, and no reduced configuration of them
+  exists yet.
+- ``sgt_merge`` (49,000 cells beside sixteen windows) and ``sgt_ctrl`` (43,000) are covered in part
+  by their listed sub-units ``sgt_merge_window``, ``sgt_merge_pins`` and ``sgt_ctrl_rt``.
+- ``sgt_record`` is listed as its capture, assembler, log and output units. ``sgt_record_buffer``
+  is its macros with little logic and has no floorplan yet.
+- ``sgt_central`` and ``sgt_local`` as a whole.
+
+The other units of the list have not been run yet: ``sgt_link_rx`` was in detailed routing when
+the results above were taken, and ``sgt_link_tx``, ``sgt_link_tx_track``, ``sgt_throttle``,
+``sgt_cond``, ``sgt_ctrl_rt``, ``sgt_record_output``, ``sgt_record_capture``,
+``sgt_merge_pins``, ``sgt_merge_window``, ``sgt_record_assembler`` and ``sgt_record_log`` did not
+start. The macro grid of ``syn/pnr_pdn.tcl`` is not yet exercised, since ``sgt_sched`` and
+``sgt_skew_fifo``, the two listed units with macros, have not been run.
