@@ -70,7 +70,7 @@ spill position counter of ``sgt_special_spill``.
 
 The gate-level reset check passes on the synthesized netlists of ``sgt_dist``, ``sgt_special`` and
 ``sgt_link_rx`` and on the routed netlist of ``sgt_special`` (``6_final.v``). In ``sgt_link_rx``
-the primitive, the two commit times and the commit count stay unknown until the first frame,
+the primitive, the two commit times and the commit count stay unknown after reset with idle inputs,
 while the write, commit and abort strobes beside them are known.
 
 Not laid out
