@@ -63,14 +63,18 @@ Unit           Cells   Core (um)        Routed  Router DRC  Setup slow/fast  Hol
 =============  ======  ===============  ======  ==========  ===============  ===============  ======
 sgt_dist       144     99.8 x 94.5      yes     0           7.157 / 7.807    0.253 / 0.232    12 min
 sgt_special    5,106   354.7 x 351.5    yes     0           1.176 / 5.479    0.257 / 0.165    85 min
+sgt_link_rx    7,821   449.3 x 446.0    yes     0           3.242 / 5.327    0.266 / 0.148    83 min
 =============  ======  ===============  ======  ==========  ===============  ===============  ======
 
-Both units pass. The worst setup path of ``sgt_special`` runs from ``cfg_spill_period_i`` into the
-spill position counter of ``sgt_special_spill``.
+All three units pass. The worst setup path of ``sgt_special`` runs from ``cfg_spill_period_i``
+into the spill position counter of ``sgt_special_spill``, and that of ``sgt_link_rx`` from the
+registered link word into the CRC register. ``sgt_link_rx`` has a path from ``cfg_link_timeout_i``
+through logic to ``rx_fifo_link_down_o`` with no flop between. It meets the port delays here, but in
+the build it shares one cycle with the logic on both sides.
 
 The gate-level reset check passes on the synthesized netlists of ``sgt_dist``, ``sgt_special`` and
-``sgt_link_rx`` and on the routed netlist of ``sgt_special`` (``6_final.v``). In ``sgt_link_rx``
-the primitive, the two commit times and the commit count stay unknown after reset with idle inputs,
+``sgt_link_rx`` and on the routed netlists (``6_final.v``) of ``sgt_special`` and ``sgt_link_rx``.
+In ``sgt_link_rx`` the primitive, the two commit times and the commit count stay unknown after reset with idle inputs,
 while the write, commit and abort strobes beside them are known.
 
 Not laid out
@@ -81,15 +85,13 @@ The units marked ``skip`` in ``syn/pnr_units.txt`` are not laid out:
 - ``sgt_coinc`` (533,000 cells), ``sgt_stats`` (119,000) and ``sgt_horizon`` (103,000) would take
   from three hours to days each at 30,000 cells an hour, and no reduced configuration of them
   exists yet.
-- ``sgt_merge`` (49,000 cells beside sixteen windows) and ``sgt_ctrl`` (43,000) are covered in part
-  by their listed sub-units ``sgt_merge_window``, ``sgt_merge_pins`` and ``sgt_ctrl_rt``.
+- ``sgt_merge`` (49,000 cells beside sixteen windows) and ``sgt_ctrl`` (43,000) are listed instead
+  as their sub-units ``sgt_merge_window``, ``sgt_merge_pins`` and ``sgt_ctrl_rt``.
 - ``sgt_record`` is listed as its capture, assembler, log and output units. ``sgt_record_buffer``
   is its macros with little logic and has no floorplan yet.
 - ``sgt_central`` and ``sgt_local`` as a whole.
 
-The other units of the list have not been run yet: ``sgt_link_rx`` was in detailed routing when
-the results above were taken, and ``sgt_link_tx``, ``sgt_link_tx_track``, ``sgt_throttle``,
-``sgt_cond``, ``sgt_ctrl_rt``, ``sgt_record_output``, ``sgt_record_capture``,
-``sgt_merge_pins``, ``sgt_merge_window``, ``sgt_record_assembler`` and ``sgt_record_log`` did not
-start. The macro grid of ``syn/pnr_pdn.tcl`` is not yet exercised, since ``sgt_sched`` and
+The remaining units of the list have not been run yet: ``sgt_link_tx``, ``sgt_link_tx_track``,
+``sgt_throttle``, ``sgt_cond``, ``sgt_ctrl_rt``, ``sgt_record_output``, ``sgt_record_capture``,
+``sgt_merge_pins``, ``sgt_merge_window``, ``sgt_record_assembler`` and ``sgt_record_log``. The macro grid of ``syn/pnr_pdn.tcl`` is not yet exercised, since ``sgt_sched`` and
 ``sgt_skew_fifo``, the two listed units with macros, have not been run.
