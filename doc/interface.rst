@@ -343,7 +343,9 @@ candidate whose slot falls before the last one (for example after L is lowered) 
 Run start clears the last slot, so the first candidate of a run never fails spacing, while the gap to a
 strobe sent before the run start still holds for a special. It also fails when S is less than SPACING
 away, in either direction, from a claimed calibration slot, or from a special placed in the same cycle.
-An admitted trigger is never moved.
+An admitted trigger is never moved. A candidate that dies at admission reserves nothing, so a special
+placed later may take a slot within SPACING of its slot, and that slot has no release and no
+correction of the projection.
 
 Every reserved trigger is released in cycle S - 1, where the release checks are made in the order of
 the outcome table: emulator (exact state), lock, error, choke, autochoke, backpressure. Each check uses
@@ -455,10 +457,13 @@ input that is high from cycle t on drops the triggers released from cycle t + 2 
 The special trigger generator gets the OR of the enabled choke inputs and the OR of the enabled error
 inputs on the same cycle.
 
-The autochoke bucket gains one token in the cycle after each released physics strobe and loses one every
-AUTOCHOKE_PERIOD cycles, counted from run start. It does not go below 0 and saturates at 511. Autochoke is
-set when the bucket is above the high mark and cleared when it is below the low mark, and it follows the
-bucket in the same cycle. AUTOCHOKE_PERIOD = 0 disables the autochoke and empties the bucket.
+The autochoke bucket gains one token for each released physics trigger, held from its strobe's cycle S,
+and loses one for each leak tick, from the cycle after the tick. The ticks fall in the cycles B + k x
+AUTOCHOKE_PERIOD (k >= 1), where B is the run start cycle or the last cycle in which AUTOCHOKE_PERIOD
+was 0, whichever is later. A tick in the release cycle S - 1 of a physics trigger cancels its token.
+The bucket does not go below 0 and saturates at 511. Autochoke is set when the bucket is above the high
+mark and cleared when it is below the low mark, and it follows the bucket in the same cycle.
+AUTOCHOKE_PERIOD = 0 disables the autochoke and empties the bucket.
 
 With the lock enabled, every strobe (physics or special) sets the lock from its slot on. The rising edge
 of the synchronized ``eb_release_i`` or the LOCK_RELEASE command pulse clears it, and the checks of
@@ -544,6 +549,12 @@ primitive at admission, and its space returns when the output stage has sent its
 dropped record, has skipped it. The output stage takes records in strobe order, so the space of a dropped
 record waits behind the records released before it. A candidate dies with cause full when its record
 does not fit, when the 8-entry capture queue is full, or when the 2,048-entry pending queue is full.
+
+Every release, physics or special, dropped or not, also takes an entry of the 32-entry release log. The
+output stage takes the entries in order, each when it starts that record or skips it, and the entry
+leaves the log then. A dropped physics release that follows a dropped entry still waiting in the log
+(not at its head) shares that entry. The log counts as full while fewer than 4 entries are free, and a
+physics release that finds it full at S - 1 is dropped with cause backpressure.
 
 Registers
 ---------
@@ -754,7 +765,17 @@ the same address plus 0x2000 (0x3000 to 0x3FFF). The addresses 0x2000 to 0x2FFF 
 - A spill end (spill stop while the run is active) and a run start latch the live set into the bank and
   restart the live counters from 0.
 - Counters of link events, late, rejoin, discarded and skipped references, strobes, records and
-  specials are latched in the spill-end cycle.
+  specials count by the cycle of the event. An event before the boundary cycle is counted in the bank,
+  and one in it or later in the live set. The boundary cycle is the spill-end cycle, in which the spill
+  stop is seen inside the block (3 cycles after the input edge, 1 cycle after p reaches SPILL_LENGTH),
+  or at a run start the first cycle of the new run (``now`` equal to the preset).
+- The cycle of an event is where it shows at the ports. The primitives committed and the error of a
+  frame take the cycle in which the word that decides the frame (its trailer, or the word that fails
+  it) is on the link. A strobe and a special sent take the cycle of ``strobe_o``, a special dropped
+  at release the cycle its strobe would have had, and a record the cycle in which its last beat is
+  taken. A link-down declaration takes the cycle LINK_TIMEOUT + 1 cycles after that of the last
+  commit. Late declarations, rejoins, discarded and skipped references and merged and suppressed
+  requests take the cycle in which the block decides them.
 - Outcome and condition counters follow the statistics epoch of the reference. A reference with T before
   the spill end belongs to the ended spill, and its outcome is added to the bank even when it comes after
   the latch. References from the spill end on count in the live set.

@@ -9,9 +9,12 @@
 #include <string>
 #include <vector>
 
+#include "coverage_write.h"
 #include "Vtb.h"
 #include "decision_model.h"
 #include "verilated.h"
+
+#include "../common/tb_main.h"
 
 using sgt_model::DecisionCounts;
 using sgt_model::DecisionModel;
@@ -192,6 +195,9 @@ class Bench {
   Plan plan_;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vtb> top_;
+  std::unique_ptr<CoverageWrite> coverage_write_;
+  std::string coverage_file_;  // from the command line's context
+  int rand_seed_ = 0;
   DecisionModel model_;
   std::array<SourceState, kSources> sources_;
   std::vector<Observed> observed_;
@@ -877,7 +883,9 @@ int Bench::compare() {
 
 int Bench::run() {
   context_ = std::make_unique<VerilatedContext>();
+  coverage_write_ = std::make_unique<CoverageWrite>(context_.get(), coverage_file_);
   context_->randReset(2);
+  context_->randSeed(rand_seed_);
   top_ = std::make_unique<Vtb>(context_.get());
   model_.configure(plan_.settings);
   generate_traffic();
@@ -1336,21 +1344,14 @@ bool build_plan(const std::string& test, Bench& bench) {
 
 }  // namespace
 
-int main(int argc, char** argv) {
-  Verilated::commandArgs(argc, argv);
-  std::string test;
-  uint64_t seed = 1;
-  for (int i = 1; i < argc; ++i) {
-    std::string arg = argv[i];
-    if (arg.rfind("+test=", 0) == 0) test = arg.substr(6);
-    if (arg.rfind("+seed=", 0) == 0) seed = std::strtoull(arg.c_str() + 6, nullptr, 0);
-  }
-  Bench bench(test, seed);
-  for (int i = 1; i < argc; ++i) {
-    if (std::string(argv[i]) == "+verbose") bench.verbose_ = true;
-  }
-  if (!build_plan(test, bench)) {
-    std::printf("FAIL unknown test '%s'\n", test.c_str());
+int sgt_tb::run_test(VerilatedContext* context, const TestArgs& args) {
+  // Each run makes its own context, which takes the command line's coverage file and seed
+  Bench bench(args.test, args.seed);
+  bench.verbose_ = args.verbose;
+  bench.coverage_file_ = context->coverageFilename();
+  bench.rand_seed_ = context->randSeed();
+  if (!build_plan(args.test, bench)) {
+    std::printf("FAIL unknown test '%s'\n", args.test.c_str());
     return 1;
   }
   return bench.run();
