@@ -23,14 +23,15 @@ if [ "${1:-}" = --one ]; then
     *) echo "FAIL pnr $unit: floorplan '$floorplan' is neither util:N nor core:N"; exit 1 ;;
   esac
   final=$work/results/ihp-sg13g2/$unit/base/6_final.odb
-  fresh=0
-  [ -f "$final" ] || fresh=1
+  # The wall time is kept from the run that last wrote the final database.
+  before=$(stat -c %Y "$final" 2>/dev/null || echo none)
   start=$(date +%s)
   nice -n 10 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$top/syn/config_pnr.mk" \
     WORK_HOME="$work" NUM_CORES="${NUM_CORES:-2}" PNR_UNIT="$unit" PNR_BUILD="$build" \
     PNR_MACROS="$macros" PLACE_DENSITY="$density" "${area[@]}" >"$work/flow.log" 2>&1
   status=$?
-  [ $fresh -eq 1 ] && echo $(($(date +%s) - start)) >"$work/wall_seconds"
+  [ "$(stat -c %Y "$final" 2>/dev/null || echo none)" != "$before" ] &&
+    echo $(($(date +%s) - start)) >"$work/wall_seconds"
   reports=$work/reports/ihp-sg13g2/$unit/base
   check=$reports/6_pnr_check.rpt
   route=$work/logs/ihp-sg13g2/$unit/base/5_2_route.json
