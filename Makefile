@@ -16,7 +16,7 @@ VFLAGS_SIM  := --cc --exe --build --assert --timing -O2 --x-assign unique --x-in
 COVERAGE    ?= 1
 VFLAGS_COV  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 
-.PHONY: all check lint test coverage long elab model formal bench bench_sources bench_compile mutants synth clean
+.PHONY: all check lint test coverage long elab model formal bench bench_sources bench_compile mutants synth pnr clean
 
 all: check
 
@@ -71,6 +71,10 @@ mutants:
 SYNTH_BUILD ?= central
 synth:
 	bash syn/synth.sh $(SYNTH_BUILD)
+
+# make pnr [PNR_UNITS="sgt_dist sgt_cond"]: units of syn/pnr_units.txt through the OpenROAD flow
+pnr:
+	bash syn/pnr.sh $(PNR_UNITS)
 
 clean:
 	rm -rf $(BUILD)
