@@ -459,8 +459,8 @@ inputs on the same cycle.
 
 The autochoke bucket gains one token for each released physics trigger, held from its strobe's cycle S,
 and loses one for each leak tick, from the cycle after the tick. The ticks fall in the cycles B + k x
-AUTOCHOKE_PERIOD (k >= 1), where B is the run start cycle or the last cycle in which AUTOCHOKE_PERIOD
-was 0, whichever is later. A tick in the release cycle S - 1 of a physics trigger cancels its token.
+AUTOCHOKE_PERIOD (k >= 1), where B is the last cycle before the run (the cycle before ``now`` first
+equals the preset) or the last cycle in which AUTOCHOKE_PERIOD was 0, whichever is later. A tick in the release cycle S - 1 of a physics trigger cancels its token.
 The bucket does not go below 0 and saturates at 511. Autochoke is set when the bucket is above the high
 mark and cleared when it is below the low mark, and it follows the bucket in the same cycle.
 AUTOCHOKE_PERIOD = 0 disables the autochoke and empties the bucket.
