@@ -46,8 +46,10 @@ phase formal bash dv/formal/run_formal.sh &
 formal_pid=$!
 
 # TEST AND COVERAGE
-# The benches are built once with coverage, and the test run writes the data the report reads.
-phase test env JOBS="$jobs" bash dv/run_tests.sh
+# The benches are built once with coverage, and the test run writes the data the report reads. The
+# test pool runs one step below normal priority, so that the proofs beside it keep their two cores
+# and finish well inside their time limit.
+phase test nice -n 5 env JOBS="$jobs" bash dv/run_tests.sh
 phase coverage bash dv/coverage/report.sh
 
 wait "$lint_pid" "$elab_pid" "$formal_pid"
