@@ -259,7 +259,10 @@ module tb_decision
       .merge_coinc_late_o          (merge_coinc_late),
       .merge_coinc_truncated_o     (merge_coinc_truncated),
       .merge_ctrl_discard_o        (merge_discard),
-      .merge_ctrl_ref_skipped_o    (ref_skipped_o)
+      .merge_ctrl_ref_skipped_o    (ref_skipped_o),
+      .ctrl_merge_boundary_valid_i (1'b0),
+      .ctrl_merge_boundary_time_i  ('0),
+      .merge_ctrl_boundary_reached_o()
   );
 
   assign merge_valid_o = merge_coinc_valid;
