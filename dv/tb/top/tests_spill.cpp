@@ -401,6 +401,200 @@ void spill_commit_run(Bench& bench, bool held) {
 void test_spill_commit(Bench& bench) { spill_commit_run(bench, false); }
 void test_spill_commit_held(Bench& bench) { spill_commit_run(bench, true); }
 
+// SHADOW WRITES IN THE BOUNDARY WINDOW
+
+constexpr uint64_t kWindowSilence = 300;  // cycles a source stays silent, from 200 cycles before the spill input
+
+// A decision register written in the boundary window and again after the switch
+struct WindowWrite {
+  std::string name;
+  uint32_t addr;
+  uint32_t committed;  // shadow value of the committed set
+  uint32_t other;      // value of both later writes
+};
+
+// Code word with the code of its lowest flag moved to another legal code
+uint32_t other_code(uint32_t word) {
+  return (word & ~3u) | ((word & 3u) == SGT_CODE_REQUIRE ? SGT_CODE_IGNORE : SGT_CODE_REQUIRE);
+}
+
+// Spill one carries decision writes, a PERIODIC_B_START write and the COMMIT. A source falls silent before the
+// second spill start, so the merge frontier stays below B and the decision set cannot switch until it returns.
+// A source setting, a source enable word, a condition code, LATENCY and PERIODIC_B_START are written from the
+// cycle of B on: each gets PSLVERR and its shadow keeps the committed value. Once STATUS shows the switch, the
+// same writes are taken and read back. PERIODIC_B_PERIOD stays 0, so the special setting changes no strobe.
+void test_spill_write_refused(Bench& bench) {
+  TrafficOptions options;
+  options.tweak = [](Settings& set) {
+    for (int c = 0; c < kConditions; ++c) set.cond[c].prescale = 1;
+  };
+  const Settings set = traffic_start(bench, options);
+  bench.predict_late = true;
+  const int ref = set.ref_source;
+  const int silent = (ref + 1 + static_cast<int>(draw(bench.rng, kSources - 1))) % kSources;
+  const uint32_t next_latency = 600;
+  const uint32_t periodic_start = 1000 + static_cast<uint32_t>(draw(bench.rng, 1000));
+  bench.stimulus += ", spill with decision writes, PERIODIC_B_START " + std::to_string(periodic_start) +
+                    " and COMMIT, L to " + std::to_string(next_latency) + " at the next spill start, source " +
+                    std::to_string(silent) + " silent across it";
+
+  bench.run(4000);
+  expect_status(bench, "before the first spill", SGT_STATUS_SPILL | SGT_STATUS_COMMIT_PENDING, 0);
+  spill_start(bench);
+  bench.write(SGT_PERIODIC_B_START, periodic_start);
+  if (bench.read(SGT_PERIODIC_B_START) != periodic_start)
+    bench.fail(bench.stimulus + ", shadow write of PERIODIC_B_START", "reads " + hex(periodic_start), "other");
+  const Settings next = write_during_spill(bench, set, 30000, next_latency);
+  bench.run(draw(bench.rng, 3000));
+  expect_status(bench, "in the spill after the COMMIT", SGT_STATUS_COMMIT_PENDING, SGT_STATUS_COMMIT_PENDING);
+  spill_stop_quiet(bench, 192);
+  bench.run(5000);
+  expect_status(bench, "between spills", SGT_STATUS_COMMIT_PENDING, SGT_STATUS_COMMIT_PENDING);
+
+  // Registers of every kind, each with a legal value other than the committed one
+  const int thresholds_source = static_cast<int>(draw(bench.rng, kSources));
+  const int cfg_source = static_cast<int>(draw(bench.rng, kSources));
+  const int condition = static_cast<int>(draw(bench.rng, 6));
+  const uint32_t thresholds = next.thresh0[thresholds_source] | (uint32_t{next.thresh1[thresholds_source]} << 16);
+  const uint32_t mult = next.mult[cfg_source];
+  const uint32_t cfg_rest = (next.enable[cfg_source] ? SGT_SOURCE_CFG_ENABLE : 0u) |
+                            SGT_SOURCE_CFG_HW(next.half_width[cfg_source]);
+  const uint32_t code = next.cond[condition].code[0];
+  const std::vector<WindowWrite> writes = {
+      {"THRESHOLDS of source " + std::to_string(thresholds_source), SGT_THRESHOLDS(thresholds_source), thresholds,
+       thresholds ^ 1u},
+      {"SOURCE_CFG of source " + std::to_string(cfg_source), SGT_SOURCE_CFG(cfg_source),
+       cfg_rest | SGT_SOURCE_CFG_MULT(mult), cfg_rest | SGT_SOURCE_CFG_MULT(mult == 8 ? 1 : mult + 1)},
+      {"CODE0 of condition " + std::to_string(condition), SGT_CODE(condition, 0), code, other_code(code)},
+      {"LATENCY", SGT_LATENCY, next_latency, 800},
+      {"PERIODIC_B_START", SGT_PERIODIC_B_START, periodic_start, periodic_start + 1},
+  };
+  std::string written = ", written from the cycle of B in this order:";
+  for (const WindowWrite& entry : writes) written += " " + entry.name + " = " + hex(entry.other) + ",";
+  bench.stimulus += written + " the first ending in the cycle of B";
+
+  // Quiet reference source around the spill start and a silent source across it
+  const uint64_t hold = 200;
+  const uint64_t before = 50;
+  bench.run(kBoundaryQuiet - hold);
+  const uint64_t silence_from = bench.cycle;
+  bench.phy[silent]->silence(static_cast<unsigned>(kWindowSilence));
+  bench.run(hold - before);
+  bench.phy[ref]->config().rate = 0;
+  bench.run(before);
+
+  // Spill start with the first write's setup in the same cycle, so that its PREADY falls in the cycle of B
+  const uint64_t pulse_cycle = bench.cycle;
+  const uint64_t boundary_cycle = pulse_cycle + kSpillSeen;
+  bench.spill_pulse(true, kSpillPulse);
+  const uint64_t boundary = ((bench.now + kSpillSeen) << 8) & kTimeMask;
+  bench.apply_decision(boundary);
+  bench.set_latency_phase(boundary, next_latency);
+  // A failure of the write in the cycle of B is reported at the end, so that every later check still runs
+  std::array<std::string, 3> first_refusal;
+  for (size_t k = 0; k < writes.size(); ++k) {
+    const ApbResult result = bench.apb(true, writes[k].addr, writes[k].other);
+    const uint64_t ready_cycle = bench.cycle - 1;
+    if (k == 0 && ready_cycle != boundary_cycle)
+      bench.fail(bench.stimulus, "first write ending in the cycle of B, " + std::to_string(boundary_cycle) +
+                                     " (two wait states)",
+                 "PREADY in cycle " + std::to_string(ready_cycle));
+    if (!result.error) {
+      const uint32_t status_after = bench.read_quiet(SGT_STATUS);
+      const uint32_t value = bench.read_quiet(writes[k].addr);
+      const std::string where = bench.stimulus + ", write of " + writes[k].name + " ending " +
+                                std::to_string(ready_cycle - boundary_cycle) + " cycles after B";
+      const std::string expected =
+          "PSLVERR, a decision setting written from the cycle of B until the decision set has switched";
+      const std::string observed = "no PSLVERR, the register then reads " + hex(value) + " (committed " +
+                                   hex(writes[k].committed) + "), STATUS " + hex(status_after);
+      if (k != 0) bench.fail(where, expected, observed);
+      first_refusal = {where, expected, observed};
+    }
+  }
+  const uint64_t writes_end = bench.cycle;
+  const uint32_t status = status_of(bench);
+  uint64_t last_pending = bench.cycle - 1;
+  if ((status & (SGT_STATUS_SPILL | SGT_STATUS_COMMIT_PENDING)) != (SGT_STATUS_SPILL | SGT_STATUS_COMMIT_PENDING))
+    bench.fail(bench.stimulus + ", STATUS " + std::to_string(writes_end - boundary_cycle) + " cycles after B",
+               "spill active and commit pending, the silent source holding the merge frontier below B",
+               "STATUS " + hex(status));
+  for (const WindowWrite& entry : writes) {
+    const uint32_t value = bench.read(entry.addr);
+    if (&entry == &writes.front() && !first_refusal[0].empty()) continue;
+    if (value != entry.committed)
+      bench.fail(bench.stimulus + ", read of " + entry.name + " after its refused write",
+                 "the committed shadow value " + hex(entry.committed), hex(value));
+  }
+
+  // STATUS polled until the decision set has switched; the reference source resumes as in spill_commit
+  const uint64_t resume = pulse_cycle + kSpillPulse + 8 + kBoundaryQuiet;
+  uint64_t switch_seen = 0;
+  while (switch_seen == 0 && bench.cycle < boundary_cycle + kSwitchAllowance) {
+    if (bench.cycle >= resume) bench.phy[ref]->config().rate = kRate10MHz;
+    if (status_of(bench) & SGT_STATUS_COMMIT_PENDING) {
+      last_pending = bench.cycle - 1;
+      bench.run(8);
+    } else {
+      switch_seen = bench.cycle - 1;
+    }
+  }
+  if (switch_seen == 0)
+    bench.fail(bench.stimulus, "commit no longer pending within " + std::to_string(kSwitchAllowance) + " cycles of B",
+               "still pending");
+  if (switch_seen < silence_from + kWindowSilence)
+    bench.fail(bench.stimulus,
+               "the decision set switching after source " + std::to_string(silent) + " returns (silent from cycle " +
+                   std::to_string(silence_from) + " for at least " + std::to_string(kWindowSilence) +
+                   " cycles), since the switch waits for the merge frontier to reach B",
+               "commit no longer pending in cycle " + std::to_string(switch_seen));
+  std::printf("decision switch seen %" PRIu64 " cycles after B (pending %" PRIu64 " cycles after B), writes refused up to %" PRIu64
+              " cycles after B\n",
+              switch_seen - boundary_cycle, last_pending - boundary_cycle, writes_end - 1 - boundary_cycle);
+
+  // The same writes once the decision set has switched
+  for (const WindowWrite& entry : writes) {
+    const ApbResult result = bench.apb(true, entry.addr, entry.other);
+    if (result.error)
+      bench.fail(bench.stimulus + ", write of " + entry.name + " = " + hex(entry.other) + " after the switch",
+                 "no PSLVERR", "PSLVERR");
+    const uint32_t value = bench.read(entry.addr);
+    if (value != entry.other)
+      bench.fail(bench.stimulus + ", read of " + entry.name + " after the switch", hex(entry.other), hex(value));
+  }
+
+  if (bench.cycle < resume) bench.run(resume - bench.cycle);
+  bench.phy[ref]->config().rate = kRate10MHz;
+  bench.run(kSwitchAllowance);
+  expect_status(bench, std::to_string(kSwitchAllowance) + " cycles into the second spill", SGT_STATUS_COMMIT_PENDING, 0);
+  bench.run(30000);
+  spill_stop_quiet(bench, next_latency);
+  bench.run(3000);
+  spill_verify(bench);
+
+  // The stimulus must show a wrong switch
+  const Run& run = bench.runs_.back();
+  const uint64_t visible_after = settings_visible(run, boundary, true);
+  const uint64_t visible_before = settings_visible(run, boundary, false);
+  size_t spill_strobes[2] = {0, 0};
+  for (const StrobeSeen& strobe : bench.strobes_) {
+    if (strobe.type == SGT_TYPE_SPILL_START) ++spill_strobes[0];
+    if (strobe.type == SGT_TYPE_SPILL_STOP) ++spill_strobes[1];
+  }
+  bench.figure("references from the spill start whose matches the new set changes", static_cast<double>(visible_after), "> 0");
+  bench.figure("references before it whose matches the new set would change", static_cast<double>(visible_before), "> 0");
+  bench.figure("cycles from B to the switch seen in STATUS", static_cast<double>(switch_seen - boundary_cycle),
+               ">= " + std::to_string(silence_from + kWindowSilence - boundary_cycle));
+  if (visible_after == 0 || visible_before == 0)
+    bench.fail(bench.stimulus, "a stimulus in which the settings switch is visible on both sides",
+               std::to_string(visible_after) + " after, " + std::to_string(visible_before) + " before");
+  if (spill_strobes[0] != 2 || spill_strobes[1] != 2)
+    bench.fail(bench.stimulus, "two spill start and two spill stop strobes",
+               std::to_string(spill_strobes[0]) + " and " + std::to_string(spill_strobes[1]));
+  if (!first_refusal[0].empty()) bench.fail(first_refusal[0], first_refusal[1], first_refusal[2]);
+  bench.pass();
+}
+
 // STATISTICS BANK
 
 constexpr uint64_t kReadyAllowance = 256;  // cycles from the last outcome and the frontier to the ready flag
@@ -916,6 +1110,7 @@ const TestRegistrar kSpillTests({
     {"spill_bank", test_spill_bank},
     {"spill_reset", test_spill_reset},
     {"spill_commit_held", test_spill_commit_held},
+    {"spill_write_refused", test_spill_write_refused},
     {"efficiency_late", test_efficiency_late},
     {"efficiency_late_768", test_efficiency_late_768},
 });
