@@ -84,7 +84,7 @@ class Emulator {
 };
 
 // Autochoke bucket with hysteresis between the marks. Leak ticks fall in the cycles base + k x period
-// (k >= 1), where the base is the run start or the last cycle with the period 0.
+// (k >= 1), where the base is the last cycle before the run or the last cycle with the period 0.
 class Autochoke {
  public:
   void configure(uint32_t period, uint32_t high, uint32_t low) {

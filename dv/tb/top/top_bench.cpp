@@ -1460,7 +1460,8 @@ void Bench::build_replay(size_t index, ThrottleReplay* replay) {
   throttle::Lock lock;
   throttle::Autochoke autochoke;
   bank.clear(static_cast<int64_t>(run.start_cycle));
-  autochoke.clear(static_cast<int64_t>(run.start_cycle));
+  // Leak ticks count from the cycle before now first equals the preset
+  autochoke.clear(static_cast<int64_t>(run.start_cycle) - 1);
   const ThrottleSettings* active = nullptr;
   for (uint64_t x = run.start_cycle; x < end; ++x) {
     const ThrottleSettings& set = run.throttle_at(x);
