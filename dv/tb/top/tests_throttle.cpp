@@ -57,6 +57,13 @@ void random_detectors(Bench& bench, double rate, std::array<uint64_t, 2 * thrott
   }
 }
 
+constexpr uint64_t kSecondRun = 60000;
+constexpr uint64_t kBeforeStretch = 32000;
+constexpr uint64_t kTrainDelay = 1000;
+constexpr uint64_t kTrainLength = 10000;
+constexpr uint64_t kTrainPeriod = 500;
+constexpr uint64_t kTrainHigh = 120;
+
 void reconcile(Bench& bench, uint32_t latency) {
   TrafficOptions options;
   options.latency = latency;
@@ -82,8 +89,15 @@ void reconcile(Bench& bench, uint32_t latency) {
   bench.stalls = {{bench.cycle + 20000, bench.cycle + 26000}, {bench.cycle + 70000, bench.cycle + 80000}};
   uint64_t next_release = bench.cycle + 50;
   std::array<uint64_t, 2 * throttle::kDetectors> fall{};
+  uint16_t random_choke = 0;
+  uint64_t train_from = ~0ULL;  // choke 0 pulse train of the second run
+  uint64_t train_until = 0;
   bench.driver = [&](Bench& b) {
+    b.choke_in = random_choke;
     random_detectors(b, 1.0 / 30000, fall);
+    random_choke = b.choke_in;
+    if (b.cycle >= train_from && b.cycle < train_until && (b.cycle - train_from) % kTrainPeriod < kTrainHigh)
+      b.choke_in |= 0x0001;
     b.eb_release_in = b.cycle >= next_release && b.cycle < next_release + 2;
     if (b.cycle == next_release + 2) next_release = b.cycle + 20 + draw(b.rng, 200);
   };
@@ -98,7 +112,25 @@ void reconcile(Bench& bench, uint32_t latency) {
     bench.phy_now[s] = bench.now;
     bench.phy[s]->resync();
   }
-  bench.run(60000);
+  bench.run(kBeforeStretch);
+
+  // Open stretch: the emulators admit every slot SPACING apart and the lock is off, so a release dropped there
+  // with choke set and error clear was certainly admitted and can only die of choke. The train starts once
+  // every slot reserved before the stretch has passed.
+  ThrottleSettings open = set.throttle;
+  open.lock = false;
+  for (int e = 0; e < 3; ++e) open.emu[e] = {64, 4};
+  bench.commit_throttle(open, set.spacing);
+  const uint64_t stretch = latency + kTrainDelay + kTrainLength + kTrainDelay;
+  train_from = bench.cycle + latency + kTrainDelay;
+  train_until = train_from + kTrainLength;
+  bench.run(stretch);
+  bench.commit_throttle(set.throttle, set.spacing);
+  bench.run(kSecondRun - kBeforeStretch - stretch);
+  bench.stimulus += ", in the second run from " + std::to_string(kBeforeStretch) + " cycles on a stretch of " +
+                    std::to_string(stretch) + " cycles with emulators 64x4 and the lock off, in which choke 0 is " +
+                    "high for " + std::to_string(kTrainHigh) + " of every " + std::to_string(kTrainPeriod) +
+                    " cycles over " + std::to_string(kTrainLength) + " cycles";
   bench.driver = nullptr;
   bench.choke_in = 0;
   bench.error_in = 0;
