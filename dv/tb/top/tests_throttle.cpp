@@ -294,8 +294,7 @@ void test_autochoke_leak(Bench& bench) {
   t.autochoke_low = 1;
   const uint32_t latency = 200;
   directed_start(bench, latency, t);
-  // Slots stay 30 cycles or more away from the leak ticks, whose phase after the run start the interface
-  // leaves open by a cycle or two.
+  // Slots stay 30 cycles or more away from the leak ticks
   bench.stimulus = "reference source alone, L 200, AUTOCHOKE_PERIOD 300, marks 2/1, six references 30 cycles apart "
                    "from 130 cycles after the run start, then six more 300 cycles apart from 1,500 cycles on";
   for (int k = 0; k < 6; ++k) directed_reference(bench, 130 + 30 * k, latency);
