@@ -16,7 +16,7 @@ VFLAGS_SIM  := --cc --exe --build --assert --timing -O2 --x-assign unique --x-in
 COVERAGE    ?= 1
 VFLAGS_COV  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 
-.PHONY: all check lint test coverage long elab model formal bench bench_sources bench_compile mutants synth pnr clean
+.PHONY: all check lint test coverage long elab model formal bench bench_sources bench_compile mutants synth unit_sta pnr clean
 
 all: check
 
@@ -71,6 +71,10 @@ mutants:
 SYNTH_BUILD ?= central
 synth:
 	bash syn/synth.sh $(SYNTH_BUILD)
+
+# make unit_sta UNIT=sgt_merge: one unit mapped and timed alone, for comparing a change
+unit_sta:
+	bash syn/unit_sta.sh $(UNIT)
 
 # make pnr [PNR_UNITS="sgt_dist sgt_cond"]: units of syn/pnr_units.txt through the OpenROAD flow
 pnr:
