@@ -60,7 +60,9 @@ notes in `doc/verification.rst`, and software sees the block through `sw/sgt_reg
 - APB4 register port. Decision settings are double-buffered and a COMMIT while running applies at the
   next spill start, the real-time settings in that cycle and the decision path at the first reference
   at or after it. Saturating counters latch into a statistics bank at spill end and at run start, with
-  ready and overwritten flags, and flushed triggers count into the bank of the run that ended.
+  ready and overwritten flags, and flushed triggers count into the bank of the run that ended. Link,
+  record, strobe and special counters fall on the side of the latch given by the cycle of the event at
+  the ports.
 - Local build (`sgt_local`) with eight links and one outbound link: a 64-entry queue, the inbound
   framing with CRC-32, heartbeats after at most 32 idle cycles, and a watermark that never passes a
   coincidence still to be sent.
@@ -74,17 +76,24 @@ make check
 ```
 
 It runs `lint` (Verilator `-Wall` and slang on both builds), `elab` (Yosys reads each build and
-fails on latches, loops, undriven or multiply driven nets), `formal` (SymbiYosys proofs of the
-horizon, the source FIFO and the outbound link, `dv/formal/`), `test` (every line of `dv/tests.list`,
-benches built once and tests run in parallel on every core) and, beside them, the planted faults of
-the units whose tests pass (`dv/mutants/`). It ends with `check: N passed, N failed`. `JOBS` limits
-the cores. The tools are Verilator 5, slang, Yosys with read_slang, SymbiYosys with yices and
-bitwuzla, g++, zlib and ccache.
+fails on latches, loops, undriven or multiply driven nets) and `formal` (SymbiYosys proofs of the
+horizon, the source FIFO, the outbound link and the statistics counter, `dv/formal/`) beside the
+bench builds. Then `test` runs every line of `dv/tests.list` in parallel on every core, on benches
+built once with Verilator line and user coverage, and `coverage` reports the line and branch coverage
+of `rtl/*.sv` from that run (merged with `verilator_coverage`, counted by `lcov`, 90% each, with the
+exclusions of `dv/coverage/exclusions.txt`) and the test plan's cover points of
+`dv/coverage/cover_points.txt`. The planted faults of the units whose tests pass (`dv/mutants/`) run
+from the start at the lowest priority. The check ends with `check: N passed, N failed`, and
+`build/check.log` gives the wall time of each phase. `JOBS` limits the cores. The tools are
+Verilator 5, slang, Yosys with read_slang, SymbiYosys with yices and bitwuzla, g++, zlib, ccache and
+lcov.
 
 Outside the check, `make long` runs `dv/tests_long.list` (the efficiency sweep at hw = 768, about 20
 minutes; the same sweep at hw = 64 is in the check), `make synth` (or `make synth SYNTH_BUILD=local`)
-synthesizes a build with the IHP macros in the OpenROAD flow and times it at the slow corner, and
-`make model` runs the Murphi model of the watermark protocol (rumur).
+synthesizes a build with the IHP macros in the OpenROAD flow and times it at the slow corner,
+`make unit_sta UNIT=<module>` maps and times one unit alone, `make pnr` lays the design out unit by
+unit (`doc/design/layout.rst`), `bash syn/gate_sim.sh <unit>` runs the gate-level reset check of a
+unit's netlist in Icarus, and `make model` runs the Murphi model of the watermark protocol (rumur).
 
 ## Measured results
 
@@ -105,9 +114,17 @@ synthesizes a build with the IHP macros in the OpenROAD flow and times it at the
 | Backlog drain after a horizon hold | about 1 reference per cycle | 1.000 per cycle | `make test` (`decision backlog`) |
 | Random special stream, firings in 2^21 cycles at RANDOM_THRESHOLD = 2^26 | 32,768 +- 5 sigma | 32,806 | `make test` (`special random_rate`) |
 | Local outbound watermark lag, worst, under load with input faults | below the Central's LATE_TIMEOUT | 356 cycles | `make test` (`chain chain_load`) |
-| Formal proofs | all pass | 9 of 9 (5 unbounded, 2 bounded at 12 cycles, 2 covers) | `make formal` |
-| Central build size after synthesis, RTL before the throttle was merged | | 2,215,835 cells, 31.96 mm2, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
-| Worst setup slack of the same netlist at the slow corner, after buffering, zero wire load, ideal clock | >= 0 ns | -1.661 ns (tns -8,536 ns), 12 of 14 units met | `make synth` (timing step `syn/sta.sh`) |
+| Counter reconciliation under choke, errors, autochoke, emulators near overflow, the lock, record stalls and a run start, L = 192 and 9,600 | raw = prescaled + accepted + every dead cause, per condition, as the model | equal for every condition and cause, live and banked | `make test` (`top reconcile_192`, `top reconcile_9600`) |
+| Formal proofs | all pass | 10 of 10 (6 unbounded, 2 bounded at 12 cycles, 2 covers) | `make formal` |
+| Statistics counter saturation at 2^32 - 1 | never wraps | proved unbounded at full width | `make formal` (`stats_counter_saturation`) |
+| Line coverage of `rtl/*.sv` | >= 90% | 99.7% (2,854 of 2,863) | `make check` (coverage phase) |
+| Branch coverage of `rtl/*.sv` | >= 90% | 96.8% (1,875 of 1,937) | `make check` (coverage phase) |
+| Test-plan cover points | all hit | 45 of 46 | `make check` (coverage phase) |
+| Central build size after synthesis, RTL before the merge's registered settings | | 2,248,210 cells, 32.15 mm2, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
+| Worst setup slack of the same netlist at the slow corner, after buffering, zero wire load, ideal clock | >= 0 ns | -1.646 ns (tns -8,419 ns), 13 of 15 units met | `make synth` (timing step `syn/sta.sh`) |
+| Worst setup slack of each unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | every unit met, tightest `sgt_merge` +0.495 ns, `sgt_sched` +2.464, `sgt_record` +2.741, `sgt_stats` +3.023, `sgt_special` +3.276, `sgt_skew_fifo` +3.594 | `make unit_sta UNIT=<module>` |
+| Layout of `sgt_dist`, `sgt_special`, `sgt_link_rx` (144, 5,106 and 7,821 cells): routed, router DRC, setup and hold slack at slow and fast corners | all routed, 0, >= 0 ns | all routed, 0; setup 7.157 / 7.807, 1.176 / 5.479, 3.242 / 5.327 ns; hold 0.253 / 0.232, 0.257 / 0.165, 0.266 / 0.148 ns | `make pnr PNR_UNITS=<unit>` |
+| Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the synthesized netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the routed netlists of the last two | `bash syn/gate_sim.sh <unit>` |
 | Planted faults in the check (55 drawn, 4 throttle rows not yet in the check) | every row killed, at most 2 waived | 49 killed, 2 waived of 51 | `make mutants` |
 
 ## Known issues
@@ -124,35 +141,34 @@ synthesizes a build with the IHP macros in the OpenROAD flow and times it at the
   `doc/design/link_rx.rst`.
 - The LATE_TIMEOUT floor of 192 cycles covers one 64-primitive burst in flight (at most 166 cycles of
   watermark lag measured). A source that can have two bursts in flight needs a larger timeout.
-- Counter reconciliation under choke and backpressure, the proof of the throttle, does not pass yet.
-  `top reconcile_192` runs to its end and raw equals the sum of outcomes for every condition, but one
-  condition shows 20 spacing deaths where the bench allows 9 to 18. `top reconcile_9600` and
-  `top settings_pending` see a candidate that the bench's emulator bounds admit get no strobe. Earlier
-  mismatches of these tests were traced to the bench and corrected; these three are not yet decided.
-- `top specials_load_192` (every special type at once under load) reads 3,185 committed primitives on
-  one source where the model counts 3,183 since the last spill end: two commits within ten cycles of
-  the spill end are counted on different sides of the latch. Not yet decided.
-- The slow-corner timing of the synthesized Central build is not met: -1.661 ns after buffering with
-  zero wire load (`make synth`, run on the RTL before the throttle was merged; the throttle, special
-  generator and outbound link were timed alone with `syn/unit_sta.sh` and have positive slack). Every failing path starts at the combinational
-  `cfg_half_width_max` select of `sgt_ctrl` and ends in the merge or the source FIFO heads. Registering
-  it is the planned fix and has not been made. With the library's default wire load the merge and the
-  source FIFO are 3.5 and 5.7 ns short, and the record builder has 0.19 ns left. Hold, the fast corner
-  and `make pnr` have not been run, and the Local build has not been synthesized.
+- The synthesized Central build misses the slow-corner timing on the RTL before the last timing fix:
+  -1.646 ns after buffering with zero wire load (`make synth`), every failing path from the
+  combinational `cfg_half_width_max` select of `sgt_ctrl` through the merge's settings compare into the
+  merge and the source FIFO heads. The select is now a register and the merge works from registered
+  copies of its settings, and every unit timed alone has positive slack (`make unit_sta`), but the full
+  build has not been timed again after that change. With the library's default wire load the merge,
+  the source FIFO, the record builder, the scheduler and the throttle were short on the earlier
+  netlist (-3.38, -5.69, -1.31, -0.46 and -0.29 ns). Hold and the fast corner of the full build are
+  not timed, and the Local build has not been synthesized.
+- `make pnr` does not pass. Three units are laid out and pass at both corners. The other units of
+  `syn/pnr_units.txt` have not been run, among them the two with SRAM macros, so the macro power grid
+  is untried. The coincidence engine, the statistics unit, the horizon and the whole builds are not
+  laid out, because at about 30,000 cells an hour they would take hours to days. No synthesized
+  netlist has run a top-level test, and the gate-level reset check has run on unit netlists only.
 - The Central build is large: the coincidence engine is about a quarter of the 2.2 million cells, and
   the statistics bank costs about 31,000 flops (a live and a bank copy of each counter with its own
   saturating adder).
-- No coverage run exists. The formal proofs of the FIFO entries and of the outbound heartbeat bounds
-  are bounded at 12 cycles, and the scheduler's last-strobe age is not proved (`doc/verification.rst`).
-- Counter saturation is specified and built but not tested, because 2^32 events take about 45 s of
+- The cover point of a decision-setting write refused inside the spill-boundary window is not hit by
+  the suite, so the coverage phase fails on it.
+- The interface gives no bound on the cycles from a reference's window coverage to its admission, so
+  the reconciliation bench allows a 64-cycle admission window of its own and leaves the emulator state
+  of about 4,000 admissions per run to be decided by the strobes. The formal proofs of the FIFO
+  entries and of the outbound heartbeat bounds are bounded at 12 cycles, and the scheduler's last-slot
+  age is checked by assertions, not proved (`doc/verification.rst`).
+- Counter saturation is proved but no simulation reaches it, because 2^32 events take about 45 s of
   chip time and no register preloads a counter.
 - The settings switch at a spill boundary waits for the merge frontier, so it never happens while every
   enabled source is silent and late.
 - Specials may go out once RUN and TRIGGER_ENABLE are set, before the first run start, as the
   specification allows. The emulator depth bound holds only while the buffered events share one
   readout time.
-- `rtl/sgt_ctrl.sv` has about 745 lines and is not yet split at the 600-line guideline.
-- The four planted faults of the throttle (m51 to m54) are not in the check yet. One of them names
-  `top reconcile_192`, which fails on the unchanged RTL, so its kill would not count.
-- `make check` took 24 minutes on 8 cores in a clean clone. Lint, elab, formal and test took about 22
-  of them, past the 10-minute aim, because the planted-fault builds share the cores from the start.
