@@ -815,7 +815,10 @@ The outcome where two requests meet on one resource in one cycle:
   calibration claim and a special placement: the special is placed and the claim waits a cycle.
 - A strobe and a lock release: the lock stays set.
 - A shadow write and a commit: a commit while stopped takes effect at the end of the COMMAND write, so no
-  other access can meet it. A shadow write in the cycle of a spill start that applies a commit is refused.
+  other access can meet it. A write takes effect, and is judged, in the cycle before its access
+  completes (the cycle before PREADY). A shadow write taking effect in the cycle of a spill start that
+  applies a commit is refused, and one taking effect in the cycle before is accepted and belongs to the
+  applied set.
 - Run start and a frame on a link: the frame is dropped and the receiver hunts for the next header.
 - Run start and an APB write: the write takes effect. Run start does not change registers.
 - Run start and a record on the stream: records already released are delivered. Admitted triggers that
