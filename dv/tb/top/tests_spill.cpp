@@ -420,9 +420,12 @@ uint32_t other_code(uint32_t word) {
 
 // Spill one carries decision writes, a PERIODIC_B_START write and the COMMIT. A source falls silent before the
 // second spill start, so the merge frontier stays below B and the decision set cannot switch until it returns.
-// A source setting, a source enable word, a condition code, LATENCY and PERIODIC_B_START are written from the
-// cycle of B on: each gets PSLVERR and its shadow keeps the committed value. Once STATUS shows the switch, the
-// same writes are taken and read back. PERIODIC_B_PERIOD stays 0, so the special setting changes no strobe.
+// A source setting, a source enable word, a condition code, LATENCY and PERIODIC_B_START are written so that
+// they take effect from the cycle of B on, the first ending in B + 1: each gets PSLVERR and its shadow keeps the
+// committed value. Once STATUS shows the switch, the same writes are taken and read back. PERIODIC_B_PERIOD
+// stays 0, so the special setting changes no strobe.
+// A write taking effect in B - 1 (ending in B) is not made here, because one APB port with two wait states
+// cannot end accesses in both B and B + 1.
 void test_spill_write_refused(Bench& bench) {
   TrafficOptions options;
   options.tweak = [](Settings& set) {
@@ -469,9 +472,9 @@ void test_spill_write_refused(Bench& bench) {
       {"LATENCY", SGT_LATENCY, next_latency, 800},
       {"PERIODIC_B_START", SGT_PERIODIC_B_START, periodic_start, periodic_start + 1},
   };
-  std::string written = ", written from the cycle of B in this order:";
+  std::string written = ", written to take effect from the cycle of B in this order:";
   for (const WindowWrite& entry : writes) written += " " + entry.name + " = " + hex(entry.other) + ",";
-  bench.stimulus += written + " the first ending in the cycle of B";
+  bench.stimulus += written + " the first taking effect in the cycle of B and ending in B + 1";
 
   // Quiet reference source around the spill start and a silent source across it
   const uint64_t hold = 200;
@@ -483,20 +486,23 @@ void test_spill_write_refused(Bench& bench) {
   bench.phy[ref]->config().rate = 0;
   bench.run(before);
 
-  // Spill start with the first write's setup in the same cycle, so that its PREADY falls in the cycle of B
+  // Spill start with the first write's setup in the cycle after, so that it takes effect in the cycle of B and
+  // its PREADY falls in B + 1
   const uint64_t pulse_cycle = bench.cycle;
   const uint64_t boundary_cycle = pulse_cycle + kSpillSeen;
   bench.spill_pulse(true, kSpillPulse);
   const uint64_t boundary = ((bench.now + kSpillSeen) << 8) & kTimeMask;
   bench.apply_decision(boundary);
   bench.set_latency_phase(boundary, next_latency);
-  // A failure of the write in the cycle of B is reported at the end, so that every later check still runs
+  bench.run(1);
+  // A failure of the write taking effect in the cycle of B is reported at the end, so that every later check
+  // still runs
   std::array<std::string, 3> first_refusal;
   for (size_t k = 0; k < writes.size(); ++k) {
     const ApbResult result = bench.apb(true, writes[k].addr, writes[k].other);
     const uint64_t ready_cycle = bench.cycle - 1;
-    if (k == 0 && ready_cycle != boundary_cycle)
-      bench.fail(bench.stimulus, "first write ending in the cycle of B, " + std::to_string(boundary_cycle) +
+    if (k == 0 && ready_cycle != boundary_cycle + 1)
+      bench.fail(bench.stimulus, "first write ending in B + 1, cycle " + std::to_string(boundary_cycle + 1) +
                                      " (two wait states)",
                  "PREADY in cycle " + std::to_string(ready_cycle));
     if (!result.error) {
@@ -505,7 +511,7 @@ void test_spill_write_refused(Bench& bench) {
       const std::string where = bench.stimulus + ", write of " + writes[k].name + " ending " +
                                 std::to_string(ready_cycle - boundary_cycle) + " cycles after B";
       const std::string expected =
-          "PSLVERR, a decision setting written from the cycle of B until the decision set has switched";
+          "PSLVERR, a decision setting taking effect from the cycle of B until the decision set has switched";
       const std::string observed = "no PSLVERR, the register then reads " + hex(value) + " (committed " +
                                    hex(writes[k].committed) + "), STATUS " + hex(status_after);
       if (k != 0) bench.fail(where, expected, observed);
