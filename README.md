@@ -119,7 +119,7 @@ unit's netlist in Icarus, and `make model` runs the Murphi model of the watermar
 | Statistics counter saturation at 2^32 - 1 | never wraps | proved unbounded at full width | `make formal` (`stats_counter_saturation`) |
 | Line coverage of `rtl/*.sv` | >= 90% | 99.7% (2,854 of 2,863) | `make check` (coverage phase) |
 | Branch coverage of `rtl/*.sv` | >= 90% | 96.8% (1,875 of 1,937) | `make check` (coverage phase) |
-| Test-plan cover points | all hit | 45 of 46 | `make check` (coverage phase) |
+| Test-plan cover points | all hit | 46 of 46 | `make check` (coverage phase) |
 | Central build size after synthesis, RTL before the merge's registered settings | | 2,248,210 cells, 32.15 mm2, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
 | Worst setup slack of the same netlist at the slow corner, after buffering, zero wire load, ideal clock | >= 0 ns | -1.646 ns (tns -8,419 ns), 13 of 15 units met | `make synth` (timing step `syn/sta.sh`) |
 | Worst setup slack of each unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | every unit met, tightest `sgt_merge` +0.495 ns, `sgt_sched` +2.464, `sgt_record` +2.741, `sgt_stats` +3.023, `sgt_special` +3.276, `sgt_skew_fifo` +3.594 | `make unit_sta UNIT=<module>` |
@@ -158,8 +158,6 @@ unit's netlist in Icarus, and `make model` runs the Murphi model of the watermar
 - The Central build is large: the coincidence engine is about a quarter of the 2.2 million cells, and
   the statistics bank costs about 31,000 flops (a live and a bank copy of each counter with its own
   saturating adder).
-- The cover point of a decision-setting write refused inside the spill-boundary window is not hit by
-  the suite, so the coverage phase fails on it.
 - The interface gives no bound on the cycles from a reference's window coverage to its admission, so
   the reconciliation bench allows a 64-cycle admission window of its own and leaves the emulator state
   of about 4,000 admissions per run to be decided by the strobes. The formal proofs of the FIFO
