@@ -125,7 +125,7 @@ unit's netlist in Icarus, and `make model` runs the Murphi model of the watermar
 | Worst setup slack of each unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | every unit met, tightest `sgt_merge` +0.495 ns, `sgt_sched` +2.464, `sgt_record` +2.741, `sgt_stats` +3.023, `sgt_special` +3.276, `sgt_skew_fifo` +3.594 | `make unit_sta UNIT=<module>` |
 | Layout of `sgt_dist`, `sgt_special`, `sgt_link_rx` (144, 5,106 and 7,821 cells): routed, router DRC, setup and hold slack at slow and fast corners | all routed, 0, >= 0 ns | all routed, 0; setup 7.157 / 7.807, 1.176 / 5.479, 3.242 / 5.327 ns; hold 0.253 / 0.232, 0.257 / 0.165, 0.266 / 0.148 ns | `make pnr PNR_UNITS=<unit>` |
 | Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the synthesized netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the routed netlists of the last two | `bash syn/gate_sim.sh <unit>` |
-| Planted faults in the check (55 drawn, 4 throttle rows not yet in the check) | every row killed, at most 2 waived | 49 killed, 2 waived of 51 | `make mutants` |
+| Planted faults in the check (55 rows) | every row killed, at most 2 waived | 53 killed, 2 waived | `make check` (`make mutants`) |
 
 ## Known issues
 
@@ -170,3 +170,9 @@ unit's netlist in Icarus, and `make model` runs the Murphi model of the watermar
 - Specials may go out once RUN and TRIGGER_ENABLE are set, before the first run start, as the
   specification allows. The emulator depth bound holds only while the buffered events share one
   readout time.
+- `make check` took 43 min 47 s in a clean clone on 8 cores while a synthesis and two layouts shared
+  the machine, past the 30-minute aim. Lint, elab, formal, test and coverage took 14 min 52 s of it,
+  past the 10-minute aim: the coverage build runs the tests about 1.5 to 1.9 times slower, and the
+  efficiency test alone takes 335 s. The planted faults took the rest, each rebuilding its bench
+  with one compiler job, and ccache misses the large generated files that a change in an inlined
+  module alters.
