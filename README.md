@@ -120,7 +120,8 @@ unit's netlist in Icarus, and `make model` runs the Murphi model of the watermar
 | Line coverage of `rtl/*.sv` | >= 90% | 99.7% (2,854 of 2,863) | `make check` (coverage phase) |
 | Branch coverage of `rtl/*.sv` | >= 90% | 96.8% (1,875 of 1,937) | `make check` (coverage phase) |
 | Test-plan cover points | all hit | 46 of 46 | `make check` (coverage phase) |
-| Central build size after synthesis, RTL before the merge's registered settings | | 2,248,210 cells, 32.15 mm2, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
+| Central build size after synthesis, this RTL | | 2,242,438 cells, 32.18 mm2, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
+| Central build size after synthesis, RTL before the merge's registered settings | | 2,248,210 cells, 32.15 mm2, 42 SRAM macros | `make synth` |
 | Worst setup slack of the same netlist at the slow corner, after buffering, zero wire load, ideal clock | >= 0 ns | -1.646 ns (tns -8,419 ns), 13 of 15 units met | `make synth` (timing step `syn/sta.sh`) |
 | Worst setup slack of each unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | every unit met, tightest `sgt_merge` +0.495 ns, `sgt_sched` +2.464, `sgt_record` +2.741, `sgt_stats` +3.023, `sgt_special` +3.276, `sgt_skew_fifo` +3.594 | `make unit_sta UNIT=<module>` |
 | Layout of `sgt_dist`, `sgt_special`, `sgt_link_rx` (144, 5,106 and 7,821 cells): routed, router DRC, setup and hold slack at slow and fast corners | all routed, 0, >= 0 ns | all routed, 0; setup 7.157 / 7.807, 1.176 / 5.479, 3.242 / 5.327 ns; hold 0.253 / 0.232, 0.257 / 0.165, 0.266 / 0.148 ns | `make pnr PNR_UNITS=<unit>` |
@@ -145,8 +146,8 @@ unit's netlist in Icarus, and `make model` runs the Murphi model of the watermar
   -1.646 ns after buffering with zero wire load (`make synth`), every failing path from the
   combinational `cfg_half_width_max` select of `sgt_ctrl` through the merge's settings compare into the
   merge and the source FIFO heads. The select is now a register and the merge works from registered
-  copies of its settings, and every unit timed alone has positive slack (`make unit_sta`), but the full
-  build has not been timed again after that change. With the library's default wire load the merge,
+  copies of its settings, and every unit timed alone has positive slack (`make unit_sta`). The full
+  build of this RTL has been synthesized, but its timing step did not finish before this release. With the library's default wire load the merge,
   the source FIFO, the record builder, the scheduler and the throttle were short on the earlier
   netlist (-3.38, -5.69, -1.31, -0.46 and -0.29 ns). Hold and the fast corner of the full build are
   not timed, and the Local build has not been synthesized.
