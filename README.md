@@ -151,9 +151,10 @@ unit's netlist in Icarus, and `make model` runs the Murphi model of the watermar
   the source FIFO, the record builder, the scheduler and the throttle were short on the earlier
   netlist (-3.38, -5.69, -1.31, -0.46 and -0.29 ns). Hold and the fast corner of the full build are
   not timed, and the Local build has not been synthesized.
-- `make pnr` does not pass. Three units are laid out and pass at both corners. The other units of
-  `syn/pnr_units.txt` have not been run, among them the two with SRAM macros, so the macro power grid
-  is untried. The coincidence engine, the statistics unit, the horizon and the whole builds are not
+- `make pnr` does not pass. Three units are laid out and pass at both corners. `sgt_skew_fifo`
+  (with its two SRAM macros, whose power grid was built) and `sgt_throttle` were started and had not
+  left detailed routing, with open router violations, at the time of this release. The other units of
+  `syn/pnr_units.txt` have not been run. The coincidence engine, the statistics unit, the horizon and the whole builds are not
   laid out, because at about 30,000 cells an hour they would take hours to days. No synthesized
   netlist has run a top-level test, and the gate-level reset check has run on unit netlists only.
 - The Central build is large: the coincidence engine is about a quarter of the 2.2 million cells, and
