@@ -320,6 +320,29 @@ uint64_t settings_visible(const Run& run, uint64_t boundary, bool after) {
   return differ;
 }
 
+// The reference source back at its rate, the switch seen in STATUS, the rest of the second spill and
+// the check of every decision from the boundary on
+void finish_second_spill(Bench& bench, int ref, uint32_t next_latency) {
+  bench.phy[ref]->config().rate = kRate10MHz;
+  bench.run(kSwitchAllowance);
+  expect_status(bench, std::to_string(kSwitchAllowance) + " cycles into the second spill", SGT_STATUS_COMMIT_PENDING, 0);
+  bench.run(30000);
+  spill_stop_quiet(bench, next_latency);
+  bench.run(3000);
+  spill_verify(bench);
+}
+
+void check_two_spills(Bench& bench) {
+  size_t spill_strobes[2] = {0, 0};
+  for (const StrobeSeen& strobe : bench.strobes_) {
+    if (strobe.type == SGT_TYPE_SPILL_START) ++spill_strobes[0];
+    if (strobe.type == SGT_TYPE_SPILL_STOP) ++spill_strobes[1];
+  }
+  if (spill_strobes[0] != 2 || spill_strobes[1] != 2)
+    bench.fail(bench.stimulus, "two spill start and two spill stop strobes",
+               std::to_string(spill_strobes[0]) + " and " + std::to_string(spill_strobes[1]));
+}
+
 // Spill one carries the writes and the COMMIT; spill two starts with the new set. With held, a source
 // falls silent just before the second spill start, so references that arrived before it are decided after it.
 void spill_commit_run(Bench& bench, bool held) {
@@ -362,13 +385,7 @@ void spill_commit_run(Bench& bench, bool held) {
   bench.apply_decision(boundary);
   bench.set_latency_phase(boundary, next_latency);
   bench.run(kBoundaryQuiet);
-  bench.phy[ref]->config().rate = kRate10MHz;
-  bench.run(kSwitchAllowance);
-  expect_status(bench, std::to_string(kSwitchAllowance) + " cycles into the second spill", SGT_STATUS_COMMIT_PENDING, 0);
-  bench.run(30000);
-  spill_stop_quiet(bench, next_latency);
-  bench.run(3000);
-  spill_verify(bench);
+  finish_second_spill(bench, ref, next_latency);
 
   // The stimulus must show a wrong switch
   const Run& run = bench.runs_.back();
@@ -378,11 +395,6 @@ void spill_commit_run(Bench& bench, bool held) {
   uint64_t straddling = 0;
   for (size_t i = 0; i < refs.size() && i < run.horizon_cycle.size(); ++i)
     if (tdiff(refs[i].time, boundary) < 0 && run.horizon_cycle[i] > start_cycle) ++straddling;
-  size_t spill_strobes[2] = {0, 0};
-  for (const StrobeSeen& strobe : bench.strobes_) {
-    if (strobe.type == SGT_TYPE_SPILL_START) ++spill_strobes[0];
-    if (strobe.type == SGT_TYPE_SPILL_STOP) ++spill_strobes[1];
-  }
   bench.figure("references from the spill start whose matches the new set changes", static_cast<double>(visible_after), "> 0");
   bench.figure("references before it whose matches the new set would change", static_cast<double>(visible_before), "> 0");
   bench.figure("references arrived before the spill start and decided after it", static_cast<double>(straddling),
@@ -392,9 +404,7 @@ void spill_commit_run(Bench& bench, bool held) {
                                    std::string(held ? " and references straddle the spill start" : ""),
                std::to_string(visible_after) + " after, " + std::to_string(visible_before) + " before, " +
                    std::to_string(straddling) + " straddling");
-  if (spill_strobes[0] != 2 || spill_strobes[1] != 2)
-    bench.fail(bench.stimulus, "two spill start and two spill stop strobes",
-               std::to_string(spill_strobes[0]) + " and " + std::to_string(spill_strobes[1]));
+  check_two_spills(bench);
   bench.pass();
 }
 
@@ -570,23 +580,12 @@ void test_spill_write_refused(Bench& bench) {
   }
 
   if (bench.cycle < resume) bench.run(resume - bench.cycle);
-  bench.phy[ref]->config().rate = kRate10MHz;
-  bench.run(kSwitchAllowance);
-  expect_status(bench, std::to_string(kSwitchAllowance) + " cycles into the second spill", SGT_STATUS_COMMIT_PENDING, 0);
-  bench.run(30000);
-  spill_stop_quiet(bench, next_latency);
-  bench.run(3000);
-  spill_verify(bench);
+  finish_second_spill(bench, ref, next_latency);
 
   // The stimulus must show a wrong switch
   const Run& run = bench.runs_.back();
   const uint64_t visible_after = settings_visible(run, boundary, true);
   const uint64_t visible_before = settings_visible(run, boundary, false);
-  size_t spill_strobes[2] = {0, 0};
-  for (const StrobeSeen& strobe : bench.strobes_) {
-    if (strobe.type == SGT_TYPE_SPILL_START) ++spill_strobes[0];
-    if (strobe.type == SGT_TYPE_SPILL_STOP) ++spill_strobes[1];
-  }
   bench.figure("references from the spill start whose matches the new set changes", static_cast<double>(visible_after), "> 0");
   bench.figure("references before it whose matches the new set would change", static_cast<double>(visible_before), "> 0");
   bench.figure("cycles from B to the switch seen in STATUS", static_cast<double>(switch_seen - boundary_cycle),
@@ -594,9 +593,7 @@ void test_spill_write_refused(Bench& bench) {
   if (visible_after == 0 || visible_before == 0)
     bench.fail(bench.stimulus, "a stimulus in which the settings switch is visible on both sides",
                std::to_string(visible_after) + " after, " + std::to_string(visible_before) + " before");
-  if (spill_strobes[0] != 2 || spill_strobes[1] != 2)
-    bench.fail(bench.stimulus, "two spill start and two spill stop strobes",
-               std::to_string(spill_strobes[0]) + " and " + std::to_string(spill_strobes[1]));
+  check_two_spills(bench);
   if (!first_refusal[0].empty()) bench.fail(first_refusal[0], first_refusal[1], first_refusal[2]);
   bench.pass();
 }
