@@ -2,42 +2,42 @@
 module sgt_central
   import sgt_pkg::*;
 (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          run_start_i,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         run_start_i,
     // links
-    input  logic [MAX_SOURCES-1:0]        link_valid_i,
-    input  logic [MAX_SOURCES-1:0]        link_ctrl_i,
-    input  logic [MAX_SOURCES-1:0][31:0]  link_data_i,
+    input  logic [MAX_SOURCES-1:0]       link_valid_i,
+    input  logic [MAX_SOURCES-1:0]       link_ctrl_i,
+    input  logic [MAX_SOURCES-1:0][31:0] link_data_i,
     // detector and accelerator inputs
-    input  logic [MAX_SOURCES-1:0]        choke_i,
-    input  logic [MAX_SOURCES-1:0]        error_i,
-    input  logic                          spill_start_i,
-    input  logic                          spill_stop_i,
-    input  logic                          eb_release_i,
+    input  logic [MAX_SOURCES-1:0]       choke_i,
+    input  logic [MAX_SOURCES-1:0]       error_i,
+    input  logic                         spill_start_i,
+    input  logic                         spill_stop_i,
+    input  logic                         eb_release_i,
     // APB4
-    input  logic                          psel_i,
-    input  logic                          penable_i,
-    input  logic                          pwrite_i,
-    input  logic [15:0]                   paddr_i,
-    input  logic [31:0]                   pwdata_i,
-    input  logic [3:0]                    pstrb_i,
-    input  logic [2:0]                    pprot_i,
-    output logic [31:0]                   prdata_o,
-    output logic                          pready_o,
-    output logic                          pslverr_o,
+    input  logic                         psel_i,
+    input  logic                         penable_i,
+    input  logic                         pwrite_i,
+    input  logic [           15:0]       paddr_i,
+    input  logic [           31:0]       pwdata_i,
+    input  logic [            3:0]       pstrb_i,
+    input  logic [            2:0]       pprot_i,
+    output logic [           31:0]       prdata_o,
+    output logic                         pready_o,
+    output logic                         pslverr_o,
     // records
-    output logic                          m_axis_tvalid_o,
-    input  logic                          m_axis_tready_i,
-    output logic [63:0]                   m_axis_tdata_o,
-    output logic                          m_axis_tlast_o,
+    output logic                         m_axis_tvalid_o,
+    input  logic                         m_axis_tready_i,
+    output logic [           63:0]       m_axis_tdata_o,
+    output logic                         m_axis_tlast_o,
     // distribution
-    output logic                          strobe_o,
-    output logic [NUM_LANES-1:0]          lane_o,
-    output logic                          calib_pulse_o
+    output logic                         strobe_o,
+    output logic [  NUM_LANES-1:0]       lane_o,
+    output logic                         calib_pulse_o
 );
 
-  logic [LINK_W-1:0] link_data [MAX_SOURCES];
+  logic [LINK_W-1:0] link_data[MAX_SOURCES];
 
   for (genvar s = 0; s < MAX_SOURCES; s++) begin : g_link
     assign link_data[s] = link_data_i[s];

@@ -6,43 +6,43 @@ module sgt_core
     parameter int unsigned NUM_SOURCES = 16,
     parameter logic        LOCAL_BUILD = 1'b0
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                run_start_i,
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   run_start_i,
     // links
-    input  logic        [NUM_SOURCES-1:0]       link_valid_i,
-    input  logic        [NUM_SOURCES-1:0]       link_ctrl_i,
-    input  logic        [LINK_W-1:0]            link_data_i [NUM_SOURCES],
+    input  logic [NUM_SOURCES-1:0] link_valid_i,
+    input  logic [NUM_SOURCES-1:0] link_ctrl_i,
+    input  logic [     LINK_W-1:0] link_data_i    [NUM_SOURCES],
     // detector and event-builder inputs
-    input  logic        [MAX_SOURCES-1:0]       choke_i,
-    input  logic        [MAX_SOURCES-1:0]       error_i,
-    input  logic                                eb_release_i,
+    input  logic [MAX_SOURCES-1:0] choke_i,
+    input  logic [MAX_SOURCES-1:0] error_i,
+    input  logic                   eb_release_i,
     // accelerator inputs, asynchronous
-    input  logic                                spill_start_i,
-    input  logic                                spill_stop_i,
+    input  logic                   spill_start_i,
+    input  logic                   spill_stop_i,
     // APB4
-    input  logic                                psel_i,
-    input  logic                                penable_i,
-    input  logic                                pwrite_i,
-    input  logic        [15:0]                  paddr_i,
-    input  logic        [31:0]                  pwdata_i,
-    input  logic        [3:0]                   pstrb_i,
-    output logic        [31:0]                  prdata_o,
-    output logic                                pready_o,
-    output logic                                pslverr_o,
+    input  logic                   psel_i,
+    input  logic                   penable_i,
+    input  logic                   pwrite_i,
+    input  logic [           15:0] paddr_i,
+    input  logic [           31:0] pwdata_i,
+    input  logic [            3:0] pstrb_i,
+    output logic [           31:0] prdata_o,
+    output logic                   pready_o,
+    output logic                   pslverr_o,
     // records
-    output logic                                m_axis_tvalid_o,
-    input  logic                                m_axis_tready_i,
-    output logic        [63:0]                  m_axis_tdata_o,
-    output logic                                m_axis_tlast_o,
+    output logic                   m_axis_tvalid_o,
+    input  logic                   m_axis_tready_i,
+    output logic [           63:0] m_axis_tdata_o,
+    output logic                   m_axis_tlast_o,
     // distribution
-    output logic                                strobe_o,
-    output logic        [NUM_LANES-1:0]         lane_o,
-    output logic                                calib_pulse_o,
+    output logic                   strobe_o,
+    output logic [  NUM_LANES-1:0] lane_o,
+    output logic                   calib_pulse_o,
     // outbound link
-    output logic                                tx_valid_o,
-    output logic                                tx_ctrl_o,
-    output logic        [LINK_W-1:0]            tx_data_o
+    output logic                   tx_valid_o,
+    output logic                   tx_ctrl_o,
+    output logic [     LINK_W-1:0] tx_data_o
 );
 
   // RESET AND RUN CONTROL
@@ -57,84 +57,84 @@ module sgt_core
   );
 
   // SETTINGS
-  coarse_t                          cfg_preset;
-  logic        [SOURCE_W-1:0]       cfg_ref_source;
-  logic        [CYCLES_W-1:0]       cfg_arrival_window;
-  logic        [CYCLES_W-1:0]       cfg_link_timeout;
-  logic        [LINK_ID_W-1:0]      cfg_tx_source_id;
-  logic signed [OFFSET_W-1:0]       cfg_offset [NUM_SOURCES];
-  logic                             cfg_trigger_enable;
-  logic        [NUM_SOURCES-1:0]    cfg_enable;
-  logic        [COUNT_W-1:0]        cfg_mult [NUM_SOURCES];
-  logic        [HALF_WIDTH_W-1:0]   cfg_half_width [NUM_SOURCES];
-  logic        [HALF_WIDTH_W-1:0]   cfg_half_width_max [NUM_SOURCES];
-  logic        [PAYLOAD_W-1:0]      cfg_thresh0 [NUM_SOURCES];
-  logic        [PAYLOAD_W-1:0]      cfg_thresh1 [NUM_SOURCES];
-  logic        [CYCLES_W-1:0]       cfg_late_timeout [NUM_SOURCES];
-  logic        [NUM_CONDITIONS-1:0] cfg_cond_enable;
-  logic        [PRESCALE_W-1:0]     cfg_prescale [NUM_CONDITIONS];
-  logic        [NUM_CONDITIONS-1:0] cfg_prescale_clear;
-  logic        [2*NUM_FLAGS-1:0]    cfg_codes [NUM_CONDITIONS];
-  logic        [LATENCY_W-1:0]      cfg_latency;
-  logic        [SPACING_W-1:0]      cfg_spacing;
-  logic        [RECORD_ADDR_W:0]    cfg_high_mark;
-  logic        [RECORD_ADDR_W:0]    cfg_low_mark;
-  logic        [MAX_SOURCES-1:0]    cfg_choke_enable;
-  logic        [MAX_SOURCES-1:0]    cfg_error_enable;
-  logic        [PERIOD_W-1:0]       cfg_autochoke_period;
-  logic        [MARK_W-1:0]         cfg_autochoke_high;
-  logic        [MARK_W-1:0]         cfg_autochoke_low;
-  logic                             cfg_lock_enable;
-  logic        [EMU_DEPTH_W-1:0]    cfg_emu_depth [NUM_EMULATORS];
-  logic        [EMU_READOUT_W-1:0]  cfg_emu_readout [NUM_EMULATORS];
-  logic        [PERIOD_W-1:0]       cfg_periodic_period [NUM_PERIODIC];
-  logic        [31:0]               cfg_periodic_start [NUM_PERIODIC];
-  logic        [31:0]               cfg_periodic_stop [NUM_PERIODIC];
-  logic        [31:0]               cfg_random_threshold;
-  logic        [CALIB_OFFSET_W-1:0] cfg_calib_offset;
-  logic        [PERIOD_W-1:0]       cfg_calib_period;
-  logic                             cfg_spill_mode;
-  logic        [31:0]               cfg_spill_period;
-  logic        [31:0]               cfg_spill_length;
-  logic        [PERIOD_W-1:0]       cfg_scaler_period;
-  logic                             ctrl_lock_release;
-  logic                             ctrl_calibrate;
-  logic                             ctrl_scaler;
+  coarse_t                           cfg_preset;
+  logic        [       SOURCE_W-1:0] cfg_ref_source;
+  logic        [       CYCLES_W-1:0] cfg_arrival_window;
+  logic        [       CYCLES_W-1:0] cfg_link_timeout;
+  logic        [      LINK_ID_W-1:0] cfg_tx_source_id;
+  logic signed [       OFFSET_W-1:0] cfg_offset              [   NUM_SOURCES];
+  logic                              cfg_trigger_enable;
+  logic        [    NUM_SOURCES-1:0] cfg_enable;
+  logic        [        COUNT_W-1:0] cfg_mult                [   NUM_SOURCES];
+  logic        [   HALF_WIDTH_W-1:0] cfg_half_width          [   NUM_SOURCES];
+  logic        [   HALF_WIDTH_W-1:0] cfg_half_width_max      [   NUM_SOURCES];
+  logic        [      PAYLOAD_W-1:0] cfg_thresh0             [   NUM_SOURCES];
+  logic        [      PAYLOAD_W-1:0] cfg_thresh1             [   NUM_SOURCES];
+  logic        [       CYCLES_W-1:0] cfg_late_timeout        [   NUM_SOURCES];
+  logic        [ NUM_CONDITIONS-1:0] cfg_cond_enable;
+  logic        [     PRESCALE_W-1:0] cfg_prescale            [NUM_CONDITIONS];
+  logic        [ NUM_CONDITIONS-1:0] cfg_prescale_clear;
+  logic        [    2*NUM_FLAGS-1:0] cfg_codes               [NUM_CONDITIONS];
+  logic        [      LATENCY_W-1:0] cfg_latency;
+  logic        [      SPACING_W-1:0] cfg_spacing;
+  logic        [    RECORD_ADDR_W:0] cfg_high_mark;
+  logic        [    RECORD_ADDR_W:0] cfg_low_mark;
+  logic        [    MAX_SOURCES-1:0] cfg_choke_enable;
+  logic        [    MAX_SOURCES-1:0] cfg_error_enable;
+  logic        [       PERIOD_W-1:0] cfg_autochoke_period;
+  logic        [         MARK_W-1:0] cfg_autochoke_high;
+  logic        [         MARK_W-1:0] cfg_autochoke_low;
+  logic                              cfg_lock_enable;
+  logic        [    EMU_DEPTH_W-1:0] cfg_emu_depth           [ NUM_EMULATORS];
+  logic        [  EMU_READOUT_W-1:0] cfg_emu_readout         [ NUM_EMULATORS];
+  logic        [       PERIOD_W-1:0] cfg_periodic_period     [  NUM_PERIODIC];
+  logic        [               31:0] cfg_periodic_start      [  NUM_PERIODIC];
+  logic        [               31:0] cfg_periodic_stop       [  NUM_PERIODIC];
+  logic        [               31:0] cfg_random_threshold;
+  logic        [ CALIB_OFFSET_W-1:0] cfg_calib_offset;
+  logic        [       PERIOD_W-1:0] cfg_calib_period;
+  logic                              cfg_spill_mode;
+  logic        [               31:0] cfg_spill_period;
+  logic        [               31:0] cfg_spill_length;
+  logic        [       PERIOD_W-1:0] cfg_scaler_period;
+  logic                              ctrl_lock_release;
+  logic                              ctrl_calibrate;
+  logic                              ctrl_scaler;
 
   // FRONT END SIGNALS
-  logic                             rx_fifo_write [NUM_SOURCES];
-  prim_t                            rx_fifo_prim [NUM_SOURCES];
-  logic        [NUM_SOURCES-1:0]    rx_fifo_commit;
-  sgt_time_t                        rx_fifo_commit_watermark [NUM_SOURCES];
-  sgt_time_t                        rx_fifo_commit_first [NUM_SOURCES];
-  logic                             rx_fifo_commit_seq_gap [NUM_SOURCES];
-  logic                             rx_fifo_abort [NUM_SOURCES];
-  logic                             rx_fifo_link_down [NUM_SOURCES];
-  logic        [NUM_SOURCES-1:0]    rx_ctrl_link_down;
-  logic        [NUM_LINK_ERR-1:0]   rx_ctrl_error [NUM_SOURCES];
-  logic        [NUM_SOURCES-1:0]    rx_ctrl_commit;
-  logic        [3:0]                rx_ctrl_commit_prims [NUM_SOURCES];
-  sgt_time_t                        fifo_watermark [NUM_SOURCES];
-  logic        [NUM_SOURCES-1:0]    fifo_watermark_valid;
-  logic                             fifo_rx_full [NUM_SOURCES];
-  logic        [NUM_SOURCES-1:0]    fifo_commit_q;
+  logic                              rx_fifo_write           [   NUM_SOURCES];
+  prim_t                             rx_fifo_prim            [   NUM_SOURCES];
+  logic        [    NUM_SOURCES-1:0] rx_fifo_commit;
+  sgt_time_t                         rx_fifo_commit_watermark[   NUM_SOURCES];
+  sgt_time_t                         rx_fifo_commit_first    [   NUM_SOURCES];
+  logic                              rx_fifo_commit_seq_gap  [   NUM_SOURCES];
+  logic                              rx_fifo_abort           [   NUM_SOURCES];
+  logic                              rx_fifo_link_down       [   NUM_SOURCES];
+  logic        [    NUM_SOURCES-1:0] rx_ctrl_link_down;
+  logic        [   NUM_LINK_ERR-1:0] rx_ctrl_error           [   NUM_SOURCES];
+  logic        [    NUM_SOURCES-1:0] rx_ctrl_commit;
+  logic        [                3:0] rx_ctrl_commit_prims    [   NUM_SOURCES];
+  sgt_time_t                         fifo_watermark          [   NUM_SOURCES];
+  logic        [    NUM_SOURCES-1:0] fifo_watermark_valid;
+  logic                              fifo_rx_full            [   NUM_SOURCES];
+  logic        [    NUM_SOURCES-1:0] fifo_commit_q;
 
-  fifo_entry_t [1:0]                fifo_merge_head [NUM_SOURCES];
-  logic        [1:0]                fifo_merge_head_valid [NUM_SOURCES];
-  logic        [NUM_SOURCES-1:0]    fifo_merge_empty;
-  logic        [1:0]                merge_fifo_pop [NUM_SOURCES];
-  fifo_seq_t                        merge_fifo_hold [NUM_SOURCES];
-  logic        [NUM_SOURCES-1:0]    merge_fifo_hold_valid;
-  sgt_time_t                        merge_fifo_retire;
-  gap_t        [GAP_QUEUE_DEPTH-1:0] fifo_coinc_gaps [NUM_SOURCES];
-  logic        [NUM_SOURCES-1:0]    fifo_gap_open;
-  logic        [FIFO_ADDR_W:0]      fifo_ctrl_level [NUM_SOURCES];
+  fifo_entry_t [                1:0] fifo_merge_head         [   NUM_SOURCES];
+  logic        [                1:0] fifo_merge_head_valid   [   NUM_SOURCES];
+  logic        [    NUM_SOURCES-1:0] fifo_merge_empty;
+  logic        [                1:0] merge_fifo_pop          [   NUM_SOURCES];
+  fifo_seq_t                         merge_fifo_hold         [   NUM_SOURCES];
+  logic        [    NUM_SOURCES-1:0] merge_fifo_hold_valid;
+  sgt_time_t                         merge_fifo_retire;
+  gap_t        [GAP_QUEUE_DEPTH-1:0] fifo_coinc_gaps         [   NUM_SOURCES];
+  logic        [    NUM_SOURCES-1:0] fifo_gap_open;
+  logic        [      FIFO_ADDR_W:0] fifo_ctrl_level         [   NUM_SOURCES];
 
-  logic        [NUM_SOURCES-1:0]    record_fifo_req;
-  fifo_seq_t                        record_fifo_seq [NUM_SOURCES];
-  logic        [NUM_SOURCES-1:0]    fifo_record_gnt;
-  logic        [NUM_SOURCES-1:0]    fifo_record_valid;
-  prim_t                            fifo_record_prim [NUM_SOURCES];
+  logic        [    NUM_SOURCES-1:0] record_fifo_req;
+  fifo_seq_t                         record_fifo_seq         [   NUM_SOURCES];
+  logic        [    NUM_SOURCES-1:0] fifo_record_gnt;
+  logic        [    NUM_SOURCES-1:0] fifo_record_valid;
+  prim_t                             fifo_record_prim        [   NUM_SOURCES];
 
   // PER-SOURCE FRONT END
   for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source
@@ -221,12 +221,12 @@ module sgt_core
   end
 
   // HORIZON
-  sgt_time_t                     horizon_merge_time;
-  logic                          horizon_merge_valid;
-  logic      [NUM_SOURCES-1:0]   horizon_merge_late;
-  logic      [NUM_SOURCES-1:0]   horizon_ctrl_late_declared;
-  logic      [NUM_SOURCES-1:0]   horizon_ctrl_rejoined;
-  sgt_time_t                     merge_horizon_frontier;
+  sgt_time_t                   horizon_merge_time;
+  logic                        horizon_merge_valid;
+  logic      [NUM_SOURCES-1:0] horizon_merge_late;
+  logic      [NUM_SOURCES-1:0] horizon_ctrl_late_declared;
+  logic      [NUM_SOURCES-1:0] horizon_ctrl_rejoined;
+  sgt_time_t                   merge_horizon_frontier;
 
   sgt_horizon #(
       .NUM_SOURCES(NUM_SOURCES)
@@ -249,77 +249,77 @@ module sgt_core
   );
 
   // MERGE
-  logic                                merge_coinc_valid;
-  sgt_time_t                           merge_coinc_ref_time;
-  pin_tag_t                            merge_coinc_tag;
-  win_entry_t  [WINDOW_DEPTH-1:0]      merge_coinc_window [NUM_SOURCES];
-  logic        [NUM_SOURCES-1:0]       merge_coinc_late;
-  logic        [NUM_SOURCES-1:0]       merge_coinc_truncated;
-  logic        [1:0]                   merge_ctrl_discard [NUM_SOURCES];
-  logic                                merge_ctrl_ref_skipped;
-  logic                                cond_merge_resolve;
-  pin_tag_t                            cond_merge_resolve_tag;
-  logic                                sched_merge_resolve;
-  pin_tag_t                            sched_merge_resolve_tag;
-  logic                                record_merge_resolve;
-  pin_tag_t                            record_merge_resolve_tag;
-  logic                                ctrl_merge_boundary_valid;
-  sgt_time_t                           ctrl_merge_boundary_time;
-  logic                                merge_ctrl_boundary_reached;
+  logic                          merge_coinc_valid;
+  sgt_time_t                     merge_coinc_ref_time;
+  pin_tag_t                      merge_coinc_tag;
+  win_entry_t [WINDOW_DEPTH-1:0] merge_coinc_window          [NUM_SOURCES];
+  logic       [ NUM_SOURCES-1:0] merge_coinc_late;
+  logic       [ NUM_SOURCES-1:0] merge_coinc_truncated;
+  logic       [             1:0] merge_ctrl_discard          [NUM_SOURCES];
+  logic                          merge_ctrl_ref_skipped;
+  logic                          cond_merge_resolve;
+  pin_tag_t                      cond_merge_resolve_tag;
+  logic                          sched_merge_resolve;
+  pin_tag_t                      sched_merge_resolve_tag;
+  logic                          record_merge_resolve;
+  pin_tag_t                      record_merge_resolve_tag;
+  logic                          ctrl_merge_boundary_valid;
+  sgt_time_t                     ctrl_merge_boundary_time;
+  logic                          merge_ctrl_boundary_reached;
 
   sgt_merge #(
       .NUM_SOURCES(NUM_SOURCES)
   ) u_merge (
-      .clk_i                       (clk_i),
-      .rst_ni                      (rst_n),
-      .run_start_i                 (run_start),
-      .cfg_ref_source_i            (cfg_ref_source),
-      .cfg_enable_i                (cfg_enable),
-      .cfg_half_width_i            (cfg_half_width),
-      .cfg_half_width_max_i        (cfg_half_width_max),
-      .cfg_thresh0_i               (cfg_thresh0),
-      .cfg_thresh1_i               (cfg_thresh1),
-      .fifo_merge_head_i           (fifo_merge_head),
-      .fifo_merge_head_valid_i     (fifo_merge_head_valid),
-      .fifo_merge_empty_i          (fifo_merge_empty),
-      .fifo_merge_watermark_i      (fifo_watermark),
-      .fifo_merge_watermark_valid_i(fifo_watermark_valid),
-      .merge_fifo_pop_o            (merge_fifo_pop),
-      .merge_fifo_hold_o           (merge_fifo_hold),
-      .merge_fifo_hold_valid_o     (merge_fifo_hold_valid),
-      .merge_fifo_retire_o         (merge_fifo_retire),
-      .horizon_merge_time_i        (horizon_merge_time),
-      .horizon_merge_valid_i       (horizon_merge_valid),
-      .horizon_merge_late_i        (horizon_merge_late),
-      .merge_horizon_frontier_o    (merge_horizon_frontier),
-      .cond_merge_resolve_i        (cond_merge_resolve),
-      .cond_merge_resolve_tag_i    (cond_merge_resolve_tag),
-      .sched_merge_resolve_i       (sched_merge_resolve),
-      .sched_merge_resolve_tag_i   (sched_merge_resolve_tag),
-      .record_merge_resolve_i      (record_merge_resolve),
-      .record_merge_resolve_tag_i  (record_merge_resolve_tag),
-      .merge_coinc_valid_o         (merge_coinc_valid),
-      .merge_coinc_ref_time_o      (merge_coinc_ref_time),
-      .merge_coinc_tag_o           (merge_coinc_tag),
-      .merge_coinc_window_o        (merge_coinc_window),
-      .merge_coinc_late_o          (merge_coinc_late),
-      .merge_coinc_truncated_o     (merge_coinc_truncated),
-      .merge_ctrl_discard_o        (merge_ctrl_discard),
-      .merge_ctrl_ref_skipped_o    (merge_ctrl_ref_skipped),
-      .ctrl_merge_boundary_valid_i (ctrl_merge_boundary_valid),
-      .ctrl_merge_boundary_time_i  (ctrl_merge_boundary_time),
+      .clk_i                        (clk_i),
+      .rst_ni                       (rst_n),
+      .run_start_i                  (run_start),
+      .cfg_ref_source_i             (cfg_ref_source),
+      .cfg_enable_i                 (cfg_enable),
+      .cfg_half_width_i             (cfg_half_width),
+      .cfg_half_width_max_i         (cfg_half_width_max),
+      .cfg_thresh0_i                (cfg_thresh0),
+      .cfg_thresh1_i                (cfg_thresh1),
+      .fifo_merge_head_i            (fifo_merge_head),
+      .fifo_merge_head_valid_i      (fifo_merge_head_valid),
+      .fifo_merge_empty_i           (fifo_merge_empty),
+      .fifo_merge_watermark_i       (fifo_watermark),
+      .fifo_merge_watermark_valid_i (fifo_watermark_valid),
+      .merge_fifo_pop_o             (merge_fifo_pop),
+      .merge_fifo_hold_o            (merge_fifo_hold),
+      .merge_fifo_hold_valid_o      (merge_fifo_hold_valid),
+      .merge_fifo_retire_o          (merge_fifo_retire),
+      .horizon_merge_time_i         (horizon_merge_time),
+      .horizon_merge_valid_i        (horizon_merge_valid),
+      .horizon_merge_late_i         (horizon_merge_late),
+      .merge_horizon_frontier_o     (merge_horizon_frontier),
+      .cond_merge_resolve_i         (cond_merge_resolve),
+      .cond_merge_resolve_tag_i     (cond_merge_resolve_tag),
+      .sched_merge_resolve_i        (sched_merge_resolve),
+      .sched_merge_resolve_tag_i    (sched_merge_resolve_tag),
+      .record_merge_resolve_i       (record_merge_resolve),
+      .record_merge_resolve_tag_i   (record_merge_resolve_tag),
+      .merge_coinc_valid_o          (merge_coinc_valid),
+      .merge_coinc_ref_time_o       (merge_coinc_ref_time),
+      .merge_coinc_tag_o            (merge_coinc_tag),
+      .merge_coinc_window_o         (merge_coinc_window),
+      .merge_coinc_late_o           (merge_coinc_late),
+      .merge_coinc_truncated_o      (merge_coinc_truncated),
+      .merge_ctrl_discard_o         (merge_ctrl_discard),
+      .merge_ctrl_ref_skipped_o     (merge_ctrl_ref_skipped),
+      .ctrl_merge_boundary_valid_i  (ctrl_merge_boundary_valid),
+      .ctrl_merge_boundary_time_i   (ctrl_merge_boundary_time),
       .merge_ctrl_boundary_reached_o(merge_ctrl_boundary_reached)
   );
 
   // COINCIDENCE ENGINE
-  logic                             coinc_cond_valid;
-  sgt_time_t                        coinc_cond_ref_time;
-  pin_tag_t                         coinc_cond_tag;
-  logic        [NUM_FLAGS-1:0]      coinc_cond_flags;
-  logic        [MAX_SOURCES-1:0]    coinc_cond_late;
-  logic        [MAX_SOURCES-1:0]    coinc_cond_incomplete;
-  logic        [MAX_SOURCES-1:0]    coinc_cond_truncated;
-  range_t      [MAX_SOURCES-1:0]    coinc_cond_ranges;
+  logic                        coinc_cond_valid;
+  sgt_time_t                   coinc_cond_ref_time;
+  pin_tag_t                    coinc_cond_tag;
+  logic      [  NUM_FLAGS-1:0] coinc_cond_flags;
+  logic      [MAX_SOURCES-1:0] coinc_cond_late;
+  logic      [MAX_SOURCES-1:0] coinc_cond_incomplete;
+  logic      [MAX_SOURCES-1:0] coinc_cond_truncated;
+  range_t    [MAX_SOURCES-1:0] coinc_cond_ranges;
 
   sgt_coinc #(
       .NUM_SOURCES(NUM_SOURCES)
@@ -347,12 +347,12 @@ module sgt_core
   );
 
   // CONDITION EVALUATOR
-  logic                             cond_sched_valid;
-  candidate_t                       cond_sched_cand;
-  logic                             cond_ctrl_outcome_valid;
-  outcome_e                         cond_ctrl_outcome;
-  logic        [NUM_CONDITIONS-1:0] cond_ctrl_matched;
-  logic        [NUM_CONDITIONS-1:0] cond_ctrl_accepted;
+  logic                            cond_sched_valid;
+  candidate_t                      cond_sched_cand;
+  logic                            cond_ctrl_outcome_valid;
+  outcome_e                        cond_ctrl_outcome;
+  logic       [NUM_CONDITIONS-1:0] cond_ctrl_matched;
+  logic       [NUM_CONDITIONS-1:0] cond_ctrl_accepted;
 
   sgt_cond u_cond (
       .clk_i                    (clk_i),
@@ -382,8 +382,8 @@ module sgt_core
   );
 
   // The statistics epoch of a candidate is chosen by its reference time against the spill end.
-  logic                             stats_cond_epoch;
-  candidate_t                       cond_sched_cand_epoch;
+  logic       stats_cond_epoch;
+  candidate_t cond_sched_cand_epoch;
 
   always_comb begin
     cond_sched_cand_epoch = cond_sched_cand;
@@ -391,216 +391,216 @@ module sgt_core
   end
 
   // DECISION OUTCOMES
-  logic                             sched_ctrl_outcome_valid;
-  outcome_e                         sched_ctrl_outcome;
-  logic        [NUM_CONDITIONS-1:0] sched_ctrl_accepted;
-  logic                             sched_ctrl_strobe;
-  logic                             sched_ctrl_epoch;
-  logic                             record_ctrl_record;
-  logic                             sched_stats_special;
-  logic                             sched_stats_special_drop;
-  trigger_type_e                    sched_stats_special_type;
-  logic                             sched_stats_flush;
-  logic        [FLUSH_COUNT_W-1:0]  sched_stats_flush_count [NUM_CONDITIONS];
-  logic        [FLUSH_COUNT_W-1:0]  sched_stats_flush_total;
-  logic                             special_sched_req;
-  trigger_type_e                    special_sched_type;
-  logic                             special_sched_calib_req;
-  logic                             sched_special_place;
-  logic                             sched_special_calib_claim;
-  coarse_t                          sched_special_calib_slot;
-  logic                             sched_special_calib_busy;
-  logic                             throttle_special_choke;
-  logic                             throttle_special_error;
+  logic                               sched_ctrl_outcome_valid;
+  outcome_e                           sched_ctrl_outcome;
+  logic          [NUM_CONDITIONS-1:0] sched_ctrl_accepted;
+  logic                               sched_ctrl_strobe;
+  logic                               sched_ctrl_epoch;
+  logic                               record_ctrl_record;
+  logic                               sched_stats_special;
+  logic                               sched_stats_special_drop;
+  trigger_type_e                      sched_stats_special_type;
+  logic                               sched_stats_flush;
+  logic          [ FLUSH_COUNT_W-1:0] sched_stats_flush_count   [NUM_CONDITIONS];
+  logic          [ FLUSH_COUNT_W-1:0] sched_stats_flush_total;
+  logic                               special_sched_req;
+  trigger_type_e                      special_sched_type;
+  logic                               special_sched_calib_req;
+  logic                               sched_special_place;
+  logic                               sched_special_calib_claim;
+  coarse_t                            sched_special_calib_slot;
+  logic                               sched_special_calib_busy;
+  logic                               throttle_special_choke;
+  logic                               throttle_special_error;
 
   if (!LOCAL_BUILD) begin : g_central
-  // SCHEDULER
-  logic                             record_sched_capture_ready;
-  logic        [RECORD_ADDR_W:0]    record_sched_free_beats;
-  logic        [RECORD_ADDR_W-1:0]  record_sched_alloc_addr;
-  logic                             sched_record_capture;
-  candidate_t                       sched_record_capture_cand;
-  logic        [RECORD_ADDR_W-1:0]  sched_record_capture_addr;
-  logic        [RECORD_LEN_W-1:0]   sched_record_capture_len;
-  logic                             record_sched_backpressure;
-  logic                             record_sched_log_full;
-  logic                             sched_record_release;
-  logic                             sched_record_release_dropped;
-  logic        [RECORD_ADDR_W-1:0]  sched_record_release_addr;
-  logic        [RECORD_LEN_W-1:0]   sched_record_release_len;
-  trigger_type_e                    sched_record_release_type;
-  logic        [EVENT_W-1:0]        sched_record_release_event;
-  logic        [15:0]               sched_record_release_dead_count;
-  cause_mask_t                      sched_record_release_dead_causes;
-  coarse_t                          sched_record_release_slot;
-  logic                             sched_dist_fire;
-  trigger_type_e                    sched_dist_type;
-  logic        [EVENT_W-1:0]        sched_dist_event;
-  logic        [EMU_LEAD_W-1:0]     sched_throttle_lead;
-  logic                             sched_throttle_admit;
-  logic                             throttle_sched_admit_ok;
-  logic                             sched_throttle_special;
-  logic                             sched_throttle_strobe;
-  logic                             sched_throttle_physics;
-  logic                             sched_throttle_drop;
-  logic                             sched_throttle_drop_later;
-  logic                             throttle_sched_special_ok;
-  logic                             throttle_sched_drop;
-  outcome_e                         throttle_sched_cause;
+    // SCHEDULER
+    logic                              record_sched_capture_ready;
+    logic          [  RECORD_ADDR_W:0] record_sched_free_beats;
+    logic          [RECORD_ADDR_W-1:0] record_sched_alloc_addr;
+    logic                              sched_record_capture;
+    candidate_t                        sched_record_capture_cand;
+    logic          [RECORD_ADDR_W-1:0] sched_record_capture_addr;
+    logic          [ RECORD_LEN_W-1:0] sched_record_capture_len;
+    logic                              record_sched_backpressure;
+    logic                              record_sched_log_full;
+    logic                              sched_record_release;
+    logic                              sched_record_release_dropped;
+    logic          [RECORD_ADDR_W-1:0] sched_record_release_addr;
+    logic          [ RECORD_LEN_W-1:0] sched_record_release_len;
+    trigger_type_e                     sched_record_release_type;
+    logic          [      EVENT_W-1:0] sched_record_release_event;
+    logic          [             15:0] sched_record_release_dead_count;
+    cause_mask_t                       sched_record_release_dead_causes;
+    coarse_t                           sched_record_release_slot;
+    logic                              sched_dist_fire;
+    trigger_type_e                     sched_dist_type;
+    logic          [      EVENT_W-1:0] sched_dist_event;
+    logic          [   EMU_LEAD_W-1:0] sched_throttle_lead;
+    logic                              sched_throttle_admit;
+    logic                              throttle_sched_admit_ok;
+    logic                              sched_throttle_special;
+    logic                              sched_throttle_strobe;
+    logic                              sched_throttle_physics;
+    logic                              sched_throttle_drop;
+    logic                              sched_throttle_drop_later;
+    logic                              throttle_sched_special_ok;
+    logic                              throttle_sched_drop;
+    outcome_e                          throttle_sched_cause;
 
-  sgt_sched u_sched (
-      .clk_i                             (clk_i),
-      .rst_ni                            (rst_n),
-      .run_start_i                       (run_start),
-      .now_i                             (now),
-      .cfg_latency_i                     (cfg_latency),
-      .cfg_spacing_i                     (cfg_spacing),
-      .cfg_calib_offset_i                (cfg_calib_offset),
-      .cfg_trigger_enable_i              (cfg_trigger_enable),
-      .cond_sched_valid_i                (cond_sched_valid),
-      .cond_sched_cand_i                 (cond_sched_cand_epoch),
-      .record_sched_capture_ready_i      (record_sched_capture_ready),
-      .record_sched_free_beats_i         (record_sched_free_beats),
-      .record_sched_alloc_addr_i         (record_sched_alloc_addr),
-      .sched_record_capture_o            (sched_record_capture),
-      .sched_record_capture_cand_o       (sched_record_capture_cand),
-      .sched_record_capture_addr_o       (sched_record_capture_addr),
-      .sched_record_capture_len_o        (sched_record_capture_len),
-      .sched_throttle_lead_o             (sched_throttle_lead),
-      .sched_throttle_admit_o            (sched_throttle_admit),
-      .throttle_sched_admit_ok_i         (throttle_sched_admit_ok),
-      .sched_throttle_special_o          (sched_throttle_special),
-      .sched_throttle_strobe_o           (sched_throttle_strobe),
-      .sched_throttle_physics_o          (sched_throttle_physics),
-      .sched_throttle_drop_o             (sched_throttle_drop),
-      .sched_throttle_drop_later_o       (sched_throttle_drop_later),
-      .throttle_sched_special_ok_i       (throttle_sched_special_ok),
-      .throttle_sched_drop_i             (throttle_sched_drop),
-      .throttle_sched_cause_i            (throttle_sched_cause),
-      .special_sched_req_i               (special_sched_req),
-      .special_sched_type_i              (special_sched_type),
-      .sched_special_place_o             (sched_special_place),
-      .special_sched_calib_req_i         (special_sched_calib_req),
-      .sched_special_calib_claim_o       (sched_special_calib_claim),
-      .sched_special_calib_slot_o        (sched_special_calib_slot),
-      .sched_special_calib_busy_o        (sched_special_calib_busy),
-      .record_sched_backpressure_i       (record_sched_backpressure),
-      .record_sched_log_full_i           (record_sched_log_full),
-      .sched_record_release_o            (sched_record_release),
-      .sched_record_release_dropped_o    (sched_record_release_dropped),
-      .sched_record_release_addr_o       (sched_record_release_addr),
-      .sched_record_release_len_o        (sched_record_release_len),
-      .sched_record_release_type_o       (sched_record_release_type),
-      .sched_record_release_event_o      (sched_record_release_event),
-      .sched_record_release_dead_count_o (sched_record_release_dead_count),
-      .sched_record_release_dead_causes_o(sched_record_release_dead_causes),
-      .sched_record_release_slot_o       (sched_record_release_slot),
-      .sched_dist_fire_o                 (sched_dist_fire),
-      .sched_dist_type_o                 (sched_dist_type),
-      .sched_dist_event_o                (sched_dist_event),
-      .sched_merge_resolve_o             (sched_merge_resolve),
-      .sched_merge_resolve_tag_o         (sched_merge_resolve_tag),
-      .sched_ctrl_outcome_valid_o        (sched_ctrl_outcome_valid),
-      .sched_ctrl_outcome_o              (sched_ctrl_outcome),
-      .sched_ctrl_accepted_o             (sched_ctrl_accepted),
-      .sched_ctrl_epoch_o                (sched_ctrl_epoch),
-      .sched_ctrl_strobe_o               (sched_ctrl_strobe),
-      .sched_stats_special_o             (sched_stats_special),
-      .sched_stats_special_drop_o        (sched_stats_special_drop),
-      .sched_stats_special_type_o        (sched_stats_special_type),
-      .sched_stats_flush_o               (sched_stats_flush),
-      .sched_stats_flush_count_o         (sched_stats_flush_count),
-      .sched_stats_flush_total_o         (sched_stats_flush_total)
-  );
+    sgt_sched u_sched (
+        .clk_i                             (clk_i),
+        .rst_ni                            (rst_n),
+        .run_start_i                       (run_start),
+        .now_i                             (now),
+        .cfg_latency_i                     (cfg_latency),
+        .cfg_spacing_i                     (cfg_spacing),
+        .cfg_calib_offset_i                (cfg_calib_offset),
+        .cfg_trigger_enable_i              (cfg_trigger_enable),
+        .cond_sched_valid_i                (cond_sched_valid),
+        .cond_sched_cand_i                 (cond_sched_cand_epoch),
+        .record_sched_capture_ready_i      (record_sched_capture_ready),
+        .record_sched_free_beats_i         (record_sched_free_beats),
+        .record_sched_alloc_addr_i         (record_sched_alloc_addr),
+        .sched_record_capture_o            (sched_record_capture),
+        .sched_record_capture_cand_o       (sched_record_capture_cand),
+        .sched_record_capture_addr_o       (sched_record_capture_addr),
+        .sched_record_capture_len_o        (sched_record_capture_len),
+        .sched_throttle_lead_o             (sched_throttle_lead),
+        .sched_throttle_admit_o            (sched_throttle_admit),
+        .throttle_sched_admit_ok_i         (throttle_sched_admit_ok),
+        .sched_throttle_special_o          (sched_throttle_special),
+        .sched_throttle_strobe_o           (sched_throttle_strobe),
+        .sched_throttle_physics_o          (sched_throttle_physics),
+        .sched_throttle_drop_o             (sched_throttle_drop),
+        .sched_throttle_drop_later_o       (sched_throttle_drop_later),
+        .throttle_sched_special_ok_i       (throttle_sched_special_ok),
+        .throttle_sched_drop_i             (throttle_sched_drop),
+        .throttle_sched_cause_i            (throttle_sched_cause),
+        .special_sched_req_i               (special_sched_req),
+        .special_sched_type_i              (special_sched_type),
+        .sched_special_place_o             (sched_special_place),
+        .special_sched_calib_req_i         (special_sched_calib_req),
+        .sched_special_calib_claim_o       (sched_special_calib_claim),
+        .sched_special_calib_slot_o        (sched_special_calib_slot),
+        .sched_special_calib_busy_o        (sched_special_calib_busy),
+        .record_sched_backpressure_i       (record_sched_backpressure),
+        .record_sched_log_full_i           (record_sched_log_full),
+        .sched_record_release_o            (sched_record_release),
+        .sched_record_release_dropped_o    (sched_record_release_dropped),
+        .sched_record_release_addr_o       (sched_record_release_addr),
+        .sched_record_release_len_o        (sched_record_release_len),
+        .sched_record_release_type_o       (sched_record_release_type),
+        .sched_record_release_event_o      (sched_record_release_event),
+        .sched_record_release_dead_count_o (sched_record_release_dead_count),
+        .sched_record_release_dead_causes_o(sched_record_release_dead_causes),
+        .sched_record_release_slot_o       (sched_record_release_slot),
+        .sched_dist_fire_o                 (sched_dist_fire),
+        .sched_dist_type_o                 (sched_dist_type),
+        .sched_dist_event_o                (sched_dist_event),
+        .sched_merge_resolve_o             (sched_merge_resolve),
+        .sched_merge_resolve_tag_o         (sched_merge_resolve_tag),
+        .sched_ctrl_outcome_valid_o        (sched_ctrl_outcome_valid),
+        .sched_ctrl_outcome_o              (sched_ctrl_outcome),
+        .sched_ctrl_accepted_o             (sched_ctrl_accepted),
+        .sched_ctrl_epoch_o                (sched_ctrl_epoch),
+        .sched_ctrl_strobe_o               (sched_ctrl_strobe),
+        .sched_stats_special_o             (sched_stats_special),
+        .sched_stats_special_drop_o        (sched_stats_special_drop),
+        .sched_stats_special_type_o        (sched_stats_special_type),
+        .sched_stats_flush_o               (sched_stats_flush),
+        .sched_stats_flush_count_o         (sched_stats_flush_count),
+        .sched_stats_flush_total_o         (sched_stats_flush_total)
+    );
 
-  // THROTTLE
+    // THROTTLE
 
-  sgt_throttle u_throttle (
-      .clk_i                      (clk_i),
-      .rst_ni                     (rst_n),
-      .run_start_i                (run_start),
-      .choke_i                    (choke_i),
-      .error_i                    (error_i),
-      .eb_release_i               (eb_release_i),
-      .cfg_choke_enable_i         (cfg_choke_enable),
-      .cfg_error_enable_i         (cfg_error_enable),
-      .cfg_autochoke_period_i     (cfg_autochoke_period),
-      .cfg_autochoke_high_i       (cfg_autochoke_high),
-      .cfg_autochoke_low_i        (cfg_autochoke_low),
-      .cfg_lock_enable_i          (cfg_lock_enable),
-      .cfg_emu_depth_i            (cfg_emu_depth),
-      .cfg_emu_readout_i          (cfg_emu_readout),
-      .ctrl_lock_release_i        (ctrl_lock_release),
-      .sched_throttle_lead_i      (sched_throttle_lead),
-      .sched_throttle_admit_i     (sched_throttle_admit),
-      .throttle_sched_admit_ok_o  (throttle_sched_admit_ok),
-      .sched_throttle_special_i   (sched_throttle_special),
-      .sched_throttle_strobe_i    (sched_throttle_strobe),
-      .sched_throttle_physics_i   (sched_throttle_physics),
-      .sched_throttle_drop_i      (sched_throttle_drop),
-      .sched_throttle_drop_later_i(sched_throttle_drop_later),
-      .throttle_sched_special_ok_o(throttle_sched_special_ok),
-      .throttle_sched_drop_o      (throttle_sched_drop),
-      .throttle_sched_cause_o     (throttle_sched_cause),
-      .throttle_special_choke_o   (throttle_special_choke),
-      .throttle_special_error_o   (throttle_special_error)
-  );
+    sgt_throttle u_throttle (
+        .clk_i                      (clk_i),
+        .rst_ni                     (rst_n),
+        .run_start_i                (run_start),
+        .choke_i                    (choke_i),
+        .error_i                    (error_i),
+        .eb_release_i               (eb_release_i),
+        .cfg_choke_enable_i         (cfg_choke_enable),
+        .cfg_error_enable_i         (cfg_error_enable),
+        .cfg_autochoke_period_i     (cfg_autochoke_period),
+        .cfg_autochoke_high_i       (cfg_autochoke_high),
+        .cfg_autochoke_low_i        (cfg_autochoke_low),
+        .cfg_lock_enable_i          (cfg_lock_enable),
+        .cfg_emu_depth_i            (cfg_emu_depth),
+        .cfg_emu_readout_i          (cfg_emu_readout),
+        .ctrl_lock_release_i        (ctrl_lock_release),
+        .sched_throttle_lead_i      (sched_throttle_lead),
+        .sched_throttle_admit_i     (sched_throttle_admit),
+        .throttle_sched_admit_ok_o  (throttle_sched_admit_ok),
+        .sched_throttle_special_i   (sched_throttle_special),
+        .sched_throttle_strobe_i    (sched_throttle_strobe),
+        .sched_throttle_physics_i   (sched_throttle_physics),
+        .sched_throttle_drop_i      (sched_throttle_drop),
+        .sched_throttle_drop_later_i(sched_throttle_drop_later),
+        .throttle_sched_special_ok_o(throttle_sched_special_ok),
+        .throttle_sched_drop_o      (throttle_sched_drop),
+        .throttle_sched_cause_o     (throttle_sched_cause),
+        .throttle_special_choke_o   (throttle_special_choke),
+        .throttle_special_error_o   (throttle_special_error)
+    );
 
-  // DISTRIBUTION
-  sgt_dist u_dist (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_n),
-      .sched_dist_fire_i(sched_dist_fire),
-      .sched_dist_type_i(sched_dist_type),
-      .sched_dist_event_i(sched_dist_event),
-      .strobe_o         (strobe_o),
-      .lane_o           (lane_o)
-  );
+    // DISTRIBUTION
+    sgt_dist u_dist (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_n),
+        .sched_dist_fire_i (sched_dist_fire),
+        .sched_dist_type_i (sched_dist_type),
+        .sched_dist_event_i(sched_dist_event),
+        .strobe_o          (strobe_o),
+        .lane_o            (lane_o)
+    );
 
-  // RECORD BUILDER
-  sgt_record #(
-      .NUM_SOURCES(NUM_SOURCES)
-  ) u_record (
-      .clk_i                             (clk_i),
-      .rst_ni                            (rst_n),
-      .run_start_i                       (run_start),
-      .cfg_high_mark_i                   (cfg_high_mark),
-      .cfg_low_mark_i                    (cfg_low_mark),
-      .record_sched_capture_ready_o      (record_sched_capture_ready),
-      .record_sched_free_beats_o         (record_sched_free_beats),
-      .record_sched_alloc_addr_o         (record_sched_alloc_addr),
-      .sched_record_capture_i            (sched_record_capture),
-      .sched_record_capture_cand_i       (sched_record_capture_cand),
-      .sched_record_capture_addr_i       (sched_record_capture_addr),
-      .sched_record_capture_len_i        (sched_record_capture_len),
-      .record_fifo_req_o                 (record_fifo_req),
-      .record_fifo_seq_o                 (record_fifo_seq),
-      .fifo_record_gnt_i                 (fifo_record_gnt),
-      .fifo_record_valid_i               (fifo_record_valid),
-      .fifo_record_prim_i                (fifo_record_prim),
-      .record_merge_resolve_o            (record_merge_resolve),
-      .record_merge_resolve_tag_o        (record_merge_resolve_tag),
-      .sched_record_release_i            (sched_record_release),
-      .sched_record_release_dropped_i    (sched_record_release_dropped),
-      .sched_record_release_addr_i       (sched_record_release_addr),
-      .sched_record_release_len_i        (sched_record_release_len),
-      .sched_record_release_type_i       (sched_record_release_type),
-      .sched_record_release_event_i      (sched_record_release_event),
-      .sched_record_release_dead_count_i (sched_record_release_dead_count),
-      .sched_record_release_dead_causes_i(sched_record_release_dead_causes),
-      .sched_record_release_slot_i       (sched_record_release_slot),
-      .record_sched_backpressure_o       (record_sched_backpressure),
-      .record_sched_log_full_o           (record_sched_log_full),
-      .m_axis_tvalid_o                   (m_axis_tvalid_o),
-      .m_axis_tready_i                   (m_axis_tready_i),
-      .m_axis_tdata_o                    (m_axis_tdata_o),
-      .m_axis_tlast_o                    (m_axis_tlast_o),
-      .record_ctrl_record_o              (record_ctrl_record)
-  );
+    // RECORD BUILDER
+    sgt_record #(
+        .NUM_SOURCES(NUM_SOURCES)
+    ) u_record (
+        .clk_i                             (clk_i),
+        .rst_ni                            (rst_n),
+        .run_start_i                       (run_start),
+        .cfg_high_mark_i                   (cfg_high_mark),
+        .cfg_low_mark_i                    (cfg_low_mark),
+        .record_sched_capture_ready_o      (record_sched_capture_ready),
+        .record_sched_free_beats_o         (record_sched_free_beats),
+        .record_sched_alloc_addr_o         (record_sched_alloc_addr),
+        .sched_record_capture_i            (sched_record_capture),
+        .sched_record_capture_cand_i       (sched_record_capture_cand),
+        .sched_record_capture_addr_i       (sched_record_capture_addr),
+        .sched_record_capture_len_i        (sched_record_capture_len),
+        .record_fifo_req_o                 (record_fifo_req),
+        .record_fifo_seq_o                 (record_fifo_seq),
+        .fifo_record_gnt_i                 (fifo_record_gnt),
+        .fifo_record_valid_i               (fifo_record_valid),
+        .fifo_record_prim_i                (fifo_record_prim),
+        .record_merge_resolve_o            (record_merge_resolve),
+        .record_merge_resolve_tag_o        (record_merge_resolve_tag),
+        .sched_record_release_i            (sched_record_release),
+        .sched_record_release_dropped_i    (sched_record_release_dropped),
+        .sched_record_release_addr_i       (sched_record_release_addr),
+        .sched_record_release_len_i        (sched_record_release_len),
+        .sched_record_release_type_i       (sched_record_release_type),
+        .sched_record_release_event_i      (sched_record_release_event),
+        .sched_record_release_dead_count_i (sched_record_release_dead_count),
+        .sched_record_release_dead_causes_i(sched_record_release_dead_causes),
+        .sched_record_release_slot_i       (sched_record_release_slot),
+        .record_sched_backpressure_o       (record_sched_backpressure),
+        .record_sched_log_full_o           (record_sched_log_full),
+        .m_axis_tvalid_o                   (m_axis_tvalid_o),
+        .m_axis_tready_i                   (m_axis_tready_i),
+        .m_axis_tdata_o                    (m_axis_tdata_o),
+        .m_axis_tlast_o                    (m_axis_tlast_o),
+        .record_ctrl_record_o              (record_ctrl_record)
+    );
 
-  assign tx_valid_o = 1'b0;
-  assign tx_ctrl_o  = 1'b0;
-  assign tx_data_o  = '0;
+    assign tx_valid_o = 1'b0;
+    assign tx_ctrl_o  = 1'b0;
+    assign tx_data_o  = '0;
   end
 
   // LOCAL OUTBOUND LINK
@@ -650,8 +650,8 @@ module sgt_core
       assign record_fifo_seq[s] = '0;
     end
 
-    assign sched_ctrl_strobe  = 1'b0;
-    assign sched_ctrl_epoch   = stats_cond_epoch;
+    assign sched_ctrl_strobe = 1'b0;
+    assign sched_ctrl_epoch = stats_cond_epoch;
     assign record_ctrl_record = 1'b0;
     assign sched_stats_special = 1'b0;
     assign sched_stats_special_drop = 1'b0;
@@ -676,103 +676,103 @@ module sgt_core
   end
 
   // CONTROL AND STATISTICS
-  logic        [15:0]               ctrl_stats_addr;
-  logic        [31:0]               stats_ctrl_data;
-  logic                             stats_ctrl_hit;
-  logic                             cond_stats_valid;
-  logic        [NUM_CONDITIONS-1:0] cond_stats_matched;
-  logic        [NUM_CONDITIONS-1:0] cond_stats_accepted;
+  logic [              15:0] ctrl_stats_addr;
+  logic [              31:0] stats_ctrl_data;
+  logic                      stats_ctrl_hit;
+  logic                      cond_stats_valid;
+  logic [NUM_CONDITIONS-1:0] cond_stats_matched;
+  logic [NUM_CONDITIONS-1:0] cond_stats_accepted;
 
-  logic                             ctrl_stats_read;
-  logic                             ctrl_stats_spill_stop;
-  logic                             stats_ctrl_bank_ready;
-  logic                             stats_ctrl_bank_overwritten;
-  logic                             special_ctrl_spill_start;
-  logic                             special_ctrl_spill_stop;
-  logic                             special_ctrl_spill_active;
-  logic        [NUM_TYPE_CODES-1:0] special_stats_merged;
-  logic        [NUM_TYPE_CODES-1:0] special_stats_suppressed;
+  logic                      ctrl_stats_read;
+  logic                      ctrl_stats_spill_stop;
+  logic                      stats_ctrl_bank_ready;
+  logic                      stats_ctrl_bank_overwritten;
+  logic                      special_ctrl_spill_start;
+  logic                      special_ctrl_spill_stop;
+  logic                      special_ctrl_spill_active;
+  logic [NUM_TYPE_CODES-1:0] special_stats_merged;
+  logic [NUM_TYPE_CODES-1:0] special_stats_suppressed;
 
   sgt_ctrl #(
       .NUM_SOURCES(NUM_SOURCES),
       .LOCAL_BUILD(LOCAL_BUILD)
   ) u_ctrl (
-      .clk_i                   (clk_i),
-      .rst_ni                  (rst_n),
-      .run_start_i             (run_start_i),
-      .psel_i                  (psel_i),
-      .penable_i               (penable_i),
-      .pwrite_i                (pwrite_i),
-      .paddr_i                 (paddr_i),
-      .pwdata_i                (pwdata_i),
-      .pstrb_i                 (pstrb_i),
-      .prdata_o                (prdata_o),
-      .pready_o                (pready_o),
-      .pslverr_o               (pslverr_o),
-      .ctrl_run_start_o        (run_start),
-      .ctrl_now_o              (now),
-      .cfg_preset_o            (cfg_preset),
-      .cfg_ref_source_o        (cfg_ref_source),
-      .cfg_arrival_window_o    (cfg_arrival_window),
-      .cfg_link_timeout_o      (cfg_link_timeout),
-      .cfg_tx_source_id_o      (cfg_tx_source_id),
-      .cfg_offset_o            (cfg_offset),
-      .cfg_trigger_enable_o    (cfg_trigger_enable),
-      .cfg_enable_o            (cfg_enable),
-      .cfg_mult_o              (cfg_mult),
-      .cfg_half_width_o        (cfg_half_width),
-      .cfg_half_width_max_o    (cfg_half_width_max),
-      .cfg_thresh0_o           (cfg_thresh0),
-      .cfg_thresh1_o           (cfg_thresh1),
-      .cfg_late_timeout_o      (cfg_late_timeout),
-      .cfg_cond_enable_o       (cfg_cond_enable),
-      .cfg_prescale_o          (cfg_prescale),
-      .cfg_prescale_clear_o    (cfg_prescale_clear),
-      .cfg_codes_o             (cfg_codes),
-      .cfg_latency_o           (cfg_latency),
-      .cfg_spacing_o           (cfg_spacing),
-      .cfg_high_mark_o         (cfg_high_mark),
-      .cfg_low_mark_o          (cfg_low_mark),
-      .cfg_choke_enable_o      (cfg_choke_enable),
-      .cfg_error_enable_o      (cfg_error_enable),
-      .cfg_autochoke_period_o  (cfg_autochoke_period),
-      .cfg_autochoke_high_o    (cfg_autochoke_high),
-      .cfg_autochoke_low_o     (cfg_autochoke_low),
-      .cfg_lock_enable_o       (cfg_lock_enable),
-      .cfg_emu_depth_o         (cfg_emu_depth),
-      .cfg_emu_readout_o       (cfg_emu_readout),
-      .cfg_periodic_period_o   (cfg_periodic_period),
-      .cfg_periodic_start_o    (cfg_periodic_start),
-      .cfg_periodic_stop_o     (cfg_periodic_stop),
-      .cfg_random_threshold_o  (cfg_random_threshold),
-      .cfg_calib_offset_o      (cfg_calib_offset),
-      .cfg_calib_period_o      (cfg_calib_period),
-      .cfg_spill_mode_o        (cfg_spill_mode),
-      .cfg_spill_period_o      (cfg_spill_period),
-      .cfg_spill_length_o      (cfg_spill_length),
-      .cfg_scaler_period_o     (cfg_scaler_period),
-      .ctrl_lock_release_o     (ctrl_lock_release),
-      .ctrl_calibrate_o        (ctrl_calibrate),
-      .ctrl_scaler_o           (ctrl_scaler),
-      .special_ctrl_spill_start_i(special_ctrl_spill_start),
-      .special_ctrl_spill_stop_i(special_ctrl_spill_stop),
-      .special_ctrl_spill_active_i(special_ctrl_spill_active),
-      .ctrl_merge_boundary_valid_o(ctrl_merge_boundary_valid),
-      .ctrl_merge_boundary_time_o(ctrl_merge_boundary_time),
+      .clk_i                        (clk_i),
+      .rst_ni                       (rst_n),
+      .run_start_i                  (run_start_i),
+      .psel_i                       (psel_i),
+      .penable_i                    (penable_i),
+      .pwrite_i                     (pwrite_i),
+      .paddr_i                      (paddr_i),
+      .pwdata_i                     (pwdata_i),
+      .pstrb_i                      (pstrb_i),
+      .prdata_o                     (prdata_o),
+      .pready_o                     (pready_o),
+      .pslverr_o                    (pslverr_o),
+      .ctrl_run_start_o             (run_start),
+      .ctrl_now_o                   (now),
+      .cfg_preset_o                 (cfg_preset),
+      .cfg_ref_source_o             (cfg_ref_source),
+      .cfg_arrival_window_o         (cfg_arrival_window),
+      .cfg_link_timeout_o           (cfg_link_timeout),
+      .cfg_tx_source_id_o           (cfg_tx_source_id),
+      .cfg_offset_o                 (cfg_offset),
+      .cfg_trigger_enable_o         (cfg_trigger_enable),
+      .cfg_enable_o                 (cfg_enable),
+      .cfg_mult_o                   (cfg_mult),
+      .cfg_half_width_o             (cfg_half_width),
+      .cfg_half_width_max_o         (cfg_half_width_max),
+      .cfg_thresh0_o                (cfg_thresh0),
+      .cfg_thresh1_o                (cfg_thresh1),
+      .cfg_late_timeout_o           (cfg_late_timeout),
+      .cfg_cond_enable_o            (cfg_cond_enable),
+      .cfg_prescale_o               (cfg_prescale),
+      .cfg_prescale_clear_o         (cfg_prescale_clear),
+      .cfg_codes_o                  (cfg_codes),
+      .cfg_latency_o                (cfg_latency),
+      .cfg_spacing_o                (cfg_spacing),
+      .cfg_high_mark_o              (cfg_high_mark),
+      .cfg_low_mark_o               (cfg_low_mark),
+      .cfg_choke_enable_o           (cfg_choke_enable),
+      .cfg_error_enable_o           (cfg_error_enable),
+      .cfg_autochoke_period_o       (cfg_autochoke_period),
+      .cfg_autochoke_high_o         (cfg_autochoke_high),
+      .cfg_autochoke_low_o          (cfg_autochoke_low),
+      .cfg_lock_enable_o            (cfg_lock_enable),
+      .cfg_emu_depth_o              (cfg_emu_depth),
+      .cfg_emu_readout_o            (cfg_emu_readout),
+      .cfg_periodic_period_o        (cfg_periodic_period),
+      .cfg_periodic_start_o         (cfg_periodic_start),
+      .cfg_periodic_stop_o          (cfg_periodic_stop),
+      .cfg_random_threshold_o       (cfg_random_threshold),
+      .cfg_calib_offset_o           (cfg_calib_offset),
+      .cfg_calib_period_o           (cfg_calib_period),
+      .cfg_spill_mode_o             (cfg_spill_mode),
+      .cfg_spill_period_o           (cfg_spill_period),
+      .cfg_spill_length_o           (cfg_spill_length),
+      .cfg_scaler_period_o          (cfg_scaler_period),
+      .ctrl_lock_release_o          (ctrl_lock_release),
+      .ctrl_calibrate_o             (ctrl_calibrate),
+      .ctrl_scaler_o                (ctrl_scaler),
+      .special_ctrl_spill_start_i   (special_ctrl_spill_start),
+      .special_ctrl_spill_stop_i    (special_ctrl_spill_stop),
+      .special_ctrl_spill_active_i  (special_ctrl_spill_active),
+      .ctrl_merge_boundary_valid_o  (ctrl_merge_boundary_valid),
+      .ctrl_merge_boundary_time_o   (ctrl_merge_boundary_time),
       .merge_ctrl_boundary_reached_i(merge_ctrl_boundary_reached),
-      .merge_ctrl_start_i      (merge_coinc_valid),
-      .stats_ctrl_bank_ready_i (stats_ctrl_bank_ready),
+      .merge_ctrl_start_i           (merge_coinc_valid),
+      .stats_ctrl_bank_ready_i      (stats_ctrl_bank_ready),
       .stats_ctrl_bank_overwritten_i(stats_ctrl_bank_overwritten),
-      .ctrl_stats_read_o       (ctrl_stats_read),
-      .ctrl_stats_spill_stop_o (ctrl_stats_spill_stop),
-      .status_late_i           (horizon_merge_late),
-      .status_link_down_i      (rx_ctrl_link_down),
-      .status_watermark_valid_i(fifo_watermark_valid),
-      .status_gap_open_i       (fifo_gap_open),
-      .status_level_i          (fifo_ctrl_level),
-      .ctrl_stats_addr_o       (ctrl_stats_addr),
-      .stats_ctrl_data_i       (stats_ctrl_data),
-      .stats_ctrl_hit_i        (stats_ctrl_hit)
+      .ctrl_stats_read_o            (ctrl_stats_read),
+      .ctrl_stats_spill_stop_o      (ctrl_stats_spill_stop),
+      .status_late_i                (horizon_merge_late),
+      .status_link_down_i           (rx_ctrl_link_down),
+      .status_watermark_valid_i     (fifo_watermark_valid),
+      .status_gap_open_i            (fifo_gap_open),
+      .status_level_i               (fifo_ctrl_level),
+      .ctrl_stats_addr_o            (ctrl_stats_addr),
+      .stats_ctrl_data_i            (stats_ctrl_data),
+      .stats_ctrl_hit_i             (stats_ctrl_hit)
   );
 
   assign cond_stats_valid = cond_ctrl_outcome_valid || cond_sched_valid;
@@ -783,45 +783,45 @@ module sgt_core
       .NUM_SOURCES(NUM_SOURCES),
       .LOCAL_BUILD(LOCAL_BUILD)
   ) u_stats (
-      .clk_i                    (clk_i),
-      .rst_ni                   (rst_n),
-      .run_start_i              (run_start),
-      .now_i                    (now),
-      .ctrl_stats_spill_stop_i  (ctrl_stats_spill_stop),
-      .merge_stats_frontier_i   (merge_horizon_frontier),
-      .cond_stats_ref_time_i    (cond_sched_cand.ref_time),
-      .stats_cond_epoch_o       (stats_cond_epoch),
-      .sched_stats_epoch_i      (sched_ctrl_epoch),
-      .rx_stats_error_i         (rx_ctrl_error),
-      .rx_stats_commit_i        (rx_ctrl_commit),
-      .rx_stats_commit_prims_i  (rx_ctrl_commit_prims),
-      .horizon_stats_late_i     (horizon_ctrl_late_declared),
-      .horizon_stats_rejoin_i   (horizon_ctrl_rejoined),
-      .merge_stats_discard_i    (merge_ctrl_discard),
-      .merge_stats_ref_skipped_i(merge_ctrl_ref_skipped),
-      .cond_stats_valid_i       (cond_stats_valid),
-      .cond_stats_candidate_i   (cond_sched_valid),
-      .cond_stats_outcome_i     (cond_ctrl_outcome),
-      .cond_stats_matched_i     (cond_stats_matched),
-      .cond_stats_accepted_i    (cond_stats_accepted),
-      .sched_stats_valid_i      (sched_ctrl_outcome_valid),
-      .sched_stats_outcome_i    (sched_ctrl_outcome),
-      .sched_stats_accepted_i   (sched_ctrl_accepted),
-      .sched_stats_strobe_i     (sched_ctrl_strobe),
-      .record_stats_record_i    (record_ctrl_record),
-      .sched_stats_special_i    (sched_stats_special),
-      .sched_stats_special_type_i(sched_stats_special_type),
-      .sched_stats_special_drop_i(sched_stats_special_drop),
-      .special_stats_merged_i   (special_stats_merged),
-      .special_stats_suppressed_i(special_stats_suppressed),
-      .sched_stats_flush_i      (sched_stats_flush),
-      .sched_stats_flush_count_i(sched_stats_flush_count),
-      .sched_stats_flush_total_i(sched_stats_flush_total),
-      .ctrl_stats_addr_i        (ctrl_stats_addr),
-      .ctrl_stats_read_i        (ctrl_stats_read),
-      .stats_ctrl_data_o        (stats_ctrl_data),
-      .stats_ctrl_hit_o         (stats_ctrl_hit),
-      .stats_ctrl_bank_ready_o  (stats_ctrl_bank_ready),
+      .clk_i                        (clk_i),
+      .rst_ni                       (rst_n),
+      .run_start_i                  (run_start),
+      .now_i                        (now),
+      .ctrl_stats_spill_stop_i      (ctrl_stats_spill_stop),
+      .merge_stats_frontier_i       (merge_horizon_frontier),
+      .cond_stats_ref_time_i        (cond_sched_cand.ref_time),
+      .stats_cond_epoch_o           (stats_cond_epoch),
+      .sched_stats_epoch_i          (sched_ctrl_epoch),
+      .rx_stats_error_i             (rx_ctrl_error),
+      .rx_stats_commit_i            (rx_ctrl_commit),
+      .rx_stats_commit_prims_i      (rx_ctrl_commit_prims),
+      .horizon_stats_late_i         (horizon_ctrl_late_declared),
+      .horizon_stats_rejoin_i       (horizon_ctrl_rejoined),
+      .merge_stats_discard_i        (merge_ctrl_discard),
+      .merge_stats_ref_skipped_i    (merge_ctrl_ref_skipped),
+      .cond_stats_valid_i           (cond_stats_valid),
+      .cond_stats_candidate_i       (cond_sched_valid),
+      .cond_stats_outcome_i         (cond_ctrl_outcome),
+      .cond_stats_matched_i         (cond_stats_matched),
+      .cond_stats_accepted_i        (cond_stats_accepted),
+      .sched_stats_valid_i          (sched_ctrl_outcome_valid),
+      .sched_stats_outcome_i        (sched_ctrl_outcome),
+      .sched_stats_accepted_i       (sched_ctrl_accepted),
+      .sched_stats_strobe_i         (sched_ctrl_strobe),
+      .record_stats_record_i        (record_ctrl_record),
+      .sched_stats_special_i        (sched_stats_special),
+      .sched_stats_special_type_i   (sched_stats_special_type),
+      .sched_stats_special_drop_i   (sched_stats_special_drop),
+      .special_stats_merged_i       (special_stats_merged),
+      .special_stats_suppressed_i   (special_stats_suppressed),
+      .sched_stats_flush_i          (sched_stats_flush),
+      .sched_stats_flush_count_i    (sched_stats_flush_count),
+      .sched_stats_flush_total_i    (sched_stats_flush_total),
+      .ctrl_stats_addr_i            (ctrl_stats_addr),
+      .ctrl_stats_read_i            (ctrl_stats_read),
+      .stats_ctrl_data_o            (stats_ctrl_data),
+      .stats_ctrl_hit_o             (stats_ctrl_hit),
+      .stats_ctrl_bank_ready_o      (stats_ctrl_bank_ready),
       .stats_ctrl_bank_overwritten_o(stats_ctrl_bank_overwritten)
   );
 

@@ -224,7 +224,7 @@ module sgt_link_tx
   logic                               prim_room;
   link_header_t                       header_word;
   link_heartbeat_t                    heartbeat_word;
-  link_word_b_t                            prim_low_q;
+  link_word_b_t                       prim_low_q;
   logic            [      LINK_W-1:0] heartbeat_low_q;
   logic            [      LINK_W-1:0] word_data;
   logic                               word_covered;
@@ -284,7 +284,10 @@ module sgt_link_tx
 
   always_ff @(posedge clk_i) begin
     if (queue_pop) begin
-      prim_low_q <= '{time_low: next_prim_q.stamp[LINK_SPLIT_W-1:0], payload: next_prim_q.payload};
+      prim_low_q <= '{
+          time_low: next_prim_q.stamp[LINK_SPLIT_W-1:0],
+          payload: next_prim_q.payload
+      };
     end
     if (word_kind_d == WORD_HEARTBEAT) begin
       heartbeat_low_q <= heartbeat_value_q[LINK_W-1:0];

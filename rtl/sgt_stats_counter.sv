@@ -7,8 +7,8 @@ module sgt_stats_counter #(
     input  logic              latch_i,
     input  logic [STEP_W-1:0] live_step_i,
     input  logic [STEP_W-1:0] bank_step_i,
-    output logic [31:0]       live_o,
-    output logic [31:0]       bank_o
+    output logic [      31:0] live_o,
+    output logic [      31:0] bank_o
 );
 
   logic [31:0] live_q;
