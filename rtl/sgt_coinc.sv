@@ -28,12 +28,10 @@ module sgt_coinc
     output range_t     [    MAX_SOURCES-1:0] coinc_cond_ranges_o
 );
 
-  // The window compares work on the low HALF_WIDTH_W bits of a difference once its upper bits are
-  // known to be all zeros or all ones, which holds for every half-width below SPAN.
-  localparam int unsigned SPAN = 2 ** HALF_WIDTH_W;
-  localparam int unsigned LOW_W = HALF_WIDTH_W + 1;
+  localparam int unsigned UPPER_W = TIME_W - HALF_WIDTH_W - 1;
 
   typedef logic [WINDOW_DEPTH-1:0] entry_mask_t;
+  typedef logic [UPPER_W-1:0] upper_t;
 
   typedef struct packed {
     entry_mask_t hit;
@@ -47,21 +45,6 @@ module sgt_coinc
     logic truncated;
     logic [COUNT_W-1:0] mult;
   } source_s1_t;
-
-  // DIFFERENCE AGAINST THE HALF-WIDTH
-  function automatic logic within_upper(time_diff_t diff, logic [HALF_WIDTH_W-1:0] half_width);
-    logic upper_zero;
-    upper_zero = ~|diff[TIME_W-2:HALF_WIDTH_W];
-    return diff[TIME_W-1] | (upper_zero & (diff[HALF_WIDTH_W-1:0] <= half_width));
-  endfunction
-
-  function automatic logic within_lower(time_diff_t diff, logic [HALF_WIDTH_W-1:0] half_width);
-    logic upper_ones;
-    logic [LOW_W-1:0] low_sum;
-    upper_ones = &diff[TIME_W-2:HALF_WIDTH_W];
-    low_sum = {1'b0, diff[HALF_WIDTH_W-1:0]} + {1'b0, half_width};
-    return ~diff[TIME_W-1] | (upper_ones & (low_sum >= LOW_W'(SPAN)));
-  endfunction
 
   function automatic logic [COUNT_W-1:0] count_ones(entry_mask_t mask);
     logic [COUNT_W-1:0] total;
@@ -114,6 +97,14 @@ module sgt_coinc
     end
   end
 
+  // REFERENCE NEIGHBOURS
+  // Formed once per reference for the compares of every source.
+  upper_t ref_upper_next;
+  upper_t ref_upper_prev;
+
+  assign ref_upper_next = merge_coinc_ref_time_i[TIME_W-1-:UPPER_W] + upper_t'(1);
+  assign ref_upper_prev = merge_coinc_ref_time_i[TIME_W-1-:UPPER_W] - upper_t'(1);
+
   // PER-SOURCE DATAPATH
   for (genvar s = 0; s < MAX_SOURCES; s++) begin : g_source
     if (s < NUM_SOURCES) begin : g_used
@@ -132,19 +123,52 @@ module sgt_coinc
       fifo_seq_t first_seq;
       logic [COUNT_W-1:0] count;
       logic [COUNT_W-1:0] mult_needed;
+      entry_mask_t entry_valid;
+      entry_mask_t entry_hit;
+      sgt_time_t entry_stamp[WINDOW_DEPTH];
+      logic [GAP_QUEUE_DEPTH-1:0] gap_valid;
+      logic [GAP_QUEUE_DEPTH-1:0] gap_open;
+      logic [GAP_QUEUE_DEPTH-1:0] gap_overlap;
+      sgt_time_t gap_start[GAP_QUEUE_DEPTH];
+      sgt_time_t gap_stop[GAP_QUEUE_DEPTH];
 
-      // entry and gap compares
+      // time compares
+      always_comb begin
+        for (int e = 0; e < WINDOW_DEPTH; e++) begin
+          entry_valid[e] = merge_coinc_window_i[s][e].valid;
+          entry_stamp[e] = merge_coinc_window_i[s][e].stamp;
+        end
+        for (int g = 0; g < GAP_QUEUE_DEPTH; g++) begin
+          gap_valid[g] = fifo_coinc_gaps_i[s][g].valid;
+          gap_open[g]  = fifo_coinc_gaps_i[s][g].open;
+          gap_start[g] = fifo_coinc_gaps_i[s][g].start;
+          gap_stop[g]  = fifo_coinc_gaps_i[s][g].stop;
+        end
+      end
+
+      sgt_coinc_compare u_compare (
+          .ref_time_i      (merge_coinc_ref_time_i),
+          .ref_upper_next_i(ref_upper_next),
+          .ref_upper_prev_i(ref_upper_prev),
+          .half_width_i    (cfg_half_width_i[s]),
+          .entry_valid_i   (entry_valid),
+          .entry_stamp_i   (entry_stamp),
+          .gap_valid_i     (gap_valid),
+          .gap_open_i      (gap_open),
+          .gap_start_i     (gap_start),
+          .gap_stop_i      (gap_stop),
+          .entry_hit_o     (entry_hit),
+          .gap_overlap_o   (gap_overlap)
+      );
+
+      // stage 1 fields and sequence neighbours
       always_comb begin
         source_d_s1 = '0;
 
         for (int e = 0; e < WINDOW_DEPTH; e++) begin
-          time_diff_t diff;
-          fifo_seq_t  seq_before;
-          diff = time_diff(merge_coinc_window_i[s][e].stamp, merge_coinc_ref_time_i);
+          fifo_seq_t seq_before;
           seq_before = merge_coinc_window_i[s][e].seq - fifo_seq_t'(1);
 
-          source_d_s1.hit[e] = merge_coinc_window_i[s][e].valid &
-              within_lower(diff, cfg_half_width_i[s]) & within_upper(diff, cfg_half_width_i[s]);
           source_d_s1.thresh0[e] = merge_coinc_window_i[s][e].thresh0;
           source_d_s1.thresh1[e] = merge_coinc_window_i[s][e].thresh1;
           source_d_s1.seq[e] = merge_coinc_window_i[s][e].seq;
@@ -156,15 +180,8 @@ module sgt_coinc
           end
         end
 
-        for (int g = 0; g < GAP_QUEUE_DEPTH; g++) begin
-          gap_t gap;
-          gap = fifo_coinc_gaps_i[s][g];
-          source_d_s1.gap_overlap[g] = gap.valid &
-              within_upper(time_diff(gap.start, merge_coinc_ref_time_i), cfg_half_width_i[s]) &
-              (gap.open |
-               within_lower(time_diff(gap.stop, merge_coinc_ref_time_i), cfg_half_width_i[s]));
-        end
-
+        source_d_s1.hit = entry_hit;
+        source_d_s1.gap_overlap = gap_overlap;
         source_d_s1.enable = cfg_enable_i[s];
         source_d_s1.late = merge_coinc_late_i[s];
         source_d_s1.truncated = merge_coinc_truncated_i[s];

@@ -13,6 +13,7 @@ rtl/sgt_horizon.sv
 rtl/sgt_merge_window.sv
 rtl/sgt_merge_pins.sv
 rtl/sgt_merge.sv
+rtl/sgt_coinc_compare.sv
 rtl/sgt_coinc.sv
 rtl/sgt_cond.sv
 rtl/sgt_link_tx_track.sv
