@@ -29,17 +29,20 @@ module sgt_coinc
 );
 
   localparam int unsigned UPPER_W = TIME_W - HALF_WIDTH_W - 1;
+  localparam int unsigned SEQ_LOW_W = $clog2(
+      WINDOW_DEPTH
+  ) + 1;  // sequence bits for the neighbour test
 
   typedef logic [WINDOW_DEPTH-1:0] entry_mask_t;
   typedef logic [UPPER_W-1:0] upper_t;
+  typedef logic [SEQ_LOW_W-1:0] seq_low_t;
 
   typedef struct packed {
     entry_mask_t hit;
-    entry_mask_t thresh0;
-    entry_mask_t thresh1;
-    entry_mask_t [WINDOW_DEPTH-1:0] follows;  // [e][p]: entry p holds the sequence before entry e
+    logic thresh0;  // an in-window entry has its thresh0 bit
+    logic thresh1;
     fifo_seq_t [WINDOW_DEPTH-1:0] seq;
-    logic [GAP_QUEUE_DEPTH-1:0] gap_overlap;
+    logic gap_overlap;  // the window overlaps a valid gap
     logic enable;
     logic late;
     logic truncated;
@@ -161,27 +164,22 @@ module sgt_coinc
           .gap_overlap_o   (gap_overlap)
       );
 
-      // stage 1 fields and sequence neighbours
+      // stage 1 fields
       always_comb begin
+        entry_mask_t thresh0;
+        entry_mask_t thresh1;
         source_d_s1 = '0;
 
         for (int e = 0; e < WINDOW_DEPTH; e++) begin
-          fifo_seq_t seq_before;
-          seq_before = merge_coinc_window_i[s][e].seq - fifo_seq_t'(1);
-
-          source_d_s1.thresh0[e] = merge_coinc_window_i[s][e].thresh0;
-          source_d_s1.thresh1[e] = merge_coinc_window_i[s][e].thresh1;
+          thresh0[e] = merge_coinc_window_i[s][e].thresh0;
+          thresh1[e] = merge_coinc_window_i[s][e].thresh1;
           source_d_s1.seq[e] = merge_coinc_window_i[s][e].seq;
-
-          for (int p = 0; p < WINDOW_DEPTH; p++) begin
-            if (p != e) begin
-              source_d_s1.follows[e][p] = merge_coinc_window_i[s][p].seq == seq_before;
-            end
-          end
         end
 
         source_d_s1.hit = entry_hit;
-        source_d_s1.gap_overlap = gap_overlap;
+        source_d_s1.thresh0 = |(entry_hit & thresh0);
+        source_d_s1.thresh1 = |(entry_hit & thresh1);
+        source_d_s1.gap_overlap = |gap_overlap;
         source_d_s1.enable = cfg_enable_i[s];
         source_d_s1.late = merge_coinc_late_i[s];
         source_d_s1.truncated = merge_coinc_truncated_i[s];
@@ -203,21 +201,29 @@ module sgt_coinc
         mult_needed = (source_s1.mult == '0) ? COUNT_W'(1) : source_s1.mult;
 
         // The window may be stored as a ring, so the first entry is found by sequence, not by slot.
+        // In-window entries hold consecutive sequence numbers, fewer than 2^(SEQ_LOW_W-1) apart, so
+        // the low SEQ_LOW_W bits tell the entry just before from every other in-window entry.
         first_seq = '0;
         for (int e = 0; e < WINDOW_DEPTH; e++) begin
-          first_onehot[e] = hit_live[e] & ~|(source_s1.follows[e] & hit_live);
+          seq_low_t seq_before;
+          entry_mask_t follows;  // entry p holds the sequence before entry e
+          seq_before = source_s1.seq[e][SEQ_LOW_W-1:0] - seq_low_t'(1);
+          for (int p = 0; p < WINDOW_DEPTH; p++) begin
+            follows[p] = (p != e) && (source_s1.seq[p][SEQ_LOW_W-1:0] == seq_before);
+          end
+          first_onehot[e] = hit_live[e] & ~|(follows & hit_live);
           first_seq = first_seq | (first_onehot[e] ? source_s1.seq[e] : '0);
         end
 
         flags_d[FLAG_PRESENCE] = |hit_live;
         flags_d[FLAG_MULT] = count >= mult_needed;
-        flags_d[FLAG_THRESH0] = |(hit_live & source_s1.thresh0);
-        flags_d[FLAG_THRESH1] = |(hit_live & source_s1.thresh1);
+        flags_d[FLAG_THRESH0] = |hit_live & source_s1.thresh0;
+        flags_d[FLAG_THRESH1] = |hit_live & source_s1.thresh1;
 
         range_d.first = first_seq;
         range_d.count = count;
 
-        incomplete_d = source_s1.enable && |source_s1.gap_overlap;
+        incomplete_d = source_s1.enable && source_s1.gap_overlap;
       end
 
       always_ff @(posedge clk_i or negedge rst_ni) begin

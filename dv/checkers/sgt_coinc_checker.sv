@@ -55,6 +55,7 @@ module sgt_coinc_checker
   endfunction
 
   expected_t expected;
+  logic [WINDOW_DEPTH-1:0] window_hits[NUM_SOURCES];
 
   always_comb begin
     expected = '0;
@@ -73,6 +74,7 @@ module sgt_coinc_checker
                       cfg_half_width_i[s]);
       end
 
+      window_hits[s] = hits;
       count = $countones(hits);
       expected.ranges[s].count = COUNT_W'(count);
       expected.flags[FLAGS_PER_SOURCE*s+FLAG_PRESENCE] = count > 0;
@@ -116,6 +118,42 @@ module sgt_coinc_checker
       expected.truncated[s] = cfg_enable_i[s] && merge_coinc_truncated_i[s];
     end
   end
+
+  // WINDOW ORDER
+  // The engine finds the first entry from sequence neighbours on a few low bits, which holds only
+  // when the in-window entries of a source carry distinct, consecutive sequence numbers.
+  logic [NUM_SOURCES-1:0] window_consecutive;
+
+  always_comb begin
+    window_consecutive = '1;
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      int heads;
+      heads = 0;
+      for (int e = 0; e < WINDOW_DEPTH; e++) begin
+        logic has_before;
+        has_before = 1'b0;
+        for (int p = 0; p < WINDOW_DEPTH; p++) begin
+          if (window_hits[s][e] && window_hits[s][p] && p != e) begin
+            if (merge_coinc_window_i[s][p].seq == merge_coinc_window_i[s][e].seq) begin
+              window_consecutive[s] = 1'b0;
+            end
+            if (merge_coinc_window_i[s][p].seq == merge_coinc_window_i[s][e].seq - fifo_seq_t'(1)) begin
+              has_before = 1'b1;
+            end
+          end
+        end
+        if (window_hits[s][e] && !has_before) begin
+          heads++;
+        end
+      end
+      if (window_hits[s] != '0 && heads != 1) begin
+        window_consecutive[s] = 1'b0;
+      end
+    end
+  end
+
+  assert_window_consecutive :
+  assert property (merge_coinc_valid_i |-> &window_consecutive);
 
   // EXPECTED PIPELINE
   logic      [LATENCY-1:0] expected_valid_q;
