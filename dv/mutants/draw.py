@@ -21,6 +21,7 @@ UNIT_OF_FILE = {
     "sgt_skew_fifo_gaps": "sgt_skew_fifo",
     "sgt_merge_window": "sgt_merge",
     "sgt_merge_pins": "sgt_merge",
+    "sgt_coinc_compare": "sgt_coinc",
     "sgt_sched_pending": "sgt_sched",
     "sgt_rst_sync": "sgt_core",
     "sgt_sync": "sgt_core",
