@@ -23,7 +23,7 @@ module sgt_coinc_compare
 );
 
   typedef logic [UPPER_W-1:0] upper_t;
-  typedef logic [BLOCK_W-1:0] block_t;
+  typedef logic [BLOCK_W-1:0] position_t;
   typedef logic [TIME_BITS-1:0] stamp_t;
 
   // a - b taken as a signed modular difference is negative
@@ -36,11 +36,11 @@ module sgt_coinc_compare
   // into at most one neighbouring block, the next one (top_carry) or the previous one
   // (bottom_borrow).
   upper_t ref_upper;
-  block_t ref_low;
-  block_t top;
-  block_t bottom;
-  logic   top_carry;
-  logic   bottom_borrow;
+  position_t ref_low;
+  position_t top;
+  position_t bottom;
+  logic top_carry;
+  logic bottom_borrow;
   upper_t neighbour;
 
   assign ref_upper = ref_time_i[TIME_BITS-1:BLOCK_W];
@@ -54,11 +54,11 @@ module sgt_coinc_compare
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       upper_t entry_upper;
-      block_t entry_low;
-      logic   same_block;
-      logic   near_block;
-      logic   below_top;
-      logic   above_bottom;
+      position_t entry_low;
+      logic same_block;
+      logic near_block;
+      logic below_top;
+      logic above_bottom;
       entry_upper = entry_stamp_i[e][TIME_BITS-1:BLOCK_W];
       entry_low = entry_stamp_i[e][BLOCK_W-1:0];
 
@@ -79,13 +79,13 @@ module sgt_coinc_compare
   always_comb begin
     for (int g = 0; g < GAPS; g++) begin
       upper_t start_upper;
-      block_t start_low;
+      position_t start_low;
       upper_t stop_upper;
-      block_t stop_low;
-      logic   start_before;
-      logic   start_in;
-      logic   stop_before;
-      logic   stop_in;
+      position_t stop_low;
+      logic start_before;
+      logic start_in;
+      logic stop_before;
+      logic stop_in;
       start_upper = gap_start_i[g][TIME_BITS-1:BLOCK_W];
       start_low = gap_start_i[g][BLOCK_W-1:0];
       stop_upper = gap_stop_i[g][TIME_BITS-1:BLOCK_W];
