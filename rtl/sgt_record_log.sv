@@ -2,7 +2,10 @@
 module sgt_record_log
   import sgt_pkg::*;
   import sgt_record_pkg::*;
-(
+#(
+    parameter int unsigned DEPTH  = LOG_DEPTH,
+    parameter int unsigned MARGIN = LOG_MARGIN
+) (
     input  logic                               clk_i,
     input  logic                               rst_ni,
     input  logic                               run_start_i,
@@ -28,15 +31,16 @@ module sgt_record_log
     input  logic                               output_log_pop_i
 );
 
-  localparam logic [LOG_PTR_W:0] LOG_FULL_COUNT = (LOG_PTR_W + 1)'(LOG_DEPTH);
-  localparam logic [LOG_PTR_W:0] LOG_FULL_MARK = (LOG_PTR_W + 1)'(LOG_DEPTH - LOG_MARGIN);
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam logic [PTR_W:0] FULL_COUNT = (PTR_W + 1)'(DEPTH);
+  localparam logic [PTR_W:0] FULL_MARK = (PTR_W + 1)'(DEPTH - MARGIN);
 
-  log_entry_t                         log_q            [LOG_DEPTH];
-  logic           [    LOG_DEPTH-1:0] abandoned_q;
-  logic           [    LOG_PTR_W-1:0] write_ptr_q;
-  logic           [    LOG_PTR_W-1:0] read_ptr_q;
-  logic           [      LOG_PTR_W:0] count_q;
-  logic           [      LOG_PTR_W:0] count_d;
+  log_entry_t                         log_q            [DEPTH];
+  logic           [        DEPTH-1:0] abandoned_q;
+  logic           [        PTR_W-1:0] write_ptr_q;
+  logic           [        PTR_W-1:0] read_ptr_q;
+  logic           [          PTR_W:0] count_q;
+  logic           [          PTR_W:0] count_d;
   logic                               full_q;
   logic           [  RECORD_ADDR_W:0] release_ptr_q;
   logic           [  RECORD_ADDR_W:0] release_ptr_d;
@@ -44,7 +48,7 @@ module sgt_record_log
   record_number_t                     release_number_d;
   logic                               push;
   logic                               merge;
-  logic           [    LOG_PTR_W-1:0] tail_ptr;
+  logic           [        PTR_W-1:0] tail_ptr;
   logic                               tail_drop_q;
   logic           [  RECORD_ADDR_W:0] tail_len_q;
   logic                               pop;
@@ -58,8 +62,8 @@ module sgt_record_log
   // entry. The tail is merged only while the output stage cannot be taking it.
   assign tail_ptr = write_ptr_q - 1'b1;
   assign merge = sched_record_release_i && physics && sched_record_release_dropped_i &&
-      tail_drop_q && (count_q >= (LOG_PTR_W + 1)'(2));
-  assign push = sched_record_release_i && !merge && (count_q != LOG_FULL_COUNT);
+      tail_drop_q && (count_q >= (PTR_W + 1)'(2));
+  assign push = sched_record_release_i && !merge && (count_q != FULL_COUNT);
   assign pop = output_log_pop_i && (count_q != '0);
   assign physics = sched_record_release_type_i == TYPE_PHYSICS;
   assign beat_first = sched_record_release_addr_i + 1'b1;
@@ -109,8 +113,8 @@ module sgt_record_log
     if (!rst_ni) begin
       abandoned_q <= '0;
     end else begin
-      for (int i = 0; i < LOG_DEPTH; i++) begin
-        if ((push && (write_ptr_q == LOG_PTR_W'(i))) || (merge && (tail_ptr == LOG_PTR_W'(i)))) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if ((push && (write_ptr_q == PTR_W'(i))) || (merge && (tail_ptr == PTR_W'(i)))) begin
           abandoned_q[i] <= run_start_i && physics &&
               !record_copied(release_number_q, assembler_log_done_number_i);
         end else if (run_start_i && (log_q[i].trigger_type == TYPE_PHYSICS) && !record_copied(
@@ -123,7 +127,7 @@ module sgt_record_log
   end
 
   // POINTERS
-  assign count_d = count_q + (LOG_PTR_W + 1)'(push) - (LOG_PTR_W + 1)'(pop);
+  assign count_d = count_q + (PTR_W + 1)'(push) - (PTR_W + 1)'(pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -139,7 +143,7 @@ module sgt_record_log
         read_ptr_q <= read_ptr_q + 1'b1;
       end
       count_q <= count_d;
-      full_q  <= count_d > LOG_FULL_MARK;
+      full_q  <= count_d > FULL_MARK;
     end
   end
 

@@ -16,7 +16,6 @@ package sgt_record_pkg;
   // QUEUES
   localparam int unsigned CAPTURE_PTR_W = $clog2(CAPTURE_DEPTH);
   localparam int unsigned LOG_DEPTH = 32;
-  localparam int unsigned LOG_PTR_W = 5;
   localparam int unsigned LOG_MARGIN = 4;
 
   typedef struct packed {

@@ -38,7 +38,13 @@ module sgt_merge_checker
     input sgt_time_t ref_stamp,
     input logic [PIN_TAG_W:0] pin_count,
     input logic [PIN_DEPTH-1:0] pin_used,
+    input logic [PIN_DEPTH-1:0] pin_resolved,
+    input logic pin_release,
+    input pin_tag_t pin_head,
     input fifo_seq_t pin_range[PIN_DEPTH][NUM_SOURCES],
+    input logic [1:0] window_load[NUM_SOURCES],
+    input fifo_entry_t [1:0] window_load_entry[NUM_SOURCES],
+    input logic [1:0] window_discard[NUM_SOURCES],
     input logic [$clog2(WINDOW_DEPTH):0] queue_count
 );
 
@@ -209,6 +215,66 @@ module sgt_merge_checker
       ) && merge_coinc_window_o[s][e].seq == merge_coinc_window_o[s][e-1].seq + 1'b1);
     end
 
+    // ONE FATE PER ENTRY
+    // Every popped head is discarded or loaded, discards first, and loads keep time order.
+    logic      loaded_valid_q;
+    sgt_time_t loaded_stamp_q;
+    fifo_seq_t loaded_seq_q;
+    logic      loaded_now_q;
+    logic      window_newest_valid;
+    win_entry_t window_newest;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        loaded_valid_q <= 1'b0;
+        loaded_stamp_q <= '0;
+        loaded_seq_q <= '0;
+        loaded_now_q <= 1'b0;
+      end else begin
+        loaded_now_q <= !run_start_i && window_load[s] != 2'd0;
+        if (run_start_i) begin
+          loaded_valid_q <= 1'b0;
+        end else if (window_load[s] != 2'd0) begin
+          loaded_valid_q <= 1'b1;
+          loaded_stamp_q <= window_load_entry[s][window_load[s]-1'b1].prim.stamp;
+          loaded_seq_q <= window_load_entry[s][window_load[s]-1'b1].seq;
+        end
+      end
+    end
+
+    always_comb begin
+      window_newest_valid = 1'b0;
+      window_newest = '0;
+      for (int e = 0; e < WINDOW_DEPTH; e++) begin
+        if (merge_coinc_window_o[s][e].valid) begin
+          window_newest_valid = 1'b1;
+          window_newest = merge_coinc_window_o[s][e];
+        end
+      end
+    end
+
+    a_pop_one_fate :
+    assert property (merge_fifo_pop_o[s] == window_discard[s] + window_load[s]);
+
+    a_load_after_discard :
+    assert property (window_load[s] != 2'd0 |->
+                     window_load_entry[s][0] == fifo_merge_head_i[s][window_discard[s][0]]);
+
+    a_load_pair :
+    assert property (window_load[s] == 2'd2 |->
+                     window_discard[s] == 2'd0 && window_load_entry[s][1] == fifo_merge_head_i[s][1]);
+
+    a_load_time_order :
+    assert property (!run_start_i && window_load[s] != 2'd0 && loaded_valid_q |-> !time_after(
+        loaded_stamp_q, window_load_entry[s][0].prim.stamp
+    ) && (window_load[s] != 2'd2 || !time_after(
+        window_load_entry[s][0].prim.stamp, window_load_entry[s][1].prim.stamp
+    )));
+
+    a_load_newest :
+    assert property (loaded_now_q |-> window_newest_valid && window_newest.seq == loaded_seq_q &&
+                     window_newest.stamp == loaded_stamp_q);
+
     // HOLD
     for (genvar t = 0; t < PIN_DEPTH; t++) begin : g_pin
       a_hold_behind_pin :
@@ -237,6 +303,34 @@ module sgt_merge_checker
   a_record_resolve_pinned :
   assert property (record_merge_resolve_i && run_settled_q |->
                    pin_used[record_merge_resolve_tag_i]);
+
+  // Each started reference gets exactly one outcome, and the pin queue releases a slot once it
+  // and every older slot are resolved.
+  a_cond_resolve_once :
+  assert property (cond_merge_resolve_i && run_settled_q |->
+                   !pin_resolved[cond_merge_resolve_tag_i]);
+
+  a_sched_resolve_once :
+  assert property (sched_merge_resolve_i && run_settled_q |->
+                   !pin_resolved[sched_merge_resolve_tag_i]);
+
+  a_record_resolve_once :
+  assert property (record_merge_resolve_i && run_settled_q |->
+                   !pin_resolved[record_merge_resolve_tag_i]);
+
+  a_resolve_distinct :
+  assert property (!(cond_merge_resolve_i && sched_merge_resolve_i &&
+                     cond_merge_resolve_tag_i == sched_merge_resolve_tag_i) &&
+                   !(cond_merge_resolve_i && record_merge_resolve_i &&
+                     cond_merge_resolve_tag_i == record_merge_resolve_tag_i) &&
+                   !(sched_merge_resolve_i && record_merge_resolve_i &&
+                     sched_merge_resolve_tag_i == record_merge_resolve_tag_i));
+
+  a_pin_release_resolved :
+  assert property (pin_release |-> pin_used[pin_head] && pin_resolved[pin_head]);
+
+  a_pin_release_at_once :
+  assert property (!run_start_i && pin_used[pin_head] && pin_resolved[pin_head] |-> pin_release);
 
   a_reference_queue_bound :
   assert property (queue_count <= ($clog2(WINDOW_DEPTH) + 1)'(WINDOW_DEPTH));
@@ -302,6 +396,12 @@ bind sgt_merge sgt_merge_checker #(
     .ref_stamp                   (ref_stamp_q),
     .pin_count                   (pin_count),
     .pin_used                    (u_pins.used_q),
+    .pin_resolved                (u_pins.resolved_q),
+    .pin_release                 (u_pins.pop),
+    .pin_head                    (u_pins.head_slot),
     .pin_range                   (u_pins.range_q),
+    .window_load                 (window_load),
+    .window_load_entry           (window_load_entry),
+    .window_discard              (window_discard),
     .queue_count                 (queue_count)
 );

@@ -1,6 +1,7 @@
 // Bound checks of the record builder: stream handshake, queue limits, record order and copy order.
 module sgt_record_checker
   import sgt_pkg::*;
+  import sgt_record_pkg::*;
 #(
     parameter int unsigned NUM_SOURCES = 16
 ) (
@@ -29,7 +30,11 @@ module sgt_record_checker
     input logic          [             63:0] m_axis_tdata_o,
     input logic                              m_axis_tlast_o,
     input logic                              log_taken,
-    input logic          [              3:0] capture_count
+    input logic          [              5:0] log_count,
+    input logic          [              3:0] capture_count,
+    input logic          [              3:0] beat_count,
+    input logic          [              1:0] beat_push,
+    input logic                              beat_pop
 );
 
   localparam int unsigned ID_SPACE = 4096;
@@ -107,6 +112,21 @@ module sgt_record_checker
   // RELEASE LOG
   a_log_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sched_record_release_i |-> log_taken);
+
+  // A release under the full flag is a dropped physics release, which joins the dropped tail or
+  // takes one entry, so the log stays two entries short of its depth.
+  a_log_release_when_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_record_release_i && record_sched_log_full_o |->
+      sched_record_release_type_i == TYPE_PHYSICS && sched_record_release_dropped_i);
+
+  a_log_depth :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) log_count <= 6'(LOG_DEPTH - 2));
+
+  // OUTPUT BEAT FIFO
+  a_beat_fifo_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat_count <= 4'd8 && 4'(beat_push) <= 4'd8 - beat_count + 4'(beat_pop));
 
   // RECORD ORDER
   // Copies finish in capture order and records leave in release order, so two queues of record
@@ -247,5 +267,9 @@ bind sgt_record sgt_record_checker #(
     .m_axis_tdata_o                    (m_axis_tdata_o),
     .m_axis_tlast_o                    (m_axis_tlast_o),
     .log_taken                         (u_log.push || u_log.merge),
-    .capture_count                     (u_capture.count_q)
+    .log_count                         (u_log.count_q),
+    .capture_count                     (u_capture.count_q),
+    .beat_count                        (u_output.fifo_count_q),
+    .beat_push                         (u_output.push_count),
+    .beat_pop                          (u_output.fifo_pop)
 );

@@ -1,0 +1,22 @@
+[tasks]
+tags
+tags_cover
+
+[options]
+tags: mode prove
+tags: depth 4
+tags_cover: mode cover
+tags_cover: depth 36
+
+[engines]
+smtbmc yices
+
+[script]
+tags: read_slang sgt_pkg.sv sgt_merge_pins.sv merge_pins_props.sv --top merge_pins_props
+tags_cover: read_slang -D COVER sgt_pkg.sv sgt_merge_pins.sv merge_pins_props.sv --top merge_pins_props
+prep -top merge_pins_props
+
+[files]
+../../rtl/sgt_pkg.sv
+../../rtl/sgt_merge_pins.sv
+merge_pins_props.sv
