@@ -125,6 +125,19 @@ four-leaf group of its tree. The source FIFO and the outbound link have no size 
 run at full size (1,024 entries, 64 queue entries). The statistics counter runs at its 32 bits with
 the 13-bit step of ``sgt_stats``, so the proof covers saturation, which no test reaches.
 
+The record builder is proved block by block. The capture queue (8 entries, 8,192 beats of space) and
+the output stage (3-cycle read pipeline, 8-beat FIFO) run at full size. The release log runs at
+8 entries with the shipped margin of 4, through the ``DEPTH`` parameter of ``sgt_record_log``
+(32 in the design). The pin queue of the merge runs at its 32 slots with one source, since more
+sources only widen the stored ranges. One merge window runs at its 8 entries with times below 2^16 fine steps,
+so its time compares stay within the plain order of time and the proof finishes in time. The
+window proof reads two internal registers of ``sgt_merge_window`` (``count_q`` and ``next_seq_q``)
+as induction helpers, and everything else through the ports.
+
+These proofs are inductive with k = 1: each wrapper keeps a reference model of the unit's contents
+(the held tags, the log entries, the expected beats) and asserts, with immediate assertions, that
+the unit's registers match the model. Induction then closes in one step.
+
 The assumptions are those of the interface:
 
 - The coarse counter counts every cycle and loads the preset at a run start.
@@ -137,6 +150,21 @@ The assumptions are those of the interface:
 - Outbound link: candidates come in time order within a run and never below the decision bound (the
   frontier, or the oldest reference in flight when older), which moves only forward once the frontier
   is loaded. Every time lies within 2^46 fine steps of the preset.
+- Pin queue: the merge allocates only below 32 held tags. Each started reference is resolved
+  exactly once, on one of the three ports, naming a held tag, within RESOLVE_LIMIT cycles of its
+  start (40 in the proof, so the queue can fill). Resolves in the cycle after a run start may name
+  tags of the previous run.
+- Merge window: the FIFO shows its oldest unpopped entries as a prefix, numbered in pop order from
+  0 at run start, in time order. The reference select is held during a run, and a window other
+  than the reference source's gets one cutoff for its heads and its entries, as ``sgt_merge``
+  drives it.
+- Release log: while ``record_sched_log_full_o`` is high the scheduler releases only dropped
+  physics triggers, as ``sgt_sched`` does (the calibration and placed specials wait for log space).
+- Capture: the scheduler captures only while ready, never at run start, at the allocation address
+  and within the free beats. The release pointer lies between the free and allocation pointers and
+  never moves back, and the output stage gives back only released space.
+- Output stage: none. The log entries, the copy-done number, the buffer grant and data and TREADY
+  are free.
 
 The tracked-entry proofs use a token: any value, fixed from the initial state, that one write (one
 accepted candidate) of the run carries and no other does. The token must leave once, from its own
@@ -216,11 +244,78 @@ tracked case is reached within the bound.
      - smtbmc yices
      - pass, 4 s
      - ``stats_counter_saturation``
+   * - An allocation takes a tag that is not held. A release frees the head tag, only after it was
+       resolved and at most one per cycle, so each held tag is released once. The head range is the
+       range given at allocation. A held tag is released within RESOLVE_LIMIT + 1 cycles of its
+       allocation, because every older tag was allocated earlier and so resolved no later, and the
+       head releases a resolved tag in the cycle it sees it.
+     - ``sgt_merge_pins``
+     - unbounded, k-induction (k = 1)
+     - smtbmc yices
+     - pass, 35 s
+     - ``merge_pins_tags``
+   * - Every pop is a valid head, and each popped head is either discarded or loaded, discards
+       first. A loaded entry is the newest window entry one cycle later. Loads leave in time order
+       (in the reference source's window these are the references, in the order they are queued),
+       and the window holds its valid entries first and in time order. The window of a source other
+       than the reference source holds a run of consecutive entries ending with the last pop. The
+       hold start is the oldest entry, or the next entry to pop when the window is empty.
+     - ``sgt_merge_window``
+     - unbounded, k-induction (k = 1)
+     - smtbmc bitwuzla
+     - pass, 69 s
+     - ``merge_window_order``
+   * - Every release is taken, as a new entry or joined to a dropped tail, and the log stays two
+       entries short of its depth. The head always equals the oldest entry of a model of the
+       releases, so entries leave once each and in release order with their fields, lengths and
+       record numbers.
+     - ``sgt_record_log``
+     - unbounded, k-induction (k = 1)
+     - smtbmc bitwuzla
+     - pass, 14 s
+     - ``record_log_order``
+   * - The allocated beats never exceed the 8,192 of the buffer and the free beats are exact, so no
+       record is placed in a full buffer. Every capture is queued, and the queue never holds more
+       than 8 entries.
+     - ``sgt_record_capture``
+     - unbounded, k-induction (k = 1)
+     - smtbmc yices
+     - pass, 2 s
+     - ``record_capture_space``
+   * - TVALID stays high until TREADY, TDATA and TLAST hold while TVALID is high and TREADY low, and
+       TVALID is low in reset. The beat FIFO is never written beyond its 8 entries.
+     - ``sgt_record_output``
+     - unbounded, k-induction (k = 1)
+     - smtbmc yices
+     - pass, 2 s
+     - ``record_output_stream``
+   * - Each log entry that is sent issues exactly one beat-0 item, with the entry's header fields,
+       and then exactly one item with TLAST, before the next entry is taken. A dropped physics entry
+       issues nothing.
+     - ``sgt_record_output``
+     - unbounded, k-induction (k = 1)
+     - smtbmc yices
+     - pass, 2 s
+     - ``record_output_order``
+   * - Items leave the read pipeline as issued three cycles earlier, and the stream carries every
+       beat once, in issue order, with its data and TLAST.
+     - ``sgt_record_output``
+     - unbounded, k-induction (k = 1)
+     - smtbmc bitwuzla
+     - pass, 18 s
+     - ``record_output_beats``
 
 ``skew_fifo_entries_cover`` and ``link_tx_queue_cover`` reach the token's read, a pop after its
 rollback, a capture read of the token, a primitive sent ahead of the token and a heartbeat while it
-is queued. The whole run takes
-about two minutes on two cores.
+is queued. ``merge_pins_tags_cover`` fills all 32 pin slots, ``merge_window_order_cover`` reaches a
+discard beside a full window and a discard and a load in one cycle, and ``record_log_order_cover`` a
+log two entries short of its depth with a joined drop and a pop in one cycle. The whole run of 20
+proofs took 7 min 46 s on two cores of a heavily loaded machine, where ``link_tx_token`` took
+233 s of its 240 s limit.
+
+The last three record proofs together give the record order at the stream: the log hands out
+releases in order and once each, the output stage issues one record per entry it takes, in the
+order taken, and its pipeline and FIFO pass every beat once and in order.
 
 What is not proved:
 
@@ -233,6 +328,15 @@ What is not proved:
 - No cover reaches a saturated counter from reset, which takes at least 2^19 cycles at the largest
   step. The saturation proof rests on the induction step, which starts from any count, and a
   counter planted to wrap fails it.
+- The pin hold bound is relative to RESOLVE_LIMIT, the longest time a resolving stage takes. That
+  time is not proved for the condition stage, the scheduler or the record builder. The merge
+  checker asserts the part of the pin queue in every test: a resolved head is released at once.
+- The merge window is proved for times below 2^16 fine steps, so a wrap of the time counter is not
+  covered. The sequence order of the reference source's window is not proved, because a head below
+  the frontier may be discarded while older entries stay in that window. The start order of the
+  whole merge (``a_start_order``) is checked in simulation only.
+- The record buffer, its SRAM model and the assembler are not proved, so the buffer data of a record
+  and the copy order rest on the record checker in simulation.
 - The last-slot age of row 7 of the design review is checked by concurrent assertions in the
   scheduler checker in every top test, but not proved.
 

@@ -166,11 +166,17 @@ The bound checker ``sgt_record_checker`` holds these properties:
 - a capture happens only while ready, never in a run start cycle, at the allocation address, with a
   length of 4 plus the counts and no more than the free beats;
 - the capture queue never holds more than 8 entries, and the free beats never exceed 8192;
-- every release finds room in the log;
+- every release finds room in the log, a release under the full flag is a dropped physics release,
+  and the log holds at most 30 entries;
+- the output beat FIFO is never written beyond its 8 entries;
 - pin resolutions come in capture order with the captured tags;
 - records leave in release order (beat 0 equal to the release), every physics record only after its
   copy (or in the four-beat form after its copy was cut short), with TLAST on the beat that the
   counts of beat 3 give.
+
+The capture queue and allocation, the release log, the stream handshake and the record order of
+the output stage are also proved with SymbiYosys (see the verification notes). The log depth and
+margin are parameters of ``sgt_record_log`` (32 and 4) so that the proof can run at 8 entries.
 
 Lint (Verilator ``-Wall`` with the project waivers, and slang) is clean. The unit has no committed
 testbench yet.

@@ -4,7 +4,7 @@ tags_cover
 
 [options]
 tags: mode prove
-tags: depth 4
+tags: depth 1
 tags_cover: mode cover
 tags_cover: depth 36
 

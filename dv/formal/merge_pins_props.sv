@@ -182,16 +182,16 @@ module merge_pins_props
 
   assign count_step = count - count_q;
 
-  assert property (@(posedge clk_i) !rst_ni || !alloc_i || clear_i || !held[alloc_tag]);
-  assert property (@(posedge clk_i) !rst_ni || !release_now
+  always_comb assert (!rst_ni || !alloc_i || clear_i || !held[alloc_tag]);
+  always_comb assert (!rst_ni || !release_now
       || (held_q[head_tag_q] && resolved_before_q[head_tag_q]));
-  assert property (@(posedge clk_i) !rst_ni || init_q || clear_q || count_step == '0
+  always_comb assert (!rst_ni || init_q || clear_q || count_step == '0
       || count_step == (PIN_TAG_W + 1)'(1) || count_step == '1);
-  assert property (@(posedge clk_i) !rst_ni || count <= (PIN_TAG_W + 1)'(PIN_DEPTH));
-  assert property (@(posedge clk_i) !rst_ni || head_valid == (count != '0));
+  always_comb assert (!rst_ni || count <= (PIN_TAG_W + 1)'(PIN_DEPTH));
+  always_comb assert (!rst_ni || head_valid == (count != '0));
 
   for (genvar s = 0; s < SOURCES; s++) begin : g_range
-    assert property (@(posedge clk_i) !rst_ni || !head_valid
+    always_comb assert (!rst_ni || !head_valid
         || head_range[s] == range_q[head_tag][s]);
   end
 
@@ -199,7 +199,7 @@ module merge_pins_props
   // A held tag is released within RESOLVE_LIMIT + 1 cycles of its allocation, because every older
   // tag was allocated earlier and so resolved no later, and the head releases a resolved tag at once.
   for (genvar t = 0; t < PIN_DEPTH; t++) begin : g_bound
-    assert property (@(posedge clk_i) !rst_ni || !held[t] || age_q[t] <= age_t'(HOLD_LIMIT));
+    always_comb assert (!rst_ni || !held[t] || age_q[t] <= age_t'(HOLD_LIMIT));
   end
 
 `ifdef COVER
@@ -214,16 +214,16 @@ module merge_pins_props
     assign place = pin_tag_t'(t) - head_tag;
     assign next  = pin_tag_t'(t + 1);
 
-    assert property (@(posedge clk_i) !rst_ni
+    always_comb assert (!rst_ni
         || held[t] == ((PIN_TAG_W + 1)'(place) < count));
-    assert property (@(posedge clk_i) !rst_ni || u_pins.used_q[t] == held[t]);
-    assert property (@(posedge clk_i) !rst_ni || u_pins.resolved_q[t] == resolved[t]);
-    assert property (@(posedge clk_i) !rst_ni || resolved[t] || !held[t]
+    always_comb assert (!rst_ni || u_pins.used_q[t] == held[t]);
+    always_comb assert (!rst_ni || u_pins.resolved_q[t] == resolved[t]);
+    always_comb assert (!rst_ni || resolved[t] || !held[t]
         || age_q[t] <= age_t'(RESOLVE_LIMIT));
-    assert property (@(posedge clk_i) !rst_ni || !held[t] || !held[next] || next == head_tag
+    always_comb assert (!rst_ni || !held[t] || !held[next] || next == head_tag
         || age_q[t] > age_q[next]);
     for (genvar s = 0; s < SOURCES; s++) begin : g_source
-      assert property (@(posedge clk_i) !rst_ni || !held[t]
+      always_comb assert (!rst_ni || !held[t]
           || u_pins.range_q[t][s] == range_q[t][s]);
     end
   end
