@@ -125,8 +125,9 @@ four-leaf group of its tree. The source FIFO and the outbound link have no size 
 run at full size (1,024 entries, 64 queue entries). The statistics counter runs at its 32 bits with
 the 13-bit step of ``sgt_stats``, so the proof covers saturation, which no test reaches.
 
-The record builder is proved block by block. The capture queue (8 entries, 8,192 beats of space) and
-the output stage (3-cycle read pipeline, 8-beat FIFO) run at full size. The release log runs at
+The record builder is proved block by block. The capture queue (8 entries, 8,192 beats of space),
+the record buffer (eight 1024x64 macros in the behavioural model) and the output stage (3-cycle read
+pipeline, 8-beat FIFO) run at full size. The release log runs at
 8 entries with the shipped margin of 4, through the ``DEPTH`` parameter of ``sgt_record_log``
 (32 in the design). The pin queue of the merge runs at its 32 slots with one source, since more
 sources only widen the stored ranges. One merge window runs at its 8 entries with times below 2^16 fine steps,
@@ -163,8 +164,8 @@ The assumptions are those of the interface:
 - Capture: the scheduler captures only while ready, never at run start, at the allocation address
   and within the free beats. The release pointer lies between the free and allocation pointers and
   never moves back, and the output stage gives back only released space.
-- Output stage: none. The log entries, the copy-done number, the buffer grant and data and TREADY
-  are free.
+- Output stage and record buffer: none. The log entries, the copy-done number, the buffer grant
+  and data, TREADY and the buffer requests, rows and data are free.
 
 The tracked-entry proofs use a token: any value, fixed from the initial state, that one write (one
 accepted candidate) of the run carries and no other does. The token must leave once, from its own
@@ -304,6 +305,14 @@ tracked case is reached within the bound.
      - smtbmc bitwuzla
      - pass, 18 s
      - ``record_output_beats``
+   * - A port that asks again after a refusal is granted, so neither port waits more than one cycle.
+       The grants of a cycle go to different banks, and a macro is written only in its enabled half.
+       A read of any row returns, three cycles after its grant, each half last written to that row.
+     - ``sgt_record_buffer``, ``sgt_sram_1p``, ``sgt_sram_model``
+     - unbounded, k-induction (k = 1)
+     - smtbmc yices
+     - pass, 22 s
+     - ``record_buffer_rows``
 
 ``skew_fifo_entries_cover`` and ``link_tx_queue_cover`` reach the token's read, a pop after its
 rollback, a capture read of the token, a primitive sent ahead of the token and a heartbeat while it
@@ -335,8 +344,9 @@ What is not proved:
   covered. The sequence order of the reference source's window is not proved, because a head below
   the frontier may be discarded while older entries stay in that window. The start order of the
   whole merge (``a_start_order``) is checked in simulation only.
-- The record buffer, its SRAM model and the assembler are not proved, so the buffer data of a record
-  and the copy order rest on the record checker in simulation.
+- The assembler is not proved, so the rows it writes for a record and the copy order rest on the
+  record checker and the bench's record compare in simulation. The buffer proof follows one row
+  chosen freely, which covers every row.
 - The last-slot age of row 7 of the design review is checked by concurrent assertions in the
   scheduler checker in every top test, but not proved.
 

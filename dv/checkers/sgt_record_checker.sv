@@ -34,7 +34,13 @@ module sgt_record_checker
     input logic          [              3:0] capture_count,
     input logic          [              3:0] beat_count,
     input logic          [              1:0] beat_push,
-    input logic                              beat_pop
+    input logic                              beat_pop,
+    input logic                              buffer_write,
+    input logic                              buffer_write_grant,
+    input logic          [ RECORD_ROW_W-1:0] buffer_write_row,
+    input logic                              buffer_read,
+    input logic                              buffer_read_grant,
+    input logic          [ RECORD_ROW_W-1:0] buffer_read_row
 );
 
   localparam int unsigned ID_SPACE = 4096;
@@ -122,6 +128,21 @@ module sgt_record_checker
 
   a_log_depth :
   assert property (@(posedge clk_i) disable iff (!rst_ni) log_count <= 6'(LOG_DEPTH - 2));
+
+  // RECORD BUFFER PORTS
+  // A port that asks again after a refusal is granted, and the grants of one cycle go to different
+  // banks, so no macro is read and written in one cycle.
+  a_buffer_write_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      buffer_write && !buffer_write_grant ##1 buffer_write |-> buffer_write_grant);
+
+  a_buffer_read_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      buffer_read && !buffer_read_grant ##1 buffer_read |-> buffer_read_grant);
+
+  a_buffer_banks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      buffer_write_grant && buffer_read_grant |-> buffer_write_row[0] != buffer_read_row[0]);
 
   // OUTPUT BEAT FIFO
   a_beat_fifo_room :
@@ -271,5 +292,11 @@ bind sgt_record sgt_record_checker #(
     .capture_count                     (u_capture.count_q),
     .beat_count                        (u_output.fifo_count_q),
     .beat_push                         (u_output.push_count),
-    .beat_pop                          (u_output.fifo_pop)
+    .beat_pop                          (u_output.fifo_pop),
+    .buffer_write                      (assembler_buffer_write),
+    .buffer_write_grant                (buffer_assembler_grant),
+    .buffer_write_row                  (assembler_buffer_row),
+    .buffer_read                       (output_buffer_read),
+    .buffer_read_grant                 (buffer_output_grant),
+    .buffer_read_row                   (output_buffer_row)
 );
