@@ -71,6 +71,12 @@ the next sequence number to pop when the window is empty. Sequence numbers are c
 merge from 0 at run start. The three resolve ports set a resolved bit in any order. The queue pops
 one resolved slot per cycle at its head, and resolves for slots not in use are ignored.
 
+Each started reference must be resolved exactly once, on one of the three ports. The queue
+releases a resolved head slot in the cycle it sees it, so when every reference is resolved within R
+cycles of its start, every pin is released within R + 1 cycles. The merge checker asserts the single
+resolve and the immediate release in every test, and the bound is proved for the pin queue (see the
+verification notes).
+
 The hold is the head slot's range start while the queue is not empty, and otherwise the range start
 of the window. Entries already loaded into a window have left the FIFO read pointer, and a later
 reference pins them, so the hold must cover them as well. The hold therefore never moves backwards,
