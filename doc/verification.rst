@@ -253,7 +253,7 @@ tracked case is reached within the bound.
      - ``sgt_merge_pins``
      - unbounded, k-induction (k = 1)
      - smtbmc yices
-     - pass, 35 s
+     - pass, 60 s
      - ``merge_pins_tags``
    * - Every pop is a valid head, and each popped head is either discarded or loaded, discards
        first. A loaded entry is the newest window entry one cycle later. Loads leave in time order
@@ -264,7 +264,7 @@ tracked case is reached within the bound.
      - ``sgt_merge_window``
      - unbounded, k-induction (k = 1)
      - smtbmc bitwuzla
-     - pass, 69 s
+     - pass, 68 s
      - ``merge_window_order``
    * - Every release is taken, as a new entry or joined to a dropped tail, and the log stays two
        entries short of its depth. The head always equals the oldest entry of a model of the
@@ -273,7 +273,7 @@ tracked case is reached within the bound.
      - ``sgt_record_log``
      - unbounded, k-induction (k = 1)
      - smtbmc bitwuzla
-     - pass, 14 s
+     - pass, 16 s
      - ``record_log_order``
    * - The allocated beats never exceed the 8,192 of the buffer and the free beats are exact, so no
        record is placed in a full buffer. Every capture is queued, and the queue never holds more
@@ -303,7 +303,7 @@ tracked case is reached within the bound.
      - ``sgt_record_output``
      - unbounded, k-induction (k = 1)
      - smtbmc bitwuzla
-     - pass, 18 s
+     - pass, 14 s
      - ``record_output_beats``
    * - A port that asks again after a refusal is granted, so neither port waits more than one cycle.
        The grants of a cycle go to different banks, and a macro is written only in its enabled half.
@@ -311,16 +311,16 @@ tracked case is reached within the bound.
      - ``sgt_record_buffer``, ``sgt_sram_1p``, ``sgt_sram_model``
      - unbounded, k-induction (k = 1)
      - smtbmc yices
-     - pass, 22 s
+     - pass, 12 s
      - ``record_buffer_rows``
 
 ``skew_fifo_entries_cover`` and ``link_tx_queue_cover`` reach the token's read, a pop after its
 rollback, a capture read of the token, a primitive sent ahead of the token and a heartbeat while it
 is queued. ``merge_pins_tags_cover`` fills all 32 pin slots, ``merge_window_order_cover`` reaches a
 discard beside a full window and a discard and a load in one cycle, and ``record_log_order_cover`` a
-log two entries short of its depth with a joined drop and a pop in one cycle. The whole run of 20
-proofs took 7 min 46 s on two cores of a heavily loaded machine, where ``link_tx_token`` took
-233 s of its 240 s limit.
+log two entries short of its depth with a joined drop and a pop in one cycle. The whole run of 21
+proofs took 5 min 52 s on two cores of a heavily loaded machine (the times of the new proofs in the
+table are from that run), where ``link_tx_token`` took 211 s of its 240 s limit.
 
 The last three record proofs together give the record order at the stream: the log hands out
 releases in order and once each, the output stage issues one record per entry it takes, in the
