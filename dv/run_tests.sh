@@ -29,16 +29,25 @@ bench_sources() {
   fi
 }
 
+# Name of a line's run: the test, with its arguments joined on when it has any, so that the shards of
+# one test keep their own log, coverage file and time.
+run_name() {
+  local test=$1 args=$2
+  [ -z "$args" ] && echo "$test" && return
+  echo "$test$(tr -s ' ' '_' <<<"$args" | tr '/' '-')"
+}
+
 # ONE TEST
 # The result file holds the verdict line and the wall time; the same line goes to the terminal.
 run_one() {
-  local index=$1 bench test seed args
+  local index=$1 bench test seed args name
   read -r bench test seed args < <(sed -n "${index}p" "$out/lines")
-  local log="build/tb_$bench/$test.$seed.log" rc start elapsed line
+  name=$(run_name "$test" "$args")
+  local log="build/tb_$bench/$name.$seed.log" rc start elapsed line shown="$test seed=$seed${args:+ $args}"
   start=$(date +%s)
   if [ "$(cat "$out/bench_$bench" 2>/dev/null)" = ok ]; then
     timeout "$limit" "build/tb_$bench/Vtb" "+test=$test" "+seed=$seed" "+verilator+seed+$seed" \
-      "+verilator+rand+reset+2" "+verilator+coverage+file+$coverage_dir/$bench.$test.$seed.dat" $args >"$log" 2>&1
+      "+verilator+rand+reset+2" "+verilator+coverage+file+$coverage_dir/$bench.$name.$seed.dat" $args >"$log" 2>&1
     rc=$?
   else
     rc=99
@@ -47,17 +56,17 @@ run_one() {
   elapsed=$(($(date +%s) - start))
   if [ $rc -eq 0 ] && grep -q "^PASS" "$log"; then
     if is_known "$bench" "$test"; then
-      line="PASS $bench $test seed=$seed (listed known issue now passes, remove its line)"
+      line="PASS $bench $shown (listed known issue now passes, remove its line)"
     else
-      line="PASS $bench $test seed=$seed"
+      line="PASS $bench $shown"
     fi
   elif is_known "$bench" "$test"; then
-    line="KNOWN $bench $test seed=$seed (listed known issue, rc=$rc)"
+    line="KNOWN $bench $shown (listed known issue, rc=$rc)"
   else
     [ $rc -eq 124 ] && rc="124, time-out after $limit s"
-    line="FAIL $bench $test seed=$seed (rc=$rc, log $log)"$'\n'"$(tail -n 5 "$log" 2>/dev/null | sed 's/^/  /')"
+    line="FAIL $bench $shown (rc=$rc, log $log)"$'\n'"$(tail -n 5 "$log" 2>/dev/null | sed 's/^/  /')"
   fi
-  printf '%s\t%s\t%s\t%s\n' "$bench" "$test" "$seed" "$elapsed" >"$out/$index.time"
+  printf '%s\t%s\t%s\t%s\n' "$bench" "$name" "$seed" "$elapsed" >"$out/$index.time"
   printf '%s\n' "$line" >"$out/$index.result"
   printf '%s\n' "$line"
 }
@@ -107,8 +116,12 @@ echo "benches built in $(($(date +%s) - build_start)) s"
 
 # RUNS
 # Tests start longest first by the times of the previous run, so that a long one does not start last.
+# A line without a time starts first, in the order of the list, which puts the longest tests at its top.
 awk -F'\t' 'FILENAME == ARGV[1] { time[$1 " " $2 " " $3] = $4; next }
-  { key = $1 " " $2 " " $3; print (key in time ? time[key] : 100000), FNR }' \
+  { split($0, field, " "); name = field[2]; args = ""
+    for (i = 4; i in field; ++i) args = args (i > 4 ? "_" : "") field[i]
+    gsub("/", "-", args); key = field[1] " " name args " " field[3]
+    print (key in time ? time[key] : 100000), FNR }' \
   <(cat "$times" 2>/dev/null) "$out/lines" | sort -k1,1nr -k2,2n | awk '{ print $2 }' >"$out/order"
 xargs -P "$jobs" -I{} bash "$0" --one {} <"$out/order"
 

@@ -1,4 +1,5 @@
 #pragma once
+#include <cstddef>
 #include <cstdint>
 #include <cstdio>
 #include <functional>
@@ -15,6 +16,34 @@ struct TestArgs {
   uint64_t seed = 1;     // +seed=
   bool verbose = false;  // +verbose
 };
+
+// One shard of a sweep from +shard=K/N, the whole sweep (0 of 1) without it. A malformed value leaves
+// valid false, and the test must fail on it.
+struct Shard {
+  unsigned index = 0;
+  unsigned count = 1;
+  bool valid = true;
+  // First and one past the last of the steps 0 to steps - 1 the shard owns
+  size_t first(size_t steps) const { return steps * index / count; }
+  size_t last(size_t steps) const { return steps * (index + 1) / count; }
+  std::string name() const { return std::to_string(index) + "/" + std::to_string(count); }
+};
+
+inline Shard shard_arg(VerilatedContext* context) {
+  Shard shard;
+  const std::string arg = context->commandArgsPlusMatch("shard=");
+  if (arg.empty()) return shard;
+  unsigned index = 0;
+  unsigned count = 0;
+  char rest = 0;
+  if (std::sscanf(arg.c_str(), "+shard=%u/%u%c", &index, &count, &rest) != 2 || count == 0 || index >= count) {
+    shard.valid = false;
+    return shard;
+  }
+  shard.index = index;
+  shard.count = count;
+  return shard;
+}
 
 // Each bench defines the run of one named test; the result is the exit status of the simulation.
 int run_test(VerilatedContext* context, const TestArgs& args);

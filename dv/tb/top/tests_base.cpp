@@ -1,6 +1,8 @@
 // Exact-latency, burst, record, counter, register and efficiency tests of the sgt_central bench.
 #include "top_bench.h"
 
+#include "../common/tb_main.h"
+
 namespace sgt_top {
 namespace {
 
@@ -604,11 +606,20 @@ void test_apb_limits(Bench& bench) {
 }
 
 // Two scripted sources; the second is moved against the first in fine steps and the coincidence rate measured.
+// With +shard=K/N the run covers the Kth of N ranges of steps and checks the plateau, the outside and the
+// edges on its own steps. It measures the step before its range too, so that every edge between two
+// neighbouring steps falls in exactly one shard.
 void test_efficiency(Bench& bench) {
   const uint32_t hw = 16;
   const int span = 2 * static_cast<int>(2 * hw + 1);
   const unsigned pairs = 1000;
   const unsigned gap = 3;
+  const sgt_tb::Shard shard = sgt_tb::shard_arg(bench.top->contextp());
+  if (!shard.valid) bench.fail("efficiency sweep", "+shard=K/N with K below N", "malformed +shard");
+  const size_t steps = static_cast<size_t>(2 * span + 1);
+  const size_t first = shard.first(steps);
+  const size_t last = shard.last(steps);
+  const size_t measured_first = first == 0 ? 0 : first - 1;
   Settings set;
   set.preset = 0x40000000;
   set.ref_source = 0;
@@ -625,7 +636,10 @@ void test_efficiency(Bench& bench) {
   bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
   bench.make_script(0);
   bench.make_script(1);
-  bench.stimulus = "two sources, half-width 16 fine steps, 1000 pairs per step of dt";
+  const int dt_first = static_cast<int>(measured_first) - span;
+  const int dt_last = static_cast<int>(last) - 1 - span;
+  bench.stimulus = "two sources, half-width 16 fine steps, 1000 pairs per step of dt, dt from " +
+                   std::to_string(dt_first) + " to " + std::to_string(dt_last);
   bench.run_start(set.preset);
   bench.start_sources();
   bench.run(100);
@@ -633,7 +647,7 @@ void test_efficiency(Bench& bench) {
   uint32_t refs_before = 0;
   uint64_t model_before = 0;
   std::vector<std::pair<int, double>> curve;
-  for (int dt = -span; dt <= span; ++dt) {
+  for (int dt = dt_first; dt <= dt_last; ++dt) {
     uint64_t base = bench.now + 40;
     for (unsigned k = 0; k < pairs; ++k) {
       uint64_t t = ((base + gap * k) << 8) + 100 + draw(bench.rng, 56);
@@ -658,32 +672,46 @@ void test_efficiency(Bench& bench) {
     refs_before = refs;
     model_before = model;
   }
+
+  // OWN STEPS
+  // Point i of the curve is step measured_first + i; the shard judges the points of its own range.
+  const size_t own = first - measured_first;
   double plateau = 1.0;
   double outside = 0.0;
   int rise = 0;
   int fall = 0;
-  for (const auto& point : curve) {
+  for (size_t i = own; i < curve.size(); ++i) {
+    const auto& point = curve[i];
     if (std::abs(point.first) <= static_cast<int>(hw)) plateau = std::min(plateau, point.second);
     else outside = std::max(outside, point.second);
     if (point.second > 0.5 && rise == 0) rise = point.first;
     if (point.second > 0.5) fall = point.first;
   }
-  std::printf("efficiency curve: dt from %d to %d fine steps, 50%% points at %d and %d\n", -span, span, rise, fall);
-  for (const auto& point : curve)
-    if (std::abs(std::abs(point.first) - static_cast<int>(hw)) <= 2)
-      std::printf("  dt %+4d  efficiency %.4f\n", point.first, point.second);
-  // edge width: steps between the last point below 0.001 and the first above 0.999, on either side
+  std::printf("efficiency curve: dt from %d to %d fine steps (shard %s of the sweep from %d to %d), 50%% points at "
+              "%d and %d\n",
+              curve[own].first, dt_last, shard.name().c_str(), -span, span, rise, fall);
+  for (size_t i = own; i < curve.size(); ++i)
+    if (std::abs(std::abs(curve[i].first) - static_cast<int>(hw)) <= 2)
+      std::printf("  dt %+4d  efficiency %.4f\n", curve[i].first, curve[i].second);
+
+  // EDGES
+  // A sharp edge lies between the last step below 0.001 and the first above 0.999. The window edges lie
+  // between dt -hw - 1 and -hw and between hw and hw + 1, and each is counted by the shard that owns its
+  // upper step.
   int edge = 0;
-  for (size_t i = 1; i < curve.size(); ++i) {
+  int edges_owned = 0;
+  for (size_t i = std::max<size_t>(own, 1); i < curve.size(); ++i) {
     bool step_up = curve[i - 1].second < 0.001 && curve[i].second > 0.999;
     bool step_down = curve[i - 1].second > 0.999 && curve[i].second < 0.001;
     if (step_up || step_down) ++edge;
+    if (curve[i].first == -static_cast<int>(hw) || curve[i].first == static_cast<int>(hw) + 1) ++edges_owned;
   }
-  bench.figure("plateau efficiency", plateau, "> 0.999");
-  bench.figure("efficiency outside the window", outside, "< 0.001");
-  bench.figure("window edges no wider than one fine step", edge, "2");
-  if (plateau <= 0.999 || outside >= 0.001 || edge != 2)
-    bench.fail(bench.stimulus, "plateau > 0.999 and two edges of one fine step",
+  const std::string range = shard.count == 1 ? "" : ", shard " + shard.name();
+  bench.figure("plateau efficiency" + range, plateau, "> 0.999");
+  bench.figure("efficiency outside the window" + range, outside, "< 0.001");
+  bench.figure("window edges no wider than one fine step" + range, edge, std::to_string(edges_owned));
+  if (plateau <= 0.999 || outside >= 0.001 || edge != edges_owned)
+    bench.fail(bench.stimulus, "plateau > 0.999 and " + std::to_string(edges_owned) + " edges of one fine step",
                "plateau " + std::to_string(plateau) + ", outside " + std::to_string(outside) + ", sharp edges " +
                    std::to_string(edge));
   bench.pass();

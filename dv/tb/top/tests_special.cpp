@@ -144,13 +144,13 @@ void test_special_each(Bench& bench) {
   bench.pass();
 }
 
-// Random stream's mean rate against threshold / 2^32 within five standard deviations
-void test_random_rate(Bench& bench) {
+// Random stream's mean rate against threshold / 2^32 within five standard deviations of the run's length.
+// The check runs 100,000 cycles (mean 250, sigma 15.8), and make long runs 400,000 (mean 1,000, sigma 31.6).
+void random_rate_run(Bench& bench, uint64_t cycles) {
   ThrottleSettings t;
   t.special.random_threshold = 0xFFFFFFFFu / 400;
   directed_start(bench, 192, t);
-  const uint64_t cycles = 400000;
-  bench.stimulus = "RANDOM_THRESHOLD 2^32 / 400 for 400,000 cycles, no physics";
+  bench.stimulus = "RANDOM_THRESHOLD 2^32 / 400 for " + std::to_string(cycles) + " cycles, no physics";
   const uint64_t from = bench.cycle;
   bench.run(cycles);
   directed_check(bench);
@@ -159,14 +159,17 @@ void test_random_rate(Bench& bench) {
   const uint32_t merged = bench.read(0x1940u + 4u * special::kRandom);
   const double mean = special::random_mean(t.special.random_threshold, cycles);
   const double sigma = special::random_sigma(t.special.random_threshold, cycles);
-  bench.figure("random strobes plus merged requests", static_cast<double>(count + merged),
-               std::to_string(mean) + " +- 5 x " + std::to_string(sigma));
+  bench.figure("random strobes plus merged requests in " + std::to_string(cycles) + " cycles",
+               static_cast<double>(count + merged), std::to_string(mean) + " +- 5 x " + std::to_string(sigma));
   if (std::fabs(static_cast<double>(count + merged) - mean) > 5 * sigma)
     bench.fail(bench.stimulus, "requests within " + std::to_string(mean) + " +- " + std::to_string(5 * sigma),
                std::to_string(count) + " strobes and " + std::to_string(merged) + " merged");
   expect_sent(bench, special::kRandom, 1);
   bench.pass();
 }
+
+void test_random_rate(Bench& bench) { random_rate_run(bench, 100000); }
+void test_random_rate_long(Bench& bench) { random_rate_run(bench, 400000); }
 
 // Calibration at the CALIB_OFFSET limits; the pulse precedes the strobe by exactly the offset
 void test_calib_limits(Bench& bench) {
@@ -451,6 +454,7 @@ void test_lock_specials(Bench& bench) {
 const TestRegistrar kSpecialTests({
     {"special_each", test_special_each},
     {"random_rate", test_random_rate},
+    {"random_rate_long", test_random_rate_long},
     {"calib_limits", test_calib_limits},
     {"specials_load_192", test_specials_load_192},
     {"specials_load_9600", test_specials_load_9600},
