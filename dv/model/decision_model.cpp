@@ -50,6 +50,8 @@ void DecisionModel::run_start(uint64_t preset_coarse, uint64_t cycle) {
   frontier_low_history_.clear();
   frontier_high_history_.clear();
   horizon_history_.clear();
+  boundary_open_ = false;
+  frontier_moved_cycle_ = UINT64_MAX;
 }
 
 bool DecisionModel::watermark_valid(int source, uint64_t cycle) const {
@@ -114,6 +116,20 @@ void DecisionModel::tick(uint64_t now_coarse, uint64_t cycle) {
     }
   }
 
+  // Spill boundary with every enabled source late
+  if (boundary_open_ && decision_time_diff(frontier_low_, boundary_) >= 0) boundary_open_ = false;
+  if (boundary_open_ && cycle > boundary_cycle_) {
+    bool all_late = true;
+    for (int s = 0; s < settings_.num_sources; ++s)
+      if (((settings_.enable >> s) & 1u) && !late_[s]) all_late = false;
+    if (all_late) {
+      if (decision_time_diff(boundary_, frontier_low_) > 0) frontier_low_ = boundary_;
+      if (decision_time_diff(boundary_, frontier_high_) > 0) frontier_high_ = boundary_;
+      boundary_open_ = false;
+      frontier_moved_cycle_ = cycle;
+    }
+  }
+
   // Frontier bounds
   const int ref = settings_.ref_source;
   bool any = false;
@@ -143,6 +159,12 @@ void DecisionModel::rejoin(int source, uint64_t boundary) {
   episodes_[source].back().rejoin_boundary = boundary;
   episodes_[source].back().rejoin_cycle = last_commit_cycle_[source];
   late_[source] = false;
+}
+
+void DecisionModel::spill_boundary(uint64_t boundary, uint64_t cycle) {
+  boundary_open_ = true;
+  boundary_ = boundary & kDecisionTimeMask;
+  boundary_cycle_ = cycle;
 }
 
 // FRONTIER

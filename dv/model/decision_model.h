@@ -140,6 +140,13 @@ class DecisionModel {
   void rejoin(int source, uint64_t boundary);
   bool is_late(int source) const { return late_[source]; }
 
+  // Spill start at the given time and cycle with a commit pending. In a later cycle in which every enabled
+  // source is late, no reference before the boundary can still arrive and the frontier moves up to it. The
+  // stimulus must leave no reference waiting in the merge and no reference primitive waiting to be loaded.
+  void spill_boundary(uint64_t boundary, uint64_t cycle);
+  // Cycle of that move, all ones while it has not happened
+  uint64_t frontier_moved_cycle() const { return frontier_moved_cycle_; }
+
   // Merge frontier bounds, and whether the reference source's last commit rejoins it
   uint64_t frontier_low(uint64_t cycle) const;
   bool frontier_high(uint64_t cycle, uint64_t* high) const;
@@ -189,6 +196,10 @@ class DecisionModel {
   std::vector<uint64_t> frontier_high_history_;
   uint64_t horizon_ = 0;
   std::vector<uint64_t> horizon_history_;  // other sources only
+  bool boundary_open_ = false;
+  uint64_t boundary_ = 0;
+  uint64_t boundary_cycle_ = 0;
+  uint64_t frontier_moved_cycle_ = UINT64_MAX;
 };
 
 std::string decision_hex(uint64_t value, int digits);

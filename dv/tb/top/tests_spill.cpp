@@ -32,11 +32,13 @@ struct Busy {
   uint64_t to;
 };
 
-// No reference may lie near a rejoin, so that the model's rejoin boundary decides every reference.
-void check_rejoin_quiet(Bench& bench) {
+// No reference may lie near a rejoin, so that the model's rejoin boundary decides every reference. A test
+// may leave out the reference source's own rejoins when the model's frontier bounds decide its references.
+void check_rejoin_quiet(Bench& bench, int except = -1) {
   const Run& run = bench.runs_.back();
   const auto& refs = run.committed[run.settings.ref_source];
   for (const Bench::RejoinSeen& rejoin : bench.rejoins_seen) {
+    if (rejoin.source == except) continue;
     const uint64_t low = sgt_model::decision_time_add(rejoin.first_commit, -static_cast<int64_t>(kRejoinGuard * kFine));
     const uint64_t high = sgt_model::decision_time_add(rejoin.boundary, static_cast<int64_t>(kRejoinGuard * kFine));
     for (const record::Prim& prim : refs)
@@ -598,6 +600,150 @@ void test_spill_write_refused(Bench& bench) {
   bench.pass();
 }
 
+// COMMIT WHILE EVERY SOURCE IS LATE
+
+constexpr uint32_t kAllLateTimeout = 1000;  // LATE_TIMEOUT of every source
+constexpr unsigned kRefDelay = 600;         // arrival delay of the reference source once it returns
+constexpr uint32_t kAllLateLatency = 1500;  // L of the committed set, above that delay
+constexpr uint64_t kLateCheck = 1200;       // cycles from the silence to the late check
+constexpr uint64_t kRefReturn = 1300;       // and to the reference source's return
+constexpr uint64_t kStartAfter = 1600;      // and to the spill start
+constexpr uint64_t kRefSending = 1500;      // cycles from the spill start the reference source sends
+constexpr uint64_t kOthersReturn = 900;     // cycles from its last primitive to the return of the others
+constexpr uint64_t kRefPause = 1500;        // cycles from its last primitive to its next
+
+// A COMMIT while running, then every link silent until every enabled source is late, then a spill start.
+// The decision set must switch 2 cycles after the spill start cycle s, since no reference before the
+// boundary B can still arrive, and STATUS[1] must read 0 from s + 3 on. A decision write taking effect in
+// s is refused and the same write after the switch is taken. The reference source returns before s with
+// a long arrival delay, so its primitives from before B arrive after the switch and are skipped, and those
+// from B on are decided with the new set while every other source is still late. The other sources return
+// while the reference source pauses, so that no reference lies near their rejoins.
+void test_commit_all_late(Bench& bench) {
+  TrafficOptions options;
+  options.tweak = [](Settings& set) {
+    for (int c = 0; c < kConditions; ++c) set.cond[c].prescale = 1;
+    set.late_timeout.fill(kAllLateTimeout);
+  };
+  const Settings set = traffic_start(bench, options);
+  bench.follow_rejoins = true;
+  const int ref = set.ref_source;
+  bench.stimulus += ", LATE_TIMEOUT " + std::to_string(kAllLateTimeout) + ", decision writes and COMMIT while running, L to " +
+                    std::to_string(kAllLateLatency) + ", every link silent until every source is late, then a spill start";
+
+  // COMMIT while running
+  bench.run(4000);
+  expect_status(bench, "before the COMMIT", SGT_STATUS_SPILL | SGT_STATUS_COMMIT_PENDING, 0);
+  const Settings next = write_during_spill(bench, set, 10000, kAllLateLatency);
+  bench.run(3000);
+  expect_status(bench, "3000 cycles after the COMMIT", SGT_STATUS_COMMIT_PENDING, SGT_STATUS_COMMIT_PENDING);
+
+  // Every link silent, the reference source quiet before
+  bench.phy[ref]->config().rate = 0;
+  bench.run(kBoundaryQuiet);
+  const uint64_t silence_cycle = bench.cycle;
+  const uint64_t others_silence = kStartAfter + kRefSending + kOthersReturn;
+  for (int s = 0; s < kSources; ++s)
+    bench.phy[s]->silence(static_cast<unsigned>(s == ref ? kRefReturn : others_silence));
+  bench.run(kLateCheck);
+  bench.phy[ref]->config().arrival_delay = kRefDelay;
+  bench.phy[ref]->config().rate = kRate10MHz;
+  const Run& current = bench.runs_.back();
+  uint64_t last_declared = 0;
+  for (int s = 0; s < kSources; ++s) {
+    if (!current.decision.is_late(s))
+      bench.fail(bench.stimulus, "every source late in the model " + std::to_string(kLateCheck) + " cycles into the silence",
+                 "source " + std::to_string(s) + " not late");
+    last_declared = std::max(last_declared, current.decision.late_episodes(s).back().declared_cycle);
+  }
+  for (int s = 0; s < kSources; ++s) {
+    const uint32_t status = bench.read(SGT_SOURCE_STATUS(s));
+    if (!(status & SGT_SOURCE_STATUS_LATE))
+      bench.fail(bench.stimulus, "SOURCE_STATUS of silent source " + std::to_string(s) + " late", hex(status));
+  }
+  bench.run(silence_cycle + kStartAfter - kSpillSeen - bench.cycle);
+  expect_status(bench, "every source late, before the spill start", SGT_STATUS_COMMIT_PENDING, SGT_STATUS_COMMIT_PENDING);
+
+  // Spill start, then a decision write taking effect in s and ending in s + 1
+  const int written_source = static_cast<int>(draw(bench.rng, kSources));
+  const uint32_t committed = next.thresh0[written_source] | (uint32_t{next.thresh1[written_source]} << 16);
+  const uint32_t other = committed ^ 1u;
+  const uint64_t pulse_cycle = bench.cycle;
+  const uint64_t start_cycle = pulse_cycle + kSpillSeen;
+  bench.spill_pulse(true, kSpillPulse);
+  const uint64_t boundary = ((bench.now + kSpillSeen) << 8) & kTimeMask;
+  bench.apply_decision(boundary);
+  bench.set_latency_phase(boundary, kAllLateLatency);
+  if (last_declared + kDeclareSlack >= start_cycle)
+    bench.fail(bench.stimulus, "a spill start after the last late declaration", "declared in cycle " +
+                                                                                    std::to_string(last_declared));
+  const uint64_t switch_cycle = start_cycle + 2;
+  bench.stimulus += ", silence from cycle " + std::to_string(silence_cycle) + ", spill start in cycle " +
+                    std::to_string(start_cycle) + ", THRESHOLDS of source " + std::to_string(written_source) + " = " +
+                    hex(other) + " taking effect in s";
+  bench.run(1);
+  const ApbResult refused = bench.apb(true, SGT_THRESHOLDS(written_source), other);
+  const uint64_t ready_cycle = bench.cycle - 1;
+  if (ready_cycle != start_cycle + 1)
+    bench.fail(bench.stimulus, "the write ending in s + 1, cycle " + std::to_string(start_cycle + 1) + " (two wait states)",
+               "PREADY in cycle " + std::to_string(ready_cycle));
+  if (!refused.error)
+    bench.fail(bench.stimulus, "PSLVERR, a decision write taking effect in the cycle of the spill start",
+               "no PSLVERR, the register then reads " + hex(bench.read_quiet(SGT_THRESHOLDS(written_source))));
+
+  // STATUS[1] clear from the cycle after the switch; a read completing in cycle c returns the state of
+  // cycle c - 1 or c, so the first read judged is one whose cycle before PREADY is past s + 3
+  const uint32_t status = bench.read(SGT_STATUS);
+  const uint64_t status_cycle = bench.cycle - 2;
+  if (status_cycle < switch_cycle + 1)
+    bench.fail(bench.stimulus, "a STATUS read after cycle " + std::to_string(switch_cycle), "read in cycle " +
+                                                                                                 std::to_string(status_cycle));
+  if (status & SGT_STATUS_COMMIT_PENDING)
+    bench.fail(bench.stimulus, "STATUS[1] 0 from cycle " + std::to_string(switch_cycle + 1) +
+                                   " (the decision set switching in cycle max(s, D, P + 3) + 2 = s + 2)",
+               "STATUS " + hex(status) + " read in cycle " + std::to_string(status_cycle));
+  const uint32_t kept = bench.read(SGT_THRESHOLDS(written_source));
+  if (kept != committed)
+    bench.fail(bench.stimulus + ", read after the refused write", "the committed shadow value " + hex(committed), hex(kept));
+  bench.write(SGT_THRESHOLDS(written_source), other);
+  if (bench.read(SGT_THRESHOLDS(written_source)) != other)
+    bench.fail(bench.stimulus + ", the same write after the switch", "reads " + hex(other), "other");
+  if (current.decision.frontier_moved_cycle() == UINT64_MAX || current.decision.frontier_moved_cycle() > switch_cycle)
+    bench.fail("model", "the frontier moved to B by cycle " + std::to_string(switch_cycle),
+               "moved in cycle " + std::to_string(current.decision.frontier_moved_cycle()));
+
+  // The reference source sends from B on with every other source late, pauses, and the others return
+  bench.run(start_cycle + kRefSending - bench.cycle);
+  bench.phy[ref]->config().rate = 0;
+  bench.run(kRefPause);
+  bench.phy[ref]->config().rate = kRate10MHz;
+  bench.run(20000);
+  bench.drain();
+  traffic_verify(bench, true);
+  check_rejoin_quiet(bench, ref);
+
+  // The stimulus must reach the case
+  const Run& run = bench.runs_.back();
+  const uint64_t visible_after = settings_visible(run, boundary, true);
+  const uint64_t visible_before = settings_visible(run, boundary, false);
+  uint64_t decided_late = 0;
+  for (const DecisionResult& result : bench.decide_run(run, nullptr))
+    decided_late += tdiff(result.ref_time, boundary) >= 0 && result.late != 0;
+  bench.figure("references before B committed after the switch and skipped (model, matched by REF_SKIPPED)",
+               static_cast<double>(bench.skipped_), "> 0");
+  bench.figure("references from B whose matches the new set changes", static_cast<double>(visible_after), "> 0");
+  bench.figure("references before B whose matches the new set would change", static_cast<double>(visible_before), "> 0");
+  bench.figure("references from B decided while the other sources were late (model)", static_cast<double>(decided_late),
+               "> 0");
+  if (bench.skipped_ == 0 || visible_after == 0 || visible_before == 0 || decided_late == 0)
+    bench.fail(bench.stimulus,
+               "a stimulus with skipped references, references from B decided with late sources and the settings "
+               "switch visible on both sides",
+               std::to_string(bench.skipped_) + " skipped, " + std::to_string(decided_late) + " decided with late sources, " +
+                   std::to_string(visible_after) + " after, " + std::to_string(visible_before) + " before");
+  bench.pass();
+}
+
 // STATISTICS BANK
 
 constexpr uint64_t kReadyAllowance = 256;  // cycles from the last outcome and the frontier to the ready flag
@@ -1115,6 +1261,7 @@ const TestRegistrar kSpillTests({
     {"spill_commit_held", test_spill_commit_held},
     {"spill_write_refused", test_spill_write_refused},
     {"efficiency_late", test_efficiency_late},
+    {"commit_all_late", test_commit_all_late},
     {"efficiency_late_768", test_efficiency_late_768},
 });
 

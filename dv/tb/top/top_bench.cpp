@@ -1279,7 +1279,15 @@ void Bench::stage_decision(const Settings& next) {
   current.decision_from.push_back({~0ULL, std::move(model)});
 }
 
-void Bench::apply_decision(uint64_t ref_time_from) { runs_.back().decision_from.back().first = ref_time_from & kTimeMask; }
+// The spill start lies in the cycle whose coarse time is the boundary's, so every model learns of the
+// boundary from that cycle on.
+void Bench::apply_decision(uint64_t ref_time_from) {
+  Run& current = runs_.back();
+  current.decision_from.back().first = ref_time_from & kTimeMask;
+  const uint64_t start_cycle = current.cycle_of((ref_time_from & kTimeMask) >> 8);
+  current.decision.spill_boundary(ref_time_from, start_cycle);
+  for (auto& entry : current.decision_from) entry.second.spill_boundary(ref_time_from, start_cycle);
+}
 
 // Each reference is decided by the set in force at its time. Prescaler counts of a later set run from the
 // run start, so tests keep PRESCALE at 1 across a switch.
