@@ -85,7 +85,7 @@ Tests
        ``inhibit``, ``apb_limits``, ``bursts_link_rate``, ``bursts_apart``, ``ctrl_registers``,
        ``ctrl_commit``, ``ctrl_bank``, ``linkfail_192``, ``linkfail_9600``, ``efficiency_late``,
        ``spill_commit``, ``spill_commit_held``, ``spill_write_refused``, ``spill_edges``, ``spill_bank``,
-       ``spill_reset``,
+       ``spill_reset``, ``commit_all_late``,
        ``reconcile_192``, ``reconcile_9600``, ``choke_edges``, ``emu_depth1``, ``settings_pending``,
        ``lock_slot``, ``reset_choke``, ``special_each``, ``random_rate``, ``calib_limits``,
        ``specials_load_192``, ``specials_load_9600``, ``special_cycles``, ``periodic_spill_edges``,
@@ -107,7 +107,16 @@ Tests
 
 ``dv/tests.list`` gives the seed of every run, and ``dv/known_issues.list`` names the tests that fail
 for a listed reason. ``dv/tests_long.list`` holds the runs too long for the check (``make long``), each
-with a shorter run of the same check in ``dv/tests.list``. The README gives the measured figures.
+with a shorter run of the same check in ``dv/tests.list``. The top bench's ``random_rate`` counts the
+random stream over 100,000 cycles in the check and ``random_rate_long`` over 400,000 in ``make long``,
+each against five standard deviations of its own length. The README gives the measured figures.
+
+A line may end with plusargs for the test. ``+shard=K/N`` runs part K of a sweep cut into N parts of
+nearly equal size, and the efficiency sweep runs as six such lines. Each part measures the step before
+its own range as well, judges the plateau and the outside of the window on its own steps and counts the
+window edges that end on one of its steps, so the six parts together make the checks of the whole sweep.
+The runner starts the tests longest first by the times of the last run in ``build/test_times.tsv``, and
+in list order where no time is known, so the list starts with the longest tests.
 
 Formal proofs
 -------------

@@ -678,18 +678,24 @@ void test_efficiency(Bench& bench) {
   const size_t own = first - measured_first;
   double plateau = 1.0;
   double outside = 0.0;
+  size_t plateau_steps = 0;
   int rise = 0;
   int fall = 0;
   for (size_t i = own; i < curve.size(); ++i) {
     const auto& point = curve[i];
-    if (std::abs(point.first) <= static_cast<int>(hw)) plateau = std::min(plateau, point.second);
-    else outside = std::max(outside, point.second);
+    if (std::abs(point.first) <= static_cast<int>(hw)) {
+      plateau = std::min(plateau, point.second);
+      ++plateau_steps;
+    } else {
+      outside = std::max(outside, point.second);
+    }
     if (point.second > 0.5 && rise == 0) rise = point.first;
     if (point.second > 0.5) fall = point.first;
   }
-  std::printf("efficiency curve: dt from %d to %d fine steps (shard %s of the sweep from %d to %d), 50%% points at "
-              "%d and %d\n",
-              curve[own].first, dt_last, shard.name().c_str(), -span, span, rise, fall);
+  std::printf("efficiency curve: dt from %d to %d fine steps (shard %s of the sweep from %d to %d), %zu in the window",
+              curve[own].first, dt_last, shard.name().c_str(), -span, span, plateau_steps);
+  if (shard.count == 1) std::printf(", 50%% points at %d and %d", rise, fall);
+  std::printf("\n");
   for (size_t i = own; i < curve.size(); ++i)
     if (std::abs(std::abs(curve[i].first) - static_cast<int>(hw)) <= 2)
       std::printf("  dt %+4d  efficiency %.4f\n", curve[i].first, curve[i].second);
@@ -707,8 +713,8 @@ void test_efficiency(Bench& bench) {
     if (curve[i].first == -static_cast<int>(hw) || curve[i].first == static_cast<int>(hw) + 1) ++edges_owned;
   }
   const std::string range = shard.count == 1 ? "" : ", shard " + shard.name();
-  bench.figure("plateau efficiency" + range, plateau, "> 0.999");
-  bench.figure("efficiency outside the window" + range, outside, "< 0.001");
+  if (plateau_steps > 0) bench.figure("plateau efficiency" + range, plateau, "> 0.999");
+  if (plateau_steps < curve.size() - own) bench.figure("efficiency outside the window" + range, outside, "< 0.001");
   bench.figure("window edges no wider than one fine step" + range, edge, std::to_string(edges_owned));
   if (plateau <= 0.999 || outside >= 0.001 || edge != edges_owned)
     bench.fail(bench.stimulus, "plateau > 0.999 and " + std::to_string(edges_owned) + " edges of one fine step",
