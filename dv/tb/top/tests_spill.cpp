@@ -702,6 +702,9 @@ void test_commit_all_late(Bench& bench) {
     bench.fail(bench.stimulus, "STATUS[1] 0 from cycle " + std::to_string(switch_cycle + 1) +
                                    " (the decision set switching in cycle max(s, D, P + 3) + 2 = s + 2)",
                "STATUS " + hex(status) + " read in cycle " + std::to_string(status_cycle));
+  std::printf("spill start in cycle %" PRIu64 ", last late declaration in cycle %" PRIu64
+              " (model), write refused ending in cycle %" PRIu64 ", STATUS %s read in cycle %" PRIu64 "\n",
+              start_cycle, last_declared, ready_cycle, hex(status).c_str(), status_cycle);
   const uint32_t kept = bench.read(SGT_THRESHOLDS(written_source));
   if (kept != committed)
     bench.fail(bench.stimulus + ", read after the refused write", "the committed shadow value " + hex(committed), hex(kept));
