@@ -22,12 +22,7 @@ Side::Side(Chain& chain, const std::string& side_name, int count, ApbPins pins)
   phy_now.assign(static_cast<size_t>(count), 0);
   phy_active.assign(static_cast<size_t>(count), false);
   script.resize(static_cast<size_t>(count));
-  for (int s = 0; s < count; ++s) {
-    FrontConfig config;
-    config.source_id = static_cast<uint8_t>(s);
-    config.capacity = 1u << 30;
-    front.push_back(std::make_unique<FrontendModel>(config));
-  }
+  for (int s = 0; s < count; ++s) front.push_back(sgt_tb::make_front(s));
 }
 
 ApbResult Side::apb(bool write, uint32_t addr, uint32_t data, uint32_t strobe) {
@@ -178,80 +173,30 @@ void Side::update_models(uint64_t cycle, const std::vector<PhyWord>& words, bool
       chain_.fail(chain_.stimulus + ", " + name + " source " + std::to_string(s), "a stimulus with one expected result",
                   "ambiguous: " + model.ambiguities.front());
     if (!started || resetting) continue;
-    for (size_t e = errors_before; e < model.errors.size(); ++e) {
-      const LinkErr code = model.errors[e].code;
-      if (code == LinkErr::Down)
-        current->decision.link_down(s, now, cycle);
-      else if (code != LinkErr::Sequence)
-        current->decision.abort(s, now, cycle);
-    }
-    for (size_t k = commits_before; k < model.commits.size(); ++k) {
-      const auto& event = model.commits[k];
-      std::vector<DecisionPrim> prims;
-      const auto& queue = model.unpopped();
-      for (size_t i = queue.size() - event.prims; i < queue.size(); ++i) {
-        prims.push_back({queue[i].time, queue[i].payload});
-        current->committed[s].push_back({queue[i].time, queue[i].payload});
-      }
-      current->decision.commit(s, prims, event.watermark, event.seq_gap, now, cycle);
-    }
+    sgt_tb::pass_on(model, s, errors_before, commits_before, now, cycle, {&current->decision}, &current->committed[s]);
   }
   if (started && !resetting) {
     current->decision.tick(now, cycle);
-    track_coverage(cycle);
-  }
-}
-
-void Side::track_coverage(uint64_t cycle) {
-  Run& current = runs.back();
-  const int ref = current.settings.ref_source;
-  const auto& refs = current.committed[ref];
-  while (current.covered_cycle.size() < refs.size()) {
-    const uint64_t t = refs[current.covered_cycle.size()].time;
-    bool covered = true;
-    for (int s = 0; s < sources && covered; ++s) {
-      if (!current.settings.enable[s] || current.decision.is_late(s)) continue;
-      const uint64_t edge = sgt_model::decision_time_add(t, current.settings.half_width[s]);
-      covered = tdiff(current.decision.watermark(s), edge) > 0;
-    }
-    if (!covered) break;
-    current.covered_cycle.push_back(cycle);
+    sgt_tb::track_coverage(current->settings, current->decision, current->committed[current->settings.ref_source],
+                           cycle, &current->covered_cycle);
   }
 }
 
 std::string Side::outcome_summary() {
-  std::ostringstream text;
-  text << name << " counters: references " << read_quiet(SGT_REFERENCES) << ", no match " << read_quiet(SGT_NOMATCH)
-       << ", prescaled " << read_quiet(SGT_PRESCALED) << ", accepted " << read_quiet(SGT_ACCEPTED);
-  for (int k = 0; k < sched::kNumCauses; ++k) {
-    const uint32_t dead = read_quiet(SGT_DEAD(k));
-    if (dead) text << ", dead " << sched::cause_name(k) << " " << dead;
-  }
-  return text.str();
+  return name + " counters: " + sgt_tb::outcome_counters([this](uint32_t addr) { return read_quiet(addr); });
 }
 
 void Side::check_source_counters() {
-  const unsigned order[] = {SGT_SRC_CRC, SGT_SRC_MALFORMED, SGT_SRC_ORDER, SGT_SRC_RANGE,
-                            SGT_SRC_OVERFLOW, SGT_SRC_SEQUENCE, SGT_SRC_LINK_DOWN};
-  const LinkErr codes[] = {LinkErr::Crc, LinkErr::Malformed, LinkErr::Order, LinkErr::Range,
-                           LinkErr::Overflow, LinkErr::Sequence, LinkErr::Down};
   const Run& current = runs.back();
-  for (int s = 0; s < sources; ++s) {
-    const FrontendModel& model = *front[s];
-    const uint64_t prims = model.primitives_since(current.start_cycle);
-    const auto errors = model.errors_since(current.start_cycle);
-    auto expect = [&](const std::string& what, uint32_t addr, uint64_t want) {
-      const uint32_t got = read(addr);
-      if (got != static_cast<uint32_t>(want))
-        chain_.fail(chain_.stimulus, name + " source " + std::to_string(s) + " " + what + " = " + std::to_string(want),
+  for (int s = 0; s < sources; ++s)
+    for (const sgt_tb::CounterExpectation& counter :
+         sgt_tb::source_counters(*front[s], s, current.start_cycle, current.decision, false)) {
+      const uint32_t got = read(counter.address);
+      if (got != static_cast<uint32_t>(counter.value))
+        chain_.fail(chain_.stimulus,
+                    name + " source " + std::to_string(s) + " " + counter.name + " = " + std::to_string(counter.value),
                     std::to_string(got));
-    };
-    expect("primitives committed", SGT_SRC_COUNTER(s, SGT_SRC_PRIMITIVES), prims);
-    for (int k = 0; k < 7; ++k)
-      expect(sgt_model::front::link_err_name(codes[k]), SGT_SRC_COUNTER(s, order[k]),
-             errors[static_cast<unsigned>(codes[k])]);
-    expect("late declarations", SGT_SRC_COUNTER(s, SGT_SRC_LATE), current.decision.late_episodes(s).size());
-  }
+    }
 }
 
 // CHAIN
@@ -346,22 +291,11 @@ void Chain::step() {
   top->central_rst_ni = central.reset_pin();
   top->local_run_start_i = local_pulse;
   top->central_run_start_i = central_pulse;
-  uint32_t valid = 0;
   uint32_t ctrl = 0;
-  for (int s = 0; s < kLocalSources; ++s) {
-    if (local_words[s].valid) valid |= 1u << s;
-    if (local_words[s].ctrl) ctrl |= 1u << s;
-    top->local_link_data_i[s] = local_words[s].data;
-  }
+  uint32_t valid = sgt_tb::put_link_words(local_words.data(), kLocalSources, top->local_link_data_i, &ctrl);
   top->local_link_valid_i = static_cast<CData>(valid);
   top->local_link_ctrl_i = static_cast<CData>(ctrl);
-  valid = 0;
-  ctrl = 0;
-  for (int s = 0; s < kCentralSources; ++s) {
-    if (central_words[s].valid) valid |= 1u << s;
-    if (central_words[s].ctrl) ctrl |= 1u << s;
-    top->central_link_data_i[s] = central_words[s].data;
-  }
+  valid = sgt_tb::put_link_words(central_words.data(), kCentralSources, top->central_link_data_i, &ctrl);
   top->central_link_valid_i = static_cast<SData>(valid);
   top->central_link_ctrl_i = static_cast<SData>(ctrl);
   top->chain_source_i = static_cast<CData>(chain_source);
@@ -438,23 +372,13 @@ void Chain::sample_central(bool in_reset) {
   if (in_reset) {
     if (cycle > 0 && (valid || top->central_strobe_o))
       fail(stimulus + ", Central reset", "TVALID and strobe low in reset", "high");
-    last_valid_ = false;
-    beat_buffer_.clear();
+    stream_.clear();
     return;
   }
-  if (last_valid_ && !last_ready_ && (!valid || data != last_data_ || last != last_last_))
+  if (stream_.hold_broken(valid, data, last))
     fail(stimulus + ", Central TREADY low", "TVALID, TDATA and TLAST held", "beat changed while stalled: " + hex(data));
-  if (valid && ready) {
-    beat_buffer_.push_back(data);
-    if (last) {
-      records.push_back(beat_buffer_);
-      beat_buffer_.clear();
-    }
-  }
-  last_valid_ = valid;
-  last_ready_ = ready;
-  last_data_ = data;
-  last_last_ = last;
+  std::vector<uint64_t> record;
+  if (stream_.take(valid, ready, data, last, &record)) records.push_back(std::move(record));
   if (top->central_strobe_o) {
     if (!central.now_known || central.runs.empty()) fail(stimulus, "no Central strobe before its run start", "strobe");
     strobes.push_back({cycle, central.now});
@@ -777,17 +701,10 @@ void chain_start(Chain& chain, const ChainOptions& options) {
   chain.local.reset();
   chain.central.configure(central_set);
   chain.local.configure(local_set);
-  for (int s = 0; s < kLocalSources; ++s) {
-    const unsigned delay =
-        options.local_arrival_max ? static_cast<unsigned>(draw(chain.rng, options.local_arrival_max + 1)) : 0;
-    const PhyConfig config = sgt_tb::phy_config(s, local_set, delay, options.local_rate);
-    chain.local.phy[s] = std::make_unique<LinkPhy>(config, chain.rng());
-  }
-  for (int s = 0; s < kCentralSources; ++s) {
-    if (s == k) continue;
-    const PhyConfig config = sgt_tb::phy_config(s, central_set, 0, options.central_rate);
-    chain.central.phy[s] = std::make_unique<LinkPhy>(config, chain.rng());
-  }
+  for (int s = 0; s < kLocalSources; ++s)
+    chain.local.phy[s] = sgt_tb::make_traffic_phy(chain.rng, s, local_set, options.local_arrival_max, options.local_rate);
+  for (int s = 0; s < kCentralSources; ++s)
+    if (s != k) chain.central.phy[s] = sgt_tb::make_traffic_phy(chain.rng, s, central_set, 0, options.central_rate);
   std::ostringstream text;
   text << "Local: 8 sources at " << options.local_rate * 96 << " MHz, time-stamp skew "
        << (options.local_skew ? "+-50 us" : "0") << ", arrival skew up to " << options.local_arrival_max

@@ -15,7 +15,10 @@
 #include <vector>
 
 #include "../common/apb.h"
+#include "../common/front_feed.h"
+#include "../common/model_names.h"
 #include "../common/settings.h"
+#include "../common/stream_monitor.h"
 #include "Vtb.h"
 #include "decision_model.h"
 #include "frontend_model.h"
@@ -28,21 +31,7 @@
 
 namespace sgt_chain {
 
-using sgt_model::DecisionCounts;
-using sgt_model::DecisionModel;
-using sgt_model::DecisionOutcome;
-using sgt_model::DecisionPrim;
-using sgt_model::DecisionResult;
-using sgt_model::DecisionSettings;
-using sgt_model::front::FrontConfig;
-using sgt_model::front::FrontendModel;
-using sgt_model::front::FrontInputs;
-using sgt_model::front::LinkErr;
-using sgt_model::front::LinkPhy;
-using sgt_model::front::PhyConfig;
-using sgt_model::front::PhyWord;
-namespace sched = sgt_model::sched;
-namespace record = sgt_model::record;
+using namespace sgt_tb::model_names;
 namespace tx = sgt_model::tx;
 
 using sgt_tb::kConditions;
@@ -134,8 +123,6 @@ class Side {
   bool reset_pin() const { return !rst_low_; }
 
  private:
-  void track_coverage(uint64_t cycle);
-
   Chain& chain_;
   ApbPins pins_;
   sgt_tb::ApbMaster apb_port_;
@@ -206,11 +193,7 @@ class Chain {
 
  private:
   std::string name_;
-  bool last_valid_ = false;
-  bool last_ready_ = false;
-  uint64_t last_data_ = 0;
-  bool last_last_ = false;
-  std::vector<uint64_t> beat_buffer_;
+  sgt_tb::StreamMonitor stream_;
   bool local_was_reset_ = false;
   void sample_central(bool in_reset);
   void sample_tx();

@@ -28,15 +28,7 @@ Settings local_start(Chain& chain, double rate, const std::function<void(Setting
   chain.central.reset();
   chain.local.reset();
   chain.local.configure(set);
-  for (int s = 0; s < kLocalSources; ++s) {
-    PhyConfig config;
-    config.source_id = static_cast<uint8_t>(s);
-    config.offset = set.offset[s];
-    config.rate = rate;
-    config.arrival_window = set.arrival_window;
-    config.first_seq = static_cast<uint16_t>(s * 1000);
-    chain.local.phy[s] = std::make_unique<LinkPhy>(config, chain.rng());
-  }
+  for (int s = 0; s < kLocalSources; ++s) chain.local.phy[s] = sgt_tb::make_traffic_phy(chain.rng, s, set, 0, rate);
   chain.local.run_start(set.preset);
   chain.local.start_sources();
   chain.arm_monitor(chain.local.run().start_cycle);

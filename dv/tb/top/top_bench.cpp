@@ -73,13 +73,8 @@ void Bench::step() {
   top->clk_i = 0;
   top->rst_ni = rst_low_ ? 0 : 1;
   top->run_start_i = pulse ? 1 : 0;
-  uint32_t valid = 0;
   uint32_t ctrl = 0;
-  for (int s = 0; s < kSources; ++s) {
-    if (words[s].valid) valid |= 1u << s;
-    if (words[s].ctrl) ctrl |= 1u << s;
-    top->link_data_i[s] = words[s].data;
-  }
+  const uint32_t valid = sgt_tb::put_link_words(words.data(), kSources, top->link_data_i, &ctrl);
   top->link_valid_i = static_cast<uint16_t>(valid);
   top->link_ctrl_i = static_cast<uint16_t>(ctrl);
   top->choke_i = 0;
@@ -126,8 +121,7 @@ void Bench::sample_outputs(bool in_reset) {
            std::string("pready ") + std::to_string(top->pready_o) + " pslverr " + std::to_string(top->pslverr_o) +
                " tvalid " + std::to_string(valid) + " strobe " + std::to_string(top->strobe_o) + " lanes " +
                std::to_string(top->lane_o));
-    last_valid_ = false;
-    beat_buffer_.clear();
+    stream_.clear();
     head_cycle_ = ~0ULL;
     lane_frame_cycle_ = -1;
     apb_port_.sample(true);
@@ -138,26 +132,17 @@ void Bench::sample_outputs(bool in_reset) {
   apb_port_.sample(false);
 
   // Stream
-  if (last_valid_ && !last_ready_) {
-    if (!valid || data != last_data_ || last != last_last_)
-      fail(stimulus + ", TREADY low", "TVALID, TDATA and TLAST held", "beat changed while stalled: " + hex(data));
+  if (stream_.hold_broken(valid, data, last))
+    fail(stimulus + ", TREADY low", "TVALID, TDATA and TLAST held", "beat changed while stalled: " + hex(data));
+  if (valid && !stream_.gathering() && head_cycle_ == ~0ULL) head_cycle_ = cycle;
+  if (valid && ready) ++beats_total_;
+  std::vector<uint64_t> record;
+  if (stream_.take(valid, ready, data, last, &record)) {
+    records_.push_back(std::move(record));
+    record_end_cycle_.push_back(cycle);
+    record_head_cycle_.push_back(head_cycle_);
+    head_cycle_ = ~0ULL;
   }
-  if (valid && beat_buffer_.empty() && head_cycle_ == ~0ULL) head_cycle_ = cycle;
-  if (valid && ready) {
-    beat_buffer_.push_back(data);
-    ++beats_total_;
-    if (last) {
-      records_.push_back(beat_buffer_);
-      record_end_cycle_.push_back(cycle);
-      record_head_cycle_.push_back(head_cycle_);
-      head_cycle_ = ~0ULL;
-      beat_buffer_.clear();
-    }
-  }
-  last_valid_ = valid;
-  last_ready_ = ready;
-  last_data_ = data;
-  last_last_ = last;
 
   // Strobe and lanes
   if (top->calib_pulse_o) calib_pulses.push_back(cycle);
@@ -198,6 +183,8 @@ void Bench::update_models(const std::array<PhyWord, kSources>& words, bool run_s
   if (runs_.empty()) return;
   Run& current = runs_.back();
   const bool started = cycle >= current.start_cycle;
+  std::vector<DecisionModel*> decisions = {&current.decision};
+  for (auto& entry : current.decision_from) decisions.push_back(&entry.second);
   for (int s = 0; s < kSources; ++s) {
     FrontendModel& model = *front_[s];
     FrontInputs inputs;
@@ -217,29 +204,10 @@ void Bench::update_models(const std::array<PhyWord, kSources>& words, bool run_s
       fail(stimulus + ", source " + std::to_string(s), "a stimulus with one expected result",
            "ambiguous: " + model.ambiguities.front());
     if (!started) continue;
-    for (size_t e = errors_before; e < model.errors.size(); ++e) {
-      LinkErr code = model.errors[e].code;
-      if (code == LinkErr::Down) {
-        current.decision.link_down(s, now, cycle);
-        for (auto& entry : current.decision_from) entry.second.link_down(s, now, cycle);
-      } else if (code != LinkErr::Sequence) {
-        current.decision.abort(s, now, cycle);
-        for (auto& entry : current.decision_from) entry.second.abort(s, now, cycle);
-      }
-    }
-    for (size_t k = commits_before; k < model.commits.size(); ++k) {
-      const auto& event = model.commits[k];
-      std::vector<DecisionPrim> prims;
-      const auto& queue = model.unpopped();
-      for (size_t i = queue.size() - event.prims; i < queue.size(); ++i) {
-        prims.push_back({queue[i].time, queue[i].payload});
-        current.committed[s].push_back({queue[i].time, queue[i].payload});
-      }
-      const bool was_late = current.decision.is_late(s);
-      current.decision.commit(s, prims, event.watermark, event.seq_gap, now, cycle);
-      for (auto& entry : current.decision_from) entry.second.commit(s, prims, event.watermark, event.seq_gap, now, cycle);
-      if (follow_rejoins && was_late) rejoin_check_[s] = true;
-    }
+    const bool was_late = current.decision.is_late(s);
+    if (sgt_tb::pass_on(model, s, errors_before, commits_before, now, cycle, decisions, &current.committed[s]) > 0 &&
+        follow_rejoins && was_late)
+      rejoin_check_[s] = true;
     for (size_t g = gaps_before; g < current.decision.gaps(s).size(); ++g) current.gap_cycle[s].push_back(cycle);
   }
   if (started) {
@@ -256,19 +224,8 @@ void Bench::update_models(const std::array<PhyWord, kSources>& words, bool run_s
 
 void Bench::track_horizon() {
   Run& current = runs_.back();
-  const int ref = current.settings.ref_source;
-  const auto& refs = current.committed[ref];
-  while (current.horizon_cycle.size() < refs.size()) {
-    uint64_t t = refs[current.horizon_cycle.size()].time;
-    bool covered = true;
-    for (int s = 0; s < kSources && covered; ++s) {
-      if (!current.settings.enable[s] || current.decision.is_late(s)) continue;
-      uint64_t edge = sgt_model::decision_time_add(t, current.settings.half_width[s]);
-      covered = tdiff(current.decision.watermark(s), edge) > 0;
-    }
-    if (!covered) break;
-    current.horizon_cycle.push_back(cycle);
-  }
+  sgt_tb::track_coverage(current.settings, current.decision, current.committed[current.settings.ref_source], cycle,
+                         &current.horizon_cycle);
 }
 
 // EXPECTED RESULTS OF ONE RUN
@@ -1188,32 +1145,18 @@ void Bench::check_counters(bool expect_flush_zero) {
   }
 }
 
+// Source counters are live counters, restarted at the last spill end.
 void Bench::check_source_counters() {
-  const unsigned order[] = {SGT_SRC_CRC, SGT_SRC_MALFORMED, SGT_SRC_ORDER, SGT_SRC_RANGE,
-                            SGT_SRC_OVERFLOW, SGT_SRC_SEQUENCE, SGT_SRC_LINK_DOWN};
-  const LinkErr codes[] = {LinkErr::Crc, LinkErr::Malformed, LinkErr::Order, LinkErr::Range,
-                           LinkErr::Overflow, LinkErr::Sequence, LinkErr::Down};
   const Run& current = runs_.back();
-  for (int s = 0; s < kSources; ++s) {
-    const FrontendModel& model = *front_[s];
-    // Source counters are live counters, restarted at the last spill end
-    const uint64_t live_from = live_epoch_ ? live_from_cycle_ : current.start_cycle;
-    const uint64_t prims = model.primitives_since(live_from);
-    const auto errors = model.errors_since(live_from);
-    auto expect = [&](const std::string& what, uint32_t addr, uint64_t want) {
-      uint32_t got = read(addr);
-      if (got != static_cast<uint32_t>(want))
-        fail(stimulus, "source " + std::to_string(s) + " " + what + " = " + std::to_string(want), std::to_string(got));
-    };
-    expect("primitives committed", SGT_SRC_COUNTER(s, SGT_SRC_PRIMITIVES), prims);
-    for (int k = 0; k < 7; ++k)
-      expect(sgt_model::front::link_err_name(codes[k]), SGT_SRC_COUNTER(s, order[k]),
-             errors[static_cast<unsigned>(codes[k])]);
-    uint64_t rejoined = 0;
-    for (const auto& episode : current.decision.late_episodes(s)) rejoined += episode.rejoined;
-    expect("late declarations", SGT_SRC_COUNTER(s, SGT_SRC_LATE), current.decision.late_episodes(s).size());
-    expect("rejoins", SGT_SRC_COUNTER(s, SGT_SRC_REJOIN), rejoined);
-  }
+  const uint64_t live_from = live_epoch_ ? live_from_cycle_ : current.start_cycle;
+  for (int s = 0; s < kSources; ++s)
+    for (const sgt_tb::CounterExpectation& counter :
+         sgt_tb::source_counters(*front_[s], s, live_from, current.decision, true)) {
+      const uint32_t got = read(counter.address);
+      if (got != static_cast<uint32_t>(counter.value))
+        fail(stimulus, "source " + std::to_string(s) + " " + counter.name + " = " + std::to_string(counter.value),
+             std::to_string(got));
+    }
 }
 
 // LINK FAULTS, REJOINS AND SPILL INPUTS
@@ -1397,10 +1340,8 @@ Settings traffic_start(Bench& bench, const TrafficOptions& options) {
   bench.reset();
   bench.configure(set);
   bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
-  for (int s = 0; s < kSources; ++s) {
-    unsigned delay = options.arrival_max ? static_cast<unsigned>(draw(bench.rng, options.arrival_max + 1)) : 0;
-    bench.make_phy(s, phy_config(s, set, delay, kRate10MHz));
-  }
+  for (int s = 0; s < kSources; ++s)
+    bench.set_phy(s, sgt_tb::make_traffic_phy(bench.rng, s, set, options.arrival_max, kRate10MHz));
   int other = -1;
   if (options.burst_probability > 0) {
     other = (set.ref_source + 1 + static_cast<int>(draw(bench.rng, kSources - 1))) % kSources;

@@ -17,7 +17,10 @@
 #include <vector>
 
 #include "../common/apb.h"
+#include "../common/front_feed.h"
+#include "../common/model_names.h"
 #include "../common/settings.h"
+#include "../common/stream_monitor.h"
 #include "Vtb.h"
 #include "decision_model.h"
 #include "frontend_model.h"
@@ -30,21 +33,7 @@
 #include "throttle_model.h"
 #include "verilated.h"
 
-using sgt_model::DecisionModel;
-using sgt_model::DecisionOutcome;
-using sgt_model::DecisionPrim;
-using sgt_model::DecisionResult;
-using sgt_model::DecisionSettings;
-using sgt_model::front::FrontConfig;
-using sgt_model::front::FrontendModel;
-using sgt_model::front::FrontInputs;
-using sgt_model::front::LinkErr;
-using sgt_model::front::LinkPhy;
-using sgt_model::front::PhyConfig;
-using sgt_model::front::PhyPrim;
-using sgt_model::front::PhyWord;
-namespace sched = sgt_model::sched;
-namespace record = sgt_model::record;
+using namespace sgt_tb::model_names;
 namespace throttle = sgt_model::throttle;
 namespace special = sgt_model::special;
 
@@ -252,12 +241,7 @@ class Bench {
     top->m_axis_tready_i = 1;
     top->eval();
     apb_port_.connect(sgt_tb::apb_pins(top.get()));
-    for (int s = 0; s < kSources; ++s) {
-      FrontConfig config;
-      config.source_id = static_cast<uint8_t>(s);
-      config.capacity = 1u << 30;
-      front_.push_back(std::make_unique<FrontendModel>(config));
-    }
+    for (int s = 0; s < kSources; ++s) front_.push_back(sgt_tb::make_front(s));
   }
   ~Bench() { top->final(); }
 
@@ -290,8 +274,9 @@ class Bench {
   std::array<uint64_t, kSources> phy_now{};
   std::array<bool, kSources> phy_active{};
 
-  void make_phy(int s, const PhyConfig& config) {
-    phy[s] = std::make_unique<LinkPhy>(config, rng());
+  void make_phy(int s, const PhyConfig& config) { set_phy(s, std::make_unique<LinkPhy>(config, rng())); }
+  void set_phy(int s, std::unique_ptr<LinkPhy> source) {
+    phy[s] = std::move(source);
     script[s].reset();
     phy_active[s] = false;
   }
@@ -356,12 +341,7 @@ class Bench {
   uint32_t read_quiet(uint32_t addr) { return apb(false, addr).data; }
   std::string outcome_summary() {
     std::ostringstream text;
-    text << "design counters: references " << read_quiet(SGT_REFERENCES) << ", no match " << read_quiet(SGT_NOMATCH)
-         << ", prescaled " << read_quiet(SGT_PRESCALED) << ", accepted " << read_quiet(SGT_ACCEPTED);
-    for (int k = 0; k < sched::kNumCauses; ++k) {
-      uint32_t dead = read_quiet(SGT_DEAD(k));
-      if (dead) text << ", dead " << sched::cause_name(k) << " " << dead;
-    }
+    text << "design counters: " << sgt_tb::outcome_counters([this](uint32_t addr) { return read_quiet(addr); });
     text << "; source status";
     for (int s = 0; s < kSources; ++s) text << " " << hex(read_quiet(SGT_SOURCE_STATUS(s)));
     text << "; source primitives/range/late";
@@ -476,7 +456,7 @@ class Bench {
     uint64_t limit = cycle + 40000 + latency;
     run(latency + 600);
     while (cycle < limit) {
-      bool busy = top->m_axis_tvalid_o || !beat_buffer_.empty();
+      bool busy = top->m_axis_tvalid_o || stream_.gathering();
       bool decided = current.horizon_cycle.size() == current.committed[current.settings.ref_source].size();
       if (!busy && decided) break;
       step();
@@ -679,11 +659,7 @@ class Bench {
   uint64_t pending_preset_ = 0;
 
   // monitors
-  bool last_valid_ = false;
-  bool last_ready_ = false;
-  uint64_t last_data_ = 0;
-  bool last_last_ = false;
-  std::vector<uint64_t> beat_buffer_;
+  sgt_tb::StreamMonitor stream_;
   uint64_t beats_total_ = 0;
   int lane_frame_cycle_ = -1;
   uint32_t lane_bits_ = 0;
