@@ -2,17 +2,12 @@
 
 #include <sstream>
 
-#include "sched_model.h"
+#include "model_names.h"
 #include "sgt_regs.h"
 
 namespace sgt_tb {
 
-using sgt_model::DecisionModel;
-using sgt_model::DecisionPrim;
-using sgt_model::front::FrontConfig;
-using sgt_model::front::FrontendModel;
-using sgt_model::front::LinkErr;
-using sgt_model::front::LinkPhy;
+using namespace model_names;
 
 std::unique_ptr<FrontendModel> make_front(int s) {
   FrontConfig config;
@@ -90,7 +85,6 @@ std::vector<CounterExpectation> source_counters(const FrontendModel& model, int 
 }
 
 std::string outcome_counters(const std::function<uint32_t(uint32_t)>& read) {
-  namespace sched = sgt_model::sched;
   std::ostringstream text;
   text << "references " << read(SGT_REFERENCES) << ", no match " << read(SGT_NOMATCH) << ", prescaled "
        << read(SGT_PRESCALED) << ", accepted " << read(SGT_ACCEPTED);

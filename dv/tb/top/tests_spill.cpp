@@ -72,6 +72,15 @@ uint64_t spill_start(Bench& bench) {
   return boundary;
 }
 
+// Spill start on the input with a commit pending; the staged set and the new L apply from the returned B.
+uint64_t spill_start_commit(Bench& bench, uint32_t latency) {
+  bench.spill_pulse(true, kSpillPulse);
+  const uint64_t boundary = ((bench.now + kSpillSeen) << 8) & kTimeMask;
+  bench.apply_decision(boundary);
+  bench.set_latency_phase(boundary, latency);
+  return boundary;
+}
+
 void spill_stop(Bench& bench) {
   bench.spill_pulse(false, kSpillPulse);
   bench.run(kSpillPulse + 8);
@@ -502,10 +511,7 @@ void test_spill_write_refused(Bench& bench) {
   // its PREADY falls in B + 1
   const uint64_t pulse_cycle = bench.cycle;
   const uint64_t boundary_cycle = pulse_cycle + kSpillSeen;
-  bench.spill_pulse(true, kSpillPulse);
-  const uint64_t boundary = ((bench.now + kSpillSeen) << 8) & kTimeMask;
-  bench.apply_decision(boundary);
-  bench.set_latency_phase(boundary, next_latency);
+  const uint64_t boundary = spill_start_commit(bench, next_latency);
   bench.run(1);
   // A failure of the write taking effect in the cycle of B is reported at the end, so that every later check
   // still runs
@@ -670,10 +676,7 @@ void test_commit_all_late(Bench& bench) {
   const uint32_t other = committed ^ 1u;
   const uint64_t pulse_cycle = bench.cycle;
   const uint64_t start_cycle = pulse_cycle + kSpillSeen;
-  bench.spill_pulse(true, kSpillPulse);
-  const uint64_t boundary = ((bench.now + kSpillSeen) << 8) & kTimeMask;
-  bench.apply_decision(boundary);
-  bench.set_latency_phase(boundary, kAllLateLatency);
+  const uint64_t boundary = spill_start_commit(bench, kAllLateLatency);
   if (last_declared + kDeclareSlack >= start_cycle)
     bench.fail(bench.stimulus, "a spill start after the last late declaration", "declared in cycle " +
                                                                                     std::to_string(last_declared));
