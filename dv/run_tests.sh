@@ -13,6 +13,17 @@ times=build/test_times.tsv
 coverage=${COVERAGE:-1}
 coverage_dir=build/coverage/tests
 
+# COMPILER CACHE
+# The Verilator runtime, the models and the common bench code are the same C++ in every bench, so they
+# are compiled once, and a bench whose generated C++ has not changed comes from the cache. The planted
+# faults share the cache.
+if command -v ccache >/dev/null 2>&1; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=$root/build/ccache
+  export CCACHE_BASEDIR=$root
+  export CCACHE_NOHASHDIR=1
+fi
+
 is_known() {
   grep -qE "^$1[[:space:]]+$2[[:space:]]" "$root/$known" 2>/dev/null
 }
