@@ -614,6 +614,8 @@ constexpr uint32_t kAllLateLatency = 1500;  // L of the committed set, above tha
 constexpr uint64_t kLateCheck = 1200;       // cycles from the silence to the late check
 constexpr uint64_t kRefReturn = 1300;       // and to the reference source's return
 constexpr uint64_t kStartAfter = 1600;      // and to the spill start
+constexpr uint64_t kRefQuiet = 50;          // cycles before the spill start without reference primitives
+constexpr uint64_t kRefGap = 400;           // and after it, past the reference source's rejoin
 constexpr uint64_t kRefSending = 1500;      // cycles from the spill start the reference source sends
 constexpr uint64_t kOthersReturn = 900;     // cycles from its last primitive to the return of the others
 constexpr uint64_t kRefPause = 1500;        // cycles from its last primitive to its next
@@ -623,8 +625,10 @@ constexpr uint64_t kRefPause = 1500;        // cycles from its last primitive to
 // boundary B can still arrive, and STATUS[1] must read 0 from s + 3 on. A decision write taking effect in
 // s is refused and the same write after the switch is taken. The reference source returns before s with
 // a long arrival delay, so its primitives from before B arrive after the switch and are skipped, and those
-// from B on are decided with the new set while every other source is still late. The other sources return
-// while the reference source pauses, so that no reference lies near their rejoins.
+// from B on are decided with the new set while every other source is still late. Its heartbeats alone
+// cross B, so that its rejoin boundary lies between the skipped references and the decided ones, since the
+// model places the rejoin only to the commit. The other sources return while the reference source pauses,
+// so that no reference lies near their rejoins either.
 void test_commit_all_late(Bench& bench) {
   TrafficOptions options;
   options.tweak = [](Settings& set) {
@@ -667,7 +671,9 @@ void test_commit_all_late(Bench& bench) {
     if (!(status & SGT_SOURCE_STATUS_LATE))
       bench.fail(bench.stimulus, "SOURCE_STATUS of silent source " + std::to_string(s) + " late", hex(status));
   }
-  bench.run(silence_cycle + kStartAfter - kSpillSeen - bench.cycle);
+  bench.run(silence_cycle + kStartAfter - kSpillSeen - kRefQuiet - bench.cycle);
+  bench.phy[ref]->config().rate = 0;
+  bench.run(kRefQuiet);
   expect_status(bench, "every source late, before the spill start", SGT_STATUS_COMMIT_PENDING, SGT_STATUS_COMMIT_PENDING);
 
   // Spill start, then a decision write taking effect in s and ending in s + 1
@@ -718,15 +724,33 @@ void test_commit_all_late(Bench& bench) {
     bench.fail("model", "the frontier moved to B by cycle " + std::to_string(switch_cycle),
                "moved in cycle " + std::to_string(current.decision.frontier_moved_cycle()));
 
-  // The reference source sends from B on with every other source late, pauses, and the others return
+  // The reference source sends from after its rejoin with every other source late, pauses, and the others
+  // return
+  bench.run(start_cycle + kRefGap - bench.cycle);
+  bench.phy[ref]->config().rate = kRate10MHz;
   bench.run(start_cycle + kRefSending - bench.cycle);
   bench.phy[ref]->config().rate = 0;
   bench.run(kRefPause);
   bench.phy[ref]->config().rate = kRate10MHz;
   bench.run(20000);
   bench.drain();
-  traffic_verify(bench, true);
+
+  // No reference from B to the reference source's rejoin boundary and shortly after it
   check_rejoin_quiet(bench, ref);
+  const auto& refs = current.committed[ref];
+  size_t ref_rejoins = 0;
+  for (const Bench::RejoinSeen& rejoin : bench.rejoins_seen) {
+    if (rejoin.source != ref) continue;
+    ++ref_rejoins;
+    const uint64_t high = sgt_model::decision_time_add(rejoin.boundary, static_cast<int64_t>(kRejoinGuard * kFine));
+    for (const record::Prim& prim : refs)
+      if (tdiff(prim.time, boundary) >= 0 && tdiff(prim.time, high) <= 0)
+        bench.fail(bench.stimulus + ", rejoin of the reference source at " + hex(rejoin.boundary),
+                   "no reference from B " + hex(boundary) + " to " + hex(high), "reference at " + hex(prim.time));
+  }
+  if (ref_rejoins != 1)
+    bench.fail(bench.stimulus, "one rejoin of the reference source (model)", std::to_string(ref_rejoins));
+  traffic_verify(bench, true);
 
   // The stimulus must reach the case
   const Run& run = bench.runs_.back();
