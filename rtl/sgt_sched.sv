@@ -2,7 +2,9 @@
 module sgt_sched
   import sgt_pkg::*;
   import sgt_ctrl_pkg::*;
-(
+#(
+    parameter int unsigned QUEUE_DEPTH = PENDING_DEPTH
+) (
     input  logic                               clk_i,
     input  logic                               rst_ni,
     input  logic                               run_start_i,
@@ -277,7 +279,9 @@ module sgt_sched
 
   logic pending_several;
 
-  sgt_sched_pending u_pending (
+  sgt_sched_pending #(
+      .DEPTH(QUEUE_DEPTH)
+  ) u_pending (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (run_start_i),

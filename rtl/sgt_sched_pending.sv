@@ -1,7 +1,10 @@
 // Pending queue of reserved triggers: two single-port macros behind a head prefetch.
 module sgt_sched_pending
   import sgt_pkg::*;
-(
+#(
+    parameter  int unsigned DEPTH        = PENDING_DEPTH,
+    localparam int unsigned QUEUE_ADDR_W = $clog2(DEPTH)
+) (
     input  logic     clk_i,
     input  logic     rst_ni,
     input  logic     flush_i,
@@ -16,14 +19,14 @@ module sgt_sched_pending
 );
 
   localparam int unsigned NUM_BANKS = 2;
-  localparam int unsigned BANK_DEPTH = PENDING_DEPTH / NUM_BANKS;
-  localparam int unsigned ROW_W = PENDING_ADDR_W - 1;
+  localparam int unsigned BANK_DEPTH = DEPTH / NUM_BANKS;
+  localparam int unsigned ROW_W = QUEUE_ADDR_W - 1;
   localparam int unsigned PENDING_W = $bits(pending_t);
   localparam int unsigned PREFETCH_DEPTH = 4;
   localparam int unsigned PREFETCH_COUNT_W = $clog2(PREFETCH_DEPTH + 1);
 
-  typedef logic [PENDING_ADDR_W:0] pending_count_t;
-  typedef logic [PENDING_ADDR_W-1:0] pending_ptr_t;
+  typedef logic [QUEUE_ADDR_W:0] pending_count_t;
+  typedef logic [QUEUE_ADDR_W-1:0] pending_ptr_t;
   typedef logic [PREFETCH_COUNT_W-1:0] prefetch_count_t;
 
   pending_count_t                  queue_count_q;
@@ -58,7 +61,7 @@ module sgt_sched_pending
   logic            [PENDING_W-1:0] bank_rdata                                    [     NUM_BANKS];
 
   // OCCUPANCY
-  assign full_o = queue_count_q == pending_count_t'(PENDING_DEPTH);
+  assign full_o = queue_count_q == pending_count_t'(DEPTH);
   assign empty_o = queue_count_q == '0;
   assign several_o = queue_count_q > pending_count_t'(1);
 
@@ -125,8 +128,8 @@ module sgt_sched_pending
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     assign bank_we[bank] = write && write_bank == 1'(bank);
     assign bank_req[bank] = bank_we[bank] || (read && read_ptr_q[0] == 1'(bank));
-    assign bank_addr[bank] = bank_we[bank] ? write_ptr_q[PENDING_ADDR_W-1:1] :
-        read_ptr_q[PENDING_ADDR_W-1:1];
+    assign bank_addr[bank] = bank_we[bank] ? write_ptr_q[QUEUE_ADDR_W-1:1] :
+        read_ptr_q[QUEUE_ADDR_W-1:1];
 
     sgt_sram_1p #(
         .DEPTH(BANK_DEPTH),
