@@ -1,0 +1,292 @@
+// Proof wrapper of one buffer emulator against a reference derandomizer.
+module throttle_emu_props
+  import sgt_pkg::*;
+  import sgt_ctrl_pkg::*;
+#(
+    parameter int unsigned DEPTH_MAX   = 4,
+    parameter int unsigned READOUT_MAX = 4,
+    parameter int unsigned LEAD_MAX    = 64,
+    parameter int unsigned RESERVED    = 3   // pending reservations of the projection proof
+) (
+    input logic                     clk_i,
+    input logic                     run_start_i,
+    input logic [  EMU_DEPTH_W-1:0] cfg_depth_i,
+    input logic [EMU_READOUT_W-1:0] cfg_readout_i,
+    input logic [   EMU_LEAD_W-1:0] sched_emu_lead_i,
+    input logic                     sched_emu_admit_i,
+    input logic                     sched_emu_special_i,
+    input logic                     sched_emu_strobe_i,
+    input logic                     sched_emu_drop_i,
+    input logic                     sched_emu_drop_later_i
+);
+
+  localparam int unsigned SETTLE = 2;  // cycles until a setting applies
+  localparam int unsigned HELD_W = EMU_DEPTH_W + 1;
+  localparam int unsigned LEFT_W = EMU_READOUT_W + 1;
+
+  typedef logic [EMU_BACKLOG_W-1:0] backlog_t;
+  typedef logic [HELD_W-1:0] held_t;
+  typedef logic [LEFT_W-1:0] left_t;
+
+  logic     rst_ni;
+  logic     admit_ok;
+  logic     release_ok;
+  backlog_t proj_backlog;
+  backlog_t rel_backlog;
+
+  sgt_throttle_emu u_emu (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .run_start_i           (run_start_i),
+      .cfg_depth_i           (cfg_depth_i),
+      .cfg_readout_i         (cfg_readout_i),
+      .sched_emu_lead_i      (sched_emu_lead_i),
+      .sched_emu_admit_i     (sched_emu_admit_i),
+      .emu_sched_admit_ok_o  (admit_ok),
+      .sched_emu_special_i   (sched_emu_special_i),
+      .sched_emu_strobe_i    (sched_emu_strobe_i),
+      .sched_emu_drop_i      (sched_emu_drop_i),
+      .sched_emu_drop_later_i(sched_emu_drop_later_i),
+      .emu_sched_release_ok_o(release_ok),
+      .emu_proj_backlog_o    (proj_backlog),
+      .emu_rel_backlog_o     (rel_backlog)
+  );
+
+  // RESET AND HISTORY
+  logic init_q = 1'b1;
+  logic [1:0] settle_q;
+  logic settled;
+  logic [EMU_DEPTH_W-1:0] depth_q;
+  logic [EMU_READOUT_W-1:0] readout_q;
+  logic [EMU_LEAD_W-1:0] lead_q;
+  held_t depth;
+  left_t readout;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+    depth_q <= cfg_depth_i;
+    readout_q <= cfg_readout_i;
+    lead_q <= sched_emu_lead_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else if (!settled) begin
+      settle_q <= settle_q + 1'b1;
+    end
+  end
+
+  assign rst_ni = !init_q;
+  assign settled = settle_q == 2'(SETTLE);
+  assign depth = held_t'(cfg_depth_i);
+  assign readout = left_t'(cfg_readout_i);
+
+  // ENVIRONMENT
+  // Depth and readout are held from reset, and nothing happens before they apply. The port rules
+  // of the scheduler hold: a special comes with its strobe and never with a drop, a release
+  // either strobes or drops, and an admission follows the projection.
+  always_comb begin
+    assume (init_q || cfg_depth_i == depth_q);
+    assume (init_q || cfg_readout_i == readout_q);
+    assume (cfg_depth_i >= EMU_DEPTH_W'(1) && cfg_depth_i <= EMU_DEPTH_W'(DEPTH_MAX));
+    assume (cfg_readout_i >= EMU_READOUT_W'(1) && cfg_readout_i <= EMU_READOUT_W'(READOUT_MAX));
+    assume (sched_emu_lead_i <= EMU_LEAD_W'(LEAD_MAX));
+    assume (settled || !(sched_emu_admit_i || sched_emu_special_i || sched_emu_strobe_i ||
+                         sched_emu_drop_i || run_start_i));
+    assume (!sched_emu_special_i || sched_emu_strobe_i);
+    assume (!(sched_emu_strobe_i && sched_emu_drop_i));
+    assume (!sched_emu_admit_i || admit_ok);
+  end
+
+  // REFERENCE DERANDOMIZER
+  // held_q events are buffered and the oldest finishes its readout in left_q cycles. A strobe in
+  // this cycle delivers its event in the next one, after the readout that ends there.
+  held_t held_q;
+  left_t left_q;
+  held_t held_drained;
+  left_t left_drained;
+
+  always_comb begin
+    if (held_q != '0 && left_q == left_t'(1)) begin
+      held_drained = held_q - 1'b1;
+      left_drained = held_drained != '0 ? readout : '0;
+    end else begin
+      held_drained = held_q;
+      left_drained = held_q != '0 ? left_q - 1'b1 : '0;
+    end
+  end
+
+  // Run start clears the emulator, so the derandomizer is taken to be empty then as well.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+      left_q <= '0;
+    end else if (run_start_i) begin
+      held_q <= '0;
+      left_q <= '0;
+    end else if (sched_emu_strobe_i) begin
+      held_q <= held_drained + 1'b1;
+      left_q <= held_drained == '0 ? readout : left_drained;
+    end else begin
+      held_q <= held_drained;
+      left_q <= left_drained;
+    end
+  end
+
+  // The exact state is the reference: the last finish time minus now. The settings and the
+  // registered lead sit in the emulator's registers once settled.
+  typedef logic signed [EMU_BACKLOG_W:0] wide_t;
+
+  backlog_t limit;
+  backlog_t lead;
+
+  assign limit = backlog_t'(depth - 1'b1) * backlog_t'(readout);
+  assign lead = backlog_t'(lead_q);
+
+  always_comb begin
+    if (rst_ni) begin
+      assert (settle_q <= 2'(SETTLE));
+      assert (settled || (held_q == '0 && rel_backlog == '0 && proj_backlog == '0 &&
+                          u_emu.last_q == '0));
+    end
+    if (rst_ni && settled) begin
+      assert (u_emu.enabled_q && u_emu.enabled_first_q);
+      assert (backlog_t'(u_emu.limit_q) == limit && u_emu.limit_next_q == limit + 1'b1);
+      assert (u_emu.readout_first_q == backlog_t'(readout));
+      assert (u_emu.readout_less_q == backlog_t'(readout) - 1'b1);
+      assert (u_emu.readout_more_q == backlog_t'(readout) + 1'b1);
+      assert (u_emu.readout_twice_less_q == backlog_t'(readout) + backlog_t'(readout) - 1'b1);
+      assert (u_emu.lead_q == lead);
+      assert (u_emu.lead_done_q == lead + backlog_t'(readout) - 1'b1);
+      assert (u_emu.lead_short_q == wide_t'(lead) - wide_t'(readout));
+      assert (u_emu.admit_bound_q == lead + limit);
+      assert (u_emu.admit_bound_special_q == wide_t'(lead) + wide_t'(limit) - wide_t'(readout));
+      assert (held_q <= depth);
+      assert (held_q == '0 ? (left_q == '0 && rel_backlog == '0) : (left_q >= left_t'(1) &&
+              left_q <= readout && rel_backlog ==
+              backlog_t'(held_q - 1'b1) * backlog_t'(readout) + backlog_t'(left_q)));
+    end
+  end
+
+`ifdef PROOF_RELEASE
+  // A strobe that the exact state passes, physics or special, finds room in the derandomizer.
+  always_comb begin
+    assume (!sched_emu_strobe_i || release_ok);
+    if (rst_ni && settled) begin
+      assert (!release_ok || held_drained < depth);
+    end
+  end
+
+`ifdef COVER
+  cover property (@(posedge clk_i) rst_ni && settled && sched_emu_strobe_i && depth == held_t'(3) &&
+                  held_drained == depth - 1'b1);
+  cover property (@(posedge clk_i) rst_ni && settled && !release_ok && !run_start_i);
+`endif
+`endif
+
+`ifdef PROOF_PROJECTION
+  // RESERVATIONS
+  // The scheduler releases every admitted reservation at its slot, here with no drop, and admits
+  // in slot order. A special is placed only with no reservation pending and with the exact state
+  // passing it. Then every admission that the projection passes also passes its release and
+  // finds room in the derandomizer.
+  typedef logic [EMU_LEAD_W-1:0] due_t;  // cycles to the release cycle S - 1
+  typedef logic [$clog2(RESERVED+1)-1:0] reserved_t;
+
+  due_t      due_q   [RESERVED];
+  reserved_t reserved_q;
+  logic      release_now;
+  due_t      admit_due;
+
+  assign release_now = reserved_q != '0 && due_q[0] == '0;
+  assign admit_due = lead_q - 1'b1;
+
+  // The projection is the finish time over the exact state and the pending reservations, and
+  // each reservation was admissible behind the ones before it.
+  backlog_t projected;
+  logic     admissible;
+
+  always_comb begin
+    projected  = rel_backlog;
+    admissible = 1'b1;
+    for (int k = 0; k < RESERVED; k++) begin
+      if (reserved_t'(k) < reserved_q) begin
+        admissible &= projected <= backlog_t'(due_q[k]) + 1'b1 + limit;
+        projected = (projected > backlog_t'(due_q[k]) + 1'b1 ? projected :
+            backlog_t'(due_q[k]) + 1'b1) + backlog_t'(readout);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assert (settled || reserved_q == '0);
+    end
+    if (rst_ni && settled) begin
+      assert (proj_backlog == projected);
+      assert (admissible);
+      for (int k = 0; k < RESERVED; k++) begin
+        if (reserved_t'(k) < reserved_q) begin
+          assert (due_q[k] < due_t'(LEAD_MAX));
+        end
+        if (reserved_t'(k + 1) < reserved_q) begin
+          assert (due_q[k+1] > due_q[k]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    assume (!sched_emu_drop_i);
+    assume (!sched_emu_admit_i || (lead_q >= EMU_LEAD_W'(2) && reserved_q < reserved_t'(RESERVED) &&
+            (reserved_q == '0 || admit_due > due_q[reserved_q-1'b1])));
+    assume (sched_emu_strobe_i == (release_now || sched_emu_special_i));
+    assume (!sched_emu_special_i || (reserved_q == '0 && release_ok));
+    assume (!run_start_i);
+    if (rst_ni && settled) begin
+      assert (!release_now || release_ok);
+      assert (!sched_emu_strobe_i || held_drained < depth);
+    end
+  end
+
+`ifdef COVER
+  cover property (@(posedge clk_i) rst_ni && settled && release_now && depth == held_t'(2) &&
+                  held_drained == depth - 1'b1 && reserved_q == reserved_t'(RESERVED));
+  cover property (@(posedge clk_i) rst_ni && settled && !admit_ok && reserved_q != '0);
+`endif
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_q <= '0;
+      for (int k = 0; k < RESERVED; k++) begin
+        due_q[k] <= '0;
+      end
+    end else begin
+      automatic reserved_t count = reserved_q;
+      automatic due_t due[RESERVED];
+      for (int k = 0; k < RESERVED; k++) begin
+        due[k] = due_q[k];
+      end
+      if (release_now) begin
+        for (int k = 0; k < RESERVED - 1; k++) begin
+          due[k] = due[k+1];
+        end
+        count = count - 1'b1;
+      end
+      for (int k = 0; k < RESERVED; k++) begin
+        due[k] = due[k] - 1'b1;
+      end
+      if (sched_emu_admit_i) begin
+        due[count] = admit_due - 1'b1;
+        count = count + 1'b1;
+      end
+      reserved_q <= count;
+      for (int k = 0; k < RESERVED; k++) begin
+        due_q[k] <= due[k];
+      end
+    end
+  end
+`endif
+
+endmodule
