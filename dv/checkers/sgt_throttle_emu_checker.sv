@@ -16,7 +16,8 @@ module sgt_throttle_emu_checker
     input logic                     sched_emu_drop_later_i,
     input logic                     emu_sched_release_ok_o,
     input logic [EMU_BACKLOG_W-1:0] emu_proj_backlog_o,
-    input logic [EMU_BACKLOG_W-1:0] emu_rel_backlog_o
+    input logic [EMU_BACKLOG_W-1:0] emu_rel_backlog_o,
+    input logic [   EMU_LEAD_W-1:0] sched_emu_lead_i
 );
 
   localparam int unsigned SETTLE = 4;
@@ -115,6 +116,137 @@ module sgt_throttle_emu_checker
       end
     end
   end
+
+  // REFERENCE DERANDOMIZER
+  // The same counter as the formal proof: held events, the oldest finishing in left cycles. It
+  // is checked while the settings have held since both it and the exact state were last empty,
+  // because events of an old readout time do not fit the finish-time rule.
+  localparam int unsigned RING = 4096;  // more than the pending reservations of the scheduler
+
+  int unsigned held_q;
+  int unsigned left_q;
+  int unsigned held_drained;
+  int unsigned left_drained;
+  int unsigned readout_now;
+  logic reference_valid_q;
+  logic settings_held;
+  logic release_cycle;
+
+  assign readout_now = int'(readout_used_q);
+  assign settings_held = stable_q >= SETTLE && cfg_depth_i == depth_q && cfg_readout_i == readout_q;
+  assign release_cycle = (sched_emu_strobe_i && !sched_emu_special_i) || sched_emu_drop_i;
+
+  always_comb begin
+    if (held_q != 0 && left_q == 1) begin
+      held_drained = held_q - 1;
+      left_drained = held_drained != 0 ? readout_now : 0;
+    end else begin
+      held_drained = held_q;
+      left_drained = held_q != 0 ? left_q - 1 : 0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= 0;
+      left_q <= 0;
+      reference_valid_q <= 1'b0;
+    end else if (run_start_i) begin
+      held_q <= 0;
+      left_q <= 0;
+      reference_valid_q <= settings_held;
+    end else begin
+      if (sched_emu_strobe_i) begin
+        held_q <= held_drained + 1;
+        left_q <= held_drained == 0 ? readout_now : left_drained;
+      end else if (!reference_valid_q && emu_rel_backlog_o == '0) begin
+        held_q <= 0;
+        left_q <= 0;
+      end else begin
+        held_q <= held_drained;
+        left_q <= left_drained;
+      end
+      if (!settings_held) begin
+        reference_valid_q <= 1'b0;
+      end else if (!reference_valid_q && emu_rel_backlog_o == '0 && !sched_emu_strobe_i) begin
+        reference_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reference_valid_q && settings_held |-> longint'(emu_rel_backlog_o) ==
+      (held_q == 0 ? 0 : longint'(held_q - 1) * longint'(readout_now) + longint'(left_q)))
+  else $error("exact backlog %0d for %0d events, %0d cycles left", emu_rel_backlog_o, held_q, left_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reference_valid_q && settings_held && cfg_depth_i != '0 && emu_sched_release_ok_o |->
+      held_drained < int'(cfg_depth_i))
+  else $error("exact state passes a strobe into %0d of %0d events", held_drained, cfg_depth_i);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reference_valid_q && settings_held && cfg_depth_i != '0 && sched_emu_strobe_i |->
+      held_drained < int'(cfg_depth_i))
+  else $error("strobe into a full derandomizer of depth %0d", cfg_depth_i);
+
+  // PROJECTION
+  // Reservations in admission order. While no drop has come and no special has been placed with a
+  // reservation pending, since the ring was last empty, every reservation that the projection
+  // admitted also passes the exact state at its release.
+  longint slot_ring_q[RING];
+  int unsigned ring_read_q;
+  int unsigned ring_write_q;
+  int unsigned reserved_q;
+  logic clean_q;
+  logic [EMU_LEAD_W-1:0] lead_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_read_q <= 0;
+      ring_write_q <= 0;
+      reserved_q <= 0;
+      clean_q <= 1'b0;
+      lead_q <= '0;
+    end else begin
+      automatic int unsigned reserved = reserved_q;
+      automatic logic clean = clean_q;
+      lead_q <= sched_emu_lead_i;
+      if (run_start_i) begin
+        ring_read_q <= 0;
+        ring_write_q <= 0;
+        reserved = 0;
+      end else begin
+        if (sched_emu_special_i && reserved != 0) begin
+          clean = 1'b0;
+        end
+        if (sched_emu_drop_i) begin
+          clean = 1'b0;
+        end
+        if (release_cycle && reserved != 0) begin
+          ring_read_q <= (ring_read_q + 1) % RING;
+          reserved--;
+        end
+        if (sched_emu_admit_i) begin
+          slot_ring_q[ring_write_q] <= now_q + longint'(lead_q);
+          ring_write_q <= (ring_write_q + 1) % RING;
+          reserved++;
+        end
+      end
+      if (!settings_held || !reference_valid_q) begin
+        clean = 1'b0;
+      end else if (reserved == 0) begin
+        clean = 1'b1;
+      end
+      reserved_q <= reserved;
+      clean_q <= clean;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_cycle && clean_q && reserved_q != 0 && settings_held && cfg_depth_i != '0 &&
+      !run_start_i |-> emu_sched_release_ok_o)
+  else $error("reservation for slot %0d admitted by the projection fails the exact state",
+              slot_ring_q[ring_read_q]);
 
   // COVER POINTS
   cover_emulator_full :
