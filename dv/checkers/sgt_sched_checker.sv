@@ -2,7 +2,9 @@
 module sgt_sched_checker
   import sgt_pkg::*;
   import sgt_ctrl_pkg::*;
-(
+#(
+    parameter int unsigned QUEUE_DEPTH = PENDING_DEPTH
+) (
     input logic                                clk_i,
     input logic                                rst_ni,
     input logic                                run_start_i,
@@ -516,7 +518,7 @@ module sgt_sched_checker
             ))
             else $error("admitted slot %0h too near the calibration at %0h", slot, calib_slot_q);
           end
-          assert (shadow_q.size() < PENDING_DEPTH)
+          assert (shadow_q.size() < QUEUE_DEPTH)
           else $error("pending queue overflow");
           shadow_q.push_back('{slot: slot, accepted: sched_record_capture_cand_o.accepted,
                              record_addr: sched_record_capture_addr_o,
@@ -538,6 +540,101 @@ module sgt_sched_checker
       end
     end
   end
+
+  // RESERVATION TIMELINE
+  // The same rules as the formal proof of the scheduler, on ghost state with nonblocking updates:
+  // strobe gaps in the run and across run starts, the last admitted slot of the run and a ring of
+  // the pending reservations in admission order.
+  localparam int unsigned GAP_LIMIT = 1 << 20;
+
+  int unsigned gap_run_q;
+  int unsigned gap_all_q;
+  coarse_t admit_last_q;
+  logic admit_last_valid_q;
+  coarse_t capture_slot;
+  coarse_t ring_q[QUEUE_DEPTH];
+  int unsigned ring_read_q;
+  int unsigned ring_write_q;
+  int unsigned waiting_q;
+  logic spacing_stable;
+  logic front_due;
+
+  assign capture_slot = sched_record_capture_cand_o.ref_time[TIME_W-1:FINE_W] +
+      coarse_t'(latency_q);
+  assign spacing_stable = spacing_age_q >= LATENCY_MAX + 2 * 256;
+  assign front_due = waiting_q != 0 && ring_q[ring_read_q] == now_i + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gap_run_q <= GAP_LIMIT;
+      gap_all_q <= GAP_LIMIT;
+      admit_last_q <= '0;
+      admit_last_valid_q <= 1'b0;
+      ring_read_q <= 0;
+      ring_write_q <= 0;
+      waiting_q <= 0;
+    end else begin
+      if (sched_dist_fire_o) begin
+        gap_all_q <= 1;
+      end else if (gap_all_q < GAP_LIMIT) begin
+        gap_all_q <= gap_all_q + 1;
+      end
+      if (run_start_i) begin
+        gap_run_q <= GAP_LIMIT;
+        admit_last_valid_q <= 1'b0;
+        ring_read_q <= 0;
+        ring_write_q <= 0;
+        waiting_q <= 0;
+      end else begin
+        if (sched_dist_fire_o) begin
+          gap_run_q <= 1;
+        end else if (gap_run_q < GAP_LIMIT) begin
+          gap_run_q <= gap_run_q + 1;
+        end
+        if (sched_record_capture_o) begin
+          admit_last_q <= capture_slot;
+          admit_last_valid_q <= 1'b1;
+          ring_q[ring_write_q] <= capture_slot;
+          ring_write_q <= (ring_write_q + 1) % QUEUE_DEPTH;
+        end
+        if (release_active) begin
+          ring_read_q <= (ring_read_q + 1) % QUEUE_DEPTH;
+        end
+        waiting_q <= waiting_q + int'(sched_record_capture_o) - int'(release_active && waiting_q != 0);
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_dist_fire_o && spacing_stable |-> gap_run_q >= int'(cfg_spacing_i))
+  else $error("two strobes of a run %0d cycles apart at spacing %0d", gap_run_q, cfg_spacing_i);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      place && spacing_stable |-> gap_all_q >= int'(cfg_spacing_i))
+  else $error("special %0d cycles after the previous strobe at spacing %0d", gap_all_q, cfg_spacing_i);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_record_capture_o && admit_last_valid_q |-> $signed(capture_slot - admit_last_q) > 0)
+  else $error("admitted slot %0h not after the previous one %0h", capture_slot, admit_last_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_active |-> waiting_q != 0 && ring_q[ring_read_q] == now_i + 1'b1)
+  else $error("release at now %0h without a reservation for slot now + 1", now_i);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      front_due && !run_start_i |-> release_active)
+  else $error("reservation for slot %0h passed without leaving", ring_q[ring_read_q]);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_active |-> physics_fire != sched_record_release_dropped_o)
+  else $error("release that neither strobes nor drops once");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_record_capture_o |-> waiting_q < QUEUE_DEPTH)
+  else $error("admission into a full pending queue of %0d", waiting_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) waiting_q <= QUEUE_DEPTH)
+  else $error("pending queue holds %0d reservations", waiting_q);
 
   // COVER POINTS
   cover_death_late :
@@ -584,4 +681,8 @@ module sgt_sched_checker
 
 endmodule
 
-bind sgt_sched sgt_sched_checker u_sched_checker (.*);
+bind sgt_sched sgt_sched_checker #(
+    .QUEUE_DEPTH(QUEUE_DEPTH)
+) u_sched_checker (
+    .*
+);
