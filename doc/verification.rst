@@ -124,6 +124,11 @@ We prove at the unit's real widths. The horizon runs with two sources, which sti
 four-leaf group of its tree. The source FIFO and the outbound link have no size parameter, so they
 run at full size (1,024 entries, 64 queue entries). The statistics counter runs at its 32 bits with
 the 13-bit step of ``sgt_stats``, so the proof covers saturation, which no test reaches.
+The scheduler and its pending queue run with eight pending entries (the ``QUEUE_DEPTH`` parameter of
+``sgt_sched``, 2,048 in the product), the smallest depth that sends entries through both SRAM banks
+behind the four-entry prefetch. The buffer emulator runs at its real widths with the settings held
+small: D and R from 1 to 8 for the exact state, and D and R from 1 to 4 with up to three pending
+reservations and leads up to 64 cycles for the projection.
 
 The assumptions are those of the interface:
 
@@ -137,6 +142,16 @@ The assumptions are those of the interface:
 - Outbound link: candidates come in time order within a run and never below the decision bound (the
   frontier, or the oldest reference in flight when older), which moves only forward once the frontier
   is loaded. Every time lies within 2^46 fine steps of the preset.
+- Scheduler: SPACING (at least 6) and CALIB_OFFSET are held, and a candidate's slot lies less than
+  2^14 cycles from ``now``. The range counts are zero, which loses nothing because the record space
+  input is free. The pending queue alone is admitted only below full and popped only with a visible
+  head, as the scheduler does.
+- Emulator: D and R are held from reset and nothing happens in the two cycles before they apply. A
+  special comes with its strobe and never with a drop, a release strobes or drops, an admission
+  follows the projection, and run start empties the derandomizer as it empties the emulator. For the
+  exact state every strobe has the exact state passing it. For the projection every reservation is
+  released at its slot in admission order, nothing is dropped, and a special is placed only with no
+  reservation pending.
 
 The tracked-entry proofs use a token: any value, fixed from the initial state, that one write (one
 accepted candidate) of the run carries and no other does. The token must leave once, from its own
@@ -207,6 +222,39 @@ tracked case is reached within the bound.
      - smtbmc yices
      - pass, 23 s
      - ``link_tx_queue``
+   * - The pending queue never holds more than its depth, a pop always takes an entry, the full,
+       empty and several flags are exact, and the tracked entry leaves once, by the pop of its
+       number, unchanged, whether it went through the prefetch, an SRAM row or both read stages.
+     - ``sgt_sched_pending``, ``sgt_sram_1p``, ``sgt_sram_model``
+     - unbounded, k-induction (k = 2)
+     - smtbmc yices
+     - pass, 14 s
+     - ``sched_pending_queue``
+   * - No two strobes of a run are closer than SPACING, and a special keeps it to a strobe before the
+       run start. Admitted slots of a run increase by at least SPACING. The tracked reservation
+       leaves once, strobed or dropped in the cycle before its slot, and admission stops at a full
+       queue.
+     - ``sgt_sched``
+     - unbounded, k-induction (k = 2)
+     - smtbmc yices
+     - known failing, stops after 5 s
+     - ``sched_timeline``
+   * - A strobe that the exact state passes finds fewer than D events in a reference derandomizer
+       that reads one event out every R cycles, and the exact backlog equals that derandomizer's
+       last finish time minus ``now``.
+     - ``sgt_throttle_emu``
+     - unbounded, k-induction (k = 4)
+     - smtbmc yices
+     - pass, 4 s
+     - ``throttle_emu_release``
+   * - A reservation that the projection admitted passes the exact state at its release and finds
+       room in the derandomizer, and the projection equals the finish time over the exact state and
+       the pending reservations.
+     - ``sgt_throttle_emu``
+     - unbounded, k-induction (k = 4)
+     - smtbmc yices
+     - pass, 31 s
+     - ``throttle_emu_projection``
    * - A live or bank count never wraps and stays at 2^32 - 1 once there. Below the maximum a step
        adds exactly, and past it the count stops at the maximum. A latch restarts the live count
        from the step of its cycle and moves the live count of that cycle, plus the bank step, into
@@ -219,7 +267,10 @@ tracked case is reached within the bound.
 
 ``skew_fifo_entries_cover`` and ``link_tx_queue_cover`` reach the token's read, a pop after its
 rollback, a capture read of the token, a primitive sent ahead of the token and a heartbeat while it
-is queued. The whole run takes
+is queued. ``sched_pending_queue_cover`` reaches a pop of the tracked entry after it sat in
+an SRAM row and a pop from a full queue. ``throttle_emu_release_cover`` reaches a strobe that fills the
+derandomizer to D and a refused strobe, and ``throttle_emu_projection_cover`` a release that fills it
+with three reservations pending and a refused admission. The whole run takes
 about two minutes on two cores.
 
 What is not proved:
@@ -235,6 +286,16 @@ What is not proved:
   counter planted to wrap fails it.
 - The last-slot age of row 7 of the design review is checked by concurrent assertions in the
   scheduler checker in every top test, but not proved.
+- ``sched_timeline`` is listed in ``dv/formal/known_issues.list``. Its spacing property is false in
+  the RTL: a calibration that passes its release checks does not become the last slot, so a
+  candidate admitted from the calibration slot C on can take a slot 9 or more cycles after C but less
+  than SPACING after it. The induction stops at that property, and the slot order and release
+  properties of the task were not decided within the time limit when run alone either. The
+  scheduler's timeline is therefore checked by the concurrent assertions of its checker in the tests
+  only, and the pending queue's share of it is proved in ``sched_pending_queue``.
+- The emulator is proved for small D and R and leads, not over the full ranges. The projection is
+  proved without drops and without specials placed while reservations are pending, so the drop
+  correction is checked only in the tests.
 
 Coverage
 --------

@@ -66,7 +66,8 @@ Pending queue
 Each entry is a ``pending_t`` of 64 bits (low 24 bits of the slot, accepted vector, record address and
 length, epoch). The queue holds 2048 entries in two ``sgt_sram_1p`` macros of 1024 x 64, interleaved so
 that even positions live in bank 0 and odd positions in bank 1. A head prefetch of four entries in flops
-feeds the release logic.
+feeds the release logic. The depth is the ``QUEUE_DEPTH`` parameter of ``sgt_sched``, 2048 by default,
+and the formal proof runs it at 8.
 
 - A push is registered once and then goes straight into the prefetch when the SRAM holds nothing and no
   read is in flight. Otherwise it is written to the bank of the write pointer.
@@ -192,3 +193,7 @@ Checker
 - Event numbers count strobes from 0 after run start, and the dead count and causes match the deaths and
   drops since the previous strobe.
 - The record length is 4 plus the sum of the range counts.
+- Concurrent assertions on ghost state of the run repeat the formal properties: strobes of a run at
+  least the spacing apart and a special at least the spacing after any strobe, admitted slots
+  increasing, each reservation leaving in the cycle before its slot as a strobe or a drop, and no
+  admission into a full queue.

@@ -25,7 +25,11 @@ AND of the four projections.
 ``sgt_throttle_checker`` keeps its own lock, synchronizer delay and bucket and checks the cause order.
 ``sgt_throttle_emu_checker`` keeps the finish times of the strobes of its emulator as a derandomizer and
 checks at every strobe that fewer than D events are still being read out, and that the exact backlog
-equals its own.
+equals its own. It also keeps a reference derandomizer as a count of held events and the cycles left of
+the oldest readout. While the settings have held since both were last empty, the exact backlog must
+match it and a strobe that the exact state passes must find room. While no drop has come and no
+special has been placed over a pending reservation, every reservation that the projection admitted
+must pass the exact state at its release.
 
 Buffer emulator
 ---------------
