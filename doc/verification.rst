@@ -230,14 +230,20 @@ tracked case is reached within the bound.
      - smtbmc yices
      - pass, 14 s
      - ``sched_pending_queue``
-   * - No two strobes of a run are closer than SPACING, and a special keeps it to a strobe before the
-       run start. Admitted slots of a run increase by at least SPACING. The tracked reservation
-       leaves once, strobed or dropped in the cycle before its slot, and admission stops at a full
-       queue.
+   * - A release always takes a reservation and either strobes or drops it, the scheduler never
+       admits into a full pending queue, and the queue never holds more than its depth.
      - ``sgt_sched``
      - unbounded, k-induction (k = 2)
      - smtbmc yices
-     - known failing, stops after 5 s
+     - pass, 2 s
+     - ``sched_queue``
+   * - No two strobes of a run are closer than SPACING, and a special keeps it to a strobe before the
+       run start. Admitted slots of a run increase by at least SPACING. The tracked reservation
+       leaves once, in the cycle before its slot.
+     - ``sgt_sched``
+     - unbounded, k-induction (k = 2)
+     - smtbmc yices
+     - known failing, stops after 11 s
      - ``sched_timeline``
    * - A strobe that the exact state passes finds fewer than D events in a reference derandomizer
        that reads one event out every R cycles, and the exact backlog equals that derandomizer's

@@ -1,4 +1,5 @@
 [tasks]
+queue
 timeline
 
 [options]
@@ -9,7 +10,8 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang -D PROOF_SPACING -D PROOF_ORDER -D PROOF_RELEASE sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
+queue: read_slang -D PROOF_QUEUE sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
+timeline: read_slang -D TIMELINE -D PROOF_SPACING -D PROOF_ORDER -D PROOF_RELEASE sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
 prep -top sched_props
 
 [files]

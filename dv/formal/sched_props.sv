@@ -302,6 +302,7 @@ module sched_props
   end
 `endif
 
+`ifdef TIMELINE
   // TIMELINE HELPERS
   // Each helper is an invariant that makes the proofs inductive, and each is proved with them.
   typedef logic signed [COARSE_W:0] lead_t;
@@ -339,6 +340,8 @@ module sched_props
       assert (u_sched.u_special.gap_q == gap_all_q);
     end
   end
+
+`endif
 
   // QUEUE VIEW
   // The pending entries in queue order: prefetch, the two reads in flight, the SRAM rows from the
@@ -439,6 +442,14 @@ module sched_props
       assert (!read_s2 || bank_s2 == (read_ptr[0] ^ !read_s1));
       assert (admitted_q - released_q == INDEX_W'(waiting_q));
       assert (track_in_q == (INDEX_W'(track_position) < INDEX_W'(waiting_q)));
+      assert (!release_q || (prefetch_count != '0 &&
+                             prefetch_slot[0] == SLOT_W'(now_i) + slot_t'(1)));
+    end
+  end
+
+`ifdef TIMELINE
+  always_comb begin
+    if (rst_ni) begin
       assert (!track_in_q || (view_slot[track_position[ADDR_W-1:0]] == track_slot_q[SLOT_W-1:0] &&
               coarse_diff_t'(track_slot_q - now_i) > 0 &&
               coarse_diff_t'(track_slot_q - now_i) < coarse_diff_t'(LEAD_MAX)));
@@ -520,17 +531,27 @@ module sched_props
     end
   end
 
-`ifdef PROOF_RELEASE
-  // Every admitted reservation leaves exactly once, strobed or dropped in the cycle before its
-  // slot, and the pending queue never overflows.
+`endif
+
+`ifdef PROOF_QUEUE
+  // A release always takes a reservation and either strobes or drops it, and the pending queue
+  // never overflows.
   always_comb begin
     if (rst_ni) begin
       assert (!release_active || waiting_q != '0);
       assert (!release_active || (physics_fire != drop));
-      assert (!track_release || (track_in_q && track_slot_q == now_i + coarse_t'(1)));
-      assert (!track_in_q || track_slot_q != now_i + coarse_t'(1) || track_release || run_start_i);
       assert (waiting_q <= count_t'(DEPTH));
       assert (!admit || waiting_q < count_t'(DEPTH));
+    end
+  end
+`endif
+
+`ifdef PROOF_RELEASE
+  // The tracked reservation leaves exactly once, in the cycle before its slot.
+  always_comb begin
+    if (rst_ni) begin
+      assert (!track_release || (track_in_q && track_slot_q == now_i + coarse_t'(1)));
+      assert (!track_in_q || track_slot_q != now_i + coarse_t'(1) || track_release || run_start_i);
     end
   end
 `endif
