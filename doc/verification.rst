@@ -235,7 +235,7 @@ tracked case is reached within the bound.
      - ``sgt_sched``
      - unbounded, k-induction (k = 2)
      - smtbmc yices
-     - pass, 2 s
+     - pass, 3 s
      - ``sched_queue``
    * - No two strobes of a run are closer than SPACING, and a special keeps it to a strobe before the
        run start. Admitted slots of a run increase by at least SPACING. The tracked reservation
@@ -243,7 +243,7 @@ tracked case is reached within the bound.
      - ``sgt_sched``
      - unbounded, k-induction (k = 2)
      - smtbmc yices
-     - known failing, stops after 11 s
+     - known failing, stops after 4 s
      - ``sched_timeline``
    * - A strobe that the exact state passes finds fewer than D events in a reference derandomizer
        that reads one event out every R cycles, and the exact backlog equals that derandomizer's
@@ -251,7 +251,7 @@ tracked case is reached within the bound.
      - ``sgt_throttle_emu``
      - unbounded, k-induction (k = 4)
      - smtbmc yices
-     - pass, 4 s
+     - pass, 2 s
      - ``throttle_emu_release``
    * - A reservation that the projection admitted passes the exact state at its release and finds
        room in the derandomizer, and the projection equals the finish time over the exact state and
@@ -259,7 +259,7 @@ tracked case is reached within the bound.
      - ``sgt_throttle_emu``
      - unbounded, k-induction (k = 4)
      - smtbmc yices
-     - pass, 31 s
+     - pass, 13 s
      - ``throttle_emu_projection``
    * - A live or bank count never wraps and stays at 2^32 - 1 once there. Below the maximum a step
        adds exactly, and past it the count stops at the maximum. A latch restarts the live count
