@@ -184,6 +184,7 @@ module sgt_sched
   logic                 pending_full;
   logic                 pending_empty;
   death_t               death_entry;
+  logic                 calib_fire;
 
   assign late_diff = slot_s1 - now_i - coarse_t'(LATE_BOUND);
   assign spacing_diff = slot_s1 - last_slot_q - coarse_t'(cfg_spacing_i);
@@ -223,7 +224,9 @@ module sgt_sched
   // TIMELINE
   // The last slot ages out after 2^16 cycles, so a stored time never gets old enough for the
   // modular difference to wrap. A special is placed ahead of every pending reservation, so it
-  // becomes the last slot only on an empty queue and when no candidate is admitted behind it.
+  // becomes the last slot only on an empty queue and when no candidate is admitted behind it. A
+  // calibration that fires is a special too. Its claim keeps every reservation at least the
+  // spacing away, so a queue that is not empty already holds a later slot.
   // The spaced copy for the calibration claim follows a SPACING switch one cycle late.
   coarse_t last_spaced_q;
 
@@ -245,6 +248,11 @@ module sgt_sched
       last_valid_q  <= 1'b1;
       last_slot_q   <= now_i + coarse_t'(1);
       last_spaced_q <= now_i + coarse_t'(1) + coarse_t'(cfg_spacing_i);
+      last_age_q    <= '0;
+    end else if (calib_fire && pending_empty) begin
+      last_valid_q  <= 1'b1;
+      last_slot_q   <= sched_special_calib_slot_o;
+      last_spaced_q <= sched_special_calib_slot_o + coarse_t'(cfg_spacing_i);
       last_age_q    <= '0;
     end else begin
       last_spaced_q <= last_slot_q + coarse_t'(cfg_spacing_i);
@@ -299,7 +307,6 @@ module sgt_sched
   logic fire;
   logic calib_due;
   logic calib_active;
-  logic calib_fire;
   logic calib_drop;
 
   sgt_sched_special u_special (
