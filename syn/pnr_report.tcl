@@ -2,33 +2,12 @@
 set report [open $::env(REPORTS_DIR)/6_pnr_check.rpt w]
 
 # PORT CONSTRAINTS
-set written $::env(REPORTS_DIR)/6_pnr_check.sdc
-write_sdc -no_timestamp $written
-set file [open $written]
-set constraints [dict create]
-foreach line [split [read $file] \n] {
-  if {[regexp {^set_(input|output)_delay \S+ -clock \S+ \S+ -(min|max) .*get_ports \{(.+)\}\]$} \
-      $line -> direction delay port]} {
-    dict set constraints $port $direction $delay 1
-  }
+source [file join [file dirname [file normalize [info script]]] port_delays.tcl]
+lassign [port_delays $::env(REPORTS_DIR)/6_pnr_check.sdc] ports missing
+foreach message $missing {
+  puts $report $message
 }
-close $file
-set ports 0
-set unconstrained 0
-foreach term [[ord::get_db_block] getBTerms] {
-  set name [$term getName]
-  set io [string tolower [$term getIoType]]
-  if {$name eq "clk_i" || [$term getSigType] in {POWER GROUND}} {
-    continue
-  }
-  incr ports
-  foreach delay {min max} {
-    if {![dict exists $constraints $name $io $delay]} {
-      incr unconstrained
-      puts $report "port $name has no $delay $io delay"
-    }
-  }
-}
+set unconstrained [llength $missing]
 puts $report "ports $ports missing delays $unconstrained"
 
 # ROUTING

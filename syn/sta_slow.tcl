@@ -62,31 +62,12 @@ read_sdc $sdc
 stamp load
 
 # PORT CONSTRAINTS
+source [file join [file dirname [file normalize [info script]]] port_delays.tcl]
 set written [file join $env(TMPDIR) sgt_sta_[pid].sdc]
-write_sdc -no_timestamp $written
-set file [open $written]
-set constraints [dict create]
-foreach line [split [read $file] \n] {
-  if {[regexp {^set_(input|output)_delay \S+ -clock \S+ \S+ -(min|max) .*get_ports \{(.+)\}\]$} \
-      $line -> direction delay port]} {
-    dict set constraints $port $direction $delay 1
-  }
-}
-close $file
+lassign [port_delays $written] ports missing
 file delete $written
-set ports 0
-foreach term [[ord::get_db_block] getBTerms] {
-  set name [$term getName]
-  set io [string tolower [$term getIoType]]
-  if {$name eq "clk_i"} {
-    continue
-  }
-  foreach delay {min max} {
-    if {![dict exists $constraints $name $io $delay]} {
-      fail "port $name has no $delay $io delay"
-    }
-  }
-  incr ports
+if {[llength $missing] > 0} {
+  fail [lindex $missing 0]
 }
 puts "ports $ports constrained with min and max delays, clock clk_i"
 check_setup -verbose -no_input_delay -no_output_delay -no_clock -loops
