@@ -27,7 +27,8 @@ export ADDITIONAL_LIBS       = $(ADDITIONAL_TYP_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 
-# The capture queue, release log and pin queue are small flop arrays of up to 4,864 bits.
+# The capture queue, release log, pin queue and the Local build's outbound queue are small flop arrays
+# of up to 4,864 bits.
 export SYNTH_MEMORY_MAX_BITS = 8192
 
 # Flat synthesis of the whole core spends most of an hour in ABC, so units are mapped one by one.
