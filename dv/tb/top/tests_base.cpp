@@ -14,6 +14,48 @@ void test_latency_192(Bench& bench) {
   bench.pass();
 }
 
+// Two sources and one accept-all condition at L = 192, short enough for a replay on the netlist of the
+// Central build at two sources. With +gate_files=<prefix> the port trace of every cycle up to the end of
+// the drain goes to <prefix>.ports, and the strobe cycles of the model's reservations to <prefix>.strobes.
+void test_gate_latency_192(Bench& bench) {
+  const std::string arg = bench.top->contextp()->commandArgsPlusMatch("gate_files=");
+  const std::string prefix = arg.empty() ? "" : arg.substr(std::strlen("+gate_files="));
+  if (!prefix.empty()) {
+    bench.port_trace = std::fopen((prefix + ".ports").c_str(), "w");
+    if (!bench.port_trace) bench.fail("gate files", "a port trace file " + prefix + ".ports", "none written");
+  }
+
+  TrafficOptions options;
+  options.sources = 2;
+  options.cycles = 4000;
+  options.tweak = [&options](Settings& set) {
+    for (int s = options.sources; s < kSources; ++s) set.enable[s] = false;
+    set.ref_source %= options.sources;
+    for (int c = 0; c < kConditions; ++c) set.cond[c] = Condition{};
+    set.cond[0].enable = true;
+    set.cond[0].prescale = 1;
+  };
+  traffic_start(bench, options);
+  bench.run(options.cycles);
+  bench.drain();
+  if (bench.port_trace) std::fclose(bench.port_trace);
+  bench.port_trace = nullptr;
+  traffic_verify(bench, true);
+
+  // The strobe list is the model's own only when no admission was left to the strobe.
+  if (bench.full_either_ != 0)
+    bench.fail(bench.stimulus, "every admission decided by the model", std::to_string(bench.full_either_) + " left to the strobe");
+  if (bench.admitted_.empty()) bench.fail(bench.stimulus, "strobes", "none");
+  bench.figure("strobes reserved by the model", static_cast<double>(bench.admitted_.size()), "> 0");
+  if (!prefix.empty()) {
+    std::FILE* file = std::fopen((prefix + ".strobes").c_str(), "w");
+    if (!file) bench.fail("gate files", "a strobe file " + prefix + ".strobes", "none written");
+    for (const auto& admitted : bench.admitted_) std::fprintf(file, "%" PRIu64 "\n", admitted.first);
+    std::fclose(file);
+  }
+  bench.pass();
+}
+
 void test_latency_9600(Bench& bench) {
   TrafficOptions options;
   options.latency = 9600;
@@ -725,6 +767,7 @@ void test_efficiency(Bench& bench) {
 
 const TestRegistrar kBaseTests({
     {"latency_192", test_latency_192},
+    {"gate_latency_192", test_gate_latency_192},
     {"latency_9600", test_latency_9600},
     {"latency_9600_arrival", test_latency_9600_arrival},
     {"bursts", test_bursts},

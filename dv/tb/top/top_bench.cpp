@@ -92,6 +92,7 @@ void Bench::step() {
     if (cycle >= stall.first && cycle < stall.second) ready = false;
   top->m_axis_tready_i = ready;
   top->eval();
+  if (port_trace) write_port_trace();
 
   sample_outputs(in_reset);
   if (!in_reset) update_models(words, run_start_model);
@@ -103,6 +104,16 @@ void Bench::step() {
   if (!rst_low_ && reset_tail_ > 0) --reset_tail_;
   ++cycle;
   now = (now + 1) & kCoarseMask;
+}
+
+// Fields: rst_ni, run_start_i, link_valid_i, link_ctrl_i, link_data_i[0..15], choke_i, error_i, spill_start_i,
+// spill_stop_i, eb_release_i, psel_i, penable_i, pwrite_i, paddr_i, pwdata_i, pstrb_i, m_axis_tready_i, pready_o
+void Bench::write_port_trace() {
+  std::fprintf(port_trace, "%x %x %04x %04x", top->rst_ni, top->run_start_i, top->link_valid_i, top->link_ctrl_i);
+  for (int s = 0; s < kSources; ++s) std::fprintf(port_trace, " %08x", top->link_data_i[s]);
+  std::fprintf(port_trace, " %04x %04x %x %x %x %x %x %x %04x %08x %x %x %x\n", top->choke_i, top->error_i,
+               top->spill_start_i, top->spill_stop_i, top->eb_release_i, top->psel_i, top->penable_i, top->pwrite_i,
+               top->paddr_i, top->pwdata_i, top->pstrb_i, top->m_axis_tready_i, top->pready_o);
 }
 
 void Bench::sample_outputs(bool in_reset) {
@@ -1332,7 +1343,7 @@ Settings traffic_settings(std::mt19937_64& rng, uint32_t latency, bool skew, uin
   return set;
 }
 
-// Reset, configuration, run start and Poisson sources on all sixteen links.
+// Reset, configuration, run start and Poisson sources on the first links (all sixteen unless given).
 Settings traffic_start(Bench& bench, const TrafficOptions& options) {
   uint32_t late_timeout = options.arrival_max > 0 ? options.arrival_max + 1200 : 4096;
   Settings set = traffic_settings(bench.rng, options.latency, options.skew, late_timeout);
@@ -1340,7 +1351,7 @@ Settings traffic_start(Bench& bench, const TrafficOptions& options) {
   bench.reset();
   bench.configure(set);
   bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
-  for (int s = 0; s < kSources; ++s)
+  for (int s = 0; s < options.sources; ++s)
     bench.set_phy(s, sgt_tb::make_traffic_phy(bench.rng, s, set, options.arrival_max, kRate10MHz));
   int other = -1;
   if (options.burst_probability > 0) {
@@ -1354,7 +1365,7 @@ Settings traffic_start(Bench& bench, const TrafficOptions& options) {
     }
   }
   std::ostringstream text;
-  text << "16 sources at 10 MHz, L " << options.latency << ", time-stamp skew " << (options.skew ? "+-50 us" : "0")
+  text << options.sources << " sources at 10 MHz, L " << options.latency << ", time-stamp skew " << (options.skew ? "+-50 us" : "0")
        << ", arrival skew up to " << options.arrival_max << " cycles, reference source " << set.ref_source
        << ", preset " << hex(set.preset);
   if (options.burst_probability > 0)

@@ -326,6 +326,12 @@ class Bench {
     lock_commands.push_back(cycle - 1);
   }
 
+  // PORT TRACE
+  // While a file is open, each cycle writes its input ports and PREADY as one line of hex fields, for
+  // syn/gate_top.sh to replay on a netlist.
+  std::FILE* port_trace = nullptr;
+  void write_port_trace();
+
   // SINK
   double ready_probability = 1.0;
   std::vector<std::pair<uint64_t, uint64_t>> stalls;  // cycles [from, to) with TREADY low
@@ -696,6 +702,7 @@ struct TrafficOptions {
   bool burst_equal = false;  // the 64 primitives of a burst in one cycle at one time
   double burst_rate = 1.0;   // primitives per cycle of a spread burst
   bool burst_apart = false;  // a source starts no burst while its previous one is on the link
+  int sources = kSources;    // links with a Poisson source, from 0 up
   std::function<void(Settings&)> tweak;
 };
 
