@@ -16,7 +16,8 @@ void test_latency_192(Bench& bench) {
 
 // Two sources and one accept-all condition at L = 192, short enough for a replay on the netlist of the
 // Central build at two sources. With +gate_files=<prefix> the port trace of every cycle up to the end of
-// the drain goes to <prefix>.ports, and the strobe cycles of the model's reservations to <prefix>.strobes.
+// the drain goes to <prefix>.ports, and the strobe cycles of the model's reservations with their lane
+// frames to <prefix>.strobes.
 void test_gate_latency_192(Bench& bench) {
   const std::string arg = bench.top->contextp()->commandArgsPlusMatch("gate_files=");
   const std::string prefix = arg.empty() ? "" : arg.substr(std::strlen("+gate_files="));
@@ -50,7 +51,10 @@ void test_gate_latency_192(Bench& bench) {
   if (!prefix.empty()) {
     std::FILE* file = std::fopen((prefix + ".strobes").c_str(), "w");
     if (!file) bench.fail("gate files", "a strobe file " + prefix + ".strobes", "none written");
-    for (const auto& admitted : bench.admitted_) std::fprintf(file, "%" PRIu64 "\n", admitted.first);
+    // Events count from 0 at the run start, in slot order.
+    for (size_t k = 0; k < bench.admitted_.size(); ++k)
+      std::fprintf(file, "%" PRIu64 " %05x\n", bench.admitted_[k].first,
+                   sched::lane_frame(sched::kTypePhysics, static_cast<uint32_t>(k)));
     std::fclose(file);
   }
   bench.pass();
