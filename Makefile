@@ -16,7 +16,7 @@ VFLAGS_SIM  := --cc --exe --build --assert --timing -O2 --x-assign unique --x-in
 COVERAGE    ?= 1
 VFLAGS_COV  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 
-.PHONY: all check lint test coverage long elab model formal bench bench_sources bench_compile mutants synth unit_sta pnr clean
+.PHONY: all check lint test coverage long elab model formal bench bench_sources bench_compile mutants synth unit_sta pnr gate_top clean
 
 all: check
 
@@ -79,6 +79,11 @@ unit_sta:
 # make pnr [PNR_UNITS="sgt_dist sgt_cond"]: units of syn/pnr_units.txt through the OpenROAD flow
 pnr:
 	bash syn/pnr.sh $(PNR_UNITS)
+
+# make gate_top: the Central build at two sources synthesized, then its netlist run through a short
+# latency test of the top bench and the reset check in Icarus
+gate_top:
+	bash syn/gate_top.sh
 
 clean:
 	rm -rf $(BUILD)

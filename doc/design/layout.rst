@@ -50,6 +50,38 @@ output. One-bit outputs and outputs whose names end in valid, ready, req, strobe
 enable, mask, flags, busy, full or pulse are control outputs and must never carry an X or Z bit.
 Other outputs are data and are only listed when unknown.
 
+Gate-level test of the Central build
+------------------------------------
+
+The whole Central build is too large to simulate at gate level, so we synthesize it at two
+sources and run one top-level test on that netlist. ``syn/sgt_central_reduced.sv`` is a parameter
+wrapper only. It has the ports of ``sgt_central`` and instantiates ``sgt_core`` with
+``NUM_SOURCES = 2``, and links 2 to 15 are left unconnected. ``syn/config_reduced.mk`` includes
+``syn/config.mk`` and changes only the design name and the file list, so the netlist comes from the
+same flow, cells and settings as the build synthesis, with the SRAM macros black-boxed.
+
+``make gate_top`` (``syn/gate_top.sh``) takes four steps:
+
+- The flow synthesizes the reduced build with ``NUM_CORES=2`` at ``nice -n 5``.
+- The top bench runs ``gate_latency_192`` on the RTL. Two sources send Poisson traffic at 10 MHz,
+  one accept-all condition is enabled and L is 192. The test checks the RTL against the model as
+  ``latency_192`` does. With ``+gate_files=<prefix>`` it writes every input port and PREADY of each
+  cycle up to the end of the drain to ``<prefix>.ports``, and the strobe cycle and lane frame of
+  each of the model's reservations to ``<prefix>.strobes``. The test fails when an admission was
+  left to the observed strobe, so the strobe list is the model's alone.
+- Icarus replays the port trace on ``1_2_yosys.v`` (``syn/gate_top_bench.sv``) with the IHP cell
+  models, ``-gno-specify`` and the functional view of the SRAM models. Every flop and SRAM word
+  starts at X. In each cycle ``strobe_o`` must be 1 exactly at the model's strobe cycles (T + L),
+  the lanes must carry the model's frame in the five cycles from each strobe and be 0 elsewhere,
+  and the strobe, lanes, calibration pulse, PREADY, PSLVERR and TVALID must be known from the
+  second cycle of reset on. PREADY must also come in the cycles of the traced transfers, since only
+  then does the trace stay in step with the bench's APB master.
+- ``syn/gate_sim.sh`` runs the reset check on the same netlist.
+
+Records are not compared on the netlist. The test runs outside ``make check``, since the synthesis
+alone takes about half an hour and the replay ten minutes. Icarus needs about 4 GB of memory for
+this netlist.
+
 Results
 -------
 

@@ -45,7 +45,8 @@ void test_gate_latency_192(Bench& bench) {
 
   // The strobe list is the model's own only when no admission was left to the strobe.
   if (bench.full_either_ != 0)
-    bench.fail(bench.stimulus, "every admission decided by the model", std::to_string(bench.full_either_) + " left to the strobe");
+    bench.fail(bench.stimulus, "every admission decided by the model",
+               std::to_string(bench.full_either_) + " left to the strobe");
   if (bench.admitted_.empty()) bench.fail(bench.stimulus, "strobes", "none");
   bench.figure("strobes reserved by the model", static_cast<double>(bench.admitted_.size()), "> 0");
   if (!prefix.empty()) {
