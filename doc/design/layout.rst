@@ -79,8 +79,24 @@ same flow, cells and settings as the build synthesis, with the SRAM macros black
 - ``syn/gate_sim.sh`` runs the reset check on the same netlist.
 
 Records are not compared on the netlist. The test runs outside ``make check``, since the synthesis
-alone takes about half an hour and the replay ten minutes. Icarus needs about 4 GB of memory for
-this netlist.
+alone takes about half an hour and the replay ten minutes. Icarus needs 4 GB of memory or more for
+this netlist, and the kernel stopped it when less was free.
+
+The figures below come from ``make gate_top`` with seed 1, on a machine whose load stood at about 30
+on 8 cores.
+
+==================================  =============================================================
+Figure                              Measured
+==================================  =============================================================
+Cells of the reduced build          646,684 with 14 SRAM macros (ten 1024x64, four 512x64)
+Cell and macro area                 11.13 mm2
+Synthesis wall time                 29 min
+Cycles replayed                     5,680 (reset, configuration, 4,000 cycles of traffic, drain)
+References and strobes              410 references, 230 strobes, 180 dead with cause spacing
+Strobes and lane frames checked     230 of 230 at T + L as the model, no other strobe
+Control outputs                     known from the second reset cycle on, and in the reset check
+Replay and reset check wall time    about 9 min and 2 min
+==================================  =============================================================
 
 Results
 -------
