@@ -83,7 +83,9 @@ alone takes about half an hour and the replay ten minutes. Icarus needs 4 GB of 
 this netlist, and the kernel stopped it when less was free.
 
 The figures below come from ``make gate_top`` with seed 1, on a machine whose load stood at about 30
-on 8 cores.
+on 8 cores. They were measured on the RTL before the block compare of the coincidence engine and the
+calibration fix of the scheduler, and the reduced build has not been synthesized again since. On
+the present RTL the test writes the same port trace and strobe list.
 
 ==================================  =============================================================
 Figure                              Measured
