@@ -11,7 +11,7 @@ module sgt_gate_top_bench;
   reg          run_start_i;
   reg  [ 15:0] link_valid_i;
   reg  [ 15:0] link_ctrl_i;
-  reg  [ 31:0] link_word         [16];
+  reg  [ 31:0] link_word       [16];
   reg  [ 15:0] choke_i;
   reg  [ 15:0] error_i;
   reg          spill_start_i;
@@ -103,13 +103,15 @@ module sgt_gate_top_bench;
       $display("FAIL gate_top: no +gate_files=<prefix>");
       $finish;
     end
-    ports_file = $fopen({prefix, ".ports"}, "r");
+    ports_file   = $fopen({prefix, ".ports"}, "r");
     strobes_file = $fopen({prefix, ".strobes"}, "r");
     if (ports_file == 0 || strobes_file == 0) begin
       $display("FAIL gate_top: no port trace or strobe list at %0s", prefix);
       $finish;
     end
-    while ($fscanf(strobes_file, "%d %h\n", value, frame) == 2) begin
+    while ($fscanf(
+        strobes_file, "%d %h\n", value, frame
+    ) == 2) begin
       expected[expected_count] = value;
       expected_frame[expected_count] = frame;
       expected_count = expected_count + 1;
@@ -121,15 +123,46 @@ module sgt_gate_top_bench;
     end
 
     // One trace line per cycle: inputs apply in the low phase, outputs are sampled before the rising edge.
-    while (!$feof(ports_file)) begin
-      fields = $fscanf(ports_file,
-                       "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
-                       rst_ni, run_start_i, link_valid_i, link_ctrl_i, link_word[0], link_word[1],
-                       link_word[2], link_word[3], link_word[4], link_word[5], link_word[6], link_word[7],
-                       link_word[8], link_word[9], link_word[10], link_word[11], link_word[12],
-                       link_word[13], link_word[14], link_word[15], choke_i, error_i, spill_start_i,
-                       spill_stop_i, eb_release_i, psel_i, penable_i, pwrite_i, paddr_i, pwdata_i, pstrb_i,
-                       m_axis_tready_i, pready_traced);
+    while (!$feof(
+        ports_file
+    )) begin
+      fields = $fscanf(
+          ports_file,
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          rst_ni,
+          run_start_i,
+          link_valid_i,
+          link_ctrl_i,
+          link_word[0],
+          link_word[1],
+          link_word[2],
+          link_word[3],
+          link_word[4],
+          link_word[5],
+          link_word[6],
+          link_word[7],
+          link_word[8],
+          link_word[9],
+          link_word[10],
+          link_word[11],
+          link_word[12],
+          link_word[13],
+          link_word[14],
+          link_word[15],
+          choke_i,
+          error_i,
+          spill_start_i,
+          spill_stop_i,
+          eb_release_i,
+          psel_i,
+          penable_i,
+          pwrite_i,
+          paddr_i,
+          pwdata_i,
+          pstrb_i,
+          m_axis_tready_i,
+          pready_traced
+      );
       if (fields == -1) break;
       if (fields != 33) begin
         report("unparsed trace line");
@@ -141,8 +174,16 @@ module sgt_gate_top_bench;
       // Control outputs are known from the cycle after the first one in reset.
       if (cycle > 0 && ^{strobe_o, lane_o, calib_pulse_o, pready_o, pslverr_o, m_axis_tvalid_o} === 1'bx) begin
         if (unknown_errors < 10)
-          $display("FAIL gate_top cycle %0d: unknown control output, strobe %b lanes %b calibration %b pready %b pslverr %b tvalid %b",
-                   cycle, strobe_o, lane_o, calib_pulse_o, pready_o, pslverr_o, m_axis_tvalid_o);
+          $display(
+              "FAIL gate_top cycle %0d: unknown control output, strobe %b lanes %b calibration %b pready %b pslverr %b tvalid %b",
+              cycle,
+              strobe_o,
+              lane_o,
+              calib_pulse_o,
+              pready_o,
+              pslverr_o,
+              m_axis_tvalid_o
+          );
         unknown_errors = unknown_errors + 1;
       end
 
@@ -155,25 +196,33 @@ module sgt_gate_top_bench;
       strobe_due = next_strobe < expected_count && expected[next_strobe] == cycle;
       if (strobe_o !== strobe_due) begin
         if (strobe_errors < 10)
-          $display("FAIL gate_top cycle %0d: strobe_o %b, the model %0s", cycle, strobe_o,
-                   strobe_due ? "reserves this slot" : "has no slot here");
+          $display(
+              "FAIL gate_top cycle %0d: strobe_o %b, the model %0s",
+              cycle,
+              strobe_o,
+              strobe_due ? "reserves this slot" : "has no slot here"
+          );
         strobe_errors = strobe_errors + 1;
       end
       if (strobe_o === 1'b1) strobes_seen = strobes_seen + 1;
 
       // The lane frame of the model goes out four bits a cycle from the strobe cycle on.
       if (strobe_due) begin
-        lanes_due = expected_frame[next_strobe];
+        lanes_due   = expected_frame[next_strobe];
         frame_cycle = 0;
       end
       if (cycle > 0 && lane_o !== (frame_cycle >= 0 ? lanes_due[3:0] : 4'd0)) begin
         if (lane_errors < 10)
-          $display("FAIL gate_top cycle %0d: lanes %b, the model %b", cycle, lane_o,
-                   frame_cycle >= 0 ? lanes_due[3:0] : 4'd0);
+          $display(
+              "FAIL gate_top cycle %0d: lanes %b, the model %b",
+              cycle,
+              lane_o,
+              frame_cycle >= 0 ? lanes_due[3:0] : 4'd0
+          );
         lane_errors = lane_errors + 1;
       end
       if (frame_cycle >= 0) begin
-        lanes_due = lanes_due >> 4;
+        lanes_due   = lanes_due >> 4;
         frame_cycle = frame_cycle == 4 ? -1 : frame_cycle + 1;
       end
       if (strobe_due) next_strobe = next_strobe + 1;
@@ -189,15 +238,25 @@ module sgt_gate_top_bench;
     $fclose(ports_file);
 
     if (next_strobe != expected_count) begin
-      $display("FAIL gate_top: trace ends before %0d of the model's strobes", expected_count - next_strobe);
+      $display("FAIL gate_top: trace ends before %0d of the model's strobes",
+               expected_count - next_strobe);
       strobe_errors = strobe_errors + 1;
     end
     if (strobe_errors == 0 && lane_errors == 0 && unknown_errors == 0 && pready_errors == 0)
-      $display("PASS gate_top: %0d cycles, %0d strobes at T + L and their lane frames as the model, no other strobe, control outputs known",
-               cycle, strobes_seen);
+      $display(
+          "PASS gate_top: %0d cycles, %0d strobes at T + L and their lane frames as the model, no other strobe, control outputs known",
+          cycle,
+          strobes_seen
+      );
     else
-      $display("FAIL gate_top: %0d cycles, %0d strobe mismatches, %0d lane mismatches, %0d unknown control samples, %0d PREADY mismatches",
-               cycle, strobe_errors, lane_errors, unknown_errors, pready_errors);
+      $display(
+          "FAIL gate_top: %0d cycles, %0d strobe mismatches, %0d lane mismatches, %0d unknown control samples, %0d PREADY mismatches",
+          cycle,
+          strobe_errors,
+          lane_errors,
+          unknown_errors,
+          pready_errors
+      );
     $finish;
   end
 
