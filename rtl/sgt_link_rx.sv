@@ -504,28 +504,38 @@ module sgt_link_rx
 
   // LINK-DOWN AND SEQUENCE
   logic [CYCLES_W-1:0] link_idle_count_q;
+  logic [CYCLES_W-1:0] link_idle_next;
+  logic link_idle_due_q;  // idle count at or above LINK_TIMEOUT
   logic link_down_q;
   logic link_down_declare;
 
-  assign link_down_declare = !link_down_q && (link_idle_count_q >= cfg_link_timeout_i)
-                           && !decide_commit && !decide_fail;
+  // The compare is made on the next count and registered, so that no path runs from the setting
+  // to the declaration. LINK_TIMEOUT is static, and a write while stopped reaches the compare one
+  // cycle later.
+  assign link_idle_next = (link_idle_count_q != IDLE_MAX) ? link_idle_count_q + 1'b1
+                        : link_idle_count_q;
+  assign link_down_declare = !link_down_q && link_idle_due_q && !decide_commit && !decide_fail;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       link_idle_count_q <= '0;
+      link_idle_due_q <= 1'b0;
       link_down_q <= 1'b0;
       seq_expect_valid_q <= 1'b0;
       seq_expect_q <= '0;
     end else if (run_start_i) begin
       link_idle_count_q <= '0;
+      link_idle_due_q <= cfg_link_timeout_i == '0;
       link_down_q <= 1'b0;
       seq_expect_valid_q <= 1'b0;
       seq_expect_q <= '0;
     end else begin
       if (decide_commit) begin
         link_idle_count_q <= '0;
-      end else if (link_idle_count_q != IDLE_MAX) begin
-        link_idle_count_q <= link_idle_count_q + 1'b1;
+        link_idle_due_q   <= cfg_link_timeout_i == '0;
+      end else begin
+        link_idle_count_q <= link_idle_next;
+        link_idle_due_q   <= link_idle_next >= cfg_link_timeout_i;
       end
 
       if (decide_commit) begin

@@ -134,6 +134,28 @@ the first cycle out of reset. The declaration pulses ``rx_fifo_link_down_o`` and
 the next commit. When a frame error is pulsed in the cycle in which link-down becomes due, the
 declaration moves to the next cycle without one, so the error output never carries two bits.
 
+The compare with ``cfg_link_timeout_i`` is made one cycle ahead, on the count of the next cycle, and
+registered as a due flag, so no path runs from the setting through the compare to
+``rx_fifo_link_down_o`` and on into the source FIFO and the statistics. The flag is set at a commit or
+run start when LINK_TIMEOUT is 0 and otherwise when the next count reaches LINK_TIMEOUT, which keeps the
+declaration in cycle x + LINK_TIMEOUT + 1. Two cases differ from a compare in the same cycle:
+
+- LINK_TIMEOUT is static and changes only while the run is stopped. A new value reaches the compare
+  one cycle after it appears on ``cfg_link_timeout_i``.
+- The flag resets to 0, so with LINK_TIMEOUT = 0 in the first cycle out of reset the declaration
+  would come one cycle later. The register resets to 4096, so this cannot happen in a build.
+
+==========================================  ============  ============  ============
+Version                                     Cells         Area (um2)    Slack (ns)
+==========================================  ============  ============  ============
+compare in the declaration cycle            5,725         81,399        +4.618
+compare registered a cycle ahead            5,845         82,314        +5.181
+==========================================  ============  ============  ============
+
+Both were measured with ``make unit_sta UNIT=sgt_link_rx`` (the unit mapped and timed alone at the slow
+corner with 2 ns port delays). The due flag adds one register and the saturating increment that feeds
+the compare.
+
 Run start
 ---------
 
