@@ -130,7 +130,8 @@ assumptions and keeps the past values the one-expression assertions need. The sa
 written as concurrent assertions in the unit's bound checker and run in every Verilator test.
 
 We prove at the unit's real widths. The horizon runs with two sources, which still fills one
-four-leaf group of its tree. The source FIFO and the outbound link have no size parameter, so they
+four-leaf group of its tree. The equivalence of the horizon against its full-width reference runs
+with eight sources, two full groups, because sixteen do not finish within the limit. The source FIFO and the outbound link have no size parameter, so they
 run at full size (1,024 entries, 64 queue entries). The statistics counter runs at its 32 bits with
 the 13-bit step of ``sgt_stats``, so the proof covers saturation, which no test reaches.
 The scheduler and its pending queue run with eight pending entries (the ``QUEUE_DEPTH`` parameter of
@@ -156,8 +157,9 @@ the unit's registers match the model. Induction then closes in one step.
 The assumptions are those of the interface:
 
 - The coarse counter counts every cycle and loads the preset at a run start.
-- Horizon: a valid watermark never moves back and lies within 2^45 fine steps of ``now``, which the
-  FIFO proof shows with a wide margin. LATE_TIMEOUT is held.
+- Horizon: a valid watermark never moves back and its age lies within the bounds that the FIFO proof
+  shows, at most 2 x (2^24 - 1) + 64 cycles old and 128 cycles ahead. The horizon's saturated ages
+  are exact only inside a range that holds these bounds. LATE_TIMEOUT is held. The frontier is free.
 - FIFO: the receiver ends a frame with one commit or abort, writes below full, and at a commit every
   time of the frame lies between ``now`` - ARRIVAL_WINDOW - 64 cycles and ``now`` + 128 cycles and
   at or above the valid committed watermark. The merge pops valid heads only and its hold follows the

@@ -27,9 +27,21 @@ module sgt_horizon
   localparam int unsigned SETTLE_W = 2;
   localparam logic [SETTLE_W-1:0] REJOIN_SETTLE = SETTLE_W'(3);  // tree latency
 
+  // A valid watermark lies less than 2^(CYCLES_W+2) cycles from now, so its age fits AGE_W signed
+  // bits. The age minus a late timeout needs one bit more.
+  localparam int unsigned AGE_W = CYCLES_W + 2 + FINE_W + 1;
+  localparam int unsigned UPPER_W = TIME_W - AGE_W;
+  localparam int unsigned NEAR_W = AGE_W + 1;
+  localparam int unsigned LIMIT_W = NEAR_W - FINE_W;
+  localparam int unsigned KEY_W = AGE_W + 1;
+
+  typedef logic [AGE_W-1:0] age_t;
+  typedef logic [UPPER_W-1:0] upper_t;
+  typedef logic [NEAR_W-1:0] near_t;
+  typedef logic [KEY_W-1:0] key_t;  // member, then the age offset to unsigned
+
   typedef struct packed {
-    logic member;
-    time_diff_t age;
+    key_t key;
     sgt_time_t stamp;
   } leaf_t;
 
@@ -39,18 +51,29 @@ module sgt_horizon
   logic [SETTLE_W-1:0] rejoin_left_q[NUM_SOURCES];
   logic [NUM_SOURCES-1:0] declared_q;
   logic [NUM_SOURCES-1:0] rejoined_q;
-  sgt_time_t limit_q[NUM_SOURCES];
+  logic [LIMIT_W-1:0] limit_q[NUM_SOURCES];
   logic [NUM_SOURCES-1:0] over_limit;
   logic [NUM_SOURCES-1:0] past_frontier;
   logic [NUM_SOURCES-1:0] rejoining;
   logic run_settle_q;
+
+  // AGES
+  sgt_time_t age_full[NUM_SOURCES];
+  near_t limit_gap[NUM_SOURCES];
+  near_t frontier_gap[NUM_SOURCES];
+  age_t age_saturated[NUM_SOURCES];
+  logic [NUM_SOURCES-1:0] age_in_range;
+  logic [NUM_SOURCES-1:0] age_too_old;
+  logic [NUM_SOURCES-1:0] age_too_new;
+  logic [NUM_SOURCES-1:0] limit_passed;
+  logic [NUM_SOURCES-1:0] frontier_passed;
 
   // TREE
   logic [NUM_SOURCES-1:0] tree_member;
   logic [NUM_SOURCES-1:0] merge_member;
   leaf_t [LEAVES-1:0] leaf_s0;
   leaf_t [GROUPS-1:0] group_s1;
-  /* verilator lint_off UNUSEDSIGNAL */  // the age of the final winner is not needed
+  /* verilator lint_off UNUSEDSIGNAL */  // the key of the final winner is not needed
   leaf_t horizon_s1;
   /* verilator lint_on UNUSEDSIGNAL */
   logic horizon_member_s2;
@@ -59,35 +82,31 @@ module sgt_horizon
   logic [NUM_SOURCES-1:0] cover_s1;
   logic [NUM_SOURCES-1:0] cover_s2;
 
-  // Oldest member, ties to the lower index
-  function automatic int unsigned oldest(leaf_t [FAN_IN-1:0] leaves);
+  // Oldest member, ties to the lower index. A non-member has key 0, so a group without members
+  // gives its first leaf, as a search over members only would.
+  function automatic leaf_t reduce(leaf_t [FAN_IN-1:0] leaves);
+    logic [FAN_IN-1:0][FAN_IN-1:0] holds;
     logic [FAN_IN-1:0] wins;
-    int unsigned pick;
+    leaf_t result;
+    holds = '0;
     for (int unsigned a = 0; a < FAN_IN; a++) begin
-      wins[a] = leaves[a].member;
+      for (int unsigned b = a + 1; b < FAN_IN; b++) begin
+        holds[a][b] = leaves[a].key >= leaves[b].key;
+      end
+    end
+    result = '0;
+    for (int unsigned a = 0; a < FAN_IN; a++) begin
+      wins[a] = 1'b1;
       for (int unsigned b = 0; b < FAN_IN; b++) begin
         if (b < a) begin
-          wins[a] &= !leaves[b].member || leaves[a].age > leaves[b].age;
+          wins[a] &= !holds[b][a];
         end else if (b > a) begin
-          wins[a] &= !leaves[b].member || leaves[a].age >= leaves[b].age;
+          wins[a] &= holds[a][b];
         end
       end
-    end
-    pick = 0;
-    for (int unsigned a = 0; a < FAN_IN; a++) begin
       if (wins[a]) begin
-        pick = a;
+        result |= leaves[a];
       end
-    end
-    return pick;
-  endfunction
-
-  function automatic leaf_t reduce(leaf_t [FAN_IN-1:0] leaves);
-    leaf_t result;
-    result = leaves[oldest(leaves)];
-    result.member = 1'b0;
-    for (int unsigned a = 0; a < FAN_IN; a++) begin
-      result.member |= leaves[a].member;
     end
     return result;
   endfunction
@@ -96,10 +115,69 @@ module sgt_horizon
     $error("sgt_horizon: the two-stage tree takes at most 16 sources");
   end
 
+  // SATURATED AGES
+  // The age {now, 8'h00} - W is exact inside the AGE_W range and clamped outside it. Inside the
+  // range the high part of W is that of now plus the sign and minus the borrow of the low part,
+  // which places the frontier compare on a narrow subtract and one of four shared high parts.
+  upper_t now_upper;
+  upper_t frontier_upper[4];
+  logic [3:0] frontier_upper_negative;
+  logic [3:0] frontier_upper_zero;
+
+  assign now_upper = now_i[COARSE_W-1-:UPPER_W];
+
+  always_comb begin
+    for (int unsigned d = 0; d < 4; d++) begin
+      frontier_upper[d] = now_upper - merge_horizon_frontier_i[TIME_W-1-:UPPER_W]
+                        + upper_t'(d) - upper_t'(2);
+      frontier_upper_negative[d] = frontier_upper[d][UPPER_W-1];
+      frontier_upper_zero[d] = frontier_upper[d] == '0;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SOURCES; s++) begin
+      age_full[s] = coarse_to_time(now_i) - fifo_horizon_watermark_i[s];
+      age_in_range[s] = age_full[s][TIME_W-1:AGE_W-1] == '0 || age_full[s][TIME_W-1:AGE_W-1] == '1;
+      age_too_old[s] = !age_in_range[s] && !age_full[s][TIME_W-1];
+      age_too_new[s] = !age_in_range[s] && age_full[s][TIME_W-1];
+      age_saturated[s] = age_in_range[s] ? age_full[s][AGE_W-1:0]
+                       : {age_too_new[s], {(AGE_W - 1) {age_too_old[s]}}};
+    end
+  end
+
+  // NARROW COMPARES
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SOURCES; s++) begin
+      logic age_borrow;
+      logic frontier_borrow;
+      logic [1:0] frontier_pick;
+      limit_gap[s] = near_t'({limit_q[s], {FINE_W{1'b0}}}) - fifo_horizon_watermark_i[s][NEAR_W-1:0];
+      limit_passed[s] = !limit_gap[s][NEAR_W-1] && limit_gap[s] != '0;
+
+      frontier_gap[s] = fifo_horizon_watermark_i[s][NEAR_W-1:0]
+                      - merge_horizon_frontier_i[NEAR_W-1:0];
+      age_borrow = age_full[s][AGE_W] ^ now_i[AGE_W-FINE_W] ^ fifo_horizon_watermark_i[s][AGE_W];
+      frontier_borrow = frontier_gap[s][AGE_W] ^ fifo_horizon_watermark_i[s][AGE_W]
+                      ^ merge_horizon_frontier_i[AGE_W];
+      frontier_pick = 2'(2) + 2'(age_full[s][AGE_W-1]) - 2'(age_borrow) - 2'(frontier_borrow);
+      frontier_passed[s] = !frontier_upper_negative[frontier_pick]
+                         && !(frontier_upper_zero[frontier_pick] && frontier_gap[s][AGE_W-1:0] == '0);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SOURCES; s++) begin
+      over_limit[s]    = age_too_old[s] || (age_in_range[s] && limit_passed[s]);
+      past_frontier[s] = age_in_range[s] && frontier_passed[s];
+      rejoining[s]     = rejoin_left_q[s] != '0;
+    end
+  end
+
   // LATE DECLARATION AND REJOIN
   // The limit is formed for the next cycle's coarse time, so that the compare against the
   // current watermark is exact. It is wrong only in the first cycle after reset or run start,
-  // when no source is declared.
+  // when no source is declared. Only its low bits are kept, because the compare is narrow.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned s = 0; s < NUM_SOURCES; s++) begin
@@ -107,16 +185,8 @@ module sgt_horizon
       end
     end else begin
       for (int unsigned s = 0; s < NUM_SOURCES; s++) begin
-        limit_q[s] <= coarse_to_time(now_i + coarse_t'(1) - coarse_t'(cfg_late_timeout_i[s]));
+        limit_q[s] <= LIMIT_W'(now_i + coarse_t'(1) - coarse_t'(cfg_late_timeout_i[s]));
       end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned s = 0; s < NUM_SOURCES; s++) begin
-      over_limit[s]    = time_after(limit_q[s], fifo_horizon_watermark_i[s]);
-      past_frontier[s] = time_after(fifo_horizon_watermark_i[s], merge_horizon_frontier_i);
-      rejoining[s]     = rejoin_left_q[s] != '0;
     end
   end
 
@@ -185,7 +255,7 @@ module sgt_horizon
   assign tree_member = cfg_enable_i & fifo_horizon_watermark_valid_i & (~late_q | rejoining);
   assign merge_member = cfg_enable_i & fifo_horizon_watermark_valid_i & ~late_q;
 
-  // AGES
+  // LEAVES
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       leaf_s0  <= '0;
@@ -196,9 +266,9 @@ module sgt_horizon
     end else begin
       for (int unsigned s = 0; s < LEAVES; s++) begin
         if (s < NUM_SOURCES) begin
-          leaf_s0[s].member <= tree_member[s];
-          leaf_s0[s].age    <= time_diff(coarse_to_time(now_i), fifo_horizon_watermark_i[s]);
-          leaf_s0[s].stamp  <= fifo_horizon_watermark_i[s];
+          leaf_s0[s].key   <= tree_member[s] ? {1'b1, !age_saturated[s][AGE_W-1],
+                                                age_saturated[s][AGE_W-2:0]} : '0;
+          leaf_s0[s].stamp <= fifo_horizon_watermark_i[s];
         end else begin
           leaf_s0[s] <= '0;
         end
@@ -245,7 +315,7 @@ module sgt_horizon
       horizon_stamp_s2  <= '0;
       cover_s2          <= '0;
     end else begin
-      horizon_member_s2 <= horizon_s1.member;
+      horizon_member_s2 <= horizon_s1.key[KEY_W-1];
       horizon_stamp_s2  <= horizon_s1.stamp;
       cover_s2          <= cover_s1 & tree_member;
     end

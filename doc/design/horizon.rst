@@ -9,17 +9,25 @@ receivers and the merge.
 Horizon tree
 ------------
 
-Watermarks are compared through their age against the current time, age = {now, 8'h00} - W as a signed
-48-bit number, and the largest age gives the minimum watermark. All ages share one time base, so the
-tree needs no modular compare of two watermarks.
+Watermarks are compared through their age against the current time, age = {now, 8'h00} - W, and the
+largest age gives the minimum watermark. All ages share one time base, so the tree needs no modular
+compare of two watermarks. The age is formed at 48 bits and then saturated to 35 signed bits, the
+range [-2^34, 2^34 - 1] fine steps, as explained below. Each leaf carries a 36-bit key and the
+watermark. The key of a member is a one over the age with its sign bit inverted, so that an unsigned
+compare orders it, and the key of a source outside the tree is zero.
 
 ======  ===========================================================================
 Stage   Work
 ======  ===========================================================================
-s0      age and watermark of every source, membership of every source
-s1      oldest of each group of four, six parallel compares per group
+s0      saturated age and watermark of every source, membership of every source
+s1      oldest of each group of four, six parallel 36-bit compares per group
 s2      oldest of the four groups, registered onto ``horizon_merge_time_o``
 ======  ===========================================================================
+
+Each group makes one compare per pair of leaves, key(a) >= key(b) for a < b, and a leaf wins when it
+holds against every later leaf and no earlier leaf holds against it. Ties go to the lower index. A
+group without members gives its first leaf, as the full-width tree did, so the output is the same
+watermark in every cycle, including those in which the horizon is invalid.
 
 The output therefore reflects the watermarks of three cycles before. A watermark only rises while it
 stays valid, so a delayed minimum is never ahead of the true one for sources that stayed in the tree.
@@ -28,6 +36,33 @@ Each stage also carries a mask of the sources that have been members in every cy
 every such source is in that mask. A source that enters the merge's view without passing through the
 tree (a newly enabled source, or the sources at run start) keeps the horizon invalid for up to three
 cycles. The merge must treat an invalid horizon as no permission to discard by it.
+
+Age range
+---------
+
+The saturation must never change which member wins while the inputs follow the interface. We take
+the bound from the watermark validity rule, not from the late timeout:
+
+- Only a source with a valid watermark enters the tree. The source FIFO proof shows that a valid
+  watermark is at most 2 x (2^24 - 1) + 64 cycles old and at most 128 cycles ahead of ``now``. A
+  commit can set a watermark that is ARRIVAL_WINDOW cycles old (plus the 64 cycles from the range
+  check to the commit), and the watermark then stays valid for ARRIVAL_WINDOW more cycles. With
+  ARRIVAL_WINDOW up to 2^24 - 1, the ages of members lie in [-32,768, 8,589,950,464] fine steps.
+- The late timeout does not bound the ages in the tree. A source that is enabled at a decision
+  switch enters the tree in that cycle and is declared late only in the next, and a late source that
+  meets the rejoin rule enters the tree whatever its age, because the frontier may lie far behind
+  ``now``. Both stay in the minimum of that cycle, which reaches the output three cycles later while
+  the other sources keep the horizon valid. So the ages of two such sources must still be ordered
+  exactly.
+- The horizon uses the age only to choose the winner, and the output is the winner's watermark. A
+  saturated age therefore changes the output only when two members saturate in one cycle, which needs
+  an age outside the range above.
+
+The largest member age is just above 2^33 (by 62 cycles), so the age needs 34 magnitude bits and a
+sign. 35 bits hold [-2^34, 2^34 - 1], about 0.7 s either way at 96 MHz, the smallest two's-complement
+range that holds every member age. Ages outside it are clamped to its ends, so a watermark that is
+older than the range still orders as the oldest and one that is ahead of it as the newest, and the
+horizon is never ahead of a member whose age is in range.
 
 Late sources
 ------------
@@ -39,12 +74,27 @@ rises in the cycle after the condition holds, together with a one-cycle pulse on
 ``horizon_ctrl_late_declared_o``. No source is declared in the first cycle after reset or run start,
 while that limit is not yet formed.
 
+Only the low 28 bits of the limit are kept, and the compare is a 36-bit subtract of the limit and the
+low bits of the watermark. For an age inside the saturation range, the age minus a timeout of at most
+2^24 - 1 cycles lies within [-2^35, 2^35 - 1], so the sign and the zero test of the narrow difference
+are those of the full one. A watermark older than the range is over every limit and is declared, and
+one ahead of it is never declared, as the full compare gives them.
+
 A late source remembers a pulse of ``fifo_horizon_commit_i`` that comes after its declaration. Once it
 has seen one and its watermark is valid and later than ``merge_horizon_frontier_i``, it enters the tree
 in the next cycle and leaves the late state three cycles after that, when its watermark has reached the
 horizon output. ``horizon_ctrl_rejoined_o`` pulses in the cycle ``horizon_merge_late_o`` falls. If the
 rejoin condition fails during those three cycles, the source stays late and waits for it again. A late source may thus
 lower the horizon shortly before it rejoins, which is safe.
+
+The frontier compare cannot use a saturated frontier, because the frontier may stay far behind
+``now`` while every source is late. We split W - F at bit 35 instead. The low 35 bits come from a
+36-bit subtract per source. For a watermark whose age is in range, the high 13 bits of W equal those
+of {now, 8'h00} plus the age's sign minus the borrow of the age's low part. The high part of W - F is
+then one of four values, the high part of {now, 8'h00} - F minus 2 to plus 1, which are formed once
+for all sources. Each source picks one of them by its sign and two borrows. This is exact for any
+frontier. A watermark whose age is outside the range never counts as later than the frontier, so such
+a source does not rejoin.
 
 ==========================================  ===============================================
 Condition in cycle t                        Result
@@ -57,3 +107,24 @@ disabled                                    not late from t + 1, commit memory c
 ==========================================  ===============================================
 
 Run start clears the late states, the commit memories and the tree pipeline.
+
+Size and timing
+---------------
+
+The unit was mapped and timed alone with ``make unit_sta UNIT=sgt_horizon`` (slow corner, 2 ns port
+delays) before and after the narrow compares.
+
+==========================================  ============  ============  ============
+Version                                     Cells         Area (um2)    Slack (ns)
+==========================================  ============  ============  ============
+48-bit ages, limits and frontier compares   114,431       1,461,739     +4.889
+saturated 35-bit ages, narrow compares      48,236        571,576       +4.965
+==========================================  ============  ============  ============
+
+The saving comes from the tree, whose 60 compares of 48 bits became 30 compares of 36 bits, from the
+limit and frontier subtracts, which shrank from 48 to 36 bits, and from the buffers that the wide
+fanouts needed.
+
+An equivalence proof (``horizon_equiv``) runs the unit beside the full-width design it replaced,
+with the watermark ages of the source FIFO proof as the only bound on the inputs and the frontier
+free, and shows that every output is equal in every cycle.

@@ -17,7 +17,10 @@ module horizon_props
 );
 
   localparam int unsigned LAG = 3;  // tree latency
-  localparam time_diff_t AGE_BOUND = time_diff_t'(48'h2000_0000_0000);  // 2^45 fine steps
+  localparam int unsigned SLACK = 64;  // cycles from the range check to the commit
+  localparam time_diff_t WINDOW_MAX = time_diff_t'({CYCLES_W{1'b1}});
+  localparam time_diff_t AGE_LIMIT = (WINDOW_MAX + WINDOW_MAX + time_diff_t'(SLACK)) <<< FINE_W;
+  localparam time_diff_t AHEAD_LIMIT = time_diff_t'((AHEAD_MARGIN_CYCLES + SLACK) * 256);
 
   sgt_time_t horizon_time;
   logic horizon_valid;
@@ -127,16 +130,16 @@ module horizon_props
 
   // ENVIRONMENT
   // The coarse counter counts every cycle and loads the preset at a run start. A valid watermark
-  // never moves back and lies within 2^45 fine steps of now, as the source FIFO proof shows.
+  // never moves back and its age lies within the bounds that the source FIFO proof shows.
   assume property (@(posedge clk_i) rst_ni == !init_q);
   assume property (@(posedge clk_i) init_q || run_start_q || now_i == now_q + coarse_t'(1));
 
   for (genvar s = 0; s < SOURCES; s++) begin : g_environment
     assume property (@(posedge clk_i) !watermark_valid_i[s] || (time_diff(
         coarse_to_time(now_i), watermark_i[s]
-    ) < AGE_BOUND && time_diff(
+    ) <= AGE_LIMIT && time_diff(
         coarse_to_time(now_i), watermark_i[s]
-    ) > -AGE_BOUND));
+    ) >= -AHEAD_LIMIT));
     assume property (@(posedge clk_i) init_q || run_start_q || !valid_q[s] || !watermark_valid_i[s]
         || !time_after(
         watermark_q[s], watermark_i[s]

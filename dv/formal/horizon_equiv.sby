@@ -1,0 +1,23 @@
+[tasks]
+sources16
+sources8
+sources4
+
+[options]
+mode prove
+depth 5
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+sources16: read_slang -G SOURCES=16 sgt_pkg.sv sgt_horizon.sv horizon_reference.sv horizon_equiv_props.sv --top horizon_equiv_props
+sources8: read_slang -G SOURCES=8 sgt_pkg.sv sgt_horizon.sv horizon_reference.sv horizon_equiv_props.sv --top horizon_equiv_props
+sources4: read_slang -G SOURCES=4 sgt_pkg.sv sgt_horizon.sv horizon_reference.sv horizon_equiv_props.sv --top horizon_equiv_props
+prep -top horizon_equiv_props
+
+[files]
+../../rtl/sgt_pkg.sv
+../../rtl/sgt_horizon.sv
+horizon_reference.sv
+horizon_equiv_props.sv

@@ -1,0 +1,126 @@
+// Equivalence of the saturated horizon against the full-width age tree.
+module horizon_equiv_props
+  import sgt_pkg::*;
+#(
+    parameter int unsigned SOURCES = 16
+) (
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic                     run_start_i,
+    input coarse_t                  now_i,
+    input logic      [ SOURCES-1:0] cfg_enable_i,
+    input logic      [CYCLES_W-1:0] cfg_late_timeout_i[SOURCES],
+    input sgt_time_t                watermark_i       [SOURCES],
+    input logic      [ SOURCES-1:0] watermark_valid_i,
+    input logic      [ SOURCES-1:0] commit_i,
+    input sgt_time_t                frontier_i
+);
+
+  // Bounds of a valid watermark's age from the source FIFO proof (watermark age)
+  localparam int unsigned SLACK = 64;
+  localparam time_diff_t WINDOW_MAX = time_diff_t'({CYCLES_W{1'b1}});
+  localparam time_diff_t AGE_LIMIT = (WINDOW_MAX + WINDOW_MAX + time_diff_t'(SLACK)) <<< FINE_W;
+  localparam time_diff_t AHEAD_LIMIT = time_diff_t'((AHEAD_MARGIN_CYCLES + SLACK) * 256);
+
+  sgt_time_t time_new;
+  sgt_time_t time_old;
+  logic valid_new;
+  logic valid_old;
+  logic [SOURCES-1:0] late_new;
+  logic [SOURCES-1:0] late_old;
+  logic [SOURCES-1:0] declared_new;
+  logic [SOURCES-1:0] declared_old;
+  logic [SOURCES-1:0] rejoined_new;
+  logic [SOURCES-1:0] rejoined_old;
+
+  sgt_horizon #(
+      .NUM_SOURCES(SOURCES)
+  ) u_horizon (
+      .clk_i                         (clk_i),
+      .rst_ni                        (rst_ni),
+      .run_start_i                   (run_start_i),
+      .now_i                         (now_i),
+      .cfg_enable_i                  (cfg_enable_i),
+      .cfg_late_timeout_i            (cfg_late_timeout_i),
+      .fifo_horizon_watermark_i      (watermark_i),
+      .fifo_horizon_watermark_valid_i(watermark_valid_i),
+      .fifo_horizon_commit_i         (commit_i),
+      .merge_horizon_frontier_i      (frontier_i),
+      .horizon_merge_time_o          (time_new),
+      .horizon_merge_valid_o         (valid_new),
+      .horizon_merge_late_o          (late_new),
+      .horizon_ctrl_late_declared_o  (declared_new),
+      .horizon_ctrl_rejoined_o       (rejoined_new)
+  );
+
+  horizon_reference #(
+      .NUM_SOURCES(SOURCES)
+  ) u_reference (
+      .clk_i                         (clk_i),
+      .rst_ni                        (rst_ni),
+      .run_start_i                   (run_start_i),
+      .now_i                         (now_i),
+      .cfg_enable_i                  (cfg_enable_i),
+      .cfg_late_timeout_i            (cfg_late_timeout_i),
+      .fifo_horizon_watermark_i      (watermark_i),
+      .fifo_horizon_watermark_valid_i(watermark_valid_i),
+      .fifo_horizon_commit_i         (commit_i),
+      .merge_horizon_frontier_i      (frontier_i),
+      .horizon_merge_time_o          (time_old),
+      .horizon_merge_valid_o         (valid_old),
+      .horizon_merge_late_o          (late_old),
+      .horizon_ctrl_late_declared_o  (declared_old),
+      .horizon_ctrl_rejoined_o       (rejoined_old)
+  );
+
+  // RESET AND HISTORY
+  logic init_q = 1'b1;
+  logic run_start_q;
+  coarse_t now_q;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_start_q <= 1'b0;
+      now_q       <= '0;
+    end else begin
+      run_start_q <= run_start_i;
+      now_q       <= now_i;
+    end
+  end
+
+  // ENVIRONMENT
+  // The coarse counter counts every cycle and loads the preset at a run start, and a valid
+  // watermark lies within the age bounds of the source FIFO. The frontier is free.
+  assume property (@(posedge clk_i) rst_ni == !init_q);
+  assume property (@(posedge clk_i) init_q || run_start_q || now_i == now_q + coarse_t'(1));
+
+  for (genvar s = 0; s < SOURCES; s++) begin : g_environment
+    assume property (@(posedge clk_i) !watermark_valid_i[s] || (time_diff(
+        coarse_to_time(now_i), watermark_i[s]
+    ) <= AGE_LIMIT && time_diff(
+        coarse_to_time(now_i), watermark_i[s]
+    ) >= -AHEAD_LIMIT));
+  end
+
+  // PORTS EQUAL
+  assert property (@(posedge clk_i) !rst_ni || time_new == time_old);
+  assert property (@(posedge clk_i) !rst_ni || valid_new == valid_old);
+  assert property (@(posedge clk_i) !rst_ni || late_new == late_old);
+  assert property (@(posedge clk_i) !rst_ni || declared_new == declared_old);
+  assert property (@(posedge clk_i) !rst_ni || rejoined_new == rejoined_old);
+
+  // INDUCTION HELPERS
+  assert property (@(posedge clk_i) !rst_ni || u_horizon.run_settle_q == u_reference.run_settle_q);
+  assert property (@(posedge clk_i) !rst_ni || u_horizon.committed_q == u_reference.committed_q);
+  assert property (@(posedge clk_i) !rst_ni || u_horizon.cover_s2 == u_reference.cover_s2);
+
+  for (genvar s = 0; s < SOURCES; s++) begin : g_helper
+    assert property (@(posedge clk_i) !rst_ni
+        || u_horizon.rejoin_left_q[s] == u_reference.rejoin_left_q[s]);
+  end
+
+endmodule
