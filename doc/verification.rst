@@ -131,9 +131,11 @@ written as concurrent assertions in the unit's bound checker and run in every Ve
 
 We prove at the unit's real widths. The horizon runs with two sources, which still fills one
 four-leaf group of its tree. The equivalence of the horizon against its full-width reference runs
-with eight sources, two full groups, because sixteen do not finish within the limit. The source FIFO and the outbound link have no size parameter, so they
-run at full size (1,024 entries, 64 queue entries). The statistics counter runs at its 32 bits with
-the 13-bit step of ``sgt_stats``, so the proof covers saturation, which no test reaches.
+with eight sources, two full groups, because sixteen take about as long as the limit (the reason it
+carries to sixteen is in the horizon's design note). The source FIFO and the outbound link have no
+size parameter, so they run at full size (1,024 entries, 64 queue entries). The statistics counter
+runs at its 32 bits with the 13-bit step of ``sgt_stats``, so the proof covers saturation, which no
+test reaches.
 The scheduler and its pending queue run with eight pending entries (the ``QUEUE_DEPTH`` parameter of
 ``sgt_sched``, 2,048 in the product), the smallest depth that sends entries through both SRAM banks
 behind the four-entry prefetch. The buffer emulator runs at its real widths with the settings held
@@ -214,7 +216,7 @@ tracked case is reached within the bound.
      - ``sgt_horizon``
      - unbounded, k-induction (k = 8)
      - smtbmc yices
-     - pass, 31 s
+     - pass, 246 s CPU
      - ``horizon_never_ahead``
    * - Late stays set until a rejoin, disable or run start. A rejoin follows a commit since the
        declaration with the watermark valid and past the frontier. A declaration needs an invalid
@@ -222,8 +224,15 @@ tracked case is reached within the bound.
      - ``sgt_horizon``
      - unbounded, k-induction (k = 8)
      - smtbmc yices
-     - pass, 7 s
+     - pass, 7 s CPU
      - ``horizon_late_state``
+   * - Every output of the horizon equals that of the full-width age tree it replaced, in every
+       cycle, with eight sources and the frontier free.
+     - ``sgt_horizon``
+     - unbounded, k-induction (k = 5)
+     - smtbmc bitwuzla
+     - pass, 87 s CPU
+     - ``horizon_equiv_sources8``
    * - A watermark is valid exactly until ARRIVAL_WINDOW cycles (at least one) after the last commit
        or run start. A valid watermark is at most 2 x (2^24 - 1) + 64 cycles old and at most 128
        cycles ahead, and it never moves back while it stays valid.

@@ -58,7 +58,8 @@ module sgt_horizon
   logic run_settle_q;
 
   // AGES
-  sgt_time_t age_full[NUM_SOURCES];
+  near_t age_near[NUM_SOURCES];
+  logic [NUM_SOURCES-1:0] age_borrow;
   near_t limit_gap[NUM_SOURCES];
   near_t frontier_gap[NUM_SOURCES];
   age_t age_saturated[NUM_SOURCES];
@@ -116,15 +117,20 @@ module sgt_horizon
   end
 
   // SATURATED AGES
-  // The age {now, 8'h00} - W is exact inside the AGE_W range and clamped outside it. Inside the
-  // range the high part of W is that of now plus the sign and minus the borrow of the low part,
-  // which places the frontier compare on a narrow subtract and one of four shared high parts.
+  // The age {now, 8'h00} - W is formed on the low NEAR_W bits. Its high part, the high part of now
+  // minus that of W minus the borrow, is in range when it is all zeros or all ones with the age's
+  // sign, which equality with now's high part plus -1, 0 or +1 decides. The same relation places the
+  // frontier compare on a narrow subtract and one of four shared high parts.
   upper_t now_upper;
+  upper_t now_upper_less;
+  upper_t now_upper_more;
   upper_t frontier_upper[4];
   logic [3:0] frontier_upper_negative;
   logic [3:0] frontier_upper_zero;
 
   assign now_upper = now_i[COARSE_W-1-:UPPER_W];
+  assign now_upper_less = now_upper - upper_t'(1);
+  assign now_upper_more = now_upper + upper_t'(1);
 
   always_comb begin
     for (int unsigned d = 0; d < 4; d++) begin
@@ -137,11 +143,24 @@ module sgt_horizon
 
   always_comb begin
     for (int unsigned s = 0; s < NUM_SOURCES; s++) begin
-      age_full[s] = coarse_to_time(now_i) - fifo_horizon_watermark_i[s];
-      age_in_range[s] = age_full[s][TIME_W-1:AGE_W-1] == '0 || age_full[s][TIME_W-1:AGE_W-1] == '1;
-      age_too_old[s] = !age_in_range[s] && !age_full[s][TIME_W-1];
-      age_too_new[s] = !age_in_range[s] && age_full[s][TIME_W-1];
-      age_saturated[s] = age_in_range[s] ? age_full[s][AGE_W-1:0]
+      upper_t upper;
+      logic   upper_equal;
+      logic   upper_zero;
+      logic   upper_ones;
+      upper_t upper_gap;
+      upper = fifo_horizon_watermark_i[s][TIME_W-1-:UPPER_W];
+      age_near[s] = near_t'(coarse_to_time(now_i)) - fifo_horizon_watermark_i[s][NEAR_W-1:0];
+      age_borrow[s] = age_near[s][AGE_W] ^ now_i[AGE_W-FINE_W] ^ fifo_horizon_watermark_i[s][AGE_W];
+
+      upper_equal = upper == now_upper;
+      upper_zero = age_borrow[s] ? upper == now_upper_less : upper_equal;
+      upper_ones = age_borrow[s] ? upper_equal : upper == now_upper_more;
+      upper_gap = now_upper - upper;
+
+      age_in_range[s] = age_near[s][AGE_W-1] ? upper_ones : upper_zero;
+      age_too_new[s] = !age_in_range[s] && (upper_equal ? age_borrow[s] : upper_gap[UPPER_W-1]);
+      age_too_old[s] = !age_in_range[s] && !age_too_new[s];
+      age_saturated[s] = age_in_range[s] ? age_near[s][AGE_W-1:0]
                        : {age_too_new[s], {(AGE_W - 1) {age_too_old[s]}}};
     end
   end
@@ -149,7 +168,6 @@ module sgt_horizon
   // NARROW COMPARES
   always_comb begin
     for (int unsigned s = 0; s < NUM_SOURCES; s++) begin
-      logic age_borrow;
       logic frontier_borrow;
       logic [1:0] frontier_pick;
       limit_gap[s] = near_t'({limit_q[s], {FINE_W{1'b0}}}) - fifo_horizon_watermark_i[s][NEAR_W-1:0];
@@ -157,10 +175,9 @@ module sgt_horizon
 
       frontier_gap[s] = fifo_horizon_watermark_i[s][NEAR_W-1:0]
                       - merge_horizon_frontier_i[NEAR_W-1:0];
-      age_borrow = age_full[s][AGE_W] ^ now_i[AGE_W-FINE_W] ^ fifo_horizon_watermark_i[s][AGE_W];
       frontier_borrow = frontier_gap[s][AGE_W] ^ fifo_horizon_watermark_i[s][AGE_W]
                       ^ merge_horizon_frontier_i[AGE_W];
-      frontier_pick = 2'(2) + 2'(age_full[s][AGE_W-1]) - 2'(age_borrow) - 2'(frontier_borrow);
+      frontier_pick = 2'(2) + 2'(age_near[s][AGE_W-1]) - 2'(age_borrow[s]) - 2'(frontier_borrow);
       frontier_passed[s] = !frontier_upper_negative[frontier_pick]
                          && !(frontier_upper_zero[frontier_pick] && frontier_gap[s][AGE_W-1:0] == '0);
     end

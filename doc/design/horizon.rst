@@ -11,10 +11,17 @@ Horizon tree
 
 Watermarks are compared through their age against the current time, age = {now, 8'h00} - W, and the
 largest age gives the minimum watermark. All ages share one time base, so the tree needs no modular
-compare of two watermarks. The age is formed at 48 bits and then saturated to 35 signed bits, the
-range [-2^34, 2^34 - 1] fine steps, as explained below. Each leaf carries a 36-bit key and the
-watermark. The key of a member is a one over the age with its sign bit inverted, so that an unsigned
-compare orders it, and the key of a source outside the tree is zero.
+compare of two watermarks. The age is saturated to 35 signed bits, the range [-2^34, 2^34 - 1] fine
+steps, as explained below. Each leaf carries a 36-bit key and the watermark. The key of a member is a
+one over the age with its sign bit inverted, so that an unsigned compare orders it, and the key of a
+source outside the tree is zero.
+
+The age is subtracted on the low 36 bits only. The high 13 bits of the full difference are the high
+part of {now, 8'h00} minus that of W minus the borrow out of bit 34, and the age is in range when they
+are all zeros with a positive 35-bit age or all ones with a negative one. Both cases come down to an
+equality of the high part of W with the high part of now minus 1, plus 0 or plus 1, which are formed
+once for all sources. Outside the range a 13-bit subtract of the high parts gives the direction of the
+clamp.
 
 ======  ===========================================================================
 Stage   Work
@@ -112,19 +119,29 @@ Size and timing
 ---------------
 
 The unit was mapped and timed alone with ``make unit_sta UNIT=sgt_horizon`` (slow corner, 2 ns port
-delays) before and after the narrow compares.
+delays) before and after the narrow compares, and once in between with the age still subtracted at
+48 bits.
 
-==========================================  ============  ============  ============
-Version                                     Cells         Area (um2)    Slack (ns)
-==========================================  ============  ============  ============
-48-bit ages, limits and frontier compares   114,431       1,461,739     +4.889
-saturated 35-bit ages, narrow compares      48,236        571,576       +4.965
-==========================================  ============  ============  ============
+==============================================  ============  ============  ============
+Version                                         Cells         Area (um2)    Slack (ns)
+==============================================  ============  ============  ============
+48-bit ages, limits and frontier compares       114,431       1,461,739     +4.889
+saturated ages subtracted at 48 bits            48,236        571,576       +4.965
+saturated ages subtracted at 36 bits            44,170        534,991       +4.964
+==============================================  ============  ============  ============
 
 The saving comes from the tree, whose 60 compares of 48 bits became 30 compares of 36 bits, from the
-limit and frontier subtracts, which shrank from 48 to 36 bits, and from the buffers that the wide
-fanouts needed.
+age, limit and frontier subtracts, which shrank from 48 to 36 bits, and from the buffers that the wide
+fanouts needed. The frontier compare is the largest single part: the second version above with the
+full 48-bit compare of W and the frontier put back maps to 87,985 cells.
 
-An equivalence proof (``horizon_equiv``) runs the unit beside the full-width design it replaced,
-with the watermark ages of the source FIFO proof as the only bound on the inputs and the frontier
-free, and shows that every output is equal in every cycle.
+An equivalence proof (``horizon_equiv_sources8``) runs the unit beside the full-width design it
+replaced, with the watermark ages of the source FIFO proof as the only bound on the inputs and the
+frontier free, and shows by k-induction that every output is equal in every cycle. It runs with eight
+sources, because sixteen take about as long as the 240 s limit of a proof. Eight carry to sixteen:
+
+- The age, the saturation, the limit and frontier compares and the late state are one copy of the
+  same logic per source, so each copy is proved.
+- The tree applies the same four-leaf reduction to the leaves and to the group winners, and the key
+  of a group winner is the key of one of its leaves. With eight sources both groups are full, so the
+  reduction is proved with four arbitrary leaves, which is what the final stage sees with sixteen.

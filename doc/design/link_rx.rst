@@ -153,8 +153,9 @@ compare registered a cycle ahead            5,845         82,314        +5.181
 ==========================================  ============  ============  ============
 
 Both were measured with ``make unit_sta UNIT=sgt_link_rx`` (the unit mapped and timed alone at the slow
-corner with 2 ns port delays). The due flag adds one register and the saturating increment that feeds
-the compare.
+corner with 2 ns port delays). The due flag adds one register, and the compare now reads the
+incremented count. In the earlier netlist the path from ``cfg_link_timeout_i`` to
+``rx_fifo_link_down_o`` was the worst of the unit, and it no longer exists.
 
 Run start
 ---------

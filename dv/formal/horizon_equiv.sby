@@ -1,7 +1,5 @@
 [tasks]
-sources16
 sources8
-sources4
 
 [options]
 mode prove
@@ -11,9 +9,7 @@ depth 5
 smtbmc bitwuzla
 
 [script]
-sources16: read_slang -G SOURCES=16 sgt_pkg.sv sgt_horizon.sv horizon_reference.sv horizon_equiv_props.sv --top horizon_equiv_props
-sources8: read_slang -G SOURCES=8 sgt_pkg.sv sgt_horizon.sv horizon_reference.sv horizon_equiv_props.sv --top horizon_equiv_props
-sources4: read_slang -G SOURCES=4 sgt_pkg.sv sgt_horizon.sv horizon_reference.sv horizon_equiv_props.sv --top horizon_equiv_props
+read_slang -G SOURCES=8 sgt_pkg.sv sgt_horizon.sv horizon_reference.sv horizon_equiv_props.sv --top horizon_equiv_props
 prep -top horizon_equiv_props
 
 [files]
