@@ -403,6 +403,10 @@ The last three record proofs together give the record order at the stream: the l
 releases in order and once each, the output stage issues one record per entry it takes, in the
 order taken, and its pipeline and FIFO pass every beat once and in order.
 
+The horizon rows give the CPU time of both engines of a task together, which run in parallel,
+measured on a loaded machine on which the earlier full-width horizon took 48 s for
+``horizon_never_ahead``.
+
 What is not proved:
 
 - The FIFO entry properties and the heartbeat bounds of the outbound link hold for 12 cycles from
