@@ -131,8 +131,8 @@ written as concurrent assertions in the unit's bound checker and run in every Ve
 
 We prove at the unit's real widths. The horizon runs with two sources, which still fills one
 four-leaf group of its tree. The equivalence of the horizon against its full-width reference runs
-with eight sources, two full groups, because sixteen take about as long as the limit (the reason it
-carries to sixteen is in the horizon's design note). The source FIFO and the outbound link have no
+with eight sources, two full groups, because sixteen need more than the limit (the reason it carries
+to sixteen is in the horizon's design note). The source FIFO and the outbound link have no
 size parameter, so they run at full size (1,024 entries, 64 queue entries). The statistics counter
 runs at its 32 bits with the 13-bit step of ``sgt_stats``, so the proof covers saturation, which no
 test reaches.
