@@ -130,9 +130,12 @@ assumptions and keeps the past values the one-expression assertions need. The sa
 written as concurrent assertions in the unit's bound checker and run in every Verilator test.
 
 We prove at the unit's real widths. The horizon runs with two sources, which still fills one
-four-leaf group of its tree. The source FIFO and the outbound link have no size parameter, so they
-run at full size (1,024 entries, 64 queue entries). The statistics counter runs at its 32 bits with
-the 13-bit step of ``sgt_stats``, so the proof covers saturation, which no test reaches.
+four-leaf group of its tree. The equivalence of the horizon against its full-width reference runs
+with eight sources, two full groups, because sixteen need more than the limit (the reason it carries
+to sixteen is in the horizon's design note). The source FIFO and the outbound link have no
+size parameter, so they run at full size (1,024 entries, 64 queue entries). The statistics counter
+runs at its 32 bits with the 13-bit step of ``sgt_stats``, so the proof covers saturation, which no
+test reaches.
 The scheduler and its pending queue run with eight pending entries (the ``QUEUE_DEPTH`` parameter of
 ``sgt_sched``, 2,048 in the product), the smallest depth that sends entries through both SRAM banks
 behind the four-entry prefetch. The buffer emulator runs at its real widths with the settings held
@@ -156,8 +159,9 @@ the unit's registers match the model. Induction then closes in one step.
 The assumptions are those of the interface:
 
 - The coarse counter counts every cycle and loads the preset at a run start.
-- Horizon: a valid watermark never moves back and lies within 2^45 fine steps of ``now``, which the
-  FIFO proof shows with a wide margin. LATE_TIMEOUT is held.
+- Horizon: a valid watermark never moves back and its age lies within the bounds that the FIFO proof
+  shows, at most 2 x (2^24 - 1) + 64 cycles old and 128 cycles ahead. The horizon's saturated ages
+  are exact only inside a range that holds these bounds. LATE_TIMEOUT is held. The frontier is free.
 - FIFO: the receiver ends a frame with one commit or abort, writes below full, and at a commit every
   time of the frame lies between ``now`` - ARRIVAL_WINDOW - 64 cycles and ``now`` + 128 cycles and
   at or above the valid committed watermark. The merge pops valid heads only and its hold follows the
@@ -212,7 +216,7 @@ tracked case is reached within the bound.
      - ``sgt_horizon``
      - unbounded, k-induction (k = 8)
      - smtbmc yices
-     - pass, 31 s
+     - pass, 246 s CPU
      - ``horizon_never_ahead``
    * - Late stays set until a rejoin, disable or run start. A rejoin follows a commit since the
        declaration with the watermark valid and past the frontier. A declaration needs an invalid
@@ -220,8 +224,15 @@ tracked case is reached within the bound.
      - ``sgt_horizon``
      - unbounded, k-induction (k = 8)
      - smtbmc yices
-     - pass, 7 s
+     - pass, 7 s CPU
      - ``horizon_late_state``
+   * - Every output of the horizon equals that of the full-width age tree it replaced, in every
+       cycle, with eight sources and the frontier free.
+     - ``sgt_horizon``
+     - unbounded, k-induction (k = 5)
+     - smtbmc bitwuzla
+     - pass, 87 s CPU
+     - ``horizon_equiv_sources8``
    * - A watermark is valid exactly until ARRIVAL_WINDOW cycles (at least one) after the last commit
        or run start. A valid watermark is at most 2 x (2^24 - 1) + 64 cycles old and at most 128
        cycles ahead, and it never moves back while it stays valid.
@@ -391,6 +402,10 @@ table are from that run), where ``link_tx_token`` took 211 s of its 240 s limit.
 The last three record proofs together give the record order at the stream: the log hands out
 releases in order and once each, the output stage issues one record per entry it takes, in the
 order taken, and its pipeline and FIFO pass every beat once and in order.
+
+The horizon rows give the CPU time of both engines of a task together, which run in parallel,
+measured on a loaded machine on which the earlier full-width horizon took 48 s for
+``horizon_never_ahead``.
 
 What is not proved:
 
