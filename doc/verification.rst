@@ -89,8 +89,8 @@ Tests
        ``reconcile_192``, ``reconcile_9600``, ``choke_edges``, ``emu_depth1``, ``settings_pending``,
        ``lock_slot``, ``reset_choke``, ``special_each``, ``random_rate``, ``calib_limits``,
        ``specials_load_192``, ``specials_load_9600``, ``special_cycles``, ``periodic_spill_edges``,
-       ``spill_toggle_fast``, ``calib_race``, ``special_reserved_gap``, ``lock_specials``,
-       ``autochoke_leak``, ``autochoke_tick``, ``lock_disable``
+       ``spill_toggle_fast``, ``calib_race``, ``calib_spacing``, ``special_reserved_gap``,
+       ``lock_specials``, ``autochoke_leak``, ``autochoke_tick``, ``lock_disable``
    * - ``emu``
      - ``random``, ``depth1``, ``drop_alone``, ``settings_change``, ``reset_traffic``, ``run_start``
    * - ``special``

@@ -387,6 +387,168 @@ void test_calib_race(Bench& bench) {
   bench.pass();
 }
 
+// A passed calibration is the last slot: candidates less than SPACING after C die with cause spacing whether
+// they are admitted before C (against the claim) or in or after the cycle of C (against the placed special).
+// The reference source's OFFSET register is kCalibLag cycles below the offset its script sends with, so each
+// reference arrives kCalibLag cycles after its compensated time and reaches admission about 12 cycles before
+// its slot at L 192. Candidate j (slot C + j) is then admitted about j - 12 cycles from C.
+void test_calib_spacing(Bench& bench) {
+  constexpr uint32_t kLatency = 192;
+  constexpr uint32_t kSpacing = 16;
+  constexpr uint32_t kCalibOffset = 100;
+  constexpr uint64_t kCalibLag = 160;
+  constexpr uint64_t kTrialCycles = 400;
+  constexpr uint64_t kCommandLead = 20;
+  ThrottleSettings t;
+  t.special.calib_offset = kCalibOffset;
+
+  // Reference source 0 alone, as in the other directed tests, with the lowered OFFSET
+  Settings set;
+  set.preset = 0x1000;
+  set.latency = kLatency;
+  set.spacing = kSpacing;
+  set.enable[0] = true;
+  set.offset[0] = -static_cast<int64_t>(kCalibLag * kFine);
+  set.link_timeout = 0xFFFFFF;
+  set.cond[0].enable = true;
+  set.write_throttle = true;
+  set.throttle = t;
+  bench.reset();
+  bench.throttle_checks = true;
+  bench.configure(set);
+  bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+  // The link stays idle until its compensated watermark is past the run start's {preset, 0}, since a heartbeat
+  // below it is an order error
+  bench.run_start(set.preset);
+  bench.run(kCalibLag + 40);
+  bench.make_script(0);
+  bench.script[0] = std::make_unique<ScriptSource>(0, 0);
+  bench.start_sources();
+  bench.script[0]->start_now();
+  bench.stimulus = "reference source alone, L 192, SPACING 16, CALIB_OFFSET 100, source OFFSET -160 cycles so that "
+                   "references reach admission about 12 cycles before their slot; per trial j = 1 to 18 a CALIBRATE "
+                   "command claiming slot C, a reference with slot C - 17 and one with slot C + j";
+
+  // A reference whose slot falls in cycle slot_cycle; its script time is kCalibLag later than its time
+  auto reference_at = [&](uint64_t slot_cycle) {
+    const uint64_t lead = slot_cycle + kCalibLag - kLatency - bench.cycle;
+    bench.script[0]->add(((bench.now + lead) & kCoarseMask) << 8, 0x100);
+  };
+
+  // Expected outcomes from the scheduler timeline model, in cycles. A candidate that may be admitted before or
+  // after the calibration fires is admitted against both timelines, which must agree.
+  sched::Timeline timeline;
+  timeline.configure(kSpacing);
+  auto admit = [&](sched::Timeline& line, uint64_t slot_cycle) {
+    return line.admit((slot_cycle - kLatency) << 8, kLatency).admitted;
+  };
+  struct Trial {
+    unsigned j;
+    uint64_t claim;
+    uint64_t early;
+    uint64_t candidate;
+    bool candidate_admitted;
+  };
+  std::vector<Trial> trials;
+  std::vector<uint64_t> want_physics;
+  std::vector<uint64_t> want_calibration;
+  uint64_t want_spacing = 0;
+  bench.run(200);
+  for (unsigned j = 1; j <= kSpacing + 2; ++j) {
+    const uint64_t base = bench.cycle;
+    const uint64_t acts = base + kCommandLead;
+    // The command acts in cycle acts and the claim is made one cycle later
+    const uint64_t claim = static_cast<uint64_t>(special::calib_claim(static_cast<int64_t>(acts + 1), kCalibOffset,
+                                                                       timeline.have_last(),
+                                                                       static_cast<int64_t>(timeline.last_slot()),
+                                                                       kSpacing));
+    const Trial trial{j, claim, claim - kSpacing - 1, claim + j, false};
+    reference_at(trial.early);
+    reference_at(trial.candidate);
+    command_at(bench, acts, SGT_COMMAND_CALIBRATE);
+    bench.run(base + kTrialCycles - bench.cycle);
+
+    timeline.claim(claim);
+    if (admit(timeline, trial.early)) want_physics.push_back(trial.early);
+    else ++want_spacing;
+    sched::Timeline before = timeline;
+    const bool admitted_before = admit(before, trial.candidate);
+    timeline.claim_done();
+    timeline.place(claim);
+    const bool admitted_after = admit(timeline, trial.candidate);
+    if (admitted_before != admitted_after)
+      bench.fail(bench.stimulus, "one model outcome for the candidate of trial " + std::to_string(j),
+                 "admitted only when seen " + std::string(admitted_before ? "before" : "after") + " the calibration");
+    want_calibration.push_back(claim);
+    trials.push_back(trial);
+    trials.back().candidate_admitted = admitted_after;
+    if (admitted_after) want_physics.push_back(trial.candidate);
+    else ++want_spacing;
+  }
+  // A last reference whose record counts the loss of the last trial
+  const uint64_t last = bench.cycle + kTrialCycles;
+  reference_at(last);
+  if (admit(timeline, last)) want_physics.push_back(last);
+  bench.run(last + 200 - bench.cycle);
+  bench.drain();
+
+  // No two strobes closer than SPACING, physics and special alike
+  for (size_t k = 1; k < bench.strobes_.size(); ++k) {
+    const StrobeSeen& a = bench.strobes_[k - 1];
+    const StrobeSeen& b = bench.strobes_[k];
+    if (b.cycle - a.cycle < kSpacing)
+      bench.fail(bench.stimulus, "strobes at least SPACING (16) apart",
+                 std::string(special::type_name(a.type)) + " strobe in cycle " + std::to_string(a.cycle) + " and " +
+                     special::type_name(b.type) + " strobe in cycle " + std::to_string(b.cycle));
+  }
+
+  expect_cycles(bench, special::kCalibration, want_calibration, "claims of the model, now + CALIB_OFFSET + 8");
+  expect_cycles(bench, sched::kTypePhysics, want_physics, "slots admitted by the timeline model");
+  expect_counter(bench, "dead spacing", SGT_DEAD(sched::kSpacing), want_spacing);
+  // Lane frames, records and every counter against the bench's run model
+  traffic_verify(bench, false);
+
+  // Each dead candidate is counted once, with cause spacing, in the calibration's record or the next one. One
+  // counted after the calibration's record died at admission from about the cycle of C on, so the passed
+  // calibration, not the claim, was what it met.
+  auto strobe_index = [&](uint64_t at) {
+    for (size_t k = 0; k < bench.strobes_.size(); ++k)
+      if (bench.strobes_[k].cycle == at) return k;
+    bench.fail(bench.stimulus, "a strobe in cycle " + std::to_string(at), "none");
+  };
+  auto header = [&](size_t k) {
+    if (k >= bench.records_.size() || bench.records_[k].empty())
+      bench.fail(bench.stimulus, "a record for strobe " + std::to_string(k), "none");
+    return bench.records_[k][0];
+  };
+  unsigned dead_after_claim = 0;
+  std::string after_trials;
+  for (const Trial& trial : trials) {
+    if (trial.candidate_admitted) continue;
+    const size_t calibration = strobe_index(trial.claim);
+    const uint64_t at_claim = header(calibration);
+    const uint64_t next = header(calibration + 1);
+    const uint64_t lost = (at_claim & 0xFFFF) + (next & 0xFFFF);
+    const uint64_t causes = ((at_claim | next) >> 16) & 0x7FF;
+    const std::string label = "trial j = " + std::to_string(trial.j) + ", candidate slot " +
+                              std::to_string(trial.candidate) + ", calibration at " + std::to_string(trial.claim);
+    if (lost != 1 || causes != (1u << sched::kSpacing))
+      bench.fail(bench.stimulus + ", " + label,
+                 "one loss with cause spacing in the records of the calibration and the strobe after it",
+                 std::to_string(lost) + " losses with causes " + hex(causes));
+    if ((at_claim & 0xFFFF) == 0) {
+      ++dead_after_claim;
+      after_trials += " " + std::to_string(trial.j);
+    }
+  }
+  if (dead_after_claim == 0)
+    bench.fail(bench.stimulus, "at least one candidate within SPACING after C counted after the calibration's record",
+               "none");
+  bench.figure("candidates within SPACING after C counted after the calibration's record", dead_after_claim,
+               "at least 1 (trials" + after_trials + ")");
+  bench.pass();
+}
+
 // A special wanted inside SPACING before a reservation, between two reservations closer than twice SPACING,
 // between two reservations with a free slot, and in a reserved slot
 void test_special_reserved_gap(Bench& bench) {
@@ -462,6 +624,7 @@ const TestRegistrar kSpecialTests({
     {"periodic_spill_edges", test_periodic_spill_edges},
     {"spill_toggle_fast", test_spill_toggle_fast},
     {"calib_race", test_calib_race},
+    {"calib_spacing", test_calib_spacing},
     {"special_reserved_gap", test_special_reserved_gap},
     {"lock_specials", test_lock_specials},
 });
