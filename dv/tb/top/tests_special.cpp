@@ -390,13 +390,13 @@ void test_calib_race(Bench& bench) {
 // A passed calibration is the last slot: candidates less than SPACING after C die with cause spacing whether
 // they are admitted before C (against the claim) or in or after the cycle of C (against the placed special).
 // The reference source's OFFSET register is kCalibLag cycles below the offset its script sends with, so each
-// reference arrives kCalibLag cycles after its compensated time and reaches admission about 12 cycles before
-// its slot at L 192. Candidate j (slot C + j) is then admitted about j - 12 cycles from C.
+// reference arrives kCalibLag cycles after its compensated time and reaches admission about 16 cycles before
+// its slot at L 192. Candidate j (slot C + j) is then admitted about j - 16 cycles from C.
 void test_calib_spacing(Bench& bench) {
   constexpr uint32_t kLatency = 192;
-  constexpr uint32_t kSpacing = 16;
+  constexpr uint32_t kSpacing = 24;
   constexpr uint32_t kCalibOffset = 100;
-  constexpr uint64_t kCalibLag = 160;
+  constexpr uint64_t kCalibLag = 156;
   constexpr uint64_t kTrialCycles = 400;
   constexpr uint64_t kCommandLead = 20;
   ThrottleSettings t;
@@ -425,9 +425,11 @@ void test_calib_spacing(Bench& bench) {
   bench.script[0] = std::make_unique<ScriptSource>(0, 0);
   bench.start_sources();
   bench.script[0]->start_now();
-  bench.stimulus = "reference source alone, L 192, SPACING 16, CALIB_OFFSET 100, source OFFSET -160 cycles so that "
-                   "references reach admission about 12 cycles before their slot; per trial j = 1 to 18 a CALIBRATE "
-                   "command claiming slot C, a reference with slot C - 17 and one with slot C + j";
+  bench.stimulus = "reference source alone, L " + std::to_string(kLatency) + ", SPACING " + std::to_string(kSpacing) +
+                   ", CALIB_OFFSET " + std::to_string(kCalibOffset) + ", source OFFSET -" + std::to_string(kCalibLag) +
+                   " cycles; per trial j = 1 to " + std::to_string(kSpacing + 2) +
+                   " a CALIBRATE command claiming slot C, a reference with slot C - " + std::to_string(kSpacing + 1) +
+                   " and one with slot C + j, which reaches admission about j - 16 cycles from C";
 
   // A reference whose slot falls in cycle slot_cycle; its script time is kCalibLag later than its time
   auto reference_at = [&](uint64_t slot_cycle) {
@@ -497,7 +499,7 @@ void test_calib_spacing(Bench& bench) {
     const StrobeSeen& a = bench.strobes_[k - 1];
     const StrobeSeen& b = bench.strobes_[k];
     if (b.cycle - a.cycle < kSpacing)
-      bench.fail(bench.stimulus, "strobes at least SPACING (16) apart",
+      bench.fail(bench.stimulus, "strobes at least SPACING (" + std::to_string(kSpacing) + ") apart",
                  std::string(special::type_name(a.type)) + " strobe in cycle " + std::to_string(a.cycle) + " and " +
                      special::type_name(b.type) + " strobe in cycle " + std::to_string(b.cycle));
   }
@@ -509,8 +511,9 @@ void test_calib_spacing(Bench& bench) {
   traffic_verify(bench, false);
 
   // Each dead candidate is counted once, with cause spacing, in the calibration's record or the next one. One
-  // counted after the calibration's record died at admission from about the cycle of C on, so the passed
-  // calibration, not the claim, was what it met.
+  // counted after the calibration's record died at an admission near or after C, when the calibration had
+  // passed its release checks or was about to. A link frame in flight can delay a reference by a few cycles,
+  // so the ports do not give the admission cycle more closely.
   auto strobe_index = [&](uint64_t at) {
     for (size_t k = 0; k < bench.strobes_.size(); ++k)
       if (bench.strobes_[k].cycle == at) return k;
@@ -521,7 +524,7 @@ void test_calib_spacing(Bench& bench) {
       bench.fail(bench.stimulus, "a record for strobe " + std::to_string(k), "none");
     return bench.records_[k][0];
   };
-  unsigned dead_after_claim = 0;
+  uint64_t dead_after_claim = 0;
   std::string after_trials;
   for (const Trial& trial : trials) {
     if (trial.candidate_admitted) continue;
