@@ -84,7 +84,9 @@ module sgt_stats
   localparam int unsigned SPECIAL_SUPPRESSED = 2;
   localparam int unsigned SPECIAL_DROPPED = 3;
   localparam int unsigned PENDING_COUNT_W = PENDING_ADDR_W + 2;
-  localparam int unsigned STEP_W = FLUSH_COUNT_W + 1;
+  localparam int unsigned STEP_W = FLUSH_COUNT_W;
+  localparam int unsigned PRIMS_STEP_W = 4;
+  localparam int unsigned DISCARD_STEP_W = 2;
   localparam int unsigned DRAIN_CYCLES = 8;  // frontier past spill end to the last old outcome at the condition stage
   localparam int unsigned LINK_EVENT_DELAY = 4;  // word on the link to its commit or error at the receiver
   localparam logic [15:0] SOURCE_BASE = 16'h1000;
@@ -291,8 +293,8 @@ module sgt_stats
 
   // Outcome steps go to the live count in their own epoch and to the bank for the old one. In
   // the latch cycle the live count moves to the bank, so a step of the current epoch follows it.
-  function automatic step_t live_step(logic event_valid, logic current);
-    return step_t'(event_valid && current && !latch);
+  function automatic logic live_step(logic event_valid, logic current);
+    return event_valid && current && !latch;
   endfunction
 
   function automatic step_t bank_step(logic event_valid, logic current);
@@ -321,14 +323,18 @@ module sgt_stats
     end
 
     for (genvar k = 0; k < SOURCE_COUNTERS; k++) begin : g_counter
+      localparam int unsigned SOURCE_STEP_W = k == SRC_PRIMS ? PRIMS_STEP_W :
+          k == SRC_DISCARD ? DISCARD_STEP_W : 1;
+
       sgt_stats_counter #(
-          .STEP_W(STEP_W)
+          .LIVE_STEP_W(SOURCE_STEP_W),
+          .BANK_STEPS (1'b0)
       ) u_counter (
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),
           .latch_i    (source_latch[k]),
-          .live_step_i(source_step[k]),
-          .bank_step_i('0),
+          .live_step_i(source_step[k][SOURCE_STEP_W-1:0]),
+          .bank_step_i(1'b0),
           .live_o     (source_live[s][k]),
           .bank_o     (source_bank[s][k])
       );
@@ -337,10 +343,10 @@ module sgt_stats
 
   // GLOBAL OUTCOME COUNTERS
   // A cause is decided either at the condition stage (inhibit) or in the scheduler, never both.
-  counter_t global_live [GLOBAL_COUNTERS];
-  counter_t global_bank [GLOBAL_COUNTERS];
-  step_t    global_live_step [GLOBAL_COUNTERS];
-  step_t    global_bank_step [GLOBAL_COUNTERS];
+  counter_t global_live     [GLOBAL_COUNTERS];
+  counter_t global_bank     [GLOBAL_COUNTERS];
+  logic     global_live_step[GLOBAL_COUNTERS];
+  step_t    global_bank_step[GLOBAL_COUNTERS];
 
   always_comb begin
     global_live_step[GLOBAL_REFERENCES] = live_step(cond_stats_valid_i, cond_current);
@@ -364,14 +370,16 @@ module sgt_stats
 
   for (genvar k = 0; k < GLOBAL_COUNTERS; k++) begin : g_global
     if (GLOBAL_MAPPED[k]) begin : g_counter
+      localparam int unsigned BANK_STEP_W = k == GLOBAL_DEAD_BASE + CAUSE_FLUSH ? STEP_W : 1;
+
       sgt_stats_counter #(
-          .STEP_W(STEP_W)
+          .BANK_STEP_W(BANK_STEP_W)
       ) u_counter (
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),
           .latch_i    (latch),
           .live_step_i(global_live_step[k]),
-          .bank_step_i(global_bank_step[k]),
+          .bank_step_i(global_bank_step[k][BANK_STEP_W-1:0]),
           .live_o     (global_live[k]),
           .bank_o     (global_bank[k])
       );
@@ -384,12 +392,12 @@ module sgt_stats
   // SKIPPED REFERENCES, STROBES AND RECORDS
   counter_t misc_live [MISC_COUNTERS];
   counter_t misc_bank [MISC_COUNTERS];
-  step_t    misc_step [MISC_COUNTERS];
+  logic     misc_step [MISC_COUNTERS];
   logic     misc_latch[MISC_COUNTERS];
 
-  assign misc_step[MISC_SKIPPED]  = step_t'(merge_stats_ref_skipped_i);
-  assign misc_step[MISC_STROBES]  = step_t'(strobe_q);
-  assign misc_step[MISC_RECORDS]  = step_t'(record_stats_record_i);
+  assign misc_step[MISC_SKIPPED]  = merge_stats_ref_skipped_i;
+  assign misc_step[MISC_STROBES]  = strobe_q;
+  assign misc_step[MISC_RECORDS]  = record_stats_record_i;
   assign misc_latch[MISC_SKIPPED] = latch_decided;
   assign misc_latch[MISC_STROBES] = latch_decided;
   assign misc_latch[MISC_RECORDS] = latch_record;
@@ -397,13 +405,13 @@ module sgt_stats
   for (genvar k = 0; k < MISC_COUNTERS; k++) begin : g_misc
     if (MISC_MAPPED[k]) begin : g_counter
       sgt_stats_counter #(
-          .STEP_W(STEP_W)
+          .BANK_STEPS(1'b0)
       ) u_counter (
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),
           .latch_i    (misc_latch[k]),
           .live_step_i(misc_step[k]),
-          .bank_step_i('0),
+          .bank_step_i(1'b0),
           .live_o     (misc_live[k]),
           .bank_o     (misc_bank[k])
       );
@@ -421,7 +429,7 @@ module sgt_stats
     logic  raw;
     logic  prescaled;
     logic  accepted;
-    step_t cond_live_step[COND_COUNTERS];
+    logic  cond_live_step[COND_COUNTERS];
     step_t cond_bank_step[COND_COUNTERS];
 
     assign raw = cond_stats_valid_i && cond_stats_matched_i[c];
@@ -450,14 +458,16 @@ module sgt_stats
 
     for (genvar k = 0; k < COND_COUNTERS; k++) begin : g_counter
       if (COND_MAPPED[k]) begin : g_mapped
+        localparam int unsigned BANK_STEP_W = k == COND_DEAD_BASE + CAUSE_FLUSH ? STEP_W : 1;
+
         sgt_stats_counter #(
-            .STEP_W(STEP_W)
+            .BANK_STEP_W(BANK_STEP_W)
         ) u_counter (
             .clk_i      (clk_i),
             .rst_ni     (rst_ni),
             .latch_i    (latch),
             .live_step_i(cond_live_step[k]),
-            .bank_step_i(cond_bank_step[k]),
+            .bank_step_i(cond_bank_step[k][BANK_STEP_W-1:0]),
             .live_o     (cond_live[c][k]),
             .bank_o     (cond_bank[c][k])
         );
@@ -487,13 +497,13 @@ module sgt_stats
     for (genvar t = 0; t < NUM_TYPE_CODES; t++) begin : g_special_type
       if (!LOCAL_BUILD) begin : g_counter
         sgt_stats_counter #(
-            .STEP_W(STEP_W)
+            .BANK_STEPS(1'b0)
         ) u_counter (
             .clk_i      (clk_i),
             .rst_ni     (rst_ni),
             .latch_i    (latch_decided),
-            .live_step_i(step_t'(special_event[k][t])),
-            .bank_step_i('0),
+            .live_step_i(special_event[k][t]),
+            .bank_step_i(1'b0),
             .live_o     (special_live[k][t]),
             .bank_o     (special_bank[k][t])
         );

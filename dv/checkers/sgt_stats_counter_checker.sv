@@ -1,14 +1,16 @@
 // Bound assertions for one saturating live counter and its bank copy.
 module sgt_stats_counter_checker #(
-    parameter int unsigned STEP_W = 1
+    parameter int unsigned LIVE_STEP_W = 1,
+    parameter int unsigned BANK_STEP_W = 1,
+    parameter logic        BANK_STEPS  = 1'b1
 ) (
-    input logic              clk_i,
-    input logic              rst_ni,
-    input logic              latch_i,
-    input logic [STEP_W-1:0] live_step_i,
-    input logic [STEP_W-1:0] bank_step_i,
-    input logic [      31:0] live_o,
-    input logic [      31:0] bank_o
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic                   latch_i,
+    input logic [LIVE_STEP_W-1:0] live_step_i,
+    input logic [BANK_STEP_W-1:0] bank_step_i,
+    input logic [           31:0] live_o,
+    input logic [           31:0] bank_o
 );
 
   localparam logic [31:0] COUNTER_MAX = '1;
@@ -20,11 +22,21 @@ module sgt_stats_counter_checker #(
   default disable iff (!rst_ni);
   /* verilator lint_on SYNCASYNCNET */
 
-  function automatic logic [31:0] saturated(logic [31:0] base, logic [STEP_W-1:0] step);
+  function automatic logic [31:0] saturated(logic [31:0] base, logic [31:0] step);
     logic [32:0] sum;
     sum = {1'b0, base} + 33'(step);
     return sum[32] ? COUNTER_MAX : sum[31:0];
   endfunction
+
+  // BANK STEPS
+  // A counter without bank steps has its bank step input tied to 0.
+  logic [31:0] bank_step;
+
+  assign bank_step = BANK_STEPS ? 32'(bank_step_i) : '0;
+
+  assert_no_bank_step_without_adder :
+  assert property (BANK_STEPS || bank_step_i == '0)
+  else $error("bank step %0d on a counter without bank steps", bank_step_i);
 
   // MONOTONIC BETWEEN LATCHES
   assert_live_never_decreases :
@@ -46,7 +58,7 @@ module sgt_stats_counter_checker #(
 
   // STEP AND LATCH
   assert_live_step :
-  assert property (!latch_i |=> live_o == saturated($past(live_o), $past(live_step_i)))
+  assert property (!latch_i |=> live_o == saturated($past(live_o), 32'($past(live_step_i))))
   else
     $error(
         "live counter %0d is not the saturated sum of %0d and step %0d",
@@ -60,7 +72,7 @@ module sgt_stats_counter_checker #(
     );
 
   assert_bank_step :
-  assert property (!latch_i |=> bank_o == saturated($past(bank_o), $past(bank_step_i)))
+  assert property (!latch_i |=> bank_o == saturated($past(bank_o), $past(bank_step)))
   else
     $error(
         "bank counter %0d is not the saturated sum of %0d and step %0d",
@@ -69,7 +81,7 @@ module sgt_stats_counter_checker #(
             bank_o
         ),
         $past(
-            bank_step_i
+            bank_step
         )
     );
 
@@ -83,30 +95,32 @@ module sgt_stats_counter_checker #(
   else $error("live counter below the maximum did not add its step exactly");
 
   assert_bank_exact_below_max :
-  assert property (!latch_i && {1'b0, bank_o} + 33'(bank_step_i) <= 33'(COUNTER_MAX)
+  assert property (!latch_i && {1'b0, bank_o} + 33'(bank_step) <= 33'(COUNTER_MAX)
       |=> bank_o == $past(
       bank_o
   ) + 32'($past(
-      bank_step_i
+      bank_step
   )))
   else $error("bank counter below the maximum did not add its step exactly");
 
   assert_bank_copy_at_latch :
-  assert property (latch_i && bank_step_i == '0 |=> bank_o == $past(live_o))
+  assert property (latch_i && bank_step == '0 |=> bank_o == $past(live_o))
   else $error("bank %0d is not the live count %0d of the latch cycle", bank_o, $past(live_o));
 
   assert_latch_moves_live :
   assert property (latch_i |=> bank_o == saturated(
-      $past(live_o), $past(bank_step_i)
+      $past(live_o), $past(bank_step)
   ) && live_o == saturated(
-      '0, $past(live_step_i)
+      '0, 32'($past(live_step_i))
   ))
   else $error("latch did not move the live count %0d into the bank", $past(live_o));
 
 endmodule
 
 bind sgt_stats_counter sgt_stats_counter_checker #(
-    .STEP_W(STEP_W)
+    .LIVE_STEP_W(LIVE_STEP_W),
+    .BANK_STEP_W(BANK_STEP_W),
+    .BANK_STEPS (BANK_STEPS)
 ) u_stats_counter_checker (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),

@@ -1,5 +1,10 @@
 [tasks]
 saturation
+saturation_single
+saturation_flush
+saturation_copy
+saturation_copy_single
+saturation_copy_discard
 
 [options]
 mode prove
@@ -9,7 +14,12 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang sgt_stats_counter.sv stats_counter_props.sv --top stats_counter_props
+saturation: read_slang -G LIVE_STEP_W=13 -G BANK_STEP_W=13 sgt_stats_counter.sv stats_counter_props.sv --top stats_counter_props
+saturation_single: read_slang -G LIVE_STEP_W=1 -G BANK_STEP_W=1 sgt_stats_counter.sv stats_counter_props.sv --top stats_counter_props
+saturation_flush: read_slang -G LIVE_STEP_W=1 -G BANK_STEP_W=13 sgt_stats_counter.sv stats_counter_props.sv --top stats_counter_props
+saturation_copy: read_slang -G LIVE_STEP_W=4 -G BANK_STEP_W=1 -G BANK_STEPS=0 sgt_stats_counter.sv stats_counter_props.sv --top stats_counter_props
+saturation_copy_single: read_slang -G LIVE_STEP_W=1 -G BANK_STEP_W=1 -G BANK_STEPS=0 sgt_stats_counter.sv stats_counter_props.sv --top stats_counter_props
+saturation_copy_discard: read_slang -G LIVE_STEP_W=2 -G BANK_STEP_W=1 -G BANK_STEPS=0 sgt_stats_counter.sv stats_counter_props.sv --top stats_counter_props
 prep -top stats_counter_props
 
 [files]

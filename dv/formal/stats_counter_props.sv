@@ -1,12 +1,14 @@
 // Proof wrapper of one saturating statistics counter with its bank copy.
 module stats_counter_props #(
-    parameter int unsigned STEP_W = 13
+    parameter int unsigned LIVE_STEP_W = 13,
+    parameter int unsigned BANK_STEP_W = 13,
+    parameter logic        BANK_STEPS  = 1'b1
 ) (
-    input logic              clk_i,
-    input logic              rst_ni,
-    input logic              latch_i,
-    input logic [STEP_W-1:0] live_step_i,
-    input logic [STEP_W-1:0] bank_step_i
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic                   latch_i,
+    input logic [LIVE_STEP_W-1:0] live_step_i,
+    input logic [BANK_STEP_W-1:0] bank_step_i
 );
 
   localparam logic [31:0] COUNTER_MAX = '1;
@@ -15,7 +17,9 @@ module stats_counter_props #(
   logic [31:0] bank;
 
   sgt_stats_counter #(
-      .STEP_W(STEP_W)
+      .LIVE_STEP_W(LIVE_STEP_W),
+      .BANK_STEP_W(BANK_STEP_W),
+      .BANK_STEPS (BANK_STEPS)
   ) u_counter (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -27,13 +31,13 @@ module stats_counter_props #(
   );
 
   // RESET AND HISTORY
-  logic              init_q = 1'b1;
-  logic              past_valid_q;
-  logic              latch_q;
-  logic [STEP_W-1:0] live_step_q;
-  logic [STEP_W-1:0] bank_step_q;
-  logic [      31:0] live_q;
-  logic [      31:0] bank_q;
+  logic                   init_q = 1'b1;
+  logic                   past_valid_q;
+  logic                   latch_q;
+  logic [LIVE_STEP_W-1:0] live_step_q;
+  logic [BANK_STEP_W-1:0] bank_step_q;
+  logic [           31:0] live_q;
+  logic [           31:0] bank_q;
 
   always_ff @(posedge clk_i) begin
     init_q <= 1'b0;
@@ -51,14 +55,15 @@ module stats_counter_props #(
       past_valid_q <= 1'b1;
       latch_q      <= latch_i;
       live_step_q  <= live_step_i;
-      bank_step_q  <= bank_step_i;
+      bank_step_q  <= BANK_STEPS ? bank_step_i : '0;
       live_q       <= live;
       bank_q       <= bank;
     end
   end
 
   // ENVIRONMENT
-  // Reset is low in the first cycle only. Every other input is free.
+  // Reset is low in the first cycle only. Every other input is free. A counter without bank steps
+  // ignores its bank step input, so its expected bank step is 0.
   assume property (@(posedge clk_i) rst_ni == !init_q);
 
   // EXPECTED VALUES
