@@ -491,8 +491,23 @@ two states:
 Within one cycle a special comes first, then the admission, then the correction of a drop, and a
 candidate admitted in the cycle of a drop counts as a later reservation. A special and a drop never meet.
 An emulator with D_k = 0 admits everything. New depth and readout values apply two cycles after they
-switch. The finish-time rule bounds the events in the derandomizer to D_k only while they share one
-readout time, so after R_k changes the bound holds again once the events of the old R_k are read out. Run start clears both states, the lock and the bucket.
+switch. Run start clears both states, the lock and the bucket.
+
+The finish-time rule counts the buffered events in units of one readout time, so it bounds them to D_k
+only while they share one R_k. Both checks therefore use the limit (D_k - 1) x B_k, where B_k is the
+bound readout, while specials, admissions, strobes and drops still add R_k:
+
+- Outside a hold, B_k = R_k. In a hold, B_k is the smaller of R_k and B_k of the cycle before.
+- A hold begins in the first cycle of a new R_k, the cycle in which it applies. Let E_k be
+  max(F_rel, now) in that cycle, before its events. A cycle is in the hold while it is one of the
+  first two cycles of the new R_k or while now + 1 < E_k.
+- A new R_k during a hold begins a new hold, which starts from the B_k already reached.
+- Run start clears neither the hold nor B_k. Reset sets B_k = 1 and ends the hold.
+
+Every event that went out before the change is read out by E_k, and every event in the derandomizer
+during a hold has a readout of at least B_k, so the exact check keeps at most D_k events in the
+derandomizer across a change of R_k. A smaller R_k lowers the limit at once, and a larger one raises it
+only when the hold ends, in the third cycle at the earliest.
 
 Distribution lanes
 ------------------

@@ -28,11 +28,14 @@ module sgt_throttle_emu
 
   typedef logic [EMU_BACKLOG_W-1:0] backlog_t;
   typedef logic signed [WIDE_W-1:0] wide_t;
+  typedef logic [EMU_READOUT_W-1:0] readout_t;
+
+  localparam backlog_t HOLD_LEAD = backlog_t'(3);  // a hold is chosen two cycles ahead, past now + 1
 
   // SETTINGS
-  // The limit is a registered product of two settings. Every path takes a setting through two
-  // registers, so a new depth or readout applies to the projection and to the exact state in the same
-  // cycle, two cycles after it switches.
+  // The limit is a registered product of the depth and the bound readout. Every path takes a setting
+  // through two registers, so a new depth or readout applies to the projection and to the exact state
+  // in the same cycle, two cycles after it switches.
   logic                   enabled_first_q;
   logic                   enabled_q;
   logic     [LIMIT_W-1:0] limit_q;
@@ -41,6 +44,7 @@ module sgt_throttle_emu
   backlog_t               readout_less_q;
   backlog_t               readout_more_q;
   backlog_t               readout_twice_less_q;
+  readout_t               bound_readout;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -55,7 +59,7 @@ module sgt_throttle_emu
     end else begin
       enabled_first_q      <= cfg_depth_i != '0;
       enabled_q            <= enabled_first_q;
-      limit_q              <= LIMIT_W'(cfg_depth_i - 1'b1) * LIMIT_W'(cfg_readout_i);
+      limit_q              <= LIMIT_W'(cfg_depth_i - 1'b1) * LIMIT_W'(bound_readout);
       limit_next_q         <= backlog_t'(limit_q) + backlog_t'(1);
       readout_first_q      <= backlog_t'(cfg_readout_i);
       readout_less_q       <= readout_first_q - backlog_t'(1);
@@ -163,6 +167,40 @@ module sgt_throttle_emu
       proj_q <= proj_d;
       rel_q  <= rel_d;
       last_q <= last_d;
+    end
+  end
+
+  // READOUT BOUND
+  // The limit takes the bound readout, which is the smallest readout since a hold began. A hold
+  // starts in the cycle a new readout applies and lasts at least two cycles and until now + 1
+  // reaches the exact finish time of that cycle, so the events read out at an older setting are
+  // gone before the bound rises. The bound is chosen two cycles ahead for the limit multiplier. The
+  // exact state of the change cycle is not known then, so the first two cycles always hold.
+  logic     readout_change;
+  logic     readout_change_first_q;
+  logic     readout_change_q;
+  logic     hold_ahead;
+  backlog_t hold_q;  // exact finish time of the last change minus now
+  backlog_t hold_base;
+  readout_t bound_readout_q;
+
+  assign readout_change = cfg_readout_i != readout_t'(readout_first_q);
+  assign hold_base = readout_change_q ? rel_q : hold_q;
+  assign hold_ahead = readout_change || readout_change_first_q || hold_base > HOLD_LEAD;
+  assign bound_readout = hold_ahead && bound_readout_q < cfg_readout_i ? bound_readout_q :
+      cfg_readout_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      readout_change_first_q <= 1'b0;
+      readout_change_q       <= 1'b0;
+      hold_q                 <= '0;
+      bound_readout_q        <= readout_t'(1);
+    end else begin
+      readout_change_first_q <= readout_change;
+      readout_change_q       <= readout_change_first_q;
+      hold_q                 <= hold_base == '0 ? '0 : hold_base - 1'b1;
+      bound_readout_q        <= bound_readout;
     end
   end
 

@@ -24,8 +24,8 @@ AND of the four projections.
 
 ``sgt_throttle_checker`` keeps its own lock, synchronizer delay and bucket and checks the cause order.
 ``sgt_throttle_emu_checker`` keeps the finish times of the strobes of its emulator as a derandomizer and
-checks at every strobe that fewer than D events are still being read out, and that the exact backlog
-equals its own.
+checks at every strobe that fewer than D events are still being read out, across changes of R as
+well, and that the exact backlog equals its own.
 
 Buffer emulator
 ---------------
@@ -65,6 +65,31 @@ Port                              Dir    Width             Meaning
 
 With the emulator disabled (D = 0) both checks pass, and the state is still kept. Depth and readout
 go through registers, so a new setting applies two cycles after it switches.
+
+Readout changes
+~~~~~~~~~~~~~~~
+
+The limit is (D - 1) x B with the bound readout B of the interface specification, which stays at the
+smallest R of a hold until the strobes sent before the change are read out. The multiplier takes B
+two cycles ahead of its use, so B is chosen from the setting on ``cfg_readout_i`` and from state that
+is known then:
+
+- Two registered compares of successive settings mark the first and second cycle of a new R. Both
+  cycles hold whatever the exact state is, because that state is not known when B is chosen for
+  them.
+- In the first cycle of a new R the hold count is loaded with the exact backlog max(F_rel, now) - now.
+  It loses one every cycle down to 0, and B of two cycles later is held while that count is above 3
+  (now + 1 below E two cycles on).
+- A held B is the smaller of the registered B and ``cfg_readout_i``, one 16-bit compare and a mux
+  ahead of the multiplier.
+
+This adds a 26-bit hold count, a 16-bit bound register and two flags per emulator. Run start clears
+both backlogs but not the hold count, so a hold that spans a run start keeps the smaller B to its end.
+Before this change the limit took R alone, so a larger R applied to events that were
+still read out at the smaller one, and the exact check could let more than D events into the
+derandomizer. The emu bench shows this in ``readout_change``, where D = 4 and R is raised and lowered
+with the derandomizer full. In seeds 1 and 2, 825 and 764 releases that (D - 1) x R would have passed
+find D events buffered and are dropped.
 
 Cycle semantics
 ~~~~~~~~~~~~~~~

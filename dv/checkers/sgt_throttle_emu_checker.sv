@@ -47,7 +47,6 @@ module sgt_throttle_emu_checker
   // until its readout ends, so at a strobe fewer than D events may still be unfinished.
   longint now_q;
   longint finish_q[$];
-  int unsigned readout_of_q[$];  // readout of each unfinished event
   longint last_finish_q;
   int unsigned stable_q;
   logic [EMU_DEPTH_W-1:0] depth_q;
@@ -58,7 +57,6 @@ module sgt_throttle_emu_checker
     if (!rst_ni) begin
       now_q <= 0;
       finish_q.delete();
-      readout_of_q.delete();
       last_finish_q <= 0;
       stable_q <= 0;
       depth_q <= '0;
@@ -68,7 +66,7 @@ module sgt_throttle_emu_checker
       depth_q <= cfg_depth_i;
       readout_q <= cfg_readout_i;
       readout_used_q <= readout_q;
-      if (cfg_depth_i != depth_q || cfg_readout_i != readout_q) begin
+      if (cfg_depth_i != depth_q) begin
         stable_q <= 0;
       end else if (stable_q < SETTLE) begin
         stable_q <= stable_q + 1;
@@ -86,21 +84,18 @@ module sgt_throttle_emu_checker
 
       if (run_start_i) begin
         finish_q.delete();
-        readout_of_q.delete();
         last_finish_q <= now_q + 1;
       end else if (sched_emu_strobe_i) begin
         automatic longint slot = now_q + 1;
         automatic
         longint
         finish = (last_finish_q > slot ? last_finish_q : slot) + longint'(readout_used_q);
-        automatic logic same_readout = 1'b1;
         while (finish_q.size() != 0 && finish_q[0] <= slot) begin
           void'(finish_q.pop_front());
-          void'(readout_of_q.pop_front());
         end
-        // The finish-time rule bounds the events only while they share one readout time.
-        foreach (readout_of_q[i]) same_readout &= readout_of_q[i] == int'(readout_used_q);
-        if (cfg_depth_i != '0 && stable_q >= SETTLE && same_readout) begin
+        // The depth is checked once it has applied. A readout change needs no such wait, because the
+        // bound readout stays at or below the readout of every buffered event.
+        if (cfg_depth_i != '0 && stable_q >= SETTLE) begin
           assert (finish_q.size() < int'(cfg_depth_i))
           else
             $error(
@@ -110,7 +105,6 @@ module sgt_throttle_emu_checker
             );
         end
         finish_q.push_back(finish);
-        readout_of_q.push_back(int'(readout_used_q));
         last_finish_q <= finish;
       end
     end

@@ -16,14 +16,40 @@ void Emulator::clear(int64_t now) {
   events_.clear();
 }
 
+void Emulator::reset(int64_t now) {
+  clear(now);
+  bound_ = 1;
+  held_bound_ = 1;
+  stepped_readout_ = 1;
+  have_hold_ = false;
+  in_hold_ = false;
+}
+
 void Emulator::follow(int64_t now) {
   exact_ = std::max(exact_, now);
   projection_ = std::max(projection_, now);
 }
 
+// A hold begins in the first cycle of a new R, with E = max(F_rel, now) of that cycle before its events.
+// A cycle is in the hold while it is one of the first two of the new R or while now + 1 < E. In a hold B is
+// the smaller of R and B of the cycle before, and outside it B = R.
+void Emulator::step_bound(int64_t now) {
+  const uint32_t readout = settings_.readout;
+  if (stepped_readout_ != 0 && readout != stepped_readout_) {
+    have_hold_ = true;
+    hold_first_ = now;
+    hold_end_ = std::max(exact_, now);
+  }
+  if (stepped_readout_ == 0) held_bound_ = readout;
+  stepped_readout_ = readout;
+  in_hold_ = have_hold_ && (now < hold_first_ + 2 || now + 1 < hold_end_);
+  held_bound_ = in_hold_ ? std::min(held_bound_, readout) : readout;
+  bound_ = held_bound_;
+}
+
 void Emulator::strobe(int64_t t) {
   exact_ = std::max(exact_, t) + settings_.readout;
-  events_.push_back({t, exact_, settings_.readout});
+  events_.push_back({t, exact_});
   occupancy(t);
 }
 

@@ -27,17 +27,32 @@ struct EmuSettings {
 };
 
 // One derandomizer emulator. The exact state follows the strobes that went out, the projection every
-// reservation made at admission.
+// reservation made at admission. The checks use the limit (D - 1) x B with the bound readout B, which
+// follows R outside a hold and keeps the smallest R of a hold. An emulator stepped cycle by cycle keeps
+// its holds; one that is only configured has no hold and B = R, unless set_bound() says otherwise.
 class Emulator {
  public:
-  void configure(const EmuSettings& settings) { settings_ = settings; }
+  void configure(const EmuSettings& settings) {
+    settings_ = settings;
+    bound_ = settings.readout;
+  }
   const EmuSettings& settings() const { return settings_; }
 
-  // Run start or reset: empty derandomizer
+  // Run start: empty derandomizer; the hold and the bound readout stay
   void clear(int64_t now);
+  // Reset: empty derandomizer, B = 1 and no hold
+  void reset(int64_t now);
 
   // F follows max(F, now) every cycle
   void follow(int64_t now);
+  // The hold and the bound readout of cycle now, after configure() and follow() of that cycle
+  void step_bound(int64_t now);
+  void set_bound(uint32_t bound) { bound_ = bound; }
+  uint32_t bound() const { return bound_; }
+  bool in_hold() const { return in_hold_; }
+  int64_t allowance() const {
+    return static_cast<int64_t>(settings_.depth - 1) * static_cast<int64_t>(bound_);
+  }
 
   bool exact_admits(int64_t t) const { return admits(exact_, t); }
   bool projection_admits(int64_t t) const { return admits(projection_, t); }
@@ -61,23 +76,23 @@ class Emulator {
   // Events admitted minus events read out at now
   uint32_t occupancy(int64_t now);
   uint32_t peak() const { return peak_; }
-  // The occupancy bound D holds only while the buffered events share one readout time
-  bool one_readout() const {
-    for (const Event& event : events_)
-      if (event.readout != events_.front().readout) return false;
-    return true;
-  }
 
  private:
-  bool admits(int64_t finish, int64_t t) const { return !settings_.enabled() || finish - t <= settings_.allowance(); }
+  bool admits(int64_t finish, int64_t t) const { return !settings_.enabled() || finish - t <= allowance(); }
 
   EmuSettings settings_;
+  uint32_t bound_ = 1;            // B of the checks
+  uint32_t held_bound_ = 1;       // B of the last stepped cycle
+  uint32_t stepped_readout_ = 0;  // R of the last stepped cycle, 0 before the first
+  int64_t hold_first_ = 0;        // first cycle of the latest new R
+  int64_t hold_end_ = 0;          // E, max(F_rel, now) in that cycle
+  bool have_hold_ = false;
+  bool in_hold_ = false;
   int64_t exact_ = 0;
   int64_t projection_ = 0;
   struct Event {
     int64_t admitted;
     int64_t finish;
-    uint32_t readout;
   };
   std::deque<Event> events_;
   uint32_t peak_ = 0;
@@ -160,6 +175,9 @@ struct EmulatorBank {
   }
   void follow(int64_t now) {
     for (Emulator& e : emulator) e.follow(now);
+  }
+  void step_bound(int64_t now) {
+    for (Emulator& e : emulator) e.step_bound(now);
   }
   bool exact_admits(int64_t t) const {
     for (const Emulator& e : emulator)

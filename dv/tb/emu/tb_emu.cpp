@@ -34,9 +34,20 @@ struct Reference {
   int64_t last = 0;
   std::deque<throttle::EmuSettings> config;  // settings seen in each of the coming cycles
 
+  // Run start
   void clear(int64_t now) {
     emulator.clear(now);
     have_last = false;
+  }
+  void reset(int64_t now) {
+    emulator.reset(now);
+    have_last = false;
+  }
+  // Settings, F following now, and the bound readout of cycle now
+  void advance(const throttle::EmuSettings& settings, int64_t now) {
+    emulator.configure(settings);
+    emulator.follow(now);
+    emulator.step_bound(now);
   }
 };
 
@@ -93,6 +104,9 @@ class Bench {
   int64_t candidate_slot = 0;
 
   uint64_t admitted = 0, refused_by_emulator = 0, strobes = 0, specials = 0, drops = 0, drops_alone = 0;
+  uint64_t hold_cycles = 0;      // cycles with the bound readout below R
+  uint64_t held_releases = 0;    // release checks failed by the bound that (D - 1) x R would have passed
+  uint64_t held_full = 0;        // of those, with D events already in the derandomizer
   uint32_t peak = 0;
   Reference ref;
 
@@ -102,7 +116,7 @@ class Bench {
     in_reset = false;
     pending.clear();
     candidate = false;
-    ref.clear(now);
+    ref.reset(now);
     ref.config.assign(kConfigDelay, throttle::EmuSettings{0, 1});
   }
 
@@ -142,7 +156,9 @@ class Bench {
     in.depth = settings.depth;
     in.readout = settings.readout;
     const bool release = !pending.empty() && pending.front() == now + 1;
-    bool exact_ok = ref.emulator.exact_admits(now + 1);
+    Reference view = ref;
+    view.advance(active(), now);
+    bool exact_ok = view.emulator.exact_admits(now + 1);
     if (release) {
       if (!exact_ok || chance(drop_rate)) {
         in.drop = true;
@@ -157,7 +173,10 @@ class Bench {
     in.admit = candidate && !chance(refuse_rate);  // the emulator's answer is ANDed in by the design's user
     // lead of the next cycle's candidate, after the last reserved slot and clear of the late guard
     if (chance(admit_rate)) {
-      const int64_t low = std::max<int64_t>(now + 1 + kLateGuard + 1, (pending.empty() ? 0 : pending.back()) + 1);
+      // the candidate of this cycle may still be admitted, so slots stay in order behind it as well
+      int64_t last = pending.empty() ? 0 : pending.back();
+      if (candidate) last = std::max(last, candidate_slot);
+      const int64_t low = std::max<int64_t>(now + 1 + kLateGuard + 1, last + 1);
       const int64_t slot = low + static_cast<int64_t>(rng() % static_cast<uint64_t>(lead_max));
       next_candidate_ = slot - now <= kLatencyMax;
       next_slot_ = slot;
@@ -193,6 +212,7 @@ class Bench {
                   in.admit, in.special, in.strobe, in.drop, in.drop_later, top->emu_rel_backlog_o,
                   top->emu_proj_backlog_o, top->emu_sched_admit_ok_o, top->emu_sched_release_ok_o);
     if (!reset_low && !in.run_start) check_and_apply(in);
+    if (!reset_low && in.run_start) ref.advance(active(), now);
 
     top->clk_i = 1;
     top->eval();
@@ -208,16 +228,17 @@ class Bench {
     ref.config.pop_front();
     candidate = !reset_low && !in.run_start && next_candidate_;
     candidate_slot = next_slot_;
-    if (reset_low) ref.clear(now);
+    if (reset_low) ref.reset(now);
   }
 
   void check_and_apply(const Inputs& in) {
     Reference& r = ref;
-    r.emulator.configure(active());
-    r.emulator.follow(now);
+    r.advance(active(), now);
     const throttle::EmuSettings set = active();
+    if (r.emulator.bound() < set.readout) ++hold_cycles;
     auto backlog = [&](int64_t finish) { return static_cast<uint64_t>(std::max<int64_t>(finish, now) - now); };
     const std::string state = "D " + std::to_string(set.depth) + ", R " + std::to_string(set.readout) +
+                              ", bound readout " + std::to_string(r.emulator.bound()) +
                               ", exact backlog " + std::to_string(backlog(r.emulator.exact())) +
                               ", projected backlog " + std::to_string(backlog(r.emulator.projection()));
 
@@ -228,6 +249,11 @@ class Bench {
       fail("projected backlog " + std::to_string(backlog(r.emulator.projection())) + " (" + state + ")",
            std::to_string(top->emu_proj_backlog_o));
     const bool release_ok = r.emulator.exact_admits(now + 1);
+    if (set.enabled() && !release_ok &&
+        backlog(r.emulator.exact()) - 1 <= static_cast<uint64_t>(set.allowance())) {
+      ++held_releases;
+      if (r.emulator.occupancy(now + 1) >= set.depth) ++held_full;
+    }
     if (top->emu_sched_release_ok_o != release_ok)
       fail(std::string("release ok ") + (release_ok ? "1" : "0") + " for a strobe at now + 1 (" + state + ")",
            std::to_string(top->emu_sched_release_ok_o));
@@ -365,6 +391,32 @@ void test_settings_change(Bench& bench) {
   bench.pass(describe(bench));
 }
 
+// R raised and lowered with the derandomizer full. Every fourth setting lasts only a few cycles, so the
+// next change comes inside the hold of the one before.
+void test_readout_change(Bench& bench) {
+  static const uint32_t readouts[] = {100, 1000, 30, 300, 5, 60, 2, 400, 50, 700, 7, 90};
+  bench.reset(3);
+  bench.admit_rate = 0.03;
+  bench.lead_max = 30;
+  bench.drop_rate = 0.02;
+  bench.special_rate = 0.05;
+  bench.stimulus = "D 4, R raised and lowered with the derandomizer full, some changes inside a hold";
+  for (int k = 0; k < 48; ++k) {
+    const uint32_t readout = readouts[k % 12];
+    bench.settings = {4, readout};
+    bench.stimulus = "D 4, setting " + std::to_string(k) + " R " + std::to_string(readout);
+    bench.run(k % 4 == 3 ? 3 + bench.rng() % 40 : 3000);
+  }
+  require_activity(bench, true);
+  const std::string figures = describe(bench) + ", cycles with the bound readout below R " +
+                              std::to_string(bench.hold_cycles) + ", releases refused by the bound alone " +
+                              std::to_string(bench.held_releases) + " (" + std::to_string(bench.held_full) +
+                              " with D events buffered)";
+  if (bench.hold_cycles == 0 || bench.held_full == 0)
+    bench.fail("cycles with the bound readout below R and releases refused by it with D events buffered", figures);
+  bench.pass(figures);
+}
+
 // Reset in mid-traffic, with admissions and strobes in the first cycle after it
 void test_reset_traffic(Bench& bench) {
   bench.reset(3);
@@ -412,6 +464,7 @@ int main(int argc, char** argv) {
   const std::map<std::string, std::function<void(Bench&)>> tests = {
       {"random", test_random},         {"depth1", test_depth1},           {"drop_alone", test_drop_alone},
       {"settings_change", test_settings_change}, {"reset_traffic", test_reset_traffic}, {"run_start", test_run_start},
+      {"readout_change", test_readout_change},
   };
   auto found = tests.find(test);
   if (found == tests.end()) {

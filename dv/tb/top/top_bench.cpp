@@ -584,7 +584,8 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       if (throttle_checks) {
         settle_events(admit_low);
         configure_bank(projection, run.throttle_at(admit_low));
-        const throttle::EmulatorBank pessimistic = upper_bound(admit_low, admit_high);
+        throttle::EmulatorBank pessimistic = upper_bound(admit_low, admit_high);
+        bound_bank(pessimistic, replay, admit_low, admit_high, true);
         fits = fits && pessimistic.projection_admits(static_cast<int64_t>(slot_cycle));
       }
       if (!fits || admit_high + 2 >= run.end_cycle) {
@@ -727,7 +728,9 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
             if (event.second.drop) lower_drop(optimistic, event.first, event.second);
           }
           configure_bank(optimistic, run.throttle_at(admit_low));
-          const throttle::EmulatorBank pessimistic = upper_bound(admit_low, admit_high);
+          bound_bank(optimistic, replay, admit_low, admit_high, false);
+          throttle::EmulatorBank pessimistic = upper_bound(admit_low, admit_high);
+          bound_bank(pessimistic, replay, admit_low, admit_high, true);
           bool fits = pessimistic.projection_admits(static_cast<int64_t>(slot_cycle));
           const bool fits_optimistic = optimistic.projection_admits(static_cast<int64_t>(slot_cycle));
           for (int e = 0; e < throttle::kEmulators; ++e) {
@@ -738,7 +741,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
                                std::to_string(optimistic.emulator[e].projection() - static_cast<int64_t>(slot_cycle)) +
                                " to " +
                                std::to_string(pessimistic.emulator[e].projection() - static_cast<int64_t>(slot_cycle)) +
-                               " (allowance " + std::to_string(emu.allowance()) + ")";
+                               " (allowance " + std::to_string(pessimistic.emulator[e].allowance()) + ")";
           }
           if (fits != fits_optimistic) {
             ++emulator_either_;
@@ -1446,6 +1449,7 @@ void Bench::build_replay(size_t index, ThrottleReplay* replay) {
   const uint64_t count = end > run.start_cycle ? end - run.start_cycle : 0;
   replay->start = run.start_cycle;
   replay->finish.assign(count, {});
+  replay->bound.assign(count, {});
   replay->emulator_full.assign(count, 0);
   replay->lock.assign(count, 0);
   replay->autochoke.assign(count, 0);
@@ -1473,7 +1477,11 @@ void Bench::build_replay(size_t index, ThrottleReplay* replay) {
     }
     const size_t i = x - run.start_cycle;
     bank.follow(static_cast<int64_t>(x));
-    for (int e = 0; e < throttle::kEmulators; ++e) replay->finish[i][e] = bank.emulator[e].exact();
+    bank.step_bound(static_cast<int64_t>(x));
+    for (int e = 0; e < throttle::kEmulators; ++e) {
+      replay->finish[i][e] = bank.emulator[e].exact();
+      replay->bound[i][e] = bank.emulator[e].bound();
+    }
     replay->emulator_full[i] = !bank.exact_admits(static_cast<int64_t>(x) + 1);
     const bool release_edge = seen(release_trace, x) && !seen(release_trace, x - 1);
     if (release_edge || command_clears.count(x)) lock.release();
@@ -1500,7 +1508,7 @@ void Bench::build_replay(size_t index, ThrottleReplay* replay) {
         if (!emu.enabled()) continue;
         const uint32_t occupancy = bank.emulator[e].occupancy(static_cast<int64_t>(x));
         emulator_peak_[e] = std::max(emulator_peak_[e], occupancy);
-        if (occupancy > emu.depth && bank.emulator[e].one_readout())
+        if (occupancy > emu.depth)
           fail(stimulus + ", strobe at now " + hex(strobe.now),
                "emulator " + std::to_string(e) + " occupancy at most D = " + std::to_string(emu.depth),
                std::to_string(occupancy) + " events admitted and not read out");

@@ -225,6 +225,7 @@ class Failure {};
 struct ThrottleReplay {
   uint64_t start = 0;
   std::vector<std::array<int64_t, throttle::kEmulators>> finish;  // exact F before the cycle's strobe
+  std::vector<std::array<uint32_t, throttle::kEmulators>> bound;  // bound readout of the cycle's checks
   std::vector<uint8_t> emulator_full;
   std::vector<uint8_t> lock;
   std::vector<uint8_t> autochoke;
@@ -235,10 +236,29 @@ struct ThrottleReplay {
     const uint64_t i = std::min<uint64_t>(at < start ? 0 : at - start, finish.size() - 1);
     return std::max<int64_t>(finish[i][e], static_cast<int64_t>(at));
   }
+  // Smallest or largest bound readout of the cycles from low to high that the replay covers
+  void bound_range(int e, uint64_t low, uint64_t high, uint32_t* smallest, uint32_t* largest) const {
+    for (uint64_t at = std::max(low, start); at <= high && at - start < bound.size(); ++at) {
+      *smallest = std::min(*smallest, bound[at - start][e]);
+      *largest = std::max(*largest, bound[at - start][e]);
+    }
+  }
 };
 
 inline void configure_bank(throttle::EmulatorBank& bank, const ThrottleSettings& set) {
   for (int e = 0; e < throttle::kEmulators; ++e) bank.emulator[e].configure(set.emu[e]);
+}
+
+// The bound readouts of an admission between low and high: the smallest for the bank that must admit,
+// the largest for the one that may.
+inline void bound_bank(throttle::EmulatorBank& bank, const ThrottleReplay& replay, uint64_t low, uint64_t high,
+                       bool smallest) {
+  for (int e = 0; e < throttle::kEmulators; ++e) {
+    uint32_t low_bound = bank.emulator[e].settings().readout;
+    uint32_t high_bound = low_bound;
+    replay.bound_range(e, low, high, &low_bound, &high_bound);
+    bank.emulator[e].set_bound(smallest ? low_bound : high_bound);
+  }
 }
 
 // BENCH
