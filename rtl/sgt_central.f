@@ -30,6 +30,9 @@ rtl/sgt_record_log.sv
 rtl/sgt_record_output.sv
 rtl/sgt_record.sv
 rtl/sgt_stats_counter.sv
+rtl/sgt_stats_sources.sv
+rtl/sgt_stats_conditions.sv
+rtl/sgt_stats_specials.sv
 rtl/sgt_special_spill.sv
 rtl/sgt_special_streams.sv
 rtl/sgt_special.sv

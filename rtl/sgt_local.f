@@ -19,6 +19,9 @@ rtl/sgt_link_tx_track.sv
 rtl/sgt_link_tx.sv
 rtl/sgt_special_spill.sv
 rtl/sgt_stats_counter.sv
+rtl/sgt_stats_sources.sv
+rtl/sgt_stats_conditions.sv
+rtl/sgt_stats_specials.sv
 rtl/sgt_stats.sv
 rtl/sgt_ctrl_decision.sv
 rtl/sgt_ctrl_rt.sv

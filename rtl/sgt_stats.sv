@@ -55,24 +55,17 @@ module sgt_stats
     output logic                               stats_ctrl_bank_overwritten_o
 );
 
-  localparam int unsigned SOURCE_INDEX_W = $clog2(NUM_SOURCES);
+  localparam int unsigned SOURCE_GROUP = 4;  // sources per counter module
+  localparam int unsigned COND_GROUP = 4;  // conditions per counter module
   localparam int unsigned SOURCE_COUNTERS = 11;
   localparam int unsigned COND_COUNTERS = 3 + NUM_CAUSES;
   localparam int unsigned GLOBAL_COUNTERS = 4 + NUM_CAUSES;
-  localparam int unsigned SRC_PRIMS = 0;
-  localparam int unsigned SRC_ERROR_BASE = 1;
   localparam int unsigned SRC_LATE = 8;
-  localparam int unsigned SRC_REJOIN = 9;
-  localparam int unsigned SRC_DISCARD = 10;
   localparam int unsigned GLOBAL_REFERENCES = 0;
   localparam int unsigned GLOBAL_NOMATCH = 1;
   localparam int unsigned GLOBAL_PRESCALED = 2;
   localparam int unsigned GLOBAL_ACCEPTED = 3;
   localparam int unsigned GLOBAL_DEAD_BASE = 4;
-  localparam int unsigned COND_RAW = 0;
-  localparam int unsigned COND_PRESCALED = 1;
-  localparam int unsigned COND_ACCEPTED = 2;
-  localparam int unsigned COND_DEAD_BASE = 3;
   localparam int unsigned CAUSE_FLUSH = int'(OUT_FLUSH) - CAUSE_BASE;
   localparam int unsigned MISC_SKIPPED = 0;
   localparam int unsigned MISC_STROBES = 1;
@@ -85,8 +78,6 @@ module sgt_stats
   localparam int unsigned SPECIAL_DROPPED = 3;
   localparam int unsigned PENDING_COUNT_W = PENDING_ADDR_W + 2;
   localparam int unsigned STEP_W = FLUSH_COUNT_W;
-  localparam int unsigned PRIMS_STEP_W = 4;
-  localparam int unsigned DISCARD_STEP_W = 2;
   localparam int unsigned DRAIN_CYCLES = 8;  // frontier past spill end to the last old outcome at the condition stage
   localparam int unsigned LINK_EVENT_DELAY = 4;  // word on the link to its commit or error at the receiver
   localparam logic [15:0] SOURCE_BASE = 16'h1000;
@@ -301,44 +292,55 @@ module sgt_stats
     return step_t'(event_valid && (!current || latch));
   endfunction
 
+  // READ ADDRESS
+  // Offsets are word aligned and their upper bits are range-checked on the full address. Each group
+  // of counters selects its counter from the offset, and the read port selects the group.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [15:0] map_addr;
+  logic [15:0] source_offset;
+  logic [15:0] global_offset;
+  logic [15:0] cond_offset;
+  logic [15:0] special_offset;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign map_addr = ctrl_stats_addr_i & ~BANK_OFFSET;
+  assign source_offset = map_addr - SOURCE_BASE;
+  assign global_offset = map_addr - GLOBAL_BASE;
+  assign cond_offset = map_addr - COND_BASE;
+  assign special_offset = map_addr - SPECIAL_BASE;
+
   // SOURCE COUNTERS
-  counter_t source_live[NUM_SOURCES][SOURCE_COUNTERS];
-  counter_t source_bank[NUM_SOURCES][SOURCE_COUNTERS];
+  localparam int unsigned SOURCE_GROUPS = NUM_SOURCES / SOURCE_GROUP;
+  localparam int unsigned SOURCE_GROUP_W = $clog2(SOURCE_GROUP);
+  localparam int unsigned SOURCE_GROUPS_W = SOURCE_GROUPS > 1 ? $clog2(SOURCE_GROUPS) : 1;
 
-  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source
-    step_t source_step [SOURCE_COUNTERS];
-    logic  source_latch[SOURCE_COUNTERS];
+  counter_t source_read_live[SOURCE_GROUPS];
+  counter_t source_read_bank[SOURCE_GROUPS];
+  logic [SOURCE_GROUP_W-1:0] source_read_index;
+  logic [3:0] source_read_counter;
 
-    always_comb begin
-      source_step[SRC_PRIMS] = rx_stats_commit_i[s] ? step_t'(rx_stats_commit_prims_i[s]) : '0;
-      for (int k = 0; k < NUM_LINK_ERR; k++) begin
-        source_step[SRC_ERROR_BASE+k] = step_t'(rx_stats_error_i[s][k]);
-      end
-      source_step[SRC_LATE] = step_t'(horizon_stats_late_i[s]);
-      source_step[SRC_REJOIN] = step_t'(horizon_stats_rejoin_i[s]);
-      source_step[SRC_DISCARD] = step_t'(merge_stats_discard_i[s]);
-      for (int k = 0; k < SOURCE_COUNTERS; k++) begin
-        source_latch[k] = k < SRC_LATE ? latch_link : latch_decided;
-      end
-    end
+  assign source_read_index   = source_offset[6+:SOURCE_GROUP_W];
+  assign source_read_counter = source_offset[5:2];
 
-    for (genvar k = 0; k < SOURCE_COUNTERS; k++) begin : g_counter
-      localparam int unsigned SOURCE_STEP_W = k == SRC_PRIMS ? PRIMS_STEP_W :
-          k == SRC_DISCARD ? DISCARD_STEP_W : 1;
-
-      sgt_stats_counter #(
-          .LIVE_STEP_W(SOURCE_STEP_W),
-          .BANK_STEPS (1'b0)
-      ) u_counter (
-          .clk_i      (clk_i),
-          .rst_ni     (rst_ni),
-          .latch_i    (source_latch[k]),
-          .live_step_i(source_step[k][SOURCE_STEP_W-1:0]),
-          .bank_step_i(1'b0),
-          .live_o     (source_live[s][k]),
-          .bank_o     (source_bank[s][k])
-      );
-    end
+  for (genvar g = 0; g < SOURCE_GROUPS; g++) begin : g_source_group
+    sgt_stats_sources #(
+        .GROUP_SOURCES(SOURCE_GROUP)
+    ) u_sources (
+        .clk_i                  (clk_i),
+        .rst_ni                 (rst_ni),
+        .latch_link_i           (latch_link),
+        .latch_decided_i        (latch_decided),
+        .rx_stats_error_i       (rx_stats_error_i[g*SOURCE_GROUP+:SOURCE_GROUP]),
+        .rx_stats_commit_i      (rx_stats_commit_i[g*SOURCE_GROUP+:SOURCE_GROUP]),
+        .rx_stats_commit_prims_i(rx_stats_commit_prims_i[g*SOURCE_GROUP+:SOURCE_GROUP]),
+        .horizon_stats_late_i   (horizon_stats_late_i[g*SOURCE_GROUP+:SOURCE_GROUP]),
+        .horizon_stats_rejoin_i (horizon_stats_rejoin_i[g*SOURCE_GROUP+:SOURCE_GROUP]),
+        .merge_stats_discard_i  (merge_stats_discard_i[g*SOURCE_GROUP+:SOURCE_GROUP]),
+        .read_source_i          (source_read_index),
+        .read_counter_i         (source_read_counter),
+        .read_live_o            (source_read_live[g]),
+        .read_bank_o            (source_read_bank[g])
+    );
   end
 
   // GLOBAL OUTCOME COUNTERS
@@ -422,66 +424,48 @@ module sgt_stats
   end
 
   // PER-CONDITION COUNTERS
-  counter_t cond_live[NUM_CONDITIONS][COND_COUNTERS];
-  counter_t cond_bank[NUM_CONDITIONS][COND_COUNTERS];
+  localparam int unsigned COND_GROUPS = NUM_CONDITIONS / COND_GROUP;
+  localparam int unsigned COND_GROUP_W = $clog2(COND_GROUP);
+  localparam int unsigned COND_GROUPS_W = COND_GROUPS > 1 ? $clog2(COND_GROUPS) : 1;
 
-  for (genvar c = 0; c < NUM_CONDITIONS; c++) begin : g_cond
-    logic  raw;
-    logic  prescaled;
-    logic  accepted;
-    logic  cond_live_step[COND_COUNTERS];
-    step_t cond_bank_step[COND_COUNTERS];
+  counter_t cond_read_live[COND_GROUPS];
+  counter_t cond_read_bank[COND_GROUPS];
+  logic [COND_GROUP_W-1:0] cond_read_index;
+  logic [3:0] cond_read_counter;
 
-    assign raw = cond_stats_valid_i && cond_stats_matched_i[c];
-    assign prescaled = raw && !cond_stats_accepted_i[c];
-    assign accepted = sched_accepted && sched_stats_accepted_i[c];
+  assign cond_read_index   = cond_offset[6+:COND_GROUP_W];
+  assign cond_read_counter = cond_offset[5:2];
 
-    always_comb begin
-      cond_live_step[COND_RAW] = live_step(raw, cond_current);
-      cond_bank_step[COND_RAW] = bank_step(raw, cond_current);
-      cond_live_step[COND_PRESCALED] = live_step(prescaled, cond_current);
-      cond_bank_step[COND_PRESCALED] = bank_step(prescaled, cond_current);
-      cond_live_step[COND_ACCEPTED] = live_step(accepted, sched_current);
-      cond_bank_step[COND_ACCEPTED] = bank_step(accepted, sched_current);
-      for (int k = 0; k < NUM_CAUSES; k++) begin
-        cond_live_step[COND_DEAD_BASE+k] =
-            live_step(cond_dead[k] && cond_stats_accepted_i[c], cond_current) |
-            live_step(sched_dead[k] && sched_stats_accepted_i[c], sched_current);
-        cond_bank_step[COND_DEAD_BASE+k] =
-            bank_step(cond_dead[k] && cond_stats_accepted_i[c], cond_current) |
-            bank_step(sched_dead[k] && sched_stats_accepted_i[c], sched_current);
-      end
-      if (sched_stats_flush_i) begin
-        cond_bank_step[COND_DEAD_BASE+CAUSE_FLUSH] = step_t'(sched_stats_flush_count_i[c]);
-      end
-    end
-
-    for (genvar k = 0; k < COND_COUNTERS; k++) begin : g_counter
-      if (COND_MAPPED[k]) begin : g_mapped
-        localparam int unsigned BANK_STEP_W = k == COND_DEAD_BASE + CAUSE_FLUSH ? STEP_W : 1;
-
-        sgt_stats_counter #(
-            .BANK_STEP_W(BANK_STEP_W)
-        ) u_counter (
-            .clk_i      (clk_i),
-            .rst_ni     (rst_ni),
-            .latch_i    (latch),
-            .live_step_i(cond_live_step[k]),
-            .bank_step_i(cond_bank_step[k][BANK_STEP_W-1:0]),
-            .live_o     (cond_live[c][k]),
-            .bank_o     (cond_bank[c][k])
-        );
-      end else begin : g_unmapped
-        assign cond_live[c][k] = '0;
-        assign cond_bank[c][k] = '0;
-      end
-    end
+  for (genvar g = 0; g < COND_GROUPS; g++) begin : g_cond_group
+    sgt_stats_conditions #(
+        .GROUP_CONDITIONS(COND_GROUP),
+        .COND_MAPPED     (COND_MAPPED)
+    ) u_conditions (
+        .clk_i                    (clk_i),
+        .rst_ni                   (rst_ni),
+        .latch_i                  (latch),
+        .cond_stats_valid_i       (cond_stats_valid_i),
+        .cond_current_i           (cond_current),
+        .cond_stats_matched_i     (cond_stats_matched_i[g*COND_GROUP+:COND_GROUP]),
+        .cond_stats_accepted_i    (cond_stats_accepted_i[g*COND_GROUP+:COND_GROUP]),
+        .cond_dead_i              (cond_dead),
+        .sched_current_i          (sched_current),
+        .sched_accepted_i         (sched_accepted),
+        .sched_stats_accepted_i   (sched_stats_accepted_i[g*COND_GROUP+:COND_GROUP]),
+        .sched_dead_i             (sched_dead),
+        .sched_stats_flush_i      (sched_stats_flush_i),
+        .sched_stats_flush_count_i(sched_stats_flush_count_i[g*COND_GROUP+:COND_GROUP]),
+        .read_condition_i         (cond_read_index),
+        .read_counter_i           (cond_read_counter),
+        .read_live_o              (cond_read_live[g]),
+        .read_bank_o              (cond_read_bank[g])
+    );
   end
 
   // SPECIAL TRIGGER COUNTERS
-  counter_t                      special_live [SPECIAL_KINDS] [NUM_TYPE_CODES];
-  counter_t                      special_bank [SPECIAL_KINDS] [NUM_TYPE_CODES];
-  logic     [NUM_TYPE_CODES-1:0] special_event[SPECIAL_KINDS];
+  logic     [NUM_TYPE_CODES-1:0] special_event     [SPECIAL_KINDS];
+  counter_t                      special_read_live;
+  counter_t                      special_read_bank;
 
   always_comb begin
     special_event[SPECIAL_SENT] = '0;
@@ -493,49 +477,35 @@ module sgt_stats
   end
 
   // The Local build has no special triggers, so its special counters stay mapped and read 0.
-  for (genvar k = 0; k < SPECIAL_KINDS; k++) begin : g_special_kind
-    for (genvar t = 0; t < NUM_TYPE_CODES; t++) begin : g_special_type
-      if (!LOCAL_BUILD) begin : g_counter
-        sgt_stats_counter #(
-            .BANK_STEPS(1'b0)
-        ) u_counter (
-            .clk_i      (clk_i),
-            .rst_ni     (rst_ni),
-            .latch_i    (latch_decided),
-            .live_step_i(special_event[k][t]),
-            .bank_step_i(1'b0),
-            .live_o     (special_live[k][t]),
-            .bank_o     (special_bank[k][t])
-        );
-      end else begin : g_zero
-        assign special_live[k][t] = '0;
-        assign special_bank[k][t] = '0;
-      end
-    end
+  if (!LOCAL_BUILD) begin : g_specials
+    sgt_stats_specials u_specials (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .latch_decided_i(latch_decided),
+        .special_event_i(special_event),
+        .read_kind_i    (special_offset[7:6]),
+        .read_type_i    (special_offset[5:2]),
+        .read_live_o    (special_read_live),
+        .read_bank_o    (special_read_bank)
+    );
+  end else begin : g_zero
+    assign special_read_live = '0;
+    assign special_read_bank = '0;
   end
 
   // READ PORT
-  // Offsets are word aligned and their upper bits are range-checked on the full address.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic     [15:0] map_addr;
-  logic     [15:0] source_offset;
-  logic     [15:0] global_offset;
-  logic     [15:0] cond_offset;
-  logic     [15:0] special_offset;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic            read_bank;
-  counter_t        read_data;
-  counter_t        read_live;
-  counter_t        read_banked;
-  logic            read_pending;
-  logic            read_hit;
+  logic                           read_bank;
+  counter_t                       read_data;
+  counter_t                       read_live;
+  counter_t                       read_banked;
+  logic                           read_pending;
+  logic                           read_hit;
+  logic     [SOURCE_GROUPS_W-1:0] source_read_group;
+  logic     [  COND_GROUPS_W-1:0] cond_read_group;
 
   assign read_bank = ctrl_stats_addr_i[13];
-  assign map_addr = ctrl_stats_addr_i & ~BANK_OFFSET;
-  assign source_offset = map_addr - SOURCE_BASE;
-  assign global_offset = map_addr - GLOBAL_BASE;
-  assign cond_offset = map_addr - COND_BASE;
-  assign special_offset = map_addr - SPECIAL_BASE;
+  assign source_read_group = source_offset[6+SOURCE_GROUP_W+:SOURCE_GROUPS_W];
+  assign cond_read_group = cond_offset[6+COND_GROUP_W+:COND_GROUPS_W];
 
   always_comb begin
     read_live = '0;
@@ -545,8 +515,8 @@ module sgt_stats
     if (map_addr >= SOURCE_BASE && map_addr < SOURCE_BASE + 16'(64 * NUM_SOURCES) &&
         source_offset[5:2] < 4'(SOURCE_COUNTERS)) begin
       read_hit = 1'b1;
-      read_live = source_live[source_offset[6+:SOURCE_INDEX_W]][source_offset[5:2]];
-      read_banked = source_bank[source_offset[6+:SOURCE_INDEX_W]][source_offset[5:2]];
+      read_live = source_read_live[source_read_group];
+      read_banked = source_read_bank[source_read_group];
       read_pending = source_offset[5:2] < 4'(SRC_LATE) ? pending_link : pending_decided;
     end else if (map_addr >= GLOBAL_BASE && map_addr < GLOBAL_BASE + 16'(4 * GLOBAL_COUNTERS)) begin
       read_hit = GLOBAL_MAPPED[global_offset[5:2]];
@@ -559,14 +529,14 @@ module sgt_stats
       read_pending = global_offset[3:2] == 2'(MISC_RECORDS) ? pending_record : pending_decided;
     end else if (map_addr >= SPECIAL_BASE && map_addr < SPECIAL_BASE + 16'h0100) begin
       read_hit = 1'b1;
-      read_live = special_live[special_offset[7:6]][special_offset[5:2]];
-      read_banked = special_bank[special_offset[7:6]][special_offset[5:2]];
+      read_live = special_read_live;
+      read_banked = special_read_bank;
       read_pending = pending_decided;
     end else if (map_addr >= COND_BASE && map_addr < COND_BASE + 16'h0400 &&
                  cond_offset[5:2] < 4'(COND_COUNTERS)) begin
       read_hit = COND_MAPPED[cond_offset[5:2]];
-      read_live = cond_live[cond_offset[9:6]][cond_offset[5:2]];
-      read_banked = cond_bank[cond_offset[9:6]][cond_offset[5:2]];
+      read_live = cond_read_live[cond_read_group];
+      read_banked = cond_read_bank[cond_read_group];
     end
   end
 

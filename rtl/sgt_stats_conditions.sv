@@ -1,0 +1,115 @@
+// Raw, prescaled, accepted and dead counters of one group of conditions, with the group's read select.
+module sgt_stats_conditions
+  import sgt_pkg::*;
+  import sgt_ctrl_pkg::*;
+#(
+    parameter  int unsigned                     GROUP_CONDITIONS = 4,
+    localparam int unsigned                     COND_COUNTERS    = 3 + NUM_CAUSES,
+    localparam int unsigned                     GROUP_INDEX_W    = $clog2(GROUP_CONDITIONS),
+    parameter  logic        [COND_COUNTERS-1:0] COND_MAPPED      = '1
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        latch_i,
+    // outcomes at the condition stage
+    input  logic                        cond_stats_valid_i,
+    input  logic                        cond_current_i,
+    input  logic [GROUP_CONDITIONS-1:0] cond_stats_matched_i,
+    input  logic [GROUP_CONDITIONS-1:0] cond_stats_accepted_i,
+    input  logic [      NUM_CAUSES-1:0] cond_dead_i,
+    // outcomes at admission and release
+    input  logic                        sched_current_i,
+    input  logic                        sched_accepted_i,
+    input  logic [GROUP_CONDITIONS-1:0] sched_stats_accepted_i,
+    input  logic [      NUM_CAUSES-1:0] sched_dead_i,
+    // flushed at run start
+    input  logic                        sched_stats_flush_i,
+    input  logic [   FLUSH_COUNT_W-1:0] sched_stats_flush_count_i[GROUP_CONDITIONS],
+    // read select, counter index below COND_COUNTERS
+    input  logic [   GROUP_INDEX_W-1:0] read_condition_i,
+    input  logic [                 3:0] read_counter_i,
+    output logic [                31:0] read_live_o,
+    output logic [                31:0] read_bank_o
+);
+
+  localparam int unsigned COND_RAW = 0;
+  localparam int unsigned COND_PRESCALED = 1;
+  localparam int unsigned COND_ACCEPTED = 2;
+  localparam int unsigned COND_DEAD_BASE = 3;
+  localparam int unsigned CAUSE_FLUSH = int'(OUT_FLUSH) - CAUSE_BASE;
+
+  typedef logic [31:0] counter_t;
+  typedef logic [FLUSH_COUNT_W-1:0] step_t;
+
+  // Outcome steps go to the live count in their own epoch and to the bank for the old one. In
+  // the latch cycle the live count moves to the bank, so a step of the current epoch follows it.
+  function automatic logic live_step(logic event_valid, logic current);
+    return event_valid && current && !latch_i;
+  endfunction
+
+  function automatic step_t bank_step(logic event_valid, logic current);
+    return step_t'(event_valid && (!current || latch_i));
+  endfunction
+
+  counter_t cond_live[GROUP_CONDITIONS][COND_COUNTERS];
+  counter_t cond_bank[GROUP_CONDITIONS][COND_COUNTERS];
+
+  // COUNTERS
+  for (genvar c = 0; c < GROUP_CONDITIONS; c++) begin : g_cond
+    logic  raw;
+    logic  prescaled;
+    logic  accepted;
+    logic  cond_live_step[COND_COUNTERS];
+    step_t cond_bank_step[COND_COUNTERS];
+
+    assign raw = cond_stats_valid_i && cond_stats_matched_i[c];
+    assign prescaled = raw && !cond_stats_accepted_i[c];
+    assign accepted = sched_accepted_i && sched_stats_accepted_i[c];
+
+    always_comb begin
+      cond_live_step[COND_RAW] = live_step(raw, cond_current_i);
+      cond_bank_step[COND_RAW] = bank_step(raw, cond_current_i);
+      cond_live_step[COND_PRESCALED] = live_step(prescaled, cond_current_i);
+      cond_bank_step[COND_PRESCALED] = bank_step(prescaled, cond_current_i);
+      cond_live_step[COND_ACCEPTED] = live_step(accepted, sched_current_i);
+      cond_bank_step[COND_ACCEPTED] = bank_step(accepted, sched_current_i);
+      for (int k = 0; k < NUM_CAUSES; k++) begin
+        cond_live_step[COND_DEAD_BASE+k] =
+            live_step(cond_dead_i[k] && cond_stats_accepted_i[c], cond_current_i) |
+            live_step(sched_dead_i[k] && sched_stats_accepted_i[c], sched_current_i);
+        cond_bank_step[COND_DEAD_BASE+k] =
+            bank_step(cond_dead_i[k] && cond_stats_accepted_i[c], cond_current_i) |
+            bank_step(sched_dead_i[k] && sched_stats_accepted_i[c], sched_current_i);
+      end
+      if (sched_stats_flush_i) begin
+        cond_bank_step[COND_DEAD_BASE+CAUSE_FLUSH] = sched_stats_flush_count_i[c];
+      end
+    end
+
+    for (genvar k = 0; k < COND_COUNTERS; k++) begin : g_counter
+      if (COND_MAPPED[k]) begin : g_mapped
+        localparam int unsigned BANK_STEP_W = k == COND_DEAD_BASE + CAUSE_FLUSH ? FLUSH_COUNT_W : 1;
+
+        sgt_stats_counter #(
+            .BANK_STEP_W(BANK_STEP_W)
+        ) u_counter (
+            .clk_i      (clk_i),
+            .rst_ni     (rst_ni),
+            .latch_i    (latch_i),
+            .live_step_i(cond_live_step[k]),
+            .bank_step_i(cond_bank_step[k][BANK_STEP_W-1:0]),
+            .live_o     (cond_live[c][k]),
+            .bank_o     (cond_bank[c][k])
+        );
+      end else begin : g_unmapped
+        assign cond_live[c][k] = '0;
+        assign cond_bank[c][k] = '0;
+      end
+    end
+  end
+
+  // READ SELECT
+  assign read_live_o = cond_live[read_condition_i][read_counter_i];
+  assign read_bank_o = cond_bank[read_condition_i][read_counter_i];
+
+endmodule
