@@ -92,7 +92,8 @@ Tests
        ``spill_toggle_fast``, ``calib_race``, ``special_reserved_gap``, ``lock_specials``,
        ``autochoke_leak``, ``autochoke_tick``, ``lock_disable``
    * - ``emu``
-     - ``random``, ``depth1``, ``drop_alone``, ``settings_change``, ``reset_traffic``, ``run_start``
+     - ``random``, ``depth1``, ``drop_alone``, ``settings_change``, ``reset_traffic``, ``run_start``,
+       ``readout_change``
    * - ``special``
      - ``each_type``, ``periodic_inputs``, ``periodic_internal``, ``spill_toggle``, ``random_rate``,
        ``merge_suppress``, ``priority_all``, ``calib_offset``, ``calib_merge``, ``announce_collapse``,
@@ -210,12 +211,15 @@ tracked case is reached within the bound.
    * - A live or bank count never wraps and stays at 2^32 - 1 once there. Below the maximum a step
        adds exactly, and past it the count stops at the maximum. A latch restarts the live count
        from the step of its cycle and moves the live count of that cycle, plus the bank step, into
-       the bank.
+       the bank. A counter without bank steps copies the live count and ignores its bank step.
      - ``sgt_stats_counter``
      - unbounded, k-induction (k = 2)
      - smtbmc yices
-     - pass, 4 s
-     - ``stats_counter_saturation``
+     - pass, 7 to 9 s each
+     - ``stats_counter_saturation`` (live and bank steps of 13 bits), ``stats_counter_saturation_single``
+       (1 and 1), ``stats_counter_saturation_flush`` (1 and 12), ``stats_counter_saturation_copy``
+       (live step of 4 bits, no bank steps), ``stats_counter_saturation_copy_single`` (1) and
+       ``stats_counter_saturation_copy_discard`` (2)
 
 ``skew_fifo_entries_cover`` and ``link_tx_queue_cover`` reach the token's read, a pop after its
 rollback, a capture read of the token, a primitive sent ahead of the token and a heartbeat while it

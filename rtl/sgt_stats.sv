@@ -1,4 +1,4 @@
-// Live counters, their latched statistics bank and a registered read port.
+// Statistics epochs and bank flags, outcome counters and the read port over the counter groups.
 module sgt_stats
   import sgt_pkg::*;
   import sgt_ctrl_pkg::*;

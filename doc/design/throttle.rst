@@ -85,17 +85,21 @@ is known then:
 
 This adds a 26-bit hold count, a 16-bit bound register and two flags per emulator. Run start clears
 both backlogs but not the hold count, so a hold that spans a run start keeps the smaller B to its end.
-Before this change the limit took R alone, so a larger R applied to events that were
-still read out at the smaller one, and the exact check could let more than D events into the
-derandomizer. The emu bench shows this in ``readout_change``, where D = 4 and R is raised and lowered
-with the derandomizer full. In seeds 1 and 2, 825 and 764 releases that (D - 1) x R would have passed
-find D events buffered and are dropped.
+Mapped alone with ``make unit_sta UNIT=sgt_throttle_emu``, one emulator grew from 5,611 to 5,758 cells
+(59,516 to 64,023 um2), and its worst slack went from +4.598 ns to +4.005 ns.
+
+Before this change the limit took R alone, so a larger R applied to events that were still read out
+at the smaller one, and the exact check could let more than D events into the derandomizer. The emu
+bench shows this in ``readout_change``, where D = 4 and R is raised and lowered with the
+derandomizer full. In seeds 1 and 2, 825 and 764 releases that (D - 1) x R would have passed find D
+events buffered and are dropped, and the emulator of the earlier RTL fails the test at the first
+raise of R.
 
 Cycle semantics
 ~~~~~~~~~~~~~~~
 
 All events of cycle c refer to ``now`` of cycle c, and the outputs of cycle c show the state before
-those events. The limit is (D - 1) x R.
+those events. The limit is (D - 1) x B, with B as above.
 
 - ``emu_sched_release_ok_o`` is F_rel - (now + 1) <= limit.
 - ``sched_emu_strobe_i`` sets F_rel = max(F_rel, now + 1) + R.
