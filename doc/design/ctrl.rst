@@ -52,10 +52,10 @@ The sources 8 to 15 drop out with ``NUM_SOURCES``. The Local statistics unit kee
 Statistics
 ----------
 
-Each counter is a ``sgt_stats_counter``: a live and a bank register, each with its own saturating
-adder, so one outcome per cycle, a release outcome and the flush counts are all taken in the same cycle.
-Both sets are flops (about 480 pairs of 32-bit registers). A latch copies live to bank in one cycle,
-which a single-port RAM could not do.
+Each counter is a ``sgt_stats_counter``: a live and a bank register. The outcome and condition
+counters give each register its own saturating adder, so one outcome per cycle, a release outcome and
+the flush counts are all taken in the same cycle. Both sets are flops (about 480 pairs of 32-bit
+registers). A latch copies live to bank in one cycle, which a single-port RAM could not do.
 
 The statistics epoch is one bit that turns over at every spill end. The condition stage output takes
 the epoch by comparing T with the spill-end time, and the candidate carries it through the scheduler.
@@ -73,9 +73,48 @@ drain of 8 cycles   frontier past the spill end to the last old reference at the
 Area of the bank
 ----------------
 
-The 482 counters of the Central build cost about 31k flops. Only the outcome and condition counters
-(239) take bank steps, so only they keep a second adder. The source, skipped, strobe, record and
-special counters add nothing to the bank, and the bank input of their counter is a plain mux.
+The 482 counters of the Central build cost about 31k flops, and most of the logic is per counter. We
+keep it small in three ways:
+
+- A step is added in its own low bits (one bit for most counters, four for the committed primitives,
+  two for the discards and twelve for a flush count), and the carry ripples through the rest of the
+  32 bits. A carry out of the top sets the counter to 2^32 - 1. An add operator maps to a prefix adder
+  for every counter, while the ripple fits in the cycle with room to spare.
+- Only the outcome and condition counters (239) take bank steps, so only they keep a second adder.
+  The source, skipped, strobe, record and special counters are built with ``BANK_STEPS = 0``, and
+  their bank is a plain register loaded at the latch.
+- The counters sit in groups of their own modules: ``sgt_stats_sources`` (eleven counters for each
+  of four sources), ``sgt_stats_conditions`` (fourteen counters for each of four conditions) and
+  ``sgt_stats_specials`` (64 counters). Each group selects the addressed counter from the low
+  offset bits, and the read port of ``sgt_stats`` selects among the group outputs. The event
+  decode, the epochs, the bank flags and the outcome, skipped, strobe and record counters stay in
+  ``sgt_stats``.
+
+The register behaviour is unchanged: the same read data in the same cycle, the same ready and
+overwritten flags, and every latch in the same cycle. The proof ``stats_counter`` shows saturation
+at 2^32 - 1 without bound at full width for every step width in use.
+
+The sizes below are from ``make unit_sta UNIT=<module>`` (Yosys and ABC with the slow Liberty, timed
+after buffering with 2 ns port delays). The cell counts include the buffers that ABC inserts, which the
+flow removes before placement, so the count without them is given as well. The first row is the
+unit before the ripple adders and the groups, mapped whole. ``sgt_stats`` alone was mapped the same way with its three group
+modules as black boxes, which leaves out its timing.
+
+===========================  =========  =======  ===============  ===========
+Module                       Instances  Cells    Without buffers  Worst slack
+===========================  =========  =======  ===============  ===========
+``sgt_stats`` before, whole  1          560,772  267,066          +3.672 ns
+``sgt_stats`` after, whole   1          438,316  203,469          not timed
+``sgt_stats`` alone          1          11,936   11,058           not timed
+``sgt_stats_sources``        4          19,739   18,011           +4.831 ns
+``sgt_stats_conditions``     4          37,845   29,062           +2.311 ns
+``sgt_stats_specials``       1          25,071   22,404           +4.960 ns
+===========================  =========  =======  ===============  ===========
+
+The flop count stays at 30,975. Mapped whole, the unit lost a quarter of its logic (267,066 to
+203,469 cells without buffers, 5.99 to 5.06 mm2). The four condition groups, whose counters keep two
+adders, hold about half of what is left (4 x 29,062 cells without buffers when mapped alone). Each
+module is below 40,000 cells when mapped alone, buffers included.
 
 We looked at a ping-pong organisation, with two register sets per counter and a select bit that
 flips at the latch. It saves the copy from live to bank, but not an adder: an outcome of the ended
@@ -84,3 +123,9 @@ adder. The idle set must also be cleared before its first step, which needs eith
 latch cycle (the mux we have now) or a valid bit per counter. The flop count stays the same, so we
 keep the copy. A real saving would need the late outcomes of the ended epoch in narrow side counters
 that are folded into the bank by one shared adder before the bank is ready.
+
+We also tried one adder shared by the live and the bank register of a counter, with a mux that picks
+the base. Mapped alone, a counter with bank steps took 496 cells that way against 477 with two ripple
+adders, because the mux costs as much as the adder it saves, so each register keeps its own. Side
+counters folded in by a shared adder would move the cycle in which the bank becomes ready, which the
+interface specification fixes, so we did not build them.
