@@ -104,7 +104,7 @@ way with its three group modules as black boxes, which leaves out its timing.
 Module                       Instances  Cells    Without buffers  Worst slack
 ===========================  =========  =======  ===============  ===========
 ``sgt_stats`` before, whole  1          560,772  267,066          +3.672 ns
-``sgt_stats`` after, whole   1          438,316  203,469          not timed
+``sgt_stats`` after, whole   1          438,316  203,469          +1.043 ns
 ``sgt_stats`` alone          1          11,936   11,058           not timed
 ``sgt_stats_sources``        4          19,739   18,011           +4.831 ns
 ``sgt_stats_conditions``     4          37,845   29,062           +2.311 ns
@@ -115,6 +115,10 @@ The flop count stays at 30,975. Mapped whole, the unit lost a quarter of its log
 203,469 cells without buffers, 5.99 to 5.06 mm2). The four condition groups, whose counters keep two
 adders, hold about half of what is left (4 x 29,062 cells without buffers when mapped alone). Each
 module is below 40,000 cells when mapped alone, buffers included.
+
+The ripple costs slack. The worst path of the whole unit now starts at ``cond_stats_ref_time_i``,
+goes through the 48-bit epoch compare and ends in the top bits of a condition counter, at +1.043 ns
+against +3.672 ns before.
 
 We looked at a ping-pong organisation, with two register sets per counter and a select bit that
 flips at the latch. It saves the copy from live to bank, but not an adder: an outcome of the ended
