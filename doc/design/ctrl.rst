@@ -117,8 +117,9 @@ adders, hold about half of what is left (4 x 29,062 cells without buffers when m
 module is below 40,000 cells when mapped alone, buffers included.
 
 The ripple costs slack. The worst path of the whole unit now starts at ``cond_stats_ref_time_i``,
-goes through the 48-bit epoch compare and ends in the top bits of a condition counter, at +1.043 ns
-against +3.672 ns before.
+goes through the 48-bit epoch compare and the fanout of its result to the counters stepped at the
+condition stage, and ends after the carry ripple of one of them, at +1.043 ns against +3.672 ns
+before.
 
 We looked at a ping-pong organisation, with two register sets per counter and a select bit that
 flips at the latch. It saves the copy from live to bank, but not an adder: an outcome of the ended
