@@ -92,7 +92,8 @@ Tests
        ``spill_toggle_fast``, ``calib_race``, ``calib_spacing``, ``special_reserved_gap``,
        ``lock_specials``, ``autochoke_leak``, ``autochoke_tick``, ``lock_disable``
    * - ``emu``
-     - ``random``, ``depth1``, ``drop_alone``, ``settings_change``, ``reset_traffic``, ``run_start``
+     - ``random``, ``depth1``, ``drop_alone``, ``settings_change``, ``reset_traffic``, ``run_start``,
+       ``readout_change``
    * - ``special``
      - ``each_type``, ``periodic_inputs``, ``periodic_internal``, ``spill_toggle``, ``random_rate``,
        ``merge_suppress``, ``priority_all``, ``calib_offset``, ``calib_merge``, ``announce_collapse``,
@@ -313,12 +314,15 @@ tracked case is reached within the bound.
    * - A live or bank count never wraps and stays at 2^32 - 1 once there. Below the maximum a step
        adds exactly, and past it the count stops at the maximum. A latch restarts the live count
        from the step of its cycle and moves the live count of that cycle, plus the bank step, into
-       the bank.
+       the bank. A counter without bank steps copies the live count and ignores its bank step.
      - ``sgt_stats_counter``
      - unbounded, k-induction (k = 2)
      - smtbmc yices
-     - pass, 4 s
-     - ``stats_counter_saturation``
+     - pass, 7 to 9 s each
+     - ``stats_counter_saturation`` (live and bank steps of 13 bits), ``stats_counter_saturation_single``
+       (1 and 1), ``stats_counter_saturation_flush`` (1 and 12), ``stats_counter_saturation_copy``
+       (live step of 4 bits, no bank steps), ``stats_counter_saturation_copy_single`` (1) and
+       ``stats_counter_saturation_copy_discard`` (2)
    * - An allocation takes a tag that is not held. A release frees the head tag, only after it was
        resolved and at most one per cycle, so each held tag is released once. The head range is the
        range given at allocation. A held tag is released within RESOLVE_LIMIT + 1 cycles of its
