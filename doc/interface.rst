@@ -617,8 +617,31 @@ internal generator). We switch the settings in two steps:
   the merge goes on with the held reference.
 
 Shadow writes of decision settings (the throttle and special block included) are refused from the cycle
-of B until the decision set has switched. The switch waits for the frontier, so it does not happen
-while every enabled source is silent and late. The open rules are settled as follows:
+of B until the decision set has switched.
+
+The decision set also switches when no reference before the boundary can still arrive. This is the
+case in a cycle after B in which every enabled source is late, the merge holds no reference that is
+waiting to start, and the reference source has no committed primitive waiting to be loaded or
+skipped. The merge frontier then moves up to {B, 0}. A reference primitive committed later with a
+time below {B, 0} is therefore skipped, and a late source rejoins only with a watermark later than
+{B, 0}. The switch then follows as above, once every earlier reference has left the admission stage,
+so no reference with T < {B, 0} is decided under the new settings. When no source is enabled, no
+source can be late, and the case holds as soon as the merge and the reference source have no
+reference waiting.
+
+The cycle of this switch is exact. Let s be the cycle of the spill start B, D the cycle in which the
+last enabled source is declared late (the first cycle in which its late condition holds), and P the
+cycle in which the last reference before the boundary was started. The decision set switches in cycle
+max(s, D, P + 3) + 2, and STATUS[1] reads 0 from the next cycle on. This holds when no committed
+primitive of the reference source is left to be loaded or skipped from cycle max(s, D) + 1 on. A
+primitive of the reference source that is still waiting then is loaded or skipped first, and can
+only delay the switch. When no source is enabled, D is left out of the maximum.
+
+Moving the frontier is not an event of the statistics. It can make the bank of an earlier spill end
+ready (STATUS[3]), because the frontier then lies past that spill end. The skipped references that
+follow count by the cycle in which they are decided, as any skipped reference.
+
+The open rules are settled as follows:
 
 - Clearing RUN while a commit is pending or the boundary is open applies the rest of the commit at once.
 - A run start while the boundary is open switches the decision set at once, because the decision
