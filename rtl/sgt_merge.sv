@@ -173,6 +173,10 @@ module sgt_merge
   logic skipped_q;
 
   // REFERENCE SOURCE VIEW
+  // The select is a registered one-hot decode of the static setting, one cycle behind it. The
+  // setting changes only while the run is stopped, and a run start clears the merge before the
+  // new source is used.
+  logic [NUM_SOURCES-1:0] ref_select_q;
   logic ref_late;
   logic ref_head_valid;
   logic ref_fifo_empty;
@@ -180,14 +184,38 @@ module sgt_merge
   logic ref_watermark_valid;
   logic [1:0] ref_load;
   fifo_entry_t [1:0] ref_load_entry;
+  logic [1:0] ref_discard;
 
-  assign ref_late = horizon_merge_late_i[cfg_ref_source_i];
-  assign ref_head_valid = fifo_merge_head_valid_i[cfg_ref_source_i][0];
-  assign ref_fifo_empty = fifo_merge_empty_i[cfg_ref_source_i];
-  assign ref_watermark = fifo_merge_watermark_i[cfg_ref_source_i];
-  assign ref_watermark_valid = fifo_merge_watermark_valid_i[cfg_ref_source_i];
-  assign ref_load = window_load[cfg_ref_source_i];
-  assign ref_load_entry = window_load_entry[cfg_ref_source_i];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_select_q <= NUM_SOURCES'(1);
+    end else begin
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        ref_select_q[s] <= (cfg_ref_source_i == SOURCE_W'(s));
+      end
+    end
+  end
+
+  always_comb begin
+    ref_late = 1'b0;
+    ref_head_valid = 1'b0;
+    ref_fifo_empty = 1'b0;
+    ref_watermark = '0;
+    ref_watermark_valid = 1'b0;
+    ref_load = '0;
+    ref_load_entry = '0;
+    ref_discard = '0;
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      ref_late |= ref_select_q[s] && horizon_merge_late_i[s];
+      ref_head_valid |= ref_select_q[s] && fifo_merge_head_valid_i[s][0];
+      ref_fifo_empty |= ref_select_q[s] && fifo_merge_empty_i[s];
+      ref_watermark |= ref_select_q[s] ? fifo_merge_watermark_i[s] : '0;
+      ref_watermark_valid |= ref_select_q[s] && fifo_merge_watermark_valid_i[s];
+      ref_load |= ref_select_q[s] ? window_load[s] : '0;
+      ref_load_entry |= ref_select_q[s] ? window_load_entry[s] : '0;
+      ref_discard |= ref_select_q[s] ? window_discard[s] : '0;
+    end
+  end
 
   // REFERENCE QUEUE
   // Every loaded entry of the reference source is a reference. They wait here until the
@@ -240,6 +268,8 @@ module sgt_merge
   logic boundary_ref_after;
   logic boundary_frontier_after;
   logic boundary_hold;
+  logic boundary_all_late;
+  logic boundary_jump;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -255,6 +285,13 @@ module sgt_merge
   assign boundary_hold = boundary_open && ref_valid_q && boundary_ref_after;
   assign merge_ctrl_boundary_reached_o = ctrl_merge_boundary_valid_i && frontier_valid_q &&
       boundary_frontier_after && !start_valid_q;
+
+  // While every enabled source is late, no reference before the boundary can still arrive once
+  // the merge holds none and the reference source shows no head. The frontier then moves up to
+  // the boundary, so that later heads below it are skipped and the switch follows.
+  assign boundary_all_late = ((enable_q & ~horizon_merge_late_i) == '0);
+  assign boundary_jump = ctrl_merge_boundary_valid_i && boundary_all_late && !ref_valid_q &&
+      queue_empty && !ref_head_valid && !(frontier_valid_q && boundary_frontier_after);
 
   // NEXT REFERENCE
   assign pin_room = (32'(pin_count) + 32'(start_valid_q)) < PIN_DEPTH;
@@ -371,7 +408,7 @@ module sgt_merge
   // compare. A valid reference-source head holds the frontier in the cycle it is loaded or
   // skipped, so that the candidate cannot overtake a reference loaded in that cycle.
   assign candidate_ahead = !frontier_valid_q || time_after(candidate_q, frontier_q);
-  assign frontier_update = ref_valid_q || !queue_empty ||
+  assign frontier_update = ref_valid_q || !queue_empty || boundary_jump ||
       (!ref_head_valid && candidate_valid_q && candidate_ahead);
 
   always_comb begin
@@ -379,6 +416,8 @@ module sgt_merge
       frontier_d = ref_stamp_q;
     end else if (!queue_empty) begin
       frontier_d = queue_head_stamp;
+    end else if (boundary_jump) begin
+      frontier_d = ctrl_merge_boundary_time_i;
     end else begin
       frontier_d = candidate_q;
     end
@@ -431,7 +470,7 @@ module sgt_merge
   // have discarded entries in its window. Its loaded entries keep the cutoff of the others.
   always_comb begin
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      window_reference[s] = (SOURCE_W'(s) == cfg_ref_source_i);
+      window_reference[s] = ref_select_q[s];
       window_need_head[s] = window_reference[s] && !ref_valid_q && queue_empty;
       window_cutoff[s] = ref_valid_q ? ref_cutoff_q[s] : frontier_cutoff_q[s];
       window_head_cutoff[s] = window_reference[s] ? frontier_q : window_cutoff[s];
@@ -521,7 +560,7 @@ module sgt_merge
       for (int s = 0; s < NUM_SOURCES; s++) begin
         discard_q[s] <= window_discard[s];
       end
-      skipped_q <= (window_discard[cfg_ref_source_i] != 2'd0);
+      skipped_q <= (ref_discard != 2'd0);
     end
   end
 

@@ -142,6 +142,8 @@ struct Plan {
   int need_skipped_late = 0;    // committed below the frontier while the reference source is late
   int need_skipped_rejoin = 0;  // written before the declaration, skipped by the rejoining frame
   int need_after_rejoin = 0;    // started after the reference source rejoined
+  // Spill boundary: cycle s of the spill start, and the boundary stays open until the switch
+  uint64_t boundary_start = 0;
 };
 
 struct Observed {
@@ -214,6 +216,18 @@ class Bench {
   uint64_t frontier_last_ = 0;
   uint64_t frontier_first_ = 0;
   uint64_t last_progress_ = 0;
+  bool boundary_open_ = false;
+  uint64_t boundary_switch_ = 0;
+  uint64_t switch_frontier_ = 0;
+  bool boundary_switched_ = false;
+  bool last_start_seen_ = false;
+  uint64_t last_start_ = 0;
+  std::array<uint64_t, kSources> late_rise_{};
+  std::array<bool, kSources> late_seen_{};
+  std::string boundary_trace_;
+
+  void boundary_cycle(uint64_t cycle);
+  int boundary_compare();
 
  public:
   bool verbose_ = false;
@@ -881,6 +895,93 @@ int Bench::compare() {
   return 0;
 }
 
+// The bench stands in for the control block at the spill boundary. The boundary opens in the
+// cycle after the spill start s and closes after the cycle of the switch, which comes when the
+// merge reports the boundary reached and no reference started in that cycle or the four before.
+// Signals are sampled in the cycle they belong to, before the clock edge.
+void Bench::boundary_cycle(uint64_t cycle) {
+  const uint64_t boundary = (((plan_.preset + plan_.boundary_start) & kCoarseMask) << 8);
+  if (cycle == plan_.boundary_start + 1) boundary_open_ = true;
+  top_->boundary_valid_i = boundary_open_;
+  top_->boundary_time_i = boundary;
+  top_->eval();
+  if (top_->merge_valid_o) {
+    last_start_seen_ = true;
+    last_start_ = cycle;
+  }
+  for (int s = 0; s < kSources; ++s) {
+    if (!late_seen_[s] && ((top_->late_o >> s) & 1u)) {
+      late_seen_[s] = true;
+      late_rise_[s] = cycle;
+    }
+  }
+  if (!boundary_open_) return;
+  bool busy = last_start_seen_ && cycle <= last_start_ + 4;
+  if (top_->boundary_reached_o && !busy) {
+    boundary_open_ = false;
+    boundary_switched_ = true;
+    boundary_switch_ = cycle;
+    switch_frontier_ = top_->frontier_o;
+    boundary_trace_ = "frontier " + decision_hex(top_->frontier_o, 12) + " at the switch";
+  } else if (decision_time_diff(top_->frontier_o, boundary) >= 0 && !top_->boundary_reached_o &&
+             !busy) {
+    boundary_trace_ = "frontier " + decision_hex(top_->frontier_o, 12) + " at cycle " +
+                      std::to_string(cycle) + " without the boundary reached";
+  }
+}
+
+// Switch cycle max(s, D, P + 3) + 2 with the frontier at {B, 0}, from the specification of the
+// spill boundary while every enabled source is late.
+int Bench::boundary_compare() {
+  const DecisionSettings& set = plan_.settings;
+  const uint64_t s = plan_.boundary_start;
+  const uint64_t boundary = (((plan_.preset + s) & kCoarseMask) << 8);
+  uint64_t expected = s;
+  uint64_t last_declared = 0;
+  bool any_enabled = false;
+  std::string terms = "s " + std::to_string(s);
+  for (int source = 0; source < set.num_sources; ++source) {
+    if (!((set.enable >> source) & 1u)) continue;
+    const auto& episodes = model_.late_episodes(source);
+    if (episodes.empty() || episodes.back().rejoined) {
+      return fail("  stimulus: every enabled source silent\n  expected (test plan): source " +
+                  std::to_string(source) + " declared late\n  observed: the model has it on time");
+    }
+    uint64_t declared = episodes.back().declared_cycle;
+    if (!late_seen_[source] || late_rise_[source] != declared + 1) {
+      return fail("  stimulus: source " + std::to_string(source) + " silent, declared late by "
+                  "the model in cycle " + std::to_string(declared) +
+                  "\n  expected: late flag of the horizon set from cycle " +
+                  std::to_string(declared + 1) + "\n  observed: " +
+                  (late_seen_[source] ? "from cycle " + std::to_string(late_rise_[source])
+                                      : std::string("never set")));
+    }
+    last_declared = std::max(last_declared, declared);
+    any_enabled = true;
+  }
+  if (any_enabled) {
+    expected = std::max(expected, last_declared);
+    terms += ", D " + std::to_string(last_declared);
+  }
+  if (last_start_seen_) {
+    expected = std::max(expected, last_start_ + 3);
+    terms += ", P " + std::to_string(last_start_);
+  }
+  expected += 2;
+  if (!boundary_switched_ || boundary_switch_ != expected || switch_frontier_ != boundary) {
+    return fail("  stimulus: spill boundary B " + decision_hex(boundary, 12) + " at cycle " +
+                std::to_string(s) + ", every enabled source late (" + terms +
+                ")\n  expected: decision switch in cycle max(s, D, P + 3) + 2 = " +
+                std::to_string(expected) + " with the frontier at B\n  observed: " +
+                (boundary_switched_ ? "switch in cycle " + std::to_string(boundary_switch_)
+                                    : std::string("no switch")) +
+                ", " + boundary_trace_);
+  }
+  std::printf("  boundary switch in cycle %" PRIu64 " (%s), %s\n", boundary_switch_,
+              terms.c_str(), boundary_trace_.c_str());
+  return 0;
+}
+
 int Bench::run() {
   context_ = std::make_unique<VerilatedContext>();
   coverage_write_ = std::make_unique<CoverageWrite>(context_.get(), coverage_file_);
@@ -908,6 +1009,8 @@ int Bench::run() {
   top_->rx_abort_i = 0;
   top_->rx_link_down_i = 0;
   top_->rx_commit_seq_gap_i = 0;
+  top_->boundary_valid_i = 0;
+  top_->boundary_time_i = 0;
   apply_settings();
   for (int i = 0; i < 4; ++i) clock();
   top_->rst_ni = 1;
@@ -939,6 +1042,7 @@ int Bench::run() {
       backlog_committed_ = model_.committed(plan_.settings.ref_source).size();
       backlog_decided_ = observed_.size();
     }
+    if (plan_.boundary_start != 0) boundary_cycle(cycle_);
 
     clock();
     size_t before = observed_.size();
@@ -972,6 +1076,10 @@ int Bench::run() {
     }
   }
 
+  if (plan_.boundary_start != 0) {
+    int result = boundary_compare();
+    if (result != 0) return result;
+  }
   if (plan_.check_frontier) {
     int64_t moved = decision_time_diff(frontier_last_, frontier_first_);
     int64_t span = static_cast<int64_t>(plan_.frontier_to - plan_.frontier_from) * 256;
@@ -1323,6 +1431,42 @@ bool build_plan(const std::string& test, Bench& bench) {
     plan.check_frontier_bounds = true;
     plan.need_skipped_rejoin = kMaxFramePrims;
     plan.need_after_rejoin = 50;
+    return true;
+  }
+
+  if (test == "boundary_late" || test == "boundary_late_last" || test == "boundary_late_wait" ||
+      test == "boundary_none") {
+    // Every link falls silent at cycle 3000, and a spill boundary opens while every enabled
+    // source is late (or, for the last one, before the last source is declared late).
+    base_plan(bench, 0.1);
+    plan.traffic_end = 6000;
+    plan.drain = 1000;
+    plan.boundary_start = 4000;
+    for (int s = 0; s < kSources; ++s) {
+      set.late_timeout[s] = 300;
+      plan.silences.push_back({s, 3000, 7000});
+      plan.quiet.push_back({s, 2950 * 256, 7000 * 256});
+    }
+    if (test == "boundary_late_last") {
+      set.late_timeout[(set.ref_source + 6) % kSources] = 2000;
+    }
+    if (test == "boundary_late_wait") {
+      // Three references after the other watermarks wait for the last declaration, so the last
+      // start falls right before the switch.
+      int ref = set.ref_source;
+      set.late_timeout[(ref + 6) % kSources] = 2000;
+      plan.silences[ref].from = 3100;
+      for (int k = 0; k < 3; ++k) {
+        int64_t t = 3050 * 256 + 40 * k;
+        plan.extra.push_back({ref, {t, static_cast<uint16_t>(rng()), 3051}});
+      }
+      plan.quiet[ref] = {ref, 3060 * 256, 7000 * 256};
+    }
+    if (test == "boundary_none") {
+      set.enable = 0;
+      set.arrival_window = 1000;
+      for (int s = 0; s < kSources; ++s) plan.rate[s] = 0.0;
+    }
     return true;
   }
 
