@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by readers who had no part in it. They worked concrete cases
 through it and reported only faults they could show. A second reading of the plan added cases 12 to 15, the protocol model added case 16, and the
-review of the throttle and the Local build added cases 17 to 19.
+review of the throttle and the Local build added cases 17 to 19. Case 20 was found in the rules of
+the spill boundary after the block was complete.
 Each row gives the failing case, its severity, the change made, and the test or run that covers it. A
 row without a test says so.
 
@@ -155,3 +156,13 @@ row without a test says so.
      - medium
      - Every emulator path takes a new depth or readout two cycles after the switch.
      - emu bench: ``settings_change``, ``reset_traffic``
+   * - 20
+     - Every link is dead and the user commits new settings to recover. The spill start opens the
+       boundary, but the frontier never reaches it while every enabled source is late, so the decision
+       set never switches and STATUS[1] stays set.
+     - high
+     - While every enabled source is late and no reference before the boundary is waiting, the merge
+       moves its frontier up to the boundary, and the switch follows once the pipeline has drained.
+       References below the boundary that come later are skipped.
+     - decision bench: ``boundary_late``, ``boundary_late_last``, ``boundary_late_wait``,
+       ``boundary_none``

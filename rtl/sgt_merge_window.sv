@@ -51,11 +51,12 @@ module sgt_merge_window
   depth_t                         count_q;
   depth_t                         count_d;
   fifo_seq_t                      next_seq_q;
+  sgt_time_t                      newest_stamp_q;
   logic                           evicted_q;
   sgt_time_t                      evicted_stamp_q;
 
   logic        [WINDOW_DEPTH-1:0] entry_old;
-  logic        [WINDOW_DEPTH-1:0] entry_beyond;
+  logic                           newest_beyond;
   depth_t                         drop_count;
   logic        [             1:0] head_old;
   logic                           head_beyond;
@@ -81,10 +82,13 @@ module sgt_merge_window
     drop_count = '0;
     for (int i = 0; i < WINDOW_DEPTH; i++) begin
       entry_old[i] = entry_q[i].valid && cutoff_valid_i && time_after(cutoff_i, entry_q[i].stamp);
-      entry_beyond[i] = entry_q[i].valid && time_after(entry_q[i].stamp, next_high_i);
-      drop_count = drop_count + depth_t'(entry_old[i]);
+      drop_count   = drop_count + depth_t'(entry_old[i]);
     end
   end
+
+  // Entries are in time order, so some entry lies beyond T + hw exactly when the newest does. The
+  // newest stamp is kept in its own register, which takes every loaded entry.
+  assign newest_beyond   = (count_q != '0) && time_after(newest_stamp_q, next_high_i);
 
   assign oldest_in_range = !time_after(next_low_i, entry_q[0].stamp);
 
@@ -174,6 +178,14 @@ module sgt_merge_window
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      newest_stamp_q <= '0;
+    end else if (load != 2'd0) begin
+      newest_stamp_q <= (load == 2'd2) ? load_entry[1].prim.stamp : load_entry[0].prim.stamp;
+    end
+  end
+
   // SEQUENCE AND EVICTION TRACKING
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -199,11 +211,11 @@ module sgt_merge_window
   end
 
   // READINESS
-  assign covered = (|entry_beyond) || (fifo_head_valid_i[0] && head_beyond) ||
+  assign covered = newest_beyond || (fifo_head_valid_i[0] && head_beyond) ||
       (!fifo_head_valid_i[0] && fifo_empty_i);
   assign seen_late = late_i && !watermark_beyond;
   assign complete = watermark_beyond && covered;
-  assign full_in_range = (count_q == FULL) && oldest_in_range && !entry_beyond[WINDOW_DEPTH-1];
+  assign full_in_range = (count_q == FULL) && oldest_in_range && !newest_beyond;
   assign eviction_seen = (evicted_q && !time_after(
       next_low_i, evicted_stamp_q
   )) || (evict && oldest_in_range);

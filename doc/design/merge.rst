@@ -18,6 +18,13 @@ discards. Other heads are loaded while the window has room, also beyond ``T + hw
 next references are already loaded when a backlog drains. The threshold flags are computed when an
 entry is loaded and recomputed for the whole window when the source's thresholds change.
 
+Window entries are in time order, because the receiver checks the order of every committed
+primitive against the previous one and the committed watermark (a source keeps that promise while its
+watermark is invalid). Some entry therefore lies beyond ``T + hw`` exactly when the newest one does,
+and the window compares only the newest stamp with ``T + hw``. The newest stamp has its own register,
+loaded with the last entry of every load. It is correct whenever the window holds an entry, because
+drops and evictions remove the oldest entries first.
+
 A source is ready for the next reference T when any of the following holds:
 
 - the source is disabled;
@@ -109,6 +116,31 @@ the frontier keeps its value, because that head is loaded or skipped in the same
 
 When every enabled source is late the horizon is invalid, so the frontier keeps its value.
 
+Spill boundary
+--------------
+
+While ``ctrl_merge_boundary_valid_i`` is asserted, the merge holds the first reference at or after
+the boundary time B and reports ``merge_ctrl_boundary_reached_o`` when the frontier is at or after B
+and no reference started in the previous cycle. ``sgt_ctrl`` switches the decision set when the
+report comes and no reference has started in the four cycles before (the coincidence, condition and
+admission stages).
+
+The frontier also moves up to B when no reference before B can still arrive. That is the case in a
+cycle in which the boundary is open, every enabled source is late (in the merge's copy of the
+enables), the next-reference register and the reference queue are empty, and the reference-source
+FIFO shows no head. With no source enabled the late condition holds trivially. The move takes
+priority over the candidate of the table above and is made only when B is after the frontier or the
+frontier is not yet valid. A head below B that shows up later is skipped against the frontier, and a
+late source rejoins only with a watermark after B. The frontier reaches B one cycle after the
+condition, the report follows in that cycle, and with the control block's four-cycle drain this gives
+the switch cycle max(s, D, P + 3) + 2 of the specification (spill start s, last late declaration D,
+last start P). The decision bench checks that cycle in ``boundary_late``, ``boundary_late_last``,
+``boundary_late_wait`` and ``boundary_none``, with the bench in place of the control block.
+
+The jump moves ``merge_fifo_retire_o``, the outbound watermark of the Local build and the
+statistics bank in the same way as any frontier move. The discard cutoff without a loaded reference
+follows one cycle later.
+
 With a reference loaded, the discard cutoff of source s is ``T - hwmax_s``. Without one, it is the
 frontier minus ``hwmax_s``, registered one cycle after the frontier. No reference that can still
 start lies below the frontier, so no entry that such a reference needs is discarded.
@@ -134,6 +166,16 @@ frontier. Watermarks and horizon seen in the cycle of run start belong to the pr
 used. Until the frontier is set again, no head is skipped and no source discards. The reference
 source select must be stable during a run.
 
+The reference source is selected through a registered one-hot decode of ``cfg_ref_source_i``, so
+the select paths start at a flop with an AND-OR and not at the 4-bit port. The decode follows the
+setting one cycle late. REF_SOURCE is a static setting, written only while the run is stopped, and a
+new source is meant for the next run. The merge still holds references, windows and a frontier of the
+old source until the run start clears them. In the run-start cycle every use of the select is
+overridden by the clear. In the cycle after it, the FIFOs are empty with invalid watermarks and no
+source is late, so every source looks the same to the select. A write in the run-start cycle itself
+is decoded by the second cycle of the run, before any source can show a head, so the extra cycle
+is never seen at the ports of a run.
+
 The lag of one cycle is safe for these reasons:
 
 - Every decision in the merge (loads, discards, readiness and the bounds) uses the copies, so the
@@ -151,10 +193,34 @@ The lag of one cycle is safe for these reasons:
 Timing
 ------
 
-The longest path runs from the bound registers through one 48-bit compare per window entry, the
+The longest path runs from the bound registers through one 48-bit drop compare per window entry, the
 16-source readiness AND and the enables of the start, next-reference and pin registers. The
 settings inputs only feed the copies and the change flags, so they stay off the paths to the
 discard, the pops and the start.
 ``merge_fifo_pop_o`` leaves after one compare and the load arithmetic, so the FIFO should use it
 in a short path. The frontier register is fed by one compare of the registered candidate against the
 frontier and a mux, and loaded references take it without a compare.
+
+Area
+----
+
+The window compares the newest stamp with ``T + hw`` in place of one compare per entry, which removes
+seven 48-bit compares from every window. The cutoff compares stay one per entry, because a single
+cycle can drop any number of entries.
+
+=====================  =========================  =========================  ============
+Unit                   Cells before               Cells after                Slack after
+=====================  =========================  =========================  ============
+``sgt_merge_window``   22,236 (area 224,192)      19,415 (area 201,319)      +1.112 ns
+=====================  =========================  =========================  ============
+
+The figures come from ``make unit_sta UNIT=sgt_merge_window`` (slow corner, area in square
+micrometres), and the slack before was +1.103 ns. ``make formal`` proves the change in two tasks of
+``merge_window.sby``. The task ``newest`` proves by induction that the newest-stamp register equals
+the stamp of the last valid entry whenever the window holds one, and that valid entries form a prefix
+of the count, for any input sequence. The task ``beyond`` proves at the full 48 bits that the OR of
+the old per-entry compares equals the newest-entry compare, for valid entries in time order that lie
+with ``T + hw`` in one range of 2^47 fine steps. The interface specification keeps every compared
+time within that range of the modular comparison, and the checker asserts the time order of the
+window entries in every simulation.
+
