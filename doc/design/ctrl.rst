@@ -23,7 +23,9 @@ apply all      both, for a COMMIT while stopped and for a run stop with a commit
 The realtime strobe fires at a spill start with a commit pending, and it opens the boundary with
 B = now. While the boundary is open the merge holds every reference with T >= {B, 0}, and the decision
 strobe fires when the merge reports that its frontier has reached {B, 0} and no reference has started in
-the last four cycles (merge start to admission is four cycles, with no stall after the merge). The
+the last four cycles (merge start to admission is four cycles, with no stall after the merge). While
+every enabled source is late, the merge moves its frontier up to {B, 0} once no earlier reference is
+waiting, so the report also comes then (see the merge note). The
 merge sees the new decision set one cycle after the switch (see the merge note) and recomputes the
 bounds of the held reference before it starts it.
 
