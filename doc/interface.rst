@@ -638,8 +638,9 @@ primitive of the reference source that is still waiting then is loaded or skippe
 only delay the switch. When no source is enabled, D is left out of the maximum.
 
 Moving the frontier is not an event of the statistics. It can make the bank of an earlier spill end
-ready (STATUS[3]), because the frontier then lies past that spill end. The skipped references that
-follow count by the cycle in which they are decided, as any skipped reference.
+ready (STATUS[3]), because the frontier then lies past that spill end. Primitives that fall below the
+new discard cutoff and reference primitives skipped against the new frontier are counted by the cycle
+in which the block discards or skips them, as any others.
 
 The open rules are settled as follows:
 
