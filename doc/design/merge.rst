@@ -206,7 +206,13 @@ Area
 
 The window compares the newest stamp with ``T + hw`` in place of one compare per entry, which removes
 seven 48-bit compares from every window. The cutoff compares stay one per entry, because a single
-cycle can drop any number of entries.
+cycle can drop any number of entries, and a narrow compare against the cutoff would need a bound on
+the distance of an entry from the reference that a long silence of every source can break.
+
+The threshold flags are still formed for every entry after the shift, sixteen 16-bit compares per
+window. Re-evaluating stored entries in the two blocked cycles after a threshold change would take
+eight compares plus four for the loaded entries, and the stale flags would have to follow entries
+that shift in those cycles, so the saving does not pay for the control.
 
 =====================  =========================  =========================  ============
 Unit                   Cells before               Cells after                Slack after
