@@ -625,17 +625,18 @@ waiting to start, and the reference source has no committed primitive waiting to
 skipped. The merge frontier then moves up to {B, 0}. A reference primitive committed later with a
 time below {B, 0} is therefore skipped, and a late source rejoins only with a watermark later than
 {B, 0}. The switch then follows as above, once every earlier reference has left the admission stage,
-so no reference with T < {B, 0} is decided under the new settings. When no source is enabled, no
-source can be late, and the case holds as soon as the merge and the reference source have no
-reference waiting.
+so no reference with T < {B, 0} is decided under the new settings. When no source is enabled, the
+condition on late sources is met at once, and the case holds as soon as the merge and the reference
+source have no reference waiting.
 
 The cycle of this switch is exact. Let s be the cycle of the spill start B, D the cycle in which the
 last enabled source is declared late (the first cycle in which its late condition holds), and P the
-cycle in which the last reference before the boundary was started. The decision set switches in cycle
-max(s, D, P + 3) + 2, and STATUS[1] reads 0 from the next cycle on. This holds when no committed
-primitive of the reference source is left to be loaded or skipped from cycle max(s, D) + 1 on. A
-primitive of the reference source that is still waiting then is loaded or skipped first, and can
-only delay the switch. When no source is enabled, D is left out of the maximum.
+cycle in which the last reference before the boundary was started (left out when none was). The
+decision set switches in cycle max(s, D, P + 3) + 2, and STATUS[1] reads 0 from the next cycle on.
+This holds when no committed primitive of the reference source is left to be loaded or skipped from
+cycle max(s, D) + 1 on. A primitive of the reference source that is still waiting then is loaded or
+skipped first, and can only delay the switch. When no source is enabled, D is left out of the
+maximum.
 
 Moving the frontier is not an event of the statistics. It can make the bank of an earlier spill end
 ready (STATUS[3]), because the frontier then lies past that spill end. Primitives that fall below the
