@@ -218,10 +218,15 @@ that shift in those cycles, so the saving does not pay for the control.
 Unit                   Cells before               Cells after                Slack after
 =====================  =========================  =========================  ============
 ``sgt_merge_window``   22,236 (area 224,192)      19,415 (area 201,319)      +1.112 ns
+``sgt_merge``          not measured               711,847 (area 6,919,870)   +1.094 ns
 =====================  =========================  =========================  ============
 
-The figures come from ``make unit_sta UNIT=sgt_merge_window`` (slow corner, area in square
-micrometres), and the slack before was +1.103 ns. ``make formal`` proves the change in two tasks of
+With the one-hot reference select, the worst path of ``sgt_merge`` runs from
+``fifo_merge_head_i`` through the head compares to ``merge_fifo_pop_o``, and no path starts at
+``cfg_ref_source_i`` among the reported ones.
+
+The figures come from ``make unit_sta UNIT=sgt_merge_window`` and ``make unit_sta UNIT=sgt_merge``
+(slow corner, area in square micrometres), and the window slack before was +1.103 ns. ``make formal`` proves the change in two tasks of
 ``merge_window.sby``. The task ``newest`` proves by induction that the newest-stamp register equals
 the stamp of the last valid entry whenever the window holds one, and that valid entries form a prefix
 of the count, for any input sequence. The task ``beyond`` proves at the full 48 bits that the OR of
