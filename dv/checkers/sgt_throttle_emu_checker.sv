@@ -50,6 +50,7 @@ module sgt_throttle_emu_checker
   longint finish_q[$];
   longint last_finish_q;
   int unsigned stable_q;
+  int unsigned readout_stable_q;
   logic [EMU_DEPTH_W-1:0] depth_q;
   logic [EMU_READOUT_W-1:0] readout_q;
   logic [EMU_READOUT_W-1:0] readout_used_q;  // the setting two cycles back
@@ -60,6 +61,7 @@ module sgt_throttle_emu_checker
       finish_q.delete();
       last_finish_q <= 0;
       stable_q <= 0;
+      readout_stable_q <= 0;
       depth_q <= '0;
       readout_q <= EMU_READOUT_W'(1);
       readout_used_q <= EMU_READOUT_W'(1);
@@ -71,6 +73,11 @@ module sgt_throttle_emu_checker
         stable_q <= 0;
       end else if (stable_q < SETTLE) begin
         stable_q <= stable_q + 1;
+      end
+      if (cfg_readout_i != readout_q) begin
+        readout_stable_q <= 0;
+      end else if (readout_stable_q < SETTLE) begin
+        readout_stable_q <= readout_stable_q + 1;
       end
       now_q <= now_q + 1;
 
@@ -127,7 +134,9 @@ module sgt_throttle_emu_checker
   logic release_cycle;
 
   assign readout_now = int'(readout_used_q);
-  assign settings_held = stable_q >= SETTLE && cfg_depth_i == depth_q && cfg_readout_i == readout_q;
+  // A new readout applies two cycles late, so an admission right after a change still adds the old one.
+  assign settings_held = stable_q >= SETTLE && readout_stable_q >= SETTLE && cfg_depth_i == depth_q &&
+      cfg_readout_i == readout_q;
   assign release_cycle = (sched_emu_strobe_i && !sched_emu_special_i) || sched_emu_drop_i;
 
   always_comb begin
