@@ -11,7 +11,11 @@ Expected values come from the model or from zlib for the CRC, never from the des
 
 Eight Verilator benches drive the RTL from C++. Every bench compiles with ``--assert``, so the bound
 checkers in ``dv/checkers/`` run in every test, and starts from random initial state
-(``+verilator+rand+reset+2``). Each test ends with ``PASS`` or with the first mismatch as stimulus,
+(``+verilator+rand+reset+2``). Verilator sees no edge at its first evaluation, so a reset synchronizer
+whose random value is already low would leave the flops behind it at their random values up to the
+first clock edge, where silicon holds them in reset by level. The benches of the builds therefore
+start each synchronizer released (``dv/tb/common/reset_sync.h``), and the first fall of ``rst_ni``
+resets every flop before the first clock edge. Each test ends with ``PASS`` or with the first mismatch as stimulus,
 expected and observed, and has a cycle watchdog.
 
 Benches

@@ -139,7 +139,7 @@ void Side::begin_cycle(uint64_t cycle, std::vector<PhyWord>* words, bool* pulse,
 void Side::drive_apb() { apb_port_.drive(); }
 
 void Side::sample_apb() {
-  if (in_reset() && chain_.cycle > 0 && (*pins_.pready || *pins_.pslverr))
+  if (in_reset() && (*pins_.pready || *pins_.pslverr))
     chain_.fail(chain_.stimulus + ", " + name + " reset", "PREADY and PSLVERR low in reset", "high");
   apb_port_.sample(in_reset());
 }
@@ -224,6 +224,7 @@ Chain::Chain(VerilatedContext* context, const std::string& name, uint64_t seed)
       central(*this, "Central", kCentralSources, central_pins(top.get())),
       monitor(tx::TxConfig{}),
       name_(name) {
+  sgt_tb::release_reset_syncs(context, 2);
   top->clk_i = 0;
   top->local_rst_ni = 1;
   top->central_rst_ni = 1;
@@ -341,7 +342,7 @@ void Chain::step() {
 void Chain::sample_tx() {
   const bool valid = top->local_tx_valid_o;
   if (local.in_reset()) {
-    if (cycle > 0 && valid) fail(stimulus + ", Local reset", "tx_valid_o low in reset", "high");
+    if (valid) fail(stimulus + ", Local reset", "tx_valid_o low in reset", "high");
     local_was_reset_ = true;
     return;
   }
@@ -370,7 +371,7 @@ void Chain::sample_central(bool in_reset) {
   const uint64_t data = top->central_m_axis_tdata_o;
   const bool last = top->central_m_axis_tlast_o;
   if (in_reset) {
-    if (cycle > 0 && (valid || top->central_strobe_o))
+    if (valid || top->central_strobe_o)
       fail(stimulus + ", Central reset", "TVALID and strobe low in reset", "high");
     stream_.clear();
     return;

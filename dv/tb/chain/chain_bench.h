@@ -17,6 +17,7 @@
 #include "../common/apb.h"
 #include "../common/front_feed.h"
 #include "../common/model_names.h"
+#include "../common/reset_sync.h"
 #include "../common/settings.h"
 #include "../common/stream_monitor.h"
 #include "Vtb.h"
@@ -126,7 +127,9 @@ class Side {
   Chain& chain_;
   ApbPins pins_;
   sgt_tb::ApbMaster apb_port_;
-  bool rst_low_ = false;
+  // Each build is held in reset from the first cycle, so that its reset is an edge before the first
+  // clock edge even while the other build's reset sequence runs first.
+  bool rst_low_ = true;
   unsigned reset_tail_ = 0;
   bool start_pulse_ = false;
   uint64_t run_start_cycle_ = 0;

@@ -1,3 +1,4 @@
+dv/tb/common/reset_sync.vlt
 dv/checkers/sgt_coinc_checker.sv
 dv/checkers/sgt_cond_checker.sv
 dv/checkers/sgt_dist_checker.sv

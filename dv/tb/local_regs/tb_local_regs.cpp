@@ -14,6 +14,7 @@
 #include "sgt_regs.h"
 #include "verilated.h"
 
+#include "../common/reset_sync.h"
 #include "../common/tb_main.h"
 
 namespace {
@@ -45,7 +46,9 @@ struct Bench {
   bool spill_start = false;
   bool spill_stop = false;
 
-  Bench(VerilatedContext* context, const std::string& name) : top(new Vtb(context)), test(name) {}
+  Bench(VerilatedContext* context, const std::string& name) : top(new Vtb(context)), test(name) {
+    sgt_tb::release_reset_syncs(context, 1);
+  }
 
   [[noreturn]] void fail(const std::string& what, const std::string& expected, const std::string& observed) {
     std::printf("FAIL %s: %s | expected %s | observed %s (cycle %" PRIu64 ")\n", test.c_str(), what.c_str(),

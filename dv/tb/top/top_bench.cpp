@@ -113,10 +113,7 @@ void Bench::sample_outputs(bool in_reset) {
   sent_beats_.push_back(beats_total_);
 
   if (in_reset) {
-    // Before the first clock edge the simulator has seen no reset edge when the synchronizer's random
-    // initial value was already low, so the level of the outputs is only checked from cycle 1 on.
-    if (cycle > 0 &&
-        (top->pready_o || top->pslverr_o || valid || top->strobe_o || top->lane_o || top->calib_pulse_o))
+    if (top->pready_o || top->pslverr_o || valid || top->strobe_o || top->lane_o || top->calib_pulse_o)
       fail(stimulus + ", reset", "PREADY, PSLVERR, TVALID, strobe, lanes and calibration pulse low in reset",
            std::string("pready ") + std::to_string(top->pready_o) + " pslverr " + std::to_string(top->pslverr_o) +
                " tvalid " + std::to_string(valid) + " strobe " + std::to_string(top->strobe_o) + " lanes " +

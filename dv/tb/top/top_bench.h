@@ -19,6 +19,7 @@
 #include "../common/apb.h"
 #include "../common/front_feed.h"
 #include "../common/model_names.h"
+#include "../common/reset_sync.h"
 #include "../common/settings.h"
 #include "../common/stream_monitor.h"
 #include "Vtb.h"
@@ -236,6 +237,7 @@ class Bench {
  public:
   Bench(VerilatedContext* context, const std::string& name, uint64_t seed) : name_(name), rng(seed) {
     top = std::make_unique<Vtb>(context);
+    sgt_tb::release_reset_syncs(context, 1);
     top->clk_i = 0;
     top->rst_ni = 1;
     top->m_axis_tready_i = 1;
@@ -651,7 +653,7 @@ class Bench {
   // APB state
   sgt_tb::ApbMaster apb_port_;
 
-  bool rst_low_ = false;
+  bool rst_low_ = true;  // in reset from the first cycle
   unsigned reset_tail_ = 0;
   bool leaving_reset_ = false;
   bool start_pulse_ = false;
