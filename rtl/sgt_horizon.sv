@@ -233,9 +233,10 @@ module sgt_horizon
       for (int unsigned s = 0; s < NUM_SOURCES; s++) begin
         declared_q[s] <= 1'b0;
         rejoined_q[s] <= 1'b0;
+        // The commit flag is read only while late, and a declaration clears it, so a disabled
+        // source leaves it as it is.
         if (!cfg_enable_i[s]) begin
           late_q[s]        <= 1'b0;
-          committed_q[s]   <= 1'b0;
           rejoin_left_q[s] <= '0;
         end else if (!late_q[s]) begin
           if (!run_settle_q && (!fifo_horizon_watermark_valid_i[s] || over_limit[s])) begin
