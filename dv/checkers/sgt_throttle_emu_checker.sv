@@ -52,6 +52,7 @@ module sgt_throttle_emu_checker
   int unsigned stable_q;
   int unsigned readout_stable_q;
   logic [EMU_DEPTH_W-1:0] depth_q;
+  logic [EMU_DEPTH_W-1:0] depth_used_q;  // the setting two cycles back
   logic [EMU_READOUT_W-1:0] readout_q;
   logic [EMU_READOUT_W-1:0] readout_used_q;  // the setting two cycles back
 
@@ -63,10 +64,12 @@ module sgt_throttle_emu_checker
       stable_q <= 0;
       readout_stable_q <= 0;
       depth_q <= '0;
+      depth_used_q <= '0;
       readout_q <= EMU_READOUT_W'(1);
       readout_used_q <= EMU_READOUT_W'(1);
     end else begin
       depth_q <= cfg_depth_i;
+      depth_used_q <= depth_q;
       readout_q <= cfg_readout_i;
       readout_used_q <= readout_q;
       if (cfg_depth_i != depth_q) begin
@@ -101,14 +104,15 @@ module sgt_throttle_emu_checker
         while (finish_q.size() != 0 && finish_q[0] <= slot) begin
           void'(finish_q.pop_front());
         end
-        // The depth is checked once it has applied. A readout change needs no such wait, because the
-        // bound readout stays at or below the readout of every buffered event.
-        if (cfg_depth_i != '0 && stable_q >= SETTLE) begin
-          assert (finish_q.size() < int'(cfg_depth_i))
+        // Check against the depth that applies, two cycles after it switches: a strobe in the
+        // cycle a depth leaves 0 still passes the disabled emulator. A readout change needs no wait,
+        // because the bound readout stays at or below the readout of every buffered event.
+        if (depth_used_q != '0) begin
+          assert (finish_q.size() < int'(depth_used_q))
           else
             $error(
                 "derandomizer of depth %0d holds %0d events at a strobe",
-                cfg_depth_i,
+                depth_used_q,
                 finish_q.size()
             );
         end
