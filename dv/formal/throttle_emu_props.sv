@@ -20,7 +20,7 @@ module throttle_emu_props
     input logic                     sched_emu_drop_later_i
 );
 
-  localparam int unsigned SETTLE = 2;  // cycles until a setting applies
+  localparam int unsigned SETTLE = 4;  // cycles until a setting applies and its hold ends
   localparam int unsigned HELD_W = EMU_DEPTH_W + 1;
   localparam int unsigned LEFT_W = EMU_READOUT_W + 1;
 
@@ -54,7 +54,7 @@ module throttle_emu_props
 
   // RESET AND HISTORY
   logic init_q = 1'b1;
-  logic [1:0] settle_q;
+  logic [2:0] settle_q;
   logic settled;
   logic [EMU_DEPTH_W-1:0] depth_q;
   logic [EMU_READOUT_W-1:0] readout_q;
@@ -78,7 +78,7 @@ module throttle_emu_props
   end
 
   assign rst_ni = !init_q;
-  assign settled = settle_q == 2'(SETTLE);
+  assign settled = settle_q == 3'(SETTLE);
   assign depth = held_t'(cfg_depth_i);
   assign readout = left_t'(cfg_readout_i);
 
@@ -146,14 +146,21 @@ module throttle_emu_props
 
   always_comb begin
     if (rst_ni) begin
-      assert (settle_q <= 2'(SETTLE));
+      assert (settle_q <= 3'(SETTLE));
       assert (settled || (held_q == '0 && rel_backlog == '0 && proj_backlog == '0 &&
                           u_emu.last_q == '0));
+      // A readout other than the reset value 1 begins a hold when it applies, which ends two
+      // cycles later because nothing went out before it.
+      assert (u_emu.hold_q == '0);
+      assert (settle_q < 3'(1) || u_emu.readout_first_q == backlog_t'(readout));
+      assert (settle_q < 3'(2) || !u_emu.readout_change_first_q);
+      assert (settle_q < 3'(3) || !u_emu.readout_change_q);
     end
     if (rst_ni && settled) begin
       assert (u_emu.enabled_q && u_emu.enabled_first_q);
       assert (backlog_t'(u_emu.limit_q) == limit && u_emu.limit_next_q == limit + 1'b1);
       assert (u_emu.readout_first_q == backlog_t'(readout));
+      assert (u_emu.bound_readout_q == cfg_readout_i);
       assert (u_emu.readout_less_q == backlog_t'(readout) - 1'b1);
       assert (u_emu.readout_more_q == backlog_t'(readout) + 1'b1);
       assert (u_emu.readout_twice_less_q == backlog_t'(readout) + backlog_t'(readout) - 1'b1);
