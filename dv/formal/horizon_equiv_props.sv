@@ -115,7 +115,10 @@ module horizon_equiv_props
 
   // INDUCTION HELPERS
   assert property (@(posedge clk_i) !rst_ni || u_horizon.run_settle_q == u_reference.run_settle_q);
-  assert property (@(posedge clk_i) !rst_ni || u_horizon.committed_q == u_reference.committed_q);
+  // the commit flag matters only while late, and a disabled source keeps it
+  assert property (@(posedge clk_i) !rst_ni ||
+                   (u_horizon.committed_q & u_horizon.late_q) ==
+                   (u_reference.committed_q & u_reference.late_q));
   assert property (@(posedge clk_i) !rst_ni || u_horizon.cover_s2 == u_reference.cover_s2);
 
   for (genvar s = 0; s < SOURCES; s++) begin : g_helper

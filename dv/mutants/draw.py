@@ -22,6 +22,9 @@ UNIT_OF_FILE = {
     "sgt_merge_window": "sgt_merge",
     "sgt_merge_pins": "sgt_merge",
     "sgt_coinc_compare": "sgt_coinc",
+    "sgt_stats_sources": "sgt_stats",
+    "sgt_stats_conditions": "sgt_stats",
+    "sgt_stats_specials": "sgt_stats",
     "sgt_sched_pending": "sgt_sched",
     "sgt_rst_sync": "sgt_core",
     "sgt_sync": "sgt_core",
@@ -256,7 +259,8 @@ def main():
         with open(args.out) as handle:
             rows = [line.split("\t") for line in handle.read().split("\n")[2:] if line]
         taken = {row[5] for row in rows}
-        first = len(rows) + 1
+        # Rows leave when their line is gone, so new ids follow the largest id, never the row count.
+        first = max(int(row[0][1:]) for row in rows) + 1
         random_source(source, f"{SEED}/add {first}" + (f" {' '.join(sorted(args.files))}" if args.files else ""))
         kind, count = args.add[0], int(args.add[1])
         keys = [key for key, row in by_key.items() if row["class"] == kind and row["old"] not in taken and
