@@ -4,10 +4,12 @@ late_state
 
 [options]
 mode prove
-depth 8
+never_ahead: depth 1
+late_state: depth 8
 
 [engines]
-smtbmc yices
+never_ahead: smtbmc --nopresat bitwuzla
+late_state: smtbmc yices
 
 [script]
 never_ahead: read_slang -D PROOF_HORIZON sgt_pkg.sv sgt_horizon.sv horizon_props.sv --top horizon_props

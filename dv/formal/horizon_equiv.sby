@@ -3,10 +3,10 @@ sources8
 
 [options]
 mode prove
-depth 5
+depth 2
 
 [engines]
-smtbmc bitwuzla
+smtbmc --nopresat bitwuzla
 
 [script]
 read_slang -G SOURCES=8 sgt_pkg.sv sgt_horizon.sv horizon_reference.sv horizon_equiv_props.sv --top horizon_equiv_props

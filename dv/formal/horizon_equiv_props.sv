@@ -123,4 +123,57 @@ module horizon_equiv_props
         || u_horizon.rejoin_left_q[s] == u_reference.rejoin_left_q[s]);
   end
 
+  // The helpers below make the induction close in one step. A member leaf's key is its age with
+  // the sign bit inverted, which orders like the age because a member's age is in range.
+  localparam int unsigned AGE_W = CYCLES_W + 2 + FINE_W + 1;
+  localparam int unsigned NEAR_W = AGE_W + 1;
+  localparam int unsigned LEAVES = (SOURCES + 3) / 4 * 4;
+  localparam int unsigned GROUPS = LEAVES / 4;
+
+  function automatic logic [AGE_W:0] age_key(logic member, time_diff_t age);
+    return member ? {1'b1, !age[AGE_W-1], age[AGE_W-2:0]} : '0;
+  endfunction
+
+  function automatic logic age_bounded(logic member, time_diff_t age);
+    return !member || (age <= AGE_LIMIT && age >= -AHEAD_LIMIT);
+  endfunction
+
+  assert property (@(posedge clk_i) !rst_ni || !run_start_q || u_horizon.run_settle_q);
+  assert property (@(posedge clk_i) !rst_ni || u_horizon.late_q == u_reference.late_q);
+  assert property (@(posedge clk_i) !rst_ni || u_horizon.cover_s0 == u_reference.cover_s0);
+  assert property (@(posedge clk_i) !rst_ni || u_horizon.cover_s1 == u_reference.cover_s1);
+  assert property (@(posedge clk_i) !rst_ni
+      || u_horizon.horizon_member_s2 == u_reference.horizon_member_s2);
+
+  // LIMITS
+  for (genvar s = 0; s < SOURCES; s++) begin : g_limit
+    assert property (@(posedge clk_i) !rst_ni
+        || {u_horizon.limit_q[s], FINE_W'(0)} == u_reference.limit_q[s][NEAR_W-1:0]);
+    assert property (@(posedge clk_i) !rst_ni || ((now_q + coarse_t'(1)
+        - u_reference.limit_q[s][TIME_W-1:FINE_W]) >> CYCLES_W) == '0);
+  end
+
+  // LEAVES AND GROUPS
+  for (genvar s = 0; s < LEAVES; s++) begin : g_leaf
+    assert property (@(posedge clk_i) !rst_ni
+        || u_horizon.leaf_s0[s].stamp == u_reference.leaf_s0[s].stamp);
+    assert property (@(posedge clk_i) !rst_ni || u_horizon.leaf_s0[s].key == age_key(
+        u_reference.leaf_s0[s].member, u_reference.leaf_s0[s].age
+    ));
+    assert property (@(posedge clk_i) !rst_ni || age_bounded(
+        u_reference.leaf_s0[s].member, u_reference.leaf_s0[s].age
+    ));
+  end
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    assert property (@(posedge clk_i) !rst_ni
+        || u_horizon.group_s1[g].stamp == u_reference.group_s1[g].stamp);
+    assert property (@(posedge clk_i) !rst_ni || u_horizon.group_s1[g].key == age_key(
+        u_reference.group_s1[g].member, u_reference.group_s1[g].age
+    ));
+    assert property (@(posedge clk_i) !rst_ni || age_bounded(
+        u_reference.group_s1[g].member, u_reference.group_s1[g].age
+    ));
+  end
+
 endmodule

@@ -193,4 +193,84 @@ module horizon_props
         || (late[s] && committed_q[s]));
   end
 
+`ifdef PROOF_HORIZON
+  // TREE HELPERS
+  // Immediate assertions on the current cycle that tie the tree stages to the wrapper's history, so
+  // that the induction closes in one step. A member leaf's key is its age with the sign bit
+  // inverted, and a stamp one stage further down the tree has aged by one more cycle, because no run
+  // start came in between. Up to four sources fill one group.
+  localparam int unsigned AGE_W = CYCLES_W + 2 + FINE_W + 1;
+  localparam int unsigned KEY_W = AGE_W + 1;
+  localparam int unsigned LEAVES = (SOURCES + 3) / 4 * 4;
+  localparam time_diff_t CYCLE = time_diff_t'(1 << FINE_W);
+
+  function automatic logic [KEY_W-1:0] age_key(time_diff_t age);
+    return {1'b1, !age[AGE_W-1], age[AGE_W-2:0]};
+  endfunction
+
+  function automatic logic age_within(sgt_time_t stamp, time_diff_t stages);
+    time_diff_t age;
+    age = time_diff(coarse_to_time(now_q), stamp);
+    return age <= AGE_LIMIT + CYCLE * stages && age >= -AHEAD_LIMIT + CYCLE * stages;
+  endfunction
+
+  logic [LEAVES-1:0] leaf_member;
+  logic group_member;
+
+  for (genvar s = 0; s < LEAVES; s++) begin : g_leaf_member
+    assign leaf_member[s] = u_horizon.leaf_s0[s].key[KEY_W-1];
+  end
+  assign group_member = u_horizon.group_s1[0].key[KEY_W-1];
+
+  always_comb if (rst_ni) assert (!run_start_q || (leaf_member == '0
+      && !group_member && !u_horizon.horizon_member_s2 && u_horizon.cover_s0 == '0
+      && u_horizon.cover_s1 == '0 && u_horizon.cover_s2 == '0));
+
+  for (genvar s = 0; s < SOURCES; s++) begin : g_tree_helper
+    always_comb if (rst_ni) assert (!valid_q[s] || age_within(watermark_q[s], 0));
+    always_comb if (rst_ni) assert (stamp_q[s][0] == watermark_q[s]);
+    always_comb if (rst_ni) assert (!eligible_q[0][s] || valid_q[s]);
+    always_comb if (rst_ni) assert (u_horizon.rejoin_left_q[s] == '0
+        || (late[s] && committed_q[s] && rejoin_met[s]));
+    always_comb if (rst_ni) assert (!u_horizon.committed_q[s] || (late[s] && committed_q[s]));
+
+    // Leaves
+    always_comb if (rst_ni) assert (leaf_member[s] == u_horizon.cover_s0[s]);
+    always_comb if (rst_ni) assert (!u_horizon.cover_s0[s] || eligible_q[0][s]);
+    always_comb if (rst_ni) assert (!leaf_member[s] || (
+        u_horizon.leaf_s0[s].stamp == stamp_q[s][0]
+        && u_horizon.leaf_s0[s].key == age_key(time_diff(coarse_to_time(now_q), stamp_q[s][0]))));
+
+    // Covered sources
+    always_comb if (rst_ni) assert (!u_horizon.cover_s1[s] || (valid_q[s]
+        && group_member && !time_after(u_horizon.group_s1[0].stamp, stamp_q[s][1])
+        && !time_after(stamp_q[s][1], watermark_q[s]) && age_within(stamp_q[s][1], 1)));
+    always_comb if (rst_ni) assert (!u_horizon.cover_s2[s] || (valid_q[s]
+        && u_horizon.horizon_member_s2 && !time_after(horizon_time, stamp_q[s][2])
+        && !time_after(stamp_q[s][2], watermark_q[s]) && age_within(stamp_q[s][2], 2)));
+  end
+
+  for (genvar s = SOURCES; s < LEAVES; s++) begin : g_unused_leaf
+    always_comb if (rst_ni) assert (u_horizon.leaf_s0[s] == '0);
+  end
+
+  // The two properties above as invariants of the current cycle
+  always_comb if (rst_ni) assert (never_ahead == '1);
+  always_comb if (rst_ni) assert (!horizon_valid || source_found != '0);
+
+  // Group and output
+  logic [SOURCES-1:0] group_found;
+  logic [SOURCES-1:0] output_found;
+
+  for (genvar s = 0; s < SOURCES; s++) begin : g_found
+    assign group_found[s] = eligible_q[1][s] && stamp_q[s][1] == u_horizon.group_s1[0].stamp;
+    assign output_found[s] = eligible_q[2][s] && stamp_q[s][2] == horizon_time;
+  end
+
+  always_comb if (rst_ni) assert (!group_member
+      || (group_found != '0 && age_within(u_horizon.group_s1[0].stamp, 1)));
+  always_comb if (rst_ni) assert (!u_horizon.horizon_member_s2
+      || (output_found != '0 && age_within(horizon_time, 2)));
+`endif
+
 endmodule
