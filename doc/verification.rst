@@ -131,9 +131,10 @@ written as concurrent assertions in the unit's bound checker and run in every Ve
 
 We prove at the unit's real widths. The horizon runs with two sources, which still fills one
 four-leaf group of its tree. The equivalence of the horizon against its full-width reference runs
-with eight sources, two full groups, because sixteen need more than the limit (the reason it carries
-to sixteen is in the horizon's design note). The source FIFO and the outbound link have no
-size parameter, so they run at full size (1,024 entries, 64 queue entries). The statistics counter
+with eight sources, two full groups, because sixteen take 147 s of CPU time, too close to the limit
+on a loaded machine (the reason eight carry to sixteen is in the horizon's design note). The source
+FIFO and the outbound link have no size parameter, so they run at full size (1,024 entries, 64 queue
+entries). The statistics counter
 runs at its 32 bits with the 13-bit step of ``sgt_stats``, so the proof covers saturation, which no
 test reaches.
 The scheduler and its pending queue run with eight pending entries (the ``QUEUE_DEPTH`` parameter of
@@ -155,6 +156,25 @@ as induction helpers, and everything else through the ports.
 These proofs are inductive with k = 1: each wrapper keeps a reference model of the unit's contents
 (the held tags, the log entries, the expected beats) and asserts, with immediate assertions, that
 the unit's registers match the model. Induction then closes in one step.
+
+The two horizon proofs close in one or two steps in the same way. Their helper invariants are asserted, so
+they are proved together with the properties, and no assumption was added:
+
+- ``horizon_never_ahead`` ties each tree stage to the wrapper's history with immediate assertions. A
+  member leaf holds the watermark of its source from one cycle before, with the age against that
+  cycle's coarse time as its key (sign bit inverted). A source covered at the group or output stage
+  was valid, its stamp one or two cycles old is no older than the stage's winner and no newer than
+  the watermark that followed, and every stamp involved lies within the watermark age bounds,
+  widened by one cycle per stage. The winner at each stage is the stamp of a source that was
+  eligible when it entered the tree. A run start empties every stage, and a source that is settling
+  to rejoin meets the rejoin rule. The two properties are also asserted as immediate assertions,
+  so that the clocked ones follow from the state one cycle before. The proof runs at depth 1.
+- ``horizon_equiv_sources8`` asserts that both trees hold the same stamps and members at every
+  stage, that a member's key is the reference's age with the sign bit inverted and that the age lies
+  within the watermark bounds, that the narrow limit is the low part of the full limit and lies
+  less than 2^24 cycles behind the next coarse time, and that the late, cover and settle registers
+  are equal. Its helpers are clocked assertions, which check the cycle before, so it runs at
+  depth 2.
 
 The assumptions are those of the interface:
 
@@ -214,9 +234,9 @@ tracked case is reached within the bound.
        watermark of a source that was enabled, valid and not late (or met the rejoin rule) three
        cycles before.
      - ``sgt_horizon``
-     - unbounded, k-induction (k = 8)
-     - smtbmc yices
-     - pass, 246 s CPU
+     - unbounded, k-induction (k = 1)
+     - smtbmc bitwuzla
+     - pass, 67 s CPU
      - ``horizon_never_ahead``
    * - Late stays set until a rejoin, disable or run start. A rejoin follows a commit since the
        declaration with the watermark valid and past the frontier. A declaration needs an invalid
@@ -229,9 +249,9 @@ tracked case is reached within the bound.
    * - Every output of the horizon equals that of the full-width age tree it replaced, in every
        cycle, with eight sources and the frontier free.
      - ``sgt_horizon``
-     - unbounded, k-induction (k = 5)
+     - unbounded, k-induction (k = 2)
      - smtbmc bitwuzla
-     - pass, 87 s CPU
+     - pass, 33 s CPU
      - ``horizon_equiv_sources8``
    * - A watermark is valid exactly until ARRIVAL_WINDOW cycles (at least one) after the last commit
        or run start. A valid watermark is at most 2 x (2^24 - 1) + 64 cycles old and at most 128
@@ -403,9 +423,26 @@ The last three record proofs together give the record order at the stream: the l
 releases in order and once each, the output stage issues one record per entry it takes, in the
 order taken, and its pipeline and FIFO pass every beat once and in order.
 
-The horizon rows give the CPU time of both engines of a task together, which run in parallel,
-measured on a loaded machine on which the earlier full-width horizon took 48 s for
-``horizon_never_ahead``.
+The horizon rows give the CPU time of a task, measured with ``/usr/bin/time -v`` around ``sby`` on a
+loaded machine, on which the earlier full-width horizon took 48 s for ``horizon_never_ahead``. Both
+engines run with ``--nopresat``. The helper invariants brought the two proofs well inside the limit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Before
+     - After
+   * - ``horizon_never_ahead``
+     - yices, k = 8: 246 s CPU, 655 s wall
+     - bitwuzla, k = 1: 51 s to 67 s CPU, 51 s to 68 s wall
+   * - ``horizon_equiv_sources8``
+     - bitwuzla, k = 5: 87 s CPU, 532 s wall
+     - bitwuzla, k = 2: 28 s to 34 s CPU, 29 s to 34 s wall
+
+With the helpers, yices had not finished the one-step induction of ``horizon_never_ahead`` after two
+minutes, nor boolector after 100 s, and ``abc pdr`` had not finished the proof without the helpers
+after five minutes.
 
 What is not proved:
 

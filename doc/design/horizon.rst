@@ -138,8 +138,9 @@ full 48-bit compare of W and the frontier put back maps to 87,985 cells.
 An equivalence proof (``horizon_equiv_sources8``) runs the unit beside the full-width design it
 replaced, with the watermark ages of the source FIFO proof as the only bound on the inputs and the
 frontier free, and shows by k-induction that every output is equal in every cycle. It runs with eight
-sources (87 s of CPU time), because sixteen need more than the 240 s limit of a proof. The same proof
-with sixteen sources passed once outside ``make formal`` in 280 s of CPU time. Eight carry to sixteen:
+sources (about 33 s of CPU time), because sixteen take 147 s, too close to the 240 s limit of a proof
+on a loaded machine. The same proof with sixteen sources passed outside ``make formal``. Eight carry
+to sixteen:
 
 - The age, the saturation, the limit and frontier compares and the late state are one copy of the
   same logic per source, so each copy is proved.
