@@ -165,7 +165,7 @@ they are proved together with the properties, and no assumption was added:
   cycle's coarse time as its key (sign bit inverted). A source covered at the group or output stage
   was valid, its stamp one or two cycles old is no older than the stage's winner and no newer than
   the watermark that followed, and every stamp involved lies within the watermark age bounds,
-  widened by one cycle per stage. The winner at each stage is the stamp of a source that was
+  moved by one cycle per stage. The winner at each stage is the stamp of a source that was
   eligible when it entered the tree. A run start empties every stage, and a source that is settling
   to rejoin meets the rejoin rule. The two properties are also asserted as immediate assertions,
   so that the clocked ones follow from the state one cycle before. The proof runs at depth 1.
