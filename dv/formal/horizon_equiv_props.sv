@@ -123,8 +123,9 @@ module horizon_equiv_props
         || u_horizon.rejoin_left_q[s] == u_reference.rejoin_left_q[s]);
   end
 
-  // The helpers below make the induction close in one step. A member leaf's key is its age with
-  // the sign bit inverted, which orders like the age because a member's age is in range.
+  // The helpers below make the induction close in one step, which is depth 2 for these clocked
+  // assertions. A member leaf's key is its age with the sign bit inverted, which orders like the age
+  // because a member's age is in range.
   localparam int unsigned AGE_W = CYCLES_W + 2 + FINE_W + 1;
   localparam int unsigned NEAR_W = AGE_W + 1;
   localparam int unsigned LEAVES = (SOURCES + 3) / 4 * 4;
