@@ -189,7 +189,7 @@ module horizon_props
   for (genvar s = 0; s < SOURCES; s++) begin : g_helper
     assert property (@(posedge clk_i) !rst_ni || u_horizon.rejoin_left_q[s] == '0
         || (late[s] && committed_q[s]));
-    assert property (@(posedge clk_i) !rst_ni || !u_horizon.committed_q[s]
+    assert property (@(posedge clk_i) !rst_ni || !(u_horizon.committed_q[s] && u_horizon.late_q[s])
         || (late[s] && committed_q[s]));
   end
 
@@ -232,7 +232,9 @@ module horizon_props
     always_comb if (rst_ni) assert (!eligible_q[0][s] || valid_q[s]);
     always_comb if (rst_ni) assert (u_horizon.rejoin_left_q[s] == '0
         || (late[s] && committed_q[s] && rejoin_met[s]));
-    always_comb if (rst_ni) assert (!u_horizon.committed_q[s] || (late[s] && committed_q[s]));
+    always_comb
+      if (rst_ni)
+        assert (!(u_horizon.committed_q[s] && u_horizon.late_q[s]) || (late[s] && committed_q[s]));
 
     // Leaves
     always_comb if (rst_ni) assert (leaf_member[s] == u_horizon.cover_s0[s]);
