@@ -112,7 +112,7 @@ void DecisionModel::tick(uint64_t now_coarse, uint64_t cycle) {
     int64_t age = decision_time_diff(now_coarse << 8, watermark_[s]);
     if (!valid || age > static_cast<int64_t>(settings_.late_timeout[s]) * 256) {
       late_[s] = true;
-      episodes_[s].push_back({cycle, watermark_[s], valid, false, 0, 0});
+      episodes_[s].push_back({cycle, watermark_[s], valid, false, 0, 0, 0, 0});
     }
   }
 
@@ -158,7 +158,66 @@ void DecisionModel::rejoin(int source, uint64_t boundary) {
   episodes_[source].back().rejoined = true;
   episodes_[source].back().rejoin_boundary = boundary;
   episodes_[source].back().rejoin_cycle = last_commit_cycle_[source];
+  count_rejoin_discards(source);
   late_[source] = false;
+}
+
+// Late in the cycle with no commit since the declaration, so that no rejoin can have happened
+bool DecisionModel::surely_late(int source, uint64_t cycle) const {
+  uint64_t declared = UINT64_MAX;
+  for (const DecisionLateEpisode& episode : episodes_[source])
+    if (episode.declared_cycle <= cycle) declared = episode.declared_cycle;
+  if (declared == UINT64_MAX) return false;
+  for (const auto& entry : history_[source])
+    if (entry.first > declared && entry.first <= cycle) return false;
+  return true;
+}
+
+// Lower bound of the frontier in a cycle: the bound of the margin before, or a reference whose window every
+// other source not late had passed by then, since it was started and the frontier lies at the next one. A
+// late source never holds a reference back, so the source given is left out. References committed while the
+// reference source was late are not started.
+uint64_t DecisionModel::frontier_floor(uint64_t cycle, int except) const {
+  const uint64_t before = cycle >= kDecisionFrontierMargin ? cycle - kDecisionFrontierMargin : 0;
+  uint64_t floor = frontier_low(before);
+  const int ref = settings_.ref_source;
+  for (size_t i = committed_[ref].size(); i-- > 0;) {
+    if (commit_cycle_[ref][i] > before || commit_late_[ref][i]) continue;
+    const uint64_t time = committed_[ref][i].time;
+    if (decision_time_diff(time, floor) <= 0) break;
+    bool started = true;
+    for (int s = 0; s < settings_.num_sources && started; ++s) {
+      if (s == except || !((settings_.enable >> s) & 1u) || surely_late(s, before)) continue;
+      started = ready_cycle(s, decision_time_add(time, settings_.half_width[s])) <= before;
+    }
+    if (started) return time;
+  }
+  return floor;
+}
+
+// A frame committed after the declaration rejoins once its watermark passes the frontier, which is at
+// least its floor. The entries committed up to the first such frame that lie older than that floor minus
+// the half-width are discarded at whichever commit the design rejoins.
+void DecisionModel::count_rejoin_discards(int source) {
+  DecisionLateEpisode& episode = episodes_[source].back();
+  uint64_t earliest = last_commit_cycle_[source];
+  for (const auto& [cycle, mark] : history_[source]) {
+    if (cycle <= episode.declared_cycle) continue;
+    if (decision_time_diff(mark, frontier_floor(cycle, source)) > 0) {
+      earliest = cycle;
+      break;
+    }
+  }
+  const uint64_t frontier = frontier_floor(earliest, source);
+  const uint64_t cutoff = decision_time_add(frontier, -static_cast<int64_t>(settings_.half_width[source]));
+  uint64_t discarded = 0;
+  for (size_t i = 0; i < committed_[source].size(); ++i) {
+    const uint64_t cycle = commit_cycle_[source][i];
+    if (cycle <= episode.declared_cycle || cycle > earliest) continue;
+    if (decision_time_diff(committed_[source][i].time, cutoff) < 0) ++discarded;
+  }
+  episode.discarded = discarded;
+  episode.earliest_rejoin_cycle = earliest;
 }
 
 void DecisionModel::spill_boundary(uint64_t boundary, uint64_t cycle) {

@@ -103,6 +103,10 @@ struct DecisionLateEpisode {
   bool rejoined;
   uint64_t rejoin_boundary;
   uint64_t rejoin_cycle;
+  // Entries the rejoin discards, counted up to the first commit at which the design can rejoin, against
+  // the frontier's lower bound then
+  uint64_t discarded;
+  uint64_t earliest_rejoin_cycle;
 };
 
 // The merge frontier is bracketed per cycle: from below by the horizon of the other sources while
@@ -176,6 +180,9 @@ class DecisionModel {
   bool overlaps_gap(int source, uint64_t low, uint64_t high) const;
   void open_gap(int source, uint64_t now_coarse, uint64_t cycle);
   DecisionReferenceFate reference_fate(size_t index) const;
+  bool surely_late(int source, uint64_t cycle) const;
+  uint64_t frontier_floor(uint64_t cycle, int except) const;
+  void count_rejoin_discards(int source);
 
   DecisionSettings settings_;
   std::array<std::vector<DecisionPrim>, kDecisionSources> committed_;

@@ -13,6 +13,11 @@ uint64_t CounterImage::exact(uint32_t address) const {
   return found == counts_.end() ? 0 : found->second;
 }
 
+uint64_t CounterImage::at_least(uint32_t address) const {
+  auto found = at_least_.find(address);
+  return found == at_least_.end() ? 0 : found->second;
+}
+
 uint32_t CounterImage::value(uint32_t address) const {
   return static_cast<uint32_t>(std::min(exact(address), kCounterMax));
 }

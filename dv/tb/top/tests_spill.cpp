@@ -207,6 +207,11 @@ CounterImage epoch_image(Bench& bench, size_t epoch) {
       if (epochs.of_cycle(episode.declared_cycle) == epoch) image.add(SGT_SRC_COUNTER(s, SGT_SRC_LATE));
       if (episode.rejoined && epochs.of_cycle(episode.rejoin_cycle) == epoch)
         image.add(SGT_SRC_COUNTER(s, SGT_SRC_REJOIN));
+      // Reference primitives below the frontier count as skipped, so the reference source is left out
+      if (s != run.settings.ref_source && episode.rejoined && epochs.of_cycle(episode.earliest_rejoin_cycle) == epoch &&
+          epochs.of_cycle(episode.rejoin_cycle) == epoch &&
+          !epochs.near_end(episode.rejoin_cycle, sgt_model::kDecisionFrontierMargin + episode.discarded))
+        image.add_at_least(SGT_SRC_COUNTER(s, SGT_SRC_DISCARD), episode.discarded);
     }
   }
   return image;
@@ -250,8 +255,12 @@ void compare_image(Bench& bench, const CounterImage& image, const std::map<uint3
   for (const auto& [addr, got] : observed) {
     const bool outcome_dead = addr >= SGT_DEAD(0) && addr <= SGT_DEAD(sched::kNumCauses - 1);
     const bool condition_dead = addr >= 0x1C00 && addr < 0x2000 && (addr & 0x3F) >= 0x0C;
-    // The interface names only the entries a rejoin discards, and the design counts others as well
+    // The interface names only the entries a rejoin discards, and the design counts others as well, so
+    // the model's count is a lower bound
     const bool discard = addr >= 0x1000 && addr < 0x1400 && (addr & 0x3F) == 4 * SGT_SRC_DISCARD;
+    if (discard && got < image.at_least(addr))
+      mismatch(sgt_model::stats::counter_name(addr) + " (" + hex(addr) + ") >= " + std::to_string(image.at_least(addr)),
+               std::to_string(got));
     if (outcome_dead || condition_dead || discard) continue;
     if (got != image.value(addr))
       mismatch(sgt_model::stats::counter_name(addr) + " (" + hex(addr) + ") = " + std::to_string(image.value(addr)),
@@ -1139,9 +1148,53 @@ void test_spill_reset(Bench& bench) {
 
 // EFFICIENCY WITH LATE SOURCES
 
+constexpr unsigned kOldEntries = 40;        // primitives a late source returns with, behind the frontier
+constexpr uint64_t kOldEntriesFrom = 8000;  // cycles before now of the first, within ARRIVAL_WINDOW
+constexpr uint64_t kOldEntriesApart = 100;  // cycles between them
+
+// A silent late source returns with primitives far older than the frontier, in three frames of which only
+// the last passes the frontier, and its rejoin discards them. Each source's discard counter is at least
+// the entries its rejoins discard in the model; the design counts other discards as well, so the model's
+// count is only a lower bound, except for a source whose every entry a rejoin discards.
+void rejoin_with_old_entries(Bench& bench, int source) {
+  bench.follow_rejoins = true;
+  bench.make_script(source);
+  bench.phy_now[source] = bench.now;
+  bench.phy_active[source] = true;
+  const uint64_t first = bench.now - kOldEntriesFrom;
+  for (unsigned k = 0; k < kOldEntries; ++k)
+    bench.script[source]->add(((first + kOldEntriesApart * k) << 8) + 128, static_cast<uint16_t>(k));
+  bench.run(2000);
+  const std::string stimulus = bench.stimulus + ", then source " + std::to_string(source) + " returning with " +
+                               std::to_string(kOldEntries) + " primitives from " + std::to_string(kOldEntriesFrom) +
+                               " cycles before now, " + std::to_string(kOldEntriesApart) + " cycles apart";
+  const Run& run = bench.runs_.back();
+  uint64_t most = 0;
+  for (int s = 0; s < kSources; ++s) {
+    uint64_t discarded = 0;
+    for (const auto& episode : run.decision.late_episodes(s))
+      if (episode.rejoined) discarded += episode.discarded;
+    most = std::max(most, discarded);
+    const uint32_t counter = bench.read(SGT_SRC_COUNTER(s, SGT_SRC_DISCARD));
+    // No other entry to count
+    const bool exact = discarded > 0 && discarded == run.decision.committed(s).size();
+    if (exact ? counter != discarded : counter < discarded)
+      bench.fail(stimulus + ", source " + std::to_string(s),
+                 "entries discarded " + std::string(exact ? "= " : ">= ") + std::to_string(discarded) +
+                     " (entries its rejoins discard, model)",
+                 std::to_string(counter));
+    if (s == source)
+      std::printf("source %d: entries its rejoin discards %" PRIu64 " (model, of %zu committed), counter %u\n", s,
+                  discarded, run.decision.committed(s).size(), counter);
+  }
+  bench.figure("entries a rejoin discards (model, most of one source)", static_cast<double>(most), "> 1");
+  if (most <= 1) bench.fail(stimulus, "a rejoin discarding more than one entry (model)", std::to_string(most));
+}
+
 // Pairs of the reference source and each measured source in turn, every measured source at its own time
 // difference from the reference, while two enabled sources stay silent and late. Condition c requires the
-// presence of measured source c + 1, so one reference measures thirteen differences at once.
+// presence of measured source c + 1, so one reference measures thirteen differences at once. After the last
+// round one of the late sources returns.
 void efficiency_late_run(Bench& bench, uint32_t hw) {
   constexpr int kMeasured = 13;
   constexpr unsigned kPairs = 1000;
@@ -1246,6 +1299,7 @@ void efficiency_late_run(Bench& bench, uint32_t hw) {
     const uint32_t status = bench.read(SGT_SOURCE_STATUS(s));
     if (!(status & 1u)) bench.fail(bench.stimulus, "SOURCE_STATUS of silent source " + std::to_string(s) + " late", hex(status));
   }
+  rejoin_with_old_entries(bench, 14);
 
   double plateau = 1.0;
   double outside = 0.0;
