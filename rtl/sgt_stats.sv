@@ -55,7 +55,7 @@ module sgt_stats
     output logic                               stats_ctrl_bank_overwritten_o
 );
 
-  localparam int unsigned SOURCE_GROUP = 4;  // sources per counter module
+  localparam int unsigned SOURCE_GROUP = NUM_SOURCES < 4 ? NUM_SOURCES : 4;  // sources per module
   localparam int unsigned COND_GROUP = 4;  // conditions per counter module
   localparam int unsigned SOURCE_COUNTERS = 11;
   localparam int unsigned COND_COUNTERS = 3 + NUM_CAUSES;
@@ -321,6 +321,10 @@ module sgt_stats
 
   assign source_read_index   = source_offset[6+:SOURCE_GROUP_W];
   assign source_read_counter = source_offset[5:2];
+
+  if (NUM_SOURCES < 2 || NUM_SOURCES % SOURCE_GROUP != 0) begin : g_source_group_check
+    $error("NUM_SOURCES must be 2, 3 or a multiple of 4");
+  end
 
   for (genvar g = 0; g < SOURCE_GROUPS; g++) begin : g_source_group
     sgt_stats_sources #(
