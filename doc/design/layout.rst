@@ -118,9 +118,8 @@ sgt_link_rx    7,821   449.3 x 446.0    yes     0           3.242 / 5.327    0.2
 
 All three units pass. The worst setup path of ``sgt_special`` runs from ``cfg_spill_period_i``
 into the spill position counter of ``sgt_special_spill``, and that of ``sgt_link_rx`` from the
-registered link word into the CRC register. ``sgt_link_rx`` has a path from ``cfg_link_timeout_i``
-through logic to ``rx_fifo_link_down_o`` with no flop between. It meets the port delays here, but in
-the build it shares one cycle with the logic on both sides.
+registered link word into the CRC register. These layouts predate the registered link-down compare
+of ``sgt_link_rx``, which removed its path from ``cfg_link_timeout_i`` to ``rx_fifo_link_down_o``.
 
 The gate-level reset check passes on the synthesized netlists of ``sgt_dist``, ``sgt_special`` and
 ``sgt_link_rx`` and on the routed netlists (``6_final.v``) of ``sgt_special`` and ``sgt_link_rx``.
@@ -132,16 +131,83 @@ Not laid out
 
 The units marked ``skip`` in ``syn/pnr_units.txt`` are not laid out:
 
-- ``sgt_coinc`` (533,000 cells), ``sgt_stats`` (119,000) and ``sgt_horizon`` (103,000) would take
-  from three hours to days each at 30,000 cells an hour, and no reduced configuration of them
-  exists yet.
-- ``sgt_merge`` (49,000 cells beside sixteen windows) and ``sgt_ctrl`` (43,000) are listed instead
+- ``sgt_coinc`` (about 93,000 cells at sixteen sources) is listed instead as its per-source
+  ``sgt_coinc_compare`` (about 5,100 cells), and ``sgt_stats`` as its counter groups
+  ``sgt_stats_sources``, ``sgt_stats_conditions`` and ``sgt_stats_specials``. The rest of each has
+  no layout yet.
+- ``sgt_horizon`` (about 44,000 cells) lies just above the size of one layout and has no reduced
+  configuration yet.
+- ``sgt_merge`` (48,000 cells beside sixteen windows) and ``sgt_ctrl`` (43,000) are listed instead
   as their sub-units ``sgt_merge_window``, ``sgt_merge_pins`` and ``sgt_ctrl_rt``.
 - ``sgt_record`` is listed as its capture, assembler, log and output units. ``sgt_record_buffer``
   is its macros with little logic and has no floorplan yet.
 - ``sgt_central`` and ``sgt_local`` as a whole.
 
-The remaining units of the list have not been run yet: ``sgt_link_tx``, ``sgt_link_tx_track``,
-``sgt_throttle``, ``sgt_cond``, ``sgt_ctrl_rt``, ``sgt_record_output``, ``sgt_record_capture``,
-``sgt_merge_pins``, ``sgt_merge_window``, ``sgt_record_assembler`` and ``sgt_record_log``. The macro grid of ``syn/pnr_pdn.tcl`` is not yet exercised, since ``sgt_sched`` and
-``sgt_skew_fifo``, the two listed units with macros, have not been run.
+``sgt_link_tx`` (28,674 placed instances) and ``sgt_skew_fifo`` (with its two macros and the macro
+grid of ``syn/pnr_pdn.tcl``) were taken to detailed routing once more. Both were still in the second
+iteration of the detailed router with about 20,000 open violations, on a machine short of memory,
+when the runs were stopped, so neither has a result. The other units of the list have not been run.
+
+Synthesized size
+----------------
+
+The table gives the cells and area of each module in the Central build of the RTL before the area
+work (``make synth``, the per-module statistics of ``synth_stat.txt``). A module with several
+instances is given per instance and in total. The areas of ``sgt_sram_1p`` include the 42 macros.
+
+====================  =========  =============  ===========  ==========
+Module                Instances  Cells each     Cells total  Area (mm2)
+====================  =========  =============  ===========  ==========
+sgt_coinc                     1        532,769      532,769       4.452
+sgt_stats_counter           482            908      437,656       5.059
+sgt_merge_window             16         22,830      365,280       3.629
+sgt_skew_fifo                16         15,967      255,479       2.855
+sgt_stats                     1        119,217      119,217       1.065
+sgt_horizon                   1        103,201      103,201       1.408
+sgt_link_rx                  16          5,554       88,871       1.271
+sgt_skew_fifo_gaps           16          4,761       76,176       0.935
+sgt_merge                     1         48,391       48,391       0.728
+sgt_record_assembler          1         31,824       31,824       0.377
+sgt_ctrl_decision             1         28,070       28,070       0.588
+sgt_record_log                1         26,762       26,762       0.444
+sgt_merge_pins                1         25,576       25,576       0.459
+sgt_throttle_emu              4          5,552       22,209       0.238
+sgt_record_capture            1         15,696       15,696       0.266
+sgt_cond                      1         13,865       13,865       0.155
+sgt_sched                     1          9,666        9,666       0.145
+sgt_crc32                    16            553        8,848       0.101
+sgt_record_output             1          7,135        7,135       0.111
+sgt_sched_flush               1          4,322        4,322       0.047
+sgt_ctrl_rt                   1          4,161        4,161       0.080
+sgt_sram_1p                  42             68        2,856       7.575
+sgt_sched_special             1          2,748        2,748       0.027
+sgt_ctrl                      1          2,559        2,559       0.039
+sgt_special_streams           1          2,557        2,557       0.030
+sgt_sched_pending             1          2,482        2,482       0.036
+sgt_record_buffer             1          1,193        1,193       0.016
+sgt_special                   1          1,104        1,104       0.014
+sgt_special_spill             1            815          815       0.010
+sgt_throttle                  1            721          721       0.010
+sgt_central                   1            229          229       0.004
+Total                                           2,242,438    32.18
+====================  =========  =============  ===========  ==========
+
+The area work changed four units. Their sizes mapped alone before and after (``make unit_sta``, cells
+with the buffers that ABC inserts and the flow removes at floorplan) are:
+
+=========================  ==========  =========  ================================================
+Unit                       Before      After      Change
+=========================  ==========  =========  ================================================
+``sgt_coinc``, one source  17,151      7,096      block compare of the window edges, narrow first
+                                                  entry search
+``sgt_horizon``            114,431     44,170     ages saturated to 35 bits, narrow tree, limit
+                                                  and frontier compares
+``sgt_merge_window``       22,236      19,415     one compare of the newest entry with T + hw
+``sgt_stats``              560,772     438,316    ripple steps, plain banks, counter groups
+=========================  ==========  =========  ================================================
+
+The whole Central build of the new RTL was still in synthesis when the run was stopped, so it has no
+figure yet. The Local build of the new RTL (``make synth SYNTH_BUILD=local``, before the last
+horizon and statistics changes) has 637,897 cells and 10.38 mm2 with 16 SRAM macros, the largest
+modules being the eight windows (19,488 cells each), the eight source FIFOs (15,746 each) and the
+four condition counter groups (11,272 each).

@@ -52,14 +52,14 @@ notes in `doc/verification.rst`, and software sees the block through `sw/sgt_reg
   distribution encoder and the record builder with its 8,192-beat buffer and AXI4-Stream output.
 - Throttle: sixteen choke and error inputs with enables, minimum strobe spacing of 6 to 255 cycles,
   the autochoke bucket, the event-builder lock and four derandomizer emulators with a projection at
-  admission and the exact state at release. A reserved trigger is dropped at its slot, never moved,
+  admission and the exact state at release, conservative across a change of the readout time. A reserved trigger is dropped at its slot, never moved,
   and every drop is counted with its cause.
 - Special trigger generator: periodic streams A and B, a pseudo-random stream, calibration with its
   pre-pulse, spill start and stop from the inputs or the internal spill generator, scaler readout and
   choke and error announcements, placed in free slots that keep the spacing on both sides.
 - APB4 register port. Decision settings are double-buffered and a COMMIT while running applies at the
   next spill start, the real-time settings in that cycle and the decision path at the first reference
-  at or after it. Saturating counters latch into a statistics bank at spill end and at run start, with
+  at or after it, or at once when every enabled source is late and no earlier reference is waiting. Saturating counters latch into a statistics bank at spill end and at run start, with
   ready and overwritten flags, and flushed triggers count into the bank of the run that ended. Link,
   record, strobe and special counters fall on the side of the latch given by the cycle of the event at
   the ports.
@@ -75,25 +75,27 @@ The test command is
 make check
 ```
 
-It runs `lint` (Verilator `-Wall` and slang on both builds), `elab` (Yosys reads each build and
-fails on latches, loops, undriven or multiply driven nets) and `formal` (SymbiYosys proofs of the
-horizon, the source FIFO, the outbound link and the statistics counter, `dv/formal/`) beside the
-bench builds. Then `test` runs every line of `dv/tests.list` in parallel on every core, on benches
-built once with Verilator line and user coverage, and `coverage` reports the line and branch coverage
-of `rtl/*.sv` from that run (merged with `verilator_coverage`, counted by `lcov`, 90% each, with the
-exclusions of `dv/coverage/exclusions.txt`) and the test plan's cover points of
+It runs `lint` (Verilator `-Wall` and slang on both builds, and Verible's format of every RTL file),
+`elab` (Yosys reads each build and fails on latches, loops, undriven or multiply driven nets) and
+`formal` (the SymbiYosys proofs of `dv/formal/`, listed in `doc/verification.rst`) beside the bench
+builds. Then `test` runs every line of `dv/tests.list` in parallel on every core, longest first, on
+benches built once with Verilator line and user coverage, and `coverage` reports the line and branch
+coverage of `rtl/*.sv` from that run (merged with `verilator_coverage`, counted by `lcov`, 90% each,
+with the exclusions of `dv/coverage/exclusions.txt`) and the test plan's cover points of
 `dv/coverage/cover_points.txt`. The planted faults of the units whose tests pass (`dv/mutants/`) run
 from the start at the lowest priority. The check ends with `check: N passed, N failed`, and
 `build/check.log` gives the wall time of each phase. `JOBS` limits the cores. The tools are
-Verilator 5, slang, Yosys with read_slang, SymbiYosys with yices and bitwuzla, g++, zlib, ccache and
-lcov.
+Verilator 5, slang, Verible, Yosys with read_slang, SymbiYosys with yices and bitwuzla, g++, zlib,
+ccache and lcov.
 
-Outside the check, `make long` runs `dv/tests_long.list` (the efficiency sweep at hw = 768, about 20
-minutes; the same sweep at hw = 64 is in the check), `make synth` (or `make synth SYNTH_BUILD=local`)
-synthesizes a build with the IHP macros in the OpenROAD flow and times it at the slow corner,
-`make unit_sta UNIT=<module>` maps and times one unit alone, `make pnr` lays the design out unit by
-unit (`doc/design/layout.rst`), `bash syn/gate_sim.sh <unit>` runs the gate-level reset check of a
-unit's netlist in Icarus, and `make model` runs the Murphi model of the watermark protocol (rumur).
+Outside the check, `make long` runs `dv/tests_long.list` (the efficiency sweep at hw = 768 and the
+long random-rate run; shorter runs of both are in the check), `make synth` (or
+`make synth SYNTH_BUILD=local`) synthesizes a build with the IHP macros in the OpenROAD flow and times
+it at the slow corner, `make unit_sta UNIT=<module>` maps and times one unit alone, `make pnr` lays
+the design out unit by unit, `make gate_top` synthesizes the Central build at two sources and replays
+a latency test of the top bench on its netlist in Icarus (`doc/design/layout.rst`),
+`bash syn/gate_sim.sh <unit>` runs the gate-level reset check of a unit's netlist, and `make model`
+runs the Murphi model of the watermark protocol (rumur).
 
 ## Measured results
 
@@ -103,30 +105,31 @@ unit's netlist in Icarus, and `make model` runs the Murphi model of the watermar
 | The same at L = 9,600, and with arrival skews to 50 us | every strobe | every strobe, no late outcome | `make test` (`top latency_9600`, `top latency_9600_arrival`) |
 | Smallest L with no late outcome at zero arrival skew | <= 192 cycles | 74 cycles | `make test` (`top min_latency`) |
 | Bursts of 64 on top of the load, L = 9,600 | no overflow, no late outcome | 0 overflow, 0 late | `make test` (`top bursts_9600`) |
-| Bursts of 64 at the link's rate, L = 192 | no overflow, no late outcome | 0 overflow, 0 late of 14,372 references | `make test` (`top bursts_link_rate`) |
-| Bursts of 64 one per cycle, no two in flight on one link, L = 192 | no overflow, no late outcome | 0 overflow, 0 late of 14,369 references | `make test` (`top bursts_apart`) |
+| Bursts of 64 at the link's rate, L = 192 | no overflow, no late outcome | 0 overflow, 0 late | `make test` (`top bursts_link_rate`) |
+| Bursts of 64 one per cycle, no two in flight on one link, L = 192 | no overflow, no late outcome | 0 overflow, 0 late | `make test` (`top bursts_apart`) |
 | Bursts of 64 one per cycle, L = 192, 3 of 59 bursts overlapping on one link | no overflow, no late outcome | 0 overflow, 88 late of 14,577 references | `make test` (`top bursts`, known issue) |
 | Bursts of 64 at one time stamp, L = 192 | no overflow, no late outcome | 0 overflow, 208 late of 14,396 references | `make test` (`top bursts_equal`, known issue) |
 | Watermark lag of a 64-primitive burst, worst (link rate, one per cycle, one time stamp) | | 81, 145, 166 cycles | `make test` (`frontend burst_lag`) |
-| Coincidence efficiency, plateau | > 0.999 | 1.000 | `make test` (`top efficiency`) |
-| Coincidence efficiency, edge width | <= 1 fine step | 1 fine step | `make test` (`top efficiency`) |
+| Coincidence efficiency, plateau, sweep in six shards | > 0.999 | 1.000 in every shard | `make test` (`top efficiency +shard=K/6`) |
+| Coincidence efficiency, edge width | <= 1 fine step | 1 fine step at each edge | `make test` (`top efficiency +shard=K/6`) |
 | The same with two late sources, hw = 64 and hw = 768 | > 0.999, <= 1 fine step | 1.000, 1 fine step | `make test` (`top efficiency_late`), `make long` (`top efficiency_late_768`) |
 | Backlog drain after a horizon hold | about 1 reference per cycle | 1.000 per cycle | `make test` (`decision backlog`) |
-| Random special stream, firings in 2^21 cycles at RANDOM_THRESHOLD = 2^26 | 32,768 +- 5 sigma | 32,806 | `make test` (`special random_rate`) |
+| Random special stream in the top build, firings in 100,000 and 400,000 cycles | 250 and 1,000, each +- 5 sigma | 258 and 1,032 | `make test` (`top random_rate`), `make long` (`top random_rate_long`) |
 | Local outbound watermark lag, worst, under load with input faults | below the Central's LATE_TIMEOUT | 356 cycles | `make test` (`chain chain_load`) |
 | Counter reconciliation under choke, errors, autochoke, emulators near overflow, the lock, record stalls and a run start, L = 192 and 9,600 | raw = prescaled + accepted + every dead cause, per condition, as the model | equal for every condition and cause, live and banked | `make test` (`top reconcile_192`, `top reconcile_9600`) |
-| Formal proofs | all pass | 10 of 10 (6 unbounded, 2 bounded at 12 cycles, 2 covers) | `make formal` |
-| Statistics counter saturation at 2^32 - 1 | never wraps | proved unbounded at full width | `make formal` (`stats_counter_saturation`) |
-| Line coverage of `rtl/*.sv` | >= 90% | 99.7% (2,854 of 2,863) | `make check` (coverage phase) |
-| Branch coverage of `rtl/*.sv` | >= 90% | 96.8% (1,875 of 1,937) | `make check` (coverage phase) |
+| Decision switch of a COMMIT at a spill start while every enabled source is late | STATUS[1] clear at the specified cycle | as specified, references before the boundary skipped | `make test` (`top commit_all_late`, `decision boundary_late*`) |
+| Formal proofs | all pass | 40 of 41 tasks pass, `sched_timeline` undecided (known issue) | `make formal` |
+| Line coverage of `rtl/*.sv` | >= 90% | 99.7% (3,011 of 3,021) | `make check` (coverage phase) |
+| Branch coverage of `rtl/*.sv` | >= 90% | 97.5% (2,204 of 2,261) | `make check` (coverage phase) |
 | Test-plan cover points | all hit | 46 of 46 | `make check` (coverage phase) |
-| Central build size after synthesis, this RTL | | 2,242,438 cells, 32.18 mm2, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
-| Central build size after synthesis, RTL before the merge's registered settings | | 2,248,210 cells, 32.15 mm2, 42 SRAM macros | `make synth` |
-| Worst setup slack of the same netlist at the slow corner, after buffering, zero wire load, ideal clock | >= 0 ns | -1.646 ns (tns -8,419 ns), 13 of 15 units met | `make synth` (timing step `syn/sta.sh`) |
-| Worst setup slack of each unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | every unit met, tightest `sgt_merge` +0.495 ns, `sgt_sched` +2.464, `sgt_record` +2.741, `sgt_stats` +3.023, `sgt_special` +3.276, `sgt_skew_fifo` +3.594 | `make unit_sta UNIT=<module>` |
+| Central build size after synthesis, RTL before the area work of this release | | 2,242,438 cells, 32.18 mm2, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
+| Unit sizes of this RTL, mapped alone, before and after the area work (cells with ABC's buffers) | | `sgt_coinc` at 16 sources 203,583 (one source 17,151 before, 7,096 after), `sgt_horizon` 114,431 before, 44,170 after, `sgt_merge_window` 22,236 before, 19,415 after, `sgt_stats` 560,772 before, 438,316 after | `make unit_sta UNIT=<module>` |
+| Local build size after synthesis, this RTL but for the last horizon and statistics changes | | 637,897 cells, 10.38 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
+| Worst setup slack of each changed unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | `sgt_merge` +1.094, `sgt_merge_window` +1.112, `sgt_stats` +1.043, `sgt_throttle_emu` +4.005, `sgt_coinc` +4.841, `sgt_horizon` +4.964, `sgt_link_rx` +5.181 | `make unit_sta UNIT=<module>` |
 | Layout of `sgt_dist`, `sgt_special`, `sgt_link_rx` (144, 5,106 and 7,821 cells): routed, router DRC, setup and hold slack at slow and fast corners | all routed, 0, >= 0 ns | all routed, 0; setup 7.157 / 7.807, 1.176 / 5.479, 3.242 / 5.327 ns; hold 0.253 / 0.232, 0.257 / 0.165, 0.266 / 0.148 ns | `make pnr PNR_UNITS=<unit>` |
-| Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the synthesized netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the routed netlists of the last two | `bash syn/gate_sim.sh <unit>` |
-| Planted faults in the check (55 rows) | every row killed, at most 2 waived | 53 killed, 2 waived | `make check` (`make mutants`) |
+| Two-source Central netlist (RTL before the area work): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
+| Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the two-source Central build | `bash syn/gate_sim.sh <unit>` |
+| Planted faults in the check (57 rows) | every row killed, at most 2 waived | every new row killed in a run of its own; the whole table not yet run on this RTL | `make check` (`make mutants`) |
 
 ## Known issues
 
@@ -142,39 +145,60 @@ unit's netlist in Icarus, and `make model` runs the Murphi model of the watermar
   `doc/design/link_rx.rst`.
 - The LATE_TIMEOUT floor of 192 cycles covers one 64-primitive burst in flight (at most 166 cycles of
   watermark lag measured). A source that can have two bursts in flight needs a larger timeout.
-- The synthesized Central build misses the slow-corner timing on the RTL before the last timing fix:
-  -1.646 ns after buffering with zero wire load (`make synth`), every failing path from the
-  combinational `cfg_half_width_max` select of `sgt_ctrl` through the merge's settings compare into the
-  merge and the source FIFO heads. The select is now a register and the merge works from registered
-  copies of its settings, and every unit timed alone has positive slack (`make unit_sta`). The full
-  build of this RTL has been synthesized, but its timing step did not finish before this release. With the library's default wire load the merge,
-  the source FIFO, the record builder, the scheduler and the throttle were short on the earlier
-  netlist (-3.38, -5.69, -1.31, -0.46 and -0.29 ns). Hold and the fast corner of the full build are
-  not timed, and the Local build has not been synthesized.
-- `make pnr` does not pass. Three units are laid out and pass at both corners. `sgt_skew_fifo`
-  (with its two SRAM macros, whose power grid was built) and `sgt_throttle` were started and had not
-  left detailed routing, with open router violations, at the time of this release. The other units of
-  `syn/pnr_units.txt` have not been run. The coincidence engine, the statistics unit, the horizon and the whole builds are not
-  laid out, because at about 30,000 cells an hour they would take hours to days. No synthesized
-  netlist has run a top-level test, and the gate-level reset check has run on unit netlists only.
-- The Central build is large: the coincidence engine is about a quarter of the 2.2 million cells, and
-  the statistics bank costs about 31,000 flops (a live and a bank copy of each counter with its own
-  saturating adder).
+- Size and timing of the whole builds are missed as figures. The full Central build of this RTL was
+  being synthesized when the run was stopped, so its size is known only unit by unit (`make
+  unit_sta`) and from the build before the area work (2,242,438 cells). The Local build is
+  synthesized (637,897 cells) but not timed. Neither build has been timed after buffering, at either
+  corner: the timing step of `syn/sta.sh` (buffer removal and `repair_design` on the whole netlist)
+  did not finish on this machine in an earlier attempt on 2.2 million cells. The best full-build
+  figure is still that of an older RTL, -1.646 ns at the slow corner with zero wire load, whose
+  failing paths were fixed since. Every unit timed alone meets the slow corner (`make unit_sta`), and
+  the two known paths of that run, the link-down compare of `sgt_link_rx` and the reference-source
+  select of `sgt_merge`, are registered now. Hold and the fast corner of the whole builds are not
+  timed.
+- `make pnr` does not pass. Three units are laid out and pass at both corners. `sgt_link_tx` and
+  `sgt_skew_fifo` (with its two SRAM macros and their power grid) were in detailed routing with open
+  violations at the time of this release, and the other units of `syn/pnr_units.txt`, among them the
+  new `sgt_coinc_compare` and the statistics groups, have not been run. `sgt_horizon` (about 44,000
+  cells), `sgt_merge`, `sgt_ctrl`, the record buffer and the whole builds are not laid out.
+- The two-source netlist of `make gate_top` was synthesized from the RTL before the area work of
+  this release. The top bench writes the same port trace and strobe list on the present RTL, but the
+  present netlist has not been replayed.
 - The interface gives no bound on the cycles from a reference's window coverage to its admission, so
   the reconciliation bench allows a 64-cycle admission window of its own and leaves the emulator state
-  of about 4,000 admissions per run to be decided by the strobes. The formal proofs of the FIFO
-  entries and of the outbound heartbeat bounds are bounded at 12 cycles, and the scheduler's last-slot
-  age is checked by assertions, not proved (`doc/verification.rst`).
+  of about 4,000 admissions per run to be decided by the strobes.
+- The scheduler's timeline proof is undecided: its induction fails on a state it cannot exclude. Its
+  first counterexample was a real fault, a calibration that fired did not become the last slot, so a
+  physics strobe could follow it closer than SPACING. The RTL now makes a fired calibration the last
+  slot and `top calib_spacing` shows it. The spacing, the slot order and the release in the slot
+  cycle are checked by the scheduler's checker in every test, not proved.
+- The merge order is proved on one window with times below 2^16 fine steps, not on the whole
+  `sgt_merge`, whose start order is checked in simulation only. The pin-tag release bound is proved
+  relative to an assumed resolve limit of 40 cycles, not derived from the condition stage, scheduler
+  and record builder. The record assembler has no proof. The emulator proofs cover small depths and
+  readout times with fixed settings and no drop. The formal proofs of the FIFO entries and of the
+  outbound heartbeat bounds are bounded at 12 cycles.
+- The drop correction of the emulator projection, max(F_proj - R, last reservation + R), can fall
+  below the finish time of the remaining reservations (worked by hand: R = 10, slots 0, 6 and 13, the
+  first dropped, projection 23 against 26). An admission can then pass the projection and be dropped
+  by the exact check at release, which loses a trigger but never overflows a derandomizer. No test
+  measures how often this happens.
+- The per-source counter of discarded entries counts more than the rejoin discards the interface
+  defines, so the tests check it only from below against the model.
+- The top bench keeps a candidate out of the spacing of a claimed calibration even when that
+  calibration is dropped, where the interface admits it. No test drops a calibration with a candidate
+  inside its spacing. A frame whose heartbeat lay below {preset, 0} at run start was counted as an
+  order error by the design while the front-end model expected none; this was seen once while
+  writing a test and not followed up.
+- The benches start the reset synchronizers released before the first evaluation, so that the first
+  fall of `rst_ni` is an edge for every flop. A simulation start from a synchronizer already in reset
+  leaves the flops behind it at their random start values until the first clock edge.
 - Counter saturation is proved but no simulation reaches it, because 2^32 events take about 45 s of
   chip time and no register preloads a counter.
-- The settings switch at a spill boundary waits for the merge frontier, so it never happens while every
-  enabled source is silent and late.
 - Specials may go out once RUN and TRIGGER_ENABLE are set, before the first run start, as the
-  specification allows. The emulator depth bound holds only while the buffered events share one
-  readout time.
-- `make check` took 43 min 47 s in a clean clone on 8 cores while a synthesis and two layouts shared
-  the machine, past the 30-minute aim. Lint, elab, formal, test and coverage took 14 min 52 s of it,
-  past the 10-minute aim: the coverage build runs the tests about 1.5 to 1.9 times slower, and the
-  efficiency test alone takes 335 s. The planted faults took the rest, each rebuilding its bench
-  with one compiler job, and ccache misses the large generated files that a change in an inlined
-  module alters.
+  specification allows.
+- `make check` on 8 cores with a synthesis, a gate-level run and two layouts on the same machine
+  spent 694 s in the test phase (lint 47 s, elab 69 s and formal 189 s beside it), so lint, elab and
+  test took about 12 minutes against the 10-minute aim. That run ended before its planted faults
+  finished, so the whole check has no measured time for this release. The longest test is now
+  `top min_latency` (121 s), a bisection whose probes depend on each other.
