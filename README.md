@@ -197,8 +197,8 @@ runs the Murphi model of the watermark protocol (rumur).
   chip time and no register preloads a counter.
 - Specials may go out once RUN and TRIGGER_ENABLE are set, before the first run start, as the
   specification allows.
-- `make check` on 8 cores with a synthesis, a gate-level run and two layouts on the same machine
-  spent 694 s in the test phase (lint 47 s, elab 69 s and formal 189 s beside it), so lint, elab and
-  test took about 12 minutes against the 10-minute aim. That run ended before its planted faults
-  finished, so the whole check has no measured time for this release. The longest test is now
-  `top min_latency` (121 s), a bisection whose probes depend on each other.
+- `make check` in a clean clone on 8 cores spent 428 s in the test phase, with lint (27 s), elab
+  (48 s) and formal (187 s) beside it, so lint, elab and test took about 7.5 minutes, inside the
+  10-minute aim. Its planted faults had not finished when this release was cut, so the whole check
+  has no measured time yet against the 30-minute aim. At its peak the check used about 17 GB, most of
+  it in eight planted-fault builds of the top bench at once.
