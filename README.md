@@ -129,7 +129,8 @@ runs the Murphi model of the watermark protocol (rumur).
 | Layout of `sgt_dist`, `sgt_special`, `sgt_link_rx` (144, 5,106 and 7,821 cells): routed, router DRC, setup and hold slack at slow and fast corners | all routed, 0, >= 0 ns | all routed, 0; setup 7.157 / 7.807, 1.176 / 5.479, 3.242 / 5.327 ns; hold 0.253 / 0.232, 0.257 / 0.165, 0.266 / 0.148 ns | `make pnr PNR_UNITS=<unit>` |
 | Two-source Central netlist (RTL before the area work): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
 | Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the two-source Central build | `bash syn/gate_sim.sh <unit>` |
-| Planted faults in the check (57 rows) | every row killed, at most 2 waived | every new row killed in a run of its own; the whole table not yet run on this RTL | `make check` (`make mutants`) |
+| Planted faults in the check (57 rows) | every row killed, at most 2 waived | 55 killed, 2 waived | `make check` (`make mutants`) |
+| Check time in a clean clone on 8 cores, lint, elab and test, and the whole check | about 10 and 30 minutes | 7 min 12 s and 22 min 30 s | `make check` (`build/check.log`) |
 
 ## Known issues
 
@@ -197,8 +198,5 @@ runs the Murphi model of the watermark protocol (rumur).
   chip time and no register preloads a counter.
 - Specials may go out once RUN and TRIGGER_ENABLE are set, before the first run start, as the
   specification allows.
-- `make check` in a clean clone on 8 cores spent 428 s in the test phase, with lint (27 s), elab
-  (48 s) and formal (187 s) beside it, so lint, elab and test took about 7.5 minutes, inside the
-  10-minute aim. Its planted faults had not finished when this release was cut, so the whole check
-  has no measured time yet against the 30-minute aim. At its peak the check used about 17 GB, most of
-  it in eight planted-fault builds of the top bench at once.
+- The planted-fault builds of `make check` compile eight top benches at once, and the check used
+  about 17 GB of memory at its peak. A machine with less than 24 GB needs a smaller `MUTANT_JOBS`.
