@@ -420,12 +420,15 @@ tracked case is reached within the bound.
 rollback, a capture read of the token, a primitive sent ahead of the token and a heartbeat while it
 is queued. ``merge_pins_tags_cover`` fills all 32 pin slots, ``merge_window_order_cover`` reaches a
 discard beside a full window and a discard and a load in one cycle, and ``record_log_order_cover`` a
-log two entries short of its depth with a joined drop and a pop in one cycle. ``sched_pending_queue_cover`` reaches a pop of the tracked entry after it sat in
-an SRAM row and a pop from a full queue. ``throttle_emu_release_cover`` reaches a strobe that fills the
+log two entries short of its depth with a joined drop and a pop in one cycle.
+``sched_pending_queue_cover`` reaches a pop of the tracked entry after it sat in an SRAM row and a pop from a full queue. ``throttle_emu_release_cover`` reaches a strobe that fills the
 derandomizer to D and a refused strobe, and ``throttle_emu_projection_cover`` a release that fills it
-with three reservations pending and a refused admission. The whole run of 21
-proofs (before the scheduler and emulator proofs were added) took 5 min 52 s on two cores of a heavily loaded machine (the times of the new proofs in the
-table are from that run), where ``link_tx_token`` took 211 s of its 240 s limit.
+with three reservations pending and a refused admission.
+
+The whole run of 41 tasks took 187 s on two cores in the formal phase of a clean-clone
+``make check`` on 8 cores (40 passed, ``sched_timeline`` undecided and listed). The times in the
+table come from earlier runs on a heavily loaded machine, where ``link_tx_token`` once took 211 s of
+its 240 s limit.
 
 The last three record proofs together give the record order at the stream: the log hands out
 releases in order and once each, the output stage issues one record per entry it takes, in the
