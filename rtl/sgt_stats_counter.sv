@@ -53,35 +53,33 @@ module sgt_stats_counter #(
 
   counter_t live_q;
   counter_t bank_q;
-  counter_t live_base;
-  counter_t bank_base;
   logic     live_enable;
   logic     bank_enable;
+  counter_t live_next;
+  counter_t bank_next;
 
-  // A latch moves the live count into the bank and restarts the live count from the step.
-  assign live_base   = latch_i ? '0 : live_q;
-  assign bank_base   = latch_i ? live_q : bank_q;
   assign live_enable = latch_i || (live_step_i != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_q <= '0;
-    end else if (live_enable) begin
-      live_q <= saturating_add(live_base, COUNTER_W'(live_step_i), LIVE_STEP_W);
-    end
-  end
 
   // BANK
   if (BANK_STEPS) begin : g_bank_adder
-    assign bank_enable = latch_i || (bank_step_i != '0);
+    localparam int unsigned STEP_W = LIVE_STEP_W > BANK_STEP_W ? LIVE_STEP_W : BANK_STEP_W;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        bank_q <= '0;
-      end else if (bank_enable) begin
-        bank_q <= saturating_add(bank_base, COUNTER_W'(bank_step_i), BANK_STEP_W);
-      end
-    end
+    logic     bank_add;
+    counter_t add_base;
+    counter_t add_step;
+    counter_t add_sum;
+
+    // One incrementer serves both counts, because a counter never takes a live and a bank step in
+    // one cycle outside the latch. In the latch cycle the adder moves the live count into the bank,
+    // and the live count restarts from its step, which needs no adder.
+    assign bank_add = latch_i || (bank_step_i != '0);
+    assign add_base = bank_add && !latch_i ? bank_q : live_q;
+    assign add_step = bank_add ? COUNTER_W'(bank_step_i) : COUNTER_W'(live_step_i);
+    assign add_sum = saturating_add(add_base, add_step, STEP_W);
+
+    assign live_next = latch_i ? COUNTER_W'(live_step_i) : add_sum;
+    assign bank_next = add_sum;
+    assign bank_enable = bank_add;
   end else begin : g_bank_copy
     // Counters of events counted by cycle take no bank step, so their bank is a plain register.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -89,14 +87,24 @@ module sgt_stats_counter #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign bank_step_unused = bank_step_i;
+    assign live_next = saturating_add(latch_i ? '0 : live_q, COUNTER_W'(live_step_i), LIVE_STEP_W);
+    assign bank_next = live_q;
     assign bank_enable = latch_i;
+  end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        bank_q <= '0;
-      end else if (bank_enable) begin
-        bank_q <= bank_base;
-      end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= '0;
+    end else if (live_enable) begin
+      live_q <= live_next;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_q <= '0;
+    end else if (bank_enable) begin
+      bank_q <= bank_next;
     end
   end
 
