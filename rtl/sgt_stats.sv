@@ -282,16 +282,6 @@ module sgt_stats
   assign cond_prescaled = cond_stats_valid_i && !cond_stats_candidate_i &&
       cond_stats_outcome_i == OUT_PRESCALED;
 
-  // Outcome steps go to the live count in their own epoch and to the bank for the old one. In
-  // the latch cycle the live count moves to the bank, so a step of the current epoch follows it.
-  function automatic logic live_step(logic event_valid, logic current);
-    return event_valid && current && !latch;
-  endfunction
-
-  function automatic step_t bank_step(logic event_valid, logic current);
-    return step_t'(event_valid && (!current || latch));
-  endfunction
-
   // READ ADDRESS
   // Offsets are word aligned and their upper bits are range-checked on the full address. Each group
   // of counters selects its counter from the offset, and the read port selects the group.
@@ -355,19 +345,23 @@ module sgt_stats
   step_t    global_bank_step[GLOBAL_COUNTERS];
 
   always_comb begin
-    global_live_step[GLOBAL_REFERENCES] = live_step(cond_stats_valid_i, cond_current);
-    global_bank_step[GLOBAL_REFERENCES] = bank_step(cond_stats_valid_i, cond_current);
-    global_live_step[GLOBAL_NOMATCH] = live_step(cond_nomatch, cond_current);
-    global_bank_step[GLOBAL_NOMATCH] = bank_step(cond_nomatch, cond_current);
-    global_live_step[GLOBAL_PRESCALED] = live_step(cond_prescaled, cond_current);
-    global_bank_step[GLOBAL_PRESCALED] = bank_step(cond_prescaled, cond_current);
-    global_live_step[GLOBAL_ACCEPTED] = live_step(sched_accepted, sched_current);
-    global_bank_step[GLOBAL_ACCEPTED] = bank_step(sched_accepted, sched_current);
+    global_live_step[GLOBAL_REFERENCES] = epoch_live_step(cond_stats_valid_i, cond_current, latch);
+    global_bank_step[GLOBAL_REFERENCES] =
+        step_t'(epoch_bank_step(cond_stats_valid_i, cond_current, latch));
+    global_live_step[GLOBAL_NOMATCH] = epoch_live_step(cond_nomatch, cond_current, latch);
+    global_bank_step[GLOBAL_NOMATCH] = step_t'(epoch_bank_step(cond_nomatch, cond_current, latch));
+    global_live_step[GLOBAL_PRESCALED] = epoch_live_step(cond_prescaled, cond_current, latch);
+    global_bank_step[GLOBAL_PRESCALED] =
+        step_t'(epoch_bank_step(cond_prescaled, cond_current, latch));
+    global_live_step[GLOBAL_ACCEPTED] = epoch_live_step(sched_accepted, sched_current, latch);
+    global_bank_step[GLOBAL_ACCEPTED] =
+        step_t'(epoch_bank_step(sched_accepted, sched_current, latch));
     for (int k = 0; k < NUM_CAUSES; k++) begin
-      global_live_step[GLOBAL_DEAD_BASE+k] = live_step(cond_dead[k], cond_current) |
-          live_step(sched_dead[k], sched_current);
-      global_bank_step[GLOBAL_DEAD_BASE+k] = bank_step(cond_dead[k], cond_current) |
-          bank_step(sched_dead[k], sched_current);
+      global_live_step[GLOBAL_DEAD_BASE+k] = epoch_live_step(cond_dead[k], cond_current, latch) |
+          epoch_live_step(sched_dead[k], sched_current, latch);
+      global_bank_step[GLOBAL_DEAD_BASE+k] =
+          step_t'(epoch_bank_step(cond_dead[k], cond_current, latch)) |
+          step_t'(epoch_bank_step(sched_dead[k], sched_current, latch));
     end
     if (sched_stats_flush_i) begin
       global_bank_step[GLOBAL_DEAD_BASE+CAUSE_FLUSH] = step_t'(sched_stats_flush_total_i);

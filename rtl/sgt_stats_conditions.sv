@@ -41,16 +41,6 @@ module sgt_stats_conditions
   typedef logic [31:0] counter_t;
   typedef logic [FLUSH_COUNT_W-1:0] step_t;
 
-  // Outcome steps go to the live count in their own epoch and to the bank for the old one. In
-  // the latch cycle the live count moves to the bank, so a step of the current epoch follows it.
-  function automatic logic live_step(logic event_valid, logic current);
-    return event_valid && current && !latch_i;
-  endfunction
-
-  function automatic step_t bank_step(logic event_valid, logic current);
-    return step_t'(event_valid && (!current || latch_i));
-  endfunction
-
   counter_t cond_live[GROUP_CONDITIONS][COND_COUNTERS];
   counter_t cond_bank[GROUP_CONDITIONS][COND_COUNTERS];
 
@@ -67,19 +57,20 @@ module sgt_stats_conditions
     assign accepted = sched_accepted_i && sched_stats_accepted_i[c];
 
     always_comb begin
-      cond_live_step[COND_RAW] = live_step(raw, cond_current_i);
-      cond_bank_step[COND_RAW] = bank_step(raw, cond_current_i);
-      cond_live_step[COND_PRESCALED] = live_step(prescaled, cond_current_i);
-      cond_bank_step[COND_PRESCALED] = bank_step(prescaled, cond_current_i);
-      cond_live_step[COND_ACCEPTED] = live_step(accepted, sched_current_i);
-      cond_bank_step[COND_ACCEPTED] = bank_step(accepted, sched_current_i);
+      cond_live_step[COND_RAW] = epoch_live_step(raw, cond_current_i, latch_i);
+      cond_bank_step[COND_RAW] = step_t'(epoch_bank_step(raw, cond_current_i, latch_i));
+      cond_live_step[COND_PRESCALED] = epoch_live_step(prescaled, cond_current_i, latch_i);
+      cond_bank_step[COND_PRESCALED] = step_t'(epoch_bank_step(prescaled, cond_current_i, latch_i));
+      cond_live_step[COND_ACCEPTED] = epoch_live_step(accepted, sched_current_i, latch_i);
+      cond_bank_step[COND_ACCEPTED] = step_t'(epoch_bank_step(accepted, sched_current_i, latch_i));
       for (int k = 0; k < NUM_CAUSES; k++) begin
         cond_live_step[COND_DEAD_BASE+k] =
-            live_step(cond_dead_i[k] && cond_stats_accepted_i[c], cond_current_i) |
-            live_step(sched_dead_i[k] && sched_stats_accepted_i[c], sched_current_i);
-        cond_bank_step[COND_DEAD_BASE+k] =
-            bank_step(cond_dead_i[k] && cond_stats_accepted_i[c], cond_current_i) |
-            bank_step(sched_dead_i[k] && sched_stats_accepted_i[c], sched_current_i);
+            epoch_live_step(cond_dead_i[k] && cond_stats_accepted_i[c], cond_current_i, latch_i) |
+            epoch_live_step(sched_dead_i[k] && sched_stats_accepted_i[c], sched_current_i, latch_i);
+        cond_bank_step[COND_DEAD_BASE+k] = step_t'(
+            epoch_bank_step(cond_dead_i[k] && cond_stats_accepted_i[c], cond_current_i, latch_i)) |
+            step_t'(epoch_bank_step(sched_dead_i[k] && sched_stats_accepted_i[c], sched_current_i,
+                                    latch_i));
       end
       if (sched_stats_flush_i) begin
         cond_bank_step[COND_DEAD_BASE+CAUSE_FLUSH] = sched_stats_flush_count_i[c];
