@@ -1,7 +1,9 @@
 // Central build: sixteen sources, distribution lanes and the record stream.
 module sgt_central
   import sgt_pkg::*;
-(
+#(
+    parameter int unsigned NUM_SOURCES = MAX_SOURCES
+) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
     input  logic                         run_start_i,
@@ -37,14 +39,15 @@ module sgt_central
     output logic                         calib_pulse_o
 );
 
-  logic [LINK_W-1:0] link_data[MAX_SOURCES];
+  // A build below sixteen sources (the gate-level test) leaves the links above NUM_SOURCES open.
+  logic [LINK_W-1:0] link_data[NUM_SOURCES];
 
-  for (genvar s = 0; s < MAX_SOURCES; s++) begin : g_link
+  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_link
     assign link_data[s] = link_data_i[s];
   end
 
   sgt_core #(
-      .NUM_SOURCES(MAX_SOURCES),
+      .NUM_SOURCES(NUM_SOURCES),
       .LOCAL_BUILD(1'b0)
   ) u_core (
       .clk_i          (clk_i),
@@ -52,8 +55,8 @@ module sgt_central
       .run_start_i    (run_start_i),
       .spill_start_i  (spill_start_i),
       .spill_stop_i   (spill_stop_i),
-      .link_valid_i   (link_valid_i),
-      .link_ctrl_i    (link_ctrl_i),
+      .link_valid_i   (link_valid_i[NUM_SOURCES-1:0]),
+      .link_ctrl_i    (link_ctrl_i[NUM_SOURCES-1:0]),
       .link_data_i    (link_data),
       .choke_i        (choke_i),
       .error_i        (error_i),
