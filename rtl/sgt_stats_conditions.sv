@@ -46,15 +46,19 @@ module sgt_stats_conditions
 
   // COUNTERS
   for (genvar c = 0; c < GROUP_CONDITIONS; c++) begin : g_cond
-    logic  raw;
-    logic  prescaled;
-    logic  accepted;
-    logic  cond_live_step[COND_COUNTERS];
+    logic raw;
+    logic prescaled;
+    logic accepted;
+    logic [NUM_CAUSES-1:0] cond_dead;
+    logic [NUM_CAUSES-1:0] sched_dead;
+    logic cond_live_step[COND_COUNTERS];
     step_t cond_bank_step[COND_COUNTERS];
 
     assign raw = cond_stats_valid_i && cond_stats_matched_i[c];
     assign prescaled = raw && !cond_stats_accepted_i[c];
     assign accepted = sched_accepted_i && sched_stats_accepted_i[c];
+    assign cond_dead = cond_stats_accepted_i[c] ? cond_dead_i : '0;
+    assign sched_dead = sched_stats_accepted_i[c] ? sched_dead_i : '0;
 
     always_comb begin
       cond_live_step[COND_RAW] = epoch_live_step(raw, cond_current_i, latch_i);
@@ -64,13 +68,11 @@ module sgt_stats_conditions
       cond_live_step[COND_ACCEPTED] = epoch_live_step(accepted, sched_current_i, latch_i);
       cond_bank_step[COND_ACCEPTED] = step_t'(epoch_bank_step(accepted, sched_current_i, latch_i));
       for (int k = 0; k < NUM_CAUSES; k++) begin
-        cond_live_step[COND_DEAD_BASE+k] =
-            epoch_live_step(cond_dead_i[k] && cond_stats_accepted_i[c], cond_current_i, latch_i) |
-            epoch_live_step(sched_dead_i[k] && sched_stats_accepted_i[c], sched_current_i, latch_i);
-        cond_bank_step[COND_DEAD_BASE+k] = step_t'(
-            epoch_bank_step(cond_dead_i[k] && cond_stats_accepted_i[c], cond_current_i, latch_i)) |
-            step_t'(epoch_bank_step(sched_dead_i[k] && sched_stats_accepted_i[c], sched_current_i,
-                                    latch_i));
+        cond_live_step[COND_DEAD_BASE+k] = epoch_live_step(cond_dead[k], cond_current_i, latch_i) |
+            epoch_live_step(sched_dead[k], sched_current_i, latch_i);
+        cond_bank_step[COND_DEAD_BASE+k] =
+            step_t'(epoch_bank_step(cond_dead[k], cond_current_i, latch_i)) |
+            step_t'(epoch_bank_step(sched_dead[k], sched_current_i, latch_i));
       end
       if (sched_stats_flush_i) begin
         cond_bank_step[COND_DEAD_BASE+CAUSE_FLUSH] = sched_stats_flush_count_i[c];
