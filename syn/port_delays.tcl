@@ -6,9 +6,12 @@ proc port_delays {written} {
   set file [open $written]
   set constraints [dict create]
   foreach line [split [read $file] \n] {
-    if {[regexp {^set_(input|output)_delay \S+ -clock \S+ \S+ -(min|max) .*get_ports \{(.+)\}\]$} \
-        $line -> direction delay port]} {
-      dict set constraints $port $direction $delay 1
+    # A delay that differs between edges is written once per edge.
+    if {[regexp {^set_(input|output)_delay \S+ -clock \S+ \S+ (-(rise|fall) )?-(min|max) .*get_ports \{(.+)\}\]$} \
+        $line -> direction -> edge delay port]} {
+      foreach transition [expr {$edge eq "" ? {rise fall} : $edge}] {
+        dict set constraints $port $direction $delay $transition 1
+      }
     }
   }
   close $file
@@ -23,8 +26,10 @@ proc port_delays {written} {
     }
     incr ports
     foreach delay {min max} {
-      if {![dict exists $constraints $name $io $delay]} {
-        lappend missing "port $name has no $delay $io delay"
+      foreach transition {rise fall} {
+        if {![dict exists $constraints $name $io $delay $transition]} {
+          lappend missing "port $name has no $delay $io delay on the $transition edge"
+        }
       }
     }
   }
