@@ -1,23 +1,37 @@
 #!/usr/bin/env bash
-# Buffers a synthesized database and times it at the slow corner, writing the log next to it.
+# Times a synthesized database as mapped at the slow and fast corners, writing the log next to it.
 set -u
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
 odb=${1:?usage: syn/sta.sh <1_synth.odb> [log]}
-log=${2:-$(dirname "$odb")/sta_slow.log}
+log=${2:-$(dirname "$odb")/sta.log}
 [ -f "$odb" ] || { echo "FAIL sta: no database $odb"; exit 1; }
-ODB=$(realpath "$odb") openroad -no_init -exit syn/sta_slow.tcl >"$log" 2>&1
+ODB=$(realpath "$odb") /usr/bin/time -v -o "$log.time" openroad -no_init -exit syn/sta.tcl >"$log" 2>&1
 status=$?
-grep -E "^(ports|cells|unit|path|worst slack|wns|tns|wireload)" "$log"
-for section in "^ports " "^cells synthesized" "^cells buffered" "^unit " "^worst slack max" \
-  "^wns max" "^tns max" "^wireload "; do
-  grep -q "$section" "$log" || { echo "FAIL sta: no '$section' line, see $log"; exit 1; }
+grep -E "^(sdc|cells|ports|units|step|unit|total|family|wireload total)" "$log"
+grep -E "(Maximum resident|Elapsed \(wall)" "$log.time" | sed "s/^\s*/openroad /"
+grep "^FAIL" "$log" && exit 1
+[ $status -eq 0 ] || { echo "FAIL sta: openroad stopped with status $status, see $log"; tail -n 5 "$log"; exit 1; }
+
+# REQUIRED SECTIONS
+sections=("^sdc " "^cells " "^ports " "^units ")
+for corner in slow fast; do
+  for check in setup hold; do
+    sections+=("^unit $corner $check .* slack " "^total $corner $check slack ")
+  done
 done
-[ $status -eq 0 ] || { echo "FAIL sta: openroad stopped, see $log"; tail -n 5 "$log"; exit 1; }
-grep -q "^FAIL" "$log" && { grep "^FAIL" "$log"; exit 1; }
-worst=$(sed -n 's/^worst slack max //p' "$log")
-if awk -v slack="$worst" 'BEGIN { exit !(slack < 0) }'; then
-  echo "FAIL timing: worst slack $worst ns at the slow corner, see $log"
-  exit 1
-fi
-echo "PASS timing: worst slack $worst ns at the slow corner, see $log"
+sections+=("^family slow setup +1 slack " "^family fast hold +1 slack " "^wireload total slow setup slack " "^wireload total fast hold slack " "^step wireload ")
+for section in "${sections[@]}"; do
+  grep -Eq "$section" "$log" || { echo "FAIL sta: no '$section' line, see $log"; exit 1; }
+done
+
+# SLACK
+verdict=PASS
+while read -r _ corner check _ slack _ tns _ failing; do
+  if awk -v slack="$slack" 'BEGIN { exit !(slack < 0) }'; then
+    echo "FAIL timing: $check slack $slack ns at the $corner corner, $failing endpoints failing, tns $tns ns"
+    verdict=FAIL
+  fi
+done < <(grep "^total " "$log")
+[ $verdict = PASS ] || exit 1
+echo "PASS timing: setup and hold slack at least 0 at both corners, see $log"

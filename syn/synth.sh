@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Synthesizes one build (central by default, or local) with the IHP macros in the OpenROAD flow and
-# times the buffered netlist at the slow corner with OpenROAD.
+# times the netlist as mapped at the slow and fast corners.
 set -u
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
@@ -25,4 +25,4 @@ make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$work" \
 }
 odb=$(find "$work/results" -name 1_synth.odb | head -n 1)
 [ -n "$odb" ] || { echo "FAIL synth: no 1_synth.odb"; exit 1; }
-bash syn/sta.sh "$odb" "$work/sta_slow.log"
+bash syn/sta.sh "$odb" "$work/sta.log"
