@@ -2,6 +2,7 @@
 # the build synthesis.
 include $(dir $(abspath $(lastword $(MAKEFILE_LIST))))config.mk
 
-export DESIGN_NAME     = sgt_central_reduced
-export DESIGN_NICKNAME = sgt_central_reduced
-export VERILOG_FILES  += $(SYN_DIR)/sgt_central_reduced.sv
+# The netlist keeps the module name sgt_central, so the nickname keeps its results apart from the
+# full build's.
+export DESIGN_NICKNAME    = sgt_central_reduced
+export VERILOG_TOP_PARAMS = NUM_SOURCES 2

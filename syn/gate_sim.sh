@@ -3,9 +3,9 @@
 # that every control output is known on each cycle after reset.
 set -u
 cd "$(dirname "$0")/.."
-top=${1:?usage: syn/gate_sim.sh <top module> [netlist]}
+top=${1:?usage: syn/gate_sim.sh <top module> [netlist] [work name]}
 netlist=${2:-build/pnr/$top/results/ihp-sg13g2/$top/base/1_2_yosys.v}
-work=build/gate_sim/$top
+work=build/gate_sim/${3:-$top}
 cells=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 sram=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
 [ -f "$netlist" ] || { echo "FAIL gate_sim $top: no netlist $netlist"; exit 1; }

@@ -4,12 +4,13 @@
 set -u
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
-top=sgt_central_reduced
+top=sgt_central
+nickname=sgt_central_reduced
 test=gate_latency_192
 seed=${SEED:-1}
 work=$PWD/build/gate_top
-netlist=$work/orfs/results/ihp-sg13g2/$top/base/1_2_yosys.v
-stat=$work/orfs/reports/ihp-sg13g2/$top/base/synth_stat.txt
+netlist=$work/orfs/results/ihp-sg13g2/$nickname/base/1_2_yosys.v
+stat=$work/orfs/reports/ihp-sg13g2/$nickname/base/synth_stat.txt
 cells=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 sram=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
 mkdir -p "$work"
@@ -65,7 +66,7 @@ grep -q "^PASS gate_top" "$work/sim.log" && ! grep -q "^FAIL" "$work/sim.log" &&
   echo "FAIL gate_top: no verdict (vvp status $status), see $work/sim.log"
 
 # RESET CHECK
-bash syn/gate_sim.sh $top "$netlist"
+bash syn/gate_sim.sh $top "$netlist" $nickname
 reset=$?
 stamp "reset check"
 [ $replay = pass ] && [ $reset -eq 0 ]

@@ -40,7 +40,7 @@ module sgt_gate_top_bench;
     assign link_data_i[32*s+:32] = link_word[s];
   end
 
-  sgt_central_reduced dut (
+  sgt_central dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .run_start_i    (run_start_i),
