@@ -54,11 +54,15 @@ Gate-level test of the Central build
 ------------------------------------
 
 The whole Central build is too large to simulate at gate level, so we synthesize it at two
-sources and run one top-level test on that netlist. ``syn/sgt_central_reduced.sv`` is a parameter
-wrapper only. It has the ports of ``sgt_central`` and instantiates ``sgt_core`` with
-``NUM_SOURCES = 2``, and links 2 to 15 are left unconnected. ``syn/config_reduced.mk`` includes
-``syn/config.mk`` and changes only the design name and the file list, so the netlist comes from the
-same flow, cells and settings as the build synthesis, with the SRAM macros black-boxed.
+sources and run one top-level test on that netlist. ``sgt_central`` has a parameter
+``NUM_SOURCES`` (16 by default), and the links above it are left open. ``syn/config_reduced.mk``
+includes ``syn/config.mk`` and sets ``NUM_SOURCES = 2`` through the flow's ``VERILOG_TOP_PARAMS``,
+so the netlist comes from the same flow, cells and settings as the build synthesis, with the SRAM
+macros black-boxed. yosys-slang keeps the module name of a top whose parameter is changed and names
+only the modules below it after their instance paths, as a trial synthesis of a small
+parameterized module through the flow showed, so the top of the netlist is still ``sgt_central``.
+The nickname ``sgt_central_reduced`` keeps the
+results of the reduced build apart from those of the full build.
 
 ``make gate_top`` (``syn/gate_top.sh``) takes four steps:
 
@@ -84,8 +88,10 @@ this netlist, and the kernel stopped it when less was free.
 
 The figures below come from ``make gate_top`` with seed 1, on a machine whose load stood at about 30
 on 8 cores. They were measured on the RTL before the block compare of the coincidence engine and the
-calibration fix of the scheduler, and the reduced build has not been synthesized again since. On
-the present RTL the test writes the same port trace and strobe list.
+calibration fix of the scheduler, with an earlier wrapper that set ``NUM_SOURCES = 2`` around
+``sgt_core``, and the reduced build has not been synthesized again since. On the present RTL the
+test writes the same port trace and strobe list. The parameterized top was elaborated at two
+sources, by ``read_slang`` and by the flow's canonicalize step, but the flow has not synthesized it.
 
 ==================================  =============================================================
 Figure                              Measured
@@ -211,3 +217,73 @@ figure yet. The Local build of the new RTL (``make synth SYNTH_BUILD=local``, be
 horizon and statistics changes) has 637,897 cells and 10.38 mm2 with 16 SRAM macros, the largest
 modules being the eight windows (19,488 cells each), the eight source FIFOs (15,746 each) and the
 four condition counter groups (11,272 each).
+
+Timing of the synthesized netlist
+---------------------------------
+
+``make synth`` ends with ``syn/sta.sh``, which can also be run alone on any synthesized database::
+
+    bash syn/sta.sh <1_synth.odb> [log]
+
+It runs ``syn/sta.tcl`` in OpenROAD and writes the log (by default ``sta.log`` next to the
+database) and the ``/usr/bin/time -v`` figures of the run (``<log>.time``). The netlist is timed
+as mapped, with the buffers and sizes that ABC chose, before placement and with an ideal clock.
+``remove_buffers`` and ``repair_design`` did not finish on the 2.2 million cells of the Central
+build in two attempts, so the netlist is not buffered again. The primary figure has no wire
+capacitance. A second figure with the library's default wire load model (``1k``) is printed for
+slow setup and fast hold, as a rough margin, and is not checked. The database is read once and
+timed at both corners:
+
+======  =========================================  =========================================
+Corner  Standard cells                             SRAM macros
+======  =========================================  =========================================
+slow    ``sg13g2_stdcell_slow_1p08V_125C.lib``     ``RM_IHPSG13_1P_*_slow_1p08V_125C.lib``
+fast    ``sg13g2_stdcell_fast_1p32V_m40C.lib``     ``RM_IHPSG13_1P_*_fast_1p32V_m55C.lib``
+======  =========================================  =========================================
+
+The cell library of the fast corner is characterized at -40 C, since the flow has none at -55 C.
+The constraints are those of ``syn/constraint.sdc``. The registers of each unit (the first ``u_``
+scope below ``u_core``) form a path group, the outputs form another, and the groups the timer
+makes of its own are kept, so the totals cover every endpoint.
+
+The method leaves out the fanout and slew repair of the flow, the wires and the clock tree. The
+flow fixes hold after the clock tree is built, so a negative hold slack here lists the paths it
+will have to pad, and a setup path that passes here can still fail once its wires are placed.
+
+The run fails when:
+
+- a port other than ``clk_i`` lacks a minimum or a maximum delay on either edge,
+- ``check_setup`` finds an unclocked register, a combinational loop or a port without a delay,
+- OpenROAD stops with an error, or any line of the report below is missing,
+- the worst setup or hold slack is negative at either corner.
+
+==================  ===========================================================================
+Line                Content
+==================  ===========================================================================
+``step``            wall time, resident and peak memory after each step
+``cells``           cells, buffers, macros and cell area
+``ports``           ports with minimum and maximum delays
+``unit``            per corner, check and group: worst slack, TNS, failing endpoints, worst path
+``total``           per corner and check: the same over every group
+``family``          the 12 worst path families of slow setup and of fast hold
+``wireload total``  worst slow setup and fast hold slack with the ``1k`` wire load
+==================  ===========================================================================
+
+A path family is a start and end point with bus and generate indices folded, searched among the
+2,000 worst endpoints of each group and given with its worst slack and its number of endpoints.
+
+We tried the script on two units synthesized alone through the flow (``syn/config_pnr.mk``). The
+Central build has not been timed this way yet.
+
+=========  ======  =============  =============================  =======  ======  ====
+Unit       Cells   Setup (ns)     Hold (ns)                      1k wire  Peak    Wall
+=========  ======  =============  =============================  =======  ======  ====
+sgt_dist   93      7.115 / 7.764  0.219 / -0.023 (15)            6.893    117 MB  2 s
+sgt_sched  17,575  1.811 / 4.350  -0.886 (144) / -0.455 (1,646)  0.629    209 MB  16 s
+=========  ======  =============  =============================  =======  ======  ====
+
+Slacks are given as slow / fast, with the count of failing endpoints in parentheses, and the
+``1k`` column is slow setup. Both units meet setup and fail on hold. In ``sgt_dist`` every failing
+path runs between two flops through little or no logic. In ``sgt_sched`` the worst run from the
+write data and pointer registers of ``u_pending`` into the pins of its 1024x64 macros, whose hold
+times are long at the slow corner.
