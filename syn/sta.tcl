@@ -124,6 +124,7 @@ puts "ports $ports constrained with min and max delays, clock clk_i"
 if {![check_setup -verbose -no_input_delay -no_output_delay -no_clock -loops -generated_clocks]} {
   fail "check_setup found unclocked registers, loops or ports without delays, listed above"
 }
+stamp ports
 
 # PATH GROUPS
 set units [dict create]
