@@ -32,25 +32,11 @@ proc stamp {step} {
 }
 
 proc design_figures {} {
-  set block [ord::get_db_block]
-  set dbu [$block getDbUnitsPerMicron]
-  set cells 0
-  set macros 0
-  set buffers 0
-  set area 0.0
-  foreach inst [$block getInsts] {
-    set master [$inst getMaster]
-    incr cells
-    if {[$master getType] eq "BLOCK"} {
-      incr macros
-    }
-    if {[string match "sg13g2_buf_*" [$master getName]]} {
-      incr buffers
-    }
-    set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
-  }
+  set buffers [llength [get_cells -hierarchical -filter {ref_name =~ sg13g2_buf_*}]]
+  set macros [llength [get_cells -hierarchical -filter {ref_name =~ RM_IHPSG13_*}]]
+  set area [expr {[rsz::design_area] * 1e12}]
   puts [format "cells %d buffers %d macros %d area %.0f um2 (%.2f mm2)" \
-    $cells $buffers $macros $area [expr {$area / 1e6}]]
+    [sta::network_leaf_instance_count] $buffers $macros $area [expr {$area / 1e6}]]
 }
 
 # Unit of an instance: its first u_ scope below u_core, generate scopes skipped
@@ -108,6 +94,7 @@ puts "sdc $sdc"
 read_sdc $sdc
 stamp read_sdc
 design_figures
+stamp figures
 
 # PORT CONSTRAINTS
 source $script_dir/port_delays.tcl
