@@ -272,24 +272,30 @@ Line                Content
 A path family is a start and end point with bus and generate indices folded, searched among the
 2,000 worst endpoints of each group and given with its worst slack and its number of endpoints.
 
-We tried the script on three units synthesized alone through the flow (``syn/config_pnr.mk``),
-``sgt_special`` with ``SYNTH_HIERARCHICAL=1`` so that its instance names carry the hierarchy as the
-build's do. The Central build has not been timed this way yet.
+We tried the script on four units synthesized alone through the flow (``syn/config_pnr.mk``),
+``sgt_special`` and ``sgt_horizon`` with ``SYNTH_HIERARCHICAL=1`` so that their instance names carry
+the hierarchy as the build's do. The Central build has not been timed this way yet.
 
 ===========  ======  =============  =============================  =======  ======  ====
 Unit         Cells   Setup (ns)     Hold (ns)                      1k wire  Peak    Wall
 ===========  ======  =============  =============================  =======  ======  ====
-sgt_dist     93      7.115 / 7.764  0.219 / -0.023 (15)            6.893    117 MB  2 s
-sgt_special  4,433   3.736 / 6.344  0.088 / -0.077 (157)           1.950    140 MB  4 s
-sgt_sched    17,575  1.811 / 4.350  -0.886 (144) / -0.455 (1,646)  0.629    209 MB  16 s
+sgt_dist     93      7.115 / 7.764  0.219 / -0.023 (15)            6.893    117 MB  1 s
+sgt_special  4,433   3.736 / 6.344  0.088 / -0.077 (157)           1.950    139 MB  4 s
+sgt_sched    17,575  1.811 / 4.350  -0.886 (144) / -0.455 (1,646)  0.629    208 MB  15 s
+sgt_horizon  44,787  4.510 / 5.866  0.188 / -0.034 (91)            4.076    315 MB  25 s
 ===========  ======  =============  =============================  =======  ======  ====
 
 Slacks are given as slow / fast, with the count of failing endpoints in parentheses, and the
-``1k`` column is slow setup. The three units meet setup and fail on hold. In ``sgt_dist`` and
-``sgt_special`` every failing path runs between two flops through little or no logic, such as the
-stages of a synchronizer. In ``sgt_sched`` the worst run from the write data and pointer registers
-of ``u_pending`` into the pins of its 1024x64 macros, whose hold times are long at the slow corner.
+``1k`` column is slow setup. The four units meet setup and fail on hold. In ``sgt_dist``,
+``sgt_special`` and ``sgt_horizon`` every failing path runs between two flops through little or no
+logic, such as the stages of a synchronizer. In ``sgt_sched`` the worst run from the write data and
+pointer registers of ``u_pending`` into the pins of its 1024x64 macros, whose hold times are long at
+the slow corner.
 
 The figure without wires is optimistic. ``sgt_special`` has a worst slow setup slack of 1.176 ns
 after routing (see Results), against 3.736 ns as mapped and 1.950 ns with the ``1k`` wire load.
 Its layout was synthesized flat, so the netlists differ a little.
+
+The failure paths were tried with scratch copies of the constraints (a 3 ns clock, outputs without
+a minimum delay) and of the script (a report section removed, an error before the last step). Each
+run failed and named its reason.
