@@ -7,8 +7,8 @@ proc port_delays {written} {
   set constraints [dict create]
   foreach line [split [read $file] \n] {
     # A delay that differs between edges is written once per edge.
-    if {[regexp {^set_(input|output)_delay \S+ -clock \S+ \S+ (-(rise|fall) )?-(min|max) .*get_ports \{(.+)\}\]$} \
-        $line -> direction -> edge delay port]} {
+    set pattern {^set_(input|output)_delay \S+ -clock \S+ \S+ (-(rise|fall) )?-(min|max) .*get_ports \{(.+)\}\]$}
+    if {[regexp $pattern $line -> direction -> edge delay port]} {
       foreach transition [expr {$edge eq "" ? {rise fall} : $edge}] {
         dict set constraints $port $direction $delay $transition 1
       }

@@ -11,7 +11,11 @@ status=$?
 grep -E "^(sdc|cells|ports|units|step|unit|total|family|wireload total)" "$log"
 grep -E "(Maximum resident|Elapsed \(wall)" "$log.time" | sed "s/^\s*/openroad /"
 grep "^FAIL" "$log" && exit 1
-[ $status -eq 0 ] || { echo "FAIL sta: openroad stopped with status $status, see $log"; tail -n 5 "$log"; exit 1; }
+if [ $status -ne 0 ]; then
+  echo "FAIL sta: openroad stopped with status $status, see $log"
+  tail -n 5 "$log"
+  exit 1
+fi
 
 # REQUIRED SECTIONS
 sections=("^sdc " "^cells " "^ports " "^units ")
@@ -20,7 +24,8 @@ for corner in slow fast; do
     sections+=("^unit $corner $check .* slack " "^total $corner $check slack ")
   done
 done
-sections+=("^family slow setup +1 slack " "^family fast hold +1 slack " "^wireload total slow setup slack " "^wireload total fast hold slack " "^step wireload ")
+sections+=("^family slow setup +1 slack " "^family fast hold +1 slack "
+  "^wireload total slow setup slack " "^wireload total fast hold slack " "^step wireload ")
 for section in "${sections[@]}"; do
   grep -Eq "$section" "$log" || { echo "FAIL sta: no '$section' line, see $log"; exit 1; }
 done
@@ -28,8 +33,12 @@ done
 # SLACK
 verdict=PASS
 while read -r _ corner check _ slack _ tns _ failing; do
-  if awk -v slack="$slack" 'BEGIN { exit !(slack < 0) }'; then
-    echo "FAIL timing: $check slack $slack ns at the $corner corner, $failing endpoints failing, tns $tns ns"
+  if ! [[ $slack =~ ^-?[0-9]+\.[0-9]+$ && $failing =~ ^[0-9]+$ ]]; then
+    echo "FAIL sta: unreadable $check slack '$slack' at the $corner corner, see $log"
+    verdict=FAIL
+  elif awk -v slack="$slack" 'BEGIN { exit !(slack < 0) }'; then
+    echo "FAIL timing: $check slack $slack ns at the $corner corner," \
+      "$failing endpoints failing, tns $tns ns"
     verdict=FAIL
   fi
 done < <(grep "^total " "$log")
