@@ -68,7 +68,8 @@ class Timeline {
     have_last_ = true;
   }
   // A claimed calibration does not move the last slot; candidates within SPACING of it on either side die with
-  // cause spacing until it is released or dropped.
+  // cause spacing while it is claimed. Call claim_done when it is placed in C - 1, or after the admissions of
+  // C - 1 when it fails its release checks there (see claim_seen).
   void claim(uint64_t slot) {
     have_claim_ = true;
     claim_slot_ = slot;
@@ -95,6 +96,13 @@ class Timeline {
   bool have_claim_ = false;
   uint64_t claim_slot_ = 0;
 };
+
+// Whether an admission in cycle admission sees a claim of slot C. A calibration dropped at its release checks in
+// C - 1 is dropped after the admission of that cycle, so the claim counts for admissions up to C - 1 and not from
+// C on. One that passes is placed in C - 1 and is the last slot from then on.
+inline bool claim_seen(uint64_t claim_slot, bool dropped, uint64_t admission) {
+  return !dropped || admission < claim_slot;
+}
 
 // Twenty frame bits of one strobe, bit k at position k.
 uint32_t lane_frame(unsigned type, uint32_t event);

@@ -293,9 +293,11 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
   std::vector<uint64_t> admitted_slots;
 
   // Specials of the run. A placed special is the last slot from its placement cycle P - 1, and a claimed
-  // calibration slot C (calib_pulse_o at C - CALIB_OFFSET) keeps candidates SPACING away on either side.
+  // calibration slot C (calib_pulse_o at C - CALIB_OFFSET) keeps candidates SPACING away on either side. A
+  // calibration without a strobe at C was dropped in C - 1 and keeps them away from admissions up to C - 1 only.
   std::set<uint64_t> special_slots;
   std::set<uint64_t> claimed_slots;
+  std::set<uint64_t> dropped_claims;
   for (const StrobeSeen& strobe : strobes_)
     if (strobe.run == index && special::is_special(strobe.type) && strobe.type != special::kCalibration)
       special_slots.insert(strobe.cycle);
@@ -306,8 +308,23 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
     std::set<uint64_t> sent;
     for (const StrobeSeen& strobe : strobes_) sent.insert(strobe.cycle);
     for (uint64_t c : claimed_slots)
-      if (!sent.count(c)) log_drops_[c - 1] = kLogCalibration;
+      if (!sent.count(c)) {
+        log_drops_[c - 1] = kLogCalibration;
+        dropped_claims.insert(c);
+      }
   }
+  // Claims within SPACING of a slot: 1 when every admission between the bounds sees one, 2 when one is seen
+  // only by part of them, 0 when none is seen
+  auto claim_near = [&](uint64_t slot_cycle, uint32_t spacing, uint64_t admit_low, uint64_t admit_high) {
+    int near = 0;
+    for (auto c = claimed_slots.lower_bound(slot_cycle > spacing ? slot_cycle - spacing + 1 : 0);
+         c != claimed_slots.end() && *c < slot_cycle + spacing; ++c) {
+      const bool dropped = dropped_claims.count(*c) != 0;
+      if (sched::claim_seen(*c, dropped, admit_high)) return 1;
+      if (sched::claim_seen(*c, dropped, admit_low)) near = 2;
+    }
+    return near;
+  };
 
   // Projection events in cycle order: a special strobe at P adds R in P - 1 ahead of that cycle's admission,
   // a drop at release corrects it in S - 1 after that cycle's admission.
@@ -528,9 +545,8 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       const uint32_t spacing = run.spacing_at(run.horizon_cycle[i]);
       timeline.configure(spacing);
       auto special_after = special_slots.lower_bound(slot_cycle > spacing ? slot_cycle - spacing + 1 : 0);
-      auto claim_near = claimed_slots.lower_bound(slot_cycle > spacing ? slot_cycle - spacing + 1 : 0);
       if ((special_after != special_slots.end() && *special_after < slot_cycle) ||
-          (claim_near != claimed_slots.end() && *claim_near < slot_cycle + spacing)) {
+          claim_near(slot_cycle, spacing, run.horizon_cycle[i], slot_cycle) != 0) {
         losses_.push_back(open_loss);
         continue;
       }
@@ -612,7 +628,8 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       // every reservation then pending, so the slot was never reserved. Placed at or before the admission it
       // was seen and the candidate died with cause spacing. Placed after it, the candidate died at admission
       // of its own, since a dead candidate holds no slot. Placed within the admission window, either.
-      // A candidate on either side of a claimed calibration slot was admitted after the claim, so it saw it.
+      // A candidate on either side of a claimed calibration slot was admitted after the claim, so it saw it
+      // unless the calibration was dropped before the admission.
       bool special_near = false;
       bool special_open = false;
       bool unreserved = false;
@@ -626,8 +643,9 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
         else
           unreserved = true;
       }
-      auto claim_near = claimed_slots.lower_bound(slot_cycle > spacing ? slot_cycle - spacing + 1 : 0);
-      if (claim_near != claimed_slots.end() && *claim_near < slot_cycle + spacing) special_near = true;
+      const int claim = claim_near(slot_cycle, spacing, admit_low, admit_high);
+      if (claim == 1) special_near = true;
+      const bool claim_open = claim == 2;
       // A slot that may have been reserved before: a candidate less than SPACING after it (the same slot
       // included) that sends no strobe died with cause spacing; one that strobes shows the slot was never
       // reserved.
@@ -771,10 +789,36 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
           admission.admitted = false;
           admission.cause = sched::kSpacing;
         }
+        // Admitted before or after a dropped calibration stopped counting: a strobe at the slot shows the claim
+        // was not seen. Without one the candidate saw the claim, or was reserved and dropped at release when a
+        // release check may fail there.
+        if (admission.admitted && claim_open && !strobe_here) {
+          int release = -1;
+          if (throttle_checks) release = throttle::release_cause(release_view(replay, run, slot_cycle));
+          if (release < 0 && (choke_possible(slot_cycle, set) || log_full_possible(slot_cycle - 1)))
+            release = sched::kBackpressure;
+          timeline.restore(had_last, previous_last);
+          admission.admitted = false;
+          admission.cause = sched::kSpacing;
+          if (release >= 0) {
+            maybe_cause = release;
+            ProjectionEvent release_drop{true, slot_cycle};
+            release_drop.maybe = true;
+            if (throttle_checks) {
+              reserve_high(slot_cycle, admit_low, admit_high, false);
+              events.insert({slot_cycle - 1, release_drop});
+            }
+            admitted_slots.push_back(slot_cycle);
+            maybe_slots.insert(slot_cycle);
+            log_drops_.emplace(slot_cycle - 1, kLogPhysics);
+            maybe_spacing = {slot_cycle, spacing};
+          }
+        }
       }
-      // Placed within the admission window, the special was seen or the candidate died of its own
+      // Placed within the admission window, the special was seen or the candidate died of its own. The same holds
+      // for a calibration dropped within the window.
       int special_alternative = -1;
-      if (special_open && !admission.admitted && admission.cause != sched::kSpacing) {
+      if ((special_open || claim_open) && !admission.admitted && admission.cause != sched::kSpacing) {
         special_alternative = admission.cause;
         admission.cause = sched::kSpacing;
       }
