@@ -93,7 +93,8 @@ Tests
        ``reconcile_192``, ``reconcile_9600``, ``choke_edges``, ``emu_depth1``, ``settings_pending``,
        ``lock_slot``, ``reset_choke``, ``special_each``, ``random_rate``, ``calib_limits``,
        ``specials_load_192``, ``specials_load_9600``, ``special_cycles``, ``periodic_spill_edges``,
-       ``spill_toggle_fast``, ``calib_race``, ``calib_spacing``, ``special_reserved_gap``,
+       ``spill_toggle_fast``, ``calib_race``, ``calib_spacing``, ``calib_drop_spacing``,
+       ``special_reserved_gap``,
        ``lock_specials``, ``autochoke_leak``, ``autochoke_tick``, ``lock_disable``
    * - ``emu``
      - ``random``, ``depth1``, ``drop_alone``, ``settings_change``, ``reset_traffic``, ``run_start``,
@@ -115,6 +116,23 @@ for a listed reason. ``dv/tests_long.list`` holds the runs too long for the chec
 with a shorter run of the same check in ``dv/tests.list``. The top bench's ``random_rate`` counts the
 random stream over 100,000 cycles in the check and ``random_rate_long`` over 400,000 in ``make long``,
 each against five standard deviations of its own length. The README gives the measured figures.
+
+The top bench judges a candidate near a claimed calibration slot C by the cycle of its admission. A
+calibration that strobes at C is the last slot from C - 1. One without a strobe was dropped at its
+release checks in C - 1, after the admission of that cycle, so its claim counts for admissions up to
+C - 1 and not from C on. The bench knows the admission cycle only from the window coverage to 64
+cycles later, and where that range holds C it takes a strobe at the slot as the evidence.
+
+``calib_drop_spacing`` pins the cycle itself. Its SCALER trials measure the delay from window coverage
+to admission, which the interface does not give, because a special placed in P - 1 is seen by the
+admission of that cycle and an earlier reservation keeps it out of P. The delay is one value over all
+trials (15 cycles). Its calibration trials then expect the candidate admitted in C - 1 (slot C + 15)
+to die with cause spacing and the one admitted in C (slot C + 16) to strobe, and candidates before C
+to die with cause spacing rather than be dropped under the lock. We ran the test against three changed
+models, with the claim kept after the drop and with its end one cycle earlier or later, and each
+failed. The trials drop the calibration under the lock, not with a choke input. A choke input also
+raises choke on and off announcements, which the placement rules put in the first free slot after C,
+where they would keep the candidates out themselves.
 
 A line may end with plusargs for the test. ``+shard=K/N`` runs part K of a sweep cut into N parts of
 nearly equal size, and the efficiency sweep runs as six such lines. Each part measures the step before

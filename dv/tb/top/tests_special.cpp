@@ -1,4 +1,5 @@
 // Special trigger tests of the sgt_central bench.
+#include <limits>
 #include <memory>
 
 #include "top_bench.h"
@@ -338,6 +339,42 @@ void test_spill_toggle_fast(Bench& bench) {
   bench.pass();
 }
 
+// Reference source 0 alone, as in the other directed tests, with its OFFSET register lag cycles below the offset
+// its script sends with, so each reference arrives lag cycles after its compensated time
+Settings lagged_start(Bench& bench, uint32_t latency, uint32_t spacing, const ThrottleSettings& t, uint64_t lag) {
+  Settings set;
+  set.preset = 0x1000;
+  set.latency = latency;
+  set.spacing = spacing;
+  set.enable[0] = true;
+  set.offset[0] = -static_cast<int64_t>(lag * kFine);
+  set.link_timeout = 0xFFFFFF;
+  set.cond[0].enable = true;
+  set.write_throttle = true;
+  set.throttle = t;
+  bench.reset();
+  bench.throttle_checks = true;
+  bench.configure(set);
+  bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+  // The link stays idle until its compensated watermark is past the run start's {preset, 0}, since a heartbeat
+  // below it is an order error
+  bench.run_start(set.preset);
+  bench.run(lag + 40);
+  bench.make_script(0);
+  bench.script[0] = std::make_unique<ScriptSource>(0, 0);
+  bench.start_sources();
+  bench.script[0]->start_now();
+  return set;
+}
+
+// A reference of the lagged source whose slot falls in cycle slot_cycle; its script time is lag later than its time
+void lagged_reference(Bench& bench, uint64_t slot_cycle, uint32_t latency, uint64_t lag) {
+  if (slot_cycle + lag < bench.cycle + latency)
+    bench.fail(bench.stimulus, "a reference for slot cycle " + std::to_string(slot_cycle), "too late in the bench");
+  const uint64_t lead = slot_cycle + lag - latency - bench.cycle;
+  bench.script[0]->add(((bench.now + lead) & kCoarseMask) << 8, 0x100);
+}
+
 // A calibration claimed around the admission of a candidate within SPACING of the claimed slot
 void test_calib_race(Bench& bench) {
   ThrottleSettings t;
@@ -401,41 +438,14 @@ void test_calib_spacing(Bench& bench) {
   constexpr uint64_t kCommandLead = 20;
   ThrottleSettings t;
   t.special.calib_offset = kCalibOffset;
-
-  // Reference source 0 alone, as in the other directed tests, with the lowered OFFSET
-  Settings set;
-  set.preset = 0x1000;
-  set.latency = kLatency;
-  set.spacing = kSpacing;
-  set.enable[0] = true;
-  set.offset[0] = -static_cast<int64_t>(kCalibLag * kFine);
-  set.link_timeout = 0xFFFFFF;
-  set.cond[0].enable = true;
-  set.write_throttle = true;
-  set.throttle = t;
-  bench.reset();
-  bench.throttle_checks = true;
-  bench.configure(set);
-  bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
-  // The link stays idle until its compensated watermark is past the run start's {preset, 0}, since a heartbeat
-  // below it is an order error
-  bench.run_start(set.preset);
-  bench.run(kCalibLag + 40);
-  bench.make_script(0);
-  bench.script[0] = std::make_unique<ScriptSource>(0, 0);
-  bench.start_sources();
-  bench.script[0]->start_now();
+  lagged_start(bench, kLatency, kSpacing, t, kCalibLag);
   bench.stimulus = "reference source alone, L " + std::to_string(kLatency) + ", SPACING " + std::to_string(kSpacing) +
                    ", CALIB_OFFSET " + std::to_string(kCalibOffset) + ", source OFFSET -" + std::to_string(kCalibLag) +
                    " cycles; per trial j = 1 to " + std::to_string(kSpacing + 2) +
                    " a CALIBRATE command claiming slot C, a reference with slot C - " + std::to_string(kSpacing + 1) +
                    " and one with slot C + j, which reaches admission about j - 16 cycles from C";
 
-  // A reference whose slot falls in cycle slot_cycle; its script time is kCalibLag later than its time
-  auto reference_at = [&](uint64_t slot_cycle) {
-    const uint64_t lead = slot_cycle + kCalibLag - kLatency - bench.cycle;
-    bench.script[0]->add(((bench.now + lead) & kCoarseMask) << 8, 0x100);
-  };
+  auto reference_at = [&](uint64_t slot_cycle) { lagged_reference(bench, slot_cycle, kLatency, kCalibLag); };
 
   // Expected outcomes from the scheduler timeline model, in cycles. A candidate that may be admitted before or
   // after the calibration fires is admitted against both timelines, which must agree.
@@ -552,6 +562,166 @@ void test_calib_spacing(Bench& bench) {
   bench.pass();
 }
 
+// A calibration dropped under the lock at its slot C keeps candidates within SPACING of C out while they are
+// admitted up to C - 1, and no longer from C on. The lag of the reference source brings the admission of a
+// candidate with slot S to about S - 16, so the candidates after C cross that cycle. The ports do not give the
+// admission delay after window coverage, so SCALER trials measure it first: a special placed in P - 1 is seen by
+// the admission of that cycle, and a reservation made earlier keeps the special out of P.
+void test_calib_drop_spacing(Bench& bench) {
+  constexpr uint32_t kLatency = 192;
+  constexpr uint32_t kSpacing = 40;
+  constexpr uint32_t kCalibOffset = 100;
+  constexpr uint64_t kLag = 156;
+  constexpr uint64_t kTrialCycles = 400;
+  constexpr uint32_t kDropped = 0x19C0;
+  ThrottleSettings t;
+  t.lock = true;
+  t.special.calib_offset = kCalibOffset;
+  lagged_start(bench, kLatency, kSpacing, t, kLag);
+  bench.stimulus = "reference source alone, L 192, SPACING 40, CALIB_OFFSET 100, lock on, source OFFSET -156 cycles; "
+                   "SCALER trials j = 4 to 30 with the special at P and a reference with slot P + j; calibration "
+                   "trials j = -39 to 42, each a CALIBRATE command claiming C, a reference with slot C - 82 whose "
+                   "strobe sets the lock, a reference with slot C + j and LOCK_RELEASE acting in cycle C";
+
+  struct Trial {
+    bool calibration;
+    int j;
+    uint64_t special;  // P of the SCALER or C of the calibration
+    uint64_t slot;
+    uint64_t early;
+    uint64_t release;  // cycle of the LOCK_RELEASE after the trial's strobes
+  };
+  std::vector<Trial> trials;
+  auto reference_at = [&](uint64_t slot_cycle) { lagged_reference(bench, slot_cycle, kLatency, kLag); };
+  bench.run(200);
+
+  // SCALER trials
+  for (int j = 4; j <= 30; ++j) {
+    const uint64_t base = bench.cycle;
+    const uint64_t acts = base + 150;
+    const uint64_t placed = acts + 2;
+    reference_at(placed + static_cast<uint64_t>(j));
+    command_at(bench, acts, SGT_COMMAND_SCALER);
+    const uint64_t release = command_at(bench, placed + 100, SGT_COMMAND_LOCK_RELEASE);
+    command_at(bench, placed + 150, SGT_COMMAND_LOCK_RELEASE);
+    trials.push_back({false, j, placed, placed + static_cast<uint64_t>(j), 0, release});
+    bench.run(base + kTrialCycles - bench.cycle);
+  }
+
+  // Calibration trials
+  uint64_t last_slot = trials.back().release + 1;
+  for (int j = -static_cast<int>(kSpacing) + 1; j <= static_cast<int>(kSpacing) + 2; ++j) {
+    const uint64_t base = bench.cycle;
+    const uint64_t acts = base + 20;
+    const uint64_t claim = static_cast<uint64_t>(
+        special::calib_claim(static_cast<int64_t>(acts + 1), kCalibOffset, true, static_cast<int64_t>(last_slot), kSpacing));
+    const uint64_t early = claim - 2 * kSpacing - 2;
+    const uint64_t slot = claim + static_cast<uint64_t>(static_cast<int64_t>(j));
+    reference_at(early);
+    reference_at(slot);
+    command_at(bench, acts, SGT_COMMAND_CALIBRATE);
+    command_at(bench, claim, SGT_COMMAND_LOCK_RELEASE);
+    const uint64_t release = command_at(bench, claim + 100, SGT_COMMAND_LOCK_RELEASE);
+    trials.push_back({true, j, claim, slot, early, release});
+    last_slot = std::max(slot, early);
+    bench.run(base + kTrialCycles - bench.cycle);
+  }
+  directed_check(bench);
+
+  // Window coverage of each candidate from the run model
+  const Run& run = bench.runs_.back();
+  auto covered = [&](uint64_t slot_cycle) {
+    const std::vector<record::Prim>& refs = run.committed[0];
+    for (size_t i = 0; i < refs.size() && i < run.horizon_cycle.size(); ++i)
+      if (run.cycle_of(((refs[i].time >> 8) + kLatency) & kCoarseMask) == slot_cycle) return run.horizon_cycle[i];
+    bench.fail(bench.stimulus, "window coverage of the reference with slot cycle " + std::to_string(slot_cycle),
+               "none in the model");
+  };
+  const std::vector<uint64_t> physics = cycles_of(bench, sched::kTypePhysics);
+  auto strobed = [&](uint64_t at) { return std::binary_search(physics.begin(), physics.end(), at); };
+
+  // Admission delay after coverage: a candidate admitted in P - 1 or later died against the SCALER, one admitted
+  // earlier was reserved ahead of it
+  int64_t delay_low = std::numeric_limits<int64_t>::min();
+  int64_t delay_high = std::numeric_limits<int64_t>::max();
+  for (const Trial& trial : trials) {
+    if (trial.calibration) continue;
+    const int64_t room = static_cast<int64_t>(trial.special) - static_cast<int64_t>(covered(trial.slot));
+    if (strobed(trial.slot))
+      delay_high = std::min(delay_high, room - 2);
+    else
+      delay_low = std::max(delay_low, room - 1);
+  }
+  if (delay_low == std::numeric_limits<int64_t>::min() || delay_high == std::numeric_limits<int64_t>::max() ||
+      delay_low != delay_high)
+    bench.fail(bench.stimulus, "SCALER trials that give one admission delay after window coverage",
+               "bounds " + std::to_string(delay_low) + " to " + std::to_string(delay_high) + " cycles");
+  const int64_t delay = delay_low;
+  bench.figure("admission delay after window coverage", static_cast<double>(delay), "one value over the SCALER trials");
+
+  // Expected outcomes from the timeline model with that delay
+  std::vector<uint64_t> want_physics;
+  std::vector<uint64_t> want_scaler;
+  std::vector<uint64_t> want_pulses;
+  uint64_t want_spacing = 0;
+  uint64_t calibrations = 0;
+  int first_after = 0;
+  int last_before = 0;
+  for (const Trial& trial : trials) {
+    const uint64_t admission = covered(trial.slot) + static_cast<uint64_t>(delay);
+    sched::Timeline timeline;
+    timeline.configure(kSpacing);
+    auto admit = [&](uint64_t slot_cycle) { return timeline.admit((slot_cycle - kLatency) << 8, kLatency).admitted; };
+    bool admitted = false;
+    if (!trial.calibration) {
+      if (admission + 1 >= trial.special) {
+        timeline.place(trial.special);
+        want_scaler.push_back(trial.special);
+        admitted = admit(trial.slot);
+      } else {
+        admitted = admit(trial.slot);
+        want_scaler.push_back(trial.release + 1);
+      }
+    } else {
+      ++calibrations;
+      want_pulses.push_back(trial.special - kCalibOffset);
+      timeline.claim(trial.special);
+      if (!admit(trial.early))
+        bench.fail("model", "the early reference of a calibration trial admitted", "refused");
+      want_physics.push_back(trial.early);
+      if (!sched::claim_seen(trial.special, true, admission)) timeline.claim_done();
+      admitted = admit(trial.slot);
+      if (trial.j > 0 && trial.j < static_cast<int>(kSpacing)) {
+        if (admitted && first_after == 0) first_after = trial.j;
+        if (!admitted) last_before = trial.j;
+      }
+    }
+    if (admitted)
+      want_physics.push_back(trial.slot);
+    else
+      ++want_spacing;
+  }
+  std::sort(want_physics.begin(), want_physics.end());
+  if (first_after == 0 || last_before == 0 || first_after != last_before + 1)
+    bench.fail(bench.stimulus, "candidates within SPACING after C refused up to one trial and admitted after it",
+               "last refused j " + std::to_string(last_before) + ", first admitted j " + std::to_string(first_after));
+  bench.figure("first calibration trial admitted within SPACING after C", first_after,
+               "admission in cycle C at the measured delay");
+
+  expect_cycles(bench, sched::kTypePhysics, want_physics,
+                "admission up to C - 1 sees the dropped claim, from C on it does not; SCALER seen from P - 1");
+  expect_cycles(bench, special::kScaler, want_scaler, "at P, or in the cycle after the LOCK_RELEASE behind a reservation");
+  expect_cycles(bench, special::kCalibration, {}, "every calibration dropped under the lock at C - 1");
+  for (uint64_t pulse : want_pulses)
+    if (!std::binary_search(bench.calib_pulses.begin(), bench.calib_pulses.end(), pulse))
+      bench.fail(bench.stimulus, "calib_pulse_o in cycle " + std::to_string(pulse) + " before a dropped calibration",
+                 "cycles " + list(bench.calib_pulses));
+  expect_counter(bench, "calibrations dropped at release", kDropped + 4 * special::kCalibration, calibrations);
+  expect_counter(bench, "dead spacing", SGT_DEAD(sched::kSpacing), want_spacing);
+  expect_counter(bench, "dead lock", SGT_DEAD(sched::kLock), 0);
+  bench.pass();
+}
+
 // A special wanted inside SPACING before a reservation, between two reservations closer than twice SPACING,
 // between two reservations with a free slot, and in a reserved slot
 void test_special_reserved_gap(Bench& bench) {
@@ -628,6 +798,7 @@ const TestRegistrar kSpecialTests({
     {"spill_toggle_fast", test_spill_toggle_fast},
     {"calib_race", test_calib_race},
     {"calib_spacing", test_calib_spacing},
+    {"calib_drop_spacing", test_calib_drop_spacing},
     {"special_reserved_gap", test_special_reserved_gap},
     {"lock_specials", test_lock_specials},
 });
