@@ -386,8 +386,9 @@ claim takes C = max(now + CALIB_OFFSET + 8, last + SPACING), where last includes
 the claim cycle and SPACING is the value of the cycle before the claim. The claim is seen by admission
 and placement from the next cycle. At C - 1 the calibration goes through the release checks of a physics
 trigger. When it passes it sends its strobe at C and is handled as a placed special; when it fails it is
-dropped and counted as a dropped special, with no record and no event number. It is never moved, and
-only one is in flight.
+dropped and counted as a dropped special, with no record and no event number. A dropped claim is seen
+by admission and placement up to C - 1 and no longer from C on. It is never moved, and only one is in
+flight.
 
 Special triggers
 ~~~~~~~~~~~~~~~~
