@@ -49,6 +49,7 @@ module sgt_core
   logic    rst_n;
   logic    run_start;
   coarse_t now;
+  coarse_t now_next;
 
   sgt_rst_sync u_rst_sync (
       .clk_i (clk_i),
@@ -448,11 +449,25 @@ module sgt_core
     logic                              throttle_sched_drop;
     outcome_e                          throttle_sched_cause;
 
+    // SCHEDULER TIME
+    // The scheduler takes now from a copy of the counter loaded with its next value, so the count
+    // reaches special placement and admission through a net of its own rather than through the
+    // fanout of the counter.
+    coarse_t                           now_sched_q;
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        now_sched_q <= '0;
+      end else begin
+        now_sched_q <= now_next;
+      end
+    end
+
     sgt_sched u_sched (
         .clk_i                             (clk_i),
         .rst_ni                            (rst_n),
         .run_start_i                       (run_start),
-        .now_i                             (now),
+        .now_i                             (now_sched_q),
         .cfg_latency_i                     (cfg_latency),
         .cfg_spacing_i                     (cfg_spacing),
         .cfg_calib_offset_i                (cfg_calib_offset),
@@ -711,6 +726,7 @@ module sgt_core
       .pslverr_o                    (pslverr_o),
       .ctrl_run_start_o             (run_start),
       .ctrl_now_o                   (now),
+      .ctrl_now_next_o              (now_next),
       .cfg_preset_o                 (cfg_preset),
       .cfg_ref_source_o             (cfg_ref_source),
       .cfg_arrival_window_o         (cfg_arrival_window),

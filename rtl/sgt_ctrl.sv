@@ -22,6 +22,7 @@ module sgt_ctrl
     // run control and time
     output logic                             ctrl_run_start_o,
     output coarse_t                          ctrl_now_o,
+    output coarse_t                          ctrl_now_next_o,
     // static settings
     output coarse_t                          cfg_preset_o,
     output logic        [      SOURCE_W-1:0] cfg_ref_source_o,
@@ -167,6 +168,7 @@ module sgt_ctrl
   logic                             commit_pending_q;
   logic                             run_start_q;
   coarse_t                          now_q;
+  coarse_t                          now_next;
   logic        [               7:0] now_high_q;
 
   logic        [      COARSE_W-1:0] preset_q;
@@ -451,11 +453,7 @@ module sgt_ctrl
       lock_release_act_q <= lock_release_q;
       calibrate_act_q <= calibrate_q;
       scaler_act_q <= scaler_q;
-      if (run_start_q) begin
-        now_q <= preset_q;
-      end else begin
-        now_q <= now_q + 1'b1;
-      end
+      now_q <= now_next;
       if (decode_write && !decode_error && apb_addr_q == ADDR_CONTROL) begin
         run_q <= apb_wdata_q[0];
         trigger_enable_q <= apb_wdata_q[1];
@@ -637,7 +635,9 @@ module sgt_ctrl
   assign ctrl_stats_spill_stop_o = special_ctrl_spill_stop_i && run_q;
   assign ctrl_merge_boundary_valid_o = boundary_valid_q;
   assign ctrl_merge_boundary_time_o = coarse_to_time(boundary_time_q);
+  assign now_next = run_start_q ? preset_q : now_q + 1'b1;
   assign ctrl_now_o = now_q;
+  assign ctrl_now_next_o = now_next;
   assign cfg_preset_o = preset_q;
   assign cfg_ref_source_o = ref_source_q;
   assign cfg_arrival_window_o = arrival_window_q;

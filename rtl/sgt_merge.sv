@@ -125,6 +125,7 @@ module sgt_merge
   sgt_time_t queue_stamp_q[WINDOW_DEPTH];
   fifo_seq_t queue_seq_q[WINDOW_DEPTH];
   ref_pointer_t queue_read_q;
+  logic [WINDOW_DEPTH-1:0] queue_head_q;  // one-hot copy of the read slot
   ref_pointer_t queue_write_q;
   ref_pointer_t queue_count;
   logic queue_empty;
@@ -220,23 +221,35 @@ module sgt_merge
   // REFERENCE QUEUE
   // Every loaded entry of the reference source is a reference. They wait here until the
   // next-reference register takes them, and their window entries stay loaded until then.
-  assign queue_count = queue_write_q - queue_read_q;
+  assign queue_count   = queue_write_q - queue_read_q;
   assign queue_slot[0] = queue_write_q[REF_PTR_W-2:0];
   assign queue_slot[1] = queue_write_q[REF_PTR_W-2:0] + 1'b1;
-  assign queue_empty = (queue_count == '0);
-  assign queue_head_stamp = queue_stamp_q[queue_read_q[REF_PTR_W-2:0]];
-  assign queue_head_seq = queue_seq_q[queue_read_q[REF_PTR_W-2:0]];
+  assign queue_empty   = (queue_count == '0);
+
+  // The head is selected by a one-hot copy of the read slot, because the binary pointer drove the
+  // select of every stamp and sequence bit through a long buffer tree.
+  always_comb begin
+    queue_head_stamp = '0;
+    queue_head_seq   = '0;
+    for (int i = 0; i < WINDOW_DEPTH; i++) begin
+      queue_head_stamp |= queue_head_q[i] ? queue_stamp_q[i] : '0;
+      queue_head_seq |= queue_head_q[i] ? queue_seq_q[i] : '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queue_read_q  <= '0;
+      queue_head_q  <= WINDOW_DEPTH'(1);
       queue_write_q <= '0;
     end else if (run_start_i) begin
       queue_read_q  <= '0;
+      queue_head_q  <= WINDOW_DEPTH'(1);
       queue_write_q <= '0;
     end else begin
       if (ref_take) begin
         queue_read_q <= queue_read_q + 1'b1;
+        queue_head_q <= {queue_head_q[WINDOW_DEPTH-2:0], queue_head_q[WINDOW_DEPTH-1]};
       end
       if (ref_load != 2'd0) begin
         queue_write_q <= queue_write_q + REF_PTR_W'(ref_load);

@@ -11,6 +11,8 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/sgt_local.sv" -match "*'lane_o'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/sgt_local.sv" -match "*'calib_pulse_o'*"
 // TX_SOURCE_ID names the outbound link, which only the Local build has.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'cfg_tx_source_id'*"
+// The next value of now loads the scheduler's copy, which only the Central build has.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sgt_core.sv" -match "*'now_next'*"
 // The register port keeps REF_SOURCE below the number of sources, so with eight sources the top bit
 // of the four-bit index is zero.
 lint_off -rule WIDTHTRUNC -file "*rtl/sgt_merge.sv" -match "*requires 3 bit index, not 4 bits*"

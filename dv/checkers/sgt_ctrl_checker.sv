@@ -7,40 +7,42 @@ module sgt_ctrl_checker
     localparam int unsigned COND_CFG_W   = 1 + PRESCALE_W + 2 * NUM_FLAGS,
     localparam int unsigned GLOBAL_CFG_W = LATENCY_W + SPACING_W + 2 * (RECORD_ADDR_W + 1)
 ) (
-    input logic                      clk_i,
-    input logic                      rst_ni,
+    input logic                         clk_i,
+    input logic                         rst_ni,
     // APB4
-    input logic                      psel_i,
-    input logic                      penable_i,
-    input logic                      pready_o,
-    input logic                      pslverr_o,
+    input logic                         psel_i,
+    input logic                         penable_i,
+    input logic                         pready_o,
+    input logic                         pslverr_o,
     // register decode inside sgt_ctrl
-    input logic [              15:0] apb_addr_q,
-    input logic                      decode_write,
-    input logic                      decode_error,
-    input logic                      commit_now,
-    input logic                      run_q,
-    input logic                      commit_pending_q,
-    input logic                      boundary_valid_q,
-    input logic                      boundary_window,
-    input logic                      apply_all,
-    input logic                      realtime_apply,
-    input logic                      decision_apply,
-    input logic [  SOURCE_CFG_W-1:0] source_shadow_q   [   NUM_SOURCES],
-    input logic [  SOURCE_CFG_W-1:0] source_active_q   [   NUM_SOURCES],
-    input logic [    COND_CFG_W-1:0] cond_shadow_q     [NUM_CONDITIONS],
-    input logic [    COND_CFG_W-1:0] cond_active_q     [NUM_CONDITIONS],
-    input logic [  GLOBAL_CFG_W-1:0] global_shadow_q,
-    input logic [  GLOBAL_CFG_W-1:0] global_active_q,
+    input logic    [              15:0] apb_addr_q,
+    input logic                         decode_write,
+    input logic                         decode_error,
+    input logic                         commit_now,
+    input logic                         run_q,
+    input logic                         commit_pending_q,
+    input logic                         boundary_valid_q,
+    input logic                         boundary_window,
+    input logic                         apply_all,
+    input logic                         realtime_apply,
+    input logic                         decision_apply,
+    input logic    [  SOURCE_CFG_W-1:0] source_shadow_q   [   NUM_SOURCES],
+    input logic    [  SOURCE_CFG_W-1:0] source_active_q   [   NUM_SOURCES],
+    input logic    [    COND_CFG_W-1:0] cond_shadow_q     [NUM_CONDITIONS],
+    input logic    [    COND_CFG_W-1:0] cond_active_q     [NUM_CONDITIONS],
+    input logic    [  GLOBAL_CFG_W-1:0] global_shadow_q,
+    input logic    [  GLOBAL_CFG_W-1:0] global_active_q,
     // decision pipeline of sgt_core
-    input logic                      run_start,
-    input logic                      merge_coinc_valid,
-    input logic                      cond_sched_valid,
-    input logic                      cond_merge_resolve,
-    input logic [   NUM_SOURCES-1:0] cfg_enable,
-    input logic [NUM_CONDITIONS-1:0] cfg_cond_enable,
-    input logic [     LATENCY_W-1:0] cfg_latency,
-    input logic [     SPACING_W-1:0] cfg_spacing
+    input logic                         run_start,
+    input coarse_t                      now,
+    input coarse_t                      now_next,
+    input logic                         merge_coinc_valid,
+    input logic                         cond_sched_valid,
+    input logic                         cond_merge_resolve,
+    input logic    [   NUM_SOURCES-1:0] cfg_enable,
+    input logic    [NUM_CONDITIONS-1:0] cfg_cond_enable,
+    input logic    [     LATENCY_W-1:0] cfg_latency,
+    input logic    [     SPACING_W-1:0] cfg_spacing
 );
 
   localparam int unsigned INFLIGHT_W = 8;
@@ -51,6 +53,12 @@ module sgt_ctrl_checker
   /* verilator lint_off SYNCASYNCNET */  // assertions sample the asynchronous reset as a disable
   default disable iff (!rst_ni);
   /* verilator lint_on SYNCASYNCNET */
+
+  // COARSE COUNTER
+  // Copies of now are registers of its next value, so they equal now in every cycle.
+  assert_now_follows_next :
+  assert property (1'b1 |=> now == $past(now_next))
+  else $error("now %0d is not the next value %0d of the cycle before", now, $past(now_next));
 
   // APB HANDSHAKE
   logic access_first;
@@ -201,6 +209,8 @@ bind sgt_core sgt_ctrl_checker #(
     .global_shadow_q   (u_ctrl.global_shadow_q),
     .global_active_q   (u_ctrl.global_active_q),
     .run_start         (run_start),
+    .now               (now),
+    .now_next          (now_next),
     .merge_coinc_valid (merge_coinc_valid),
     .cond_sched_valid  (cond_sched_valid),
     .cond_merge_resolve(cond_merge_resolve),

@@ -45,7 +45,9 @@ module sgt_merge_checker
     input logic [1:0] window_load[NUM_SOURCES],
     input fifo_entry_t [1:0] window_load_entry[NUM_SOURCES],
     input logic [1:0] window_discard[NUM_SOURCES],
-    input logic [$clog2(WINDOW_DEPTH):0] queue_count
+    input logic [$clog2(WINDOW_DEPTH):0] queue_count,
+    input logic [$clog2(WINDOW_DEPTH):0] queue_read,
+    input logic [WINDOW_DEPTH-1:0] queue_head
 );
 
   typedef logic signed [FIFO_SEQ_W-1:0] seq_diff_t;
@@ -217,19 +219,19 @@ module sgt_merge_checker
 
     // ONE FATE PER ENTRY
     // Every popped head is discarded or loaded, discards first, and loads keep time order.
-    logic      loaded_valid_q;
-    sgt_time_t loaded_stamp_q;
-    fifo_seq_t loaded_seq_q;
-    logic      loaded_now_q;
-    logic      window_newest_valid;
+    logic       loaded_valid_q;
+    sgt_time_t  loaded_stamp_q;
+    fifo_seq_t  loaded_seq_q;
+    logic       loaded_now_q;
+    logic       window_newest_valid;
     win_entry_t window_newest;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         loaded_valid_q <= 1'b0;
         loaded_stamp_q <= '0;
-        loaded_seq_q <= '0;
-        loaded_now_q <= 1'b0;
+        loaded_seq_q   <= '0;
+        loaded_now_q   <= 1'b0;
       end else begin
         loaded_now_q <= !run_start_i && window_load[s] != 2'd0;
         if (run_start_i) begin
@@ -237,7 +239,7 @@ module sgt_merge_checker
         end else if (window_load[s] != 2'd0) begin
           loaded_valid_q <= 1'b1;
           loaded_stamp_q <= window_load_entry[s][window_load[s]-1'b1].prim.stamp;
-          loaded_seq_q <= window_load_entry[s][window_load[s]-1'b1].seq;
+          loaded_seq_q   <= window_load_entry[s][window_load[s]-1'b1].seq;
         end
       end
     end
@@ -335,6 +337,9 @@ module sgt_merge_checker
   a_reference_queue_bound :
   assert property (queue_count <= ($clog2(WINDOW_DEPTH) + 1)'(WINDOW_DEPTH));
 
+  a_reference_queue_head :
+  assert property (queue_head == WINDOW_DEPTH'(1) << queue_read[$clog2(WINDOW_DEPTH)-1:0]);
+
   // COVERAGE
   c_truncated :
   cover property (merge_coinc_valid_o && merge_coinc_truncated_o != '0);
@@ -403,5 +408,7 @@ bind sgt_merge sgt_merge_checker #(
     .window_load                 (window_load),
     .window_load_entry           (window_load_entry),
     .window_discard              (window_discard),
-    .queue_count                 (queue_count)
+    .queue_count                 (queue_count),
+    .queue_read                  (queue_read_q),
+    .queue_head                  (queue_head_q)
 );
