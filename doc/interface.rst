@@ -475,23 +475,44 @@ clears, and a calibration at its slot is dropped.
 Emulator k models a derandomizer of depth D_k events read out in R_k cycles per event. Its state is the
 finish time F of the last event's readout, and F follows max(F, now) every cycle. An event at t is
 admissible when F - t <= (D_k - 1) x R_k, and admitting it sets F = max(F, t) + R_k. Each emulator keeps
-two states:
+three states:
 
 - The exact state F_rel covers the strobes that went out. It is checked at every release and for every
   special, and it is updated by every strobe.
 - The projection F_proj covers every reservation. It is checked at admission at the candidate's slot S,
   and an admitted candidate sets F_proj = max(F_proj, S) + R_k.
+- The reservation state F_res covers the reservations alone. An admitted candidate sets
+  F_res = max(F_res, S) + R_k, and apart from the drop below nothing else changes it.
 - A special strobe at P (placed, or a calibration that passed its checks) sets
   F_proj = max(F_proj, P) + R_k, which adds R_k when reservations are pending. A calibration claim does
   not change the projection.
 - A physics trigger dropped at release corrects the projection. With a later reservation still pending
-  it becomes max(F_proj - R_k, last reserved slot + R_k), and with none pending it becomes F_rel. The
-  correction is made in the release cycle S - 1, so an admission in an earlier cycle does not see it.
+  it becomes max(F_proj - R_k, F_res), and F_res stays. With none pending it becomes F_rel, and F_res
+  becomes now. The correction is made in the release cycle S - 1, so an admission in an earlier cycle
+  does not see it.
 
-Within one cycle a special comes first, then the admission, then the correction of a drop, and a
-candidate admitted in the cycle of a drop counts as a later reservation. A special and a drop never meet.
-An emulator with D_k = 0 admits everything. New depth and readout values apply two cycles after they
-switch. Run start clears both states, the lock and the bucket.
+Within one cycle a special comes first, then the admission check, then the correction of a drop, and
+last the update of an admitted candidate, so the admission check does not see the correction of its
+cycle. A candidate admitted in the cycle of a drop is not a later reservation of that drop: it is added
+after the correction. A special and a drop never meet. An emulator with D_k = 0 admits everything. New
+depth and readout values apply two cycles after they switch. Run start clears the three states, the
+lock and the bucket.
+
+Let X_k be the exact finish time of the pending reservations: F_rel followed through every pending
+reservation in slot order with F = max(F, S) + R_k. From run start, and from any cycle with no
+reservation pending and F_proj >= F_rel, F_proj >= X_k holds in every cycle for as long as R_k does not
+change. A reservation admitted while it holds passes the exact check at its slot, unless a special was
+placed ahead of it or a setting changed before its slot. A drop leaves X_k at most the larger of its
+old value minus R_k and the finish time of the later reservations alone, which F_res bounds, so the
+correction keeps F_proj >= X_k. It is exact, when F_proj was, if F_res <= F_proj - R_k or if a later pending
+reservation was admitted with F_res <= S. Otherwise F_proj can lie above X_k:
+
+- by at most R_k for each drop with a later reservation pending and each special placed with
+  reservations pending since F_proj last equalled X_k, and
+- with D_k >= 1, by at most (D_k - 1) x R_k plus R_k for each special placed since the last admission.
+
+The excess ends at run start, at a drop with no reservation pending after it, at an admission with
+F_proj <= S, and once now reaches F_proj.
 
 The finish-time rule counts the buffered events in units of one readout time, so it bounds them to D_k
 only while they share one R_k. Both checks therefore use the limit (D_k - 1) x B_k, where B_k is the

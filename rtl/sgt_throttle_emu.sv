@@ -1,4 +1,4 @@
-// Buffer emulator: projected and exact readout finish times of one derandomizer.
+// Buffer emulator: projected, exact and reservation readout finish times of one derandomizer.
 module sgt_throttle_emu
   import sgt_pkg::*;
   import sgt_ctrl_pkg::*;
@@ -95,78 +95,98 @@ module sgt_throttle_emu
   end
 
   // STATE
+  // The reservation state is the finish time of the reservations alone, without the strobes and
+  // specials of the exact state. It bounds the finish time of the reservations after a dropped one,
+  // so a drop with a later reservation pending sets the projection to max(F_proj - R, F_res), and a
+  // drop with none sets it to the exact state and empties the reservation state.
   backlog_t proj_q;
   backlog_t rel_q;
-  backlog_t last_q;  // lead of the latest reservation
+  backlog_t res_q;
   backlog_t proj_d;
   backlog_t rel_d;
-  backlog_t last_d;
+  backlog_t res_d;
 
   backlog_t proj_floor;
   backlog_t rel_floor;
   backlog_t proj_decay;
   backlog_t rel_decay;
-  backlog_t last_decay;
+  backlog_t res_decay;
   backlog_t proj_special;
   backlog_t proj_special_admit;
   backlog_t proj_admit;
-  backlog_t proj_admit_later;
   backlog_t proj_later;
-  backlog_t last_done;
+  backlog_t proj_later_admit;
+  backlog_t rel_admit;
+  backlog_t res_grown;
+  backlog_t res_admit;
   wide_t    proj_short;
   wide_t    proj_less;
+  logic     proj_over_lead;
+  logic     proj_over_res;
 
   assign proj_floor = proj_q == '0 ? backlog_t'(1) : proj_q;
   assign rel_floor = rel_q == '0 ? backlog_t'(1) : rel_q;
   assign proj_decay = proj_q == '0 ? '0 : proj_q - 1'b1;
   assign rel_decay = rel_q == '0 ? '0 : rel_q - 1'b1;
-  assign last_decay = last_q == '0 ? '0 : last_q - 1'b1;
+  assign res_decay = res_q == '0 ? '0 : res_q - 1'b1;
 
   assign proj_less = wide_t'(proj_q) - wide_t'(1);
   assign proj_short = wide_t'(proj_q) - wide_t'(readout_more_q);
-  assign last_done = last_q + readout_less_q;
+  assign res_grown = res_q + readout_less_q;
 
   // Every value below is taken one cycle on, so each is one less than the finish time minus now.
   assign proj_special = proj_floor + readout_less_q;
   assign proj_special_admit = wide_t'(proj_floor) >= lead_short_q ?
       proj_floor + readout_twice_less_q : lead_done_q;
   assign proj_admit = proj_q >= lead_q ? proj_q + readout_less_q : lead_done_q;
-  assign proj_admit_later = proj_less >= wide_t'(lead_done_q) ? backlog_t'(proj_less) : lead_done_q;
-  assign proj_later = proj_short >= wide_t'(last_done) ? backlog_t'(proj_short) : last_done;
+  assign rel_admit = rel_q >= lead_q ? rel_q + readout_less_q : lead_done_q;
+  assign res_admit = res_q >= lead_q ? res_grown : lead_done_q;
+
+  // A drop with a later reservation pending: max(F_proj - R, F_res). With an admission in the same
+  // cycle, added after the drop, this is max(F_proj, F_res + R, S + R), taken from three compares
+  // in parallel.
+  assign proj_later = proj_short >= wide_t'(res_decay) ? backlog_t'(proj_short) : res_decay;
+  assign proj_over_lead = proj_less >= wide_t'(lead_done_q);
+  assign proj_over_res = proj_less >= wide_t'(res_grown);
+  assign proj_later_admit = proj_over_lead && proj_over_res ? backlog_t'(proj_less) : res_admit;
 
   always_comb begin
     rel_d = sched_emu_strobe_i ? rel_floor + readout_less_q : rel_decay;
 
+    // special, then the drop, then the admission
     if (sched_emu_special_i) begin
       proj_d = sched_emu_admit_i ? proj_special_admit : proj_special;
-    end else if (sched_emu_drop_i && sched_emu_admit_i) begin
-      proj_d = proj_admit_later;
     end else if (sched_emu_drop_i && sched_emu_drop_later_i) begin
-      proj_d = proj_later;
+      proj_d = sched_emu_admit_i ? proj_later_admit : proj_later;
     end else if (sched_emu_drop_i) begin
-      proj_d = rel_d;
+      proj_d = sched_emu_admit_i ? rel_admit : rel_d;
     end else if (sched_emu_admit_i) begin
       proj_d = proj_admit;
     end else begin
       proj_d = proj_decay;
     end
 
-    last_d = sched_emu_admit_i ? lead_q - 1'b1 : last_decay;
+    // A drop with nothing pending empties the reservation state.
+    if (sched_emu_drop_i && !sched_emu_drop_later_i) begin
+      res_d = sched_emu_admit_i ? lead_done_q : '0;
+    end else begin
+      res_d = sched_emu_admit_i ? res_admit : res_decay;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       proj_q <= '0;
       rel_q  <= '0;
-      last_q <= '0;
+      res_q  <= '0;
     end else if (run_start_i) begin
       proj_q <= '0;
       rel_q  <= '0;
-      last_q <= '0;
+      res_q  <= '0;
     end else begin
       proj_q <= proj_d;
       rel_q  <= rel_d;
-      last_q <= last_d;
+      res_q  <= res_d;
     end
   end
 

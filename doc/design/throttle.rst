@@ -27,9 +27,12 @@ AND of the four projections.
 checks at every strobe that fewer than D events are still being read out, across changes of R as
 well, and that the exact backlog equals its own. It also keeps a reference derandomizer as a count of held events and the cycles left of
 the oldest readout. While the settings have held since both were last empty, the exact backlog must
-match it and a strobe that the exact state passes must find room. While no drop has come and no
-special has been placed over a pending reservation, every reservation that the projection admitted
-must pass the exact state at its release.
+match it and a strobe that the exact state passes must find room. From a cycle that begins with no
+reservation pending and the projection at or above the exact state, with the settings held and no
+special placed over a pending reservation since, every reservation that the projection admitted must
+pass the exact state at its release, drops or not. From such a cycle, while R holds, the projected
+backlog must be at least the exact finish time of the pending reservations, which the checker takes
+from its own ring of reserved slots.
 
 Buffer emulator
 ---------------
@@ -37,15 +40,15 @@ Buffer emulator
 Each emulator keeps the finish times of the interface specification as backlogs, the finish time
 minus ``now``. A backlog is never negative, because F follows max(F, now), and it loses one every
 cycle down to 0. No absolute time is stored, so no modular compare can fail however long the block
-stays idle. The backlog is 26 bits wide. The projection can run ahead of the exact state by the
+stays idle. The backlogs are 26 bits wide. The projection can run ahead of the exact state by the
 readouts of the pending reservations and of specials placed ahead of them, which stays below 2^24
-cycles.
+cycles. The reservation backlog never exceeds the projected one.
 
 ================================  =====  ================  =============================================
 Port                              Dir    Width             Meaning
 ================================  =====  ================  =============================================
 ``clk_i``, ``rst_ni``             in     1                 clock, asynchronous reset
-``run_start_i``                   in     1                 clears both backlogs and the last reservation
+``run_start_i``                   in     1                 clears the three backlogs
 ``cfg_depth_i``                   in     7                 D, 0 disables, 1 to 64
 ``cfg_readout_i``                 in     16                R, 1 to 65535
 ``sched_emu_lead_i``              in     16                S - now - 1 of the candidate that is at
@@ -88,7 +91,7 @@ is known then:
   ahead of the multiplier.
 
 This adds a 26-bit hold count, a 16-bit bound register and two flags per emulator. Run start clears
-both backlogs but not the hold count, so a hold that spans a run start keeps the smaller B to its end.
+the three backlogs but not the hold count, so a hold that spans a run start keeps the smaller B to its end.
 Mapped alone with ``make unit_sta UNIT=sgt_throttle_emu``, one emulator grew from 5,611 to 5,758 cells
 (59,516 to 64,023 um2), and its worst slack went from +4.598 ns to +4.005 ns.
 
@@ -99,6 +102,46 @@ derandomizer full. In seeds 1 and 2, 825 and 764 releases that (D - 1) x R would
 events buffered and are dropped, and the emulator of the earlier RTL fails the test at the first
 raise of R.
 
+Drops
+~~~~~
+
+A drop removes one event from the chain of reservations, which lowers their exact finish time X by R at
+most and never raises it. The exact value after the drop needs the whole pending list: it is the larger
+of F_rel plus R for each later reservation and the finish time of the later reservations alone. The
+emulator keeps a third backlog, the reservation state F_res, which every admission moves like the
+projection and nothing else raises, so it bounds that second term. With a later reservation pending
+the projection becomes max(F_proj - R, F_res), and with none it becomes F_rel and F_res is emptied.
+
+- The correction is exact, when the projection was, while a later pending reservation was admitted
+  with F_res <= S (the chain after it no longer depends on the dropped event, and F_res equals the
+  finish time of the later reservations alone), and when F_res <= F_proj - R (the derandomizer stays
+  busy through the drop, so X loses exactly R).
+- Elsewhere it is conservative. Each drop with a later reservation pending and each special placed
+  with reservations pending adds R to the excess at most, and after an admission the excess stays
+  within (D - 1) x R plus R per later special. It ends at run start, at a drop with nothing pending
+  after it, at an admission with F_proj <= S, and when now reaches F_proj.
+- A drop with nothing pending before an admission of the same cycle is exact as well: the correction
+  comes before the admitted candidate, so the projection becomes max(F_rel, S) + R.
+
+The earlier rule took max(F_proj - R, last reserved slot + R), which keeps only the last reservation of
+the chain. With R = 10, an empty derandomizer and reservations at slots 0, 6 and 13, dropping the first
+gave 23, while the other two finish at 26, so a candidate at 14 or 15 passed the projection with D = 2
+and would have been dropped by the exact check at its slot. The new rule gives 30 there.
+
+The emu bench replays this case in ``drop_worked``, with its expected values from its own reference,
+and ``drop_random`` checks the projection against the exact finish time of its pending list every cycle
+under random drops and specials (seeds 1 and 2: 5,945 and 5,748 drops with a later reservation pending,
+95 and 62 percent of them corrected exactly, and in 1,696 and 1,203 of them the earlier rule falls below
+the exact finish time). The ``drop`` task of ``throttle_emu.sby`` proves by k-induction at depth 4 that
+the projection never falls below the exact finish time of up to three pending reservations, with drops
+and specials at any time, together with both bounds on the excess (the second for up to two specials).
+The earlier rule fails that proof in eight cycles.
+
+The reservation backlog takes the place of the backlog of the last reserved slot, and each emulator
+gains three 26-bit compares. Mapped alone with ``make unit_sta UNIT=sgt_throttle_emu``, one emulator
+grew from 5,758 to 6,514 cells (64,023 to 69,559 um2). Its worst slack stays on the limit multiplier, +3.992 ns against +4.005 ns before, and the
+slack into the projection register went from +5.43 ns to +4.94 ns.
+
 Cycle semantics
 ~~~~~~~~~~~~~~~
 
@@ -108,11 +151,12 @@ those events. The limit is (D - 1) x B, with B as above.
 - ``emu_sched_release_ok_o`` is F_rel - (now + 1) <= limit.
 - ``sched_emu_strobe_i`` sets F_rel = max(F_rel, now + 1) + R.
 - ``sched_emu_special_i`` sets F_proj = max(F_proj, now + 1) + R before the admission of the cycle.
-- ``emu_sched_admit_ok_o`` is F_proj - S <= limit, with F_proj after a special of the same cycle.
-- ``sched_emu_admit_i`` sets F_proj = max(F_proj, S) + R and makes S the last reserved slot.
-- ``sched_emu_drop_i`` comes after the admission of the same cycle. With a later reservation pending
-  (``sched_emu_drop_later_i``, or an admission in the same cycle) it sets
-  F_proj = max(F_proj - R, last reserved slot + R), and otherwise F_proj = F_rel.
+- ``emu_sched_admit_ok_o`` is F_proj - S <= limit, with F_proj after a special of the same cycle and
+  before a drop of the same cycle.
+- ``sched_emu_drop_i`` comes after the admission check and before the update of an admitted candidate.
+  With ``sched_emu_drop_later_i`` it sets F_proj = max(F_proj - R, F_res). Without it it sets
+  F_proj = F_rel and F_res = now, so the reservation backlog reads 0 in the next cycle.
+- ``sched_emu_admit_i`` then sets F_proj = max(F_proj, S) + R and F_res = max(F_res, S) + R.
 - A special and a drop never meet, because a special needs a free slot and a drop owns the release
   cycle.
 
@@ -124,4 +168,7 @@ Timing
 
 The lead arrives one cycle early, so the emulator registers the lead plus the limit, the lead plus
 R - 1 and the lead minus R. In the admission cycle each outcome of the next projection is then one add
-in parallel with one compare, and the checks and events only select among them.
+in parallel with one compare, and the checks and events only select among them. A drop with an
+admission in the same cycle with a later reservation pending takes max(F_proj, F_res + R, S + R) from
+three compares in parallel (F_proj against S + R, F_proj against F_res + R, F_res against S), so no
+compare waits for another.

@@ -197,9 +197,12 @@ module sgt_throttle_emu_checker
   else $error("strobe into a full derandomizer of depth %0d", cfg_depth_i);
 
   // PROJECTION
-  // Reservations in admission order. While no drop has come and no special has been placed with a
-  // reservation pending, since the ring was last empty, every reservation that the projection
-  // admitted also passes the exact state at its release.
+  // Reservations in admission order. While no special has been placed with a reservation pending
+  // since a cycle that began with the ring empty and the projection at or above the exact state,
+  // every reservation that the projection admitted also passes the exact state at its release. A
+  // drop only lowers the exact finish time of the reservations after it, so drops may come. After a
+  // raise of R the strobes of reservations admitted at the smaller R can leave the exact state above
+  // the projection with the ring empty, so an empty ring alone does not start a clean stretch.
   longint slot_ring_q[RING];
   int unsigned ring_read_q;
   int unsigned ring_write_q;
@@ -226,9 +229,6 @@ module sgt_throttle_emu_checker
         if (sched_emu_special_i && reserved != 0) begin
           clean = 1'b0;
         end
-        if (sched_emu_drop_i) begin
-          clean = 1'b0;
-        end
         if (release_cycle && reserved != 0) begin
           ring_read_q <= (ring_read_q + 1) % RING;
           reserved--;
@@ -241,7 +241,7 @@ module sgt_throttle_emu_checker
       end
       if (!settings_held || !reference_valid_q) begin
         clean = 1'b0;
-      end else if (reserved == 0) begin
+      end else if (reserved_q == 0 && emu_proj_backlog_o >= emu_rel_backlog_o) begin
         clean = 1'b1;
       end
       reserved_q <= reserved;
@@ -254,6 +254,65 @@ module sgt_throttle_emu_checker
       !run_start_i |-> emu_sched_release_ok_o)
   else $error("reservation for slot %0d admitted by the projection fails the exact state",
               slot_ring_q[ring_read_q]);
+
+  // EXACT FINISH TIME OF THE RESERVATIONS
+  // The exact state followed through the pending reservations in slot order, F = max(F, S) + R. It
+  // is defined while R has held since the ring was last empty with the projection at or above the
+  // exact state, and the projection never falls below it. A strobe of a reservation leaves it as it
+  // is, an admission adds its slot, and a drop or a special takes it again from the ring.
+  longint chain_q;
+  logic chain_valid_q;
+  logic readout_held;
+  logic chain_valid;
+  longint chain_now;
+
+  assign readout_held = readout_stable_q >= SETTLE && cfg_readout_i == readout_q;
+  assign chain_valid = readout_held && (chain_valid_q || (reserved_q == 0 &&
+                                                          emu_proj_backlog_o >= emu_rel_backlog_o));
+  assign chain_now = chain_valid_q ? chain_q : last_finish_q;
+
+  function automatic longint chain_from(longint finish, int unsigned first, int unsigned count,
+                                        longint readout);
+    for (int unsigned k = 0; k < count; k++) begin
+      automatic longint slot = slot_ring_q[(first+k)%RING];
+      finish = (finish > slot ? finish : slot) + readout;
+    end
+    return finish;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chain_q <= 0;
+      chain_valid_q <= 1'b0;
+    end else if (run_start_i) begin
+      chain_q <= now_q + 1;
+      chain_valid_q <= readout_held;
+    end else if (!chain_valid) begin
+      chain_valid_q <= 1'b0;
+    end else begin
+      automatic longint readout = longint'(readout_used_q);
+      automatic longint chain = chain_now;
+      automatic longint slot = now_q + 1;
+      if (sched_emu_special_i) begin
+        chain = chain_from((last_finish_q > slot ? last_finish_q : slot) + readout, ring_read_q,
+                           reserved_q, readout);
+      end
+      if (sched_emu_drop_i && reserved_q != 0) begin
+        chain = chain_from(last_finish_q, (ring_read_q + 1) % RING, reserved_q - 1, readout);
+      end
+      if (sched_emu_admit_i) begin
+        slot = now_q + longint'(lead_q);
+        chain = (chain > slot ? chain : slot) + readout;
+      end
+      chain_q <= chain;
+      chain_valid_q <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      chain_valid |-> longint'(emu_proj_backlog_o) >= (chain_now > now_q ? chain_now - now_q : 0))
+  else $error("projected backlog %0d below the exact finish time %0d of %0d reservations",
+              emu_proj_backlog_o, chain_now > now_q ? chain_now - now_q : 0, reserved_q);
 
   // COVER POINTS
   cover_emulator_full :

@@ -6,7 +6,7 @@ module throttle_emu_props
     parameter int unsigned DEPTH_MAX   = 4,
     parameter int unsigned READOUT_MAX = 4,
     parameter int unsigned LEAD_MAX    = 64,
-    parameter int unsigned RESERVED    = 3   // pending reservations of the projection proof
+    parameter int unsigned RESERVED    = 3   // pending reservations of the projection and drop proofs
 ) (
     input logic                     clk_i,
     input logic                     run_start_i,
@@ -148,7 +148,7 @@ module throttle_emu_props
     if (rst_ni) begin
       assert (settle_q <= 3'(SETTLE));
       assert (settled || (held_q == '0 && rel_backlog == '0 && proj_backlog == '0 &&
-                          u_emu.last_q == '0));
+                          u_emu.res_q == '0));
       // A readout other than the reset value 1 begins a hold when it applies, which ends two
       // cycles later because nothing went out before it.
       assert (u_emu.hold_q == '0);
@@ -193,11 +193,16 @@ module throttle_emu_props
 `endif
 
 `ifdef PROOF_PROJECTION
+`define RESERVATIONS
+`endif
+`ifdef PROOF_DROP
+`define RESERVATIONS
+`endif
+
+`ifdef RESERVATIONS
   // RESERVATIONS
-  // The scheduler releases every admitted reservation at its slot, here with no drop, and admits
-  // in slot order. A special is placed only with no reservation pending and with the exact state
-  // passing it. Then every admission that the projection passes also passes its release and
-  // finds room in the derandomizer.
+  // The scheduler releases every admitted reservation at its slot, admits in slot order, and places
+  // a special only in a free slot, so ahead of every pending reservation.
   typedef logic [EMU_LEAD_W-1:0] due_t;  // cycles to the release cycle S - 1
   typedef logic [$clog2(RESERVED+1)-1:0] reserved_t;
 
@@ -209,19 +214,25 @@ module throttle_emu_props
   assign release_now = reserved_q != '0 && due_q[0] == '0;
   assign admit_due = lead_q - 1'b1;
 
-  // The projection is the finish time over the exact state and the pending reservations, and
-  // each reservation was admissible behind the ones before it.
+  // The exact finish time of the reservations is the exact state followed through the pending
+  // reservations in slot order, and each reservation was admissible behind the ones before it
+  // while nothing dropped. The finish time of the reservations alone starts from an idle
+  // derandomizer. Both are taken as backlogs, minus now.
   backlog_t projected;
+  backlog_t alone;
   logic     admissible;
 
   always_comb begin
     projected  = rel_backlog;
+    alone      = '0;
     admissible = 1'b1;
     for (int k = 0; k < RESERVED; k++) begin
       if (reserved_t'(k) < reserved_q) begin
         admissible &= projected <= backlog_t'(due_q[k]) + 1'b1 + limit;
         projected = (projected > backlog_t'(due_q[k]) + 1'b1 ? projected :
             backlog_t'(due_q[k]) + 1'b1) + backlog_t'(readout);
+        alone = (alone > backlog_t'(due_q[k]) + 1'b1 ? alone : backlog_t'(due_q[k]) + 1'b1) +
+            backlog_t'(readout);
       end
     end
   end
@@ -231,8 +242,6 @@ module throttle_emu_props
       assert (settled || reserved_q == '0);
     end
     if (rst_ni && settled) begin
-      assert (proj_backlog == projected);
-      assert (admissible);
       for (int k = 0; k < RESERVED; k++) begin
         if (reserved_t'(k) < reserved_q) begin
           assert (due_q[k] < due_t'(LEAD_MAX));
@@ -245,23 +254,10 @@ module throttle_emu_props
   end
 
   always_comb begin
-    assume (!sched_emu_drop_i);
     assume (!sched_emu_admit_i || (lead_q >= EMU_LEAD_W'(2) && reserved_q < reserved_t'(RESERVED) &&
             (reserved_q == '0 || admit_due > due_q[reserved_q-1'b1])));
-    assume (sched_emu_strobe_i == (release_now || sched_emu_special_i));
-    assume (!sched_emu_special_i || (reserved_q == '0 && release_ok));
-    assume (!run_start_i);
-    if (rst_ni && settled) begin
-      assert (!release_now || release_ok);
-      assert (!sched_emu_strobe_i || held_drained < depth);
-    end
+    assume (!sched_emu_special_i || !release_now);
   end
-
-`ifdef COVER
-  cover property (@(posedge clk_i) rst_ni && settled && release_now && depth == held_t'(2) &&
-                  held_drained == depth - 1'b1 && reserved_q == reserved_t'(RESERVED));
-  cover property (@(posedge clk_i) rst_ni && settled && !admit_ok && reserved_q != '0);
-`endif
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -269,6 +265,8 @@ module throttle_emu_props
       for (int k = 0; k < RESERVED; k++) begin
         due_q[k] <= '0;
       end
+    end else if (run_start_i) begin
+      reserved_q <= '0;
     end else begin
       automatic reserved_t count = reserved_q;
       automatic due_t due[RESERVED];
@@ -294,6 +292,143 @@ module throttle_emu_props
       end
     end
   end
+`endif
+
+`ifdef PROOF_PROJECTION
+  // Without drops, and with specials only while nothing is pending, every admission that the
+  // projection passes also passes its release and finds room in the derandomizer, and the
+  // projection is exact.
+  always_comb begin
+    assume (!sched_emu_drop_i);
+    assume (sched_emu_strobe_i == (release_now || sched_emu_special_i));
+    assume (!sched_emu_special_i || (reserved_q == '0 && release_ok));
+    assume (!run_start_i);
+    if (rst_ni && settled) begin
+      assert (proj_backlog == projected);
+      assert (admissible);
+      assert (!release_now || release_ok);
+      assert (!sched_emu_strobe_i || held_drained < depth);
+    end
+  end
+
+`ifdef COVER
+  cover property (@(posedge clk_i) rst_ni && settled && release_now && depth == held_t'(2) &&
+                  held_drained == depth - 1'b1 && reserved_q == reserved_t'(RESERVED));
+  cover property (@(posedge clk_i) rst_ni && settled && !admit_ok && reserved_q != '0);
+`endif
+`endif
+
+`ifdef PROOF_DROP
+  // DROPS
+  // A release strobes when the exact state passes it and is dropped otherwise or at will, and a
+  // special may be placed with reservations pending. The projection never falls below the exact
+  // finish time of the pending reservations, and the reservation state never below the finish time
+  // of the pending reservations alone.
+  //
+  // The overestimate grows by R at most at each drop with a later reservation pending and at each
+  // special placed with reservations pending, and never grows otherwise: over_q is its bound,
+  // counted from the last cycle in which the projection was exact. After an admission the
+  // projection stays within the limit, plus R per later special, of the finish time of that
+  // admission, which the exact finish time does not go below until the admitted reservation is
+  // dropped with nothing pending: last_q is that finish time minus now, and specials_q counts the
+  // specials since the admission up to 3.
+  //
+  // The proof is unbounded, k-induction at depth 4 with settings of D <= 4, R <= 4 and leads up to
+  // 64. Two helpers close the induction: the reservation state lies at or below the projection, and
+  // the projection at most AHEAD above the exact state, so no sum leaves the 26 bits. The cover task
+  // reaches a drop with two reservations pending after it and an admission that the projection
+  // refuses while the exact finish time would pass it, the shape of the worked case of the
+  // interface.
+  localparam backlog_t AHEAD = backlog_t'(LEAD_MAX + DEPTH_MAX * READOUT_MAX);
+  localparam backlog_t OVER_MAX = backlog_t'(1) << (EMU_BACKLOG_W - 2);
+
+  logic           drop_alone;
+  logic           grows;
+  backlog_t       over;
+  backlog_t       specials_ahead;
+  backlog_t       over_q;
+  backlog_t       last_q;
+  logic           last_live_q;
+  logic     [1:0] specials_q;
+
+  assign drop_alone = sched_emu_drop_i && !sched_emu_drop_later_i && !sched_emu_admit_i;
+  assign grows = (sched_emu_special_i && reserved_q != '0) ||
+      (sched_emu_drop_i && sched_emu_drop_later_i);
+  assign over = proj_backlog == projected ? '0 : over_q;
+  assign specials_ahead = specials_q == 2'd0 ? '0 : specials_q == 2'd1 ? backlog_t'(readout) :
+      backlog_t'(readout) + backlog_t'(readout);
+
+  always_comb begin
+    assume (!sched_emu_drop_i || release_now);
+    assume (sched_emu_strobe_i == ((release_now && !sched_emu_drop_i) || sched_emu_special_i));
+    assume (!sched_emu_strobe_i || release_ok);
+    assume (sched_emu_drop_later_i == (reserved_q > reserved_t'(1)));
+    if (rst_ni) begin
+      assert (settled || (over_q == '0 && last_q == '0 && !last_live_q && specials_q == '0));
+    end
+    if (rst_ni && settled) begin
+      assert (proj_backlog >= projected);
+      assert (u_emu.res_q >= alone);
+      assert (proj_backlog >= u_emu.res_q);
+      assert (proj_backlog <= rel_backlog + AHEAD);
+      assert (over_q == OVER_MAX || proj_backlog - projected <= over_q);
+      if (last_live_q) begin
+        assert (projected >= last_q);
+        assert (specials_q == 2'd3 || proj_backlog <= last_q + limit + specials_ahead);
+        assert (reserved_q == '0 || last_q == backlog_t'(due_q[reserved_q-1'b1]) + 1'b1 +
+                backlog_t'(readout));
+      end else begin
+        assert (reserved_q == '0 && proj_backlog == projected);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      over_q      <= '0;
+      last_q      <= '0;
+      last_live_q <= 1'b0;
+      specials_q  <= '0;
+    end else if (run_start_i) begin
+      over_q      <= '0;
+      last_q      <= '0;
+      last_live_q <= 1'b0;
+      specials_q  <= '0;
+    end else begin
+      if (drop_alone) begin
+        over_q <= '0;
+      end else if (grows) begin
+        over_q <= over >= OVER_MAX - backlog_t'(readout) ? OVER_MAX : over + backlog_t'(readout);
+      end else begin
+        over_q <= over;
+      end
+      if (sched_emu_admit_i) begin
+        last_q      <= lead + backlog_t'(readout) - 1'b1;
+        last_live_q <= 1'b1;
+        specials_q  <= '0;
+      end else begin
+        last_q <= last_q == '0 ? '0 : last_q - 1'b1;
+        if (drop_alone) begin
+          last_live_q <= 1'b0;
+        end
+        if (sched_emu_special_i && specials_q != 2'd3) begin
+          specials_q <= specials_q + 1'b1;
+        end
+      end
+    end
+  end
+
+`ifdef COVER
+  // The shape of the worked case: a drop with two reservations pending after it, then with two
+  // pending a candidate that the projection refuses though the exact finish time would admit it,
+  // and a drop with nothing pending in the cycle of an admission.
+  cover property (@(posedge clk_i) rst_ni && settled && sched_emu_drop_i &&
+                  reserved_q == reserved_t'(3) && readout == left_t'(4));
+  cover property (@(posedge clk_i) rst_ni && settled && reserved_q == reserved_t'(2) && !admit_ok &&
+                  projected <= lead + limit);
+  cover property (@(posedge clk_i) rst_ni && settled && sched_emu_drop_i && sched_emu_admit_i &&
+                  !sched_emu_drop_later_i);
+`endif
 `endif
 
 endmodule
