@@ -324,6 +324,8 @@ module sched_props
                coarse_diff_t'(admit_slot - now_i) > -coarse_diff_t'(LEAD_MAX + 1)));
       assert (!u_sched.cand_valid_s1 ||
               u_sched.slot_spaced_s1 == admit_slot + coarse_t'(cfg_spacing_i));
+      assert (!u_sched.cand_valid_s1 || u_sched.near_special_s1 ==
+              (EMU_LEAD_W'(admit_slot - now_i) <= EMU_LEAD_W'(cfg_spacing_i)));
       assert (!u_sched.last_valid_q || u_sched.last_far ||
               ahead(u_sched.last_slot_q, u_sched.last_age_q) < lead_t'(LEAD_MAX));
       assert (!u_sched.last_valid_q || u_sched.last_far ||
@@ -360,7 +362,6 @@ module sched_props
   logic [ ADDR_W-1:0] read_ptr;
   logic [ ADDR_W-1:0] write_ptr;
   logic               release_q;
-  slot_t              view_slot[DEPTH];
   slot_t              row_slot [DEPTH];  // by SRAM address
   slot_t              latch_slot[2];  // macro output latch of each bank
   slot_t              out_slot [2];  // output register of each bank
@@ -396,24 +397,39 @@ module sched_props
     assign prefetch_slot[k] = u_sched.u_pending.prefetch_q[k].slot;
   end
 
-  always_comb begin
-    for (int p = 0; p < DEPTH; p++) begin
-      automatic count_t             rest = count_t'(p) - prefetch_count;
-      automatic logic [ADDR_W-1:0] address;
-      if (count_t'(p) < prefetch_count) begin
-        view_slot[p] = prefetch_slot[p%PREFETCH];
-      end else if (read_s2 && rest == '0) begin
-        view_slot[p] = out_slot[bank_s2];
-      end else if (read_s1 && rest == count_t'(read_s2)) begin
-        view_slot[p] = latch_slot[bank_s1];
-      end else if (rest - flight_count < stored_count) begin
-        address = read_ptr + ADDR_W'(rest - flight_count);
-        view_slot[p] = row_slot[address];
-      end else begin
-        view_slot[p] = u_sched.u_pending.push_entry_q.slot;
-      end
-    end
-  end
+  // head, tail and neighbours by location, and the queue position of each location
+  slot_t  prefetch_last;
+  slot_t  s2_slot;
+  slot_t  s1_slot;
+  slot_t  first_row;
+  slot_t  last_row;
+  slot_t  push_slot;
+  slot_t  before_rows;  // the entry ahead of the first SRAM row
+  slot_t  before_push;
+  slot_t  head_slot;
+  slot_t  tail_slot;
+  logic   before_rows_valid;
+  logic   before_push_valid;
+  count_t s2_position;
+  count_t s1_position;
+  count_t rows_position;
+
+  assign prefetch_last = prefetch_slot[2'(prefetch_count - 1'b1)];
+  assign s2_slot = out_slot[bank_s2];
+  assign s1_slot = latch_slot[bank_s1];
+  assign first_row = row_slot[read_ptr];
+  assign last_row = row_slot[write_ptr - 1'b1];
+  assign push_slot = u_sched.u_pending.push_entry_q.slot;
+  assign before_rows = read_s1 ? s1_slot : read_s2 ? s2_slot : prefetch_last;
+  assign before_rows_valid = read_s1 || read_s2 || prefetch_count != '0;
+  assign before_push = stored_count != '0 ? last_row : before_rows;
+  assign before_push_valid = stored_count != '0 || before_rows_valid;
+  assign head_slot = prefetch_count != '0 ? prefetch_slot[0] : read_s2 ? s2_slot :
+      read_s1 ? s1_slot : stored_count != '0 ? first_row : push_slot;
+  assign tail_slot = push_valid ? push_slot : before_push;
+  assign s2_position = prefetch_count;
+  assign s1_position = prefetch_count + count_t'(read_s2);
+  assign rows_position = prefetch_count + flight_count;
 
   // QUEUE INVARIANTS
   logic [INDEX_W-1:0] track_position;
@@ -448,14 +464,30 @@ module sched_props
   end
 
 `ifdef TIMELINE
+  function automatic logic track_at(count_t position);
+    return track_in_q && count_t'(track_position) == position;
+  endfunction
+
   always_comb begin
     if (rst_ni) begin
-      assert (!track_in_q || (view_slot[track_position[ADDR_W-1:0]] == track_slot_q[SLOT_W-1:0] &&
-              coarse_diff_t'(track_slot_q - now_i) > 0 &&
+      assert (!track_in_q || (coarse_diff_t'(track_slot_q - now_i) > 0 &&
               coarse_diff_t'(track_slot_q - now_i) < coarse_diff_t'(LEAD_MAX)));
-      assert (!release_q || (prefetch_count != '0 && slot_ahead(view_slot[0]) == 1));
+      for (int k = 0; k < PREFETCH; k++) begin
+        assert (!track_at(count_t'(k)) || count_t'(k) >= prefetch_count ||
+                prefetch_slot[k] == track_slot_q[SLOT_W-1:0]);
+      end
+      assert (!track_at(s2_position) || !read_s2 || s2_slot == track_slot_q[SLOT_W-1:0]);
+      assert (!track_at(s1_position) || !read_s1 || s1_slot == track_slot_q[SLOT_W-1:0]);
+      for (int a = 0; a < DEPTH; a++) begin
+        automatic logic [ADDR_W-1:0] offset = ADDR_W'(a) - read_ptr;
+        assert (!track_at(rows_position + count_t'(offset)) || count_t'(offset) >= stored_count ||
+                row_slot[a] == track_slot_q[SLOT_W-1:0]);
+      end
+      assert (!track_at(queue_count - 1'b1) || !push_valid ||
+              push_slot == track_slot_q[SLOT_W-1:0]);
+      assert (!release_q || (prefetch_count != '0 && slot_ahead(head_slot) == 1));
       assert (queue_count == '0 || (last_admit_valid_q && !last_admit_far &&
-              view_slot[queue_count[ADDR_W-1:0]-1'b1] == last_admit_q[SLOT_W-1:0] &&
+              tail_slot == last_admit_q[SLOT_W-1:0] &&
               u_sched.last_valid_q && !u_sched.last_far &&
               u_sched.last_slot_q == last_admit_q));
       assert (queue_count != '0 || !last_admit_valid_q || last_admit_far ||
@@ -463,7 +495,7 @@ module sched_props
       assert (queue_count != '0 || !u_sched.last_valid_q || u_sched.last_far ||
               coarse_diff_t'(u_sched.last_slot_q - now_i) <= 0);
       // A head outside the prefetch is far enough ahead to reach it two cycles before its slot.
-      assert (queue_count == '0 || prefetch_count != '0 || slot_ahead(view_slot[0]) >= (
+      assert (queue_count == '0 || prefetch_count != '0 || slot_ahead(head_slot) >= (
               read_s2 ? 3 : read_s1 ? 4 : stored_count != '0 ? (deferred_q ? 5 : 6) : 7));
       assert (!deferred_q || write_ptr[0] != read_ptr[0] || stored_count == '0);
     end
@@ -471,30 +503,9 @@ module sched_props
 
   // Order and time of each held entry, by location: a prefetch entry, a read in flight, an SRAM
   // row or the push register. Every entry lies at least SPACING after the one before it.
-  slot_t prefetch_last;
-  slot_t s2_slot;
-  slot_t s1_slot;
-  slot_t first_row;
-  slot_t last_row;
-  slot_t push_slot;
-  slot_t before_rows;  // the entry ahead of the first SRAM row
-  slot_t before_push;
-  logic  before_rows_valid;
-  logic  before_push_valid;
-
-  assign prefetch_last = prefetch_slot[2'(prefetch_count - 1'b1)];
-  assign s2_slot = out_slot[bank_s2];
-  assign s1_slot = latch_slot[bank_s1];
-  assign first_row = row_slot[read_ptr];
-  assign last_row = row_slot[write_ptr - 1'b1];
-  assign push_slot = u_sched.u_pending.push_entry_q.slot;
-  assign before_rows = read_s1 ? s1_slot : read_s2 ? s2_slot : prefetch_last;
-  assign before_rows_valid = read_s1 || read_s2 || prefetch_count != '0;
-  assign before_push = stored_count != '0 ? last_row : before_rows;
-  assign before_push_valid = stored_count != '0 || before_rows_valid;
-
+  // Compared as leads on now, so that the order and the lead bounds of an entry share one difference.
   function automatic logic spaced(slot_t earlier, slot_t later);
-    return slot_lead_t'($signed(later - earlier)) >= slot_lead_t'(cfg_spacing_i);
+    return slot_ahead(later) - slot_ahead(earlier) >= slot_lead_t'(cfg_spacing_i);
   endfunction
 
   function automatic logic timely(slot_t slot);
@@ -531,6 +542,59 @@ module sched_props
     end
   end
 
+  // Strobes against the calibration claim and the pending queue. The gap of the run places the last
+  // strobe of the run at now + 1 - gap_run_q until it saturates.
+  localparam int unsigned CALIB_LEAD_MAX = 2 ** 17;
+
+  logic    calib_busy;
+  logic    calib_due;
+  coarse_t calib_slot;
+  logic    gap_open;
+
+  assign calib_busy = u_sched.u_special.calib_busy_q;
+  assign calib_due = u_sched.u_special.calib_due_q;
+  assign calib_slot = u_sched.u_special.calib_slot_q;
+  assign gap_open = gap_run_q != SPACING_W'(GAP_MAX);
+
+  function automatic lead_t after_strobe(coarse_t slot);
+    return lead_t'(coarse_diff_t'(slot - now_i)) - lead_t'(1) + lead_t'({1'b0, gap_run_q});
+  endfunction
+
+  function automatic logic apart(slot_t slot, slot_t other);
+    return spaced(slot, other) || spaced(other, slot);
+  endfunction
+
+  always_comb begin
+    if (rst_ni) begin
+      assert (!gap_open || gap_run_q == gap_all_q);
+      assert (!gap_open || (u_sched.last_valid_q && !u_sched.last_far &&
+              after_strobe(u_sched.last_slot_q) >= 0));
+      assert (!gap_open || queue_count == '0 ||
+              slot_ahead(head_slot) - 1 + slot_lead_t'(gap_run_q) >=
+              slot_lead_t'(cfg_spacing_i));
+      assert (!u_sched.u_special.early_valid_q || u_sched.u_special.early_q ==
+              now_i + coarse_t'(cfg_calib_offset_i) + coarse_t'(8));
+      assert (!calib_due || calib_busy);
+      assert (!calib_busy || (coarse_diff_t'(calib_slot - now_i) > 0 &&
+              coarse_diff_t'(calib_slot - now_i) < coarse_diff_t'(CALIB_LEAD_MAX) &&
+              calib_due == (calib_slot == now_i + coarse_t'(1))));
+      assert (!calib_busy || !gap_open || after_strobe(calib_slot) >= lead_t'(cfg_spacing_i));
+      for (int k = 0; k < PREFETCH; k++) begin
+        if (count_t'(k) < prefetch_count) begin
+          assert (!calib_busy || apart(prefetch_slot[k], calib_slot[SLOT_W-1:0]));
+        end
+      end
+      assert (!calib_busy || !read_s2 || apart(s2_slot, calib_slot[SLOT_W-1:0]));
+      assert (!calib_busy || !read_s1 || apart(s1_slot, calib_slot[SLOT_W-1:0]));
+      for (int a = 0; a < DEPTH; a++) begin
+        automatic logic [ADDR_W-1:0] offset = ADDR_W'(a) - read_ptr;
+        if (count_t'(offset) < stored_count) begin
+          assert (!calib_busy || apart(row_slot[a], calib_slot[SLOT_W-1:0]));
+        end
+      end
+      assert (!calib_busy || !push_valid || apart(push_slot, calib_slot[SLOT_W-1:0]));
+    end
+  end
 `endif
 
 `ifdef PROOF_QUEUE
