@@ -76,7 +76,12 @@ module sgt_sched_checker
     input coarse_t                             last_slot_q,
     input logic                                last_valid_q,
     input logic          [               15:0] last_age_q,
-    input logic                                last_far
+    input logic                                last_far,
+    input logic                                cand_valid_s1,
+    input coarse_t                             slot_s1,
+    input logic                                near_special_s1,
+    input coarse_t                             early_q,
+    input logic                                early_valid_q
 );
 
   localparam int RELEASE_MARGIN = 8;
@@ -636,6 +641,69 @@ module sgt_sched_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) waiting_q <= QUEUE_DEPTH)
   else $error("pending queue holds %0d reservations", waiting_q);
 
+  // PROOF HELPERS
+  // The invariants that close the timeline proof, on the same ghost state. A gap below 255 places
+  // the last strobe of the run at now + 1 - gap_run_q.
+  localparam int unsigned GAP_OPEN = 255;
+  localparam int unsigned CALIB_LEAD_MAX = 2 ** 17;
+
+  logic [CALIB_OFFSET_W-1:0] calib_offset_q;
+  logic gap_open;
+  logic ring_apart;
+
+  always_ff @(posedge clk_i) begin
+    calib_offset_q <= cfg_calib_offset_i;
+  end
+
+  assign gap_open = gap_run_q < GAP_OPEN;
+
+  always_comb begin
+    ring_apart = 1'b1;
+    for (int i = 0; i < waiting_q; i++) begin
+      automatic coarse_t slot = ring_q[(ring_read_q+i)%QUEUE_DEPTH];
+      ring_apart &= $signed(slot - calib_slot_q) >= $signed(40'(cfg_spacing_i)) ||
+          $signed(calib_slot_q - slot) >= $signed(40'(cfg_spacing_i));
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cand_valid_s1 && cfg_spacing_i == spacing_q |->
+      near_special_s1 == (EMU_LEAD_W'(slot_s1 - now_i) <= EMU_LEAD_W'(cfg_spacing_i)))
+  else $error("near-special flag does not match the lead of slot %0h", slot_s1);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      gap_run_q < GAP_LIMIT |-> gap_run_q == gap_all_q)
+  else $error("strobe gap of the run %0d differs from the gap %0d", gap_run_q, gap_all_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      gap_open |-> last_valid_q && !last_far &&
+      $signed(last_slot_q + coarse_t'(gap_run_q) - now_i) > 0)
+  else $error("last slot %0h before the strobe %0d cycles ago", last_slot_q, gap_run_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      waiting_q != 0 && gap_open && spacing_stable |->
+      $signed(ring_q[ring_read_q] + coarse_t'(gap_run_q) - now_i - 1'b1) >=
+      $signed(40'(cfg_spacing_i)))
+  else $error("head slot %0h too near the strobe %0d cycles ago", ring_q[ring_read_q], gap_run_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      early_valid_q |-> early_q == now_i + coarse_t'(calib_offset_q) + coarse_t'(8))
+  else $error("calibration floor %0h does not follow now %0h", early_q, now_i);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      calib_busy_q |-> $signed(calib_slot_q - now_i) > 0 &&
+      $signed(calib_slot_q - now_i) < $signed(40'(CALIB_LEAD_MAX)))
+  else $error("calibration slot %0h outside its lead at now %0h", calib_slot_q, now_i);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      calib_busy_q && gap_open && spacing_stable |->
+      $signed(calib_slot_q + coarse_t'(gap_run_q) - now_i - 1'b1) >= $signed(40'(cfg_spacing_i)))
+  else $error("calibration slot %0h too near the strobe %0d cycles ago", calib_slot_q, gap_run_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      calib_busy_q && spacing_stable |-> ring_apart)
+  else $error("pending reservation too near the calibration slot %0h", calib_slot_q);
+
   // COVER POINTS
   cover_death_late :
   cover property (@(posedge clk_i) disable iff (!rst_ni) death && death_cause == OUT_LATE);
@@ -684,5 +752,7 @@ endmodule
 bind sgt_sched sgt_sched_checker #(
     .QUEUE_DEPTH(QUEUE_DEPTH)
 ) u_sched_checker (
+    .early_q      (u_special.early_q),
+    .early_valid_q(u_special.early_valid_q),
     .*
 );
