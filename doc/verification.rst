@@ -181,6 +181,30 @@ they are proved together with the properties, and no assumption was added:
   are equal. Its helpers are clocked assertions, which check the cycle before, so it runs at
   depth 2.
 
+The scheduler timeline proof (``sched_timeline``, undecided, see below) carries helpers of the
+same kind in ``dv/formal/sched_props.sv``. Besides the lead bounds of the admission stage and the
+last slot, the order, lead and position of every held entry by location (prefetch entry, read
+stage, SRAM row, push register) and the tie of the last slot to the queue tail, we assert:
+
+- The near-special flag of the admission stage is the lead of its slot compared with SPACING.
+  Without it the induction places a special in the admission cycle less than SPACING before the
+  admitted slot.
+- A gap of the run below 255 equals the gap across run starts. Otherwise a calibration fires on a
+  gap of the run that no strobe produced.
+- While that gap is open, the last slot is valid, not aged out, and at or after the last strobe of
+  the run (now + 1 minus the gap). Admission spaces a reservation from the last slot only, so this
+  carries the spacing to an empty queue.
+- The queue head lies at least SPACING after the last strobe of the run, which gives the spacing
+  of a physics strobe from the state before it.
+- The calibration floor ``early_q`` is now + CALIB_OFFSET + 8. A claimed calibration slot lies 1 to
+  2^17 cycles ahead, its due flag is set exactly in the cycle before the slot, it lies at least
+  SPACING after the last strobe of the run, and every held reservation keeps SPACING to it. These
+  give the spacing of a calibration strobe and of the physics strobes around it.
+
+All but the location helpers are also concurrent assertions of ``sgt_sched_checker``, on its own
+ghost gaps, reservation ring and calibration copy, with ``early_q`` reached through the bind. The
+ones that involve SPACING wait until the setting has been stable, as its spacing checks do.
+
 The assumptions are those of the interface:
 
 - The coarse counter counts every cycle and loads the preset at a run start.
@@ -317,7 +341,7 @@ tracked case is reached within the bound.
      - ``sgt_sched``
      - unbounded, k-induction (k = 2)
      - smtbmc yices
-     - known failing, stops after 4 s
+     - undecided, stops at the 240 s limit
      - ``sched_timeline``
    * - A strobe that the exact state passes finds fewer than D events in a reference derandomizer
        that reads one event out every R cycles, and the exact backlog equals that derandomizer's
@@ -426,7 +450,8 @@ derandomizer to D and a refused strobe, and ``throttle_emu_projection_cover`` a 
 with three reservations pending and a refused admission.
 
 The whole run of 41 tasks took 187 s on two cores in the formal phase of a clean-clone
-``make check`` on 8 cores (40 passed, ``sched_timeline`` undecided and listed). The times in the
+``make check`` on 8 cores (40 passed, ``sched_timeline`` undecided and listed, then stopping
+after 4 s). The times in the
 table come from earlier runs on a heavily loaded machine, where ``link_tx_token`` once took 211 s of
 its 240 s limit.
 
@@ -478,13 +503,21 @@ What is not proved:
   chosen freely, which covers every row.
 - The last-slot age of row 7 of the design review is checked by concurrent assertions in the
   scheduler checker in every top test, but not proved.
-- ``sched_timeline`` is listed in ``dv/formal/known_issues.list``. Its spacing property is false in
-  the RTL: a calibration that passes its release checks does not become the last slot, so a
-  candidate admitted from the calibration slot C on can take a slot 9 or more cycles after C but less
-  than SPACING after it. The induction stops at that property, and the slot order and release
-  properties of the task were not decided within the time limit when run alone either. The
-  scheduler's timeline is therefore checked by the concurrent assertions of its checker in the tests
-  only, and the pending queue's share of it is proved in ``sched_pending_queue``.
+- ``sched_timeline`` is listed in ``dv/formal/known_issues.list``. Its first counterexample was a
+  real fault, a calibration that passed its release checks did not become the last slot, and the
+  RTL now makes a fired calibration the last slot. The next two were unreachable states, a gap of
+  the run that no strobe produced and a near-special flag that did not match its slot, and the
+  helpers above exclude them. With those helpers no solver finds a counterexample, but none
+  finishes either: yices and bitwuzla at k = 1 and 2, boolector at k = 1 and ``abc pdr`` all run
+  into the limit, with and without ``memory_map``. Checked one group at a time at k = 1 with
+  yices and every other helper assumed, the admission and last-slot helpers, the queue counts,
+  the prefetch order, the read stages and the order of the SRAM rows close in 2 s to 63 s. The
+  lower lead bound of the SRAM rows, the order of the first row and the push register behind the
+  entries ahead of them, and the earlier view-indexed form of the tracked entry and tail did not
+  close in 120 s to 150 s. The row bound needs, for every row, the chain from the entry ahead
+  through SPACING to now, which the solvers do not close at eight entries. The timeline is
+  therefore checked by the scheduler checker in the tests only, and the pending queue's share of
+  it is proved in ``sched_pending_queue``. The task now runs to the 240 s limit in ``make formal``.
 - The emulator is proved for small D and R and leads, not over the full ranges. The projection is
   proved without drops and without specials placed while reservations are pending, so the drop
   correction is checked only in the tests.
