@@ -201,9 +201,12 @@ stage, SRAM row, push register) and the tie of the last slot to the queue tail, 
   SPACING after the last strobe of the run, and every held reservation keeps SPACING to it. These
   give the spacing of a calibration strobe and of the physics strobes around it.
 
-All but the location helpers are also concurrent assertions of ``sgt_sched_checker``, on its own
-ghost gaps, reservation ring and calibration copy, with ``early_q`` reached through the bind. The
-ones that involve SPACING wait until the setting has been stable, as its spacing checks do.
+Each helper of this list is also a concurrent assertion of ``sgt_sched_checker``, on its own
+ghost gaps, reservation ring and calibration copy, with ``early_q`` reached through the bind (the
+due flag through its existing calibration release checks). The ones that involve SPACING wait until the setting has been stable, as its spacing checks do. They
+were run in nine top tests at seed 1 (``calib_spacing``, ``calib_race``, ``calib_limits``,
+``special_each``, ``special_reserved_gap``, ``specials_load_192``, ``specials_load_9600``,
+``run_start`` and ``latency_change``), which pass. The rest of the test list was not run with them.
 
 The assumptions are those of the interface:
 
@@ -514,8 +517,11 @@ What is not proved:
   the prefetch order, the read stages and the order of the SRAM rows close in 2 s to 63 s. The
   lower lead bound of the SRAM rows, the order of the first row and the push register behind the
   entries ahead of them, and the earlier view-indexed form of the tracked entry and tail did not
-  close in 120 s to 150 s. The row bound needs, for every row, the chain from the entry ahead
-  through SPACING to now, which the solvers do not close at eight entries. The timeline is
+  close in 120 s to 150 s with yices. Bitwuzla closes the row bound in 7 s, the location form of
+  the tracked entry and tail in 23 s and the order of the first row and push register in 98 s,
+  but in the one run made it did not close the strobe-gap and calibration helpers in 150 s, so no
+  single group explains the whole run. The row bound needs, for every row, the chain from the entry ahead through SPACING to now,
+  and the strobe-gap helpers need the same chain from the last strobe. The timeline is
   therefore checked by the scheduler checker in the tests only, and the pending queue's share of
   it is proved in ``sched_pending_queue``. The task now runs to the 240 s limit in ``make formal``.
 - The emulator is proved for small D and R and leads, not over the full ranges. The projection is
