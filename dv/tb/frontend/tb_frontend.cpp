@@ -1327,6 +1327,106 @@ void test_gap_queue(Bench& bench) {
 
 // RANGE EDGE STIMULUS
 
+// Frames right after a run start against the preset watermark, which is valid for the arrival window
+// whatever the watermark was before, so a time below it is an order error unless it is out of range
+void test_run_start_watermark(Bench& bench) {
+  FrontConfig config;
+  config.arrival_window = 1000 + static_cast<uint32_t>(bench.rng() % 4000);
+  config.offset = static_cast<int64_t>(bench.rng() % 200001) - 100000;
+  config.link_timeout = 0xFFFFFF;  // no link-down in the silences
+  bench.configure(config);
+  bench.reset(4);
+  bench.run(3);
+  bench.run_start(random_preset(bench));
+
+  enum class Case { HeartbeatBelow, PrimitivesAbove, BelowRange, AtPreset, UnderOldWatermark };
+  uint16_t seq = static_cast<uint16_t>(bench.rng());
+  uint64_t orders = 0;
+  uint64_t ranges = 0;
+  uint64_t commits = 0;
+  uint64_t committed_prims = 0;
+  const uint64_t window = config.arrival_window;
+  for (unsigned round = 0; round < 24; ++round) {
+    const Case kind = static_cast<Case>(round % 5);
+    const bool old_valid = kind == Case::UnderOldWatermark || (round / 5) % 2 == 1;
+
+    // The old watermark, valid and near now, or expired
+    if (old_valid) {
+      bench.queue_frame(bench.frame(seq++, {}, coarse_time(bench.now + 20)));
+      bench.run(40 + bench.rng() % 40);
+      ++commits;
+    } else {
+      bench.run(window + 20 + bench.rng() % 40);
+      if (bench.model.watermark().valid) bench.failure("model", "watermark invalid after the arrival window", "valid");
+    }
+
+    // A time base moved back puts the old watermark above the preset
+    const uint64_t back = 200 + bench.rng() % 300;
+    const uint64_t forward = 1 + bench.rng() % 3000;
+    const uint64_t preset =
+        (kind == Case::UnderOldWatermark ? bench.now - back : bench.now + forward) & kCoarseMask;
+    bench.run_start(preset);
+    bench.run(bench.rng() % 4);
+    const uint64_t base = coarse_time(preset);
+
+    // Elements within 16 words of the header, so their range checks see now below preset + 24
+    const uint64_t below = 1 + bench.rng() % ((window - 100) * kFine);
+    std::vector<PhyPrim> prims;
+    uint64_t heartbeat = 0;
+    bool order = false;
+    bool range = false;
+    switch (kind) {
+      case Case::HeartbeatBelow:
+        heartbeat = time_wrap(base - below);
+        order = true;
+        break;
+      case Case::PrimitivesAbove:
+        for (unsigned i = 0; i < 1 + bench.rng() % 4; ++i)
+          prims.push_back({time_wrap(base + i * kFine + bench.rng() % kFine), static_cast<uint16_t>(bench.rng())});
+        heartbeat = time_wrap(base - below);
+        order = true;
+        break;
+      case Case::BelowRange:
+        heartbeat = time_wrap(base - (window + 100) * kFine - bench.rng() % (1000 * kFine));
+        range = true;
+        break;
+      case Case::AtPreset:
+        if (bench.rng() % 2) prims.push_back({base, static_cast<uint16_t>(bench.rng())});
+        heartbeat = base;
+        break;
+      case Case::UnderOldWatermark:
+        prims.push_back({time_wrap(base + bench.rng() % (20 * kFine)), static_cast<uint16_t>(bench.rng())});
+        heartbeat = time_wrap(base + 20 * kFine);
+        break;
+    }
+    std::vector<uint32_t> words = bench.frame(seq, prims, heartbeat);
+    if (order || range) {
+      // The trailer of an aborted frame is dropped while hunting, so it is kept from looking like a header.
+      if ((words.back() >> 28) == 0x1) words.back() ^= 0x80000000u;
+      orders += order ? 1 : 0;
+      ranges += range ? 1 : 0;
+    } else {
+      ++seq;
+      ++commits;
+      committed_prims += prims.size();
+    }
+    bench.queue_frame(words);
+    bench.run(80);
+  }
+  bench.drain(200);
+
+  bench.expect_count(LinkErr::Order, orders);
+  bench.expect_count(LinkErr::Range, ranges);
+  for (LinkErr code : {LinkErr::Crc, LinkErr::Malformed, LinkErr::Overflow, LinkErr::Sequence, LinkErr::Down})
+    bench.expect_count(code, 0);
+  if (bench.model.committed_prims != committed_prims)
+    bench.failure("stimulus intent", std::to_string(committed_prims) + " primitives committed in the model",
+                  std::to_string(bench.model.committed_prims));
+  std::printf("run start watermark: %" PRIu64 " commits, %" PRIu64 " order errors, %" PRIu64 " range errors\n", commits,
+              orders, ranges);
+  bench.pass();
+}
+
 enum class EdgeBound { Early, Late };
 enum class EdgeOutcome { Commit, Range, Order };
 enum class EdgeWrap { None, EarlyLimit, LateLimit, FirstFrames };  // where the coarse count wraps
@@ -1641,6 +1741,7 @@ int sgt_tb::run_test(VerilatedContext* context, const TestArgs& args) {
       {"wm_invalid", test_wm_invalid},
       {"gap_queue", test_gap_queue},
       {"range_edge", test_range_edge},
+      {"run_start_watermark", test_run_start_watermark},
   };
   const auto* test = find_test(tests, args.test);
   if (test == nullptr) return 1;
