@@ -62,6 +62,11 @@ or not the FIFO output has caught up. The copy is the later of the heartbeat wat
 primitive of the frame. Every element of a committed frame has passed the order check against a valid
 watermark, so this equals the FIFO's three-way maximum.
 
+A run start clears the copy, and the FIFO holds {preset, 8'h00} as a valid watermark from the next
+cycle, whatever the watermark was before. The first frame of a run is therefore compared with the
+preset, and a time below it that is still in range is an order error (front-end test
+``run_start_watermark``).
+
 Error precedence
 ----------------
 
