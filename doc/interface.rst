@@ -248,7 +248,7 @@ cycles of ``now``, far inside the 2^39-cycle range of the modular comparison.
 An enabled source is declared late when its watermark is invalid or {now, 0} - W > LATE_TIMEOUT x 256.
 The state is sticky. A late source is left out of the horizon and flagged. It rejoins when a frame has
 committed after the declaration and its watermark is valid and later than the merge frontier. Its entries
-older than the frontier minus the half-width are then discarded and counted.
+older than its discard cutoff are then discarded.
 
 LATE_TIMEOUT must cover the source's arrival skew plus the worst watermark lag of a healthy source. A
 64-primitive burst on top of a 10 MHz load keeps the watermark up to 145 cycles behind with one primitive
@@ -267,6 +267,29 @@ discarded while the reference source is late.
 
 A source must keep its watermark promise while its watermark is invalid, because the receiver cannot
 check the order of its times then.
+
+The discard cutoff of a source is the merge frontier minus its half-width, where the half-width is the
+larger of the source's HALF_WIDTH in force and the one in its shadow set. Every entry of a source is
+discarded once it is older than the cutoff, and no reference still to be started can need it then. The
+counter of entries discarded (0x28 of the source's counters) counts only the discards that lose data of
+a late source, and the reference source's skipped references:
+
+- For a source other than the reference source, a late period runs from the cycle in which the source
+  is declared late to the cycle before it rejoins. Let C be the highest discard cutoff of the source in
+  the cycles of the period. The counter counts every primitive of the frames that commit after the
+  declaration and before the rejoin (the frame that rejoins the source among them) whose time is below
+  C, and no other primitive of those frames.
+- A late period that ends without a rejoin, because the source is disabled or a run start comes, counts
+  those of its primitives that fell below the discard cutoff before the period ended.
+- Primitives committed before the declaration, and primitives of a source that is not late, are never
+  counted, although they are discarded in the same way.
+- For the reference source the counter counts its skipped references, the same events as 0x1840.
+
+A primitive counts in the cycle in which the block discards it: during the late period, a few cycles
+after the cutoff has passed it and its frame has committed, and after a rejoin, in the cycles that
+follow the rejoin cycle. At most three counts are made per cycle, and the rest follow within four
+cycles. A primitive of the period with time C or later is kept and is used by the references after
+the rejoin like any other entry.
 
 Coincidences
 ------------
@@ -767,7 +790,7 @@ Offset   Counter
 0x1C     link-down declarations
 0x20     late declarations
 0x24     rejoins
-0x28     entries discarded
+0x28     entries discarded in late periods
 =======  ===============================================
 
 Outcome counters are at 0x1800.

@@ -122,6 +122,7 @@ module sgt_core
   fifo_entry_t [                1:0] fifo_merge_head         [   NUM_SOURCES];
   logic        [                1:0] fifo_merge_head_valid   [   NUM_SOURCES];
   logic        [    NUM_SOURCES-1:0] fifo_merge_empty;
+  fifo_seq_t                         fifo_merge_commit_seq   [   NUM_SOURCES];
   logic        [                1:0] merge_fifo_pop          [   NUM_SOURCES];
   fifo_seq_t                         merge_fifo_hold         [   NUM_SOURCES];
   logic        [    NUM_SOURCES-1:0] merge_fifo_hold_valid;
@@ -189,6 +190,7 @@ module sgt_core
         .fifo_merge_head_o         (fifo_merge_head[s]),
         .fifo_merge_head_valid_o   (fifo_merge_head_valid[s]),
         .fifo_merge_empty_o        (fifo_merge_empty[s]),
+        .fifo_merge_commit_seq_o   (fifo_merge_commit_seq[s]),
         .merge_fifo_pop_i          (merge_fifo_pop[s]),
         .merge_fifo_hold_i         (merge_fifo_hold[s]),
         .merge_fifo_hold_valid_i   (merge_fifo_hold_valid[s]),
@@ -284,6 +286,7 @@ module sgt_core
       .fifo_merge_empty_i           (fifo_merge_empty),
       .fifo_merge_watermark_i       (fifo_watermark),
       .fifo_merge_watermark_valid_i (fifo_watermark_valid),
+      .fifo_merge_commit_seq_i      (fifo_merge_commit_seq),
       .merge_fifo_pop_o             (merge_fifo_pop),
       .merge_fifo_hold_o            (merge_fifo_hold),
       .merge_fifo_hold_valid_o      (merge_fifo_hold_valid),
@@ -291,6 +294,7 @@ module sgt_core
       .horizon_merge_time_i         (horizon_merge_time),
       .horizon_merge_valid_i        (horizon_merge_valid),
       .horizon_merge_late_i         (horizon_merge_late),
+      .horizon_merge_rejoined_i     (horizon_ctrl_rejoined),
       .merge_horizon_frontier_o     (merge_horizon_frontier),
       .cond_merge_resolve_i         (cond_merge_resolve),
       .cond_merge_resolve_tag_i     (cond_merge_resolve_tag),

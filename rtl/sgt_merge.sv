@@ -20,6 +20,7 @@ module sgt_merge
     input  logic        [ NUM_SOURCES-1:0] fifo_merge_empty_i,
     input  sgt_time_t                      fifo_merge_watermark_i       [NUM_SOURCES],
     input  logic        [ NUM_SOURCES-1:0] fifo_merge_watermark_valid_i,
+    input  fifo_seq_t                      fifo_merge_commit_seq_i      [NUM_SOURCES],
     output logic        [             1:0] merge_fifo_pop_o             [NUM_SOURCES],
     output fifo_seq_t                      merge_fifo_hold_o            [NUM_SOURCES],
     output logic        [ NUM_SOURCES-1:0] merge_fifo_hold_valid_o,
@@ -28,6 +29,7 @@ module sgt_merge
     input  sgt_time_t                      horizon_merge_time_i,
     input  logic                           horizon_merge_valid_i,
     input  logic        [ NUM_SOURCES-1:0] horizon_merge_late_i,
+    input  logic        [ NUM_SOURCES-1:0] horizon_merge_rejoined_i,
     output sgt_time_t                      merge_horizon_frontier_o,
     // pin releases, one port per resolving stage
     input  logic                           cond_merge_resolve_i,
@@ -135,6 +137,7 @@ module sgt_merge
   logic [1:0] window_load[NUM_SOURCES];
   fifo_entry_t [1:0] window_load_entry[NUM_SOURCES];
   logic [1:0] window_discard[NUM_SOURCES];
+  logic [1:0] window_discard_count[NUM_SOURCES];
   logic [NUM_SOURCES-1:0] window_ready;
   logic [NUM_SOURCES-1:0] window_late;
   logic [NUM_SOURCES-1:0] window_truncated;
@@ -486,6 +489,7 @@ module sgt_merge
         .enable_i              (enable_q[s]),
         .reference_i           (window_reference[s]),
         .late_i                (horizon_merge_late_i[s]),
+        .rejoin_i              (horizon_merge_rejoined_i[s]),
         .thresh0_i             (thresh0_q[s]),
         .thresh1_i             (thresh1_q[s]),
         .thresh_update_i       (thresh_update_q[s]),
@@ -494,8 +498,10 @@ module sgt_merge
         .fifo_empty_i          (fifo_merge_empty_i[s]),
         .fifo_watermark_i      (fifo_merge_watermark_i[s]),
         .fifo_watermark_valid_i(fifo_merge_watermark_valid_i[s]),
+        .fifo_commit_seq_i     (fifo_merge_commit_seq_i[s]),
         .fifo_pop_o            (merge_fifo_pop_o[s]),
         .discard_o             (window_discard[s]),
+        .discard_count_o       (window_discard_count[s]),
         .next_valid_i          (window_next_valid),
         .next_seq_i            (ref_seq_q),
         .next_high_i           (ref_high_q[s]),
@@ -505,6 +511,7 @@ module sgt_merge
         .cutoff_i              (window_cutoff[s]),
         .head_cutoff_valid_i   (window_head_cutoff_valid[s]),
         .head_cutoff_i         (window_head_cutoff[s]),
+        .cutoff_hold_i         (settings_change_q || recompute_q),
         .ready_o               (window_ready[s]),
         .late_o                (window_late[s]),
         .truncated_o           (window_truncated[s]),
@@ -558,7 +565,7 @@ module sgt_merge
       skipped_q <= 1'b0;
     end else begin
       for (int s = 0; s < NUM_SOURCES; s++) begin
-        discard_q[s] <= window_discard[s];
+        discard_q[s] <= window_discard_count[s];
       end
       skipped_q <= (ref_discard != 2'd0);
     end

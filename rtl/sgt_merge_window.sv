@@ -1,4 +1,4 @@
-// One source's merge window with load, drop, eviction, discard and readiness for the next reference.
+// One source's merge window with load, drop, eviction, discard count and readiness for the next reference.
 module sgt_merge_window
   import sgt_pkg::*;
 (
@@ -8,6 +8,7 @@ module sgt_merge_window
     input  logic                           enable_i,
     input  logic                           reference_i,
     input  logic                           late_i,
+    input  logic                           rejoin_i,
     input  logic        [   PAYLOAD_W-1:0] thresh0_i,
     input  logic        [   PAYLOAD_W-1:0] thresh1_i,
     input  logic                           thresh_update_i,
@@ -17,8 +18,10 @@ module sgt_merge_window
     input  logic                           fifo_empty_i,
     input  sgt_time_t                      fifo_watermark_i,
     input  logic                           fifo_watermark_valid_i,
+    input  fifo_seq_t                      fifo_commit_seq_i,
     output logic        [             1:0] fifo_pop_o,
     output logic        [             1:0] discard_o,
+    output logic        [             1:0] discard_count_o,
     // next reference
     input  logic                           next_valid_i,
     input  fifo_seq_t                      next_seq_i,
@@ -29,6 +32,7 @@ module sgt_merge_window
     input  sgt_time_t                      cutoff_i,
     input  logic                           head_cutoff_valid_i,
     input  sgt_time_t                      head_cutoff_i,
+    input  logic                           cutoff_hold_i,
     output logic                           ready_o,
     output logic                           late_o,
     output logic                           truncated_o,
@@ -43,8 +47,14 @@ module sgt_merge_window
   localparam int unsigned DEPTH_W = $clog2(WINDOW_DEPTH + 1);
   localparam int unsigned SHIFT_W = DEPTH_W + 1;
   localparam logic [DEPTH_W-1:0] FULL = DEPTH_W'(WINDOW_DEPTH);
+  localparam int unsigned REMOVED_W = DEPTH_W + 1;
+  localparam int unsigned PENDING_W = 5;
+  localparam int unsigned TOTAL_W = PENDING_W + 1;
 
   typedef logic [DEPTH_W-1:0] depth_t;
+  typedef logic [REMOVED_W-1:0] removed_t;
+  typedef logic [PENDING_W-1:0] pending_t;
+  typedef logic [TOTAL_W-1:0] total_t;
 
   win_entry_t  [WINDOW_DEPTH-1:0] entry_q;
   win_entry_t  [WINDOW_DEPTH-1:0] entry_d;
@@ -77,12 +87,56 @@ module sgt_merge_window
   logic                           full_in_range;
   logic                           eviction_seen;
 
+  logic                           late_prior_q;
+  fifo_seq_t                      commit_prior_q;
+  fifo_seq_t                      late_ahead_q;  // entries committed before the declaration
+  fifo_seq_t                      catch_ahead_q;
+  logic                           highest_valid_q;
+  sgt_time_t                      highest_q;  // highest cutoff while late
+  logic                           catch_q;
+  sgt_time_t                      catch_cutoff_q;
+  pending_t                       pending_q;
+
+  logic                           late_rise;
+  fifo_seq_t                      front_seq;
+  fifo_seq_t                      late_ahead;
+  fifo_seq_t                      catch_ahead;
+  logic                           catch_active;
+  sgt_time_t                      catch_cutoff;
+  sgt_time_t                      window_cutoff;
+  logic                           window_cutoff_valid;
+  sgt_time_t                      head_cutoff;
+  logic                           head_cutoff_valid;
+  logic                           evict_block;
+  logic                           catch_done;
+  removed_t                       removed;
+  removed_t                       late_skip;
+  removed_t                       catch_skip;
+  removed_t                       counted;
+  removed_t                       counted_q;
+  total_t                         total;
+  logic        [             1:0] drained;
+
+  // CATCH-UP CUTOFF
+  // After a rejoin, another source drops and discards against the highest cutoff of its late period
+  // until no entry below it is left, so that exactly those entries are counted. That cutoff is never
+  // above the cutoff of the merge, as the frontier only moves forward.
+  assign late_rise = late_i && !late_prior_q;
+  assign catch_active = !reference_i && (catch_q || (rejoin_i && highest_valid_q));
+  assign catch_cutoff = (catch_q && !rejoin_i) ? catch_cutoff_q : highest_q;
+
+  assign window_cutoff = catch_active ? catch_cutoff : cutoff_i;
+  assign window_cutoff_valid = catch_active ? !cutoff_hold_i : cutoff_valid_i;
+  assign head_cutoff = catch_active ? catch_cutoff : head_cutoff_i;
+  assign head_cutoff_valid = catch_active ? !cutoff_hold_i : head_cutoff_valid_i;
+
   // ENTRY COMPARES
   always_comb begin
     drop_count = '0;
     for (int i = 0; i < WINDOW_DEPTH; i++) begin
-      entry_old[i] = entry_q[i].valid && cutoff_valid_i && time_after(cutoff_i, entry_q[i].stamp);
-      drop_count   = drop_count + depth_t'(entry_old[i]);
+      entry_old[i] = entry_q[i].valid && window_cutoff_valid &&
+          time_after(window_cutoff, entry_q[i].stamp);
+      drop_count = drop_count + depth_t'(entry_old[i]);
     end
   end
 
@@ -95,8 +149,8 @@ module sgt_merge_window
   // HEAD COMPARES
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      head_old[k] = fifo_head_valid_i[k] && head_cutoff_valid_i &&
-          time_after(head_cutoff_i, fifo_head_i[k].prim.stamp);
+      head_old[k] = fifo_head_valid_i[k] && head_cutoff_valid &&
+          time_after(head_cutoff, fifo_head_i[k].prim.stamp);
     end
   end
 
@@ -113,9 +167,10 @@ module sgt_merge_window
   end
 
   // A full window never waits for room, except that the reference source keeps its next reference.
+  // An entry committed while the source is late is not evicted until its count is decided.
   assign evict = (count_q == FULL) && (drop_count == '0) && (discard == 2'd0) &&
       fifo_head_valid_i[0] && ((next_valid_i && !head_beyond) || need_head_i) &&
-      (!reference_i || !next_valid_i || (entry_q[0].seq != next_seq_i));
+      (!reference_i || !next_valid_i || (entry_q[0].seq != next_seq_i)) && !evict_block;
 
   assign room = FULL - count_q + drop_count + depth_t'(evict);
 
@@ -224,9 +279,92 @@ module sgt_merge_window
   assign late_o = enable_i && seen_late;
   assign truncated_o = enable_i && !seen_late && (eviction_seen || (full_in_range && !complete));
 
+  // LATE DISCARD COUNT
+  // Removals leave from the front of the source's entries in sequence order, so the entries
+  // committed before the declaration are skipped by counting them off.
+  assign front_seq = (count_q != '0) ? entry_q[0].seq : next_seq_q;
+  assign late_ahead = late_rise ? commit_prior_q - front_seq : late_ahead_q;
+  assign catch_ahead = rejoin_i ? late_ahead_q : catch_ahead_q;
+  assign evict_block = !reference_i && ((catch_active && (catch_ahead == '0)) ||
+      (late_i && (late_ahead == '0)));
+
+  assign removed = removed_t'(drop_count) + removed_t'(discard) + removed_t'(evict);
+  assign late_skip = (late_ahead < fifo_seq_t'(removed)) ? removed_t'(late_ahead) : removed;
+  assign catch_skip = (catch_ahead < fifo_seq_t'(removed)) ? removed_t'(catch_ahead) : removed;
+
+  always_comb begin
+    counted = '0;
+    if (reference_i) begin
+      counted = removed_t'(discard);
+    end else if (catch_active) begin
+      counted = removed - catch_skip;
+    end else if (late_i) begin
+      counted = removed - late_skip;
+    end
+  end
+
+  // The count is registered before it is drained, to keep the adds off the compare paths.
+  assign total = total_t'(pending_q) + total_t'(counted_q);
+  assign drained = (total > total_t'(3)) ? 2'd3 : total[1:0];
+
+  // The catch-up ends in a cycle with the cutoff applied and no entry below it at the heads.
+  assign catch_done = window_cutoff_valid && (fifo_head_valid_i[0] ? !head_old[0] : fifo_empty_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_prior_q <= 1'b0;
+      commit_prior_q <= '0;
+      late_ahead_q <= '0;
+      catch_ahead_q <= '0;
+      catch_q <= 1'b0;
+      counted_q <= '0;
+      pending_q <= '0;
+    end else if (clear_i) begin
+      late_prior_q <= 1'b0;
+      commit_prior_q <= '0;
+      late_ahead_q <= '0;
+      catch_ahead_q <= '0;
+      catch_q <= 1'b0;
+      counted_q <= '0;
+      pending_q <= '0;
+    end else begin
+      late_prior_q <= late_i;
+      commit_prior_q <= fifo_commit_seq_i;
+      late_ahead_q <= late_ahead - fifo_seq_t'(late_skip);
+      catch_ahead_q <= catch_ahead - fifo_seq_t'(catch_skip);
+      catch_q <= catch_active && !catch_done;
+      counted_q <= counted;
+      pending_q <= pending_t'(total - total_t'(drained));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      highest_valid_q <= 1'b0;
+      highest_q <= '0;
+      catch_cutoff_q <= '0;
+    end else if (clear_i) begin
+      highest_valid_q <= 1'b0;
+    end else begin
+      if (late_rise) begin
+        highest_valid_q <= cutoff_valid_i;
+        highest_q <= cutoff_i;
+      end else if (late_i && cutoff_valid_i && (!highest_valid_q || time_after(
+              cutoff_i, highest_q
+          ))) begin
+        highest_valid_q <= 1'b1;
+        highest_q <= cutoff_i;
+      end
+      if (catch_active) begin
+        catch_cutoff_q <= catch_cutoff;
+      end
+    end
+  end
+
   // OUTPUTS
   assign fifo_pop_o = clear_i ? 2'd0 : discard + load;
   assign discard_o = clear_i ? 2'd0 : discard;
+  assign discard_count_o = clear_i ? 2'd0 : drained;
   assign load_o = clear_i ? 2'd0 : load;
   assign load_entry_o = load_entry;
   assign window_o = entry_q;

@@ -24,6 +24,7 @@ module sgt_skew_fifo
     output fifo_entry_t [                1:0] fifo_merge_head_o,
     output logic        [                1:0] fifo_merge_head_valid_o,
     output logic                              fifo_merge_empty_o,
+    output fifo_seq_t                         fifo_merge_commit_seq_o,
     input  logic        [                1:0] merge_fifo_pop_i,
     input  fifo_seq_t                         merge_fifo_hold_i,
     input  logic                              merge_fifo_hold_valid_i,
@@ -342,6 +343,7 @@ module sgt_skew_fifo
   assign fifo_merge_head_o[1].seq = read_seq_q + fifo_seq_t'(1);
   assign fifo_merge_head_valid_o = {queue_count_q >= queue_count_t'(2), queue_count_q != '0};
   assign fifo_merge_empty_o = read_seq_q == commit_seq_q;
+  assign fifo_merge_commit_seq_o = commit_seq_q;
 
   // CAPTURE PORT
   assign capture_bypass = commit_seq_q[0]

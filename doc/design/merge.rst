@@ -13,8 +13,7 @@ compare in the window logic is a single 48-bit compare against a register.
 
 Each window (``sgt_merge_window``) stores its entries in order, oldest at index 0. In one cycle a
 window drops every entry older than the cutoff, optionally evicts its oldest entry, and appends up
-to two FIFO heads. Heads older than the cutoff are popped without loading and counted as
-discards. Other heads are loaded while the window has room, also beyond ``T + hw``, so that the
+to two FIFO heads. Heads older than the cutoff are popped without loading (discarded). Other heads are loaded while the window has room, also beyond ``T + hw``, so that the
 next references are already loaded when a backlog drains. The threshold flags are computed when an
 entry is loaded and recomputed for the whole window when the source's thresholds change.
 
@@ -60,8 +59,13 @@ Ports
      - Window entries, valid entries first, in time order and contiguous in sequence
    * - ``merge_coinc_late_o``, ``merge_coinc_truncated_o``
      - Per-source late view and truncation of the started reference
+   * - ``fifo_merge_commit_seq_i[s]``
+     - Sequence number of the next entry the FIFO will commit
+   * - ``horizon_merge_rejoined_i[s]``
+     - Rejoin of the source, in the cycle its late state has cleared
    * - ``merge_ctrl_discard_o[s]``
-     - Entries popped without loading in the previous cycle
+     - Counted discards of late-period entries (0 to 3), and skipped references of the reference
+       source
    * - ``merge_ctrl_ref_skipped_o``
      - One reference-source entry discarded (a skipped reference) in the previous cycle
 
@@ -158,6 +162,43 @@ Every loaded reference therefore lies at or after the frontier. The reference so
 most one entry per cycle, and each discarded entry gives one ``merge_ctrl_ref_skipped_o`` pulse and
 also counts as a discard. Entries already in the reference-source window are dropped with the cutoff
 of the other sources, because they may lie in the window of the next reference.
+
+Late discard count
+------------------
+
+The counter of entries discarded counts the entries of a late period below the highest cutoff of
+that period (see the interface). Each window keeps this count with the following parts.
+
+- Entries leave a window of another source from the front, in sequence order, by drops, discards and
+  evictions. At the declaration the window takes the number of entries in front of the first entry
+  of the period, the FIFO's commit pointer of the cycle before minus the front sequence number, and
+  counts removals off it. Every later removal is an entry of the period.
+- While the source is late, every drop and discard of a period entry is counted. The window also
+  registers the highest valid cutoff of the period. The frontier only moves forward, so with fixed
+  half-widths that is the cutoff of the last late cycle, and every entry removed while late lies
+  below it.
+- An entry of the period is not evicted while the source is late, because its count is decided only
+  at the end of the period. A late source is seen as late by every reference before its rejoin,
+  except in the three cycles in which a commit past the frontier settles, so the hold can delay a
+  start by those cycles at most.
+- From the rejoin cycle on, the window drops and discards against the highest cutoff of the period
+  in place of its own cutoff, and counts every period entry it removes, until a cycle with that
+  cutoff applied shows a head at or above it, or no committed head. The catch-up cutoff lies at or
+  below the merge's cutoff, so it removes nothing that a later reference may need, and it ends after
+  the entries below it have left, which takes a cycle or two unless a backlog of old entries waits
+  in the FIFO.
+- The reference source counts each skipped reference instead, and its loaded entries, which are
+  references, are never counted.
+
+The count of a cycle can reach ten (eight drops and two discards). It is registered and then added
+to a small backlog that drains three per cycle, so each count reaches the statistics within a few
+cycles. At most two entries are popped per cycle, so the backlog stays at twelve or less, which the
+window checker asserts. A run start clears the backlog and the period.
+
+If a source is declared late again while the catch-up of its previous rejoin is still running, the
+catch-up goes on with its own cutoff and entry count and the new period starts its own. A second
+rejoin within that catch-up starts a new catch-up and ends the old one, so the entries of the first
+period that are still waiting are then not counted. No test reaches this case.
 
 Settings and run start
 ----------------------

@@ -135,7 +135,6 @@ module sgt_merge_checker
     logic                         empty_q;
     logic                         watermark_valid_q;
     sgt_time_t                    watermark_q;
-    logic      [             1:0] pop_q;
     logic                         hold_valid_q;
     fifo_seq_t                    hold_q;
 
@@ -149,7 +148,6 @@ module sgt_merge_checker
         empty_q <= 1'b1;
         watermark_valid_q <= 1'b0;
         watermark_q <= '0;
-        pop_q <= '0;
         hold_valid_q <= 1'b0;
         hold_q <= '0;
       end else begin
@@ -160,7 +158,6 @@ module sgt_merge_checker
         empty_q <= fifo_merge_empty_i[s];
         watermark_valid_q <= fifo_merge_watermark_valid_i[s];
         watermark_q <= fifo_merge_watermark_i[s];
-        pop_q <= merge_fifo_pop_o[s];
         hold_valid_q <= merge_fifo_hold_valid_o[s];
         hold_q <= merge_fifo_hold_o[s];
       end
@@ -201,9 +198,6 @@ module sgt_merge_checker
     a_pop_within_heads :
     assert property (merge_fifo_pop_o[s] <= 2'(fifo_merge_head_valid_i[s][0]) +
                      2'(fifo_merge_head_valid_i[s][1]));
-
-    a_discard_within_pop :
-    assert property (merge_ctrl_discard_o[s] <= pop_q);
 
     // Window entries form a valid prefix, in time order and contiguous in FIFO sequence.
     for (genvar e = 1; e < WINDOW_DEPTH; e++) begin : g_entry

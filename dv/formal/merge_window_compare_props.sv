@@ -8,6 +8,7 @@ module merge_window_compare_props
     input logic                           enable_i,
     input logic                           reference_i,
     input logic                           late_i,
+    input logic                           rejoin_i,
     input logic        [   PAYLOAD_W-1:0] thresh0_i,
     input logic        [   PAYLOAD_W-1:0] thresh1_i,
     input logic                           thresh_update_i,
@@ -16,6 +17,7 @@ module merge_window_compare_props
     input logic                           fifo_empty_i,
     input sgt_time_t                      fifo_watermark_i,
     input logic                           fifo_watermark_valid_i,
+    input fifo_seq_t                      fifo_commit_seq_i,
     input logic                           next_valid_i,
     input fifo_seq_t                      next_seq_i,
     input sgt_time_t                      next_high_i,
@@ -25,6 +27,7 @@ module merge_window_compare_props
     input sgt_time_t                      cutoff_i,
     input logic                           head_cutoff_valid_i,
     input sgt_time_t                      head_cutoff_i,
+    input logic                           cutoff_hold_i,
     // free window for the compare identity
     input logic        [      TIME_W-2:0] offset_i         [WINDOW_DEPTH],
     input logic        [      TIME_W-2:0] high_offset_i,
@@ -40,6 +43,7 @@ module merge_window_compare_props
   // count_q, for any input sequence.
   logic        [             1:0] fifo_pop;
   logic        [             1:0] discard;
+  logic        [             1:0] discard_count;
   logic                           ready;
   logic                           late;
   logic                           truncated;
@@ -56,6 +60,7 @@ module merge_window_compare_props
       .enable_i              (enable_i),
       .reference_i           (reference_i),
       .late_i                (late_i),
+      .rejoin_i              (rejoin_i),
       .thresh0_i             (thresh0_i),
       .thresh1_i             (thresh1_i),
       .thresh_update_i       (thresh_update_i),
@@ -64,8 +69,10 @@ module merge_window_compare_props
       .fifo_empty_i          (fifo_empty_i),
       .fifo_watermark_i      (fifo_watermark_i),
       .fifo_watermark_valid_i(fifo_watermark_valid_i),
+      .fifo_commit_seq_i     (fifo_commit_seq_i),
       .fifo_pop_o            (fifo_pop),
       .discard_o             (discard),
+      .discard_count_o       (discard_count),
       .next_valid_i          (next_valid_i),
       .next_seq_i            (next_seq_i),
       .next_high_i           (next_high_i),
@@ -75,6 +82,7 @@ module merge_window_compare_props
       .cutoff_i              (cutoff_i),
       .head_cutoff_valid_i   (head_cutoff_valid_i),
       .head_cutoff_i         (head_cutoff_i),
+      .cutoff_hold_i         (cutoff_hold_i),
       .ready_o               (ready),
       .late_o                (late),
       .truncated_o           (truncated),

@@ -8,6 +8,7 @@ module merge_window_props
     input logic                          enable_i,
     input logic                          reference_i,
     input logic                          late_i,
+    input logic                          rejoin_i,
     input logic        [  PAYLOAD_W-1:0] thresh0_i,
     input logic        [  PAYLOAD_W-1:0] thresh1_i,
     input logic                          thresh_update_i,
@@ -16,6 +17,7 @@ module merge_window_props
     input logic                          fifo_empty_i,
     input sgt_time_t                     fifo_watermark_i,
     input logic                          fifo_watermark_valid_i,
+    input fifo_seq_t                     fifo_commit_seq_i,
     input logic                          next_valid_i,
     input fifo_seq_t                     next_seq_i,
     input sgt_time_t                     next_high_i,
@@ -24,7 +26,8 @@ module merge_window_props
     input logic                          cutoff_valid_i,
     input sgt_time_t                     cutoff_i,
     input logic                          head_cutoff_valid_i,
-    input sgt_time_t                     head_cutoff_i
+    input sgt_time_t                     head_cutoff_i,
+    input logic                          cutoff_hold_i
 );
 
   localparam int unsigned DEPTH_W = $clog2(WINDOW_DEPTH + 1);
@@ -34,6 +37,7 @@ module merge_window_props
 
   logic [1:0] pop;
   logic [1:0] discard;
+  logic [1:0] discard_count;
   logic ready;
   logic late;
   logic truncated;
@@ -50,6 +54,7 @@ module merge_window_props
       .enable_i              (enable_i),
       .reference_i           (reference_i),
       .late_i                (late_i),
+      .rejoin_i              (rejoin_i),
       .thresh0_i             (thresh0_i),
       .thresh1_i             (thresh1_i),
       .thresh_update_i       (thresh_update_i),
@@ -58,8 +63,10 @@ module merge_window_props
       .fifo_empty_i          (fifo_empty_i),
       .fifo_watermark_i      (fifo_watermark_i),
       .fifo_watermark_valid_i(fifo_watermark_valid_i),
+      .fifo_commit_seq_i     (fifo_commit_seq_i),
       .fifo_pop_o            (pop),
       .discard_o             (discard),
+      .discard_count_o       (discard_count),
       .next_valid_i          (next_valid_i),
       .next_seq_i            (next_seq_i),
       .next_high_i           (next_high_i),
@@ -69,6 +76,7 @@ module merge_window_props
       .cutoff_i              (cutoff_i),
       .head_cutoff_valid_i   (head_cutoff_valid_i),
       .head_cutoff_i         (head_cutoff_i),
+      .cutoff_hold_i         (cutoff_hold_i),
       .ready_o               (ready),
       .late_o                (late),
       .truncated_o           (truncated),
@@ -231,6 +239,9 @@ module merge_window_props
       loaded_q.prim.stamp, last_stamp_q
   ));
   always_comb assert (!rst_ni || !loaded_valid_q || last_valid_q);
+
+  always_comb assert (!rst_ni || u_window.highest_q[TIME_W-1-:TOP_W] == '0);
+  always_comb assert (!rst_ni || u_window.catch_cutoff_q[TIME_W-1-:TOP_W] == '0);
 
   for (genvar i = 0; i < WINDOW_DEPTH; i++) begin : g_helper
     always_comb assert (!rst_ni || window[i].stamp[TIME_W-1-:TOP_W] == '0);

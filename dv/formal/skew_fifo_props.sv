@@ -36,6 +36,7 @@ module skew_fifo_props
   fifo_entry_t [1:0] head;
   logic [1:0] head_valid;
   logic empty;
+  fifo_seq_t commit_seq;
   gap_t [GAP_QUEUE_DEPTH-1:0] gaps;
   logic record_gnt;
   logic record_valid;
@@ -64,6 +65,7 @@ module skew_fifo_props
       .fifo_merge_head_o         (head),
       .fifo_merge_head_valid_o   (head_valid),
       .fifo_merge_empty_o        (empty),
+      .fifo_merge_commit_seq_o   (commit_seq),
       .merge_fifo_pop_i          (merge_fifo_pop_i),
       .merge_fifo_hold_i         (hold_q),
       .merge_fifo_hold_valid_i   (1'b1),
@@ -306,6 +308,7 @@ module skew_fifo_props
   end
 
   assert property (@(posedge clk_i) !rst_ni || empty == (shadow_read_q == shadow_commit_q));
+  assert property (@(posedge clk_i) !rst_ni || commit_seq == shadow_commit_q);
 
   // Capture reads of the token return it unchanged, and no other capture read returns it
   localparam int unsigned CAPTURE_LATENCY = 3;

@@ -102,6 +102,7 @@ module tb_decision
   fifo_entry_t [                1:0] fifo_merge_head       [   NUM_SOURCES];
   logic        [                1:0] fifo_merge_head_valid [   NUM_SOURCES];
   logic        [    NUM_SOURCES-1:0] fifo_merge_empty;
+  fifo_seq_t                         fifo_merge_commit_seq [NUM_SOURCES];
   sgt_time_t                         fifo_watermark        [   NUM_SOURCES];
   logic        [    NUM_SOURCES-1:0] fifo_watermark_valid;
   logic        [                1:0] merge_fifo_pop        [   NUM_SOURCES];
@@ -165,6 +166,7 @@ module tb_decision
         .fifo_merge_head_o         (fifo_merge_head[s]),
         .fifo_merge_head_valid_o   (fifo_merge_head_valid[s]),
         .fifo_merge_empty_o        (fifo_merge_empty[s]),
+        .fifo_merge_commit_seq_o   (fifo_merge_commit_seq[s]),
         .merge_fifo_pop_i          (merge_fifo_pop[s]),
         .merge_fifo_hold_i         (merge_fifo_hold[s]),
         .merge_fifo_hold_valid_i   (merge_fifo_hold_valid[s]),
@@ -243,6 +245,7 @@ module tb_decision
       .fifo_merge_empty_i           (fifo_merge_empty),
       .fifo_merge_watermark_i       (fifo_watermark),
       .fifo_merge_watermark_valid_i (fifo_watermark_valid),
+      .fifo_merge_commit_seq_i      (fifo_merge_commit_seq),
       .merge_fifo_pop_o             (merge_fifo_pop),
       .merge_fifo_hold_o            (merge_fifo_hold),
       .merge_fifo_hold_valid_o      (merge_fifo_hold_valid),
@@ -250,6 +253,7 @@ module tb_decision
       .horizon_merge_time_i         (horizon_time),
       .horizon_merge_valid_i        (horizon_valid),
       .horizon_merge_late_i         (horizon_late),
+      .horizon_merge_rejoined_i     (rejoined_o),
       .merge_horizon_frontier_o     (frontier),
       .cond_merge_resolve_i         (cond_merge_resolve),
       .cond_merge_resolve_tag_i     (cond_merge_resolve_tag),

@@ -77,6 +77,9 @@ module sgt_frontend_tb
   fifo_entry_t [1:0] fifo_merge_head;
   gap_t [GAP_QUEUE_DEPTH-1:0] fifo_coinc_gaps;
   prim_t fifo_record_prim;
+  /* verilator lint_off UNUSEDSIGNAL */  // the commit pointer serves the merge, and the FIFO proof checks it
+  fifo_seq_t fifo_merge_commit_seq;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   sgt_link_rx #(
       .SOURCE_ID(SOURCE_ID)
@@ -129,6 +132,7 @@ module sgt_frontend_tb
       .fifo_merge_head_o         (fifo_merge_head),
       .fifo_merge_head_valid_o   (head_valid_o),
       .fifo_merge_empty_o        (empty_o),
+      .fifo_merge_commit_seq_o   (fifo_merge_commit_seq),
       .merge_fifo_pop_i          (merge_fifo_pop_i),
       .merge_fifo_hold_i         (merge_fifo_hold_i),
       .merge_fifo_hold_valid_i   (merge_fifo_hold_valid_i),
