@@ -2,24 +2,29 @@
 module sgt_merge_window_checker
   import sgt_pkg::*;
 (
-    input logic            clk_i,
-    input logic            rst_ni,
-    input logic            clear_i,
-    input logic            reference_i,
-    input logic            late_i,
-    input logic            evict,
-    input logic      [1:0] discard,
-    input logic      [4:0] counted,
-    input logic      [4:0] pending_q,
-    input logic            catch_active,
-    input logic            catch_q,
-    input sgt_time_t       catch_cutoff,
-    input logic            cutoff_valid_i,
-    input sgt_time_t       cutoff_i,
-    input logic            cutoff_hold_i,
-    input fifo_seq_t       late_ahead,
-    input logic            window_cutoff_valid,
-    input logic      [1:0] discard_count_o
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic              clear_i,
+    input logic              reference_i,
+    input logic              late_i,
+    input logic              rejoin_i,
+    input fifo_entry_t [1:0] fifo_head_i,
+    input logic        [1:0] fifo_pop_o,
+    input fifo_seq_t         fifo_commit_seq_i,
+    input logic        [4:0] counted_q,
+    input logic              evict,
+    input logic        [1:0] discard,
+    input logic        [4:0] counted,
+    input logic        [4:0] pending_q,
+    input logic              catch_active,
+    input logic              catch_q,
+    input sgt_time_t         catch_cutoff,
+    input logic              cutoff_valid_i,
+    input sgt_time_t         cutoff_i,
+    input logic              cutoff_hold_i,
+    input fifo_seq_t         late_ahead,
+    input logic              window_cutoff_valid,
+    input logic        [1:0] discard_count_o
 );
 
   localparam int unsigned PENDING_LIMIT = 12;
@@ -64,6 +69,108 @@ module sgt_merge_window_checker
   a_catch_applied :
   assert property (catch_active |-> window_cutoff_valid == !cutoff_hold_i);
 
+  // PERIOD COUNT
+  // A second count of one late period from the popped heads: the entries committed from the
+  // declaration on are numbered from the commit pointer, their times are kept as they are popped,
+  // and when the catch-up after the rejoin has drained, the counts must equal the number of those
+  // entries committed before the rejoin with a time below the highest cutoff of the period. A
+  // period is not checked when a run start, another declaration or a count of an earlier period
+  // falls into it, or when it holds more entries than the record.
+  localparam int unsigned RECORD = 1024;
+
+  typedef enum logic [1:0] {
+    PERIOD_IDLE,
+    PERIOD_LATE,
+    PERIOD_CATCH
+  } period_e;
+
+  period_e                period_q;
+  logic                   late_prior_q;
+  fifo_seq_t              commit_prior_q;
+  fifo_seq_t              first_q;  // sequence number of the first entry of the period
+  int                     members_q;  // entries committed in the period so far
+  logic                   highest_valid_q;
+  sgt_time_t              highest_q;
+  int                     counts_q;
+  logic      [RECORD-1:0] seen_q;
+  sgt_time_t              times_q                                                      [RECORD];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      period_q <= PERIOD_IDLE;
+      late_prior_q <= 1'b0;
+      commit_prior_q <= '0;
+    end else begin
+      late_prior_q   <= late_i && !clear_i;
+      commit_prior_q <= clear_i ? '0 : fifo_commit_seq_i;
+      if (clear_i || reference_i) begin
+        period_q <= PERIOD_IDLE;
+      end else if (late_i && !late_prior_q) begin
+        period_q <= (catch_q || pending_q != '0 || counted_q != '0) ? PERIOD_IDLE : PERIOD_LATE;
+        first_q <= commit_prior_q;
+        members_q <= int'(fifo_seq_t'(fifo_commit_seq_i - commit_prior_q));
+        highest_valid_q <= cutoff_valid_i;
+        highest_q <= cutoff_i;
+        counts_q <= 0;
+        seen_q <= '0;
+      end else begin
+        counts_q <= counts_q + int'(discard_count_o);
+        for (int k = 0; k < 2; k++) begin
+          if (2'(k) < fifo_pop_o) begin
+            int index;
+            index = int'(fifo_seq_t'(fifo_head_i[k].seq - first_q));
+            if (index < RECORD) begin
+              seen_q[index]  <= 1'b1;
+              times_q[index] <= fifo_head_i[k].prim.stamp;
+            end
+          end
+        end
+        unique case (period_q)
+          PERIOD_LATE: begin
+            if (members_q >= RECORD) begin
+              period_q <= PERIOD_IDLE;
+            end else if (rejoin_i) begin
+              period_q <= highest_valid_q ? PERIOD_CATCH : PERIOD_IDLE;
+            end else if (!late_i) begin
+              period_q <= PERIOD_IDLE;
+            end else begin
+              members_q <= members_q + int'(fifo_seq_t'(fifo_commit_seq_i - commit_prior_q));
+              if (cutoff_valid_i && (!highest_valid_q || time_after(cutoff_i, highest_q))) begin
+                highest_valid_q <= 1'b1;
+                highest_q <= cutoff_i;
+              end
+            end
+          end
+          PERIOD_CATCH: begin
+            if (late_i) begin
+              period_q <= PERIOD_IDLE;
+            end else if (!catch_active && counted_q == '0 && pending_q == '0) begin
+              int expected;
+              expected = 0;
+              for (int i = 0; i < RECORD; i++) begin
+                if (i < members_q && seen_q[i] && time_after(highest_q, times_q[i])) begin
+                  expected++;
+                end
+              end
+              a_period_count :
+              assert (counts_q == expected)
+              else
+                $error(
+                    "late period count %0d, expected %0d of %0d entries",
+                    counts_q,
+                    expected,
+                    members_q
+                );
+              period_q <= PERIOD_IDLE;
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
   // COVER POINTS
   c_late_discard_counted :
   cover property (!reference_i && late_i && counted != '0);
@@ -82,6 +189,11 @@ bind sgt_merge_window sgt_merge_window_checker u_merge_window_checker (
     .clear_i            (clear_i),
     .reference_i        (reference_i),
     .late_i             (late_i),
+    .rejoin_i           (rejoin_i),
+    .fifo_head_i        (fifo_head_i),
+    .fifo_pop_o         (fifo_pop_o),
+    .fifo_commit_seq_i  (fifo_commit_seq_i),
+    .counted_q          (counted_q),
     .evict              (evict),
     .discard            (discard),
     .counted            (counted),
