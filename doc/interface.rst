@@ -275,8 +275,8 @@ counter of entries discarded (0x28 of the source's counters) counts only the dis
 a late source, and the reference source's skipped references:
 
 - For a source other than the reference source, a late period runs from the cycle in which the source
-  is declared late to the cycle before it rejoins. Let C be the highest discard cutoff of the source in
-  the cycles of the period. The counter counts every primitive of the frames that commit after the
+  is declared late to the cycle in which it rejoins. Let C be the highest discard cutoff of the source
+  in the cycles of the period. The counter counts every primitive of the frames that commit after the
   declaration and before the rejoin (the frame that rejoins the source among them) whose time is below
   C, and no other primitive of those frames.
 - A late period that ends without a rejoin, because the source is disabled or a run start comes, counts

@@ -93,6 +93,8 @@ module sgt_merge_window
   fifo_seq_t                      catch_ahead_q;
   logic                           highest_valid_q;
   sgt_time_t                      highest_q;  // highest cutoff while late
+  logic                           highest_next_valid;
+  sgt_time_t                      highest_next;
   logic                           catch_q;
   sgt_time_t                      catch_cutoff_q;
   pending_t                       pending_q;
@@ -120,10 +122,11 @@ module sgt_merge_window
   // CATCH-UP CUTOFF
   // After a rejoin, another source drops and discards against the highest cutoff of its late period
   // until no entry below it is left, so that exactly those entries are counted. That cutoff is never
-  // above the cutoff of the merge, as the frontier only moves forward.
+  // above the cutoff of the merge, as the frontier only moves forward. The rejoin cycle still counts
+  // as late, so that the catch-up starts from registers.
   assign late_rise = late_i && !late_prior_q;
-  assign catch_active = !reference_i && (catch_q || (rejoin_i && highest_valid_q));
-  assign catch_cutoff = (catch_q && !rejoin_i) ? catch_cutoff_q : highest_q;
+  assign catch_active = catch_q;
+  assign catch_cutoff = catch_cutoff_q;
 
   assign window_cutoff = catch_active ? catch_cutoff : cutoff_i;
   assign window_cutoff_valid = catch_active ? !cutoff_hold_i : cutoff_valid_i;
@@ -284,9 +287,9 @@ module sgt_merge_window
   // committed before the declaration are skipped by counting them off.
   assign front_seq = (count_q != '0) ? entry_q[0].seq : next_seq_q;
   assign late_ahead = late_rise ? commit_prior_q - front_seq : late_ahead_q;
-  assign catch_ahead = rejoin_i ? late_ahead_q : catch_ahead_q;
+  assign catch_ahead = catch_ahead_q;
   assign evict_block = !reference_i && ((catch_active && (catch_ahead == '0)) ||
-      (late_i && (late_ahead == '0)));
+      ((late_i || rejoin_i) && (late_ahead == '0)));
 
   assign removed = removed_t'(drop_count) + removed_t'(discard) + removed_t'(evict);
   assign late_skip = (late_ahead < fifo_seq_t'(removed)) ? removed_t'(late_ahead) : removed;
@@ -298,14 +301,29 @@ module sgt_merge_window
       counted = removed_t'(discard);
     end else if (catch_active) begin
       counted = removed - catch_skip;
-    end else if (late_i) begin
+    end else if (late_i || rejoin_i) begin
       counted = removed - late_skip;
     end
   end
 
   // The count is registered before it is drained, to keep the adds off the compare paths.
-  assign total = total_t'(pending_q) + total_t'(counted_q);
+  assign total   = total_t'(pending_q) + total_t'(counted_q);
   assign drained = (total > total_t'(3)) ? 2'd3 : total[1:0];
+
+  // Highest cutoff from the declaration to the rejoin
+  always_comb begin
+    highest_next_valid = highest_valid_q;
+    highest_next = highest_q;
+    if (late_rise) begin
+      highest_next_valid = cutoff_valid_i;
+      highest_next = cutoff_i;
+    end else if ((late_i || rejoin_i) && cutoff_valid_i && (!highest_valid_q || time_after(
+            cutoff_i, highest_q
+        ))) begin
+      highest_next_valid = 1'b1;
+      highest_next = cutoff_i;
+    end
+  end
 
   // The catch-up ends in a cycle with the cutoff applied and no entry below it at the heads.
   assign catch_done = window_cutoff_valid && (fifo_head_valid_i[0] ? !head_old[0] : fifo_empty_i);
@@ -331,8 +349,9 @@ module sgt_merge_window
       late_prior_q <= late_i;
       commit_prior_q <= fifo_commit_seq_i;
       late_ahead_q <= late_ahead - fifo_seq_t'(late_skip);
-      catch_ahead_q <= catch_ahead - fifo_seq_t'(catch_skip);
-      catch_q <= catch_active && !catch_done;
+      catch_ahead_q <= rejoin_i ? late_ahead - fifo_seq_t'(late_skip) :
+          catch_ahead - fifo_seq_t'(catch_skip);
+      catch_q <= (catch_active && !catch_done) || (rejoin_i && highest_next_valid && !reference_i);
       counted_q <= counted;
       pending_q <= pending_t'(total - total_t'(drained));
     end
@@ -346,17 +365,10 @@ module sgt_merge_window
     end else if (clear_i) begin
       highest_valid_q <= 1'b0;
     end else begin
-      if (late_rise) begin
-        highest_valid_q <= cutoff_valid_i;
-        highest_q <= cutoff_i;
-      end else if (late_i && cutoff_valid_i && (!highest_valid_q || time_after(
-              cutoff_i, highest_q
-          ))) begin
-        highest_valid_q <= 1'b1;
-        highest_q <= cutoff_i;
-      end
-      if (catch_active) begin
-        catch_cutoff_q <= catch_cutoff;
+      highest_valid_q <= highest_next_valid;
+      highest_q <= highest_next;
+      if (rejoin_i) begin
+        catch_cutoff_q <= highest_next;
       end
     end
   end

@@ -173,16 +173,16 @@ that period (see the interface). Each window keeps this count with the following
   evictions. At the declaration the window takes the number of entries in front of the first entry
   of the period, the FIFO's commit pointer of the cycle before minus the front sequence number, and
   counts removals off it. Every later removal is an entry of the period.
-- While the source is late, every drop and discard of a period entry is counted. The window also
-  registers the highest valid cutoff of the period. The frontier only moves forward, so with fixed
-  half-widths that is the cutoff of the last late cycle, and every entry removed while late lies
-  below it.
+- While the source is late, and in the rejoin cycle, every drop and discard of a period entry is
+  counted. The window also registers the highest valid cutoff of these cycles. The frontier only
+  moves forward, so with fixed half-widths that is the cutoff of the rejoin cycle, and every entry
+  removed while late lies below it.
 - An entry of the period is not evicted while the source is late, because its count is decided only
   at the end of the period. A late source is seen as late by every reference before its rejoin,
   except in the three cycles in which a commit past the frontier settles, so the hold can delay a
   start by those cycles at most.
-- From the rejoin cycle on, the window drops and discards against the highest cutoff of the period
-  in place of its own cutoff, and counts every period entry it removes, until a cycle with that
+- From the cycle after the rejoin on, the window drops and discards against the highest cutoff of
+  the period in place of its own cutoff, and counts every period entry it removes, until a cycle with that
   cutoff applied shows a head at or above it, or no committed head. The catch-up cutoff lies at or
   below the merge's cutoff, so it removes nothing that a later reference may need, and it ends after
   the entries below it have left, which takes a cycle or two unless a backlog of old entries waits
@@ -194,6 +194,12 @@ The count of a cycle can reach ten (eight drops and two discards). It is registe
 to a small backlog that drains three per cycle, so each count reaches the statistics within a few
 cycles. At most two entries are popped per cycle, so the backlog stays at twelve or less, which the
 window checker asserts. A run start clears the backlog and the period.
+
+The catch-up select is a register, so the rejoin pulse and the reference select stay off the cutoff
+compares, and the catch-up adds one 2:1 mux in front of them. ``make unit_sta
+UNIT=sgt_merge_window`` gives 20,712 cells (area 214,941) and +0.887 ns worst slack for the window
+with the count, against 19,415 cells and +1.112 ns before, on the path from ``cutoff_i`` through a
+compare to ``fifo_pop_o``. ``sgt_merge`` was not timed again.
 
 If a source is declared late again while the catch-up of its previous rejoin is still running, the
 catch-up goes on with its own cutoff and entry count and the new period starts its own. A second

@@ -129,15 +129,19 @@ module sgt_merge_window_checker
           PERIOD_LATE: begin
             if (members_q >= RECORD) begin
               period_q <= PERIOD_IDLE;
-            end else if (rejoin_i) begin
-              period_q <= highest_valid_q ? PERIOD_CATCH : PERIOD_IDLE;
-            end else if (!late_i) begin
+            end else if (!late_i && !rejoin_i) begin
               period_q <= PERIOD_IDLE;
             end else begin
-              members_q <= members_q + int'(fifo_seq_t'(fifo_commit_seq_i - commit_prior_q));
+              // The cutoff of the rejoin cycle belongs to the period, its commits do not.
+              if (late_i) begin
+                members_q <= members_q + int'(fifo_seq_t'(fifo_commit_seq_i - commit_prior_q));
+              end
               if (cutoff_valid_i && (!highest_valid_q || time_after(cutoff_i, highest_q))) begin
                 highest_valid_q <= 1'b1;
                 highest_q <= cutoff_i;
+              end
+              if (rejoin_i) begin
+                period_q <= (highest_valid_q || cutoff_valid_i) ? PERIOD_CATCH : PERIOD_IDLE;
               end
             end
           end
