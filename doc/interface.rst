@@ -238,12 +238,13 @@ Watermarks and late sources
 ---------------------------
 
 Run start sets every committed watermark to {preset, 0} and makes it valid, whatever its state before,
-and the count of ARRIVAL_WINDOW cycles starts again from the run start as from a commit. A primitive time
-or heartbeat watermark below {preset, 0} in a frame after a run start is therefore an order error, or a
-range error when it is also out of range, and data older than the run never enters it. A watermark
-becomes invalid when no frame has committed for ARRIVAL_WINDOW cycles and valid again at the next commit.
-An invalid watermark is never compared. Every time that a valid watermark can be compared with therefore lies within ARRIVAL_WINDOW
-cycles of ``now``, far inside the 2^39-cycle range of the modular comparison.
+and the count of ARRIVAL_WINDOW cycles starts again from the run start as from a commit. A primitive
+time or heartbeat watermark below {preset, 0} in a frame after a run start is therefore an order error,
+or a range error when it is also out of range, and data older than the run never enters it. A watermark
+becomes invalid when no frame has committed for ARRIVAL_WINDOW cycles and valid again at the next
+commit. An invalid watermark is never compared. Every time that a valid watermark can be compared with
+therefore lies within ARRIVAL_WINDOW cycles of ``now``, far inside the 2^39-cycle range of the modular
+comparison.
 
 An enabled source is declared late when its watermark is invalid or {now, 0} - W > LATE_TIMEOUT x 256.
 The state is sticky. A late source is left out of the horizon and flagged. It rejoins when a frame has
