@@ -237,15 +237,19 @@ gap is removed once the merge frontier minus 768 fine steps has passed its end.
 Watermarks and late sources
 ---------------------------
 
-Run start sets every committed watermark to {preset, 0}. A watermark becomes invalid when no frame has
-committed for ARRIVAL_WINDOW cycles and valid again at the next commit. An invalid watermark is never
-compared. Every time that a valid watermark can be compared with therefore lies within ARRIVAL_WINDOW
-cycles of ``now``, far inside the 2^39-cycle range of the modular comparison.
+Run start sets every committed watermark to {preset, 0} and makes it valid, whatever its state before,
+and the count of ARRIVAL_WINDOW cycles starts again from the run start as from a commit. A primitive
+time or heartbeat watermark below {preset, 0} in a frame after a run start is therefore an order error,
+or a range error when it is also out of range, and data older than the run never enters it. A watermark
+becomes invalid when no frame has committed for ARRIVAL_WINDOW cycles and valid again at the next
+commit. An invalid watermark is never compared. Every time that a valid watermark can be compared with
+therefore lies within ARRIVAL_WINDOW cycles of ``now``, far inside the 2^39-cycle range of the modular
+comparison.
 
 An enabled source is declared late when its watermark is invalid or {now, 0} - W > LATE_TIMEOUT x 256.
 The state is sticky. A late source is left out of the horizon and flagged. It rejoins when a frame has
 committed after the declaration and its watermark is valid and later than the merge frontier. Its entries
-older than the frontier minus the half-width are then discarded and counted.
+older than its discard cutoff are then discarded.
 
 LATE_TIMEOUT must cover the source's arrival skew plus the worst watermark lag of a healthy source. A
 64-primitive burst on top of a 10 MHz load keeps the watermark up to 145 cycles behind with one primitive
@@ -264,6 +268,29 @@ discarded while the reference source is late.
 
 A source must keep its watermark promise while its watermark is invalid, because the receiver cannot
 check the order of its times then.
+
+The discard cutoff of a source is the merge frontier minus its half-width, where the half-width is the
+larger of the source's HALF_WIDTH in force and the one in its shadow set. Every entry of a source is
+discarded once it is older than the cutoff, and no reference still to be started can need it then. The
+counter of entries discarded (0x28 of the source's counters) counts only the discards that lose data of
+a late source, and the reference source's skipped references:
+
+- For a source other than the reference source, a late period runs from the cycle in which the source
+  is declared late to the cycle in which it rejoins. Let C be the highest discard cutoff of the source
+  in the cycles of the period. The counter counts every primitive of the frames that commit after the
+  declaration and before the rejoin (the frame that rejoins the source among them) whose time is below
+  C, and no other primitive of those frames.
+- A late period that ends without a rejoin, because the source is disabled or a run start comes, counts
+  those of its primitives that fell below the discard cutoff before the period ended.
+- Primitives committed before the declaration, and primitives of a source that is not late, are never
+  counted, although they are discarded in the same way.
+- For the reference source the counter counts its skipped references, the same events as 0x1840.
+
+A primitive counts in the cycle in which the block discards it: during the late period, a few cycles
+after the cutoff has passed it and its frame has committed, and after a rejoin, in the cycles that
+follow the rejoin cycle. At most three counts are made per cycle, and the rest follow within four
+cycles. A primitive of the period with time C or later is kept and is used by the references after
+the rejoin like any other entry.
 
 Coincidences
 ------------
@@ -786,7 +813,7 @@ Offset   Counter
 0x1C     link-down declarations
 0x20     late declarations
 0x24     rejoins
-0x28     entries discarded
+0x28     entries discarded in late periods
 =======  ===============================================
 
 Outcome counters are at 0x1800.

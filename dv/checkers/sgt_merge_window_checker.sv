@@ -1,0 +1,214 @@
+// Bound assertions for the late discard count of one merge window.
+module sgt_merge_window_checker
+  import sgt_pkg::*;
+(
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic              clear_i,
+    input logic              reference_i,
+    input logic              late_i,
+    input logic              rejoin_i,
+    input fifo_entry_t [1:0] fifo_head_i,
+    input logic        [1:0] fifo_pop_o,
+    input fifo_seq_t         fifo_commit_seq_i,
+    input logic        [4:0] counted_q,
+    input logic              evict,
+    input logic        [1:0] discard,
+    input logic        [4:0] counted,
+    input logic        [4:0] pending_q,
+    input logic              catch_active,
+    input logic              catch_q,
+    input sgt_time_t         catch_cutoff,
+    input logic              cutoff_valid_i,
+    input sgt_time_t         cutoff_i,
+    input logic              cutoff_hold_i,
+    input fifo_seq_t         late_ahead,
+    input logic              window_cutoff_valid,
+    input logic        [1:0] discard_count_o
+);
+
+  localparam int unsigned PENDING_LIMIT = 12;
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+
+  /* verilator lint_off SYNCASYNCNET */  // assertions sample the asynchronous reset as a disable
+  default disable iff (!rst_ni);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // COUNT SOURCES
+  // The reference source counts its skipped references, another source only what its late period
+  // and the catch-up after its rejoin remove.
+  a_reference_counts_skips :
+  assert property (reference_i && !clear_i |-> counted == 5'(discard));
+
+  a_count_while_late :
+  assert property (!reference_i && counted != '0 |-> late_i || catch_active);
+
+  a_no_late_eviction :
+  assert property (!reference_i && late_i && late_ahead == '0 |-> !evict);
+
+  // DRAIN
+  // At most two entries are popped per cycle, so three counts per cycle keep the backlog short.
+  a_pending_bounded :
+  assert property (pending_q <= 5'(PENDING_LIMIT));
+
+  a_pending_drains :
+  assert property (pending_q >= 5'd3 |-> discard_count_o == 2'd3);
+
+  // CATCH-UP CUTOFF
+  // The catch-up cutoff is never above the cutoff of the merge while the half-widths hold, so it
+  // drops nothing that a later reference may need.
+  a_catch_below_cutoff :
+  assert property (catch_q && cutoff_valid_i && !cutoff_hold_i && $stable(
+      cutoff_hold_i
+  ) |-> !time_after(
+      catch_cutoff, cutoff_i
+  ));
+
+  a_catch_applied :
+  assert property (catch_active |-> window_cutoff_valid == !cutoff_hold_i);
+
+  // PERIOD COUNT
+  // A second count of one late period from the popped heads: the entries committed from the
+  // declaration on are numbered from the commit pointer, their times are kept as they are popped,
+  // and when the catch-up after the rejoin has drained, the counts must equal the number of those
+  // entries committed before the rejoin with a time below the highest cutoff of the period. A
+  // period is not checked when a run start, another declaration or a count of an earlier period
+  // falls into it, or when it holds more entries than the record.
+  localparam int unsigned RECORD = 1024;
+
+  typedef enum logic [1:0] {
+    PERIOD_IDLE,
+    PERIOD_LATE,
+    PERIOD_CATCH
+  } period_e;
+
+  period_e                period_q;
+  logic                   late_prior_q;
+  fifo_seq_t              commit_prior_q;
+  fifo_seq_t              first_q;  // sequence number of the first entry of the period
+  int                     members_q;  // entries committed in the period so far
+  logic                   highest_valid_q;
+  sgt_time_t              highest_q;
+  int                     counts_q;
+  logic      [RECORD-1:0] seen_q;
+  sgt_time_t              times_q                                                      [RECORD];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      period_q <= PERIOD_IDLE;
+      late_prior_q <= 1'b0;
+      commit_prior_q <= '0;
+    end else begin
+      late_prior_q   <= late_i && !clear_i;
+      commit_prior_q <= clear_i ? '0 : fifo_commit_seq_i;
+      if (clear_i || reference_i) begin
+        period_q <= PERIOD_IDLE;
+      end else if (late_i && !late_prior_q) begin
+        period_q <= (catch_q || pending_q != '0 || counted_q != '0) ? PERIOD_IDLE : PERIOD_LATE;
+        first_q <= commit_prior_q;
+        members_q <= int'(fifo_seq_t'(fifo_commit_seq_i - commit_prior_q));
+        highest_valid_q <= cutoff_valid_i;
+        highest_q <= cutoff_i;
+        counts_q <= 0;
+        seen_q <= '0;
+      end else begin
+        counts_q <= counts_q + int'(discard_count_o);
+        for (int k = 0; k < 2; k++) begin
+          if (2'(k) < fifo_pop_o) begin
+            int index;
+            index = int'(fifo_seq_t'(fifo_head_i[k].seq - first_q));
+            if (index < RECORD) begin
+              seen_q[index]  <= 1'b1;
+              times_q[index] <= fifo_head_i[k].prim.stamp;
+            end
+          end
+        end
+        unique case (period_q)
+          PERIOD_LATE: begin
+            if (members_q >= RECORD) begin
+              period_q <= PERIOD_IDLE;
+            end else if (!late_i && !rejoin_i) begin
+              period_q <= PERIOD_IDLE;
+            end else begin
+              // The cutoff of the rejoin cycle belongs to the period, its commits do not.
+              if (late_i) begin
+                members_q <= members_q + int'(fifo_seq_t'(fifo_commit_seq_i - commit_prior_q));
+              end
+              if (cutoff_valid_i && (!highest_valid_q || time_after(cutoff_i, highest_q))) begin
+                highest_valid_q <= 1'b1;
+                highest_q <= cutoff_i;
+              end
+              if (rejoin_i) begin
+                period_q <= (highest_valid_q || cutoff_valid_i) ? PERIOD_CATCH : PERIOD_IDLE;
+              end
+            end
+          end
+          PERIOD_CATCH: begin
+            if (late_i) begin
+              period_q <= PERIOD_IDLE;
+            end else if (!catch_active && counted_q == '0 && pending_q == '0) begin
+              int expected;
+              expected = 0;
+              for (int i = 0; i < RECORD; i++) begin
+                if (i < members_q && seen_q[i] && time_after(highest_q, times_q[i])) begin
+                  expected++;
+                end
+              end
+              a_period_count :
+              assert (counts_q == expected)
+              else
+                $error(
+                    "late period count %0d, expected %0d of %0d entries",
+                    counts_q,
+                    expected,
+                    members_q
+                );
+              period_q <= PERIOD_IDLE;
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  // COVER POINTS
+  c_late_discard_counted :
+  cover property (!reference_i && late_i && counted != '0);
+
+  c_catch_up_counted :
+  cover property (catch_q && counted != '0);
+
+  c_catch_up_several_cycles :
+  cover property (catch_q [* 3]);
+
+endmodule
+
+bind sgt_merge_window sgt_merge_window_checker u_merge_window_checker (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .clear_i            (clear_i),
+    .reference_i        (reference_i),
+    .late_i             (late_i),
+    .rejoin_i           (rejoin_i),
+    .fifo_head_i        (fifo_head_i),
+    .fifo_pop_o         (fifo_pop_o),
+    .fifo_commit_seq_i  (fifo_commit_seq_i),
+    .counted_q          (counted_q),
+    .evict              (evict),
+    .discard            (discard),
+    .counted            (counted),
+    .pending_q          (pending_q),
+    .catch_active       (catch_active),
+    .catch_q            (catch_q),
+    .catch_cutoff       (catch_cutoff),
+    .cutoff_valid_i     (cutoff_valid_i),
+    .cutoff_i           (cutoff_i),
+    .cutoff_hold_i      (cutoff_hold_i),
+    .late_ahead         (late_ahead),
+    .window_cutoff_valid(window_cutoff_valid),
+    .discard_count_o    (discard_count_o)
+);
