@@ -93,9 +93,8 @@ watermark ``rx_fifo_commit_watermark_i`` and the time of the last primitive writ
 compared as modular differences. The three pairwise compares run in parallel. The new value appears on
 ``fifo_rx_watermark_o`` in the cycle after the commit pulse.
 
-The coarse counter holds the preset in the cycle after run start, and the watermark is loaded with
-{now, 8'h00} then and marked valid. It is invalid in the cycle of run start and the one after it. The
-load at run start and every commit restart the arrival window. When ``cfg_arrival_window_i`` = N cycles
+Run start loads the watermark with {preset, 8'h00} and marks it valid from the next cycle, when the
+coarse counter holds the preset. The load at run start and every commit restart the arrival window. When ``cfg_arrival_window_i`` = N cycles
 follow a commit pulse (or the load) without another commit, the watermark turns invalid in the next
 cycle, which is N + 1 cycles after the pulse. The next commit makes it valid again. After reset the
 watermark is invalid until the first commit or run start.
