@@ -112,7 +112,7 @@ void DecisionModel::tick(uint64_t now_coarse, uint64_t cycle) {
     int64_t age = decision_time_diff(now_coarse << 8, watermark_[s]);
     if (!valid || age > static_cast<int64_t>(settings_.late_timeout[s]) * 256) {
       late_[s] = true;
-      episodes_[s].push_back({cycle, watermark_[s], valid, false, 0, 0, 0, 0});
+      episodes_[s].push_back({cycle, watermark_[s], valid, false, 0, 0, 0});
     }
   }
 
@@ -158,7 +158,7 @@ void DecisionModel::rejoin(int source, uint64_t boundary) {
   episodes_[source].back().rejoined = true;
   episodes_[source].back().rejoin_boundary = boundary;
   episodes_[source].back().rejoin_cycle = last_commit_cycle_[source];
-  count_rejoin_discards(source);
+  episodes_[source].back().earliest_rejoin_cycle = earliest_rejoin(source, episodes_[source].back());
   late_[source] = false;
 }
 
@@ -196,28 +196,165 @@ uint64_t DecisionModel::frontier_floor(uint64_t cycle, int except) const {
 }
 
 // A frame committed after the declaration rejoins once its watermark passes the frontier, which is at
-// least its floor. The entries committed up to the first such frame that lie older than that floor minus
-// the half-width are discarded at whichever commit the design rejoins.
-void DecisionModel::count_rejoin_discards(int source) {
-  DecisionLateEpisode& episode = episodes_[source].back();
-  uint64_t earliest = last_commit_cycle_[source];
+// least its floor.
+uint64_t DecisionModel::earliest_rejoin(int source, const DecisionLateEpisode& episode) const {
   for (const auto& [cycle, mark] : history_[source]) {
-    if (cycle <= episode.declared_cycle) continue;
-    if (decision_time_diff(mark, frontier_floor(cycle, source)) > 0) {
-      earliest = cycle;
-      break;
+    if (cycle <= episode.declared_cycle || cycle > episode.rejoin_cycle) continue;
+    if (decision_time_diff(mark, frontier_floor(cycle, source)) > 0) return cycle;
+  }
+  return episode.rejoin_cycle;
+}
+
+// A source that may be late near the cycle holds no reference back
+bool DecisionModel::maybe_late(int source, uint64_t cycle) const {
+  for (const DecisionLateEpisode& episode : episodes_[source]) {
+    if (episode.declared_cycle > cycle + kDecisionFrontierMargin) break;
+    if (!episode.rejoined || episode.rejoin_cycle + kDecisionFrontierMargin >= cycle) return true;
+  }
+  return false;
+}
+
+// Upper bound of the frontier in a cycle: the first committed reference that some source surely taking part
+// holds back until after the margin, since it cannot have been started. It applies while the reference
+// source is surely not late, and the source given is left out.
+uint64_t DecisionModel::frontier_ceiling(uint64_t cycle, int except, uint64_t high) const {
+  const int ref = settings_.ref_source;
+  if (maybe_late(ref, cycle)) return high;
+  const uint64_t after = cycle + kDecisionRejoinMargin;
+  const uint64_t floor = frontier_floor(cycle, except);
+  const std::vector<DecisionPrim>& refs = committed_[ref];
+  size_t first = 0;
+  size_t last = refs.size();
+  while (first < last) {
+    const size_t middle = first + (last - first) / 2;
+    if (decision_time_diff(refs[middle].time, floor) < 0)
+      first = middle + 1;
+    else
+      last = middle;
+  }
+  for (size_t i = first; i < refs.size(); ++i) {
+    if (commit_cycle_[ref][i] > cycle) break;
+    const uint64_t time = refs[i].time;
+    if (decision_time_diff(time, high) >= 0) break;
+    for (int s = 0; s < settings_.num_sources; ++s) {
+      if (s == except || !((settings_.enable >> s) & 1u) || maybe_late(s, cycle)) continue;
+      if (ready_cycle(s, decision_time_add(time, settings_.half_width[s])) > after) return time;
     }
   }
-  const uint64_t frontier = frontier_floor(earliest, source);
-  const uint64_t cutoff = decision_time_add(frontier, -static_cast<int64_t>(settings_.half_width[source]));
-  uint64_t discarded = 0;
-  for (size_t i = 0; i < committed_[source].size(); ++i) {
-    const uint64_t cycle = commit_cycle_[source][i];
-    if (cycle <= episode.declared_cycle || cycle > earliest) continue;
-    if (decision_time_diff(committed_[source][i].time, cutoff) < 0) ++discarded;
+
+  // With no reference waiting, the smaller of the reference source's watermark and the horizon
+  for (int s = 0; s < settings_.num_sources; ++s) {
+    if (s == except || !((settings_.enable >> s) & 1u) || maybe_late(s, cycle)) continue;
+    const uint64_t mark = watermark_at(s, after);
+    if (decision_time_diff(mark, high) < 0) high = mark;
   }
-  episode.discarded = discarded;
-  episode.earliest_rejoin_cycle = earliest;
+  return high;
+}
+
+uint64_t DecisionModel::watermark_at(int source, uint64_t cycle) const {
+  const auto& history = history_[source];
+  auto found = std::upper_bound(history.begin(), history.end(), cycle,
+                                [](uint64_t at, const std::pair<uint64_t, uint64_t>& entry) { return at < entry.first; });
+  return found == history.begin() ? watermark_[source] : std::prev(found)->second;
+}
+
+// LATE DISCARDS
+
+uint64_t DecisionModel::discard_half_width(int source) const {
+  return std::max(settings_.half_width[source], shadow_half_width_[source]);
+}
+
+// Upper bound of the frontier as the merge sees it in a cycle, allowing for its pipeline
+uint64_t DecisionModel::frontier_high_at(uint64_t cycle) const {
+  uint64_t high = frontier_base_;
+  if (!frontier_high_history_.empty()) high = frontier_high_history_.back();
+  frontier_high(cycle + kDecisionFrontierMargin, &high);
+  return high;
+}
+
+// First cycle from the given one in which a running bound of the frontier lies above the time, all ones
+// when it never does. The bounds never move back.
+uint64_t DecisionModel::first_cycle_above(const std::vector<uint64_t>& history, uint64_t from, uint64_t time) const {
+  size_t low = from > frontier_start_ ? static_cast<size_t>(from - frontier_start_) : 0;
+  size_t high = history.size();
+  if (low >= high) return UINT64_MAX;
+  while (low < high) {
+    const size_t middle = low + (high - low) / 2;
+    if (decision_time_diff(history[middle], time) > 0)
+      high = middle;
+    else
+      low = middle + 1;
+  }
+  return low == history.size() ? UINT64_MAX : frontier_start_ + low;
+}
+
+// C is the frontier minus the half-width in the rejoin cycle, since the frontier never moves back. It lies
+// below the rejoining watermark and at or above the frontier floor of that commit. The design may rejoin at
+// any commit from the earliest one that can pass the frontier to the model's, so a primitive is certain
+// only when every such commit gives it the same side of C.
+std::vector<DecisionDiscard> DecisionModel::late_discards(int source, uint64_t end_cycle) const {
+  std::vector<DecisionDiscard> list;
+  if (source == settings_.ref_source) return list;
+  const int64_t hw = static_cast<int64_t>(discard_half_width(source));
+  const std::vector<DecisionPrim>& prims = committed_[source];
+
+  for (const DecisionLateEpisode& episode : episodes_[source]) {
+    const uint64_t declared = episode.declared_cycle;
+    const uint64_t end = episode.rejoined ? episode.rejoin_cycle : end_cycle;
+
+    // Cutoff bounds per candidate rejoin commit, or at the end of a period without one
+    struct Candidate {
+      uint64_t cycle;
+      uint64_t cutoff_low;
+      uint64_t cutoff_high;
+    };
+    std::vector<Candidate> candidates;
+    if (episode.rejoined) {
+      for (const auto& [cycle, mark] : history_[source]) {
+        if (cycle < episode.earliest_rejoin_cycle || cycle > episode.rejoin_cycle || cycle <= declared) continue;
+        uint64_t high = frontier_high_at(cycle);
+        if (decision_time_diff(high, mark) >= 0) high = decision_time_add(mark, -1);
+        high = frontier_ceiling(cycle, source, high);
+        candidates.push_back({cycle, decision_time_add(frontier_floor(cycle, source), -hw), decision_time_add(high, -hw)});
+      }
+    } else {
+      const uint64_t settled = end >= kDecisionFrontierMargin ? end - kDecisionFrontierMargin : 0;
+      candidates.push_back({end, decision_time_add(frontier_floor(settled, source), -hw),
+                            decision_time_add(frontier_ceiling(end, source, frontier_high_at(end)), -hw)});
+    }
+    if (candidates.empty()) continue;
+
+    for (size_t i = 0; i < prims.size(); ++i) {
+      const uint64_t commit = commit_cycle_[source][i];
+      if (commit + kDecisionDeclareMargin < declared || commit > end) continue;
+      const uint64_t t = prims[i].time;
+      const bool near_declaration = commit <= declared + kDecisionDeclareMargin;
+      bool everywhere = !near_declaration;
+      bool somewhere = false;
+      for (const Candidate& candidate : candidates) {
+        const bool in_period = episode.rejoined ? commit <= candidate.cycle : commit < end;
+        const bool below_low = decision_time_diff(t, candidate.cutoff_low) < 0;
+        const bool below_high = decision_time_diff(t, candidate.cutoff_high) < 0;
+        everywhere = everywhere && in_period && below_low;
+        somewhere = somewhere || (in_period && below_high);
+      }
+      // A period without a rejoin counts only what the cutoff passed a few cycles before it ended
+      if (!episode.rejoined && commit + kDecisionFrontierMargin > end) everywhere = false;
+      if (!somewhere) continue;
+
+      const uint64_t key = decision_time_add(t, hw);
+      const uint64_t passed_high = first_cycle_above(frontier_high_history_, commit, key);
+      const uint64_t passed_low = first_cycle_above(frontier_low_history_, commit, key);
+      // Counted after the cutoff passed it, or after whichever commit rejoins
+      const uint64_t latest_start = episode.rejoined ? episode.earliest_rejoin_cycle : end;
+      DecisionDiscard discard{source, t, std::min(std::max(commit, passed_high), latest_start),
+                              end + (episode.rejoined ? kDecisionFrontierMargin : 0), everywhere};
+      if (passed_low != UINT64_MAX) discard.last_cycle = std::min(discard.last_cycle, passed_low + kDecisionFrontierMargin);
+      if (discard.last_cycle < discard.first_cycle) discard.last_cycle = discard.first_cycle;
+      list.push_back(discard);
+    }
+  }
+  return list;
 }
 
 void DecisionModel::spill_boundary(uint64_t boundary, uint64_t cycle) {

@@ -103,11 +103,22 @@ struct DecisionLateEpisode {
   bool rejoined;
   uint64_t rejoin_boundary;
   uint64_t rejoin_cycle;
-  // Entries the rejoin discards, counted up to the first commit at which the design can rejoin, against
-  // the frontier's lower bound then
-  uint64_t discarded;
-  uint64_t earliest_rejoin_cycle;
+  uint64_t earliest_rejoin_cycle;  // first commit at which the design can rejoin
 };
+
+// One primitive of a late period that the discard counter counts, with the cycles in which the count can
+// be made. It is uncertain when the frontier bounds or the commit at which the design rejoins leave open
+// whether it lies below the cutoff C.
+struct DecisionDiscard {
+  int source;
+  uint64_t time;
+  uint64_t first_cycle;
+  uint64_t last_cycle;
+  bool certain;
+};
+
+constexpr uint64_t kDecisionDeclareMargin = 4;  // cycles of a commit from a late declaration left undecided
+constexpr uint64_t kDecisionRejoinMargin = 16;  // cycles from a commit to the rejoin decision of the merge
 
 // The merge frontier is bracketed per cycle: from below by the horizon of the other sources while
 // the reference source is late, from above by the running maximum of that horizon while it is late
@@ -143,6 +154,14 @@ class DecisionModel {
   void tick(uint64_t now_coarse, uint64_t cycle);
   void rejoin(int source, uint64_t boundary);
   bool is_late(int source) const { return late_[source]; }
+
+  // HALF_WIDTH of the shadow set; the discard cutoff uses the larger of it and the one in force
+  void shadow_half_width(const std::array<uint32_t, kDecisionSources>& half_width) { shadow_half_width_ = half_width; }
+
+  // Primitives of the source's late periods that its discard counter counts, for a source other than the
+  // reference source. A period without a rejoin ends in end_cycle (the run start that ended the run, or the
+  // cycle of the check while it is still open).
+  std::vector<DecisionDiscard> late_discards(int source, uint64_t end_cycle) const;
 
   // Spill start at the given time and cycle with a commit pending. In a later cycle in which every enabled
   // source is late, no reference before the boundary can still arrive and the frontier moves up to it. The
@@ -182,7 +201,13 @@ class DecisionModel {
   DecisionReferenceFate reference_fate(size_t index) const;
   bool surely_late(int source, uint64_t cycle) const;
   uint64_t frontier_floor(uint64_t cycle, int except) const;
-  void count_rejoin_discards(int source);
+  uint64_t earliest_rejoin(int source, const DecisionLateEpisode& episode) const;
+  uint64_t discard_half_width(int source) const;
+  uint64_t frontier_high_at(uint64_t cycle) const;
+  bool maybe_late(int source, uint64_t cycle) const;
+  uint64_t watermark_at(int source, uint64_t cycle) const;
+  uint64_t frontier_ceiling(uint64_t cycle, int except, uint64_t high) const;
+  uint64_t first_cycle_above(const std::vector<uint64_t>& history, uint64_t from, uint64_t time) const;
 
   DecisionSettings settings_;
   std::array<std::vector<DecisionPrim>, kDecisionSources> committed_;
@@ -190,6 +215,7 @@ class DecisionModel {
   std::array<std::vector<DecisionLateEpisode>, kDecisionSources> episodes_;
   std::array<std::vector<std::pair<uint64_t, uint64_t>>, kDecisionSources> history_;
   std::array<uint64_t, kDecisionSources> watermark_{};
+  std::array<uint32_t, kDecisionSources> shadow_half_width_{};
   std::array<uint64_t, kDecisionSources> last_commit_cycle_{};
   std::array<bool, kDecisionSources> gap_open_{};
   std::array<bool, kDecisionSources> late_{};

@@ -13,9 +13,20 @@ uint64_t CounterImage::exact(uint32_t address) const {
   return found == counts_.end() ? 0 : found->second;
 }
 
-uint64_t CounterImage::at_least(uint32_t address) const {
-  auto found = at_least_.find(address);
-  return found == at_least_.end() ? 0 : found->second;
+void CounterImage::add_range(uint32_t address, uint64_t low, uint64_t high) {
+  auto& range = ranges_[address];
+  range.first += low;
+  range.second += high;
+}
+
+uint64_t CounterImage::range_low(uint32_t address) const {
+  auto found = ranges_.find(address);
+  return found == ranges_.end() ? 0 : found->second.first;
+}
+
+uint64_t CounterImage::range_high(uint32_t address) const {
+  auto found = ranges_.find(address);
+  return found == ranges_.end() ? 0 : found->second.second;
 }
 
 uint32_t CounterImage::value(uint32_t address) const {

@@ -31,13 +31,14 @@ class CounterImage {
   // plus the open ones that may move there. conditions 0 selects every open cause.
   void dead_range(int cause, uint64_t tally, uint16_t conditions, uint64_t* low, uint64_t* high) const;
   const std::map<uint32_t, uint64_t>& counts() const { return counts_; }
-  // Lower bounds of counters the interface defines only in part
-  void add_at_least(uint32_t address, uint64_t count) { at_least_[address] += count; }
-  uint64_t at_least(uint32_t address) const;
+  // Counts whose cycle may fall on either side of an epoch end, from low to high on top of the exact count
+  void add_range(uint32_t address, uint64_t low, uint64_t high);
+  uint64_t range_low(uint32_t address) const;
+  uint64_t range_high(uint32_t address) const;
 
  private:
   std::map<uint32_t, uint64_t> counts_;
-  std::map<uint32_t, uint64_t> at_least_;
+  std::map<uint32_t, std::pair<uint64_t, uint64_t>> ranges_;
   std::vector<OpenCause> open_;
 };
 

@@ -207,13 +207,23 @@ CounterImage epoch_image(Bench& bench, size_t epoch) {
       if (epochs.of_cycle(episode.declared_cycle) == epoch) image.add(SGT_SRC_COUNTER(s, SGT_SRC_LATE));
       if (episode.rejoined && epochs.of_cycle(episode.rejoin_cycle) == epoch)
         image.add(SGT_SRC_COUNTER(s, SGT_SRC_REJOIN));
-      // Reference primitives below the frontier count as skipped, so the reference source is left out
-      if (s != run.settings.ref_source && episode.rejoined && epochs.of_cycle(episode.earliest_rejoin_cycle) == epoch &&
-          epochs.of_cycle(episode.rejoin_cycle) == epoch &&
-          !epochs.near_end(episode.rejoin_cycle, sgt_model::kDecisionFrontierMargin + episode.discarded))
-        image.add_at_least(SGT_SRC_COUNTER(s, SGT_SRC_DISCARD), episode.discarded);
     }
   }
+
+  // Discards in late periods by cycle, a count whose cycles straddle the epoch end taken as either
+  const uint64_t from = epoch == 0 ? 0 : epochs.end_cycle(epoch - 1);
+  const uint64_t to = epoch + 1 < epochs.count() ? epochs.end_cycle(epoch) : ~0ULL;
+  for (int s = 0; s < kSources; ++s) {
+    if (s == run.settings.ref_source) continue;
+    const Bench::DiscardRange range = bench.late_discards(index, s, from, to);
+    if (range.uncertain != 0)
+      bench.fail(bench.stimulus + ", epoch " + std::to_string(epoch) + ", source " + std::to_string(s),
+                 "a stimulus whose late-period primitives lie clear of the discard cutoff in the model",
+                 std::to_string(range.uncertain) + " within the frontier bounds");
+    image.add_range(SGT_SRC_COUNTER(s, SGT_SRC_DISCARD), range.low, range.high);
+  }
+  // The reference source counts its skipped references
+  image.add(SGT_SRC_COUNTER(run.settings.ref_source, SGT_SRC_DISCARD), image.exact(SGT_REF_SKIPPED));
   return image;
 }
 
@@ -255,13 +265,13 @@ void compare_image(Bench& bench, const CounterImage& image, const std::map<uint3
   for (const auto& [addr, got] : observed) {
     const bool outcome_dead = addr >= SGT_DEAD(0) && addr <= SGT_DEAD(sched::kNumCauses - 1);
     const bool condition_dead = addr >= 0x1C00 && addr < 0x2000 && (addr & 0x3F) >= 0x0C;
-    // The interface names only the entries a rejoin discards, and the design counts others as well, so
-    // the model's count is a lower bound
-    const bool discard = addr >= 0x1000 && addr < 0x1400 && (addr & 0x3F) == 4 * SGT_SRC_DISCARD;
-    if (discard && got < image.at_least(addr))
-      mismatch(sgt_model::stats::counter_name(addr) + " (" + hex(addr) + ") >= " + std::to_string(image.at_least(addr)),
+    const uint64_t low = image.exact(addr) + image.range_low(addr);
+    const uint64_t high = image.exact(addr) + image.range_high(addr);
+    if (low != high && (got < low || got > high))
+      mismatch(sgt_model::stats::counter_name(addr) + " (" + hex(addr) + ") = " + std::to_string(low) + " to " +
+                   std::to_string(high),
                std::to_string(got));
-    if (outcome_dead || condition_dead || discard) continue;
+    if (outcome_dead || condition_dead || low != high) continue;
     if (got != image.value(addr))
       mismatch(sgt_model::stats::counter_name(addr) + " (" + hex(addr) + ") = " + std::to_string(image.value(addr)),
                std::to_string(got));
@@ -1153,9 +1163,8 @@ constexpr uint64_t kOldEntriesFrom = 8000;  // cycles before now of the first, w
 constexpr uint64_t kOldEntriesApart = 100;  // cycles between them
 
 // A silent late source returns with primitives far older than the frontier, in three frames of which only
-// the last passes the frontier, and its rejoin discards them. Each source's discard counter is at least
-// the entries its rejoins discard in the model; the design counts other discards as well, so the model's
-// count is only a lower bound, except for a source whose every entry a rejoin discards.
+// the last passes the frontier, and its rejoin discards them. Every discard counter is compared with the
+// model.
 void rejoin_with_old_entries(Bench& bench, int source) {
   bench.follow_rejoins = true;
   bench.make_script(source);
@@ -1165,30 +1174,42 @@ void rejoin_with_old_entries(Bench& bench, int source) {
   for (unsigned k = 0; k < kOldEntries; ++k)
     bench.script[source]->add(((first + kOldEntriesApart * k) << 8) + 128, static_cast<uint16_t>(k));
   bench.run(2000);
-  const std::string stimulus = bench.stimulus + ", then source " + std::to_string(source) + " returning with " +
-                               std::to_string(kOldEntries) + " primitives from " + std::to_string(kOldEntriesFrom) +
-                               " cycles before now, " + std::to_string(kOldEntriesApart) + " cycles apart";
+  bench.stimulus += ", then source " + std::to_string(source) + " returning with " + std::to_string(kOldEntries) +
+                    " primitives from " + std::to_string(kOldEntriesFrom) + " cycles before now, " +
+                    std::to_string(kOldEntriesApart) + " cycles apart";
   const Run& run = bench.runs_.back();
-  uint64_t most = 0;
+  const Bench::DiscardRange returned = bench.late_discards(bench.runs_.size() - 1, source, run.start_cycle, ~0ULL);
+  std::printf("source %d: entries discarded in its late period %" PRIu64 " (model, of %zu committed), counter %u\n",
+              source, returned.low, run.decision.committed(source).size(),
+              bench.read(SGT_SRC_COUNTER(source, SGT_SRC_DISCARD)));
+  bench.figure("entries discarded in the late period of the returning source (model)", static_cast<double>(returned.low),
+               "> 1");
+  if (returned.low <= 1)
+    bench.fail(bench.stimulus, "a late period discarding more than one entry (model)", std::to_string(returned.low));
+
+  sgt_model::DecisionCounts counts;
+  run.decision.decide(&counts);
+  if (counts.skip_unclear != 0)
+    bench.fail(bench.stimulus, "a stimulus that decides whether each reference is skipped",
+               std::to_string(counts.skip_unclear) + " references within the frontier margin of the model");
   for (int s = 0; s < kSources; ++s) {
-    uint64_t discarded = 0;
-    for (const auto& episode : run.decision.late_episodes(s))
-      if (episode.rejoined) discarded += episode.discarded;
-    most = std::max(most, discarded);
-    const uint32_t counter = bench.read(SGT_SRC_COUNTER(s, SGT_SRC_DISCARD));
-    // No other entry to count
-    const bool exact = discarded > 0 && discarded == run.decision.committed(s).size();
-    if (exact ? counter != discarded : counter < discarded)
-      bench.fail(stimulus + ", source " + std::to_string(s),
-                 "entries discarded " + std::string(exact ? "= " : ">= ") + std::to_string(discarded) +
-                     " (entries its rejoins discard, model)",
-                 std::to_string(counter));
-    if (s == source)
-      std::printf("source %d: entries its rejoin discards %" PRIu64 " (model, of %zu committed), counter %u\n", s,
-                  discarded, run.decision.committed(s).size(), counter);
+    const uint32_t got = bench.read(SGT_SRC_COUNTER(s, SGT_SRC_DISCARD));
+    Bench::DiscardRange want;
+    if (s == run.settings.ref_source) {
+      want.low = want.high = counts.skipped;
+    } else {
+      want = bench.late_discards(bench.runs_.size() - 1, s, run.start_cycle, ~0ULL);
+      if (want.uncertain != 0)
+        bench.fail(bench.stimulus + ", source " + std::to_string(s),
+                   "a stimulus whose late-period primitives lie clear of the discard cutoff in the model",
+                   std::to_string(want.uncertain) + " within the frontier bounds");
+    }
+    if (got < want.low || got > want.high)
+      bench.fail(bench.stimulus + ", source " + std::to_string(s),
+                 "entries discarded = " + std::to_string(want.low) +
+                     (want.high != want.low ? " to " + std::to_string(want.high) : "") + " (model)",
+                 std::to_string(got));
   }
-  bench.figure("entries a rejoin discards (model, most of one source)", static_cast<double>(most), "> 1");
-  if (most <= 1) bench.fail(stimulus, "a rejoin discarding more than one entry (model)", std::to_string(most));
 }
 
 // Pairs of the reference source and each measured source in turn, every measured source at its own time

@@ -1212,6 +1212,43 @@ void Bench::check_source_counters() {
         fail(stimulus, "source " + std::to_string(s) + " " + counter.name + " = " + std::to_string(counter.value),
              std::to_string(got));
     }
+
+  // Discards in late periods, and on the reference source the skipped references
+  for (int s = 0; s < kSources; ++s) {
+    const uint32_t address = SGT_SRC_COUNTER(s, SGT_SRC_DISCARD);
+    const uint32_t got = read(address);
+    if (s == current.settings.ref_source) {
+      if (got != skipped_)
+        fail(stimulus, "source " + std::to_string(s) + " entries discarded = " + std::to_string(skipped_) +
+                           " (the reference source's skipped references)",
+             std::to_string(got));
+      continue;
+    }
+    const DiscardRange want = late_discards(runs_.size() - 1, s, live_from, ~0ULL);
+    if (want.uncertain != 0)
+      fail(stimulus + ", source " + std::to_string(s),
+           "a stimulus whose late-period primitives lie clear of the discard cutoff in the model",
+           std::to_string(want.uncertain) + " within the frontier bounds");
+    if (got < want.low || got > want.high)
+      fail(stimulus, "source " + std::to_string(s) + " entries discarded in late periods = " + std::to_string(want.low) +
+                         (want.high != want.low ? " to " + std::to_string(want.high) : ""),
+           std::to_string(got));
+  }
+}
+
+Bench::DiscardRange Bench::late_discards(size_t index, int s, uint64_t from, uint64_t to) const {
+  const Run& run = runs_[index];
+  const uint64_t end = std::min(run.end_cycle, cycle);
+  DiscardRange range;
+  for (const sgt_model::DecisionDiscard& discard : run.decision.late_discards(s, end)) {
+    if (!discard.certain) {
+      ++range.uncertain;
+      continue;
+    }
+    if (discard.first_cycle >= from && discard.last_cycle < to) ++range.low;
+    if (discard.last_cycle >= from && discard.first_cycle < to) ++range.high;
+  }
+  return range;
 }
 
 // LINK FAULTS, REJOINS AND SPILL INPUTS
@@ -1272,6 +1309,10 @@ void Bench::rejoin_on_commit(int s) {
 // The staged model starts as a copy of the first, so it has seen every input of the run.
 void Bench::stage_decision(const Settings& next) {
   Run& current = runs_.back();
+  std::array<uint32_t, kSources> half_width{};
+  for (int s = 0; s < kSources; ++s) half_width[s] = next.half_width[s];
+  current.decision.shadow_half_width(half_width);
+  for (auto& entry : current.decision_from) entry.second.shadow_half_width(half_width);
   DecisionModel model = current.decision;
   model.configure(next.decision());
   current.decision_from.push_back({~0ULL, std::move(model)});

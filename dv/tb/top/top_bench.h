@@ -545,6 +545,15 @@ class Bench {
   void check_run(size_t index, bool final, bool expect_no_drops);
   void check_counters(bool expect_flush_zero = true);
   void check_source_counters();
+  // Expected discard counter of a source other than the reference source over the cycles [from, to) of a run:
+  // low counts the discards whose cycles all lie inside, high those that can, and uncertain those the model
+  // cannot place on either side of the cutoff.
+  struct DiscardRange {
+    uint64_t low = 0;
+    uint64_t high = 0;
+    uint64_t uncertain = 0;
+  };
+  DiscardRange late_discards(size_t index, int s, uint64_t from, uint64_t to) const;
   void check_records();
   void check_specials(size_t index, const ThrottleReplay& replay);
   void check_before_runs();
