@@ -134,6 +134,18 @@ failed. The trials drop the calibration under the lock, not with a choke input. 
 raises choke on and off announcements, which the placement rules put in the first free slot after C,
 where they would keep the candidates out themselves.
 
+The top bench compares the discard counter of every source (0x28 of its counters) for equality, live
+and banked. The model lists the primitives of each late period that lie below the highest cutoff C of
+the period. C is known only between two bounds: the frontier floor at the rejoining commit, and a
+ceiling given by the first committed reference that a source not late still holds back 16 cycles after
+that commit (or, with none waiting, the smaller of the watermarks then). The design may also rejoin at
+any commit from the first whose watermark can pass the frontier to the model's own. A primitive is
+counted when it lies below C for every such choice, and a primitive between the bounds fails the test as
+a stimulus the model cannot decide. Each count carries the range of cycles in which it can be made,
+from the commit or the cycle the frontier bound passes it up to 64 cycles after the rejoin. A count whose
+range holds a spill end may fall in either bank, and only such counts widen the expected value. The
+reference source's counter equals its skipped references.
+
 A line may end with plusargs for the test. ``+shard=K/N`` runs part K of a sweep cut into N parts of
 nearly equal size, and the efficiency sweep runs as six such lines. Each part measures the step before
 its own range as well, judges the plateau and the outside of the window on its own steps and counts the
