@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by readers who had no part in it. They worked concrete cases
 through it and reported only faults they could show. A second reading of the plan added cases 12 to 15, the protocol model added case 16, and the
 review of the throttle and the Local build added cases 17 to 19. Case 20 was found in the rules of
-the spill boundary after the block was complete.
+the spill boundary after the block was complete, and a review of the complete block added cases 21
+to 24.
 Each row gives the failing case, its severity, the change made, and the test or run that covers it. A
 row without a test says so.
 
@@ -166,3 +167,50 @@ row without a test says so.
        References below the boundary that come later are skipped.
      - decision bench: ``boundary_late``, ``boundary_late_last``, ``boundary_late_wait``,
        ``boundary_none``
+   * - 21
+     - One emulator with R = 10 and reservations at slots 0, 6 and 13. The first is dropped at
+       release, and the correction max(F_proj - R, last reservation + R) gives 23 against an exact
+       finish time of 26 for the two that remain. An admission then passes the projection and is
+       dropped by the exact check at its slot, so it takes a slot and blocks the spacing around it.
+     - medium
+     - Each emulator keeps the finish time F_res of the reservations alone, and a drop with a later
+       reservation pending sets F_proj = max(F_proj - R, F_res), which is never below the exact
+       finish time. A candidate admitted in the cycle of a drop is added after the correction. The
+       interface gives the bound of the overestimate and when it ends.
+     - emu bench: ``drop_worked``, ``drop_random``; top bench: ``emu_drop_worked``;
+       ``make formal``: ``throttle_emu_drop`` (k-induction at depth 4, D and R up to 4, three
+       pending reservations)
+   * - 22
+     - The per-source counter of discarded entries counted every FIFO head popped below the cutoff,
+       healthy sources between references among them. The number depended on how full a window was
+       and on races between a head and the cutoff, so no model could predict it, and the tests
+       checked it only from below.
+     - medium
+     - The counter counts only what a late period loses: the primitives committed during the period
+       below its highest discard cutoff, counted after the rejoin, and for the reference source its
+       skipped references. Late-period entries are not evicted while their count is open.
+     - top bench: the counter compared for equality with the model in every test that reads the
+       source counters (``efficiency_late``, ``linkfail_192``, ``spill_bank`` and others); the window
+       checker's period count. No test has a late period with primitives on both sides of its cutoff
+       or one ended by a run start.
+   * - 23
+     - A calibration claimed at C is dropped under the lock at C - 1, and a candidate whose slot lies
+       inside the claim's spacing is admitted in cycle C. The interface admits it, but the top bench
+       kept every candidate out of a claimed calibration's spacing, so it would have failed a correct
+       design and passed one that keeps a dropped claim too long.
+     - low
+     - The interface states that a dropped claim is seen by admission and placement up to C - 1, and
+       the bench's run model follows it. The design was right.
+     - top bench: ``calib_drop_spacing`` (candidates from 39 cycles before to 42 after C, the claim
+       seen up to C - 1 only)
+   * - 24
+     - A frame whose heartbeat lay below {preset, 0} just after a run start was once seen counted as
+       an order error while the front-end model expected none. The case did not reproduce in 60
+       seeds, but the interface left the validity of the run-start watermark to the next commit, so
+       such a heartbeat could be read as unchecked.
+     - low
+     - The interface states that run start makes the watermark {preset, 0} valid and restarts the
+       arrival window, so a time below the preset after a run start is an order error (or a range
+       error). The design and the front-end model already did so.
+     - frontend bench: ``run_start_watermark`` (valid and expired old watermarks, heartbeats below
+       and at the preset, a time base moved back)
