@@ -86,24 +86,22 @@ Records are not compared on the netlist. The test runs outside ``make check``, s
 alone takes about half an hour and the replay ten minutes. Icarus needs 4 GB of memory or more for
 this netlist, and the kernel stopped it when less was free.
 
-The figures below come from ``make gate_top`` with seed 1, on a machine whose load stood at about 30
-on 8 cores. They were measured on the RTL before the block compare of the coincidence engine and the
-calibration fix of the scheduler, with an earlier wrapper that set ``NUM_SOURCES = 2`` around
-``sgt_core``, and the reduced build has not been synthesized again since. On the present RTL the
-test writes the same port trace and strobe list. The parameterized top was elaborated at two
-sources, by ``read_slang`` and by the flow's canonicalize step, but the flow has not synthesized it.
+The figures below come from ``make gate_top`` with seed 1 on the RTL of this release before the
+change of the discard counter in ``sgt_merge_window`` (which the Local and Central builds of the
+timing runs below also lack), with the syntheses, layouts and helper builds of the session sharing
+the machine.
 
 ==================================  =============================================================
 Figure                              Measured
 ==================================  =============================================================
-Cells of the reduced build          646,684 with 14 SRAM macros (ten 1024x64, four 512x64)
-Cell and macro area                 11.13 mm2
-Synthesis wall time                 29 min
+Cells of the reduced build          471,322 with 14 SRAM macros (ten 1024x64, four 512x64)
+Cell and macro area                 9.65 mm2
+Synthesis wall time                 16 min
 Cycles replayed                     5,680 (reset, configuration, 4,000 cycles of traffic, drain)
 References and strobes              410 references, 230 strobes, 180 dead with cause spacing
 Strobes and lane frames checked     230 of 230 at T + L as the model, no other strobe
 Control outputs                     known from the second reset cycle on, and in the reset check
-Replay and reset check wall time    about 9 min and 2 min
+Replay and reset check wall time    about 10 min and 2 min
 ==================================  =============================================================
 
 Results
@@ -114,15 +112,21 @@ machine whose load stood at about 25 on 8 cores, so the wall times are long. Cel
 placed instances without fill and decap cells. The slacks are the worst setup and hold slacks after
 detailed routing and extraction.
 
-=============  ======  ===============  ======  ==========  ===============  ===============  ======
-Unit           Cells   Core (um)        Routed  Router DRC  Setup slow/fast  Hold slow/fast   Wall
-=============  ======  ===============  ======  ==========  ===============  ===============  ======
-sgt_dist       144     99.8 x 94.5      yes     0           7.157 / 7.807    0.253 / 0.232    12 min
-sgt_special    5,106   354.7 x 351.5    yes     0           1.176 / 5.479    0.257 / 0.165    85 min
-sgt_link_rx    7,821   449.3 x 446.0    yes     0           3.242 / 5.327    0.266 / 0.148    83 min
-=============  ======  ===============  ======  ==========  ===============  ===============  ======
+=================  ======  ===============  ======  ==========  ===============  ===============  ======
+Unit               Cells   Core (um)        Routed  Router DRC  Setup slow/fast  Hold slow/fast   Wall
+=================  ======  ===============  ======  ==========  ===============  ===============  ======
+sgt_dist           144     99.8 x 94.5      yes     0           7.157 / 7.807    0.253 / 0.232    12 min
+sgt_special        5,106   354.7 x 351.5    yes     0           1.176 / 5.479    0.257 / 0.165    85 min
+sgt_link_rx        7,821   449.3 x 446.0    yes     0           3.242 / 5.327    0.266 / 0.148    83 min
+sgt_record_output  10,650  529.0 x 525.4    yes     0           2.439 / 5.261    0.374 / 0.136    59 min
+=================  ======  ===============  ======  ==========  ===============  ===============  ======
 
-All three units pass. The worst setup path of ``sgt_special`` runs from ``cfg_spill_period_i``
+The four units pass. ``sgt_record_output`` was laid out in this release, beside ``sgt_ctrl_rt`` and
+the whole-build syntheses. ``sgt_ctrl_rt`` (4,161 cells) stopped in the clock tree step: 1,004
+endpoints, nearly all of them active settings loaded straight from their shadow registers, failed
+hold by the 0.2 ns margin once the clock tree was built, and ``repair_timing`` stopped at its limit
+of buffers (20% of the instances) after inserting 990 hold buffers. The flow offers no setting for
+that limit, and the margin is not lowered, so the unit is listed as failed. The worst setup path of ``sgt_special`` runs from ``cfg_spill_period_i``
 into the spill position counter of ``sgt_special_spill``, and that of ``sgt_link_rx`` from the
 registered link word into the CRC register. These layouts predate the registered link-down compare
 of ``sgt_link_rx``, which removed its path from ``cfg_link_timeout_i`` to ``rx_fifo_link_down_o``.
@@ -152,7 +156,8 @@ The units marked ``skip`` in ``syn/pnr_units.txt`` are not laid out:
 ``sgt_link_tx`` (28,674 placed instances) and ``sgt_skew_fifo`` (with its two macros and the macro
 grid of ``syn/pnr_pdn.tcl``) were taken to detailed routing once more. Both were still in the second
 iteration of the detailed router with about 20,000 open violations, on a machine short of memory,
-when the runs were stopped, so neither has a result. The other units of the list have not been run.
+when the runs were stopped, so neither has a result. Of the other units of the list,
+``sgt_record_output`` passes and ``sgt_ctrl_rt`` fails (see Results), and the rest have not been run.
 
 Synthesized size
 ----------------
