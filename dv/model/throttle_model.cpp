@@ -13,6 +13,7 @@ namespace throttle {
 void Emulator::clear(int64_t now) {
   exact_ = now;
   projection_ = now;
+  reservations_ = now;
   events_.clear();
 }
 
@@ -28,6 +29,7 @@ void Emulator::reset(int64_t now) {
 void Emulator::follow(int64_t now) {
   exact_ = std::max(exact_, now);
   projection_ = std::max(projection_, now);
+  reservations_ = std::max(reservations_, now);
 }
 
 // A hold begins in the first cycle of a new R, with E = max(F_rel, now) of that cycle before its events.
@@ -53,13 +55,20 @@ void Emulator::strobe(int64_t t) {
   occupancy(t);
 }
 
-void Emulator::reserve(int64_t slot) { projection_ = std::max(projection_, slot) + settings_.readout; }
+void Emulator::reserve(int64_t slot) {
+  projection_ = std::max(projection_, slot) + settings_.readout;
+  reservations_ = std::max(reservations_, slot) + settings_.readout;
+}
 
-void Emulator::drop(bool later_pending, int64_t last_reserved) {
-  if (later_pending)
-    projection_ = std::max(projection_ - static_cast<int64_t>(settings_.readout), last_reserved + settings_.readout);
-  else
+// F_res bounds the finish time of the later reservations alone, so the projection never falls below the
+// exact finish time of what is still pending.
+void Emulator::drop(bool later_pending, int64_t now) {
+  if (later_pending) {
+    projection_ = std::max(projection_ - static_cast<int64_t>(settings_.readout), reservations_);
+  } else {
     projection_ = exact_;
+    reservations_ = now;
+  }
 }
 
 uint32_t Emulator::occupancy(int64_t now) {

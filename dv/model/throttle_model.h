@@ -27,7 +27,7 @@ struct EmuSettings {
 };
 
 // One derandomizer emulator. The exact state follows the strobes that went out, the projection every
-// reservation made at admission. The checks use the limit (D - 1) x B with the bound readout B, which
+// reservation made at admission, and the reservation state the reservations alone. The checks use the limit (D - 1) x B with the bound readout B, which
 // follows R outside a hold and keeps the smallest R of a hold. An emulator stepped cycle by cycle keeps
 // its holds; one that is only configured has no hold and B = R, unless set_bound() says otherwise.
 class Emulator {
@@ -59,19 +59,22 @@ class Emulator {
 
   // A strobe went out at t
   void strobe(int64_t t);
-  // A reservation at slot
+  // A reservation at slot, after the correction of a drop in the same cycle
   void reserve(int64_t slot);
   // A special strobe at slot (placed, or a calibration that passed its checks)
   void special(int64_t slot) { projection_ = std::max(projection_, slot) + settings_.readout; }
-  // A reserved trigger dropped at release; last_reserved is the last reserved slot when one is pending
-  void drop(bool later_pending, int64_t last_reserved);
+  // A reserved trigger dropped at release in cycle now. A candidate admitted in that cycle is not a later
+  // reservation, so reserve() for it comes after this call.
+  void drop(bool later_pending, int64_t now);
 
   // Exact state taken from elsewhere (a bench that replays the strobes on its own)
   void set_exact(int64_t finish) { exact_ = finish; }
   void set_projection(int64_t finish) { projection_ = finish; }
+  void set_reservations(int64_t finish) { reservations_ = finish; }
 
   int64_t exact() const { return exact_; }
   int64_t projection() const { return projection_; }
+  int64_t reservations() const { return reservations_; }
 
   // Events admitted minus events read out at now
   uint32_t occupancy(int64_t now);
@@ -90,6 +93,7 @@ class Emulator {
   bool in_hold_ = false;
   int64_t exact_ = 0;
   int64_t projection_ = 0;
+  int64_t reservations_ = 0;  // F_res
   struct Event {
     int64_t admitted;
     int64_t finish;
@@ -195,8 +199,8 @@ struct EmulatorBank {
   void reserve(int64_t slot) {
     for (Emulator& e : emulator) e.reserve(slot);
   }
-  void drop(bool later_pending, int64_t last_reserved) {
-    for (Emulator& e : emulator) e.drop(later_pending, last_reserved);
+  void drop(bool later_pending, int64_t now) {
+    for (Emulator& e : emulator) e.drop(later_pending, now);
   }
 };
 

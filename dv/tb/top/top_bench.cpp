@@ -282,15 +282,31 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
   ThrottleReplay replay;
   if (throttle_checks) build_replay(index, &replay);
   // Two projections bound the design's. A drop corrects the projection from the cycle after its release
-  // cycle S - 1, so an admission in that cycle or earlier does not see it. The upper bound leaves out every drop
-  // that may come at or after the admission of the candidate (leaving a drop out never lowers the projection),
-  // and takes a drop in only once every candidate that may have been admitted before it is reserved, as the
-  // larger of the drop after all of them and the drop before any one of them.
+  // cycle S - 1, so an admission in that cycle or earlier does not see it. The correction comes before the
+  // update of a candidate admitted in S - 1, so that candidate is not a later reservation of the drop. The upper
+  // bound leaves out every drop that may come at or after the admission of the candidate (leaving a drop out
+  // never lowers the projection), and takes a drop in only once every candidate that may have been admitted
+  // before it is reserved, as the larger of the drop after all of them and the drop before any one of them.
+  // Both bounds carry F_res beside F_proj and combine the two alike.
   throttle::EmulatorBank projection;
   throttle::EmulatorBank projection_high;
   projection.clear(static_cast<int64_t>(run.start_cycle));
   projection_high.clear(static_cast<int64_t>(run.start_cycle));
   std::vector<uint64_t> admitted_slots;
+  auto raise_to = [](throttle::EmulatorBank& bank, const throttle::EmulatorBank& other) {
+    for (int e = 0; e < throttle::kEmulators; ++e) {
+      throttle::Emulator& emulator = bank.emulator[e];
+      emulator.set_projection(std::max(emulator.projection(), other.emulator[e].projection()));
+      emulator.set_reservations(std::max(emulator.reservations(), other.emulator[e].reservations()));
+    }
+  };
+  auto lower_to = [](throttle::EmulatorBank& bank, const throttle::EmulatorBank& other) {
+    for (int e = 0; e < throttle::kEmulators; ++e) {
+      throttle::Emulator& emulator = bank.emulator[e];
+      emulator.set_projection(std::min(emulator.projection(), other.emulator[e].projection()));
+      emulator.set_reservations(std::min(emulator.reservations(), other.emulator[e].reservations()));
+    }
+  };
 
   // Specials of the run. A placed special is the last slot from its placement cycle P - 1, and a claimed
   // calibration slot C (calib_pulse_o at C - CALIB_OFFSET) keeps candidates SPACING away on either side. A
@@ -327,13 +343,14 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
   };
 
   // Projection events in cycle order: a special strobe at P adds R in P - 1 ahead of that cycle's admission,
-  // a drop at release corrects it in S - 1 after that cycle's admission.
+  // a drop at release corrects it in S - 1 after that cycle's admission check and before its update.
   struct ProjectionEvent {
     bool drop;
     uint64_t slot;
     bool before_some = false;              // may come before a reservation already made
     throttle::EmulatorBank drop_first;     // upper bound with the drop before one of those reservations
     bool maybe = false;                    // the slot may never have been reserved
+    bool low_done = false;                 // already in the settled projection
   };
   std::multimap<uint64_t, ProjectionEvent> events;
   if (throttle_checks) {
@@ -355,9 +372,8 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
     if (lower)
       while (newest != admitted_slots.rend() && maybe_slots.count(*newest)) ++newest;
     const bool later = newest != admitted_slots.rend() && *newest > event.slot;
-    const int64_t last = newest == admitted_slots.rend() ? 0 : static_cast<int64_t>(*newest);
     for (int e = 0; e < throttle::kEmulators; ++e) bank.emulator[e].set_exact(replay.exact(e, at));
-    bank.drop(later, last);
+    bank.drop(later, static_cast<int64_t>(at));
   };
   // A drop in the settled (lower) projection. For a slot that may never have been reserved this takes the lower of
   // the projection without it and the same projection corrected as if it had been reserved and dropped.
@@ -368,34 +384,35 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
     }
     throttle::EmulatorBank dropped = bank;
     apply_event(dropped, at, event, false);
-    for (int e = 0; e < throttle::kEmulators; ++e)
-      bank.emulator[e].set_projection(std::min(bank.emulator[e].projection(), dropped.emulator[e].projection()));
+    lower_to(bank, dropped);
   };
-  // Events certainly before an admission in cycle admit_low are applied for good.
-  auto settle_events = [&](uint64_t admit_low) {
+  // Events certainly before an admission in cycle admit_low are applied for good. A drop in that cycle is not
+  // seen by the check but comes before the update, so with reserving set (after the check) it goes into the
+  // settled projection alone. The upper bound takes it as a drop that may come before the reservation.
+  auto settle_events = [&](uint64_t admit_low, bool reserving) {
+    if (reserving)
+      for (auto found = events.lower_bound(admit_low); found != events.end() && found->first == admit_low; ++found)
+        if (found->second.drop && !found->second.low_done) {
+          lower_drop(projection, found->first, found->second);
+          found->second.low_done = true;
+        }
     while (!events.empty()) {
       auto first = events.begin();
       const bool before = first->second.drop ? first->first < admit_low : first->first <= admit_low;
       if (!before) break;
       ProjectionEvent& event = first->second;
-      if (event.drop)
-        lower_drop(projection, first->first, event);
-      else
+      if (event.drop) {
+        if (!event.low_done) lower_drop(projection, first->first, event);
+      } else {
         apply_event(projection, first->first, event, true);
+      }
       // A slot that may never have been reserved keeps the upper bound uncorrected. The reservation only
       // raises the projection, so the bound covers the candidate dead at admission as well as reserved and
       // dropped.
       const throttle::EmulatorBank uncorrected = projection_high;
       apply_event(projection_high, first->first, event, false);
-      if (event.maybe)
-        for (int e = 0; e < throttle::kEmulators; ++e)
-          projection_high.emulator[e].set_projection(
-              std::max(projection_high.emulator[e].projection(), uncorrected.emulator[e].projection()));
-      if (event.drop && event.before_some) {
-        for (int e = 0; e < throttle::kEmulators; ++e)
-          projection_high.emulator[e].set_projection(
-              std::max(projection_high.emulator[e].projection(), event.drop_first.emulator[e].projection()));
-      }
+      if (event.maybe) raise_to(projection_high, uncorrected);
+      if (event.drop && event.before_some) raise_to(projection_high, event.drop_first);
       for (auto& other : events) {
         if (&other.second == &event || !other.second.drop) continue;
         if (!event.drop && other.second.before_some) apply_event(other.second.drop_first, first->first, event, false);
@@ -421,6 +438,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
         for (int e = 0; e < throttle::kEmulators; ++e) {
           reset.emulator[e].set_projection(replay.exact(e, event.first));
           reset.emulator[e].set_exact(replay.exact(e, event.first));
+          reset.emulator[e].set_reservations(static_cast<int64_t>(event.first));
         }
         after_drop.push_back(reset);
         continue;
@@ -429,19 +447,15 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       apply_event(settled, event.first, event.second, true);
       for (throttle::EmulatorBank& reset : after_drop) apply_event(reset, event.first, event.second, false);
     }
-    for (const throttle::EmulatorBank& reset : after_drop)
-      for (int e = 0; e < throttle::kEmulators; ++e)
-        pessimistic.emulator[e].set_projection(
-            std::max(pessimistic.emulator[e].projection(), reset.emulator[e].projection()));
-    for (int e = 0; e < throttle::kEmulators; ++e)
-      pessimistic.emulator[e].set_projection(
-          std::max(pessimistic.emulator[e].projection(), settled.emulator[e].projection()));
+    for (const throttle::EmulatorBank& reset : after_drop) raise_to(pessimistic, reset);
+    raise_to(pessimistic, settled);
     configure_bank(pessimistic, run.throttle_at(admit_low));
     return pessimistic;
   };
   // A reservation in an upper bound. An admitted candidate found F_proj - S <= (D - 1) x R on every enabled
   // emulator, so it leaves F_proj at most S + D x R (under the settings of either end of the admission
-  // window). For a slot that may never have been reserved the bound before it stays as well.
+  // window), and F_res, which never exceeds F_proj, at most the same. For a slot that may never have been
+  // reserved the bound before it stays as well.
   auto reserve_capped = [&](throttle::EmulatorBank& bank, uint64_t slot_cycle, uint64_t admit_low, uint64_t admit_high,
                             bool certain) {
     const throttle::EmulatorBank before = bank;
@@ -457,19 +471,25 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
         cap = std::max(cap, static_cast<int64_t>(slot_cycle) + static_cast<int64_t>(emu.depth) * emu.readout);
       }
       int64_t projection = std::min(bank.emulator[e].projection(), cap);
-      if (!certain) projection = std::max(projection, before.emulator[e].projection());
+      int64_t reservations = std::min(bank.emulator[e].reservations(), cap);
+      if (!certain) {
+        projection = std::max(projection, before.emulator[e].projection());
+        reservations = std::max(reservations, before.emulator[e].reservations());
+      }
       bank.emulator[e].set_projection(projection);
+      bank.emulator[e].set_reservations(reservations);
     }
   };
   // A reservation in the upper bound; call before the slot joins admitted_slots. Every drop not yet taken in
-  // whose correction may come before this admission gets the alternative of coming just before it.
+  // whose correction may come before the update of this admission (in its cycle or earlier) gets the
+  // alternative of coming just before it.
   auto reserve_high = [&](uint64_t slot_cycle, uint64_t admit_low, uint64_t admit_high, bool certain) {
     configure_bank(projection_high, run.throttle_at(admit_low));
     for (auto& entry : events) {
       ProjectionEvent& event = entry.second;
       if (!event.drop) continue;
       throttle::EmulatorBank alternative;
-      const bool drop_before = entry.first < admit_high;
+      const bool drop_before = entry.first <= admit_high;
       if (drop_before) {
         alternative = projection_high;
         apply_event(alternative, entry.first, event, false);
@@ -479,10 +499,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       if (event.before_some) {
         configure_bank(event.drop_first, run.throttle_at(admit_low));
         reserve_capped(event.drop_first, slot_cycle, admit_low, admit_high, certain);
-        if (drop_before)
-          for (int e = 0; e < throttle::kEmulators; ++e)
-            event.drop_first.emulator[e].set_projection(
-                std::max(event.drop_first.emulator[e].projection(), alternative.emulator[e].projection()));
+        if (drop_before) raise_to(event.drop_first, alternative);
       } else if (drop_before) {
         event.drop_first = alternative;
         event.before_some = true;
@@ -563,11 +580,12 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
         if (set.enable[s] && !((result.late >> s) & 1u)) beats += result.range_count[s];
       bool fits = space.check(beats, admit_low, admit_high) == sched::RecordSpace::kFits;
       if (throttle_checks) {
-        settle_events(admit_low);
+        settle_events(admit_low, false);
         configure_bank(projection, run.throttle_at(admit_low));
         throttle::EmulatorBank pessimistic = upper_bound(admit_low, admit_high);
         bound_bank(pessimistic, replay, admit_low, admit_high, true);
         fits = fits && pessimistic.projection_admits(static_cast<int64_t>(slot_cycle));
+        settle_events(admit_low, true);
       }
       if (!fits || admit_high + 2 >= run.end_cycle) {
         timeline.restore(had_last, previous_last);
@@ -702,13 +720,13 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
 
         // Emulator projection: drops before the admission window are applied, those inside it may be
         if (throttle_checks) {
-          settle_events(admit_low);
+          settle_events(admit_low, false);
           configure_bank(projection, run.throttle_at(admit_low));
           // Events inside the admission window: drops may have lowered the projection, specials raised it
           throttle::EmulatorBank optimistic = projection;
           for (const auto& event : events) {
             if (event.first > admit_high) break;
-            if (event.second.drop) lower_drop(optimistic, event.first, event.second);
+            if (event.second.drop && !event.second.low_done) lower_drop(optimistic, event.first, event.second);
           }
           configure_bank(optimistic, run.throttle_at(admit_low));
           bound_bank(optimistic, replay, admit_low, admit_high, false);
@@ -748,6 +766,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
               fits = true;
             }
           }
+          settle_events(admit_low, true);
           if (maybe_cause >= 0 && !full) {
             // Both stay open: the upper projection holds the reservation without its drop, the settled one
             // neither, and the timeline keeps the slot out until a later candidate tells the two apart.
