@@ -203,6 +203,53 @@ void test_emu_depth1(Bench& bench) {
   bench.pass();
 }
 
+// The worked case of the emulator projection after a drop, with every time doubled so that the delayed
+// candidate is admitted after the drop and before its late guard: D = 2, R = 20, SPACING 12, reservations at
+// S0, S0 + 12 and S0 + 26, the first dropped by choke at release. The reference link then holds its words
+// until S0 + 1, so the candidate at S0 + 38 is admitted after the drop. F_res is S0 + 60 and keeps the
+// projection there, above the exact finish time S0 + 52, and the candidate dies at admission. The earlier
+// rule gave S0 + 46 and admitted it. The candidate at S0 + 50 passes under either rule.
+void test_emu_drop_worked(Bench& bench) {
+  ThrottleSettings t;
+  t.choke_enable = 0x0001;
+  t.emu[0] = {2, 20};
+  const uint32_t latency = 192;
+  const uint32_t spacing = 12;
+  directed_start(bench, latency, t, spacing);
+  bench.stimulus = "reference source alone, L 192, SPACING 12, emulator 0 D 2 R 20, slots S0, S0 + 12, S0 + 26, "
+                   "S0 + 38 and S0 + 50, choke 0 seen only by the release of S0, reference link silent from the "
+                   "coarse time of S0 + 38 until S0 + 1";
+  constexpr uint64_t kLead = 300;
+  std::vector<uint64_t> slots;
+  for (uint64_t offset : {0, 12, 26, 38, 50}) slots.push_back(directed_reference(bench, kLead + offset, latency));
+  const uint64_t first = slots[0];
+  bench.script[0]->hold(bench.now + kLead + 38, bench.now + (first + 1 - bench.cycle));
+
+  // Choke seen by the release of S0 in S0 - 1 alone; the release of S0 + 12 sees the input of S0 + 9
+  bench.driver = [first](Bench& b) {
+    b.choke_in = (b.cycle + throttle::kSyncCycles + 2 >= first && b.cycle + throttle::kSyncCycles < first + 3) ? 1 : 0;
+  };
+  bench.run(1500);
+  directed_check(bench);
+
+  const Run& run = bench.runs_.back();
+  if (run.horizon_cycle.size() < slots.size() || run.horizon_cycle[2] + kAdmissionSlack >= first - 1 ||
+      run.horizon_cycle[3] < first) {
+    std::string coverage;
+    for (size_t k = 0; k < run.horizon_cycle.size() && k < slots.size(); ++k)
+      coverage += " " + std::to_string(static_cast<int64_t>(run.horizon_cycle[k] - first));
+    bench.fail(bench.stimulus, "S0 + 26 admitted before the drop in S0 - 1 and S0 + 38 covered after it",
+               "coverage of the references in cycles from S0:" + coverage);
+  }
+  if (bench.accepted_ != 3 || bench.dead_[sched::kChoke] != 1 || bench.dead_[sched::kEmulator] != 1)
+    bench.fail(bench.stimulus,
+               "the model has strobes at S0 + 12, S0 + 26 and S0 + 50, a choke drop at S0 and an emulator death "
+               "at S0 + 38",
+               std::to_string(bench.accepted_) + " strobes, " + std::to_string(bench.dead_[sched::kChoke]) +
+                   " choke drops, " + std::to_string(bench.dead_[sched::kEmulator]) + " emulator deaths");
+  bench.pass();
+}
+
 // Emulator and spacing settings committed with reservations pending
 void test_settings_pending(Bench& bench) {
   TrafficOptions options;
@@ -365,6 +412,7 @@ const TestRegistrar kThrottleTests({
     {"reconcile_9600", test_reconcile_9600},
     {"choke_edges", test_choke_edges},
     {"emu_depth1", test_emu_depth1},
+    {"emu_drop_worked", test_emu_drop_worked},
     {"settings_pending", test_settings_pending},
     {"lock_slot", test_lock_slot},
     {"reset_choke", test_reset_choke},

@@ -79,10 +79,16 @@ class ScriptSource {
 
   void add(uint64_t time, uint16_t payload) { queue_.push_back({time & kTimeMask, payload}); }
   void start_now() { idle_ = 16; }
+  // Nothing goes out, heartbeats included, while now lies in [from, until)
+  void hold(uint64_t from, uint64_t until) {
+    hold_from_ = from;
+    hold_until_ = until;
+  }
   size_t queued() const { return queue_.size(); }
 
   PhyWord tick(uint64_t now) {
     PhyWord word;
+    if (words_.empty() && now >= hold_from_ && now < hold_until_) return word;
     if (words_.empty()) {
       std::vector<PhyPrim> prims;
       while (!queue_.empty() && prims.size() < 14 && (queue_.front().time >> 8) <= now) {
@@ -118,6 +124,8 @@ class ScriptSource {
   int64_t offset_;
   uint16_t seq_ = 0;
   unsigned idle_ = 0;
+  uint64_t hold_from_ = 0;
+  uint64_t hold_until_ = 0;
   std::deque<PhyPrim> queue_;
   std::deque<PhyWord> words_;
 };
