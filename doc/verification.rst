@@ -91,7 +91,7 @@ Tests
        ``spill_commit``, ``spill_commit_held``, ``spill_write_refused``, ``spill_edges``, ``spill_bank``,
        ``spill_reset``, ``commit_all_late``,
        ``reconcile_192``, ``reconcile_9600``, ``choke_edges``, ``emu_depth1``, ``emu_drop_worked``,
-       ``settings_pending``,
+       ``emu_drop_after_empty``, ``settings_pending``,
        ``lock_slot``, ``reset_choke``, ``special_each``, ``random_rate``, ``calib_limits``,
        ``specials_load_192``, ``specials_load_9600``, ``special_cycles``, ``periodic_spill_edges``,
        ``spill_toggle_fast``, ``calib_race``, ``calib_spacing``, ``calib_drop_spacing``,

@@ -205,8 +205,8 @@ void test_emu_depth1(Bench& bench) {
 
 // The worked case of the emulator projection after a drop, with every time doubled so that the delayed
 // candidate is admitted after the drop and before its late guard: D = 2, R = 20, SPACING 12, reservations at
-// S0, S0 + 12 and S0 + 26, the first dropped by choke at release. The reference link then holds its words
-// until S0 + 1, so the candidate at S0 + 38 is admitted after the drop. F_res is S0 + 60 and keeps the
+// S0, S0 + 12 and S0 + 26, the first dropped by choke at release. The reference link holds the references
+// from S0 + 38 on until S0 + 1, so the candidate at S0 + 38 is admitted after the drop. F_res is S0 + 60 and keeps the
 // projection there, above the exact finish time S0 + 52, and the candidate dies at admission. The earlier
 // rule gave S0 + 46 and admitted it. The candidate at S0 + 50 passes under either rule.
 void test_emu_drop_worked(Bench& bench) {
@@ -217,8 +217,8 @@ void test_emu_drop_worked(Bench& bench) {
   const uint32_t spacing = 12;
   directed_start(bench, latency, t, spacing);
   bench.stimulus = "reference source alone, L 192, SPACING 12, emulator 0 D 2 R 20, slots S0, S0 + 12, S0 + 26, "
-                   "S0 + 38 and S0 + 50, choke 0 seen only by the release of S0, reference link silent from the "
-                   "coarse time of S0 + 38 until S0 + 1";
+                   "S0 + 38 and S0 + 50, choke 0 seen only by the release of S0, references from S0 + 38 on held "
+                   "at the link until S0 + 1";
   constexpr uint64_t kLead = 300;
   std::vector<uint64_t> slots;
   for (uint64_t offset : {0, 12, 26, 38, 50}) slots.push_back(directed_reference(bench, kLead + offset, latency));
@@ -247,6 +247,56 @@ void test_emu_drop_worked(Bench& bench) {
                "at S0 + 38",
                std::to_string(bench.accepted_) + " strobes, " + std::to_string(bench.dead_[sched::kChoke]) +
                    " choke drops, " + std::to_string(bench.dead_[sched::kEmulator]) + " emulator deaths");
+  bench.pass();
+}
+
+// A drop with nothing pending sets F_res to now. D = 2, R = 60, SPACING 12, the lock on: the strobe at
+// S0 - 100 sets the lock, so the reservation at S0 is dropped with nothing pending, and S0 + 40 and S0 + 52,
+// held at the link until S0 + 1, are reserved after it. S0 + 40 is dropped with S0 + 52 pending, which leaves
+// F_proj = F_res = S0 + 160, and S0 + 110, held until S0 + 41, then passes the projection (limit 60). Had
+// F_res kept S0 + 60 from the reservation at S0, it would be S0 + 180 and S0 + 110 would die at admission.
+// Drops come from the lock rather than choke, because choke would place specials that add R.
+void test_emu_drop_after_empty(Bench& bench) {
+  ThrottleSettings t;
+  t.lock = true;
+  t.emu[0] = {2, 60};
+  const uint32_t latency = 192;
+  const uint32_t spacing = 12;
+  directed_start(bench, latency, t, spacing);
+  bench.stimulus = "reference source alone, L 192, SPACING 12, emulator 0 D 2 R 60, lock on, slots S0 - 100, S0, "
+                   "S0 + 40, S0 + 52, S0 + 110 and S0 + 200, lock releases seen in S0 + 45, S0 + 82 and S0 + 152, "
+                   "references from S0 + 40 on held at the link until S0 + 1 and from S0 + 110 on until S0 + 41";
+  constexpr uint64_t kLead = 300;
+  std::vector<uint64_t> slots;
+  for (uint64_t offset : {0, 100, 140, 152, 210, 300})
+    slots.push_back(directed_reference(bench, kLead - 100 + offset, latency));
+  const uint64_t first = slots[1];
+  const uint64_t first_now = bench.now + (first - bench.cycle);
+  bench.script[0]->hold(bench.now + kLead + 40, first_now + 1);
+  bench.script[0]->hold(bench.now + kLead + 110, first_now + 41);
+
+  bench.driver = [first](Bench& b) {
+    b.eb_release_in = false;
+    for (uint64_t seen : {first + 45, first + 82, first + 152})
+      if (b.cycle + throttle::kSyncCycles >= seen && b.cycle + throttle::kSyncCycles < seen + 2) b.eb_release_in = true;
+  };
+  bench.run(1500);
+  bench.lock_release_command();
+  directed_check(bench);
+
+  const Run& run = bench.runs_.back();
+  if (run.horizon_cycle.size() < slots.size() || run.horizon_cycle[2] < first || run.horizon_cycle[4] < first + 40) {
+    std::string coverage;
+    for (size_t k = 0; k < run.horizon_cycle.size() && k < slots.size(); ++k)
+      coverage += " " + std::to_string(static_cast<int64_t>(run.horizon_cycle[k] - first));
+    bench.fail(bench.stimulus, "S0 + 40 covered after the drop in S0 - 1 and S0 + 110 after the drop in S0 + 39",
+               "coverage of the references in cycles from S0:" + coverage);
+  }
+  if (bench.accepted_ != 4 || bench.dead_[sched::kLock] != 2 || bench.dead_[sched::kEmulator] != 0)
+    bench.fail(bench.stimulus,
+               "the model has strobes at S0 - 100, S0 + 52, S0 + 110 and S0 + 200 and lock drops at S0 and S0 + 40",
+               std::to_string(bench.accepted_) + " strobes, " + std::to_string(bench.dead_[sched::kLock]) +
+                   " lock drops, " + std::to_string(bench.dead_[sched::kEmulator]) + " emulator deaths");
   bench.pass();
 }
 
@@ -413,6 +463,7 @@ const TestRegistrar kThrottleTests({
     {"choke_edges", test_choke_edges},
     {"emu_depth1", test_emu_depth1},
     {"emu_drop_worked", test_emu_drop_worked},
+    {"emu_drop_after_empty", test_emu_drop_after_empty},
     {"settings_pending", test_settings_pending},
     {"lock_slot", test_lock_slot},
     {"reset_choke", test_reset_choke},

@@ -79,19 +79,20 @@ class ScriptSource {
 
   void add(uint64_t time, uint16_t payload) { queue_.push_back({time & kTimeMask, payload}); }
   void start_now() { idle_ = 16; }
-  // Nothing goes out, heartbeats included, while now lies in [from, until)
-  void hold(uint64_t from, uint64_t until) {
-    hold_from_ = from;
-    hold_until_ = until;
-  }
+  // Primitives with a coarse time at or after from wait until now reaches until, and the watermark stays
+  // at from meanwhile
+  void hold(uint64_t from, uint64_t until) { holds_.push_back({from, until}); }
   size_t queued() const { return queue_.size(); }
 
   PhyWord tick(uint64_t now) {
     PhyWord word;
-    if (words_.empty() && now >= hold_from_ && now < hold_until_) return word;
     if (words_.empty()) {
+      uint64_t held_from = ~0ULL;
+      for (const Hold& hold : holds_)
+        if (now < hold.until) held_from = std::min(held_from, hold.from);
       std::vector<PhyPrim> prims;
-      while (!queue_.empty() && prims.size() < 14 && (queue_.front().time >> 8) <= now) {
+      while (!queue_.empty() && prims.size() < 14 && (queue_.front().time >> 8) <= now &&
+             (queue_.front().time >> 8) < held_from) {
         prims.push_back(queue_.front());
         queue_.pop_front();
       }
@@ -102,6 +103,7 @@ class ScriptSource {
       // every later primitive is at or after the next queued one and after this cycle
       uint64_t watermark = ((now + 1) << 8) & kTimeMask;
       if (!queue_.empty() && tdiff(queue_.front().time, watermark) < 0) watermark = queue_.front().time;
+      if (held_from != ~0ULL && tdiff(held_from << 8, watermark) < 0) watermark = held_from << 8;
       for (PhyPrim& prim : prims) prim.time = (prim.time - static_cast<uint64_t>(offset_)) & kTimeMask;
       std::vector<uint32_t> data =
           LinkPhy::frame_words(source_id_, seq_++, prims, (watermark - static_cast<uint64_t>(offset_)) & kTimeMask);
@@ -124,8 +126,11 @@ class ScriptSource {
   int64_t offset_;
   uint16_t seq_ = 0;
   unsigned idle_ = 0;
-  uint64_t hold_from_ = 0;
-  uint64_t hold_until_ = 0;
+  struct Hold {
+    uint64_t from;
+    uint64_t until;
+  };
+  std::vector<Hold> holds_;
   std::deque<PhyPrim> queue_;
   std::deque<PhyWord> words_;
 };
