@@ -858,6 +858,18 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
           if (maybe_cause >= 0 && maybe_cause != cause) loss.alternatives = static_cast<uint16_t>(1u << maybe_cause);
         }
         if (special_alternative >= 0) loss.alternatives |= static_cast<uint16_t>(1u << special_alternative);
+        if (maybe_near && throttle_checks) {
+          // With the earlier slot never reserved this one may have been reserved and dropped at release, so the
+          // upper bound takes it as a reservation that may not have been made
+          settle_events(admit_low, true);
+          ProjectionEvent release_drop{true, slot_cycle};
+          release_drop.maybe = true;
+          reserve_high(slot_cycle, admit_low, admit_high, false);
+          events.insert({slot_cycle - 1, release_drop});
+          admitted_slots.push_back(slot_cycle);
+          maybe_slots.insert(slot_cycle);
+          log_drops_.emplace(slot_cycle - 1, kLogPhysics);
+        }
         if (maybe_near) {
           // With the slot never reserved it was admitted and lost at admission or at release
           for (int k : {sched::kEmulator, sched::kFull, sched::kLock, sched::kError, sched::kChoke, sched::kAutochoke,
