@@ -507,6 +507,17 @@ What is not proved:
 - The emulator is proved for small D and R and leads, not over the full ranges. The projection is
   proved without drops and without specials placed while reservations are pending, so the drop
   correction is checked only in the tests.
+- The top test ``emu_drop_worked`` runs the worked case of the drop correction with every time doubled
+  (R = 20, SPACING 12). At R = 10 the candidate would have to be admitted within 10 cycles after the
+  drop, which the admission delay of about 15 cycles after window coverage does not allow. At top level
+  the candidate that the earlier rule admits still passes the exact check at its release, because
+  SPACING keeps it at least 6 cycles after the last reservation, so the test shows a death at admission
+  rather than a drop at release.
+- The top bench does not know the admission cycle of a candidate, so it bounds the emulator projection
+  from both sides and settles a candidate between the bounds by the causes in the next records. A
+  candidate less than SPACING after a slot that may never have been reserved enters the upper bound as
+  a reservation that may not have been made, but later candidates are still spaced from the earlier
+  slot only.
 
 Coverage
 --------
