@@ -51,35 +51,46 @@ module sgt_stats_counter #(
     return sum;
   endfunction
 
+  // A one-bit step selects the saturating increment of its base. The step comes late from the
+  // outcome logic, so it must drive only the last mux and never the carry chain.
+  function automatic counter_t saturating_step(counter_t base, counter_t step,
+                                               int unsigned step_width);
+    if (step_width == 1) begin
+      return step[0] ? saturating_add(base, COUNTER_W'(1), 1) : base;
+    end
+    return saturating_add(base, step, step_width);
+  endfunction
+
   counter_t live_q;
   counter_t bank_q;
+  counter_t bank_base;
   logic     live_enable;
   logic     bank_enable;
-  counter_t live_next;
-  counter_t bank_next;
 
+  // A latch moves the live count into the bank and restarts the live count from the step.
+  assign bank_base   = latch_i ? live_q : bank_q;
   assign live_enable = latch_i || (live_step_i != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= '0;
+    end else if (live_enable) begin
+      live_q <= latch_i ? COUNTER_W'(live_step_i) :
+          saturating_step(live_q, COUNTER_W'(live_step_i), LIVE_STEP_W);
+    end
+  end
 
   // BANK
   if (BANK_STEPS) begin : g_bank_adder
-    localparam int unsigned STEP_W = LIVE_STEP_W > BANK_STEP_W ? LIVE_STEP_W : BANK_STEP_W;
+    assign bank_enable = latch_i || (bank_step_i != '0);
 
-    logic     bank_add;
-    counter_t add_base;
-    counter_t add_step;
-    counter_t add_sum;
-
-    // One incrementer serves both counts, because a counter never takes a live and a bank step in
-    // one cycle outside the latch. In the latch cycle the adder moves the live count into the bank,
-    // and the live count restarts from its step, which needs no adder.
-    assign bank_add = latch_i || (bank_step_i != '0);
-    assign add_base = bank_add && !latch_i ? bank_q : live_q;
-    assign add_step = bank_add ? COUNTER_W'(bank_step_i) : COUNTER_W'(live_step_i);
-    assign add_sum = saturating_add(add_base, add_step, STEP_W);
-
-    assign live_next = latch_i ? COUNTER_W'(live_step_i) : add_sum;
-    assign bank_next = add_sum;
-    assign bank_enable = bank_add;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bank_q <= '0;
+      end else if (bank_enable) begin
+        bank_q <= saturating_step(bank_base, COUNTER_W'(bank_step_i), BANK_STEP_W);
+      end
+    end
   end else begin : g_bank_copy
     // Counters of events counted by cycle take no bank step, so their bank is a plain register.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -87,24 +98,14 @@ module sgt_stats_counter #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign bank_step_unused = bank_step_i;
-    assign live_next = saturating_add(latch_i ? '0 : live_q, COUNTER_W'(live_step_i), LIVE_STEP_W);
-    assign bank_next = live_q;
     assign bank_enable = latch_i;
-  end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_q <= '0;
-    end else if (live_enable) begin
-      live_q <= live_next;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bank_q <= '0;
-    end else if (bank_enable) begin
-      bank_q <= bank_next;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bank_q <= '0;
+      end else if (bank_enable) begin
+        bank_q <= bank_base;
+      end
     end
   end
 

@@ -38,11 +38,6 @@ module sgt_stats_counter_checker #(
   assert property (BANK_STEPS || bank_step_i == '0)
   else $error("bank step %0d on a counter without bank steps", bank_step_i);
 
-  // The live and bank counts share one incrementer, so outside the latch only one of them steps.
-  assert_one_step_per_cycle :
-  assert property (!BANK_STEPS || latch_i || live_step_i == '0 || bank_step_i == '0)
-  else $error("live step %0d and bank step %0d in one cycle", live_step_i, bank_step_i);
-
   // MONOTONIC BETWEEN LATCHES
   assert_live_never_decreases :
   assert property (!latch_i |=> live_o >= $past(live_o))

@@ -62,12 +62,9 @@ module stats_counter_props #(
   end
 
   // ENVIRONMENT
-  // Reset is low in the first cycle only. Outside the latch a counter with bank steps takes a live
-  // or a bank step, never both, as its checker asserts in the design. Every other input is free. A
-  // counter without bank steps ignores its bank step input, so its expected bank step is 0.
+  // Reset is low in the first cycle only. Every other input is free. A counter without bank steps
+  // ignores its bank step input, so its expected bank step is 0.
   assume property (@(posedge clk_i) rst_ni == !init_q);
-  assume property (@(posedge clk_i) !BANK_STEPS || latch_i || live_step_i == '0
-      || bank_step_i == '0);
 
   // EXPECTED VALUES
   logic [32:0] live_sum;
