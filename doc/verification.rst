@@ -393,6 +393,15 @@ tracked case is reached within the bound.
      - smtbmc yices
      - pass, 13 s
      - ``throttle_emu_projection``
+   * - With drops, specials and admissions at any time and R_k fixed, the projection is at least the
+       exact finish time of the pending reservations (a reference in the property file follows
+       F_rel through them), F_res is at least the finish time of the reservations alone, and the
+       projection's excess stays within the interface's two bounds.
+     - ``sgt_throttle_emu``
+     - unbounded, k-induction (k = 4), D and R up to 4, three pending reservations
+     - smtbmc bitwuzla
+     - pass, 62 to 98 s
+     - ``throttle_emu_drop``
    * - A live or bank count never wraps and stays at 2^32 - 1 once there. Below the maximum a step
        adds exactly, and past it the count stops at the maximum. A latch restarts the live count
        from the step of its cycle and moves the live count of that cycle, plus the bank step, into
@@ -481,7 +490,8 @@ discard beside a full window and a discard and a load in one cycle, and ``record
 log two entries short of its depth with a joined drop and a pop in one cycle.
 ``sched_pending_queue_cover`` reaches a pop of the tracked entry after it sat in an SRAM row and a pop from a full queue. ``throttle_emu_release_cover`` reaches a strobe that fills the
 derandomizer to D and a refused strobe, and ``throttle_emu_projection_cover`` a release that fills it
-with three reservations pending and a refused admission.
+with three reservations pending and a refused admission. ``throttle_emu_drop_cover`` reaches its
+three drop cases.
 
 The whole run of 41 tasks took 187 s on two cores in the formal phase of a clean-clone
 ``make check`` on 8 cores (40 passed, ``sched_timeline`` undecided and listed, then stopping

@@ -162,49 +162,58 @@ when the runs were stopped, so neither has a result. Of the other units of the l
 Synthesized size
 ----------------
 
-The table gives the cells and area of each module in the Central build of the RTL before the area
-work (``make synth``, the per-module statistics of ``synth_stat.txt``). A module with several
-instances is given per instance and in total. The areas of ``sgt_sram_1p`` include the 42 macros.
+The table gives the cells of each module in the Central build (``make synth``, the per-module
+statistics of ``synth_stat.txt``, cells with the buffers that ABC inserts), summed over its
+instances. The before column is the build before the area work of this release. The after column is
+the second synthesis of this release (the RTL with the scheduler's copy of ``now`` and the one-hot
+reference queue head, before the later changes of the statistics counter, the emulator drop
+correction and the discard counter of ``sgt_merge_window``), with 42 SRAM macros (ten 1024x64, 32
+512x64) in the area of ``sgt_sram_1p``. ``sgt_stats_counter`` was a module of its own before and is
+now below the size that the flow keeps, so its cells are counted in the statistics groups.
 
-====================  =========  =============  ===========  ==========
-Module                Instances  Cells each     Cells total  Area (mm2)
-====================  =========  =============  ===========  ==========
-sgt_coinc                     1        532,769      532,769       4.452
-sgt_stats_counter           482            908      437,656       5.059
-sgt_merge_window             16         22,830      365,280       3.629
-sgt_skew_fifo                16         15,967      255,479       2.855
-sgt_stats                     1        119,217      119,217       1.065
-sgt_horizon                   1        103,201      103,201       1.408
-sgt_link_rx                  16          5,554       88,871       1.271
-sgt_skew_fifo_gaps           16          4,761       76,176       0.935
-sgt_merge                     1         48,391       48,391       0.728
-sgt_record_assembler          1         31,824       31,824       0.377
-sgt_ctrl_decision             1         28,070       28,070       0.588
-sgt_record_log                1         26,762       26,762       0.444
-sgt_merge_pins                1         25,576       25,576       0.459
-sgt_throttle_emu              4          5,552       22,209       0.238
-sgt_record_capture            1         15,696       15,696       0.266
-sgt_cond                      1         13,865       13,865       0.155
-sgt_sched                     1          9,666        9,666       0.145
-sgt_crc32                    16            553        8,848       0.101
-sgt_record_output             1          7,135        7,135       0.111
-sgt_sched_flush               1          4,322        4,322       0.047
-sgt_ctrl_rt                   1          4,161        4,161       0.080
-sgt_sram_1p                  42             68        2,856       7.575
-sgt_sched_special             1          2,748        2,748       0.027
-sgt_ctrl                      1          2,559        2,559       0.039
-sgt_special_streams           1          2,557        2,557       0.030
-sgt_sched_pending             1          2,482        2,482       0.036
-sgt_record_buffer             1          1,193        1,193       0.016
-sgt_special                   1          1,104        1,104       0.014
-sgt_special_spill             1            815          815       0.010
-sgt_throttle                  1            721          721       0.010
-sgt_central                   1            229          229       0.004
-Total                                           2,242,438    32.18
-====================  =========  =============  ===========  ==========
+======================  ===========  =========  ===========  ==========
+Module                       Before  Instances        After  Area (mm2)
+======================  ===========  =========  ===========  ==========
+sgt_stats_counter           437,656                                    
+sgt_merge_window            365,280         16      312,224       3.184
+sgt_skew_fifo               255,479         16      255,479       2.862
+sgt_stats_conditions                         4      148,318       1.937
+sgt_link_rx                  88,871         16       89,243       1.277
+sgt_coinc_compare                           16       81,776       0.811
+sgt_stats_sources                            4       76,535       1.120
+sgt_skew_fifo_gaps           76,176         16       76,176       0.934
+sgt_merge                    48,391          1       49,312       0.715
+sgt_horizon                 103,201          1       45,047       0.534
+sgt_ctrl_decision            28,070          1       28,055       0.587
+sgt_record_assembler         31,824          1       26,950       0.294
+sgt_record_log               26,762          1       26,869       0.445
+sgt_merge_pins               25,576          1       25,445       0.454
+sgt_stats_specials                           1       24,980       0.397
+sgt_throttle_emu             22,209          4       23,682       0.260
+sgt_coinc                   532,769          1       19,263       0.270
+sgt_record_capture           15,696          1       15,696       0.266
+sgt_cond                     13,865          1       15,566       0.168
+sgt_stats                   119,217          1       11,927       0.158
+sgt_sched                     9,666          1        9,158       0.139
+sgt_crc32                     8,848         16        8,848       0.101
+sgt_record_output             7,135          1        7,155       0.112
+sgt_sched_flush               4,322          1        4,330       0.047
+sgt_ctrl_rt                   4,161          1        4,161       0.080
+sgt_sram_1p                   2,856         42        2,856       7.566
+sgt_sched_special             2,748          1        2,801       0.028
+sgt_ctrl                      2,559          1        2,572       0.038
+sgt_special_streams           2,557          1        2,564       0.030
+sgt_sched_pending             2,482          1        2,482       0.036
+sgt_record_buffer             1,193          1        1,193       0.016
+sgt_special                   1,104          1        1,104       0.014
+sgt_special_spill               815          1          815       0.010
+sgt_throttle                    721          1          721       0.010
+sgt_central                     229          1          269       0.006
+Total                     2,242,438               1,403,572       24.91
+======================  ===========  =========  ===========  ==========
 
-The area work changed four units. Their sizes mapped alone before and after (``make unit_sta``, cells
-with the buffers that ABC inserts and the flow removes at floorplan) are:
+The area work changed five units. Their sizes mapped alone (``make unit_sta``, cells with the
+buffers that ABC inserts and the flow removes at floorplan) are:
 
 =========================  ==========  =========  ================================================
 Unit                       Before      After      Change
@@ -215,13 +224,22 @@ Unit                       Before      After      Change
                                                   and frontier compares
 ``sgt_merge_window``       22,236      19,415     one compare of the newest entry with T + hw
 ``sgt_stats``              560,772     438,316    ripple steps, plain banks, counter groups
+``sgt_stats_counter``      479         469        a one-bit step selects the increment
 =========================  ==========  =========  ================================================
 
-The whole Central build of the new RTL was still in synthesis when the run was stopped, so it has no
-figure yet. The Local build of the new RTL (``make synth SYNTH_BUILD=local``, before the last
-horizon and statistics changes) has 637,897 cells and 10.38 mm2 with 16 SRAM macros, the largest
-modules being the eight windows (19,488 cells each), the eight source FIFOs (15,746 each) and the
-four condition counter groups (11,272 each).
+A statistics counter holds 64 flops, which are 45% of its area. One incrementer shared by the live
+and bank counts took the counter from 479 to 439 cells and ``sgt_stats`` to 430,128, but it put the
+outcome step, which arrives late from the scheduler, in front of the carry chain, and the second
+whole-build timing below failed on it by 0.200 ns. With the step arriving 7 ns into the cycle, the
+counter alone has 1.305 ns of slack as it was, 0.640 ns with the shared incrementer and 1.356 ns as
+it is now. Each count now increments from its own flops and the one-bit step selects the increment,
+at 469 cells (6,537 um2 against 6,931). Of the 430,128 cells of ``sgt_stats`` mapped alone, about
+231,000 are the buffers of ABC's fanout repair on the latch, epoch and read-select nets, which the
+flow removes at floorplan, so the counter logic itself is not the larger part. The discard counter
+of ``sgt_merge_window`` added 1,297 cells to each window (20,712 mapped alone, slack +0.887 ns).
+
+The Local build of the second synthesis has 640,561 cells (57,159 buffers) and 10.33 mm2 with 16
+SRAM macros (512x64).
 
 Timing of the synthesized netlist
 ---------------------------------
@@ -279,7 +297,7 @@ A path family is a start and end point with bus and generate indices folded, sea
 
 We tried the script on four units synthesized alone through the flow (``syn/config_pnr.mk``),
 ``sgt_special`` and ``sgt_horizon`` with ``SYNTH_HIERARCHICAL=1`` so that their instance names carry
-the hierarchy as the build's do. The Central build has not been timed this way yet.
+the hierarchy as the build's do.
 
 ===========  ======  =============  =============================  =======  ======  ====
 Unit         Cells   Setup (ns)     Hold (ns)                      1k wire  Peak    Wall
@@ -304,3 +322,52 @@ Its layout was synthesized flat, so the netlists differ a little.
 The failure paths were tried with scratch copies of the constraints (a 3 ns clock, outputs without
 a minimum delay) and of the script (a report section removed, an error before the last step). Each
 run failed and named its reason.
+
+Whole-build timing
+------------------
+
+Both builds were synthesized and timed twice with this method (``make synth`` and ``make synth
+SYNTH_BUILD=local``), the second time after the RTL fixes of the first run's failing paths. Slacks
+are in ns, as mapped, with no wire capacitance, an ideal clock and recovery and removal left to the
+layout, with the number of failing endpoints in parentheses.
+
+==============================  ==================  ==================  ==================  ==================
+Run                             Setup slow          Setup fast          Hold slow           Hold fast
+==============================  ==================  ==================  ==================  ==================
+Central, first                  -0.925 (86)         5.490               -0.927 (3,084)      -0.472 (64,043)
+Central, second                 -0.200 (8)          5.825               -0.927 (3,084)      -0.472 (63,706)
+Local, first                    0.341               6.046               -0.927 (1,168)      -0.472 (34,956)
+Local, second                   0.448               6.104               -0.927 (1,168)      -0.472 (34,870)
+==============================  ==================  ==================  ==================  ==================
+
+The first Central run had 1,401,773 cells (158,498 of them buffers) and 24.94 mm2, synthesized in 57
+minutes with six threads, and the timing took 17 minutes and 6.9 GB. The second had 1,403,572 cells
+(158,308 buffers) and 24.92 mm2, synthesized in 52 minutes. The Local runs had 638,993 and 640,561
+cells, and their timing took 8 minutes and 3.2 GB.
+
+The first run failed setup at the slow corner in three families:
+
+- ``ctrl_now_o`` into the scheduler's special placement, the emulators' special check and the
+  placement's update of the last slot (-0.925 ns, 40 endpoints) and of the record builder's free
+  beats (-0.123 ns). The coarse counter drove 85 loads across the unit boundaries, where ABC does
+  not buffer, and took 1.755 ns alone. The scheduler now takes ``now`` from a register of its own,
+  loaded with the counter's next value, and the checker asserts that the counter follows that
+  value.
+- The merge's reference queue read pointer into the source FIFO heads through the window load
+  decision (-0.097 ns, 41 endpoints). Its low bit selected every stamp and sequence bit of the
+  queue head through ten buffers. The head is now selected by a one-hot copy of the read slot.
+
+The second run passes both families (+0.609 ns into the last slot, +0.123 ns into the FIFO heads)
+and fails by 0.200 ns on 8 endpoints into the per-condition counters, from the emulators' exact
+state through the release checks and the outcome step into the shared incrementer of the statistics
+counter. The counter has been changed since, as Synthesized size describes, and the whole build has
+not been timed with that change. The miss of the second run stands as the result of this method.
+
+Hold fails at both corners in both builds, by the same amounts. At the slow corner the failing
+endpoints lie in the three units with SRAM macros (the source FIFOs, the pending queue and the record
+buffer, 2,336, 148 and 600 of them in the Central build), and the worst of each is a macro data
+input, whose hold time is long. At the fast corner the 0.2 ns clock uncertainty
+exceeds the delay of short flop-to-flop paths (synchronizer stages, register copies) with an ideal
+clock. The flow pads these paths after the clock tree is built, as the unit layouts above show, so
+the netlist is not changed for them.
+

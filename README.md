@@ -52,7 +52,7 @@ notes in `doc/verification.rst`, and software sees the block through `sw/sgt_reg
   distribution encoder and the record builder with its 8,192-beat buffer and AXI4-Stream output.
 - Throttle: sixteen choke and error inputs with enables, minimum strobe spacing of 6 to 255 cycles,
   the autochoke bucket, the event-builder lock and four derandomizer emulators with a projection at
-  admission and the exact state at release, conservative across a change of the readout time. A reserved trigger is dropped at its slot, never moved,
+  admission and the exact state at release, conservative across a change of the readout time and never below the exact finish time after a drop. A reserved trigger is dropped at its slot, never moved,
   and every drop is counted with its cause.
 - Special trigger generator: periodic streams A and B, a pseudo-random stream, calibration with its
   pre-pulse, spill start and stop from the inputs or the internal spill generator, scaler readout and
@@ -91,7 +91,7 @@ ccache and lcov.
 Outside the check, `make long` runs `dv/tests_long.list` (the efficiency sweep at hw = 768 and the
 long random-rate run; shorter runs of both are in the check), `make synth` (or
 `make synth SYNTH_BUILD=local`) synthesizes a build with the IHP macros in the OpenROAD flow and times
-it at the slow corner, `make unit_sta UNIT=<module>` maps and times one unit alone, `make pnr` lays
+the netlist as mapped, before placement, at the slow and fast corners, `make unit_sta UNIT=<module>` maps and times one unit alone, `make pnr` lays
 the design out unit by unit, `make gate_top` synthesizes the Central build at two sources and replays
 a latency test of the top bench on its netlist in Icarus (`doc/design/layout.rst`),
 `bash syn/gate_sim.sh <unit>` runs the gate-level reset check of a unit's netlist, and `make model`
@@ -122,12 +122,14 @@ runs the Murphi model of the watermark protocol (rumur).
 | Line coverage of `rtl/*.sv` | >= 90% | 99.7% (3,011 of 3,021) | `make check` (coverage phase) |
 | Branch coverage of `rtl/*.sv` | >= 90% | 97.5% (2,204 of 2,261) | `make check` (coverage phase) |
 | Test-plan cover points | all hit | 46 of 46 | `make check` (coverage phase) |
-| Central build size after synthesis, RTL before the area work of this release | | 2,242,438 cells, 32.18 mm2, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
-| Unit sizes of this RTL, mapped alone, before and after the area work (cells with ABC's buffers) | | `sgt_coinc` at 16 sources 203,583 (one source 17,151 before, 7,096 after), `sgt_horizon` 114,431 before, 44,170 after, `sgt_merge_window` 22,236 before, 19,415 after, `sgt_stats` 560,772 before, 438,316 after | `make unit_sta UNIT=<module>` |
-| Local build size after synthesis, this RTL but for the last horizon and statistics changes | | 637,897 cells, 10.38 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
+| Central build size after synthesis, before the area work and in this release (second synthesis, before the last statistics counter, emulator and discard counter changes) | | 2,242,438 cells, 32.18 mm2 before; 1,403,572 cells (158,308 buffers), 24.92 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
+| Central build timed as mapped before placement, ideal clock, no wire load, second of two attempts | setup and hold >= 0 ns at both corners | setup -0.200 ns (8 endpoints) slow, +5.825 fast; hold -0.927 slow, -0.472 fast (known issue) | `make synth` |
+| Local build timed the same way, second attempt | setup and hold >= 0 ns at both corners | setup +0.448 slow, +6.104 fast; hold -0.927 slow, -0.472 fast (known issue) | `make synth SYNTH_BUILD=local` |
+| Unit sizes of this RTL, mapped alone, before and after the area work (cells with ABC's buffers) | | `sgt_coinc` at 16 sources 203,583 (one source 17,151 before, 7,096 after), `sgt_horizon` 114,431 before, 44,170 after, `sgt_merge_window` 22,236 before, 19,415 after, `sgt_stats` 560,772 before, 438,316 after, `sgt_stats_counter` 479 before, 469 after | `make unit_sta UNIT=<module>` |
+| Local build size after synthesis, second synthesis of this release | | 640,561 cells, 10.33 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
 | Worst setup slack of each changed unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | `sgt_merge` +1.094, `sgt_merge_window` +1.112, `sgt_stats` +1.043, `sgt_throttle_emu` +4.005, `sgt_coinc` +4.841, `sgt_horizon` +4.964, `sgt_link_rx` +5.181 | `make unit_sta UNIT=<module>` |
-| Layout of `sgt_dist`, `sgt_special`, `sgt_link_rx` (144, 5,106 and 7,821 cells): routed, router DRC, setup and hold slack at slow and fast corners | all routed, 0, >= 0 ns | all routed, 0; setup 7.157 / 7.807, 1.176 / 5.479, 3.242 / 5.327 ns; hold 0.253 / 0.232, 0.257 / 0.165, 0.266 / 0.148 ns | `make pnr PNR_UNITS=<unit>` |
-| Two-source Central netlist (RTL before the area work): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
+| Layout of `sgt_dist`, `sgt_special`, `sgt_link_rx`, `sgt_record_output` (144, 5,106, 7,821 and 10,650 cells): routed, router DRC, setup and hold slack at slow and fast corners | all routed, 0, >= 0 ns | all routed, 0; setup 7.157 / 7.807, 1.176 / 5.479, 3.242 / 5.327, 2.439 / 5.261 ns; hold 0.253 / 0.232, 0.257 / 0.165, 0.266 / 0.148, 0.374 / 0.136 ns | `make pnr PNR_UNITS=<unit>` |
+| Two-source Central netlist (`sgt_central` with NUM_SOURCES = 2, this release before the discard counter change, 471,322 cells): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
 | Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the two-source Central build | `bash syn/gate_sim.sh <unit>` |
 | Planted faults in the check (57 rows) | every row killed, at most 2 waived | 55 killed, 2 waived | `make check` (`make mutants`) |
 | Check time in a clean clone on 8 cores, lint, elab and test, and the whole check | about 10 and 30 minutes | 7 min 12 s and 22 min 30 s | `make check` (`build/check.log`) |
@@ -146,51 +148,63 @@ runs the Murphi model of the watermark protocol (rumur).
   `doc/design/link_rx.rst`.
 - The LATE_TIMEOUT floor of 192 cycles covers one 64-primitive burst in flight (at most 166 cycles of
   watermark lag measured). A source that can have two bursts in flight needs a larger timeout.
-- Size and timing of the whole builds are missed as figures. The full Central build of this RTL was
-  being synthesized when the run was stopped, so its size is known only unit by unit (`make
-  unit_sta`) and from the build before the area work (2,242,438 cells). The Local build is
-  synthesized (637,897 cells) but not timed. Neither build has been timed after buffering, at either
-  corner: the timing step of `syn/sta.sh` (buffer removal and `repair_design` on the whole netlist)
-  did not finish on this machine in an earlier attempt on 2.2 million cells. The best full-build
-  figure is still that of an older RTL, -1.646 ns at the slow corner with zero wire load, whose
-  failing paths were fixed since. Every unit timed alone meets the slow corner (`make unit_sta`), and
-  the two known paths of that run, the link-down compare of `sgt_link_rx` and the reference-source
-  select of `sgt_merge`, are registered now. Hold and the fast corner of the whole builds are not
-  timed.
-- `make pnr` does not pass. Three units are laid out and pass at both corners. `sgt_link_tx` and
-  `sgt_skew_fifo` (with its two SRAM macros and their power grid) were in detailed routing with open
-  violations at the time of this release, and the other units of `syn/pnr_units.txt`, among them the
-  new `sgt_coinc_compare` and the statistics groups, have not been run. `sgt_horizon` (about 44,000
-  cells), `sgt_merge`, `sgt_ctrl`, the record buffer and the whole builds are not laid out.
-- The two-source netlist of `make gate_top` was synthesized from the RTL before the area work of
-  this release. The top bench writes the same port trace and strobe list on the present RTL, but the
-  present netlist has not been replayed.
+- Whole-build timing is missed as a figure after two attempts with the present method (`make synth`,
+  the netlist timed as mapped before placement, ideal clock, no wire capacitance, both corners). The
+  Central build of the second attempt fails setup at the slow corner by 0.200 ns on 8 endpoints, from
+  the emulators' exact state through the release checks into the per-condition statistics counters.
+  The counter was changed after that run so that the late outcome step no longer enters its carry
+  chain (1.356 ns against 0.640 ns of slack with the step arriving at 7 ns, counter alone), but the
+  whole build has not been timed again. The Local build meets setup at both corners (+0.448 and
+  +6.104 ns). Hold fails at both corners in both builds before the clock tree (-0.927 ns at the slow
+  corner on SRAM macro inputs, -0.472 ns at the fast corner on short flop-to-flop paths under the
+  0.2 ns uncertainty); the flow's hold repair after the clock tree is what fixes these, and the
+  whole builds are not laid out. The synthesized RTL of both runs predates the statistics counter
+  change, the emulator drop correction and the discard counter of `sgt_merge_window` (20,712 cells
+  and +0.887 ns mapped alone, against 19,415 and +1.112). The timing method leaves out wires,
+  the clock tree and recovery and removal of the unbuffered reset net (`doc/design/layout.rst`).
+- The statistics are about 262,000 cells of the Central build. A statistics counter holds 64 flops
+  and maps to about 469 cells alone; one incrementer shared by the live and bank counts (439 cells)
+  put the late outcome step in front of the carry chain and was taken out again. Mapped alone,
+  `sgt_stats` has 430,128 cells, of which 230,790 are ABC's fanout buffers that the flow removes at
+  floorplan.
+- `make pnr` does not pass. Four units are laid out and pass at both corners (`sgt_dist`,
+  `sgt_special`, `sgt_link_rx`, `sgt_record_output`). `sgt_ctrl_rt` stops at the clock tree: 1,004
+  settings loaded straight from their shadow registers fail hold by the 0.2 ns margin, and
+  `repair_timing` reaches its limit of 990 hold buffers (20% of the instances). `sgt_link_tx` and
+  `sgt_skew_fifo` (with its two SRAM macros and their power grid) were left in detailed routing with
+  about 20,000 open violations in an earlier release, and the other units of `syn/pnr_units.txt` have
+  not been run. `sgt_horizon` (about 45,000 cells), `sgt_merge`, `sgt_ctrl`, the record buffer and the
+  whole builds are not laid out.
 - The interface gives no bound on the cycles from a reference's window coverage to its admission, so
   the reconciliation bench allows a 64-cycle admission window of its own and leaves the emulator state
-  of about 4,000 admissions per run to be decided by the strobes.
-- The scheduler's timeline proof is undecided: its induction fails on a state it cannot exclude. Its
-  first counterexample was a real fault, a calibration that fired did not become the last slot, so a
-  physics strobe could follow it closer than SPACING. The RTL now makes a fired calibration the last
-  slot and `top calib_spacing` shows it. The spacing, the slot order and the release in the slot
-  cycle are checked by the scheduler's checker in every test, not proved.
+  of about 4,000 admissions per run to be decided by the strobes. The top tests that need the exact
+  cycle measure it first (15 cycles after coverage with no backlog, `top calib_drop_spacing`).
+- The scheduler's timeline proof is undecided. Its first induction counterexample was a real fault
+  (a calibration that fired did not become the last slot), fixed in the RTL and shown by `top
+  calib_spacing`. The next two were unreachable states, which helper invariants now exclude (each also
+  asserted in the scheduler's checker in every test). With them no solver finds a counterexample, but
+  no engine finishes the induction within the 240 s limit, so the task takes that long in `make
+  formal`. The spacing, the slot order and the release in the slot cycle are checked by the
+  scheduler's checker in every test, not proved.
 - The merge order is proved on one window with times below 2^16 fine steps, not on the whole
   `sgt_merge`, whose start order is checked in simulation only. The pin-tag release bound is proved
   relative to an assumed resolve limit of 40 cycles, not derived from the condition stage, scheduler
   and record builder. The record assembler has no proof. The emulator proofs cover small depths and
-  readout times with fixed settings and no drop. The formal proofs of the FIFO entries and of the
+  readout times with fixed settings; the drop proof covers depths and readouts up to 4 with three
+  pending reservations. The formal proofs of the FIFO entries and of the
   outbound heartbeat bounds are bounded at 12 cycles.
-- The drop correction of the emulator projection, max(F_proj - R, last reservation + R), can fall
-  below the finish time of the remaining reservations (worked by hand: R = 10, slots 0, 6 and 13, the
-  first dropped, projection 23 against 26). An admission can then pass the projection and be dropped
-  by the exact check at release, which loses a trigger but never overflows a derandomizer. No test
-  measures how often this happens.
-- The per-source counter of discarded entries counts more than the rejoin discards the interface
-  defines, so the tests check it only from below against the model.
-- The top bench keeps a candidate out of the spacing of a claimed calibration even when that
-  calibration is dropped, where the interface admits it. No test drops a calibration with a candidate
-  inside its spacing. A frame whose heartbeat lay below {preset, 0} at run start was counted as an
-  order error by the design while the front-end model expected none; this was seen once while
-  writing a test and not followed up.
+- The emulator projection can still lie below the exact state after a raise of R_k, which the
+  exact check at release covers; the drop proof holds only while R_k is unchanged. `top
+  reconcile_192` with seed 2 (not in the test list) expects a death with cause emulator where the
+  design sends a strobe; whether the design or the bench's projection bounds are wrong is not
+  settled.
+- The discard counter is compared for equality with the model, but no test has a late period with
+  primitives on both sides of its cutoff, or one ended by a run start or a disable, and the model
+  does not end a period on a disable. A second rejoin during the catch-up of the first drops the
+  rest of the first period's count, and a HALF_WIDTH raised during a catch-up does not lower its
+  cutoff. The model assumes a rejoin is decided within 16 cycles of the commit the bench sees.
+- The top bench decides a dropped calibration claim only with a lock drop (`top calib_drop_spacing`);
+  drops by choke, error or an emulator near a candidate inside the claim's spacing are not tested.
 - The benches start the reset synchronizers released before the first evaluation, so that the first
   fall of `rst_ni` is an edge for every flop. A simulation start from a synchronizer already in reset
   leaves the flops behind it at their random start values until the first clock edge.
