@@ -272,6 +272,9 @@ makes of its own are kept, so the totals cover every endpoint.
 The method leaves out the fanout and slew repair of the flow, the wires and the clock tree. The
 flow fixes hold after the clock tree is built, so a negative hold slack here lists the paths it
 will have to pad, and a setup path that passes here can still fail once its wires are placed.
+Recovery and removal are not checked. The reset synchronizer drives every asynchronous reset pin
+through one net that only placement buffers (38,462 pins in the Local build, where the first run
+that checked them gave -961 ns), so these checks are left to the layout.
 
 The run fails when:
 
