@@ -225,6 +225,7 @@ Unit                       Before      After      Change
 ``sgt_merge_window``       22,236      19,415     one compare of the newest entry with T + hw
 ``sgt_stats``              560,772     438,316    ripple steps, plain banks, counter groups
 ``sgt_stats_counter``      479         469        a one-bit step selects the increment
+``sgt_stats_conditions``   37,845      40,125     the same, in a group of four conditions
 =========================  ==========  =========  ================================================
 
 A statistics counter holds 64 flops, which are 45% of its area. One incrementer shared by the live
@@ -233,7 +234,9 @@ outcome step, which arrives late from the scheduler, in front of the carry chain
 whole-build timing below failed on it by 0.200 ns. With the step arriving 7 ns into the cycle, the
 counter alone has 1.305 ns of slack as it was, 0.640 ns with the shared incrementer and 1.356 ns as
 it is now. Each count now increments from its own flops and the one-bit step selects the increment,
-at 469 cells (6,537 um2 against 6,931). Of the 430,128 cells of ``sgt_stats`` mapped alone, about
+at 469 cells (6,537 um2 against 6,931) alone. In a group of four conditions the change is lost to
+ABC's buffering: 40,125 cells and 0.520 mm2 against 37,845 and 0.517 mm2, so the statistics area is
+unchanged in effect. Of the 430,128 cells of ``sgt_stats`` mapped alone, about
 231,000 are the buffers of ABC's fanout repair on the latch, epoch and read-select nets, which the
 flow removes at floorplan, so the counter logic itself is not the larger part. The discard counter
 of ``sgt_merge_window`` added 1,297 cells to each window (20,712 mapped alone, slack +0.887 ns).

@@ -125,7 +125,7 @@ runs the Murphi model of the watermark protocol (rumur).
 | Central build size after synthesis, before the area work and in this release (second synthesis, before the last statistics counter, emulator and discard counter changes) | | 2,242,438 cells, 32.18 mm2 before; 1,403,572 cells (158,308 buffers), 24.92 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
 | Central build timed as mapped before placement, ideal clock, no wire load, second of two attempts | setup and hold >= 0 ns at both corners | setup -0.200 ns (8 endpoints) slow, +5.825 fast; hold -0.927 slow, -0.472 fast (known issue) | `make synth` |
 | Local build timed the same way, second attempt | setup and hold >= 0 ns at both corners | setup +0.448 slow, +6.104 fast; hold -0.927 slow, -0.472 fast (known issue) | `make synth SYNTH_BUILD=local` |
-| Unit sizes of this RTL, mapped alone, before and after the area work (cells with ABC's buffers) | | `sgt_coinc` at 16 sources 203,583 (one source 17,151 before, 7,096 after), `sgt_horizon` 114,431 before, 44,170 after, `sgt_merge_window` 22,236 before, 19,415 after, `sgt_stats` 560,772 before, 438,316 after, `sgt_stats_counter` 479 before, 469 after | `make unit_sta UNIT=<module>` |
+| Unit sizes of this RTL, mapped alone, before and after the area work (cells with ABC's buffers) | | `sgt_coinc` at 16 sources 203,583 (one source 17,151 before, 7,096 after), `sgt_horizon` 114,431 before, 44,170 after, `sgt_merge_window` 22,236 before, 19,415 after, `sgt_stats` 560,772 before, 438,316 after, `sgt_stats_counter` 479 before, 469 after, `sgt_stats_conditions` 37,845 before, 40,125 after | `make unit_sta UNIT=<module>` |
 | Local build size after synthesis, second synthesis of this release | | 640,561 cells, 10.33 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
 | Worst setup slack of each changed unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | `sgt_merge` +1.094, `sgt_merge_window` +1.112, `sgt_stats` +1.043, `sgt_throttle_emu` +4.005, `sgt_coinc` +4.841, `sgt_horizon` +4.964, `sgt_link_rx` +5.181 | `make unit_sta UNIT=<module>` |
 | Layout of `sgt_dist`, `sgt_special`, `sgt_link_rx`, `sgt_record_output` (144, 5,106, 7,821 and 10,650 cells): routed, router DRC, setup and hold slack at slow and fast corners | all routed, 0, >= 0 ns | all routed, 0; setup 7.157 / 7.807, 1.176 / 5.479, 3.242 / 5.327, 2.439 / 5.261 ns; hold 0.253 / 0.232, 0.257 / 0.165, 0.266 / 0.148, 0.374 / 0.136 ns | `make pnr PNR_UNITS=<unit>` |
@@ -162,11 +162,12 @@ runs the Murphi model of the watermark protocol (rumur).
   change, the emulator drop correction and the discard counter of `sgt_merge_window` (20,712 cells
   and +0.887 ns mapped alone, against 19,415 and +1.112). The timing method leaves out wires,
   the clock tree and recovery and removal of the unbuffered reset net (`doc/design/layout.rst`).
-- The statistics are about 262,000 cells of the Central build. A statistics counter holds 64 flops
-  and maps to about 469 cells alone; one incrementer shared by the live and bank counts (439 cells)
-  put the late outcome step in front of the carry chain and was taken out again. Mapped alone,
-  `sgt_stats` has 430,128 cells, of which 230,790 are ABC's fanout buffers that the flow removes at
-  floorplan.
+- The statistics area is not reduced. They are about 262,000 cells of the Central build. A
+  statistics counter holds 64 flops and maps to 469 cells alone (479 before); one incrementer shared
+  by the live and bank counts (439 cells) put the late outcome step in front of the carry chain and
+  was taken out again. A group of four conditions maps to 40,125 cells (37,845 before, the same area
+  within 1%). Mapped alone with the shared incrementer, `sgt_stats` had 430,128 cells, of which
+  230,790 are ABC's fanout buffers that the flow removes at floorplan.
 - `make pnr` does not pass. Four units are laid out and pass at both corners (`sgt_dist`,
   `sgt_special`, `sgt_link_rx`, `sgt_record_output`). `sgt_ctrl_rt` stops at the clock tree: 1,004
   settings loaded straight from their shadow registers fail hold by the 0.2 ns margin, and
