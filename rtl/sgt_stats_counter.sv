@@ -51,19 +51,10 @@ module sgt_stats_counter #(
     return sum;
   endfunction
 
-  // A one-bit step selects the saturating increment of its base. The step comes late from the
-  // outcome logic, so it must drive only the last mux and never the carry chain.
-  function automatic counter_t saturating_step(counter_t base, counter_t step,
-                                               int unsigned step_width);
-    if (step_width == 1) begin
-      return step[0] ? saturating_add(base, COUNTER_W'(1), 1) : base;
-    end
-    return saturating_add(base, step, step_width);
-  endfunction
-
   counter_t live_q;
   counter_t bank_q;
   counter_t bank_base;
+  counter_t live_sum;
   logic     live_enable;
   logic     bank_enable;
 
@@ -71,24 +62,39 @@ module sgt_stats_counter #(
   assign bank_base   = latch_i ? live_q : bank_q;
   assign live_enable = latch_i || (live_step_i != '0);
 
+  // A one-bit step selects the saturating increment of its base. The step comes late from the
+  // outcome logic, so it must drive only the last mux and never the carry chain.
+  if (LIVE_STEP_W == 1) begin : g_live_increment
+    assign live_sum = saturating_add(live_q, COUNTER_W'(1), 1);
+  end else begin : g_live_add
+    assign live_sum = saturating_add(live_q, COUNTER_W'(live_step_i), LIVE_STEP_W);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q <= '0;
     end else if (live_enable) begin
-      live_q <= latch_i ? COUNTER_W'(live_step_i) :
-          saturating_step(live_q, COUNTER_W'(live_step_i), LIVE_STEP_W);
+      live_q <= latch_i ? COUNTER_W'(live_step_i) : live_sum;
     end
   end
 
   // BANK
   if (BANK_STEPS) begin : g_bank_adder
+    counter_t bank_sum;
+
+    if (BANK_STEP_W == 1) begin : g_bank_increment
+      assign bank_sum = bank_step_i[0] ? saturating_add(bank_base, COUNTER_W'(1), 1) : bank_base;
+    end else begin : g_bank_add
+      assign bank_sum = saturating_add(bank_base, COUNTER_W'(bank_step_i), BANK_STEP_W);
+    end
+
     assign bank_enable = latch_i || (bank_step_i != '0);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         bank_q <= '0;
       end else if (bank_enable) begin
-        bank_q <= saturating_step(bank_base, COUNTER_W'(bank_step_i), BANK_STEP_W);
+        bank_q <= bank_sum;
       end
     end
   end else begin : g_bank_copy
