@@ -493,9 +493,9 @@ derandomizer to D and a refused strobe, and ``throttle_emu_projection_cover`` a 
 with three reservations pending and a refused admission. ``throttle_emu_drop_cover`` reaches its
 three drop cases.
 
-The whole run of 41 tasks took 187 s on two cores in the formal phase of a clean-clone
-``make check`` on 8 cores (40 passed, ``sched_timeline`` undecided and listed, then stopping
-after 4 s). The times in the
+The whole run of 43 tasks took 723 s on two cores in the formal phase of a clean-clone
+``make check`` on 8 cores that shared the machine with a whole-build synthesis (42 passed,
+``sched_timeline`` undecided and listed at its 240 s limit, ``link_tx_token`` 215 s). The times in the
 table come from earlier runs on a heavily loaded machine, where ``link_tx_token`` once took 211 s of
 its 240 s limit.
 

@@ -118,7 +118,7 @@ runs the Murphi model of the watermark protocol (rumur).
 | Local outbound watermark lag, worst, under load with input faults | below the Central's LATE_TIMEOUT | 356 cycles | `make test` (`chain chain_load`) |
 | Counter reconciliation under choke, errors, autochoke, emulators near overflow, the lock, record stalls and a run start, L = 192 and 9,600 | raw = prescaled + accepted + every dead cause, per condition, as the model | equal for every condition and cause, live and banked | `make test` (`top reconcile_192`, `top reconcile_9600`) |
 | Decision switch of a COMMIT at a spill start while every enabled source is late | STATUS[1] clear at the specified cycle | as specified, references before the boundary skipped | `make test` (`top commit_all_late`, `decision boundary_late*`) |
-| Formal proofs | all pass | 40 of 41 tasks pass, `sched_timeline` undecided (known issue) | `make formal` |
+| Formal proofs | all pass | 42 of 43 tasks pass, `sched_timeline` undecided (known issue) | `make formal` |
 | Line coverage of `rtl/*.sv` | >= 90% | 99.7% (3,011 of 3,021) | `make check` (coverage phase) |
 | Branch coverage of `rtl/*.sv` | >= 90% | 97.5% (2,204 of 2,261) | `make check` (coverage phase) |
 | Test-plan cover points | all hit | 46 of 46 | `make check` (coverage phase) |
@@ -132,7 +132,7 @@ runs the Murphi model of the watermark protocol (rumur).
 | Two-source Central netlist (`sgt_central` with NUM_SOURCES = 2, this release before the discard counter change, 471,322 cells): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
 | Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the two-source Central build | `bash syn/gate_sim.sh <unit>` |
 | Planted faults in the check (57 rows) | every row killed, at most 2 waived | 55 killed, 2 waived | `make check` (`make mutants`) |
-| Check time in a clean clone on 8 cores, lint, elab and test, and the whole check | about 10 and 30 minutes | 7 min 12 s and 22 min 30 s | `make check` (`build/check.log`) |
+| Check time in a clean clone on 8 cores, lint, elab and test, and the whole check | about 10 and 30 minutes | 7 min 12 s and 22 min 30 s in the previous release; not measured alone in this one (test phase 1,495 s on a machine shared with a synthesis and four planted-fault builds) | `make check` (`build/check.log`) |
 
 ## Known issues
 
