@@ -131,7 +131,7 @@ runs the Murphi model of the watermark protocol (rumur).
 | Layout of `sgt_dist`, `sgt_special`, `sgt_link_rx`, `sgt_record_output` (144, 5,106, 7,821 and 10,650 cells): routed, router DRC, setup and hold slack at slow and fast corners | all routed, 0, >= 0 ns | all routed, 0; setup 7.157 / 7.807, 1.176 / 5.479, 3.242 / 5.327, 2.439 / 5.261 ns; hold 0.253 / 0.232, 0.257 / 0.165, 0.266 / 0.148, 0.374 / 0.136 ns | `make pnr PNR_UNITS=<unit>` |
 | Two-source Central netlist (`sgt_central` with NUM_SOURCES = 2, this release before the discard counter change, 471,322 cells): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
 | Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the two-source Central build | `bash syn/gate_sim.sh <unit>` |
-| Planted faults in the check (57 rows) | every row killed, at most 2 waived | 55 killed, 2 waived | `make check` (`make mutants`) |
+| Planted faults in the check (57 rows) | every row killed, at most 2 waived | 55 killed, 2 waived in the previous release; in this release's check 11 rows ran (m09 to m25) before it was stopped for time, all killed | `make check` (`make mutants`) |
 | Check time in a clean clone on 8 cores, lint, elab and test, and the whole check | about 10 and 30 minutes | 7 min 12 s and 22 min 30 s in the previous release; not measured alone in this one (test phase 1,495 s on a machine shared with a synthesis and four planted-fault builds) | `make check` (`build/check.log`) |
 
 ## Known issues
