@@ -119,9 +119,9 @@ runs the Murphi model of the watermark protocol (rumur).
 | Counter reconciliation under choke, errors, autochoke, emulators near overflow, the lock, record stalls and a run start, L = 192 and 9,600 | raw = prescaled + accepted + every dead cause, per condition, as the model | equal for every condition and cause, live and banked | `make test` (`top reconcile_192`, `top reconcile_9600`) |
 | Decision switch of a COMMIT at a spill start while every enabled source is late | STATUS[1] clear at the specified cycle | as specified, references before the boundary skipped | `make test` (`top commit_all_late`, `decision boundary_late*`) |
 | Formal proofs | all pass | 42 of 43 tasks pass, `sched_timeline` undecided (known issue) | `make formal` |
-| Line coverage of `rtl/*.sv` | >= 90% | 99.7% (3,011 of 3,021) | `make check` (coverage phase) |
-| Branch coverage of `rtl/*.sv` | >= 90% | 97.5% (2,204 of 2,261) | `make check` (coverage phase) |
-| Test-plan cover points | all hit | 46 of 46 | `make check` (coverage phase) |
+| Line coverage of `rtl/*.sv` | >= 90% | 99.7% (3,089 of 3,099) | `make coverage` |
+| Branch coverage of `rtl/*.sv` | >= 90% | 97.4% (2,254 of 2,315) | `make coverage` |
+| Test-plan cover points | all hit | 46 of 46 | `make coverage` |
 | Central build size after synthesis, before the area work and in this release (second synthesis, before the last statistics counter, emulator and discard counter changes) | | 2,242,438 cells, 32.18 mm2 before; 1,403,572 cells (158,308 buffers), 24.92 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
 | Central build timed as mapped before placement, ideal clock, no wire load, second of two attempts | setup and hold >= 0 ns at both corners | setup -0.200 ns (8 endpoints) slow, +5.825 fast; hold -0.927 slow, -0.472 fast (known issue) | `make synth` |
 | Local build timed the same way, second attempt | setup and hold >= 0 ns at both corners | setup +0.448 slow, +6.104 fast; hold -0.927 slow, -0.472 fast (known issue) | `make synth SYNTH_BUILD=local` |
