@@ -177,7 +177,8 @@ row without a test says so.
        reservation pending sets F_proj = max(F_proj - R, F_res), which is never below the exact
        finish time. A candidate admitted in the cycle of a drop is added after the correction. The
        interface gives the bound of the overestimate and when it ends.
-     - emu bench: ``drop_worked``, ``drop_random``; top bench: ``emu_drop_worked``;
+     - emu bench: ``drop_worked``, ``drop_random``; top bench: ``emu_drop_worked`` (every time
+       doubled), ``emu_drop_after_empty``;
        ``make formal``: ``throttle_emu_drop`` (k-induction at depth 4, D and R up to 4, three
        pending reservations)
    * - 22
