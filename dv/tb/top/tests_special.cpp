@@ -342,20 +342,7 @@ void test_spill_toggle_fast(Bench& bench) {
 // Reference source 0 alone, as in the other directed tests, with its OFFSET register lag cycles below the offset
 // its script sends with, so each reference arrives lag cycles after its compensated time
 Settings lagged_start(Bench& bench, uint32_t latency, uint32_t spacing, const ThrottleSettings& t, uint64_t lag) {
-  Settings set;
-  set.preset = 0x1000;
-  set.latency = latency;
-  set.spacing = spacing;
-  set.enable[0] = true;
-  set.offset[0] = -static_cast<int64_t>(lag * kFine);
-  set.link_timeout = 0xFFFFFF;
-  set.cond[0].enable = true;
-  set.write_throttle = true;
-  set.throttle = t;
-  bench.reset();
-  bench.throttle_checks = true;
-  bench.configure(set);
-  bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+  Settings set = directed_configure(bench, latency, spacing, t, -static_cast<int64_t>(lag * kFine));
   // The link stays idle until its compensated watermark is past the run start's {preset, 0}, since a heartbeat
   // below it is an order error
   bench.run_start(set.preset);

@@ -4,12 +4,14 @@
 namespace sgt_top {
 
 // Reference source 0 alone, with one accept-all condition, scripted primitives and the throttle set.
-Settings directed_start(Bench& bench, uint32_t latency, const ThrottleSettings& throttle_settings, uint32_t spacing) {
+Settings directed_configure(Bench& bench, uint32_t latency, uint32_t spacing, const ThrottleSettings& throttle_settings,
+                            int64_t offset) {
   Settings set;
   set.preset = 0x1000;
   set.latency = latency;
   set.spacing = spacing;
   set.enable[0] = true;
+  set.offset[0] = offset;
   set.link_timeout = 0xFFFFFF;  // the other links stay silent
   set.cond[0].enable = true;
   set.write_throttle = true;
@@ -18,11 +20,24 @@ Settings directed_start(Bench& bench, uint32_t latency, const ThrottleSettings& 
   bench.throttle_checks = true;
   bench.configure(set);
   bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+  return set;
+}
+
+Settings directed_start(Bench& bench, uint32_t latency, const ThrottleSettings& throttle_settings, uint32_t spacing) {
+  Settings set = directed_configure(bench, latency, spacing, throttle_settings, 0);
   bench.make_script(0);
   bench.run_start(set.preset);
   bench.start_sources();
   bench.script[0]->start_now();
   return set;
+}
+
+// Window coverage cycles of the first references, counted from cycle first, for a failure report
+static std::string coverage_from(const Run& run, size_t count, uint64_t first) {
+  std::string text;
+  for (size_t k = 0; k < run.horizon_cycle.size() && k < count; ++k)
+    text += " " + std::to_string(static_cast<int64_t>(run.horizon_cycle[k] - first));
+  return text;
 }
 
 // A reference at coarse time now + lead; returns the cycle of its slot.
@@ -235,11 +250,8 @@ void test_emu_drop_worked(Bench& bench) {
   const Run& run = bench.runs_.back();
   if (run.horizon_cycle.size() < slots.size() || run.horizon_cycle[2] + kAdmissionSlack >= first - 1 ||
       run.horizon_cycle[3] < first) {
-    std::string coverage;
-    for (size_t k = 0; k < run.horizon_cycle.size() && k < slots.size(); ++k)
-      coverage += " " + std::to_string(static_cast<int64_t>(run.horizon_cycle[k] - first));
     bench.fail(bench.stimulus, "S0 + 26 admitted before the drop in S0 - 1 and S0 + 38 covered after it",
-               "coverage of the references in cycles from S0:" + coverage);
+               "coverage of the references in cycles from S0:" + coverage_from(run, slots.size(), first));
   }
   if (bench.accepted_ != 3 || bench.dead_[sched::kChoke] != 1 || bench.dead_[sched::kEmulator] != 1)
     bench.fail(bench.stimulus,
@@ -286,11 +298,8 @@ void test_emu_drop_after_empty(Bench& bench) {
 
   const Run& run = bench.runs_.back();
   if (run.horizon_cycle.size() < slots.size() || run.horizon_cycle[2] < first || run.horizon_cycle[4] < first + 40) {
-    std::string coverage;
-    for (size_t k = 0; k < run.horizon_cycle.size() && k < slots.size(); ++k)
-      coverage += " " + std::to_string(static_cast<int64_t>(run.horizon_cycle[k] - first));
     bench.fail(bench.stimulus, "S0 + 40 covered after the drop in S0 - 1 and S0 + 110 after the drop in S0 + 39",
-               "coverage of the references in cycles from S0:" + coverage);
+               "coverage of the references in cycles from S0:" + coverage_from(run, slots.size(), first));
   }
   if (bench.accepted_ != 4 || bench.dead_[sched::kLock] != 2 || bench.dead_[sched::kEmulator] != 0)
     bench.fail(bench.stimulus,

@@ -754,6 +754,8 @@ Settings traffic_start(Bench& bench, const TrafficOptions& options);
 void traffic_verify(Bench& bench, bool expect_no_drops);
 void traffic_check(Bench& bench, bool expect_no_drops);
 void traffic_run(Bench& bench, const TrafficOptions& options);
+Settings directed_configure(Bench& bench, uint32_t latency, uint32_t spacing, const ThrottleSettings& throttle_settings,
+                            int64_t offset);
 Settings directed_start(Bench& bench, uint32_t latency, const ThrottleSettings& throttle_settings,
                         uint32_t spacing = 8);
 uint64_t directed_reference(Bench& bench, uint64_t lead, uint32_t latency);
