@@ -11,7 +11,7 @@ top=$PWD
 # ONE UNIT
 if [ "${1:-}" = --one ]; then
   unit=$2
-  read -r _ build floorplan density macros < <(awk -v unit="$unit" '$1 == unit' "$list")
+  read -r _ build floorplan density macros params _ < <(awk -v unit="$unit" '$1 == unit' "$list")
   work=$top/build/pnr/$unit
   mkdir -p "$work"
   case "$floorplan" in
@@ -22,13 +22,15 @@ if [ "${1:-}" = --one ]; then
         CORE_AREA="20 20 $((side + 20)) $((side + 20))") ;;
     *) echo "FAIL pnr $unit: floorplan '$floorplan' is neither util:N nor core:N"; exit 1 ;;
   esac
+  top_params=()
+  [ "${params:--}" != - ] && top_params=(VERILOG_TOP_PARAMS="$(echo "$params" | tr ',=' '  ')")
   final=$work/results/ihp-sg13g2/$unit/base/6_final.odb
   # The wall time is kept from the run that last wrote the final database.
   before=$(stat -c %Y "$final" 2>/dev/null || echo none)
   start=$(date +%s)
   nice -n 10 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$top/syn/config_pnr.mk" \
     WORK_HOME="$work" NUM_CORES="${NUM_CORES:-2}" PNR_UNIT="$unit" PNR_BUILD="$build" \
-    PNR_MACROS="$macros" PLACE_DENSITY="$density" "${area[@]}" >"$work/flow.log" 2>&1
+    PNR_MACROS="$macros" PLACE_DENSITY="$density" "${area[@]}" "${top_params[@]}" >"$work/flow.log" 2>&1
   status=$?
   [ "$(stat -c %Y "$final" 2>/dev/null || echo none)" != "$before" ] &&
     echo $(($(date +%s) - start)) >"$work/wall_seconds"
