@@ -12,7 +12,12 @@ Method
 
 ``make pnr`` runs ``syn/pnr.sh``, which reads ``syn/pnr_units.txt``. Each line names a unit (its
 module), the build whose file list it comes from, its floorplan and its placement density, and
-whether it holds SRAM macros. ``make pnr PNR_UNITS="sgt_dist sgt_cond"`` lays out only the units
+whether it holds SRAM macros. A sixth column may give top parameters, such as ``NUM_SOURCES=2``
+(several joined by commas, ``-`` for none), which ``syn/pnr.sh`` passes to the flow as
+``VERILOG_TOP_PARAMS``. A module too large for one layout is thus synthesized at fewer sources with
+the same configuration and constraints. The rest of the line says how the unit is taken. The flow
+does not synthesize a unit again when only its parameters change, so remove its folder under
+``build/pnr`` after such a change. ``make pnr PNR_UNITS="sgt_dist sgt_cond"`` lays out only the units
 named. Two flows run at a time with two threads each, at ``nice -n 10``. A unit marked ``skip``
 is printed as ``NOT RUN`` with the reason in its line, and the run ends with a count of units
 passed, failed and not run. It fails while any unit fails or is not laid out.
@@ -23,6 +28,12 @@ small for the power ring, a square core of the given side (``core:100``). There 
 die and core for the ring. Units with macros use ``syn/pnr_pdn.tcl``, which adds a macro grid to
 the platform's grid: horizontal Metal5 pairs every 10 um over each macro join its VDD!, VDDARRAY!
 and VSS! bars on Metal4 and reach the TopMetal1 stripes.
+
+The flow's ``repair_timing`` stops with an error once its hold buffers pass 20% of the instances,
+and the flow has no variable for that limit. ``syn/pnr_hold.tcl`` is sourced before the clock tree
+and global route steps (``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL``). It wraps the flow's
+``repair_timing_helper`` and adds ``-max_buffer_percent 60``, leaving the hold margin and the
+constraints as they are. A unit that stays below 20% is repaired as before.
 
 Every unit is timed with ``syn/constraint.sdc``: the 10.417 ns clock on ``clk_i`` with 0.2 ns of
 uncertainty, and separate minimum (0.5 ns) and maximum (2.0 ns) delays on every other input and
@@ -131,33 +142,90 @@ into the spill position counter of ``sgt_special_spill``, and that of ``sgt_link
 registered link word into the CRC register. These layouts predate the registered link-down compare
 of ``sgt_link_rx``, which removed its path from ``cfg_link_timeout_i`` to ``rx_fifo_link_down_o``.
 
+With the raised buffer limit of Method, ``sgt_ctrl_rt`` has not been laid out again.
+
+Every setting flop of ``sgt_ctrl_rt`` keeps its value through a gate from its own output back to
+its input. With an ideal clock at the fast corner that loop has a hold slack of -0.024 ns, because
+the 0.2 ns of uncertainty exceeds the delay of the flop and the gate, so each flop needs about
+0.224 ns of padding to meet the 0.2 ns margin. Launch and capture are the same flop, so no clock
+tree, floorplan or placement setting shortens these paths, and each flop needs at least one hold
+buffer. The table counts the flops and the flop inputs below the margin in the flow's synthesized
+netlists, timed in OpenROAD with ``syn/constraint.sdc``, both corners and an ideal clock.
+
+==========================  ======  =====  ============  ==============
+Unit                        Cells   Flops  Below margin  Share of cells
+==========================  ======  =====  ============  ==============
+sgt_ctrl_rt                 4,033   1,004  1,004         25%
+sgt_ctrl at two sources     23,636  6,674  6,646         28%
+sgt_horizon at eight        18,953  1,178  321           2%
+sgt_merge at one            37,994  2,354  2,225         6%
+==========================  ======  =====  ============  ==============
+
+Laying out ``sgt_ctrl`` in place of ``sgt_ctrl_rt`` would not help under the 20% limit, since its
+register files give it a larger share of such flops. The raised limit covers both units.
+
 The gate-level reset check passes on the synthesized netlists of ``sgt_dist``, ``sgt_special`` and
 ``sgt_link_rx`` and on the routed netlists (``6_final.v``) of ``sgt_special`` and ``sgt_link_rx``.
 In ``sgt_link_rx`` the primitive, the two commit times and the commit count stay unknown after reset with idle inputs,
 while the write, commit and abort strobes beside them are known.
 
-Not laid out
-------------
+Units
+-----
 
-The units marked ``skip`` in ``syn/pnr_units.txt`` are not laid out:
+The table lists the units of ``syn/pnr_units.txt``, smallest first, with their cells after the
+flow's synthesis (``synth_stat.txt`` of each unit synthesized alone through the flow, with the
+buffers that ABC inserts) and how each stands for its module. The floorplan steps (2_1 to 2_4) were
+run for the four rows added in this release and finish without errors. In ``sgt_record_buffer``
+the macro placer puts the eight macros in two columns of four with a 231 um channel between the
+middle rows, and ``check_power_grid`` finds every shape of VDD and VSS connected.
 
-- ``sgt_coinc`` (about 93,000 cells at sixteen sources) is listed instead as its per-source
-  ``sgt_coinc_compare`` (about 5,100 cells), and ``sgt_stats`` as its counter groups
-  ``sgt_stats_sources``, ``sgt_stats_conditions`` and ``sgt_stats_specials``. The rest of each has
-  no layout yet.
-- ``sgt_horizon`` (about 44,000 cells) lies just above the size of one layout and has no reduced
-  configuration yet.
-- ``sgt_merge`` (48,000 cells beside sixteen windows) and ``sgt_ctrl`` (43,000) are listed instead
-  as their sub-units ``sgt_merge_window``, ``sgt_merge_pins`` and ``sgt_ctrl_rt``.
-- ``sgt_record`` is listed as its capture, assembler, log and output units. ``sgt_record_buffer``
-  is its macros with little logic and has no floorplan yet.
-- ``sgt_central`` and ``sgt_local`` as a whole.
+=====================  ======  =======================================================  ==========
+Unit                   Cells   Taken as                                                 Layout
+=====================  ======  =======================================================  ==========
+sgt_dist               93      the whole module                                         passes
+sgt_record_buffer      1,714   part of ``sgt_record``, eight 1024x64 macros in a        not run
+                               1,700 um core with the macro grid
+sgt_link_tx_track      2,187   the whole module, from the Local build                   not run
+sgt_special            3,975   the whole module                                         passes
+sgt_ctrl_rt            4,033   part of ``sgt_ctrl``, with the raised hold buffer limit  not run
+sgt_coinc_compare      5,067   one of the sixteen compares of ``sgt_coinc``             not run
+sgt_link_rx            5,842   one of the sixteen per-source links                      passes
+sgt_record_output      7,182   part of ``sgt_record``                                   passes
+sgt_cond               15,286  the whole module                                         not run
+sgt_record_capture     15,799  part of ``sgt_record``                                   not run
+sgt_sched              17,575  the whole module, two 1024x64 macros                     not run
+sgt_horizon            18,953  the module at eight sources                              not run
+sgt_stats_sources      19,679  a counter group of ``sgt_stats``                         not run
+sgt_skew_fifo          20,390  one of the sixteen source FIFOs, two 512x64 macros       no result
+sgt_merge_window       21,231  one of the sixteen windows of ``sgt_merge``              not run
+sgt_ctrl               23,636  the module at two sources, with ``sgt_ctrl_rt``          not run
+sgt_merge_pins         25,432  part of ``sgt_merge``                                    not run
+sgt_record_assembler   26,125  part of ``sgt_record``                                   not run
+sgt_link_tx            26,556  the whole module, from the Local build                   no result
+sgt_record_log         26,845  part of ``sgt_record``                                   not run
+sgt_stats_specials     27,710  a counter group of ``sgt_stats``                         not run
+sgt_throttle           32,794  the whole module                                         not run
+sgt_merge              37,994  the module at one source, with its window and the pins   not run
+sgt_stats_conditions   39,907  a counter group of ``sgt_stats``                         not run
+=====================  ======  =======================================================  ==========
+
+``sgt_horizon`` is taken at eight sources, two full groups of four, so both levels of its minimum
+tree remain. ``sgt_ctrl`` at two sources keeps the whole condition, throttle and special register
+file, which does not depend on the number of sources. ``sgt_merge`` maps to 103,488 cells at two
+sources, 51,740 of them buffers, so it is taken at one source. Its window then keeps both the
+reference and the plain role, since the reference source is a setting, but the selections across
+sources shrink to one input.
 
 ``sgt_link_tx`` (28,674 placed instances) and ``sgt_skew_fifo`` (with its two macros and the macro
 grid of ``syn/pnr_pdn.tcl``) were taken to detailed routing once more. Both were still in the second
 iteration of the detailed router with about 20,000 open violations, on a machine short of memory,
-when the runs were stopped, so neither has a result. Of the other units of the list,
-``sgt_record_output`` passes and ``sgt_ctrl_rt`` fails (see Results), and the rest have not been run.
+when the runs were stopped, so neither has a result. ``sgt_ctrl_rt`` failed in the clock tree step
+before the hold buffer limit was raised (see Results).
+
+The rows marked ``skip`` are not laid out as a whole. ``sgt_coinc``, ``sgt_stats`` and
+``sgt_record`` are taken as the units named in the table. The rest of ``sgt_coinc`` (about 19,000
+cells beside its compares) and of ``sgt_stats`` (about 11,000 beside its counter groups) has no
+layout. ``sgt_central`` and ``sgt_local`` are taken as their units.
 
 Synthesized size
 ----------------
