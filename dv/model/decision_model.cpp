@@ -107,7 +107,7 @@ void DecisionModel::link_down(int source, uint64_t now_coarse, uint64_t cycle) {
 
 void DecisionModel::tick(uint64_t now_coarse, uint64_t cycle) {
   for (int s = 0; s < settings_.num_sources; ++s) {
-    if (!((settings_.enable >> s) & 1u) || late_[s]) continue;
+    if (!enabled(s) || late_[s]) continue;
     bool valid = watermark_valid(s, cycle);
     int64_t age = decision_time_diff(now_coarse << 8, watermark_[s]);
     if (!valid || age > static_cast<int64_t>(settings_.late_timeout[s]) * 256) {
@@ -121,7 +121,7 @@ void DecisionModel::tick(uint64_t now_coarse, uint64_t cycle) {
   if (boundary_open_ && cycle > boundary_cycle_) {
     bool all_late = true;
     for (int s = 0; s < settings_.num_sources; ++s)
-      if (((settings_.enable >> s) & 1u) && !late_[s]) all_late = false;
+      if (enabled(s) && !late_[s]) all_late = false;
     if (all_late) {
       if (decision_time_diff(boundary_, frontier_low_) > 0) frontier_low_ = boundary_;
       if (decision_time_diff(boundary_, frontier_high_) > 0) frontier_high_ = boundary_;
@@ -135,7 +135,7 @@ void DecisionModel::tick(uint64_t now_coarse, uint64_t cycle) {
   bool any = false;
   uint64_t horizon = 0;
   for (int s = 0; s < settings_.num_sources; ++s) {
-    if (s == ref || !((settings_.enable >> s) & 1u) || late_[s]) continue;
+    if (s == ref || !enabled(s) || late_[s]) continue;
     if (!any || decision_time_diff(watermark_[s], horizon) < 0) horizon = watermark_[s];
     any = true;
   }
@@ -151,6 +151,21 @@ void DecisionModel::tick(uint64_t now_coarse, uint64_t cycle) {
     frontier_high_history_.push_back(frontier_high_);
     horizon_history_.push_back(horizon_);
   }
+}
+
+void DecisionModel::end_period(int source, uint64_t cycle) {
+  if (!late_[source] || episodes_[source].empty()) return;
+  episodes_[source].back().end_cycle = cycle;
+  late_[source] = false;
+}
+
+void DecisionModel::disable(int source, uint64_t cycle) {
+  disabled_ |= 1u << source;
+  end_period(source, cycle);
+}
+
+void DecisionModel::run_end(uint64_t cycle) {
+  for (int s = 0; s < kDecisionSources; ++s) end_period(s, cycle);
 }
 
 void DecisionModel::rejoin(int source, uint64_t boundary) {
@@ -187,7 +202,7 @@ uint64_t DecisionModel::frontier_floor(uint64_t cycle, int except) const {
     if (decision_time_diff(time, floor) <= 0) break;
     bool started = true;
     for (int s = 0; s < settings_.num_sources && started; ++s) {
-      if (s == except || !((settings_.enable >> s) & 1u) || surely_late(s, before)) continue;
+      if (s == except || !enabled(s) || surely_late(s, before)) continue;
       started = ready_cycle(s, decision_time_add(time, settings_.half_width[s])) <= before;
     }
     if (started) return time;
@@ -237,14 +252,14 @@ uint64_t DecisionModel::frontier_ceiling(uint64_t cycle, int except, uint64_t hi
     const uint64_t time = refs[i].time;
     if (decision_time_diff(time, high) >= 0) break;
     for (int s = 0; s < settings_.num_sources; ++s) {
-      if (s == except || !((settings_.enable >> s) & 1u) || maybe_late(s, cycle)) continue;
+      if (s == except || !enabled(s) || maybe_late(s, cycle)) continue;
       if (ready_cycle(s, decision_time_add(time, settings_.half_width[s])) > after) return time;
     }
   }
 
   // With no reference waiting, the smaller of the reference source's watermark and the horizon
   for (int s = 0; s < settings_.num_sources; ++s) {
-    if (s == except || !((settings_.enable >> s) & 1u) || maybe_late(s, cycle)) continue;
+    if (s == except || !enabled(s) || maybe_late(s, cycle)) continue;
     const uint64_t mark = watermark_at(s, after);
     if (decision_time_diff(mark, high) < 0) high = mark;
   }
@@ -260,8 +275,29 @@ uint64_t DecisionModel::watermark_at(int source, uint64_t cycle) const {
 
 // LATE DISCARDS
 
-uint64_t DecisionModel::discard_half_width(int source) const {
-  return std::max(settings_.half_width[source], shadow_half_width_[source]);
+void DecisionModel::shadow_half_width(const std::array<uint32_t, kDecisionSources>& half_width, uint64_t cycle) {
+  shadow_half_width_.push_back({cycle, half_width});
+}
+
+uint64_t DecisionModel::discard_half_width(int source, uint64_t cycle) const {
+  uint32_t shadow = 0;
+  for (const auto& [from, half_width] : shadow_half_width_)
+    if (from <= cycle) shadow = half_width[source];
+  return std::max(settings_.half_width[source], shadow);
+}
+
+// Highest cutoff bound of a period ending in the given cycle, from the frontier bound there. A half-width
+// that changes within the period splits it, and each earlier part has its highest cutoff in its last cycle.
+uint64_t DecisionModel::period_cutoff(int source, uint64_t declared, uint64_t end, uint64_t frontier, bool low) const {
+  uint64_t cutoff = decision_time_add(frontier, -static_cast<int64_t>(discard_half_width(source, end)));
+  for (const auto& entry : shadow_half_width_) {
+    if (entry.first <= declared || entry.first > end) continue;
+    const uint64_t last = entry.first - 1;
+    const uint64_t bound = low ? frontier_floor(last, source) : frontier_ceiling(last, source, frontier_high_at(last));
+    const uint64_t earlier = decision_time_add(bound, -static_cast<int64_t>(discard_half_width(source, last)));
+    if (decision_time_diff(earlier, cutoff) > 0) cutoff = earlier;
+  }
+  return cutoff;
 }
 
 // Upper bound of the frontier as the merge sees it in a cycle, allowing for its pipeline
@@ -288,19 +324,21 @@ uint64_t DecisionModel::first_cycle_above(const std::vector<uint64_t>& history, 
   return low == history.size() ? UINT64_MAX : frontier_start_ + low;
 }
 
-// C is the frontier minus the half-width in the rejoin cycle, since the frontier never moves back. It lies
-// below the rejoining watermark and at or above the frontier floor of that commit. The design may rejoin at
-// any commit from the earliest one that can pass the frontier to the model's, so a primitive is certain
-// only when every such commit gives it the same side of C.
+// With one half-width, C is the frontier minus the half-width in the rejoin cycle, since the frontier never
+// moves back. It lies below the rejoining watermark and at or above the frontier floor of that commit. The
+// design may rejoin at any commit from the earliest one that can pass the frontier to the model's, so a
+// primitive is certain only when every such commit gives it the same side of C. A period that a disable or
+// a run start ended keeps the cycle of its end.
 std::vector<DecisionDiscard> DecisionModel::late_discards(int source, uint64_t end_cycle) const {
   std::vector<DecisionDiscard> list;
   if (source == settings_.ref_source) return list;
-  const int64_t hw = static_cast<int64_t>(discard_half_width(source));
   const std::vector<DecisionPrim>& prims = committed_[source];
 
   for (const DecisionLateEpisode& episode : episodes_[source]) {
     const uint64_t declared = episode.declared_cycle;
-    const uint64_t end = episode.rejoined ? episode.rejoin_cycle : end_cycle;
+    const bool ended = !episode.rejoined && episode.end_cycle != UINT64_MAX;
+    const uint64_t end = episode.rejoined ? episode.rejoin_cycle : ended ? std::min(episode.end_cycle, end_cycle) : end_cycle;
+    const int64_t hw = static_cast<int64_t>(discard_half_width(source, end));
 
     // Cutoff bounds per candidate rejoin commit, or at the end of a period without one
     struct Candidate {
@@ -315,12 +353,13 @@ std::vector<DecisionDiscard> DecisionModel::late_discards(int source, uint64_t e
         uint64_t high = frontier_high_at(cycle);
         if (decision_time_diff(high, mark) >= 0) high = decision_time_add(mark, -1);
         high = frontier_ceiling(cycle, source, high);
-        candidates.push_back({cycle, decision_time_add(frontier_floor(cycle, source), -hw), decision_time_add(high, -hw)});
+        candidates.push_back({cycle, period_cutoff(source, declared, cycle, frontier_floor(cycle, source), true),
+                              period_cutoff(source, declared, cycle, high, false)});
       }
     } else {
       const uint64_t settled = end >= kDecisionFrontierMargin ? end - kDecisionFrontierMargin : 0;
-      candidates.push_back({end, decision_time_add(frontier_floor(settled, source), -hw),
-                            decision_time_add(frontier_ceiling(end, source, frontier_high_at(end)), -hw)});
+      candidates.push_back({end, period_cutoff(source, declared, settled, frontier_floor(settled, source), true),
+                            period_cutoff(source, declared, end, frontier_ceiling(end, source, frontier_high_at(end)), false)});
     }
     if (candidates.empty()) continue;
 
@@ -453,7 +492,7 @@ DecisionReferenceFate DecisionModel::reference_fate(size_t index) const {
     if (episode.declared_cycle <= c) continue;
     uint64_t ready = 0;
     for (int s = 0; s < settings_.num_sources; ++s) {
-      if (!((settings_.enable >> s) & 1u)) continue;
+      if (!enabled(s)) continue;
       uint64_t at = ready_cycle(s, decision_time_add(t, settings_.half_width[s]));
       if (at != UINT64_MAX) ready = std::max(ready, at);
     }
@@ -479,7 +518,7 @@ bool DecisionModel::seen_late(int source, uint64_t ref_time, bool* ambiguous) co
     if (episode.watermark_valid) return false;
     uint64_t ready = 0;
     for (int s = 0; s < settings_.num_sources; ++s) {
-      if (s == source || !((settings_.enable >> s) & 1u)) continue;
+      if (s == source || !enabled(s)) continue;
       ready = std::max(ready, ready_cycle(s, decision_time_add(ref_time, settings_.half_width[s])));
     }
     if (ready + kDecisionLateMargin > episode.declared_cycle &&

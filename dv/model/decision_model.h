@@ -104,6 +104,7 @@ struct DecisionLateEpisode {
   uint64_t rejoin_boundary;
   uint64_t rejoin_cycle;
   uint64_t earliest_rejoin_cycle;  // first commit at which the design can rejoin
+  uint64_t end_cycle = UINT64_MAX;  // disable or run start that ended the period without a rejoin
 };
 
 // One primitive of a late period that the discard counter counts, with the cycles in which the count can
@@ -155,8 +156,15 @@ class DecisionModel {
   void rejoin(int source, uint64_t boundary);
   bool is_late(int source) const { return late_[source]; }
 
-  // HALF_WIDTH of the shadow set; the discard cutoff uses the larger of it and the one in force
-  void shadow_half_width(const std::array<uint32_t, kDecisionSources>& half_width) { shadow_half_width_ = half_width; }
+  // A decision set that disables the source, or the run start that ends the run, ends its late period
+  // without a rejoin in the given cycle. A disabled source is no longer declared late and leaves the horizon.
+  void disable(int source, uint64_t cycle);
+  void run_end(uint64_t cycle);
+  bool enabled(int source) const { return ((settings_.enable >> source) & 1u) && !((disabled_ >> source) & 1u); }
+
+  // HALF_WIDTH of the shadow set from the given cycle on; the discard cutoff uses the larger of it and the
+  // one in force
+  void shadow_half_width(const std::array<uint32_t, kDecisionSources>& half_width, uint64_t cycle);
 
   // Primitives of the source's late periods that its discard counter counts, for a source other than the
   // reference source. A period without a rejoin ends in end_cycle (the run start that ended the run, or the
@@ -202,7 +210,9 @@ class DecisionModel {
   bool surely_late(int source, uint64_t cycle) const;
   uint64_t frontier_floor(uint64_t cycle, int except) const;
   uint64_t earliest_rejoin(int source, const DecisionLateEpisode& episode) const;
-  uint64_t discard_half_width(int source) const;
+  uint64_t discard_half_width(int source, uint64_t cycle) const;
+  uint64_t period_cutoff(int source, uint64_t declared, uint64_t end, uint64_t frontier, bool low) const;
+  void end_period(int source, uint64_t cycle);
   uint64_t frontier_high_at(uint64_t cycle) const;
   bool maybe_late(int source, uint64_t cycle) const;
   uint64_t watermark_at(int source, uint64_t cycle) const;
@@ -215,7 +225,8 @@ class DecisionModel {
   std::array<std::vector<DecisionLateEpisode>, kDecisionSources> episodes_;
   std::array<std::vector<std::pair<uint64_t, uint64_t>>, kDecisionSources> history_;
   std::array<uint64_t, kDecisionSources> watermark_{};
-  std::array<uint32_t, kDecisionSources> shadow_half_width_{};
+  std::vector<std::pair<uint64_t, std::array<uint32_t, kDecisionSources>>> shadow_half_width_;
+  uint32_t disabled_ = 0;
   std::array<uint64_t, kDecisionSources> last_commit_cycle_{};
   std::array<bool, kDecisionSources> gap_open_{};
   std::array<bool, kDecisionSources> late_{};

@@ -54,7 +54,7 @@ void track_coverage(const CoreSettings& set, const DecisionModel& decision,
     const uint64_t t = refs[covered->size()].time;
     bool all = true;
     for (int s = 0; s < set.sources && all; ++s) {
-      if (!set.enable[s] || decision.is_late(s)) continue;
+      if (!decision.enabled(s) || decision.is_late(s)) continue;
       const uint64_t edge = sgt_model::decision_time_add(t, set.half_width[s]);
       all = sgt_model::decision_time_diff(decision.watermark(s), edge) > 0;
     }
