@@ -1342,11 +1342,57 @@ void Bench::stage_decision(const Settings& next) {
   Run& current = runs_.back();
   std::array<uint32_t, kSources> half_width{};
   for (int s = 0; s < kSources; ++s) half_width[s] = next.half_width[s];
-  current.decision.shadow_half_width(half_width);
-  for (auto& entry : current.decision_from) entry.second.shadow_half_width(half_width);
+  current.decision.shadow_half_width(half_width, cycle);
+  for (auto& entry : current.decision_from) entry.second.shadow_half_width(half_width, cycle);
   DecisionModel model = current.decision;
   model.configure(next.decision());
   current.decision_from.push_back({~0ULL, std::move(model)});
+}
+
+// The set applies at the end of the COMMIT write, so references from the time of that cycle on are decided
+// by it. Tests keep the reference source quiet around the stop. A source that the set disables ends its
+// late period in that cycle.
+void Bench::commit_stopped(const Settings& next) {
+  Run& current = runs_.back();
+  write(SGT_CONTROL, 0);
+  set_inhibit_phase(now << 8, true);
+  for (int s = 0; s < kSources; ++s)
+    for (const auto& [address, data] : sgt_tb::source_registers(next, s))
+      if (address == SGT_SOURCE_CFG(s)) write(address, data);
+  write(SGT_COMMAND, SGT_COMMAND_COMMIT);
+  const uint64_t applied = cycle - 1;
+  const uint64_t from_time = (now << 8) & kTimeMask;
+
+  std::array<uint32_t, kSources> half_width{};
+  for (int s = 0; s < kSources; ++s) half_width[s] = next.half_width[s];
+  DecisionModel model = current.decision;
+  model.configure(next.decision());
+  std::vector<DecisionModel*> models = {&current.decision, &model};
+  for (auto& entry : current.decision_from) models.push_back(&entry.second);
+  for (DecisionModel* each : models) {
+    each->shadow_half_width(half_width, applied);
+    for (int s = 0; s < kSources; ++s)
+      if (settings.enable[s] && !next.enable[s]) each->disable(s, applied);
+  }
+  current.decision_from.push_back({from_time, std::move(model)});
+
+  write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+  set_inhibit_phase(now << 8, false);
+  settings = next;
+}
+
+// The write takes effect in the cycle before PREADY.
+void Bench::shadow_half_width(int s, uint32_t half_width) {
+  Settings shadow = settings;
+  shadow.half_width[s] = half_width;
+  for (const auto& [address, data] : sgt_tb::source_registers(shadow, s))
+    if (address == SGT_SOURCE_CFG(s)) write(address, data);
+  const uint64_t applied = cycle - 2;
+  std::array<uint32_t, kSources> widths{};
+  for (int k = 0; k < kSources; ++k) widths[k] = shadow.half_width[k];
+  Run& current = runs_.back();
+  current.decision.shadow_half_width(widths, applied);
+  for (auto& entry : current.decision_from) entry.second.shadow_half_width(widths, applied);
 }
 
 // The spill start lies in the cycle whose coarse time is the boundary's, so every model learns of the

@@ -82,11 +82,15 @@ class ScriptSource {
   // Primitives with a coarse time at or after from wait until now reaches until, and the watermark stays
   // at from meanwhile
   void hold(uint64_t from, uint64_t until) { holds_.push_back({from, until}); }
+  // No frame starts while now lies in [from, until), so nothing commits and the watermark stays
+  void silence(uint64_t from, uint64_t until) { silences_.push_back({from, until}); }
   size_t queued() const { return queue_.size(); }
 
   PhyWord tick(uint64_t now) {
     PhyWord word;
     if (words_.empty()) {
+      for (const Hold& silence : silences_)
+        if (now >= silence.from && now < silence.until) return word;
       uint64_t held_from = ~0ULL;
       for (const Hold& hold : holds_)
         if (now < hold.until) held_from = std::min(held_from, hold.from);
@@ -131,6 +135,7 @@ class ScriptSource {
     uint64_t until;
   };
   std::vector<Hold> holds_;
+  std::vector<Hold> silences_;
   std::deque<PhyPrim> queue_;
   std::deque<PhyWord> words_;
 };
@@ -456,7 +461,12 @@ class Bench {
 
   // Run start on run_start_i; link words are held idle from the run start cycle until now equals the preset.
   void run_start(uint64_t preset) {
-    if (!runs_.empty()) runs_.back().end_cycle = cycle;
+    if (!runs_.empty()) {
+      Run& ended = runs_.back();
+      ended.end_cycle = cycle;
+      ended.decision.run_end(cycle);
+      for (auto& entry : ended.decision_from) entry.second.run_end(cycle);
+    }
     run_start_cycle_ = cycle;
     pending_preset_ = preset & kCoarseMask;
     start_pulse_ = true;
@@ -548,6 +558,10 @@ class Bench {
   std::vector<uint64_t> admission_high(const Run& run) const;
   // Decision settings staged by a COMMIT during the run, and the reference time from which they apply
   void stage_decision(const Settings& next);
+  // A COMMIT while stopped, between two writes of CONTROL, with the source configurations of the set given
+  void commit_stopped(const Settings& next);
+  // A shadow write of a source's HALF_WIDTH while running, with no COMMIT after it
+  void shadow_half_width(int s, uint32_t half_width);
   void apply_decision(uint64_t ref_time_from);
   std::vector<DecisionResult> decide_run(const Run& run, sgt_model::DecisionCounts* counts);
   void late_incomplete(const Run& run, std::vector<DecisionResult>& results, const std::vector<uint64_t>& admit_high);
