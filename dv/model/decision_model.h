@@ -162,8 +162,8 @@ class DecisionModel {
   void run_end(uint64_t cycle);
   bool enabled(int source) const { return ((settings_.enable >> source) & 1u) && !((disabled_ >> source) & 1u); }
 
-  // HALF_WIDTH of the shadow set from the given cycle on; the discard cutoff uses the larger of it and the
-  // one in force
+  // HALF_WIDTH of the shadow set from the given cycle on. The discard cutoff uses the larger of it and the
+  // one in force.
   void shadow_half_width(const std::array<uint32_t, kDecisionSources>& half_width, uint64_t cycle);
 
   // Primitives of the source's late periods that its discard counter counts, for a source other than the

@@ -73,8 +73,8 @@ struct PeriodCount {
   uint64_t earliest = ~0ULL;  // first cycle in which a count can be made
 };
 
-// The late source's discard counter against the model: the live counter of the last run, or the bank that
-// the run start after the run latched
+// The late source's discard counter against the model, in the live set of the last run or in the bank that
+// the next run start latched
 PeriodCount expect_discards(Bench& bench, size_t index, bool bank) {
   const Run& run = bench.runs_[index];
   const Bench::DiscardRange want = bench.late_discards(index, kLate, run.start_cycle, ~0ULL);
