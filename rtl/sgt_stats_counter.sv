@@ -82,7 +82,14 @@ module sgt_stats_counter #(
   if (BANK_STEPS) begin : g_bank_adder
     counter_t bank_sum;
 
-    if (BANK_STEP_W == 1) begin : g_bank_increment
+    if (BANK_STEP_W == 1 && LIVE_STEP_W == 1) begin : g_bank_increment
+      counter_t bank_increment;
+
+      // The latch comes from the run start and spill end fanout, so it selects between the two
+      // increments after their carry chains. The live increment is the one the live count uses.
+      assign bank_increment = saturating_add(bank_q, COUNTER_W'(1), 1);
+      assign bank_sum = !bank_step_i[0] ? bank_base : latch_i ? live_sum : bank_increment;
+    end else if (BANK_STEP_W == 1) begin : g_bank_step
       assign bank_sum = bank_step_i[0] ? saturating_add(bank_base, COUNTER_W'(1), 1) : bank_base;
     end else begin : g_bank_add
       assign bank_sum = saturating_add(bank_base, COUNTER_W'(bank_step_i), BANK_STEP_W);
