@@ -5,6 +5,7 @@ dv/checkers/sgt_dist_checker.sv
 dv/checkers/sgt_horizon_checker.sv
 dv/checkers/sgt_link_rx_checker.sv
 dv/checkers/sgt_merge_checker.sv
+dv/checkers/sgt_merge_start_checker.sv
 dv/checkers/sgt_merge_window_checker.sv
 dv/checkers/sgt_record_checker.sv
 dv/checkers/sgt_sched_checker.sv
