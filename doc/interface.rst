@@ -390,6 +390,64 @@ Records carry all 32 bits and lanes the low 14. Every strobe's record carries th
 causes of the candidates lost since the previous strobe. A dropped calibration is not a candidate, so it
 is counted only as a dropped special.
 
+Admission cycle
+~~~~~~~~~~~~~~~
+
+We give the admission cycle of a candidate in terms of the link frames, so that a model at the ports
+can follow it. Cycles are counted as on the link. A good frame whose trailer is on the link in cycle c
+commits in cycle c + 4. Its watermark and primitives count for the merge from cycle c + 5, and for the
+horizon output from cycle c + 8.
+
+The merge starts the references one at a time in time order, at most one per cycle. A reference
+started in cycle m passes the coincidence engine and the condition stage without a stall. It gets its
+condition-stage outcome in cycle m + 3, and a candidate is admitted in cycle m + 4. A run start in one
+of the cycles m to m + 4 takes it out of the pipeline as described under the outcomes.
+
+For a reference at time T, the covering frame of an enabled source s is its first frame after which
+W_s > T + hw_s. Each event below gives an earliest start, counted from the cycle of the event, and the
+reference starts no earlier than the latest of them. A source that is late gives the earlier of its
+covering frame and its late declaration, counted from the first cycle in which its late condition
+holds. A source whose window is truncated for the reference gives no term, because a window that
+holds eight primitives in range does not wait for its watermark.
+
+===============================================  ===============
+Event in cycle 0                                 Earliest start
+===============================================  ===============
+start of the previous reference of the run       1
+trailer of the frame that carries the reference  11
+trailer of a covering frame without primitives   6
+trailer of a covering frame with primitives      9
+late declaration of the source                   2
+===============================================  ===============
+
+A reference that waits for nothing else starts in exactly that cycle. When the reference arrives last
+and its own frame covers every source, it is admitted 15 cycles after that frame's trailer.
+
+The start comes later while the windows still take in the entries the reference needs. A window loads
+at most two entries of its FIFO per cycle, the FIFO gives the merge an entry no earlier than three
+cycles after its commit and pauses for its own SRAM writes, a full window evicts one entry per cycle,
+and the reference source skips one reference below the frontier per cycle. These depend on the count
+and times of the entries and on the cycles of the SRAM writes, which a model at the ports does not
+follow. The checkers require the start to come at most 32 cycles after its earliest cycle, not counting
+stall cycles. In the decision and top tests it came at most 22 cycles late. The bound is checked in
+every test and not derived for all traffic, and a backlog of skipped references or of entries below
+the discard cutoff can exceed it.
+
+Every stall cycle delays the start by one more cycle. The merge stalls
+
+- while all 32 pins are in use, which depends on how fast the records read their primitives,
+- in the two cycles after a change of HALF_WIDTH (in force or in the shadow set), THRESHOLD0 or
+  THRESHOLD1 takes effect,
+- while it holds the first reference at or after a spill boundary (see Spill boundary),
+- in the cycle of a run start.
+
+Within these bounds an admission check whose inputs change between the earliest and the latest
+admission cycle stays undecided for the model. This is the case for full (pending queue, capture queue
+and record buffer), for the emulator projection, for spacing against a special placed or a calibration
+claimed in that range, and for late when the slot is more than 8 cycles after the earliest admission
+and at most 8 cycles after the latest. Spacing against the last reservation does not depend on the
+cycle.
+
 Special placement
 ~~~~~~~~~~~~~~~~~
 

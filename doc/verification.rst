@@ -125,8 +125,8 @@ C - 1 and not from C on. The bench knows the admission cycle only from the windo
 cycles later, and where that range holds C it takes a strobe at the slot as the evidence.
 
 ``calib_drop_spacing`` pins the cycle itself. Its SCALER trials measure the delay from window coverage
-to admission, which the interface does not give, because a special placed in P - 1 is seen by the
-admission of that cycle and an earlier reservation keeps it out of P. The delay is one value over all
+to admission, which the interface gives under Admission cycle, because a special placed in P - 1 is
+seen by the admission of that cycle and an earlier reservation keeps it out of P. The delay is one value over all
 trials (15 cycles). Its calibration trials then expect the candidate admitted in C - 1 (slot C + 15)
 to die with cause spacing and the one admitted in C (slot C + 16) to strobe, and candidates before C
 to die with cause spacing rather than be dropped under the lock. We ran the test against three changed
