@@ -38,12 +38,12 @@ module sgt_merge_window_checker
 
   // COUNT SOURCES
   // The reference source counts its skipped references, another source only what its late period
-  // and the catch-up after its rejoin remove.
+  // and the catch-up after its rejoin remove. The rejoin cycle is the last cycle of the period.
   a_reference_counts_skips :
   assert property (reference_i && !clear_i |-> counted == 5'(discard));
 
   a_count_while_late :
-  assert property (!reference_i && counted != '0 |-> late_i || catch_active);
+  assert property (!reference_i && counted != '0 |-> late_i || rejoin_i || catch_active);
 
   a_no_late_eviction :
   assert property (!reference_i && late_i && late_ahead == '0 |-> !evict);
@@ -57,14 +57,38 @@ module sgt_merge_window_checker
   assert property (pending_q >= 5'd3 |-> discard_count_o == 2'd3);
 
   // CATCH-UP CUTOFF
-  // The catch-up cutoff is never above the cutoff of the merge while the half-widths hold, so it
-  // drops nothing that a later reference may need.
+  // The catch-up cutoff is a cutoff of a late period, so it is never above the highest cutoff of
+  // the merge since the declaration that began the count. While the half-widths hold, that is the
+  // cutoff of the merge itself. After a raise the merge cutoff falls below it, and the catch-up
+  // keeps the period's cutoff.
+  logic      count_late_prior_q;
+  logic      count_high_valid_q;
+  sgt_time_t count_high_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_late_prior_q <= 1'b0;
+      count_high_valid_q <= 1'b0;
+      count_high_q <= '0;
+    end else if (clear_i) begin
+      count_late_prior_q <= 1'b0;
+      count_high_valid_q <= 1'b0;
+    end else begin
+      count_late_prior_q <= late_i;
+      if (late_i && !count_late_prior_q && !catch_q) begin
+        count_high_valid_q <= cutoff_valid_i;
+        count_high_q <= cutoff_i;
+      end else if (cutoff_valid_i && (!count_high_valid_q || time_after(
+              cutoff_i, count_high_q
+          ))) begin
+        count_high_valid_q <= 1'b1;
+        count_high_q <= cutoff_i;
+      end
+    end
+  end
+
   a_catch_below_cutoff :
-  assert property (catch_q && cutoff_valid_i && !cutoff_hold_i && $stable(
-      cutoff_hold_i
-  ) |-> !time_after(
-      catch_cutoff, cutoff_i
-  ));
+  assert property (catch_q |-> count_high_valid_q && !time_after(catch_cutoff, count_high_q));
 
   a_catch_applied :
   assert property (catch_active |-> window_cutoff_valid == !cutoff_hold_i);
@@ -146,6 +170,10 @@ module sgt_merge_window_checker
             end
           end
           PERIOD_CATCH: begin
+            // The catch-up discards against the period's cutoff C to its end.
+            a_catch_period_cutoff :
+            assert (!catch_q || catch_cutoff == highest_q)
+            else $error("catch-up cutoff %0h, period cutoff %0h", catch_cutoff, highest_q);
             if (late_i) begin
               period_q <= PERIOD_IDLE;
             end else if (!catch_active && counted_q == '0 && pending_q == '0) begin
@@ -184,6 +212,9 @@ module sgt_merge_window_checker
 
   c_catch_up_several_cycles :
   cover property (catch_q [* 3]);
+
+  c_rejoin_during_catch_up :
+  cover property (catch_q && rejoin_i);
 
 endmodule
 
