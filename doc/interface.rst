@@ -284,6 +284,10 @@ a late source, and the reference source's skipped references:
   those of its primitives that fell below the discard cutoff before the period ended.
 - Primitives committed before the declaration, and primitives of a source that is not late, are never
   counted, although they are discarded in the same way.
+- A source that is declared late again before every primitive of its earlier period has been counted
+  goes on counting them, and counts those of the new period below that period's own C after them. When
+  the new period has rejoined and the source is declared late a third time before the earlier count
+  has ended, the new period counts nothing.
 - For the reference source the counter counts its skipped references, the same events as 0x1840.
 
 A primitive counts in the cycle in which the block discards it: during the late period, a few cycles

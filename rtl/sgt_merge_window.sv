@@ -97,6 +97,7 @@ module sgt_merge_window
   sgt_time_t                      highest_next;
   logic                           catch_q;
   sgt_time_t                      catch_cutoff_q;
+  logic                           wait_q;  // a rejoined period waits for the running catch-up
   pending_t                       pending_q;
 
   logic                           late_rise;
@@ -111,6 +112,10 @@ module sgt_merge_window
   logic                           head_cutoff_valid;
   logic                           evict_block;
   logic                           catch_done;
+  logic                           catch_continue;
+  logic                           catch_start;
+  logic                           wait_start;
+  logic                           wait_done;
   removed_t                       removed;
   removed_t                       late_skip;
   removed_t                       catch_skip;
@@ -121,9 +126,10 @@ module sgt_merge_window
 
   // CATCH-UP CUTOFF
   // After a rejoin, another source drops and discards against the highest cutoff of its late period
-  // until no entry below it is left, so that exactly those entries are counted. That cutoff is never
-  // above the cutoff of the merge, as the frontier only moves forward. The rejoin cycle still counts
-  // as late, so that the catch-up starts from registers.
+  // until no entry below it is left, so that exactly those entries are counted. That cutoff is not
+  // above the cutoff of the merge while the half-width holds, as the frontier only moves forward. A
+  // later raise of the half-width leaves it in place, since the period's count keeps its cutoff. The
+  // rejoin cycle still counts as late, so that the catch-up starts from registers.
   assign late_rise = late_i && !late_prior_q;
   assign catch_active = catch_q;
   assign catch_cutoff = catch_cutoff_q;
@@ -327,6 +333,14 @@ module sgt_merge_window
 
   // The catch-up ends in a cycle with the cutoff applied and no entry below it at the heads.
   assign catch_done = window_cutoff_valid && (fifo_head_valid_i[0] ? !head_old[0] : fifo_empty_i);
+  assign catch_continue = catch_active && !catch_done;
+
+  // A period that rejoins while the catch-up of an earlier one runs waits for it, since its
+  // entries lie behind the earlier ones. Its skip count and cutoff stay in the late registers,
+  // which only the next declaration overwrites, and that declaration drops the waiting period.
+  assign catch_start = rejoin_i && !catch_continue;
+  assign wait_start = rejoin_i && catch_continue;
+  assign wait_done = wait_q && !late_rise && catch_active && catch_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -335,6 +349,7 @@ module sgt_merge_window
       late_ahead_q <= '0;
       catch_ahead_q <= '0;
       catch_q <= 1'b0;
+      wait_q <= 1'b0;
       counted_q <= '0;
       pending_q <= '0;
     end else if (clear_i) begin
@@ -343,17 +358,23 @@ module sgt_merge_window
       late_ahead_q <= '0;
       catch_ahead_q <= '0;
       catch_q <= 1'b0;
+      wait_q <= 1'b0;
       counted_q <= '0;
       pending_q <= '0;
     end else begin
       late_prior_q <= late_i;
       commit_prior_q <= fifo_commit_seq_i;
       late_ahead_q <= late_ahead - fifo_seq_t'(late_skip);
-      catch_ahead_q <= rejoin_i ? late_ahead - fifo_seq_t'(late_skip) :
+      catch_ahead_q <= (catch_start || wait_done) ? late_ahead - fifo_seq_t'(late_skip) :
           catch_ahead - fifo_seq_t'(catch_skip);
-      catch_q <= (catch_active && !catch_done) || (rejoin_i && highest_next_valid && !reference_i);
+      catch_q <= catch_continue || wait_done || (catch_start && highest_next_valid && !reference_i);
       counted_q <= counted;
       pending_q <= pending_t'(total - total_t'(drained));
+      if (late_rise || wait_done) begin
+        wait_q <= 1'b0;
+      end else if (wait_start) begin
+        wait_q <= highest_next_valid && !reference_i;
+      end
     end
   end
 
@@ -367,7 +388,7 @@ module sgt_merge_window
     end else begin
       highest_valid_q <= highest_next_valid;
       highest_q <= highest_next;
-      if (rejoin_i) begin
+      if (catch_start || wait_done) begin
         catch_cutoff_q <= highest_next;
       end
     end

@@ -307,7 +307,7 @@ ABC's buffering: 40,125 cells and 0.520 mm2 against 37,845 and 0.517 mm2, so the
 unchanged in effect. Of the 430,128 cells of ``sgt_stats`` mapped alone, about
 231,000 are the buffers of ABC's fanout repair on the latch, epoch and read-select nets, which the
 flow removes at floorplan, so the counter logic itself is not the larger part. The discard counter
-of ``sgt_merge_window`` added 1,297 cells to each window (20,712 mapped alone, slack +0.887 ns).
+of ``sgt_merge_window`` added 1,578 cells to each window (20,993 mapped alone, slack +0.887 ns).
 
 The Local build of the second synthesis has 640,561 cells (57,159 buffers) and 10.33 mm2 with 16
 SRAM macros (512x64).

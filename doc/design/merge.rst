@@ -183,10 +183,13 @@ that period (see the interface). Each window keeps this count with the following
   start by those cycles at most.
 - From the cycle after the rejoin on, the window drops and discards against the highest cutoff of
   the period in place of its own cutoff, and counts every period entry it removes, until a cycle with that
-  cutoff applied shows a head at or above it, or no committed head. The catch-up cutoff lies at or
-  below the merge's cutoff, so it removes nothing that a later reference may need, and it ends after
-  the entries below it have left, which takes a cycle or two unless a backlog of old entries waits
-  in the FIFO.
+  cutoff applied shows a head at or above it, or no committed head. With fixed half-widths the
+  catch-up cutoff lies at or below the merge's cutoff, so it removes nothing that a later reference
+  may need. A half-width raised after the rejoin lowers the merge's cutoff but not the catch-up
+  cutoff, because the count keeps the cutoff C of the period. The window checker therefore bounds
+  the catch-up cutoff by the highest cutoff since the declaration. The catch-up ends after the
+  entries below it have left, which takes a cycle or two unless a backlog of old entries waits in
+  the FIFO.
 - The reference source counts each skipped reference instead, and its loaded entries, which are
   references, are never counted.
 
@@ -197,14 +200,17 @@ window checker asserts. A run start clears the backlog and the period.
 
 The catch-up select is a register, so the rejoin pulse and the reference select stay off the cutoff
 compares, and the catch-up adds one 2:1 mux in front of them. ``make unit_sta
-UNIT=sgt_merge_window`` gives 20,712 cells (area 214,941) and +0.887 ns worst slack for the window
+UNIT=sgt_merge_window`` gives 20,993 cells (area 219,814) and +0.887 ns worst slack for the window
 with the count, against 19,415 cells and +1.112 ns before, on the path from ``cutoff_i`` through a
 compare to ``fifo_pop_o``. ``sgt_merge`` was not timed again.
 
 If a source is declared late again while the catch-up of its previous rejoin is still running, the
-catch-up goes on with its own cutoff and entry count and the new period starts its own. A second
-rejoin within that catch-up starts a new catch-up and ends the old one, so the entries of the first
-period that are still waiting are then not counted. No test reaches this case.
+catch-up goes on with its own cutoff and entry count and the new period starts its own. When the
+new period rejoins before that catch-up has ended, its entries lie behind those still being
+counted, so it waits. Its entry count and cutoff stay in the registers of the late period, and a
+flag starts its catch-up in the cycle after the running one ends. A third declaration before then
+overwrites those registers, so the waiting period counts nothing, as the interface states. ``top
+late_discard_second_rejoin`` covers the wait, and no test reaches the third declaration.
 
 Settings and run start
 ----------------------

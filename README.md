@@ -159,7 +159,7 @@ runs the Murphi model of the watermark protocol (rumur).
   corner on SRAM macro inputs, -0.472 ns at the fast corner on short flop-to-flop paths under the
   0.2 ns uncertainty); the flow's hold repair after the clock tree is what fixes these, and the
   whole builds are not laid out. The synthesized RTL of both runs predates the statistics counter
-  change, the emulator drop correction and the discard counter of `sgt_merge_window` (20,712 cells
+  change, the emulator drop correction and the discard counter of `sgt_merge_window` (20,993 cells
   and +0.887 ns mapped alone, against 19,415 and +1.112). The timing method leaves out wires,
   the clock tree and recovery and removal of the unbuffered reset net (`doc/design/layout.rst`).
 - The statistics area is not reduced. They are about 262,000 cells of the Central build. A
@@ -199,11 +199,10 @@ runs the Murphi model of the watermark protocol (rumur).
   reconcile_192` with seed 2 (not in the test list) expects a death with cause emulator where the
   design sends a strobe; whether the design or the bench's projection bounds are wrong is not
   settled.
-- The discard counter is compared for equality with the model, but no test has a late period with
-  primitives on both sides of its cutoff, or one ended by a run start or a disable, and the model
-  does not end a period on a disable. A second rejoin during the catch-up of the first drops the
-  rest of the first period's count, and a HALF_WIDTH raised during a catch-up does not lower its
-  cutoff. The model assumes a rejoin is decided within 16 cycles of the commit the bench sees.
+- The discard counter keeps the count of one rejoined period that waits for the catch-up of an
+  earlier one. When the source is declared late a third time before that catch-up ends, the waiting
+  period counts nothing, as the interface states, while the model still counts it. No test reaches
+  that case. The model assumes a rejoin is decided within 16 cycles of the commit the bench sees.
 - The top bench decides a dropped calibration claim only with a lock drop (`top calib_drop_spacing`);
   drops by choke, error or an emulator near a candidate inside the claim's spacing are not tested.
 - The benches start the reset synchronizers released before the first evaluation, so that the first
