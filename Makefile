@@ -6,10 +6,11 @@ RUN_JOBS    := $(if $(filter file,$(origin JOBS)),$(shell nproc),$(JOBS))
 BUILD       := build
 CENTRAL_F   := rtl/sgt_central.f
 VERILATOR   ?= verilator
-# The cold code is compiled without optimization: the coverage set-up of the top bench is one function
-# of about 17,000 calls, which takes gcc over 20 minutes at -O1 and 18 s at -O0.
+# The cold code runs once and is compiled without optimization, since the coverage set-up alone is about
+# 24,000 calls in the top bench. Generated functions are split at 2,000 statements, because gcc time grows
+# faster than the size of a function and the evaluation steps are otherwise functions of 2 MB each.
 BENCH_OPT   := OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0
-VFLAGS_SIM  := --cc --exe --build --assert --timing -O2 --x-assign unique --x-initial unique \
+VFLAGS_SIM  := --cc --exe --build --assert --timing -O2 --output-split-cfuncs 2000 --x-assign unique --x-initial unique \
                -Wno-fatal -Wno-lint -Wno-style -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/coverage -I$(CURDIR)/sw" \
                -MAKEFLAGS "$(BENCH_OPT)" -LDFLAGS -lz --prefix Vtb
 # Test benches count line and branch coverage and the checkers' cover properties (COVERAGE=0 to leave out).
