@@ -17,7 +17,7 @@ VFLAGS_SIM  := --cc --exe --build --assert --timing -O2 --output-split-cfuncs 20
 COVERAGE    ?= 1
 VFLAGS_COV  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 
-.PHONY: all check lint test coverage long elab model formal bench bench_sources bench_compile mutants synth unit_sta pnr gate_top clean
+.PHONY: all check lint test coverage long elab model formal bench bench_sources bench_build mutants synth unit_sta pnr gate_top clean
 
 all: check
 
@@ -46,18 +46,19 @@ bench:
 	@mkdir -p $(BUILD)/tb_$(BENCH)
 	$(VERILATOR) $(VFLAGS_SIM) $(VFLAGS_COV) -j $(JOBS) -Mdir $(BUILD)/tb_$(BENCH) -o Vtb -f dv/tb/$(BENCH)/bench.f
 
-# The same in two steps for test runs: bench_sources writes the C++ of one bench in JOBS files, and
-# bench_compile compiles the benches named in BENCHES in one pool of JOBS processes, so a large bench
-# takes the cores that the small ones leave.
+# The same for test runs: bench_build runs Verilator for each bench of BENCHES in one pool of JOBS
+# processes and compiles a bench as soon as its own C++ is written, so the compiles fill the cores while
+# the large benches are still in Verilator.
 bench_sources:
 	@mkdir -p $(BUILD)/tb_$(BENCH)
-	$(VERILATOR) $(filter-out --build,$(VFLAGS_SIM)) $(VFLAGS_COV) --output-groups $(JOBS) -Mdir $(BUILD)/tb_$(BENCH) -o Vtb \
-	  -f dv/tb/$(BENCH)/bench.f
+	$(VERILATOR) $(filter-out --build,$(VFLAGS_SIM)) $(VFLAGS_COV) --output-groups $(JOBS) -Mdir $(BUILD)/tb_$(BENCH) \
+	  -o Vtb -f dv/tb/$(BENCH)/bench.f
 
-bench_compile: $(addprefix bench_compile_,$(BENCHES))
+bench_build: $(addprefix bench_build_,$(BENCHES))
 
-bench_compile_%:
-	+$(MAKE) --no-print-directory -C $(BUILD)/tb_$* -f Vtb.mk $(BENCH_OPT) >>$(BUILD)/bench_$*.log 2>&1
+bench_build_%:
+	@$(MAKE) --no-print-directory bench_sources BENCH=$* >$(BUILD)/bench_$*.log 2>&1
+	+@$(MAKE) --no-print-directory -C $(BUILD)/tb_$* -f Vtb.mk $(BENCH_OPT) >>$(BUILD)/bench_$*.log 2>&1
 
 model:
 	bash dv/formal/run_model.sh

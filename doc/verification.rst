@@ -776,9 +776,10 @@ Other checks
 - The planted faults of ``dv/mutants/`` run in ``make check`` (``doc/mutants.rst``).
 - ``make formal`` runs the proofs above.
 
-``make check`` starts lint, elab and the proofs beside the test run's bench builds. The test run first
-writes each bench's C++ in ``JOBS`` files and then compiles every bench in one pool of ``JOBS``
-processes, so the Central bench uses the cores the small benches leave. The coverage report follows the
+``make check`` starts lint, elab and the proofs beside the test run's bench builds. The test run builds
+every bench in one pool of ``JOBS`` processes. Verilator writes each bench's C++ in ``JOBS`` files, and
+a bench compiles as soon as its own C++ is written, so the small benches and the top bench compile
+while the chain bench is still in Verilator. The coverage report follows the
 tests. The planted faults start at the same time under ``nice -n 19`` and take only idle cores until
 the tests end. Each phase writes ``build/check_<phase>.log``, and ``build/check.log`` gathers them in the
 order lint, elab, formal, test, coverage, mutants, followed by the wall time of each phase and the

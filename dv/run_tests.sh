@@ -28,18 +28,6 @@ is_known() {
   grep -qE "^$1[[:space:]]+$2[[:space:]]" "$root/$known" 2>/dev/null
 }
 
-# ONE BENCH
-# Verilator's C++ of a bench; the compiles of all benches follow in one pool.
-bench_sources() {
-  local bench=$1
-  rm -f "build/tb_$bench/Vtb"
-  if make -s bench_sources BENCH="$bench" JOBS="$jobs" COVERAGE="$coverage" >"build/bench_$bench.log" 2>&1; then
-    echo ok >"$out/bench_$bench"
-  else
-    echo fail >"$out/bench_$bench"
-  fi
-}
-
 # Name of a line's run: the test, with its arguments joined on when it has any, so that the shards of
 # one test keep their own log, coverage file and time.
 run_name() {
@@ -83,10 +71,6 @@ run_one() {
 }
 
 case "${1:-}" in
-  --sources)
-    bench_sources "$2"
-    exit 0
-    ;;
   --one)
     run_one "$2"
     exit 0
@@ -103,25 +87,26 @@ awk '$1 !~ /^#/ && NF >= 3' "$list" | while read -r bench test seed args; do
   echo "$bench $test $seed $args"
 done >"$out/lines"
 count=$(wc -l <"$out/lines")
-benches=$(awk '{ print $1 }' "$out/lines" | sort -u)
+benches=$(awk '!seen[$1]++ { print $1 }' "$out/lines")
 bench_count=$(wc -w <<<"$benches")
 
 # BUILDS
-# Verilator runs for every bench side by side. The compiles then share one pool of JOBS processes,
-# the bench with the most C++ files first.
+# One make pool of JOBS processes runs Verilator for every bench and compiles each bench as soon as its
+# own C++ is written, so the compiles of the small benches fill the cores beside the large ones.
 build_start=$(date +%s)
 if [ "$bench_count" -gt 0 ]; then
-  printf '%s\n' $benches | xargs -P "$bench_count" -I{} bash "$0" --sources {}
-  ready=$(for bench in $benches; do
-    [ "$(cat "$out/bench_$bench")" = ok ] && echo "$(find "build/tb_$bench" -name '*.cpp' | wc -l) $bench"
-  done | sort -k1,1nr | awk '{ print $2 }')
-  [ -z "$ready" ] || make -s -k -j "$jobs" bench_compile BENCHES="$(echo $ready)" >/dev/null 2>&1
+  for bench in $benches; do
+    rm -f "build/tb_$bench/Vtb"
+  done
+  make -s -k -j "$jobs" bench_build BENCHES="$(echo $benches)" JOBS="$jobs" COVERAGE="$coverage" >/dev/null 2>&1
 fi
 for bench in $benches; do
-  if [ "$(cat "$out/bench_$bench")" = ok ] && [ ! -x "build/tb_$bench/Vtb" ]; then
+  if [ -x "build/tb_$bench/Vtb" ]; then
+    echo ok >"$out/bench_$bench"
+  else
     echo fail >"$out/bench_$bench"
+    echo "build of bench $bench failed, see build/bench_$bench.log"
   fi
-  [ "$(cat "$out/bench_$bench")" = ok ] || echo "build of bench $bench failed, see build/bench_$bench.log"
 done
 echo "benches built in $(($(date +%s) - build_start)) s"
 
