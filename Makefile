@@ -48,10 +48,11 @@ bench:
 
 # The same for test runs: bench_build runs Verilator for each bench of BENCHES in one pool of JOBS
 # processes and compiles a bench as soon as its own C++ is written, so the compiles fill the cores while
-# the large benches are still in Verilator.
+# the large benches are still in Verilator. The C++ goes in twice JOBS files, so that no one file holds
+# the tail of the pool.
 bench_sources:
 	@mkdir -p $(BUILD)/tb_$(BENCH)
-	$(VERILATOR) $(filter-out --build,$(VFLAGS_SIM)) $(VFLAGS_COV) --output-groups $(JOBS) -Mdir $(BUILD)/tb_$(BENCH) \
+	$(VERILATOR) $(filter-out --build,$(VFLAGS_SIM)) $(VFLAGS_COV) --output-groups $$(($(JOBS) * 2)) -Mdir $(BUILD)/tb_$(BENCH) \
 	  -o Vtb -f dv/tb/$(BENCH)/bench.f
 
 bench_build: $(addprefix bench_build_,$(BENCHES))

@@ -777,8 +777,8 @@ Other checks
 - ``make formal`` runs the proofs above.
 
 ``make check`` starts lint, elab and the proofs beside the test run's bench builds. The test run builds
-every bench in one pool of ``JOBS`` processes. Verilator writes each bench's C++ in ``JOBS`` files, and
-a bench compiles as soon as its own C++ is written, so the small benches and the top bench compile
+every bench in one pool of ``JOBS`` processes. Verilator writes each bench's C++ in twice ``JOBS`` files,
+and a bench compiles as soon as its own C++ is written, so the small benches and the top bench compile
 while the chain bench is still in Verilator. The coverage report follows the
 tests. The planted faults start at the same time under ``nice -n 19`` and take only idle cores until
 the tests end. Each phase writes ``build/check_<phase>.log``, and ``build/check.log`` gathers them in the
