@@ -41,10 +41,13 @@ coverage:
 long:
 	TEST_LIST=dv/tests_long.list TEST_TIMEOUT=3600 JOBS=$(RUN_JOBS) bash dv/run_tests.sh
 
-# One Verilator bench: dv/tb/$(BENCH)/bench.f names its top, RTL lists, checkers and C++ files.
+# One Verilator bench: dv/tb/$(BENCH)/bench.f names its top, RTL lists, checkers and C++ files. Each
+# generated file is compiled alone, because Verilator would otherwise join them in JOBS files, one at
+# JOBS=1, and a planted fault's build would miss the compiler cache for all of the top bench's code.
 bench:
 	@mkdir -p $(BUILD)/tb_$(BENCH)
-	$(VERILATOR) $(VFLAGS_SIM) $(VFLAGS_COV) -j $(JOBS) -Mdir $(BUILD)/tb_$(BENCH) -o Vtb -f dv/tb/$(BENCH)/bench.f
+	$(VERILATOR) $(VFLAGS_SIM) $(VFLAGS_COV) -j $(JOBS) --output-groups 0 -Mdir $(BUILD)/tb_$(BENCH) -o Vtb \
+	  -f dv/tb/$(BENCH)/bench.f
 
 # The same for test runs: bench_build runs Verilator for each bench of BENCHES in one pool of JOBS
 # processes and compiles a bench as soon as its own C++ is written, so the compiles fill the cores while
