@@ -112,7 +112,8 @@ The unchanged runs and the rows share one pool of ``JOBS`` processes (all cores 
 of the bench with the most rows start first. When ``ccache`` is installed the bench builds go through
 it with the cache in ``build/ccache``, so the C++ files that a fault leaves unchanged are compiled once.
 ``make bench`` compiles each generated file alone for that, and a row of the top bench then recompiles
-two of its 137 files.
+two of its 137 compiled files. In the pool a row waits for the unchanged build of its bench before it
+builds, so that it finds those files in the cache.
 ``make check`` starts the planted faults at the lowest priority (``nice -n 19``) beside lint, elab, the
 proofs and test, so that they take only the cores the test pool leaves idle, and prints their results
 after the coverage report.

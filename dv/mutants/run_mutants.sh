@@ -119,6 +119,11 @@ EOF
   fi
   read -r seed args <<<"$entry"
 
+  # In the pool a row builds after its bench's unchanged build, so that it takes the files the fault
+  # leaves alone from the compiler cache instead of compiling the whole bench beside it.
+  while [ -n "${WAIT_FOR_BASE:-}" ] && [ ! -e "$work/base_$bench/result" ]; do
+    sleep 5
+  done
   if ! (cd "$dir" && make -s bench BENCH="$bench" JOBS=1 BUILD=build COVERAGE=0) >"$dir/build.log" 2>&1; then
     echo "NOBUILD $id $unit $bench (see $dir/build.log)" >"$dir/result"
     return
@@ -175,6 +180,8 @@ fi
 # The unchanged runs and the planted faults share one pool. Rows of the bench with the most rows go
 # first, since that bench is the largest build in practice and its rows form the long tail otherwise.
 export MUTANT_IDS="$selected"
+export WAIT_FOR_BASE=1
+rm -f "$work"/base_*/result
 benches=$(for id in $selected; do row_field "$id" 8; done | sort | uniq -c | sort -k1,1nr | awk '{ print $2 }')
 {
   for bench in $benches; do
