@@ -6,17 +6,18 @@ RUN_JOBS    := $(if $(filter file,$(origin JOBS)),$(shell nproc),$(JOBS))
 BUILD       := build
 CENTRAL_F   := rtl/sgt_central.f
 VERILATOR   ?= verilator
-# The cold code is compiled without optimization: the coverage set-up of the top bench is one function
-# of about 17,000 calls, which takes gcc over 20 minutes at -O1 and 18 s at -O0.
+# The cold code runs once and is compiled without optimization, since the coverage set-up alone is about
+# 24,000 calls in the top bench. Generated functions are split at 2,000 statements, because gcc time grows
+# faster than the size of a function and the evaluation steps are otherwise functions of 2 MB each.
 BENCH_OPT   := OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0
-VFLAGS_SIM  := --cc --exe --build --assert --timing -O2 --x-assign unique --x-initial unique \
+VFLAGS_SIM  := --cc --exe --build --assert --timing -O2 --output-split-cfuncs 2000 --x-assign unique --x-initial unique \
                -Wno-fatal -Wno-lint -Wno-style -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/coverage -I$(CURDIR)/sw" \
                -MAKEFLAGS "$(BENCH_OPT)" -LDFLAGS -lz --prefix Vtb
 # Test benches count line and branch coverage and the checkers' cover properties (COVERAGE=0 to leave out).
 COVERAGE    ?= 1
 VFLAGS_COV  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 
-.PHONY: all check lint test coverage long elab model formal bench bench_sources bench_compile mutants synth unit_sta pnr gate_top clean
+.PHONY: all check lint test coverage long elab model formal bench bench_sources bench_build mutants synth unit_sta pnr gate_top clean
 
 all: check
 
@@ -40,23 +41,28 @@ coverage:
 long:
 	TEST_LIST=dv/tests_long.list TEST_TIMEOUT=3600 JOBS=$(RUN_JOBS) bash dv/run_tests.sh
 
-# One Verilator bench: dv/tb/$(BENCH)/bench.f names its top, RTL lists, checkers and C++ files.
+# One Verilator bench: dv/tb/$(BENCH)/bench.f names its top, RTL lists, checkers and C++ files. Each
+# generated file is compiled alone, because Verilator would otherwise join them in JOBS files, one at
+# JOBS=1, and a planted fault's build would miss the compiler cache for all of the top bench's code.
 bench:
 	@mkdir -p $(BUILD)/tb_$(BENCH)
-	$(VERILATOR) $(VFLAGS_SIM) $(VFLAGS_COV) -j $(JOBS) -Mdir $(BUILD)/tb_$(BENCH) -o Vtb -f dv/tb/$(BENCH)/bench.f
-
-# The same in two steps for test runs: bench_sources writes the C++ of one bench in JOBS files, and
-# bench_compile compiles the benches named in BENCHES in one pool of JOBS processes, so a large bench
-# takes the cores that the small ones leave.
-bench_sources:
-	@mkdir -p $(BUILD)/tb_$(BENCH)
-	$(VERILATOR) $(filter-out --build,$(VFLAGS_SIM)) $(VFLAGS_COV) --output-groups $(JOBS) -Mdir $(BUILD)/tb_$(BENCH) -o Vtb \
+	$(VERILATOR) $(VFLAGS_SIM) $(VFLAGS_COV) -j $(JOBS) --output-groups 0 -Mdir $(BUILD)/tb_$(BENCH) -o Vtb \
 	  -f dv/tb/$(BENCH)/bench.f
 
-bench_compile: $(addprefix bench_compile_,$(BENCHES))
+# The same for test runs: bench_build runs Verilator for each bench of BENCHES in one pool of JOBS
+# processes and compiles a bench as soon as its own C++ is written, so the compiles fill the cores while
+# the large benches are still in Verilator. The C++ goes in twice JOBS files, so that no one file holds
+# the tail of the pool.
+bench_sources:
+	@mkdir -p $(BUILD)/tb_$(BENCH)
+	$(VERILATOR) $(filter-out --build,$(VFLAGS_SIM)) $(VFLAGS_COV) --output-groups $$(($(JOBS) * 2)) -Mdir $(BUILD)/tb_$(BENCH) \
+	  -o Vtb -f dv/tb/$(BENCH)/bench.f
 
-bench_compile_%:
-	+$(MAKE) --no-print-directory -C $(BUILD)/tb_$* -f Vtb.mk $(BENCH_OPT) >>$(BUILD)/bench_$*.log 2>&1
+bench_build: $(addprefix bench_build_,$(BENCHES))
+
+bench_build_%:
+	@$(MAKE) --no-print-directory bench_sources BENCH=$* >$(BUILD)/bench_$*.log 2>&1
+	+@$(MAKE) --no-print-directory -C $(BUILD)/tb_$* -f Vtb.mk $(BENCH_OPT) >>$(BUILD)/bench_$*.log 2>&1
 
 model:
 	bash dv/formal/run_model.sh
