@@ -281,29 +281,60 @@ module sched_props
     end
   end
 
-`ifdef PROOF_SPACING
+  // PROOF GROUPS
+  // Every group of invariants is asserted in its own task, where the other groups are assumed as
+  // they held one cycle before. This is sound because every group is asserted in some task of this
+  // design, so by induction over the cycles all groups hold in every cycle.
+  logic spacing_ok;
+  logic order_ok;
+  logic release_ok;
+  logic queue_ok;
+  logic view_ok;
+  logic lead_ok;
+  logic track_ok;
+  logic prefetch_ok;
+  logic reads_ok;
+  logic rows_ok;
+  logic chain_ok;
+  logic first_ok;
+  logic push_ok;
+  logic tail_ok;
+  logic gap_ok;
+  logic calib_ok;
+  logic apart_ok;
+  logic stored_ok;
+
   // No two strobes of a run closer than SPACING, physics, specials and calibration together. A
   // special also keeps the gap to a strobe before the run start.
   always_comb begin
+    spacing_ok = 1'b1;
     if (rst_ni) begin
-      assert (!sched_dist_fire || gap_run_q >= cfg_spacing_i);
-      assert (!sched_special_place || gap_all_q >= cfg_spacing_i);
+      spacing_ok &= (!sched_dist_fire || gap_run_q >= cfg_spacing_i);
+      spacing_ok &= (!sched_special_place || gap_all_q >= cfg_spacing_i);
     end
   end
-`endif
 
-`ifdef PROOF_ORDER
   // Admitted slots strictly increase within a run, by at least SPACING.
   always_comb begin
+    order_ok = 1'b1;
     if (rst_ni) begin
-      assert (!admit || !last_admit_valid_q || last_admit_far ||
+      order_ok &= (!admit || !last_admit_valid_q || last_admit_far ||
               coarse_diff_t'(admit_slot - last_admit_q) >= coarse_diff_t'(cfg_spacing_i));
     end
   end
-`endif
 
-`ifdef TIMELINE
+  // The tracked reservation leaves exactly once, in the cycle before its slot.
+  always_comb begin
+    release_ok = 1'b1;
+    if (rst_ni) begin
+      release_ok &= (!track_release || (track_in_q && track_slot_q == now_i + coarse_t'(1)));
+      release_ok &= (!track_in_q || track_slot_q != now_i + coarse_t'(1) || track_release ||
+                     run_start_i);
+    end
+  end
+
   // TIMELINE HELPERS
+  // Each helper is an invariant that makes the proofs inductive.
   // Each helper is an invariant that makes the proofs inductive, and each is proved with them.
   typedef logic signed [COARSE_W:0] lead_t;
   typedef logic signed [SLOT_W:0] slot_lead_t;
@@ -318,32 +349,32 @@ module sched_props
   endfunction
 
   always_comb begin
+    lead_ok = 1'b1;
     if (rst_ni) begin
-      assert (!u_sched.cand_valid_s1 ||
+      lead_ok &= (!u_sched.cand_valid_s1 ||
               (coarse_diff_t'(admit_slot - now_i) < coarse_diff_t'(LEAD_MAX - 1) &&
                coarse_diff_t'(admit_slot - now_i) > -coarse_diff_t'(LEAD_MAX + 1)));
-      assert (!u_sched.cand_valid_s1 ||
+      lead_ok &= (!u_sched.cand_valid_s1 ||
               u_sched.slot_spaced_s1 == admit_slot + coarse_t'(cfg_spacing_i));
-      assert (!u_sched.cand_valid_s1 || u_sched.near_special_s1 ==
+      lead_ok &= (!u_sched.cand_valid_s1 || u_sched.near_special_s1 ==
               (EMU_LEAD_W'(admit_slot - now_i) <= EMU_LEAD_W'(cfg_spacing_i)));
-      assert (!u_sched.last_valid_q || u_sched.last_far ||
+      lead_ok &= (!u_sched.last_valid_q || u_sched.last_far ||
               ahead(u_sched.last_slot_q, u_sched.last_age_q) < lead_t'(LEAD_MAX));
-      assert (!u_sched.last_valid_q || u_sched.last_far ||
+      lead_ok &= (!u_sched.last_valid_q || u_sched.last_far ||
               ahead(u_sched.last_slot_q, u_sched.last_age_q) > -lead_t'(LEAD_MAX + 2));
-      assert (!last_admit_valid_q || last_admit_far ||
+      lead_ok &= (!last_admit_valid_q || last_admit_far ||
               ahead(last_admit_q, last_admit_age_q) < lead_t'(LEAD_MAX));
-      assert (!last_admit_valid_q || last_admit_far ||
+      lead_ok &= (!last_admit_valid_q || last_admit_far ||
               ahead(last_admit_q, last_admit_age_q) > -lead_t'(LEAD_MAX + 2));
-      assert (!last_admit_valid_q || (u_sched.last_valid_q &&
+      lead_ok &= (!last_admit_valid_q || (u_sched.last_valid_q &&
               u_sched.last_age_q <= last_admit_age_q &&
               (last_admit_far || coarse_diff_t'(u_sched.last_slot_q - last_admit_q) >= 0)));
-      assert (!u_sched.last_valid_q ||
+      lead_ok &= (!u_sched.last_valid_q ||
               u_sched.last_spaced_q == u_sched.last_slot_q + coarse_t'(cfg_spacing_i));
-      assert (u_sched.u_special.gap_q == gap_all_q);
+      lead_ok &= (u_sched.u_special.gap_q == gap_all_q);
     end
   end
 
-`endif
 
   // QUEUE VIEW
   // The pending entries in queue order: prefetch, the two reads in flight, the SRAM rows from the
@@ -447,57 +478,58 @@ module sched_props
   assign track_position = track_index_i - released_q;
 
   always_comb begin
+    view_ok = 1'b1;
     if (rst_ni) begin
-      assert (queue_count == prefetch_count + flight_count + stored_count + count_t'(push_valid));
-      assert (queue_count == count_t'(waiting_q));
-      assert (queue_count <= count_t'(DEPTH));
-      assert (prefetch_count <= count_t'(PREFETCH));
-      assert (prefetch_count + flight_count <= count_t'(PREFETCH));
-      assert (write_ptr - read_ptr == ADDR_W'(stored_count));
-      assert (!read_s1 || bank_s1 == !read_ptr[0]);
-      assert (!read_s2 || bank_s2 == (read_ptr[0] ^ !read_s1));
-      assert (admitted_q - released_q == INDEX_W'(waiting_q));
-      assert (track_in_q == (INDEX_W'(track_position) < INDEX_W'(waiting_q)));
-      assert (!release_q || (prefetch_count != '0 &&
+      view_ok &= (queue_count == prefetch_count + flight_count + stored_count + count_t'(push_valid));
+      view_ok &= (queue_count == count_t'(waiting_q));
+      view_ok &= (queue_count <= count_t'(DEPTH));
+      view_ok &= (prefetch_count <= count_t'(PREFETCH));
+      view_ok &= (prefetch_count + flight_count <= count_t'(PREFETCH));
+      view_ok &= (write_ptr - read_ptr == ADDR_W'(stored_count));
+      view_ok &= (!read_s1 || bank_s1 == !read_ptr[0]);
+      view_ok &= (!read_s2 || bank_s2 == (read_ptr[0] ^ !read_s1));
+      view_ok &= (admitted_q - released_q == INDEX_W'(waiting_q));
+      view_ok &= (track_in_q == (INDEX_W'(track_position) < INDEX_W'(waiting_q)));
+      view_ok &= (!release_q || (prefetch_count != '0 &&
                              prefetch_slot[0] == SLOT_W'(now_i) + slot_t'(1)));
     end
   end
 
-`ifdef TIMELINE
   function automatic logic track_at(count_t position);
     return track_in_q && count_t'(track_position) == position;
   endfunction
 
   always_comb begin
+    track_ok = 1'b1;
     if (rst_ni) begin
-      assert (!track_in_q || (coarse_diff_t'(track_slot_q - now_i) > 0 &&
+      track_ok &= (!track_in_q || (coarse_diff_t'(track_slot_q - now_i) > 0 &&
               coarse_diff_t'(track_slot_q - now_i) < coarse_diff_t'(LEAD_MAX)));
       for (int k = 0; k < PREFETCH; k++) begin
-        assert (!track_at(count_t'(k)) || count_t'(k) >= prefetch_count ||
+        track_ok &= (!track_at(count_t'(k)) || count_t'(k) >= prefetch_count ||
                 prefetch_slot[k] == track_slot_q[SLOT_W-1:0]);
       end
-      assert (!track_at(s2_position) || !read_s2 || s2_slot == track_slot_q[SLOT_W-1:0]);
-      assert (!track_at(s1_position) || !read_s1 || s1_slot == track_slot_q[SLOT_W-1:0]);
+      track_ok &= (!track_at(s2_position) || !read_s2 || s2_slot == track_slot_q[SLOT_W-1:0]);
+      track_ok &= (!track_at(s1_position) || !read_s1 || s1_slot == track_slot_q[SLOT_W-1:0]);
       for (int a = 0; a < DEPTH; a++) begin
         automatic logic [ADDR_W-1:0] offset = ADDR_W'(a) - read_ptr;
-        assert (!track_at(rows_position + count_t'(offset)) || count_t'(offset) >= stored_count ||
+        track_ok &= (!track_at(rows_position + count_t'(offset)) || count_t'(offset) >= stored_count ||
                 row_slot[a] == track_slot_q[SLOT_W-1:0]);
       end
-      assert (!track_at(queue_count - 1'b1) || !push_valid ||
+      track_ok &= (!track_at(queue_count - 1'b1) || !push_valid ||
               push_slot == track_slot_q[SLOT_W-1:0]);
-      assert (!release_q || (prefetch_count != '0 && slot_ahead(head_slot) == 1));
-      assert (queue_count == '0 || (last_admit_valid_q && !last_admit_far &&
+      track_ok &= (!release_q || (prefetch_count != '0 && slot_ahead(head_slot) == 1));
+      track_ok &= (queue_count == '0 || (last_admit_valid_q && !last_admit_far &&
               tail_slot == last_admit_q[SLOT_W-1:0] &&
               u_sched.last_valid_q && !u_sched.last_far &&
               u_sched.last_slot_q == last_admit_q));
-      assert (queue_count != '0 || !last_admit_valid_q || last_admit_far ||
+      track_ok &= (queue_count != '0 || !last_admit_valid_q || last_admit_far ||
               coarse_diff_t'(last_admit_q - now_i) <= 0);
-      assert (queue_count != '0 || !u_sched.last_valid_q || u_sched.last_far ||
+      track_ok &= (queue_count != '0 || !u_sched.last_valid_q || u_sched.last_far ||
               coarse_diff_t'(u_sched.last_slot_q - now_i) <= 0);
       // A head outside the prefetch is far enough ahead to reach it two cycles before its slot.
-      assert (queue_count == '0 || prefetch_count != '0 || slot_ahead(head_slot) >= (
+      track_ok &= (queue_count == '0 || prefetch_count != '0 || slot_ahead(head_slot) >= (
               read_s2 ? 3 : read_s1 ? 4 : stored_count != '0 ? (deferred_q ? 5 : 6) : 7));
-      assert (!deferred_q || write_ptr[0] != read_ptr[0] || stored_count == '0);
+      track_ok &= (!deferred_q || write_ptr[0] != read_ptr[0] || stored_count == '0);
     end
   end
 
@@ -505,7 +537,17 @@ module sched_props
   // row or the push register. Every entry lies at least SPACING after the one before it.
   // Compared as leads on now, so that the order and the lead bounds of an entry share one difference.
   function automatic logic spaced(slot_t earlier, slot_t later);
-    return slot_ahead(later) - slot_ahead(earlier) >= slot_lead_t'(cfg_spacing_i);
+    return $signed(later - earlier) >= $signed(slot_lead_t'(cfg_spacing_i));
+  endfunction
+
+  // a slot at most LEAD_MAX before a later one, on the low bits
+  function automatic logic behind(slot_t slot, slot_t later);
+    automatic slot_lead_t distance = slot_lead_t'($signed(later - slot));
+    return distance >= 0 && distance < slot_lead_t'(LEAD_MAX);
+  endfunction
+
+  function automatic logic not_after_tail(slot_t slot);
+    return behind(slot, last_admit_q[SLOT_W-1:0]);
   endfunction
 
   function automatic logic timely(slot_t slot);
@@ -513,32 +555,52 @@ module sched_props
   endfunction
 
   always_comb begin
+    prefetch_ok = 1'b1;
+    reads_ok = 1'b1;
+    rows_ok = 1'b1;
+    chain_ok = 1'b1;
+    first_ok = 1'b1;
+    push_ok = 1'b1;
+    tail_ok = 1'b1;
     if (rst_ni) begin
       for (int k = 0; k < PREFETCH; k++) begin
         if (count_t'(k) < prefetch_count) begin
-          assert ((k == 0 && release_q) || timely(prefetch_slot[k]));
+          prefetch_ok &= (k == 0 && release_q) || timely(prefetch_slot[k]);
         end
         if (count_t'(k + 1) < prefetch_count) begin
-          assert (spaced(prefetch_slot[k], prefetch_slot[(k+1)%PREFETCH]));
+          prefetch_ok &= spaced(prefetch_slot[k], prefetch_slot[(k+1)%PREFETCH]);
         end
       end
-      assert (!read_s2 || (timely(s2_slot) && (prefetch_count == '0 ||
-              spaced(prefetch_last, s2_slot))));
-      assert (!read_s1 || (timely(s1_slot) &&
-              (read_s2 ? spaced(s2_slot, s1_slot) :
-               prefetch_count == '0 || spaced(prefetch_last, s1_slot))));
+      reads_ok &= !read_s2 || (timely(s2_slot) && (prefetch_count == '0 ||
+                  spaced(prefetch_last, s2_slot)));
+      reads_ok &= !read_s1 || (timely(s1_slot) && (read_s2 ? spaced(s2_slot, s1_slot) :
+                  prefetch_count == '0 || spaced(prefetch_last, s1_slot)));
       for (int a = 0; a < DEPTH; a++) begin
         automatic logic [ADDR_W-1:0] offset = ADDR_W'(a) - read_ptr;
         if (count_t'(offset) < stored_count) begin
-          assert (timely(row_slot[a]));
+          rows_ok &= timely(row_slot[a]);
           if (offset != '0) begin
-            assert (spaced(row_slot[(a+DEPTH-1)%DEPTH], row_slot[a]));
+            chain_ok &= spaced(row_slot[(a+DEPTH-1)%DEPTH], row_slot[a]);
           end
         end
       end
-      assert (stored_count == '0 || !before_rows_valid || spaced(before_rows, first_row));
-      assert (!push_valid || (timely(push_slot) &&
-              (!before_push_valid || spaced(before_push, push_slot))));
+      first_ok &= stored_count == '0 || !before_rows_valid || spaced(before_rows, first_row);
+      push_ok &= !push_valid || (timely(push_slot) &&
+                 (!before_push_valid || spaced(before_push, push_slot)));
+      for (int k = 0; k < PREFETCH; k++) begin
+        if (count_t'(k) < prefetch_count) begin
+          tail_ok &= not_after_tail(prefetch_slot[k]);
+        end
+      end
+      tail_ok &= !read_s2 || not_after_tail(s2_slot);
+      tail_ok &= !read_s1 || not_after_tail(s1_slot);
+      for (int a = 0; a < DEPTH; a++) begin
+        automatic logic [ADDR_W-1:0] offset = ADDR_W'(a) - read_ptr;
+        if (count_t'(offset) < stored_count) begin
+          tail_ok &= not_after_tail(row_slot[a]);
+        end
+      end
+      tail_ok &= !push_valid || not_after_tail(push_slot);
     end
   end
 
@@ -560,63 +622,320 @@ module sched_props
     return lead_t'(coarse_diff_t'(slot - now_i)) - lead_t'(1) + lead_t'({1'b0, gap_run_q});
   endfunction
 
-  function automatic logic apart(slot_t slot, slot_t other);
-    return spaced(slot, other) || spaced(other, slot);
+  // At its claim a calibration lies at least SPACING after every held reservation, and these stay
+  // at or before the last admitted slot of that cycle. The count follows how many of them are still
+  // held at the head of the queue. A reservation admitted later keeps SPACING to it on its own.
+  logic               calib_claim;
+  logic [COUNT_W-1:0] calib_before_q;
+  slot_t              calib_tail_q;
+
+  assign calib_claim = u_sched.u_special.claim;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      calib_before_q <= '0;
+      calib_tail_q   <= '0;
+    end else if (run_start_i) begin
+      calib_before_q <= '0;
+    end else if (calib_claim) begin
+      calib_before_q <= waiting_q - COUNT_W'(release_active);
+      calib_tail_q   <= last_admit_q[SLOT_W-1:0];
+    end else if (release_active && calib_before_q != '0) begin
+      calib_before_q <= calib_before_q - 1'b1;
+    end
+  end
+
+  // the admission's own test of a slot near the calibration
+  function automatic logic apart(slot_t slot, slot_t calib);
+    automatic slot_lead_t offset = slot_lead_t'($signed(slot - calib));
+    return offset >= slot_lead_t'(cfg_spacing_i) || offset <= -slot_lead_t'(cfg_spacing_i);
+  endfunction
+
+  function automatic logic clear_of_calib(count_t position, slot_t slot);
+    if (position < count_t'(calib_before_q)) begin
+      return behind(slot, calib_tail_q);
+    end
+    return apart(slot, calib_slot[SLOT_W-1:0]);
   endfunction
 
   always_comb begin
+    gap_ok = 1'b1;
+    calib_ok = 1'b1;
+    apart_ok = 1'b1;
+    stored_ok = 1'b1;
     if (rst_ni) begin
-      assert (!gap_open || gap_run_q == gap_all_q);
-      assert (!gap_open || (u_sched.last_valid_q && !u_sched.last_far &&
-              after_strobe(u_sched.last_slot_q) >= 0));
-      assert (!gap_open || queue_count == '0 ||
-              slot_ahead(head_slot) - 1 + slot_lead_t'(gap_run_q) >=
-              slot_lead_t'(cfg_spacing_i));
-      assert (!u_sched.u_special.early_valid_q || u_sched.u_special.early_q ==
-              now_i + coarse_t'(cfg_calib_offset_i) + coarse_t'(8));
-      assert (!calib_due || calib_busy);
-      assert (!calib_busy || (coarse_diff_t'(calib_slot - now_i) > 0 &&
-              coarse_diff_t'(calib_slot - now_i) < coarse_diff_t'(CALIB_LEAD_MAX) &&
-              calib_due == (calib_slot == now_i + coarse_t'(1))));
-      assert (!calib_busy || !gap_open || after_strobe(calib_slot) >= lead_t'(cfg_spacing_i));
+      gap_ok &= !gap_open || gap_run_q == gap_all_q;
+      gap_ok &= !gap_open || (u_sched.last_valid_q && !u_sched.last_far &&
+                after_strobe(u_sched.last_slot_q) >= 0);
+      gap_ok &= !gap_open || queue_count == '0 ||
+                slot_ahead(head_slot) - 1 + slot_lead_t'(gap_run_q) >= slot_lead_t'(cfg_spacing_i);
+      calib_ok &= !u_sched.u_special.early_valid_q ||
+                  u_sched.u_special.early_q == now_i + coarse_t'(cfg_calib_offset_i) + coarse_t'(8);
+      calib_ok &= !calib_due || calib_busy;
+      calib_ok &= !calib_busy || (coarse_diff_t'(calib_slot - now_i) > 0 &&
+                  coarse_diff_t'(calib_slot - now_i) < coarse_diff_t'(CALIB_LEAD_MAX) &&
+                  calib_due == (calib_slot == now_i + coarse_t'(1)));
+      calib_ok &= !calib_busy || !gap_open || after_strobe(calib_slot) >= lead_t'(cfg_spacing_i);
+      apart_ok &= !calib_busy || count_t'(calib_before_q) <= queue_count;
+      apart_ok &= !calib_busy || calib_before_q == '0 ||
+                  (spaced(calib_tail_q, calib_slot[SLOT_W-1:0]) &&
+                   $signed(calib_slot[SLOT_W-1:0] - calib_tail_q) < $signed(SLOT_W'(CALIB_LEAD_MAX)));
       for (int k = 0; k < PREFETCH; k++) begin
         if (count_t'(k) < prefetch_count) begin
-          assert (!calib_busy || apart(prefetch_slot[k], calib_slot[SLOT_W-1:0]));
+          apart_ok &= !calib_busy || clear_of_calib(count_t'(k), prefetch_slot[k]);
         end
       end
-      assert (!calib_busy || !read_s2 || apart(s2_slot, calib_slot[SLOT_W-1:0]));
-      assert (!calib_busy || !read_s1 || apart(s1_slot, calib_slot[SLOT_W-1:0]));
+      apart_ok &= !calib_busy || !read_s2 || clear_of_calib(s2_position, s2_slot);
+      apart_ok &= !calib_busy || !read_s1 || clear_of_calib(s1_position, s1_slot);
       for (int a = 0; a < DEPTH; a++) begin
         automatic logic [ADDR_W-1:0] offset = ADDR_W'(a) - read_ptr;
         if (count_t'(offset) < stored_count) begin
-          assert (!calib_busy || apart(row_slot[a], calib_slot[SLOT_W-1:0]));
+          stored_ok &= !calib_busy || clear_of_calib(rows_position + count_t'(offset), row_slot[a]);
         end
       end
-      assert (!calib_busy || !push_valid || apart(push_slot, calib_slot[SLOT_W-1:0]));
+      stored_ok &= !calib_busy || !push_valid || clear_of_calib(queue_count - 1'b1, push_slot);
     end
   end
-`endif
 
-`ifdef PROOF_QUEUE
   // A release always takes a reservation and either strobes or drops it, and the pending queue
   // never overflows.
   always_comb begin
+    queue_ok = 1'b1;
     if (rst_ni) begin
-      assert (!release_active || waiting_q != '0);
-      assert (!release_active || (physics_fire != drop));
-      assert (waiting_q <= count_t'(DEPTH));
-      assert (!admit || waiting_q < count_t'(DEPTH));
+      queue_ok &= (!release_active || waiting_q != '0);
+      queue_ok &= (!release_active || (physics_fire != drop));
+      queue_ok &= (waiting_q <= count_t'(DEPTH));
+      queue_ok &= (!admit || waiting_q < count_t'(DEPTH));
     end
+  end
+
+`ifdef DIAGNOCLAIM
+  always_comb assume (!u_sched.u_special.claim);
+`endif
+`ifdef DIAGNOADMIT
+  always_comb assume (!admit);
+`endif
+`ifdef DIAGNOMOVE
+  always_comb assume (!u_sched.u_pending.read && !u_sched.u_pending.insert && !release_active);
+`endif
+  // ASSERTED AND ASSUMED GROUPS
+  logic spacing_held_q = 1'b1;
+  logic order_held_q = 1'b1;
+  logic release_held_q = 1'b1;
+  logic queue_held_q = 1'b1;
+  logic view_held_q = 1'b1;
+  logic lead_held_q = 1'b1;
+  logic track_held_q = 1'b1;
+  logic prefetch_held_q = 1'b1;
+  logic reads_held_q = 1'b1;
+  logic rows_held_q = 1'b1;
+  logic chain_held_q = 1'b1;
+  logic first_held_q = 1'b1;
+  logic push_held_q = 1'b1;
+  logic tail_held_q = 1'b1;
+  logic gap_held_q = 1'b1;
+  logic calib_held_q = 1'b1;
+  logic apart_held_q = 1'b1;
+  logic stored_held_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    spacing_held_q <= spacing_ok;
+    order_held_q <= order_ok;
+    release_held_q <= release_ok;
+    queue_held_q <= queue_ok;
+    view_held_q <= view_ok;
+    lead_held_q <= lead_ok;
+    track_held_q <= track_ok;
+    prefetch_held_q <= prefetch_ok;
+    reads_held_q <= reads_ok;
+    rows_held_q <= rows_ok;
+    chain_held_q <= chain_ok;
+    first_held_q <= first_ok;
+    push_held_q <= push_ok;
+    tail_held_q <= tail_ok;
+    gap_held_q <= gap_ok;
+    calib_held_q <= calib_ok;
+    apart_held_q <= apart_ok;
+    stored_held_q <= stored_ok;
+  end
+
+`ifdef PROOF_SPACING
+  always_comb begin
+    assert (spacing_ok);
+  end
+`elsif TIMELINE
+  always_comb begin
+    assume (spacing_held_q);
+  end
+`endif
+
+`ifdef PROOF_ORDER
+  always_comb begin
+    assert (order_ok);
+  end
+`elsif TIMELINE
+  always_comb begin
+    assume (order_held_q);
   end
 `endif
 
 `ifdef PROOF_RELEASE
-  // The tracked reservation leaves exactly once, in the cycle before its slot.
   always_comb begin
-    if (rst_ni) begin
-      assert (!track_release || (track_in_q && track_slot_q == now_i + coarse_t'(1)));
-      assert (!track_in_q || track_slot_q != now_i + coarse_t'(1) || track_release || run_start_i);
-    end
+    assert (release_ok);
+  end
+`elsif TIMELINE
+  always_comb begin
+    assume (release_held_q);
+  end
+`endif
+
+`ifdef PROOF_QUEUE
+  always_comb begin
+    assert (queue_ok);
+  end
+`elsif TIMELINE
+  always_comb begin
+    assume (queue_held_q);
+  end
+`endif
+
+`ifdef PROOF_VIEW
+  always_comb begin
+    assert (view_ok);
+  end
+`elsif TIMELINE
+  always_comb begin
+    assume (view_held_q);
+  end
+`endif
+
+`ifdef PROOF_LEAD
+  always_comb begin
+    assert (lead_ok);
+  end
+`elsif TIMELINE
+  always_comb begin
+    assume (lead_held_q);
+  end
+`endif
+
+`ifdef PROOF_TRACK
+  always_comb begin
+    assert (track_ok);
+  end
+`elsif TIMELINE
+  always_comb begin
+    assume (track_held_q);
+  end
+`endif
+
+`ifdef PROOF_PREFETCH
+  always_comb begin
+    assert (prefetch_ok);
+  end
+`elsif TIMELINE
+  always_comb begin
+    assume (prefetch_held_q);
+  end
+`endif
+
+`ifdef PROOF_READS
+  always_comb begin
+    assert (reads_ok);
+  end
+`elsif TIMELINE
+  always_comb begin
+    assume (reads_held_q);
+  end
+`endif
+
+`ifdef PROOF_ROWS
+  always_comb begin
+    assert (rows_ok);
+  end
+`elsif TIMELINE
+  always_comb begin
+    assume (rows_held_q);
+  end
+`endif
+
+`ifdef PROOF_CHAIN
+  always_comb begin
+    assert (chain_ok);
+  end
+`elsif TIMELINE
+  always_comb begin
+    assume (chain_held_q);
+  end
+`endif
+
+`ifdef PROOF_FIRST
+  always_comb begin
+    assert (first_ok);
+  end
+`elsif TIMELINE
+  always_comb begin
+    assume (first_held_q);
+  end
+`endif
+
+`ifdef PROOF_PUSH
+  always_comb begin
+    assert (push_ok);
+  end
+`elsif TIMELINE
+  always_comb begin
+    assume (push_held_q);
+  end
+`endif
+
+`ifdef PROOF_TAIL
+  always_comb begin
+    assert (tail_ok);
+  end
+`elsif TIMELINE
+  always_comb begin
+    assume (tail_held_q);
+  end
+`endif
+
+`ifdef PROOF_GAP
+  always_comb begin
+    assert (gap_ok);
+  end
+`elsif TIMELINE
+  always_comb begin
+    assume (gap_held_q);
+  end
+`endif
+
+`ifdef PROOF_CALIB
+  always_comb begin
+    assert (calib_ok);
+  end
+`elsif TIMELINE
+  always_comb begin
+    assume (calib_held_q);
+  end
+`endif
+
+`ifdef PROOF_APART
+  always_comb begin
+    assert (apart_ok);
+  end
+`elsif TIMELINE
+  always_comb begin
+    assume (apart_held_q);
+  end
+`endif
+
+`ifdef PROOF_STORED
+  always_comb begin
+    assert (stored_ok);
+  end
+`elsif TIMELINE
+  always_comb begin
+    assume (stored_held_q);
   end
 `endif
 
