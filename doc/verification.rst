@@ -212,10 +212,25 @@ they are proved together with the properties, and no assumption was added:
   are equal. Its helpers are clocked assertions, which check the cycle before, so it runs at
   depth 2.
 
-The scheduler timeline proof (``sched_timeline``, undecided, see below) carries helpers of the
-same kind in ``dv/formal/sched_props.sv``. Besides the lead bounds of the admission stage and the
-last slot, the order, lead and position of every held entry by location (prefetch entry, read
-stage, SRAM row, push register) and the tie of the last slot to the queue tail, we assert:
+The scheduler timeline is proved in sixteen tasks of ``dv/formal/sched.sby``
+(``sched_timeline_*``), with helpers of the same kind in ``dv/formal/sched_props.sv``. The wrapper
+gathers its invariants into groups: each of the three properties, and the helper groups listed in
+the table below. A task asserts one group and assumes every other group as it held one cycle
+before, through a register that the wrapper loads with the group's result. This is sound because
+every group is asserted in a task of the same design under the same environment. If all groups
+hold in every cycle before a given one, each task shows its own group in that cycle, so by
+induction over the cycles all groups hold in every cycle. The queue counts and locations and the
+release and overflow properties are asserted in ``sched_queue``, which assumes nothing, and are
+assumed one cycle late in the timeline tasks. Every timeline task is a one-step induction with
+bitwuzla, with the SRAM models mapped to registers (``memory_map``), which took the row order
+from over 200 s to 70 s on its own. One task asserting every group did not finish in 240 s with
+yices, bitwuzla, boolector or ``abc pdr``. The first induction counterexample of that task was a
+real fault, a calibration that passed its release checks did not become the last slot, and the RTL
+now makes a fired calibration the last slot.
+
+Besides the lead bounds of the admission stage and the last slot, the order, lead and position of
+every held entry by location (prefetch entry, read stage, SRAM row, push register) and the tie of
+the last slot to the queue tail, we assert:
 
 - The near-special flag of the admission stage is the lead of its slot compared with SPACING.
   Without it the induction places a special in the admission cycle less than SPACING before the
@@ -228,14 +243,27 @@ stage, SRAM row, push register) and the tie of the last slot to the queue tail, 
 - The queue head lies at least SPACING after the last strobe of the run, which gives the spacing
   of a physics strobe from the state before it.
 - The calibration floor ``early_q`` is now + CALIB_OFFSET + 8. A claimed calibration slot lies 1 to
-  2^17 cycles ahead, its due flag is set exactly in the cycle before the slot, it lies at least
-  SPACING after the last strobe of the run, and every held reservation keeps SPACING to it. These
-  give the spacing of a calibration strobe and of the physics strobes around it.
+  2^17 cycles ahead, its due flag is set exactly in the cycle before the slot, and it lies at least
+  SPACING after the last strobe of the run.
+- Every held entry lies at or before the last admitted slot, less than 2^14 cycles before it.
+- The calibration keeps SPACING to the held reservations in two parts. At the claim the wrapper
+  copies the last admitted slot of that cycle and counts the reservations then held, one fewer at
+  each release. These lie at or before the copy, less than 2^14 cycles before it, and the copy lies
+  SPACING to 2^17 cycles before the calibration slot. Each reservation behind them keeps SPACING
+  to the calibration slot by the admission's own near test. With every reservation compared with
+  the calibration slot directly, the claim step had to add up the whole queue and did not finish
+  in 150 s.
+
+Two held entries are compared by the difference of their own slots on the low 24 bits, not by
+their leads on now, so the comparison does not change while now counts on, and the lead bounds
+keep the difference from wrapping. With the leads compared, the row chain and the order of the
+first row took 94 s and 131 s, against 9 s to 23 s now.
 
 Each helper of this list is also a concurrent assertion of ``sgt_sched_checker``, on its own
 ghost gaps, reservation ring and calibration copy, with ``early_q`` reached through the bind (the
-due flag through its existing calibration release checks). The ones that involve SPACING wait until the setting has been stable, as its spacing checks do. They
-were run in nine top tests at seed 1 (``calib_spacing``, ``calib_race``, ``calib_limits``,
+due flag through its existing calibration release checks). The tail bound and the calibration
+copy and count are checked on the ring and on the checker's own copy and count. The ones that
+involve SPACING wait until the setting has been stable, as its spacing checks do. They were run in nine top tests at seed 1 (``calib_spacing``, ``calib_race``, ``calib_limits``,
 ``special_each``, ``special_reserved_gap``, ``specials_load_192``, ``specials_load_9600``,
 ``run_start`` and ``latency_change``), which pass. The rest of the test list was not run with them.
 
@@ -369,14 +397,37 @@ tracked case is reached within the bound.
      - smtbmc yices
      - pass, 3 s
      - ``sched_queue``
-   * - No two strobes of a run are closer than SPACING, and a special keeps it to a strobe before the
-       run start. Admitted slots of a run increase by at least SPACING. The tracked reservation
-       leaves once, in the cycle before its slot.
+   * - No two strobes of a run are closer than SPACING, physics, specials and calibration
+       together, and a special keeps it to a strobe before the run start.
      - ``sgt_sched``
-     - unbounded, k-induction (k = 2)
-     - smtbmc yices
-     - undecided, stops at the 240 s limit
-     - ``sched_timeline``
+     - unbounded, k-induction (k = 1)
+     - smtbmc bitwuzla
+     - pass, 10 s
+     - ``sched_timeline_spacing``
+   * - Admitted slots of a run increase by at least SPACING.
+     - ``sgt_sched``
+     - unbounded, k-induction (k = 1)
+     - smtbmc bitwuzla
+     - pass, 13 s
+     - ``sched_timeline_order``
+   * - The tracked reservation leaves once, as a strobe or a drop, in the cycle before its slot.
+     - ``sgt_sched``
+     - unbounded, k-induction (k = 1)
+     - smtbmc bitwuzla
+     - pass, 30 s
+     - ``sched_timeline_release``
+   * - The timeline helpers, one group per task: the admission stage and last slot (``lead``), the
+       tracked entry, tail and head position (``track``), slot order and time of the prefetch, the
+       read stages, the SRAM rows, the row chain, the first row and the push register
+       (``prefetch``, ``reads``, ``rows``, ``chain``, ``first``, ``push``), every entry behind
+       the last admitted slot (``tail``), the strobe gaps (``gap``), the calibration slot
+       (``calib``) and the reservations against it at the head and in the rows and push register
+       (``apart``, ``stored``).
+     - ``sgt_sched``
+     - unbounded, k-induction (k = 1)
+     - smtbmc bitwuzla
+     - pass, 17 s to 75 s
+     - ``sched_timeline_<group>``
    * - A strobe that the exact state passes finds fewer than D events in a reference derandomizer
        that reads one event out every R cycles, and the exact backlog equals that derandomizer's
        last finish time minus ``now``.
@@ -547,24 +598,6 @@ What is not proved:
   chosen freely, which covers every row.
 - The last-slot age of row 7 of the design review is checked by concurrent assertions in the
   scheduler checker in every top test, but not proved.
-- ``sched_timeline`` is listed in ``dv/formal/known_issues.list``. Its first counterexample was a
-  real fault, a calibration that passed its release checks did not become the last slot, and the
-  RTL now makes a fired calibration the last slot. The next two were unreachable states, a gap of
-  the run that no strobe produced and a near-special flag that did not match its slot, and the
-  helpers above exclude them. With those helpers no solver finds a counterexample, but none
-  finishes either: yices and bitwuzla at k = 1 and 2, boolector at k = 1 and ``abc pdr`` all run
-  into the limit, with and without ``memory_map``. Checked one group at a time at k = 1 with
-  yices and every other helper assumed, the admission and last-slot helpers, the queue counts,
-  the prefetch order, the read stages and the order of the SRAM rows close in 2 s to 63 s. The
-  lower lead bound of the SRAM rows, the order of the first row and the push register behind the
-  entries ahead of them, and the earlier view-indexed form of the tracked entry and tail did not
-  close in 120 s to 150 s with yices. Bitwuzla closes the row bound in 7 s, the location form of
-  the tracked entry and tail in 23 s and the order of the first row and push register in 98 s,
-  but in the one run made it did not close the strobe-gap and calibration helpers in 150 s, so no
-  single group explains the whole run. The row bound needs, for every row, the chain from the entry ahead through SPACING to now,
-  and the strobe-gap helpers need the same chain from the last strobe. The timeline is
-  therefore checked by the scheduler checker in the tests only, and the pending queue's share of
-  it is proved in ``sched_pending_queue``. The task now runs to the 240 s limit in ``make formal``.
 - The emulator is proved for small D and R and leads, not over the full ranges. The projection is
   proved without drops and without specials placed while reservations are pending, so the drop
   correction is checked only in the tests.

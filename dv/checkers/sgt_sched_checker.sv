@@ -646,23 +646,50 @@ module sgt_sched_checker
   // the last strobe of the run at now + 1 - gap_run_q.
   localparam int unsigned GAP_OPEN = 255;
   localparam int unsigned CALIB_LEAD_MAX = 2 ** 17;
+  localparam int unsigned LEAD_MAX = 2 ** 14;
 
   logic [CALIB_OFFSET_W-1:0] calib_offset_q;
   logic gap_open;
   logic ring_apart;
+  logic ring_behind_last;
+  logic ring_behind_claim;
+  int unsigned calib_before_q;  // reservations held since the claim
+  coarse_t calib_tail_q;  // last admitted slot at the claim
 
   always_ff @(posedge clk_i) begin
     calib_offset_q <= cfg_calib_offset_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      calib_before_q <= 0;
+      calib_tail_q   <= '0;
+    end else if (run_start_i) begin
+      calib_before_q <= 0;
+    end else if (sched_special_calib_claim_o) begin
+      calib_before_q <= waiting_q - int'(release_active && waiting_q != 0);
+      calib_tail_q   <= admit_last_q;
+    end else if (release_active && calib_before_q != 0) begin
+      calib_before_q <= calib_before_q - 1;
+    end
   end
 
   assign gap_open = gap_run_q < GAP_OPEN;
 
   always_comb begin
     ring_apart = 1'b1;
+    ring_behind_last = 1'b1;
+    ring_behind_claim = 1'b1;
     for (int i = 0; i < waiting_q; i++) begin
       automatic coarse_t slot = ring_q[(ring_read_q+i)%QUEUE_DEPTH];
       ring_apart &= $signed(slot - calib_slot_q) >= $signed(40'(cfg_spacing_i)) ||
           $signed(calib_slot_q - slot) >= $signed(40'(cfg_spacing_i));
+      ring_behind_last &= $signed(admit_last_q - slot) >= 0 &&
+          $signed(admit_last_q - slot) < $signed(40'(LEAD_MAX));
+      if (i < calib_before_q) begin
+        ring_behind_claim &= $signed(calib_tail_q - slot) >= 0 &&
+            $signed(calib_tail_q - slot) < $signed(40'(LEAD_MAX));
+      end
     end
   end
 
@@ -703,6 +730,22 @@ module sgt_sched_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       calib_busy_q && spacing_stable |-> ring_apart)
   else $error("pending reservation too near the calibration slot %0h", calib_slot_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ring_behind_last)
+  else $error("pending reservation after the last admitted slot %0h", admit_last_q);
+
+  // Reservations held at the claim stay at or before the last admitted slot of that cycle, which
+  // lies at least SPACING before the calibration.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      calib_busy_q |-> calib_before_q <= waiting_q && ring_behind_claim)
+  else $error("reservation held at the claim after the slot %0h", calib_tail_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      calib_busy_q && calib_before_q != 0 && spacing_stable |->
+      $signed(calib_slot_q - calib_tail_q) >= $signed(40'(cfg_spacing_i)) &&
+      $signed(calib_slot_q - calib_tail_q) < $signed(40'(CALIB_LEAD_MAX)))
+  else $error("calibration slot %0h too near the last slot %0h at its claim", calib_slot_q,
+              calib_tail_q);
 
   // COVER POINTS
   cover_death_late :

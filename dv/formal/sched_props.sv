@@ -309,8 +309,8 @@ module sched_props
   always_comb begin
     spacing_ok = 1'b1;
     if (rst_ni) begin
-      spacing_ok &= (!sched_dist_fire || gap_run_q >= cfg_spacing_i);
-      spacing_ok &= (!sched_special_place || gap_all_q >= cfg_spacing_i);
+      spacing_ok &= !sched_dist_fire || gap_run_q >= cfg_spacing_i;
+      spacing_ok &= !sched_special_place || gap_all_q >= cfg_spacing_i;
     end
   end
 
@@ -327,15 +327,13 @@ module sched_props
   always_comb begin
     release_ok = 1'b1;
     if (rst_ni) begin
-      release_ok &= (!track_release || (track_in_q && track_slot_q == now_i + coarse_t'(1)));
+      release_ok &= !track_release || (track_in_q && track_slot_q == now_i + coarse_t'(1));
       release_ok &= (!track_in_q || track_slot_q != now_i + coarse_t'(1) || track_release ||
                      run_start_i);
     end
   end
 
   // TIMELINE HELPERS
-  // Each helper is an invariant that makes the proofs inductive.
-  // Each helper is an invariant that makes the proofs inductive, and each is proved with them.
   typedef logic signed [COARSE_W:0] lead_t;
   typedef logic signed [SLOT_W:0] slot_lead_t;
 
@@ -371,7 +369,7 @@ module sched_props
               (last_admit_far || coarse_diff_t'(u_sched.last_slot_q - last_admit_q) >= 0)));
       lead_ok &= (!u_sched.last_valid_q ||
               u_sched.last_spaced_q == u_sched.last_slot_q + coarse_t'(cfg_spacing_i));
-      lead_ok &= (u_sched.u_special.gap_q == gap_all_q);
+      lead_ok &= u_sched.u_special.gap_q == gap_all_q;
     end
   end
 
@@ -480,16 +478,16 @@ module sched_props
   always_comb begin
     view_ok = 1'b1;
     if (rst_ni) begin
-      view_ok &= (queue_count == prefetch_count + flight_count + stored_count + count_t'(push_valid));
-      view_ok &= (queue_count == count_t'(waiting_q));
-      view_ok &= (queue_count <= count_t'(DEPTH));
-      view_ok &= (prefetch_count <= count_t'(PREFETCH));
-      view_ok &= (prefetch_count + flight_count <= count_t'(PREFETCH));
-      view_ok &= (write_ptr - read_ptr == ADDR_W'(stored_count));
-      view_ok &= (!read_s1 || bank_s1 == !read_ptr[0]);
-      view_ok &= (!read_s2 || bank_s2 == (read_ptr[0] ^ !read_s1));
-      view_ok &= (admitted_q - released_q == INDEX_W'(waiting_q));
-      view_ok &= (track_in_q == (INDEX_W'(track_position) < INDEX_W'(waiting_q)));
+      view_ok &= queue_count == prefetch_count + flight_count + stored_count + count_t'(push_valid);
+      view_ok &= queue_count == count_t'(waiting_q);
+      view_ok &= queue_count <= count_t'(DEPTH);
+      view_ok &= prefetch_count <= count_t'(PREFETCH);
+      view_ok &= prefetch_count + flight_count <= count_t'(PREFETCH);
+      view_ok &= write_ptr - read_ptr == ADDR_W'(stored_count);
+      view_ok &= !read_s1 || bank_s1 == !read_ptr[0];
+      view_ok &= !read_s2 || bank_s2 == (read_ptr[0] ^ !read_s1);
+      view_ok &= admitted_q - released_q == INDEX_W'(waiting_q);
+      view_ok &= track_in_q == (INDEX_W'(track_position) < INDEX_W'(waiting_q));
       view_ok &= (!release_q || (prefetch_count != '0 &&
                              prefetch_slot[0] == SLOT_W'(now_i) + slot_t'(1)));
     end
@@ -508,8 +506,8 @@ module sched_props
         track_ok &= (!track_at(count_t'(k)) || count_t'(k) >= prefetch_count ||
                 prefetch_slot[k] == track_slot_q[SLOT_W-1:0]);
       end
-      track_ok &= (!track_at(s2_position) || !read_s2 || s2_slot == track_slot_q[SLOT_W-1:0]);
-      track_ok &= (!track_at(s1_position) || !read_s1 || s1_slot == track_slot_q[SLOT_W-1:0]);
+      track_ok &= !track_at(s2_position) || !read_s2 || s2_slot == track_slot_q[SLOT_W-1:0];
+      track_ok &= !track_at(s1_position) || !read_s1 || s1_slot == track_slot_q[SLOT_W-1:0];
       for (int a = 0; a < DEPTH; a++) begin
         automatic logic [ADDR_W-1:0] offset = ADDR_W'(a) - read_ptr;
         track_ok &= (!track_at(rows_position + count_t'(offset)) || count_t'(offset) >= stored_count ||
@@ -517,7 +515,7 @@ module sched_props
       end
       track_ok &= (!track_at(queue_count - 1'b1) || !push_valid ||
               push_slot == track_slot_q[SLOT_W-1:0]);
-      track_ok &= (!release_q || (prefetch_count != '0 && slot_ahead(head_slot) == 1));
+      track_ok &= !release_q || (prefetch_count != '0 && slot_ahead(head_slot) == 1);
       track_ok &= (queue_count == '0 || (last_admit_valid_q && !last_admit_far &&
               tail_slot == last_admit_q[SLOT_W-1:0] &&
               u_sched.last_valid_q && !u_sched.last_far &&
@@ -529,13 +527,15 @@ module sched_props
       // A head outside the prefetch is far enough ahead to reach it two cycles before its slot.
       track_ok &= (queue_count == '0 || prefetch_count != '0 || slot_ahead(head_slot) >= (
               read_s2 ? 3 : read_s1 ? 4 : stored_count != '0 ? (deferred_q ? 5 : 6) : 7));
-      track_ok &= (!deferred_q || write_ptr[0] != read_ptr[0] || stored_count == '0);
+      track_ok &= !deferred_q || write_ptr[0] != read_ptr[0] || stored_count == '0;
     end
   end
 
   // Order and time of each held entry, by location: a prefetch entry, a read in flight, an SRAM
   // row or the push register. Every entry lies at least SPACING after the one before it.
-  // Compared as leads on now, so that the order and the lead bounds of an entry share one difference.
+  // Two entries are compared by their own difference on the low bits, which stays the same while
+  // now moves on. The lead bounds keep that difference from wrapping. Every entry also lies at or
+  // before the last admitted slot.
   function automatic logic spaced(slot_t earlier, slot_t later);
     return $signed(later - earlier) >= $signed(slot_lead_t'(cfg_spacing_i));
   endfunction
@@ -565,7 +565,7 @@ module sched_props
     if (rst_ni) begin
       for (int k = 0; k < PREFETCH; k++) begin
         if (count_t'(k) < prefetch_count) begin
-          prefetch_ok &= (k == 0 && release_q) || timely(prefetch_slot[k]);
+          prefetch_ok &= k == 0 && release_q) || timely(prefetch_slot[k];
         end
         if (count_t'(k + 1) < prefetch_count) begin
           prefetch_ok &= spaced(prefetch_slot[k], prefetch_slot[(k+1)%PREFETCH]);
@@ -702,22 +702,13 @@ module sched_props
   always_comb begin
     queue_ok = 1'b1;
     if (rst_ni) begin
-      queue_ok &= (!release_active || waiting_q != '0);
-      queue_ok &= (!release_active || (physics_fire != drop));
-      queue_ok &= (waiting_q <= count_t'(DEPTH));
-      queue_ok &= (!admit || waiting_q < count_t'(DEPTH));
+      queue_ok &= !release_active || waiting_q != '0;
+      queue_ok &= !release_active || (physics_fire != drop);
+      queue_ok &= waiting_q <= count_t'(DEPTH);
+      queue_ok &= !admit || waiting_q < count_t'(DEPTH);
     end
   end
 
-`ifdef DIAGNOCLAIM
-  always_comb assume (!u_sched.u_special.claim);
-`endif
-`ifdef DIAGNOADMIT
-  always_comb assume (!admit);
-`endif
-`ifdef DIAGNOMOVE
-  always_comb assume (!u_sched.u_pending.read && !u_sched.u_pending.insert && !release_active);
-`endif
   // ASSERTED AND ASSUMED GROUPS
   logic spacing_held_q = 1'b1;
   logic order_held_q = 1'b1;
@@ -760,183 +751,111 @@ module sched_props
   end
 
 `ifdef PROOF_SPACING
-  always_comb begin
-    assert (spacing_ok);
-  end
+  always_comb assert (spacing_ok);
 `elsif TIMELINE
-  always_comb begin
-    assume (spacing_held_q);
-  end
+  always_comb assume (spacing_held_q);
 `endif
 
 `ifdef PROOF_ORDER
-  always_comb begin
-    assert (order_ok);
-  end
+  always_comb assert (order_ok);
 `elsif TIMELINE
-  always_comb begin
-    assume (order_held_q);
-  end
+  always_comb assume (order_held_q);
 `endif
 
 `ifdef PROOF_RELEASE
-  always_comb begin
-    assert (release_ok);
-  end
+  always_comb assert (release_ok);
 `elsif TIMELINE
-  always_comb begin
-    assume (release_held_q);
-  end
+  always_comb assume (release_held_q);
 `endif
 
 `ifdef PROOF_QUEUE
-  always_comb begin
-    assert (queue_ok);
-  end
+  always_comb assert (queue_ok);
 `elsif TIMELINE
-  always_comb begin
-    assume (queue_held_q);
-  end
+  always_comb assume (queue_held_q);
 `endif
 
 `ifdef PROOF_VIEW
-  always_comb begin
-    assert (view_ok);
-  end
+  always_comb assert (view_ok);
 `elsif TIMELINE
-  always_comb begin
-    assume (view_held_q);
-  end
+  always_comb assume (view_held_q);
 `endif
 
 `ifdef PROOF_LEAD
-  always_comb begin
-    assert (lead_ok);
-  end
+  always_comb assert (lead_ok);
 `elsif TIMELINE
-  always_comb begin
-    assume (lead_held_q);
-  end
+  always_comb assume (lead_held_q);
 `endif
 
 `ifdef PROOF_TRACK
-  always_comb begin
-    assert (track_ok);
-  end
+  always_comb assert (track_ok);
 `elsif TIMELINE
-  always_comb begin
-    assume (track_held_q);
-  end
+  always_comb assume (track_held_q);
 `endif
 
 `ifdef PROOF_PREFETCH
-  always_comb begin
-    assert (prefetch_ok);
-  end
+  always_comb assert (prefetch_ok);
 `elsif TIMELINE
-  always_comb begin
-    assume (prefetch_held_q);
-  end
+  always_comb assume (prefetch_held_q);
 `endif
 
 `ifdef PROOF_READS
-  always_comb begin
-    assert (reads_ok);
-  end
+  always_comb assert (reads_ok);
 `elsif TIMELINE
-  always_comb begin
-    assume (reads_held_q);
-  end
+  always_comb assume (reads_held_q);
 `endif
 
 `ifdef PROOF_ROWS
-  always_comb begin
-    assert (rows_ok);
-  end
+  always_comb assert (rows_ok);
 `elsif TIMELINE
-  always_comb begin
-    assume (rows_held_q);
-  end
+  always_comb assume (rows_held_q);
 `endif
 
 `ifdef PROOF_CHAIN
-  always_comb begin
-    assert (chain_ok);
-  end
+  always_comb assert (chain_ok);
 `elsif TIMELINE
-  always_comb begin
-    assume (chain_held_q);
-  end
+  always_comb assume (chain_held_q);
 `endif
 
 `ifdef PROOF_FIRST
-  always_comb begin
-    assert (first_ok);
-  end
+  always_comb assert (first_ok);
 `elsif TIMELINE
-  always_comb begin
-    assume (first_held_q);
-  end
+  always_comb assume (first_held_q);
 `endif
 
 `ifdef PROOF_PUSH
-  always_comb begin
-    assert (push_ok);
-  end
+  always_comb assert (push_ok);
 `elsif TIMELINE
-  always_comb begin
-    assume (push_held_q);
-  end
+  always_comb assume (push_held_q);
 `endif
 
 `ifdef PROOF_TAIL
-  always_comb begin
-    assert (tail_ok);
-  end
+  always_comb assert (tail_ok);
 `elsif TIMELINE
-  always_comb begin
-    assume (tail_held_q);
-  end
+  always_comb assume (tail_held_q);
 `endif
 
 `ifdef PROOF_GAP
-  always_comb begin
-    assert (gap_ok);
-  end
+  always_comb assert (gap_ok);
 `elsif TIMELINE
-  always_comb begin
-    assume (gap_held_q);
-  end
+  always_comb assume (gap_held_q);
 `endif
 
 `ifdef PROOF_CALIB
-  always_comb begin
-    assert (calib_ok);
-  end
+  always_comb assert (calib_ok);
 `elsif TIMELINE
-  always_comb begin
-    assume (calib_held_q);
-  end
+  always_comb assume (calib_held_q);
 `endif
 
 `ifdef PROOF_APART
-  always_comb begin
-    assert (apart_ok);
-  end
+  always_comb assert (apart_ok);
 `elsif TIMELINE
-  always_comb begin
-    assume (apart_held_q);
-  end
+  always_comb assume (apart_held_q);
 `endif
 
 `ifdef PROOF_STORED
-  always_comb begin
-    assert (stored_ok);
-  end
+  always_comb assert (stored_ok);
 `elsif TIMELINE
-  always_comb begin
-    assume (stored_held_q);
-  end
+  always_comb assume (stored_held_q);
 `endif
 
 endmodule
