@@ -263,9 +263,11 @@ Each helper of this list is also a concurrent assertion of ``sgt_sched_checker``
 ghost gaps, reservation ring and calibration copy, with ``early_q`` reached through the bind (the
 due flag through its existing calibration release checks). The tail bound and the calibration
 copy and count are checked on the ring and on the checker's own copy and count. The ones that
-involve SPACING wait until the setting has been stable, as its spacing checks do. They were run in nine top tests at seed 1 (``calib_spacing``, ``calib_race``, ``calib_limits``,
-``special_each``, ``special_reserved_gap``, ``specials_load_192``, ``specials_load_9600``,
-``run_start`` and ``latency_change``), which pass. The rest of the test list was not run with them.
+involve SPACING wait until the setting has been stable, as its spacing checks do. With the tail
+bound and the calibration copy added, they were run in ten top tests at seed 1 (``latency_192``,
+``calib_spacing``, ``calib_race``, ``calib_limits``, ``special_each``, ``special_reserved_gap``,
+``specials_load_192``, ``specials_load_9600``, ``run_start`` and ``latency_change``), which pass.
+The rest of the test list was not run with them.
 
 The assumptions are those of the interface:
 
