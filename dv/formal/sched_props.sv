@@ -565,7 +565,7 @@ module sched_props
     if (rst_ni) begin
       for (int k = 0; k < PREFETCH; k++) begin
         if (count_t'(k) < prefetch_count) begin
-          prefetch_ok &= k == 0 && release_q) || timely(prefetch_slot[k];
+          prefetch_ok &= (k == 0 && release_q) || timely(prefetch_slot[k]);
         end
         if (count_t'(k + 1) < prefetch_count) begin
           prefetch_ok &= spaced(prefetch_slot[k], prefetch_slot[(k+1)%PREFETCH]);
