@@ -257,7 +257,7 @@ the last slot to the queue tail, we assert:
 Two held entries are compared by the difference of their own slots on the low 24 bits, not by
 their leads on now, so the comparison does not change while now counts on, and the lead bounds
 keep the difference from wrapping. With the leads compared, the row chain and the order of the
-first row took 94 s and 131 s, against 9 s to 23 s now.
+first row took 94 s and 131 s, against 20 s and 22 s now.
 
 Each helper of this list is also a concurrent assertion of ``sgt_sched_checker``, on its own
 ghost gaps, reservation ring and calibration copy, with ``early_q`` reached through the bind (the
@@ -404,19 +404,19 @@ tracked case is reached within the bound.
      - ``sgt_sched``
      - unbounded, k-induction (k = 1)
      - smtbmc bitwuzla
-     - pass, 10 s
+     - pass, 8 s
      - ``sched_timeline_spacing``
    * - Admitted slots of a run increase by at least SPACING.
      - ``sgt_sched``
      - unbounded, k-induction (k = 1)
      - smtbmc bitwuzla
-     - pass, 13 s
+     - pass, 10 s
      - ``sched_timeline_order``
    * - The tracked reservation leaves once, as a strobe or a drop, in the cycle before its slot.
      - ``sgt_sched``
      - unbounded, k-induction (k = 1)
      - smtbmc bitwuzla
-     - pass, 30 s
+     - pass, 22 s
      - ``sched_timeline_release``
    * - The timeline helpers, one group per task: the admission stage and last slot (``lead``), the
        tracked entry, tail and head position (``track``), slot order and time of the prefetch, the
@@ -428,7 +428,7 @@ tracked case is reached within the bound.
      - ``sgt_sched``
      - unbounded, k-induction (k = 1)
      - smtbmc bitwuzla
-     - pass, 17 s to 75 s
+     - pass, 14 s to 66 s
      - ``sched_timeline_<group>``
    * - A strobe that the exact state passes finds fewer than D events in a reference derandomizer
        that reads one event out every R cycles, and the exact backlog equals that derandomizer's
@@ -546,11 +546,12 @@ derandomizer to D and a refused strobe, and ``throttle_emu_projection_cover`` a 
 with three reservations pending and a refused admission. ``throttle_emu_drop_cover`` reaches its
 three drop cases.
 
-The whole run of 43 tasks took 723 s on two cores in the formal phase of a clean-clone
-``make check`` on 8 cores that shared the machine with a whole-build synthesis (42 passed,
-``sched_timeline`` undecided and listed at its 240 s limit, ``link_tx_token`` 215 s). The times in the
-table come from earlier runs on a heavily loaded machine, where ``link_tx_token`` once took 211 s of
-its 240 s limit.
+The whole run of 58 tasks took 736 s on two cores with ``dv/formal/run_formal.sh``, on a machine
+shared with other builds (load average about 10), and every task passed. The slowest were
+``link_tx_token`` (162 s) and ``horizon_never_ahead`` (85 s), and the slowest scheduler timeline
+task was ``sched_timeline_apart`` (66 s). The scheduler rows of the table give the times of that
+run. The other times come from earlier runs on a heavily loaded machine, where ``link_tx_token``
+once took 211 s of its 240 s limit.
 
 The last three record proofs together give the record order at the stream: the log hands out
 releases in order and once each, the output stage issues one record per entry it takes, in the

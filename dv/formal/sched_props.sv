@@ -282,9 +282,10 @@ module sched_props
   end
 
   // PROOF GROUPS
-  // Every group of invariants is asserted in its own task, where the other groups are assumed as
-  // they held one cycle before. This is sound because every group is asserted in some task of this
-  // design, so by induction over the cycles all groups hold in every cycle.
+  // Every group of invariants is asserted in one task of sched.sby, the queue and view groups in
+  // the queue task, and a timeline task assumes every other group as it held one cycle before.
+  // This is sound because every group is asserted in a task of this design, so by induction over
+  // the cycles all groups hold in every cycle.
   logic spacing_ok;
   logic order_ok;
   logic release_ok;
