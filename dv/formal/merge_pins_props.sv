@@ -170,10 +170,12 @@ module merge_pins_props
   assume property (@(posedge clk_i) !sched_resolve_i || !record_resolve_i
       || sched_tag_i != record_tag_i);
 
+`ifndef ANY_LATENCY
   for (genvar t = 0; t < PIN_DEPTH; t++) begin : g_environment
     assume property (@(posedge clk_i) clear_i || !held[t] || resolved[t] || hit[t]
         || age_q[t] < age_t'(RESOLVE_LIMIT));
   end
+`endif
 
   // TAGS
   // An allocation takes a free tag, a release frees the head tag once it was resolved, at most one
@@ -195,12 +197,14 @@ module merge_pins_props
         || head_range[s] == range_q[head_tag][s]);
   end
 
+`ifndef ANY_LATENCY
   // HOLD BOUND
   // A held tag is released within RESOLVE_LIMIT + 1 cycles of its allocation, because every older
   // tag was allocated earlier and so resolved no later, and the head releases a resolved tag at once.
   for (genvar t = 0; t < PIN_DEPTH; t++) begin : g_bound
     always_comb assert (!rst_ni || !held[t] || age_q[t] <= age_t'(HOLD_LIMIT));
   end
+`endif
 
 `ifdef COVER
   cover property (@(posedge clk_i) rst_ni && count == (PIN_TAG_W + 1)'(PIN_DEPTH));
@@ -218,10 +222,12 @@ module merge_pins_props
         || held[t] == ((PIN_TAG_W + 1)'(place) < count));
     always_comb assert (!rst_ni || u_pins.used_q[t] == held[t]);
     always_comb assert (!rst_ni || u_pins.resolved_q[t] == resolved[t]);
+`ifndef ANY_LATENCY
     always_comb assert (!rst_ni || resolved[t] || !held[t]
         || age_q[t] <= age_t'(RESOLVE_LIMIT));
     always_comb assert (!rst_ni || !held[t] || !held[next] || next == head_tag
         || age_q[t] > age_q[next]);
+`endif
     for (genvar s = 0; s < SOURCES; s++) begin : g_source
       always_comb assert (!rst_ni || !held[t]
           || u_pins.range_q[t][s] == range_q[t][s]);
