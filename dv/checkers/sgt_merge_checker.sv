@@ -45,6 +45,7 @@ module sgt_merge_checker
     input logic [1:0] window_load[NUM_SOURCES],
     input fifo_entry_t [1:0] window_load_entry[NUM_SOURCES],
     input logic [1:0] window_discard[NUM_SOURCES],
+    input logic [1:0] ref_load,
     input logic [$clog2(WINDOW_DEPTH):0] queue_count,
     input logic [$clog2(WINDOW_DEPTH):0] queue_read,
     input logic [WINDOW_DEPTH-1:0] queue_head
@@ -334,6 +335,27 @@ module sgt_merge_checker
   a_reference_queue_head :
   assert property (queue_head == WINDOW_DEPTH'(1) << queue_read[$clog2(WINDOW_DEPTH)-1:0]);
 
+  // Every reference loaded from the reference source starts once, unless a run start drops it.
+  localparam int unsigned WAITING_W = $clog2(WINDOW_DEPTH) + 2;
+
+  typedef logic [WAITING_W-1:0] waiting_t;
+
+  waiting_t waiting_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q <= '0;
+    end else if (run_start_i) begin
+      waiting_q <= '0;
+    end else begin
+      waiting_q <= waiting_q + waiting_t'(ref_load) - waiting_t'(merge_coinc_valid_o);
+    end
+  end
+
+  a_reference_once :
+  assert property (waiting_q == waiting_t'(queue_count) + waiting_t'(ref_valid) +
+                   waiting_t'(merge_coinc_valid_o));
+
   // COVERAGE
   c_truncated :
   cover property (merge_coinc_valid_o && merge_coinc_truncated_o != '0);
@@ -402,6 +424,7 @@ bind sgt_merge sgt_merge_checker #(
     .window_load                 (window_load),
     .window_load_entry           (window_load_entry),
     .window_discard              (window_discard),
+    .ref_load                    (ref_load),
     .queue_count                 (queue_count),
     .queue_read                  (queue_read_q),
     .queue_head                  (queue_head_q)
