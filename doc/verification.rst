@@ -189,9 +189,28 @@ so its time compares stay within the plain order of time and the proof finishes 
 window proof reads two internal registers of ``sgt_merge_window`` (``count_q`` and ``next_seq_q``)
 as induction helpers, and everything else through the ports.
 
+The whole merge runs with two sources (the ``NUM_SOURCES`` parameter, 16 in the design), with the
+reference on source 0, its eight-entry windows and its 32 pin slots, which have no size parameter,
+and with times below 2^16 fine steps as in the window proof. Two internal nets of ``sgt_merge`` are
+cut into free inputs, the pin room and the window readiness. Both only hold a start back, so the cut
+allows every behaviour of the design and more, and it takes the pin queue and the readiness logic
+out of the solver. The reference on source 1 is not run. The record assembler runs with two sources
+and its eight ring slots.
+
 These proofs are inductive with k = 1: each wrapper keeps a reference model of the unit's contents
 (the held tags, the log entries, the expected beats) and asserts, with immediate assertions, that
 the unit's registers match the model. Induction then closes in one step.
+
+The whole merge and the assembler need many helpers, and one induction query with all of them did
+not finish in 20 minutes for the merge (bitwuzla and yices) and took 7 minutes to return each
+counterexample for the assembler (yices). Their wrappers therefore sort the invariants into numbered
+groups, and each task proves one group (``PROVE_GROUP``) at k = 1. An invariant of the group under
+proof is asserted, and every other one is assumed to have held in the cycle before, through a
+register that copies it. A task so shows that its group holds after reset and in every cycle that
+follows a cycle in which all groups held. As every group has its task, all of them hold in every
+reachable cycle, while no solver query carries every goal at once. A group without a task would be
+assumed and never proved, so the task list of ``merge.sby`` and ``record_assembler.sby`` names every
+group of its wrapper.
 
 The two horizon proofs close in one or two steps in the same way. Their helper invariants are asserted, so
 they are proved together with the properties, and no assumption was added:
@@ -256,6 +275,16 @@ The assumptions are those of the interface:
   exactly once, on one of the three ports, naming a held tag, within RESOLVE_LIMIT cycles of its
   start (40 in the proof, so the queue can fill). Resolves in the cycle after a run start may name
   tags of the previous run.
+- Pin queue at any latency (``merge_pins_tags_any_latency``): the same without the resolve limit, so
+  a held tag may stay unresolved for any time.
+- Whole merge: each FIFO shows its oldest unpopped entries as a prefix, numbered in pop order from
+  0 at run start, in time order, with times below 2^16 fine steps. The reference source is a fixed
+  setting, and the first cycle after reset is a run start, because the setting changes only while
+  the run is stopped and the next run start clears the merge. The other settings, the horizon, the
+  watermarks, the resolves and the spill boundary are free.
+- Assembler: taken capture entries carry consecutive record numbers from the restart number, as
+  ``sgt_record_capture`` numbers them, and at most eight primitives per source. FIFO grants answer
+  requests. The FIFO returns and their data, the buffer grant and the restart number are free.
 - Merge window: the FIFO shows its oldest unpopped entries as a prefix, numbered in pop order from
   0 at run start, in time order. The reference select is held during a run, and a window other
   than the reference source's gets one cutoff for its heads and its entries, as ``sgt_merge``
@@ -424,6 +453,39 @@ tracked case is reached within the bound.
      - smtbmc yices
      - pass, 60 s
      - ``merge_pins_tags``
+   * - The same tag rules with no resolve limit: a held tag may stay unresolved for any time, and an
+       allocation still takes a tag that is not held, a release still frees only a resolved head
+       tag, once, and the head range is still the one given at allocation.
+     - ``sgt_merge_pins``
+     - unbounded, k-induction (k = 1)
+     - smtbmc yices
+     - pass, 15 s
+     - ``merge_pins_tags_any_latency``
+   * - In the whole merge every pop is a valid head and each popped head is discarded or loaded,
+       discards first, at each source. References start in non-decreasing time within a run. Every
+       reference loaded from the reference source starts exactly once unless a run start drops it.
+       The waiting references and the next reference never outnumber the entries of the reference
+       window, so the reference queue never holds more than eight. The helpers tie the queue
+       to the newest entries of the reference window and the next reference to the entry below
+       them, keep the queue in time order between the last start and the last load, and keep every
+       stored time below 2^16.
+     - ``sgt_merge``, ``sgt_merge_window``
+     - unbounded, k-induction (k = 1) in 52 invariant groups, reference on source 0
+     - smtbmc bitwuzla
+     - pass, 8 s to 105 s per group, 1,591 s in all
+     - ``merge_order_<group>``
+   * - A record is taken only when offered. A refused buffer write and a refused FIFO request are
+       held unchanged until granted, and no FIFO request comes in the 15 quiet cycles after a run
+       start. A ring slot is allocated only when free. Every granted write carries the next beats
+       of the oldest record not yet written, from its address plus one to the end of its length, so
+       each beat is written once, in order, and none outside the space of its record. A record
+       resolves in the cycle after its last beat is written, with its own tag and in the order
+       taken, and the done number counts the records written.
+     - ``sgt_record_assembler``
+     - unbounded, k-induction (k = 1) in 32 invariant groups
+     - smtbmc bitwuzla
+     - pass, 8 s to 74 s per group, 790 s in all
+     - ``record_assembler_order_<group>``
    * - Every pop is a valid head, and each popped head is either discarded or loaded, discards
        first. A loaded entry is the newest window entry one cycle later. Loads leave in time order
        (in the reference source's window these are the references, in the order they are queued),
@@ -488,6 +550,8 @@ rollback, a capture read of the token, a primitive sent ahead of the token and a
 is queued. ``merge_pins_tags_cover`` fills all 32 pin slots, ``merge_window_order_cover`` reaches a
 discard beside a full window and a discard and a load in one cycle, and ``record_log_order_cover`` a
 log two entries short of its depth with a joined drop and a pop in one cycle.
+``merge_order_cover`` reaches a start later than the one before with two references queued, and
+``record_assembler_order_cover`` a resolve of a record with primitives and a full ring.
 ``sched_pending_queue_cover`` reaches a pop of the tracked entry after it sat in an SRAM row and a pop from a full queue. ``throttle_emu_release_cover`` reaches a strobe that fills the
 derandomizer to D and a refused strobe, and ``throttle_emu_projection_cover`` a release that fills it
 with three reservations pending and a refused admission. ``throttle_emu_drop_cover`` reaches its
@@ -497,7 +561,21 @@ The whole run of 43 tasks took 723 s on two cores in the formal phase of a clean
 ``make check`` on 8 cores that shared the machine with a whole-build synthesis (42 passed,
 ``sched_timeline`` undecided and listed at its 240 s limit, ``link_tx_token`` 215 s). The times in the
 table come from earlier runs on a heavily loaded machine, where ``link_tx_token`` once took 211 s of
-its 240 s limit.
+its 240 s limit. The tasks ``merge_order_<group>``, ``record_assembler_order_<group>`` and
+``merge_pins_tags_any_latency`` were added after that run. They were run one at a time, beside
+other formal and layout jobs (load average 11 to 15 on 8 cores), which gave the times in the table,
+and the whole run was not repeated. Each group task stays below half of the limit in that run.
+
+We checked that the grouped proofs can fail. With the record address of a taken record plus two
+instead of plus one as the first beat address, ``record_assembler_order_10`` fails its induction
+and a 12-cycle BMC of all invariants fails at cycle 2. With the next reference taken from queue
+slot 0 instead of the head slot, a 12-cycle BMC of the merge invariants fails at cycle 5. Both
+faults were planted in a copy and not kept.
+
+The new checker assertions (``a_reference_once`` in the merge checker and the ``a_assembler_*``
+assertions of the record checker) were run in ``decision random``, ``decision burst64_ref``, ``top
+record_close``, ``top run_start`` and ``top accept_all_choke`` at seed 1, which pass. The rest of
+the test list was not run with them.
 
 The last three record proofs together give the record order at the stream: the log hands out
 releases in order and once each, the output stage issues one record per entry it takes, in the
@@ -535,16 +613,40 @@ What is not proved:
 - No cover reaches a saturated counter from reset, which takes at least 2^19 cycles at the largest
   step. The saturation proof rests on the induction step, which starts from any count, and a
   counter planted to wrap fails it.
-- The pin hold bound is relative to RESOLVE_LIMIT, the longest time a resolving stage takes. That
-  time is not proved for the condition stage, the scheduler or the record builder. The merge
-  checker asserts the part of the pin queue in every test: a resolved head is released at once.
-- The merge window is proved for times below 2^16 fine steps, so a wrap of the time counter is not
-  covered. The sequence order of the reference source's window is not proved, because a head below
-  the frontier may be discarded while older entries stay in that window. The start order of the
-  whole merge (``a_start_order``) is checked in simulation only.
-- The assembler is not proved, so the rows it writes for a record and the copy order rest on the
-  record checker and the bench's record compare in simulation. The buffer proof follows one row
-  chosen freely, which covers every row.
+- The pin hold bound is relative to RESOLVE_LIMIT, and the 40 cycles of the proof cannot be derived
+  from the resolving units, because the record builder has no such bound. A captured reference is
+  resolved when the assembler has written the last beat of its record. Up to seven records may wait
+  ahead of it in the capture queue and one more may be in copy, each with up to 3 + 16 x 8 = 131
+  beats that the assembler issues at most one per cycle, so with a full capture queue the last one
+  resolves more than 1,000 cycles after capture even when every grant comes at once. Every primitive
+  beat also needs a capture grant of its source FIFO, which ``sgt_skew_fifo`` refuses while it writes
+  a row or fetches for the merge, and nothing at the FIFO's ports bounds how often that happens. The
+  scheduler's death reports wait behind due releases in its death queue. No finite RESOLVE_LIMIT
+  therefore follows from the units' ports. What the pin queue needs does not depend on it:
+  ``merge_pins_tags_any_latency`` proves the tag rules with no limit at all, and the merge stops
+  starting references at 32 held tags. The hold bound of ``merge_pins_tags`` holds only for runs in
+  which every reference resolves within 40 cycles.
+- That each started reference gets exactly one outcome across the three resolve ports is proved
+  only in parts. The record port resolves every record the assembler takes exactly once and in order
+  (``record_assembler_order_*``), and every capture is queued (``record_capture_space``). That the
+  condition stage resolves or forwards every reference it is given, and that the scheduler reports
+  or captures every candidate, is not proved. The merge checker asserts in every test that each
+  resolve names a held tag not yet resolved, and the record checker that the record port resolves
+  in capture order. The merge checker also asserts the part of the pin queue that a resolved head
+  is released at once.
+- The merge window and the whole merge are proved for times below 2^16 fine steps, so a wrap of
+  the time counter is not covered. The sequence order of the reference source's window is not
+  proved, because a head below the frontier may be discarded while older entries stay in that
+  window. The whole merge is proved with two sources and the reference on source 0, with the pin
+  room and the window readiness free, so the pin queue inside the merge and the readiness are
+  covered by their own proofs only. The start order (``a_start_order``) and the reference count
+  (``a_reference_once``) are also asserted by the merge checker in every test.
+- The assembler proof follows beat addresses, record numbers and tags, not the beat data. The
+  header beats and the primitives returned by the FIFOs rest on the bench's record compare in
+  simulation, and the proof does not show that a FIFO return fills the slot that asked for it.
+  It runs with two sources, so the walk over sixteen sources is checked in simulation only, by
+  the assembler assertions of the record checker. The buffer proof follows one row chosen freely,
+  which covers every row.
 - The last-slot age of row 7 of the design review is checked by concurrent assertions in the
   scheduler checker in every top test, but not proved.
 - ``sched_timeline`` is listed in ``dv/formal/known_issues.list``. Its first counterexample was a
