@@ -17,7 +17,7 @@ done
 # One proof is one task of a .sby file, named <file>_<task>.
 proofs=()
 for file in dv/formal/*.sby; do
-  for task in $(grep -A 20 '^\[tasks\]' "$file" | sed -n '2,/^$/p' | grep -v '^\['); do
+  for task in $(sed -n '/^\[tasks\]/,/^$/p' "$file" | grep -v '^\[' | grep -v '^$'); do
     proofs+=("$(basename "$file" .sby) $task")
   done
 done
