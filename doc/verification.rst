@@ -565,6 +565,8 @@ its 240 s limit. The tasks ``merge_order_<group>``, ``record_assembler_order_<gr
 ``merge_pins_tags_any_latency`` were added after that run. They were run one at a time, beside
 other formal and layout jobs (load average 11 to 15 on 8 cores), which gave the times in the table,
 and the whole run was not repeated. Each group task stays below half of the limit in that run.
+Together the 84 group tasks take about 2,400 s, so ``make formal`` now runs for about 20 minutes
+longer on two cores.
 
 We checked that the grouped proofs can fail. With the record address of a taken record plus two
 instead of plus one as the first beat address, ``record_assembler_order_10`` fails its induction
