@@ -110,11 +110,11 @@ module sgt_merge
 
   // SIGNAL DECLARATIONS
   logic ref_valid_q;  // next reference, bounds precomputed
+  logic ref_valid_d;
   sgt_time_t ref_stamp_q;
   fifo_seq_t ref_seq_q;
   sgt_time_t ref_high_q[NUM_SOURCES];  // T + hw
   sgt_time_t ref_low_q[NUM_SOURCES];  // T - hw
-  sgt_time_t ref_cutoff_q[NUM_SOURCES];  // T - hwmax
   logic ref_take;
   logic ref_advance;
   sgt_time_t ref_base;
@@ -148,7 +148,7 @@ module sgt_merge
   logic [NUM_SOURCES-1:0] window_need_head;
   logic window_next_valid;
   logic window_cutoff_valid;
-  sgt_time_t window_cutoff[NUM_SOURCES];
+  sgt_time_t window_cutoff_q[NUM_SOURCES];  // T - hwmax, or frontier - hwmax without a reference
   logic [NUM_SOURCES-1:0] window_head_cutoff_valid;
   sgt_time_t window_head_cutoff[NUM_SOURCES];
 
@@ -170,7 +170,6 @@ module sgt_merge
   sgt_time_t retire_q;
   sgt_time_t low_water_q;  // min(reference watermark, horizon)
   logic low_water_valid_q;
-  sgt_time_t frontier_cutoff_q[NUM_SOURCES];  // frontier - hwmax
   logic frontier_cutoff_valid_q;
 
   logic [1:0] discard_q[NUM_SOURCES];
@@ -316,13 +315,20 @@ module sgt_merge
   assign ref_take = !queue_empty && !recompute_q && !run_start_i && (!ref_valid_q || ref_advance);
   assign ref_base = recompute_q ? ref_stamp_q : queue_head_stamp;
 
+  always_comb begin
+    ref_valid_d = ref_valid_q;
+    if (run_start_i) begin
+      ref_valid_d = 1'b0;
+    end else if (ref_take || ref_advance) begin
+      ref_valid_d = ref_take;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ref_valid_q <= 1'b0;
-    end else if (run_start_i) begin
-      ref_valid_q <= 1'b0;
-    end else if (ref_take || ref_advance) begin
-      ref_valid_q <= ref_take;
+    end else begin
+      ref_valid_q <= ref_valid_d;
     end
   end
 
@@ -340,14 +346,12 @@ module sgt_merge
     if (!rst_ni) begin
       for (int s = 0; s < NUM_SOURCES; s++) begin
         ref_high_q[s] <= '0;
-        ref_low_q[s] <= '0;
-        ref_cutoff_q[s] <= '0;
+        ref_low_q[s]  <= '0;
       end
     end else if (ref_take || recompute_q) begin
       for (int s = 0; s < NUM_SOURCES; s++) begin
         ref_high_q[s] <= ref_base + TIME_W'(half_width_q[s]);
-        ref_low_q[s] <= ref_base - TIME_W'(half_width_q[s]);
-        ref_cutoff_q[s] <= ref_base - TIME_W'(half_width_max_q[s]);
+        ref_low_q[s]  <= ref_base - TIME_W'(half_width_q[s]);
       end
     end
   end
@@ -464,15 +468,29 @@ module sgt_merge
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frontier_cutoff_valid_q <= 1'b0;
-      for (int s = 0; s < NUM_SOURCES; s++) begin
-        frontier_cutoff_q[s] <= '0;
-      end
     end else if (run_start_i) begin
       frontier_cutoff_valid_q <= 1'b0;
     end else begin
       frontier_cutoff_valid_q <= frontier_valid_q;
+    end
+  end
+
+  // DISCARD CUTOFF OF THE WINDOWS
+  // The cutoff is selected a cycle early from the next value of the reference valid flag, so that
+  // the flag and its fanout to every source stay off the window compares and the FIFO pops behind
+  // them. Without a reference it holds the frontier of the cycle before less hwmax.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       for (int s = 0; s < NUM_SOURCES; s++) begin
-        frontier_cutoff_q[s] <= frontier_q - TIME_W'(half_width_max_q[s]);
+        window_cutoff_q[s] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        if (!ref_valid_d) begin
+          window_cutoff_q[s] <= frontier_q - TIME_W'(half_width_max_q[s]);
+        end else if (ref_take || recompute_q) begin
+          window_cutoff_q[s] <= ref_base - TIME_W'(half_width_max_q[s]);
+        end
       end
     end
   end
@@ -488,8 +506,7 @@ module sgt_merge
     for (int s = 0; s < NUM_SOURCES; s++) begin
       window_reference[s] = ref_select_q[s];
       window_need_head[s] = window_reference[s] && !ref_valid_q && queue_empty;
-      window_cutoff[s] = ref_valid_q ? ref_cutoff_q[s] : frontier_cutoff_q[s];
-      window_head_cutoff[s] = window_reference[s] ? frontier_q : window_cutoff[s];
+      window_head_cutoff[s] = window_reference[s] ? frontier_q : window_cutoff_q[s];
       window_head_cutoff_valid[s] = window_reference[s] ? frontier_valid_q : window_cutoff_valid;
     end
   end
@@ -521,7 +538,7 @@ module sgt_merge
         .next_low_i            (ref_low_q[s]),
         .need_head_i           (window_need_head[s]),
         .cutoff_valid_i        (window_cutoff_valid),
-        .cutoff_i              (window_cutoff[s]),
+        .cutoff_i              (window_cutoff_q[s]),
         .head_cutoff_valid_i   (window_head_cutoff_valid[s]),
         .head_cutoff_i         (window_head_cutoff[s]),
         .cutoff_hold_i         (settings_change_q || recompute_q),

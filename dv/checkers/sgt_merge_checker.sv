@@ -10,6 +10,9 @@ module sgt_merge_checker
     // the merge's registered copies of the settings
     input logic [NUM_SOURCES-1:0] cfg_enable_i,
     input logic [HALF_WIDTH_W-1:0] cfg_half_width_i[NUM_SOURCES],
+    input logic [HALF_WIDTH_W-1:0] cfg_half_width_max_i[NUM_SOURCES],
+    input logic settings_change,
+    input logic recompute,
     input fifo_entry_t [1:0] fifo_merge_head_i[NUM_SOURCES],
     input logic [1:0] fifo_merge_head_valid_i[NUM_SOURCES],
     input logic [NUM_SOURCES-1:0] fifo_merge_empty_i,
@@ -36,6 +39,7 @@ module sgt_merge_checker
     input logic frontier_valid,
     input logic ref_valid,
     input sgt_time_t ref_stamp,
+    input sgt_time_t window_cutoff[NUM_SOURCES],
     input logic [PIN_TAG_W:0] pin_count,
     input logic [PIN_DEPTH-1:0] pin_used,
     input logic [PIN_DEPTH-1:0] pin_resolved,
@@ -132,6 +136,7 @@ module sgt_merge_checker
     logic                         head_beyond;
     logic                         enable_q;
     logic      [HALF_WIDTH_W-1:0] half_width_q;
+    logic      [HALF_WIDTH_W-1:0] half_width_max_q;
     logic                         head_valid_q;
     sgt_time_t                    head_stamp_q;
     logic                         empty_q;
@@ -145,6 +150,7 @@ module sgt_merge_checker
       if (!rst_ni) begin
         enable_q <= 1'b0;
         half_width_q <= '0;
+        half_width_max_q <= '0;
         head_valid_q <= 1'b0;
         head_stamp_q <= '0;
         empty_q <= 1'b1;
@@ -155,6 +161,7 @@ module sgt_merge_checker
       end else begin
         enable_q <= cfg_enable_i[s];
         half_width_q <= cfg_half_width_i[s];
+        half_width_max_q <= cfg_half_width_max_i[s];
         head_valid_q <= fifo_merge_head_valid_i[s][0];
         head_stamp_q <= fifo_merge_head_i[s][0].prim.stamp;
         empty_q <= fifo_merge_empty_i[s];
@@ -196,6 +203,16 @@ module sgt_merge_checker
     a_window_loaded :
     assert property (merge_coinc_valid_o && enable_q && !merge_coinc_late_o[s] &&
                      !merge_coinc_truncated_o[s] |-> head_beyond || full_in_range);
+
+    // DISCARD CUTOFF
+    // The cutoff is registered a cycle ahead of its select. With a reference it is T - hwmax once a
+    // settings change is recomputed, and without one the frontier of the cycle before less hwmax.
+    a_window_cutoff_reference :
+    assert property (ref_valid && !settings_change && !recompute |->
+                     window_cutoff[s] == ref_stamp - TIME_W'(cfg_half_width_max_i[s]));
+
+    a_window_cutoff_frontier :
+    assert property (!ref_valid |-> window_cutoff[s] == frontier_q - TIME_W'(half_width_max_q));
 
     a_pop_within_heads :
     assert property (merge_fifo_pop_o[s] <= 2'(fifo_merge_head_valid_i[s][0]) +
@@ -367,6 +384,9 @@ bind sgt_merge sgt_merge_checker #(
     .run_start_i                 (run_start_i),
     .cfg_enable_i                (enable_q),
     .cfg_half_width_i            (half_width_q),
+    .cfg_half_width_max_i        (half_width_max_q),
+    .settings_change             (settings_change_q),
+    .recompute                   (recompute_q),
     .fifo_merge_head_i           (fifo_merge_head_i),
     .fifo_merge_head_valid_i     (fifo_merge_head_valid_i),
     .fifo_merge_empty_i          (fifo_merge_empty_i),
@@ -393,6 +413,7 @@ bind sgt_merge sgt_merge_checker #(
     .frontier_valid              (frontier_valid_q),
     .ref_valid                   (ref_valid_q),
     .ref_stamp                   (ref_stamp_q),
+    .window_cutoff               (window_cutoff_q),
     .pin_count                   (pin_count),
     .pin_used                    (u_pins.used_q),
     .pin_resolved                (u_pins.resolved_q),
