@@ -100,6 +100,7 @@ module sgt_skew_fifo
   queue_count_t inflight_q;
   prim_t [QUEUE_DEPTH-1:0] queue_q;
   prim_t [QUEUE_DEPTH-1:0] queue_next;
+  prim_t [QUEUE_DEPTH-1:0] queue_shift[3];  // after a pop of 0, 1 or 2
 
   // CAPTURE PORT
   logic capture_bypass;
@@ -293,21 +294,30 @@ module sgt_skew_fifo
 
   assign pop_count = queue_count_t'(merge_fifo_pop_i);
 
+  // The queue is shifted for each pop count from registers, and the pop, which arrives late from
+  // the merge windows, selects only among the three results.
   always_comb begin
-    queue_next = queue_q;
-    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
-      for (int unsigned p = 0; p <= 2; p++) begin
-        if (pop_count == queue_count_t'(p)) begin
-          if (i + p < QUEUE_DEPTH && queue_count_t'(i + p) < queue_count_q) begin
-            queue_next[i] = queue_q[i+p];
-          end else if (queue_count_t'(i + p) == queue_count_q) begin
-            queue_next[i] = push_prim[0];
-          end else if (queue_count_t'(i + p) == queue_count_q + queue_count_t'(1)) begin
-            queue_next[i] = push_prim[1];
-          end
+    for (int unsigned p = 0; p <= 2; p++) begin
+      queue_shift[p] = queue_q;
+      for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+        if (i + p < QUEUE_DEPTH && queue_count_t'(i + p) < queue_count_q) begin
+          queue_shift[p][i] = queue_q[i+p];
+        end else if (queue_count_t'(i + p) == queue_count_q) begin
+          queue_shift[p][i] = push_prim[0];
+        end else if (queue_count_t'(i + p) == queue_count_q + queue_count_t'(1)) begin
+          queue_shift[p][i] = push_prim[1];
         end
       end
     end
+  end
+
+  always_comb begin
+    case (merge_fifo_pop_i)
+      2'd0: queue_next = queue_shift[0];
+      2'd1: queue_next = queue_shift[1];
+      2'd2: queue_next = queue_shift[2];
+      default: queue_next = queue_q;
+    endcase
   end
 
   always_ff @(posedge clk_i) begin
