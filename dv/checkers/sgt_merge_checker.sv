@@ -205,7 +205,7 @@ module sgt_merge_checker
                      !merge_coinc_truncated_o[s] |-> head_beyond || full_in_range);
 
     // DISCARD CUTOFF
-    // The cutoff is registered a cycle ahead of its select. With a reference it is T - hwmax once a
+    // The cutoff is selected a cycle early and registered. With a reference it is T - hwmax once a
     // settings change is recomputed, and without one the frontier of the cycle before less hwmax.
     a_window_cutoff_reference :
     assert property (ref_valid && !settings_change && !recompute |->
