@@ -291,10 +291,10 @@ module merge_props
     `INVARIANT(4, g_slot_top, !rst_ni || u_merge.queue_stamp_q[i][TIME_W-1-:TOP_W] == '0)
   end
 
-  // The bounds of the next reference lie at most the widest half width below it.
+  // The cutoff of a held reference lies at most the widest half width below it.
   for (genvar s = 0; s < SOURCES; s++) begin : g_cutoff
-    `INVARIANT(4, g_cutoff, !rst_ni
-        || (u_merge.ref_stamp_q - u_merge.ref_cutoff_q[s]) < TIME_W'(1 << HALF_WIDTH_W))
+    `INVARIANT(4, g_cutoff, !rst_ni || !u_merge.ref_valid_q
+        || (u_merge.ref_stamp_q - u_merge.window_cutoff_q[s]) < TIME_W'(1 << HALF_WIDTH_W))
   end
 
   // Everything waiting in the merge is at or after the last start, in time order, and at or before
