@@ -32,11 +32,12 @@ Settings directed_start(Bench& bench, uint32_t latency, const ThrottleSettings& 
   return set;
 }
 
-// Window coverage cycles of the first references, counted from cycle first, for a failure report
-static std::string coverage_from(const Run& run, size_t count, uint64_t first) {
+// Admission ranges of the first references, counted from cycle first, for a failure report
+static std::string admissions_from(const Run& run, size_t count, uint64_t first) {
   std::string text;
-  for (size_t k = 0; k < run.horizon_cycle.size() && k < count; ++k)
-    text += " " + std::to_string(static_cast<int64_t>(run.horizon_cycle[k] - first));
+  for (size_t k = 0; k < run.admit_ranges.size() && k < count; ++k)
+    text += " " + std::to_string(static_cast<int64_t>(run.admit_ranges[k].low - first)) + " to " +
+            std::to_string(static_cast<int64_t>(run.admit_ranges[k].high - first));
   return text;
 }
 
@@ -157,8 +158,12 @@ void reconcile(Bench& bench, uint32_t latency) {
                  "<= D " + std::to_string(set.throttle.emu[e].depth));
   for (int k : {sched::kEmulator, sched::kLock, sched::kError, sched::kChoke, sched::kAutochoke, sched::kBackpressure})
     bench.figure(std::string("dead ") + sched::cause_name(k), static_cast<double>(bench.dead_[k]), "> 0, as the model");
-  bench.figure("admissions the emulator projection left to the strobe", static_cast<double>(bench.emulator_either_),
-               "as few as possible");
+  bench.figure("admissions left open by the record space (full)", static_cast<double>(bench.full_either_), "0");
+  bench.figure("admissions left open by the emulator projection", static_cast<double>(bench.emulator_either_), "0");
+  bench.figure("admissions left open by a special or claim (spacing)", static_cast<double>(bench.spacing_open_), "0");
+  bench.figure("admissions left open by the late guard", static_cast<double>(bench.late_open_), "0");
+  bench.figure("strobes checked against the earliest admission", static_cast<double>(bench.early_checked_), "> 0");
+  if (bench.early_checked_ == 0) bench.fail(bench.stimulus, "strobes checked against the earliest admission", "none");
   for (int k : {sched::kEmulator, sched::kLock, sched::kChoke, sched::kAutochoke})
     if (bench.dead_[k] == 0)
       bench.fail(bench.stimulus, std::string("deaths with cause ") + sched::cause_name(k) + " in the last run",
@@ -248,10 +253,10 @@ void test_emu_drop_worked(Bench& bench) {
   directed_check(bench);
 
   const Run& run = bench.runs_.back();
-  if (run.horizon_cycle.size() < slots.size() || run.horizon_cycle[2] + kAdmissionSlack >= first - 1 ||
-      run.horizon_cycle[3] < first) {
-    bench.fail(bench.stimulus, "S0 + 26 admitted before the drop in S0 - 1 and S0 + 38 covered after it",
-               "coverage of the references in cycles from S0:" + coverage_from(run, slots.size(), first));
+  if (run.admit_ranges.size() < slots.size() || run.admit_ranges[2].high >= first - 1 ||
+      run.admit_ranges[3].low < first) {
+    bench.fail(bench.stimulus, "S0 + 26 admitted before the drop in S0 - 1 and S0 + 38 after it",
+               "admission ranges of the references in cycles from S0:" + admissions_from(run, slots.size(), first));
   }
   if (bench.accepted_ != 3 || bench.dead_[sched::kChoke] != 1 || bench.dead_[sched::kEmulator] != 1)
     bench.fail(bench.stimulus,
@@ -297,9 +302,10 @@ void test_emu_drop_after_empty(Bench& bench) {
   directed_check(bench);
 
   const Run& run = bench.runs_.back();
-  if (run.horizon_cycle.size() < slots.size() || run.horizon_cycle[2] < first || run.horizon_cycle[4] < first + 40) {
-    bench.fail(bench.stimulus, "S0 + 40 covered after the drop in S0 - 1 and S0 + 110 after the drop in S0 + 39",
-               "coverage of the references in cycles from S0:" + coverage_from(run, slots.size(), first));
+  if (run.admit_ranges.size() < slots.size() || run.admit_ranges[2].low < first ||
+      run.admit_ranges[4].low < first + 40) {
+    bench.fail(bench.stimulus, "S0 + 40 admitted after the drop in S0 - 1 and S0 + 110 after the drop in S0 + 39",
+               "admission ranges of the references in cycles from S0:" + admissions_from(run, slots.size(), first));
   }
   if (bench.accepted_ != 4 || bench.dead_[sched::kLock] != 2 || bench.dead_[sched::kEmulator] != 0)
     bench.fail(bench.stimulus,

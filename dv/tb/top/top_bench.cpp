@@ -216,6 +216,9 @@ void Bench::update_models(const std::array<PhyWord, kSources>& words, bool run_s
     if (sgt_tb::pass_on(model, s, errors_before, commits_before, now, cycle, decisions, &current.committed[s]) > 0 &&
         follow_rejoins && was_late)
       rejoin_check_[s] = true;
+    for (size_t k = commits_before; k < model.commits.size(); ++k)
+      current.frames[s].push_back({cycle, current.decision.watermark(s), model.commits[k].prims > 0,
+                                   current.committed[s].size()});
     for (size_t g = gaps_before; g < current.decision.gaps(s).size(); ++g) current.gap_cycle[s].push_back(cycle);
   }
   if (started) {
@@ -249,6 +252,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
          std::to_string(decision_counts.skip_unclear) + " references within the frontier margin of the model");
   skipped_ = decision_counts.skipped;
   const std::vector<uint64_t> admit_bound = admission_high(run);
+  run.admit_ranges = admission_range(run, results);
   late_incomplete(run, results, admit_bound);
   open_causes_.clear();
   outcome_log_.clear();
@@ -573,8 +577,8 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
         losses_.push_back(open_loss);
         continue;
       }
-      const uint64_t admit_low = run.horizon_cycle[i];
-      const uint64_t admit_high = std::min(admit_low + kAdmissionSlack, slot_cycle - sched::kLateGuard - 1);
+      const uint64_t admit_low = run.admit_ranges[i].low;
+      const uint64_t admit_high = std::min(run.admit_ranges[i].high, slot_cycle - sched::kLateGuard - 1);
       uint32_t beats = record::kHeaderBeats;
       for (int s = 0; s < kSources; ++s)
         if (set.enable[s] && !((result.late >> s) & 1u)) beats += result.range_count[s];
@@ -637,10 +641,13 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       const uint32_t spacing = run.spacing_at(spacing_cycle);
       timeline.configure(spacing);
 
-      // Record space and projection: the admission cycle lies between the window coverage and the slot less
-      // the late guard
-      const uint64_t admit_low = decided ? run.horizon_cycle[i] : slot_cycle;
-      const uint64_t admit_high = std::min(admit_low + kAdmissionSlack, slot_cycle - sched::kLateGuard - 1);
+      // Record space and projection: the admission cycle lies in the reference's admission range and before
+      // the slot less the late guard
+      const uint64_t admit_low = decided ? run.admit_ranges[i].low : slot_cycle;
+      const uint64_t admit_high =
+          std::min(decided ? run.admit_ranges[i].high : slot_cycle, slot_cycle - sched::kLateGuard - 1);
+      const bool late_certain = decided && slot_cycle <= admit_low + sched::kLateGuard;
+      if (decided && !late_certain && slot_cycle <= run.admit_ranges[i].high + sched::kLateGuard) ++late_open_;
 
       // A special placed in P - 1 with its slot P less than SPACING before the candidate's keeps SPACING from
       // every reservation then pending, so the slot was never reserved. Placed at or before the admission it
@@ -664,6 +671,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       const int claim = claim_near(slot_cycle, spacing, admit_low, admit_high);
       if (claim == 1) special_near = true;
       const bool claim_open = claim == 2;
+      if (!late_certain && (special_open || claim_open)) ++spacing_open_;
       // A slot that may have been reserved before: a candidate less than SPACING after it (the same slot
       // included) that sends no strobe died with cause spacing; one that strobes shows the slot was never
       // reserved.
@@ -676,7 +684,15 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
           maybe_spacing = {0, 0};
       }
       sched::Admission admission;
-      if (special_near || maybe_near) {
+      if (late_certain) {
+        if (strobe_here)
+          fail(stimulus + ", reference " + hex(t) + " (carrying and covering frames allow the merge start from cycle " +
+                   std::to_string(admit_low - kStartToAdmit) + ")",
+               "admission from cycle " + std::to_string(admit_low) + " and a death with cause late",
+               "strobe at now " + hex(slot) + " (cycle " + std::to_string(slot_cycle) + ")");
+        admission.slot = slot;
+        admission.cause = sched::kLate;
+      } else if (special_near || maybe_near) {
         admission.slot = slot;
         admission.cause = sched::kSpacing;
       } else {
@@ -852,7 +868,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       }
       if (!admission.admitted) {
         cause = admission.cause;
-        Loss loss{run.horizon_cycle[i], slot_cycle - sched::kLateGuard - 1, cause};
+        Loss loss{admit_low, late_certain ? run.admit_ranges[i].high : slot_cycle - sched::kLateGuard - 1, cause};
         if (maybe_slots.count(slot_cycle)) {
           loss.high = slot_cycle;
           if (maybe_cause >= 0 && maybe_cause != cause) loss.alternatives = static_cast<uint16_t>(1u << maybe_cause);
@@ -900,6 +916,14 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
           throttle_cause = throttle::release_cause(view);
         }
         if (strobe_index < strobes.size() && strobes[strobe_index].cycle == slot_cycle) {
+          // The admission came at least kLateGuard + 1 cycles before the slot
+          if (decided && slot_cycle < admit_low + sched::kLateGuard + 1)
+            fail(stimulus + ", reference " + hex(t) + " (carrying and covering frames allow the merge start from cycle " +
+                     std::to_string(admit_low - kStartToAdmit) + ")",
+                 "admission from cycle " + std::to_string(admit_low) + ", so no strobe before cycle " +
+                     std::to_string(admit_low + sched::kLateGuard + 1),
+                 "strobe at now " + hex(slot) + " (cycle " + std::to_string(slot_cycle) + ")");
+          ++early_checked_;
           if (throttle_cause >= 0)
             fail(stimulus + ", reference " + hex(t) + " reserved at slot " + hex(slot) + " (cycle " +
                      std::to_string(slot_cycle) + "); " + replay_describe(replay, run, slot_cycle),
@@ -1375,6 +1399,7 @@ void Bench::commit_stopped(const Settings& next) {
       if (settings.enable[s] && !next.enable[s]) each->disable(s, applied);
   }
   current.decision_from.push_back({from_time, std::move(model)});
+  current.stall_cycles.insert(current.stall_cycles.end(), {applied + 1, applied + 2});
 
   write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
   set_inhibit_phase(now << 8, false);
@@ -1391,6 +1416,7 @@ void Bench::shadow_half_width(int s, uint32_t half_width) {
   std::array<uint32_t, kSources> widths{};
   for (int k = 0; k < kSources; ++k) widths[k] = shadow.half_width[k];
   Run& current = runs_.back();
+  current.stall_cycles.insert(current.stall_cycles.end(), {applied + 1, applied + 2});
   current.decision.shadow_half_width(widths, applied);
   for (auto& entry : current.decision_from) entry.second.shadow_half_width(widths, applied);
 }
@@ -1401,6 +1427,7 @@ void Bench::apply_decision(uint64_t ref_time_from) {
   Run& current = runs_.back();
   current.decision_from.back().first = ref_time_from & kTimeMask;
   const uint64_t start_cycle = current.cycle_of((ref_time_from & kTimeMask) >> 8);
+  current.stall_cycles.insert(current.stall_cycles.end(), {start_cycle + 1, start_cycle + 2});
   current.decision.spill_boundary(ref_time_from, start_cycle);
   for (auto& entry : current.decision_from) entry.second.spill_boundary(ref_time_from, start_cycle);
 }
@@ -1433,6 +1460,96 @@ std::vector<uint64_t> Bench::admission_high(const Run& run) const {
     if (i > 0) high[i] = std::max(high[i], high[i - 1] + kDrainCycles);
   }
   return high;
+}
+
+// Admission cycles of each decided reference from the link frames, as the interface gives them under
+// Admission cycle. The earliest start is the latest of the leads from the previous start, the frame carrying
+// the reference, the covering frame of every source whose window is not truncated, and for a late source the
+// earlier of its covering frame and its declaration. The design may see a declaration up to kDeclareSlack
+// cycles before the model, which only the earliest start takes in. The latest start follows the earliest of
+// the model's chain by kStartExcess cycles and the stalls that the ports show. Stalls while every pin is in
+// use and while the merge holds a reference at a spill boundary are not known at the ports and not counted.
+std::vector<AdmitRange> Bench::admission_range(const Run& run, const std::vector<DecisionResult>& results) const {
+  const int ref = run.settings.ref_source;
+  const auto& refs = run.committed[ref];
+  std::vector<AdmitRange> ranges;
+  uint64_t previous_low = 0;
+  uint64_t previous_high = 0;
+  uint64_t previous_latest = 0;
+  size_t k = 0;
+  for (size_t i = 0; i < results.size() && i < run.horizon_cycle.size(); ++i) {
+    const uint64_t t = results[i].ref_time;
+    const DecisionSettings* deciding = &run.decision.settings();
+    for (const auto& entry : run.decision_from)
+      if (entry.first != ~0ULL && tdiff(t, entry.first) >= 0) deciding = &entry.second.settings();
+
+    // Frame carrying the reference
+    size_t found = k;
+    while (found < refs.size() && refs[found].time != t) ++found;
+    uint64_t low = i == 0 ? 0 : previous_low + 1;
+    uint64_t high = i == 0 ? 0 : previous_high + 1;
+    bool known = found < refs.size();
+    if (known) {
+      const auto& frames = run.frames[ref];
+      auto carrying =
+          std::find_if(frames.begin(), frames.end(), [&](const FrameCommit& f) { return f.total > found; });
+      known = carrying != frames.end();
+      if (known) {
+        low = std::max(low, carrying->cycle + kCarryLead);
+        high = std::max(high, carrying->cycle + kCarryLead);
+      }
+      k = found + 1;
+    }
+
+    // Covering frames and late declarations
+    for (int s = 0; s < kSources && known; ++s) {
+      if (!((deciding->enable >> s) & 1u) || ((results[i].truncated >> s) & 1u)) continue;
+      const uint64_t edge = sgt_model::decision_time_add(t, deciding->half_width[s]);
+      const auto& frames = run.frames[s];
+      auto cover = std::find_if(frames.begin(), frames.end(),
+                                [&](const FrameCommit& f) { return tdiff(f.watermark, edge) > 0; });
+      uint64_t term_low = ~0ULL;
+      uint64_t term_high = ~0ULL;
+      if (cover != frames.end()) term_low = term_high = cover->cycle + (cover->prims ? kCoverEntryLead : kCoverLead);
+      if ((results[i].late >> s) & 1u) {
+        const uint64_t until = cover != frames.end() ? cover->cycle : ~0ULL;
+        const sgt_model::DecisionLateEpisode* episode = nullptr;
+        for (const auto& each : run.decision.late_episodes(s))
+          if (each.declared_cycle <= until) episode = &each;
+        if (episode) {
+          const uint64_t declared = episode->declared_cycle;
+          term_low = std::min(term_low, (declared > kDeclareSlack ? declared - kDeclareSlack : 0) + kLateLead);
+          term_high = std::min(term_high, declared + kLateLead);
+        }
+      }
+      if (term_high == ~0ULL) {
+        known = false;
+        break;
+      }
+      low = std::max(low, term_low);
+      high = std::max(high, term_high);
+    }
+    if (!known) {
+      low = std::max(low, run.horizon_cycle[i] + kCoverLead);
+      high = std::max(high, run.horizon_cycle[i] + kAdmissionSlack);
+    }
+
+    // Latest start, one stall cycle more for each stall met on the way
+    uint64_t latest = high + kStartExcess;
+    for (uint64_t counted = 0;;) {
+      uint64_t stalls = 0;
+      for (uint64_t c : run.stall_cycles) stalls += c >= high && c <= latest;
+      if (stalls == counted) break;
+      latest += stalls - counted;
+      counted = stalls;
+    }
+    if (i > 0) latest = std::max(latest, previous_latest + 1);
+    ranges.push_back({low + kStartToAdmit, latest + kStartToAdmit});
+    previous_low = low;
+    previous_high = high;
+    previous_latest = latest;
+  }
+  return ranges;
 }
 
 // A source decided as late does not hold the reference back, so a gap it opens after the decision is not

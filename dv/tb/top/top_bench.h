@@ -52,6 +52,12 @@ constexpr uint64_t kLogLag = 2;            // cycles from a record's first beat 
 constexpr unsigned kArrivalLimit = 4800;   // 50 us in cycles
 constexpr double kRate10MHz = 10.0 / 96.0;
 constexpr uint64_t kAdmissionSlack = 64;  // cycles from a reference's window coverage to its admission
+constexpr uint64_t kCarryLead = 11;       // cycles from the trailer of the frame carrying a reference to its start
+constexpr uint64_t kCoverLead = 6;        // from the trailer of a covering frame without primitives
+constexpr uint64_t kCoverEntryLead = 9;   // from the trailer of a covering frame with primitives
+constexpr uint64_t kLateLead = 2;         // from a late declaration
+constexpr uint64_t kStartToAdmit = 4;     // cycles from the merge start to the admission
+constexpr uint64_t kStartExcess = 32;     // cycles the start may come after its earliest, stalls aside
 constexpr uint64_t kReturnSlack = 8;      // cycles from a record's last beat to the return of its space
 constexpr uint64_t kDropSlack = 16;       // cycles from a dropped release to the output stage seeing it
 constexpr uint64_t kSkipCycles = 4;       // cycles the output stage may take to skip one dropped record
@@ -172,6 +178,20 @@ struct Loss {
   uint16_t alternatives = 0;  // other causes the stimulus leaves open
 };
 
+// A frame a source committed in a run, at its trailer cycle on the link
+struct FrameCommit {
+  uint64_t cycle;
+  uint64_t watermark;  // the source's watermark after the commit
+  bool prims;
+  size_t total;  // primitives of the source committed in the run up to and including this frame
+};
+
+// Admission cycles a reference allows: from its earliest merge start to its latest, plus the fixed path
+struct AdmitRange {
+  uint64_t low;
+  uint64_t high;
+};
+
 struct Run {
   Settings settings;
   uint64_t preset = 0;
@@ -181,6 +201,9 @@ struct Run {
   std::array<std::vector<record::Prim>, kSources> committed;
   std::vector<uint64_t> horizon_cycle;  // per reference, the cycle every window was covered
   std::array<std::vector<uint64_t>, kSources> gap_cycle;  // per source, the cycle each model gap opened
+  std::array<std::vector<FrameCommit>, kSources> frames;
+  std::vector<uint64_t> stall_cycles;  // merge stalls after a change of HALF_WIDTH or a threshold
+  std::vector<AdmitRange> admit_ranges;  // per decided reference, filled by the run's check
   // Decision sets committed during the run, each with the first reference time it decides (all ones until
   // its spill start is known) and a model fed like the first
   std::vector<std::pair<uint64_t, DecisionModel>> decision_from;
@@ -556,6 +579,7 @@ class Bench {
   void drop_frame(int s) { drop_state_[s] = 1; }
   void spill_pulse(bool start, unsigned cycles = 3);
   std::vector<uint64_t> admission_high(const Run& run) const;
+  std::vector<AdmitRange> admission_range(const Run& run, const std::vector<DecisionResult>& results) const;
   // Decision settings staged by a COMMIT during the run, and the reference time from which they apply
   void stage_decision(const Settings& next);
   // A COMMIT while stopped, between two writes of CONTROL, with the source configurations of the set given
@@ -604,6 +628,9 @@ class Bench {
   std::array<uint64_t, special::kTypes> specials_sent_{};
   std::set<uint64_t> strobe_cycles_all_;  // every strobe cycle, physics and special
   uint64_t emulator_either_ = 0;  // admissions the emulator projection bounds left to the strobe
+  uint64_t spacing_open_ = 0;     // admissions a special or claim within the range left open
+  uint64_t late_open_ = 0;        // admissions whose range holds the late guard
+  uint64_t early_checked_ = 0;    // strobes checked against the earliest admission
   std::array<uint32_t, throttle::kEmulators> emulator_peak_{};
   uint64_t model_outcome(int kind) const { return outcome_counts_[kind]; }
 
