@@ -160,6 +160,8 @@ void reconcile(Bench& bench, uint32_t latency) {
     bench.figure(std::string("dead ") + sched::cause_name(k), static_cast<double>(bench.dead_[k]), "> 0, as the model");
   bench.figure("admissions left open by the record space (full)", static_cast<double>(bench.full_either_), "0");
   bench.figure("admissions left open by the emulator projection", static_cast<double>(bench.emulator_either_), "0");
+  bench.figure("of those, with a drop or special inside the admission range",
+               static_cast<double>(bench.emulator_in_range_), "0");
   bench.figure("admissions left open by a special or claim (spacing)", static_cast<double>(bench.spacing_open_), "0");
   bench.figure("admissions left open by the late guard", static_cast<double>(bench.late_open_), "0");
   bench.figure("strobes checked against the earliest admission", static_cast<double>(bench.early_checked_), "> 0");

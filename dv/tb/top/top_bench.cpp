@@ -647,7 +647,8 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       const uint64_t admit_high =
           std::min(decided ? run.admit_ranges[i].high : slot_cycle, slot_cycle - sched::kLateGuard - 1);
       const bool late_certain = decided && slot_cycle <= admit_low + sched::kLateGuard;
-      if (decided && !late_certain && slot_cycle <= run.admit_ranges[i].high + sched::kLateGuard) ++late_open_;
+      const bool late_open = decided && !late_certain && slot_cycle <= run.admit_ranges[i].high + sched::kLateGuard;
+      if (late_open) ++late_open_;
 
       // A special placed in P - 1 with its slot P less than SPACING before the candidate's keeps SPACING from
       // every reservation then pending, so the slot was never reserved. Placed at or before the admission it
@@ -683,6 +684,8 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
         else
           maybe_spacing = {0, 0};
       }
+      // A candidate that may have come late and sends no strobe may have died late
+      const bool late_maybe = late_open && !strobe_here;
       sched::Admission admission;
       if (late_certain) {
         if (strobe_here)
@@ -762,6 +765,11 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
           }
           if (fits != fits_optimistic) {
             ++emulator_either_;
+            for (const auto& event : events)
+              if (event.first + 1 >= admit_low && event.first <= admit_high) {
+                ++emulator_in_range_;
+                break;
+              }
             // Without a strobe the trigger died at admission or was dropped at release. The causes carried by
             // the next records tell the two apart where only one of them fits.
             if (never_reserved) {
@@ -850,6 +858,31 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
           }
         }
       }
+      // Admitted unless it came late. Without a strobe it died late, or it was reserved and dropped at release
+      // when a release check may fail there.
+      if (admission.admitted && late_maybe) {
+        int release = -1;
+        if (throttle_checks) release = throttle::release_cause(release_view(replay, run, slot_cycle));
+        if (release < 0 && (choke_possible(slot_cycle, set) || log_full_possible(slot_cycle - 1)))
+          release = sched::kBackpressure;
+        timeline.restore(had_last, previous_last);
+        admission.admitted = false;
+        admission.cause = sched::kLate;
+        if (release >= 0) {
+          admission.cause = release;
+          maybe_cause = sched::kLate;
+          if (throttle_checks) {
+            ProjectionEvent release_drop{true, slot_cycle};
+            release_drop.maybe = true;
+            reserve_high(slot_cycle, admit_low, admit_high, false);
+            events.insert({slot_cycle - 1, release_drop});
+          }
+          admitted_slots.push_back(slot_cycle);
+          maybe_slots.insert(slot_cycle);
+          log_drops_.emplace(slot_cycle - 1, kLogPhysics);
+          maybe_spacing = {slot_cycle, spacing};
+        }
+      }
       // Placed within the admission window, the special was seen or the candidate died of its own. The same holds
       // for a calibration dropped within the window.
       int special_alternative = -1;
@@ -874,6 +907,10 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
           if (maybe_cause >= 0 && maybe_cause != cause) loss.alternatives = static_cast<uint16_t>(1u << maybe_cause);
         }
         if (special_alternative >= 0) loss.alternatives |= static_cast<uint16_t>(1u << special_alternative);
+        if (late_maybe) {
+          if (cause != sched::kLate) loss.alternatives |= static_cast<uint16_t>(1u << sched::kLate);
+          loss.high = std::max(loss.high, maybe_slots.count(slot_cycle) ? slot_cycle : run.admit_ranges[i].high);
+        }
         if (maybe_near && throttle_checks) {
           // With the earlier slot never reserved this one may have been reserved and dropped at release, so the
           // upper bound takes it as a reservation that may not have been made

@@ -627,10 +627,11 @@ class Bench {
   uint64_t throttle_drops_ = 0;
   std::array<uint64_t, special::kTypes> specials_sent_{};
   std::set<uint64_t> strobe_cycles_all_;  // every strobe cycle, physics and special
-  uint64_t emulator_either_ = 0;  // admissions the emulator projection bounds left to the strobe
-  uint64_t spacing_open_ = 0;     // admissions a special or claim within the range left open
-  uint64_t late_open_ = 0;        // admissions whose range holds the late guard
-  uint64_t early_checked_ = 0;    // strobes checked against the earliest admission
+  uint64_t emulator_either_ = 0;    // admissions the emulator projection bounds left to the strobe
+  uint64_t emulator_in_range_ = 0;  // of those, with a drop or special strobe inside the admission range
+  uint64_t spacing_open_ = 0;       // admissions a special or claim within the range left open
+  uint64_t late_open_ = 0;          // admissions whose range holds the late guard
+  uint64_t early_checked_ = 0;      // strobes checked against the earliest admission
   std::array<uint32_t, throttle::kEmulators> emulator_peak_{};
   uint64_t model_outcome(int kind) const { return outcome_counts_[kind]; }
 
