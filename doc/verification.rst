@@ -121,8 +121,23 @@ each against five standard deviations of its own length. The README gives the me
 The top bench judges a candidate near a claimed calibration slot C by the cycle of its admission. A
 calibration that strobes at C is the last slot from C - 1. One without a strobe was dropped at its
 release checks in C - 1, after the admission of that cycle, so its claim counts for admissions up to
-C - 1 and not from C on. The bench knows the admission cycle only from the window coverage to 64
-cycles later, and where that range holds C it takes a strobe at the slot as the evidence.
+C - 1 and not from C on. The bench places each admission by the rule of the interface's Admission
+cycle. From the trailer cycles of the frames it sends it takes the earliest merge start of every
+reference, and the admission lies between 4 cycles after that start and 4 cycles after a start 32
+cycles later, with the stall cycles of a change of HALF_WIDTH or a threshold added. Where that range
+holds C it takes a strobe at the slot as the evidence.
+
+Every admission check whose outcome is the same over the whole range is decided by the model and must
+match the design. The reconciliation tests count the admissions left open, by check, as figures with a
+target of none. A strobe whose slot leaves no admission at or after the earliest cycle before the late
+guard fails the test, and so does a death counted in the record of a strobe more than 4 cycles before
+that cycle. The stalls while every pin is in use and while the merge holds a reference at a spill
+boundary are not seen at the ports, so the latest cycle leaves them out. The latest start follows the
+earliest start of the bench's own chain, which takes the previous reference's earliest start for its
+actual one. With seed 1, ``reconcile_192`` leaves 4,115 emulator checks open and ``reconcile_9600``
+3,480, and neither leaves a full, spacing or late check open. About half of the open emulator checks
+have a drop or a special strobe inside the range. The others follow an earlier candidate that died at
+admission or was dropped at release, which its record's lost causes do not tell apart.
 
 ``calib_drop_spacing`` pins the cycle itself. Its SCALER trials measure the delay from window coverage
 to admission, which the interface gives under Admission cycle, because a special placed in P - 1 is
