@@ -1499,13 +1499,9 @@ std::vector<uint64_t> Bench::admission_high(const Run& run) const {
   return high;
 }
 
-// Admission cycles of each decided reference from the link frames, as the interface gives them under
-// Admission cycle. The earliest start is the latest of the leads from the previous start, the frame carrying
-// the reference, the covering frame of every source whose window is not truncated, and for a late source the
-// earlier of its covering frame and its declaration. The design may see a declaration up to kDeclareSlack
-// cycles before the model, which only the earliest start takes in. The latest start follows the earliest of
-// the model's chain by kStartExcess cycles and the stalls that the ports show. Stalls while every pin is in
-// use and while the merge holds a reference at a spill boundary are not known at the ports and not counted.
+// Admission cycles of each decided reference from the link frames, by the rule under Admission cycle. The
+// design may see a late declaration up to kDeclareSlack cycles before the model, which only the earliest start
+// takes in. Stalls while every pin is in use or at a spill boundary do not show at the ports and are not counted.
 std::vector<AdmitRange> Bench::admission_range(const Run& run, const std::vector<DecisionResult>& results) const {
   const int ref = run.settings.ref_source;
   const auto& refs = run.committed[ref];
