@@ -130,9 +130,13 @@ sgt_dist           144     99.8 x 94.5      yes     0           7.157 / 7.807   
 sgt_special        5,106   354.7 x 351.5    yes     0           1.176 / 5.479    0.257 / 0.165    85 min
 sgt_link_rx        7,821   449.3 x 446.0    yes     0           3.242 / 5.327    0.266 / 0.148    83 min
 sgt_record_output  10,650  529.0 x 525.4    yes     0           2.439 / 5.261    0.374 / 0.136    59 min
+sgt_ctrl_rt        6,382   447.4 x 442.3    yes     0           2.263 / 4.665    0.329 / 0.241    84 min
 =================  ======  ===============  ======  ==========  ===============  ===============  ======
 
-The four units pass. ``sgt_record_output`` was laid out in this release, beside ``sgt_ctrl_rt`` and
+The five units pass. ``sgt_ctrl_rt`` passed on its second attempt, with the raised hold buffer limit
+of Method. Its clock tree step inserted 1,433 hold buffers, which is why it has 6,382 cells after
+layout against 4,033 after synthesis. Its worst setup path runs from ``rt_addr_i`` to
+``rt_rdata_o``. The first attempt is described below. ``sgt_record_output`` was laid out in this release, beside ``sgt_ctrl_rt`` and
 the whole-build syntheses. ``sgt_ctrl_rt`` (4,161 cells) stopped in the clock tree step: 1,004
 endpoints, nearly all of them active settings loaded straight from their shadow registers, failed
 hold by the 0.2 ns margin once the clock tree was built, and ``repair_timing`` stopped at its limit
@@ -141,8 +145,6 @@ that limit, and the margin is not lowered, so the unit is listed as failed. The 
 into the spill position counter of ``sgt_special_spill``, and that of ``sgt_link_rx`` from the
 registered link word into the CRC register. These layouts predate the registered link-down compare
 of ``sgt_link_rx``, which removed its path from ``cfg_link_timeout_i`` to ``rx_fifo_link_down_o``.
-
-With the raised buffer limit of Method, ``sgt_ctrl_rt`` has not been laid out again.
 
 Every setting flop of ``sgt_ctrl_rt`` keeps its value through a gate from its own output back to
 its input. With an ideal clock at the fast corner that loop has a hold slack of -0.024 ns, because
@@ -183,11 +185,11 @@ middle rows, and ``check_power_grid`` finds every shape of VDD and VSS connected
 Unit                   Cells   Taken as                                                 Layout
 =====================  ======  =======================================================  ==========
 sgt_dist               93      the whole module                                         passes
-sgt_record_buffer      1,714   part of ``sgt_record``, eight 1024x64 macros in a        not run
+sgt_record_buffer      1,714   part of ``sgt_record``, eight 1024x64 macros in a        no result
                                1,700 um core with the macro grid
 sgt_link_tx_track      2,187   the whole module, from the Local build                   not run
 sgt_special            3,975   the whole module                                         passes
-sgt_ctrl_rt            4,033   part of ``sgt_ctrl``, with the raised hold buffer limit  not run
+sgt_ctrl_rt            4,033   part of ``sgt_ctrl``, with the raised hold buffer limit  passes
 sgt_coinc_compare      5,067   one of the sixteen compares of ``sgt_coinc``             not run
 sgt_link_rx            5,842   one of the sixteen per-source links                      passes
 sgt_record_output      7,182   part of ``sgt_record``                                   passes
@@ -220,7 +222,10 @@ sources shrink to one input.
 grid of ``syn/pnr_pdn.tcl``) were taken to detailed routing once more. Both were still in the second
 iteration of the detailed router with about 20,000 open violations, on a machine short of memory,
 when the runs were stopped, so neither has a result. ``sgt_ctrl_rt`` failed in the clock tree step
-before the hold buffer limit was raised (see Results).
+before the hold buffer limit was raised (see Results). The first layout of ``sgt_record_buffer``
+placed its eight macros and their grid but did not finish global routing. After two rounds of 30
+extra iterations about 7,000 gcells still overflowed, most of them with no capacity at all, and the
+run was stopped.
 
 The rows marked ``skip`` are not laid out as a whole. ``sgt_coinc``, ``sgt_stats`` and
 ``sgt_record`` are taken as the units named in the table. The rest of ``sgt_coinc`` (about 19,000

@@ -117,18 +117,20 @@ runs the Murphi model of the watermark protocol (rumur).
 | Random special stream in the top build, firings in 100,000 and 400,000 cycles | 250 and 1,000, each +- 5 sigma | 258 and 1,032 | `make test` (`top random_rate`), `make long` (`top random_rate_long`) |
 | Local outbound watermark lag, worst, under load with input faults | below the Central's LATE_TIMEOUT | 356 cycles | `make test` (`chain chain_load`) |
 | Counter reconciliation under choke, errors, autochoke, emulators near overflow, the lock, record stalls and a run start, L = 192 and 9,600 | raw = prescaled + accepted + every dead cause, per condition, as the model | equal for every condition and cause, live and banked | `make test` (`top reconcile_192`, `top reconcile_9600`) |
+| Admissions left to the strobes in the reconciliation tests, by check (full, emulator, spacing, late), seed 1 | none | 0, 4,115, 0, 0 at L = 192; 0, 3,480, 0, 0 at L = 9,600 (known issue) | `make test` (`top reconcile_192`, `top reconcile_9600`) |
+| Discard counter of late periods: both sides of the cutoff, ended by run start and by disable, a second rejoin during a catch-up, a HALF_WIDTH raise during a catch-up | equal to the model | equal in all five | `make test` (`top late_discard_*`) |
 | Decision switch of a COMMIT at a spill start while every enabled source is late | STATUS[1] clear at the specified cycle | as specified, references before the boundary skipped | `make test` (`top commit_all_late`, `decision boundary_late*`) |
 | Formal proofs | all pass | 42 of 43 tasks pass, `sched_timeline` undecided (known issue) | `make formal` |
 | Line coverage of `rtl/*.sv` | >= 90% | 99.7% (3,089 of 3,099) | `make coverage` |
 | Branch coverage of `rtl/*.sv` | >= 90% | 97.4% (2,254 of 2,315) | `make coverage` |
 | Test-plan cover points | all hit | 46 of 46 | `make coverage` |
-| Central build size after synthesis, before the area work and in this release (second synthesis, before the last statistics counter, emulator and discard counter changes) | | 2,242,438 cells, 32.18 mm2 before; 1,403,572 cells (158,308 buffers), 24.92 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
-| Central build timed as mapped before placement, ideal clock, no wire load, second of two attempts | setup and hold >= 0 ns at both corners | setup -0.200 ns (8 endpoints) slow, +5.825 fast; hold -0.927 slow, -0.472 fast (known issue) | `make synth` |
+| Central build size after synthesis, before the area work and in this release (third synthesis, before the last statistics counter, merge cutoff, source FIFO head and discard catch-up changes) | | 2,242,438 cells, 32.18 mm2 before; 1,447,446 cells (165,258 buffers), 25.36 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
+| Central build timed as mapped before placement, ideal clock, no wire load, third of three attempts | setup and hold >= 0 ns at both corners | setup -0.455 ns (1,099 endpoints) slow, +5.665 fast; hold -0.927 slow, -0.472 fast (known issue); the second attempt on earlier RTL gave setup -0.200 ns on 8 endpoints | `make synth` |
 | Local build timed the same way, second attempt | setup and hold >= 0 ns at both corners | setup +0.448 slow, +6.104 fast; hold -0.927 slow, -0.472 fast (known issue) | `make synth SYNTH_BUILD=local` |
-| Unit sizes of this RTL, mapped alone, before and after the area work (cells with ABC's buffers) | | `sgt_coinc` at 16 sources 203,583 (one source 17,151 before, 7,096 after), `sgt_horizon` 114,431 before, 44,170 after, `sgt_merge_window` 22,236 before, 19,415 after, `sgt_stats` 560,772 before, 438,316 after, `sgt_stats_counter` 479 before, 469 after, `sgt_stats_conditions` 37,845 before, 40,125 after | `make unit_sta UNIT=<module>` |
+| Unit sizes of this RTL, mapped alone, before and after the area work (cells with ABC's buffers) | | `sgt_coinc` at 16 sources 203,583 (one source 17,151 before, 7,096 after), `sgt_horizon` 114,431 before, 44,170 after, `sgt_merge_window` 22,236 before, 20,993 after, `sgt_skew_fifo` 16,909, `sgt_stats` 560,772 before, 438,316 after (before the bank increment), `sgt_stats_counter` 479 before, 546 after, `sgt_stats_conditions` 37,845 before, 44,054 after | `make unit_sta UNIT=<module>` |
 | Local build size after synthesis, second synthesis of this release | | 640,561 cells, 10.33 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
-| Worst setup slack of each changed unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | `sgt_merge` +1.094, `sgt_merge_window` +0.887 (+1.112 before the discard counter), `sgt_stats` +1.043, `sgt_stats_conditions` +1.716, `sgt_throttle_emu` +3.992, `sgt_coinc` +4.841, `sgt_horizon` +4.964, `sgt_link_rx` +5.181 | `make unit_sta UNIT=<module>` |
-| Layout of `sgt_dist`, `sgt_special`, `sgt_link_rx`, `sgt_record_output` (144, 5,106, 7,821 and 10,650 cells): routed, router DRC, setup and hold slack at slow and fast corners | all routed, 0, >= 0 ns | all routed, 0; setup 7.157 / 7.807, 1.176 / 5.479, 3.242 / 5.327, 2.439 / 5.261 ns; hold 0.253 / 0.232, 0.257 / 0.165, 0.266 / 0.148, 0.374 / 0.136 ns | `make pnr PNR_UNITS=<unit>` |
+| Worst setup slack of each changed unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | `sgt_merge` +1.094 (before the cutoff register), `sgt_merge_window` +0.887, `sgt_stats` +1.043 (before the bank increment), `sgt_stats_conditions` +4.494, `sgt_throttle_emu` +3.992, `sgt_coinc` +4.841, `sgt_horizon` +4.964, `sgt_link_rx` +5.181 | `make unit_sta UNIT=<module>` |
+| Layout of `sgt_dist`, `sgt_special`, `sgt_link_rx`, `sgt_record_output`, `sgt_ctrl_rt` (144, 5,106, 7,821, 10,650 and 6,382 cells after layout): routed, router DRC, setup and hold slack at slow and fast corners | all routed, 0, >= 0 ns | all routed, 0; setup 7.157 / 7.807, 1.176 / 5.479, 3.242 / 5.327, 2.439 / 5.261, 2.263 / 4.665 ns; hold 0.253 / 0.232, 0.257 / 0.165, 0.266 / 0.148, 0.374 / 0.136, 0.329 / 0.241 ns | `make pnr PNR_UNITS=<unit>` |
 | Two-source Central netlist (`sgt_central` with NUM_SOURCES = 2, this release before the discard counter change, 471,322 cells): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
 | Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the two-source Central build | `bash syn/gate_sim.sh <unit>` |
 | Planted faults in the check (57 rows) | every row killed, at most 2 waived | 55 killed, 2 waived in the previous release; in this release's check 11 rows ran (m09 to m25) before it was stopped for time, all killed | `make check` (`make mutants`) |
@@ -148,57 +150,60 @@ runs the Murphi model of the watermark protocol (rumur).
   `doc/design/link_rx.rst`.
 - The LATE_TIMEOUT floor of 192 cycles covers one 64-primitive burst in flight (at most 166 cycles of
   watermark lag measured). A source that can have two bursts in flight needs a larger timeout.
-- Whole-build timing is missed as a figure after two attempts with the present method (`make synth`,
+- Whole-build timing is missed as a figure after three attempts with the present method (`make synth`,
   the netlist timed as mapped before placement, ideal clock, no wire capacitance, both corners). The
-  Central build of the second attempt fails setup at the slow corner by 0.200 ns on 8 endpoints, from
-  the emulators' exact state through the release checks into the per-condition statistics counters.
-  The counter was changed after that run so that the late outcome step no longer enters its carry
-  chain (1.356 ns against 0.640 ns of slack with the step arriving at 7 ns, counter alone), but the
-  whole build has not been timed again. The Local build meets setup at both corners (+0.448 and
-  +6.104 ns). Hold fails at both corners in both builds before the clock tree (-0.927 ns at the slow
-  corner on SRAM macro inputs, -0.472 ns at the fast corner on short flop-to-flop paths under the
-  0.2 ns uncertainty); the flow's hold repair after the clock tree is what fixes these, and the
-  whole builds are not laid out. The synthesized RTL of both runs predates the statistics counter
-  change, the emulator drop correction and the discard counter of `sgt_merge_window` (20,993 cells
-  and +0.887 ns mapped alone, against 19,415 and +1.112). The timing method leaves out wires,
-  the clock tree and recovery and removal of the unbuffered reset net (`doc/design/layout.rst`).
+  third attempt, on this release's RTL before the last three timing changes, fails setup at the slow
+  corner by 0.455 ns on 1,099 endpoints (+5.665 ns fast). The worst family runs from the run start
+  flop through a chain of about 30 of ABC's fanout buffers into the carry chain of the statistics bank
+  counters. The next two run from the merge's reference valid flop through one window's pop
+  decision into the source FIFO head queue (-0.250 and -0.106 ns). After that run the bank counter
+  selects between its two increments after their carry chains, the merge loads the window cutoff one
+  cycle early into its own register, and the FIFO computes its head shifts before the pop selects one
+  (slack of those paths mapped alone +4.494 ns for a counter group, +1.028 ns for the merge at four
+  sources, +1.339 ns into the FIFO head queue). The whole build has not been timed with these
+  changes. The Local build was last timed in the second attempt (setup +0.448 and +6.104 ns). Hold
+  fails at both corners in both builds before the clock tree (-0.927 ns at the slow corner on SRAM
+  macro inputs, -0.472 ns at the fast corner on short flop-to-flop paths under the 0.2 ns
+  uncertainty). The flow's hold repair after the clock tree fixes these in every laid-out unit, and
+  the whole builds are not laid out. The timing method leaves out wires, the clock tree and recovery
+  and removal of the unbuffered reset net (`doc/design/layout.rst`).
 - The statistics area is not reduced. They are about 262,000 cells of the Central build. A
-  statistics counter holds 64 flops and maps to 469 cells alone (479 before); one incrementer shared
-  by the live and bank counts (439 cells) put the late outcome step in front of the carry chain and
-  was taken out again. A group of four conditions maps to 40,125 cells (37,845 before, the same area
-  within 1%). Mapped alone with the shared incrementer, `sgt_stats` had 430,128 cells, of which
-  230,790 are ABC's fanout buffers that the flow removes at floorplan.
-- `make pnr` does not pass. Four units are laid out and pass at both corners (`sgt_dist`,
-  `sgt_special`, `sgt_link_rx`, `sgt_record_output`). `sgt_ctrl_rt` stops at the clock tree: 1,004
-  settings loaded straight from their shadow registers fail hold by the 0.2 ns margin, and
-  `repair_timing` reaches its limit of 990 hold buffers (20% of the instances). `sgt_link_tx` and
-  `sgt_skew_fifo` (with its two SRAM macros and their power grid) were left in detailed routing with
-  about 20,000 open violations in an earlier release, and the other units of `syn/pnr_units.txt` have
-  not been run. `sgt_horizon` (about 45,000 cells), `sgt_merge`, `sgt_ctrl`, the record buffer and the
-  whole builds are not laid out.
-- The interface gives no bound on the cycles from a reference's window coverage to its admission, so
-  the reconciliation bench allows a 64-cycle admission window of its own and leaves the emulator state
-  of about 4,000 admissions per run to be decided by the strobes. The top tests that need the exact
-  cycle measure it first (15 cycles after coverage with no backlog, `top calib_drop_spacing`).
-- The scheduler's timeline proof is undecided. Its first induction counterexample was a real fault
-  (a calibration that fired did not become the last slot), fixed in the RTL and shown by `top
-  calib_spacing`. The next two were unreachable states, which helper invariants now exclude (each also
-  asserted in the scheduler's checker in every test). With them no solver finds a counterexample, but
-  no engine finishes the induction within the 240 s limit, so the task takes that long in `make
-  formal`. The spacing, the slot order and the release in the slot cycle are checked by the
-  scheduler's checker in every test, not proved.
-- The merge order is proved on one window with times below 2^16 fine steps, not on the whole
-  `sgt_merge`, whose start order is checked in simulation only. The pin-tag release bound is proved
-  relative to an assumed resolve limit of 40 cycles, not derived from the condition stage, scheduler
-  and record builder. The record assembler has no proof. The emulator proofs cover small depths and
-  readout times with fixed settings; the drop proof covers depths and readouts up to 4 with three
-  pending reservations. The formal proofs of the FIFO entries and of the
-  outbound heartbeat bounds are bounded at 12 cycles.
+  statistics counter holds 64 flops. It maps to 546 cells alone (469 before the bank counter got its
+  own increment, 479 in the first release), and a group of four conditions to 44,054 cells
+  (585,155 um2, 14% more area than with one increment on the selected base). The second increment
+  keeps the latch of run start and spill end out of the carry chain.
+- `make pnr` does not pass. Five units are laid out and pass at both corners (`sgt_dist`,
+  `sgt_special`, `sgt_link_rx`, `sgt_record_output`, `sgt_ctrl_rt`). `sgt_ctrl_rt` passed on its
+  second attempt, after the hold repair was allowed more than the flow's fixed 20% of the
+  instances in buffers (`syn/pnr_hold.tcl`), since every settings flop keeps its value through a gate
+  from its own output and needs a hold buffer for the 0.2 ns margin. The record buffer's first layout
+  did not finish global routing (about 7,000 overflowing gcells, most of zero capacity) and was
+  stopped. `sgt_link_tx` and `sgt_skew_fifo` (with its two SRAM macros and their power grid) were left
+  in detailed routing with about 20,000 open violations in an earlier release, and the other units of
+  `syn/pnr_units.txt`, including the reduced rows of `sgt_horizon`, `sgt_merge` and `sgt_ctrl`, have
+  not been run. The whole builds are laid out only as their units.
+- The interface gives the earliest admission cycle of a reference exactly, from the link frames, but
+  its latest start (32 cycles after the earliest, plus stall cycles) is a bound that the checkers
+  assert in every test, not one derived for all traffic. A backlog of skipped references or of
+  entries below the discard cutoff can exceed it, and stalls while all 32 pins are in use or while
+  the merge holds a reference at a spill boundary do not show at the ports. The reconciliation bench
+  places each admission in that range, measured from its own chain of earliest starts rather than
+  from the previous reference's actual start. With seed 1 it still leaves 4,115 (L = 192) and 3,480
+  (L = 9,600) emulator checks per test to be decided by the strobes, against a target of none,
+  because the lost causes of a record count deaths at admission and drops at release together, so
+  the bench cannot follow the projection after them. None is left open for full,
+  spacing or late.
+- The start order of the whole `sgt_merge` is proved with two sources, the reference on source 0
+  and times below 2^16 fine steps, with the pin room and window readiness as free inputs. The
+  reference on source 1 is not run. The pin-tag hold bound holds only relative to an assumed resolve
+  limit of 40 cycles, which cannot be derived because the record builder's resolve latency has no
+  bound at its ports. The tag rules themselves are proved with no limit. The record assembler is
+  proved for beat addresses, record order, tags and handshakes with two sources, not for beat data.
+  The emulator proofs cover small depths and readout times with fixed settings, and the drop proof
+  covers depths and readouts up to 4 with three pending reservations. The formal proofs of the FIFO
+  entries and of the outbound heartbeat bounds are bounded at 12 cycles.
 - The emulator projection can still lie below the exact state after a raise of R_k, which the
-  exact check at release covers; the drop proof holds only while R_k is unchanged. `top
-  reconcile_192` with seed 2 (not in the test list) expects a death with cause emulator where the
-  design sends a strobe; whether the design or the bench's projection bounds are wrong is not
-  settled.
+  exact check at release covers, and the drop proof holds only while R_k is unchanged.
 - The discard counter keeps the count of one rejoined period that waits for the catch-up of an
   earlier one. When the source is declared late a third time before that catch-up ends, the waiting
   period counts nothing, as the interface states, while the model still counts it. No test reaches
