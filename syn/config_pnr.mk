@@ -25,3 +25,12 @@ ifeq ($(PNR_MACROS),1)
 export PDN_TCL          = $(SYN_DIR)/pnr_pdn.tcl
 export MACRO_PLACE_HALO = 20 20
 endif
+
+# Macro channels of sgt_record_buffer. The ports keep to the channel ends on the left and right
+# edges, since the macros and their halos fill the rest of every edge.
+ifeq ($(PNR_UNIT),sgt_record_buffer)
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/pnr_record_buffer.tcl
+export PLACE_PINS_ARGS     = -exclude top:* -exclude bottom:* \
+  -exclude left:0-372 -exclude left:524-1219 -exclude left:1370-1740 \
+  -exclude right:0-372 -exclude right:524-1219 -exclude right:1370-1740
+endif
