@@ -30,10 +30,10 @@ endif
 # edges, since the macros and their halos fill the rest of every edge.
 ifeq ($(PNR_UNIT),sgt_record_buffer)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/pnr_record_buffer.tcl
-# Hold buffers on the port paths into the macro addresses cost 0.23 ns more setup after detailed
-# routing than the global route estimate showed, so repair keeps 0.5 ns of setup slack in reserve.
+# The port paths into the macro addresses lost 0.8 ns of setup slack from the global route estimate
+# to detailed routing, so repair keeps 1 ns of setup slack in reserve.
 # The constraints and the pass criteria are unchanged.
-export SETUP_SLACK_MARGIN  = 0.5
+export SETUP_SLACK_MARGIN  = 1.0
 export PLACE_PINS_ARGS     = -exclude top:* -exclude bottom:* \
   -exclude left:0-372 -exclude left:524-1219 -exclude left:1370-1740 \
   -exclude right:0-372 -exclude right:524-1219 -exclude right:1370-1740

@@ -27,7 +27,10 @@ synthesized flat. The floorplan is either a core utilization (``util:40``) or, f
 small for the power ring, a square core of the given side (``core:100``). There are 20 um between
 die and core for the ring. Units with macros use ``syn/pnr_pdn.tcl``, which adds a macro grid to
 the platform's grid: horizontal Metal5 pairs every 10 um over each macro join its VDD!, VDDARRAY!
-and VSS! bars on Metal4 and reach the TopMetal1 stripes.
+and VSS! bars on Metal4 and reach the TopMetal1 stripes. In ``sgt_record_buffer`` the macros are
+placed by ``syn/pnr_record_buffer.tcl`` (``MACRO_PLACEMENT_TCL``) instead of the macro placer, and
+``PLACE_PINS_ARGS`` keeps the ports to the ends of its two channels on the left and right edges.
+Units gives the reason.
 
 The flow's ``repair_timing`` stops with an error once its hold buffers pass 20% of the instances,
 and the flow has no variable for that limit. ``syn/pnr_hold.tcl`` is sourced before the clock tree
@@ -130,9 +133,11 @@ sgt_dist           144     99.8 x 94.5      yes     0           7.157 / 7.807   
 sgt_special        5,106   354.7 x 351.5    yes     0           1.176 / 5.479    0.257 / 0.165    85 min
 sgt_link_rx        7,821   449.3 x 446.0    yes     0           3.242 / 5.327    0.266 / 0.148    83 min
 sgt_record_output  10,650  529.0 x 525.4    yes     0           2.439 / 5.261    0.374 / 0.136    59 min
+sgt_record_buffer  5,781   1699.7 x 1697.2  yes     0           0.406 / 4.412    0.833 / 0.245    47 min
 =================  ======  ===============  ======  ==========  ===============  ===============  ======
 
-The four units pass. ``sgt_record_output`` was laid out in this release, beside ``sgt_ctrl_rt`` and
+The five units pass. ``sgt_record_buffer`` was laid out alone with ``bash syn/pnr.sh
+sgt_record_buffer`` beside other layout flows. ``sgt_record_output`` was laid out in this release, beside ``sgt_ctrl_rt`` and
 the whole-build syntheses. ``sgt_ctrl_rt`` (4,161 cells) stopped in the clock tree step: 1,004
 endpoints, nearly all of them active settings loaded straight from their shadow registers, failed
 hold by the 0.2 ns margin once the clock tree was built, and ``repair_timing`` stopped at its limit
@@ -175,15 +180,34 @@ Units
 The table lists the units of ``syn/pnr_units.txt``, smallest first, with their cells after the
 flow's synthesis (``synth_stat.txt`` of each unit synthesized alone through the flow, with the
 buffers that ABC inserts) and how each stands for its module. The floorplan steps (2_1 to 2_4) were
-run for the four rows added in this release and finish without errors. In ``sgt_record_buffer``
-the macro placer puts the eight macros in two columns of four with a 231 um channel between the
-middle rows, and ``check_power_grid`` finds every shape of VDD and VSS connected.
+run for the four rows added in this release and finish without errors.
+
+The first layout of ``sgt_record_buffer`` left its eight macros to the macro placer, which put
+them in two columns of four. A 1024x64 macro has all its signal pins on one long edge, and the
+placer turned only the two middle rows towards the 231 um channel between them. The outer rows
+faced the 40 um gaps that their halos fill, so their pins had no room for cells nearby, and their
+nets crossed the macros of the middle rows, where the macro obstructs Metal1 to Metal4 and the
+macro grid blocks much of Metal5. Global routing had not converged after more than an hour, with
+about 7,000 overflowing gcells over the macros, most of them without any capacity.
+``syn/pnr_record_buffer.tcl`` now places the macros in pairs that face each other across two
+channels of 162 um, with their backs to the core edges and to each other. The even macros hold
+the low half of every row and lie around the lower channel, the odd ones around the upper, so a
+half's write data, read mux and ports stay in one channel. Global routing then ends without
+overflow in 9 seconds, and ``check_power_grid`` finds every shape of VDD and VSS connected, with
+the macro grid on all eight macros.
+
+The first routed layout with this floorplan had no router DRC but missed setup at the slow corner
+by 0.231 ns, from ``output_buffer_row_i[0]`` through the bank arbitration and hold buffers into the
+address of the farthest macro. The global route estimate had given 0.573 ns. The unit is therefore
+repaired with ``SETUP_SLACK_MARGIN = 1.0``, so that repair keeps 1 ns of setup slack while it
+inserts hold buffers. The constraints and the pass criteria stay as they are. The layout with that
+margin passes with the figures of Results.
 
 =====================  ======  =======================================================  ==========
 Unit                   Cells   Taken as                                                 Layout
 =====================  ======  =======================================================  ==========
 sgt_dist               93      the whole module                                         passes
-sgt_record_buffer      1,714   part of ``sgt_record``, eight 1024x64 macros in a        not run
+sgt_record_buffer      1,714   part of ``sgt_record``, eight 1024x64 macros in a        passes
                                1,700 um core with the macro grid
 sgt_link_tx_track      2,187   the whole module, from the Local build                   not run
 sgt_special            3,975   the whole module                                         passes
