@@ -249,10 +249,7 @@ sources shrink to one input.
 grid of ``syn/pnr_pdn.tcl``) were taken to detailed routing once more. Both were still in the second
 iteration of the detailed router with about 20,000 open violations, on a machine short of memory,
 when the runs were stopped, so neither has a result. ``sgt_ctrl_rt`` failed in the clock tree step
-before the hold buffer limit was raised (see Results). The first layout of ``sgt_record_buffer``
-placed its eight macros and their grid but did not finish global routing. After two rounds of 30
-extra iterations about 7,000 gcells still overflowed, most of them with no capacity at all, and the
-run was stopped.
+before the hold buffer limit was raised (see Results).
 
 The rows marked ``skip`` are not laid out as a whole. ``sgt_coinc``, ``sgt_stats`` and
 ``sgt_record`` are taken as the units named in the table. The rest of ``sgt_coinc`` (about 19,000
