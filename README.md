@@ -120,9 +120,9 @@ runs the Murphi model of the watermark protocol (rumur).
 | Admissions left to the strobes in the reconciliation tests, by check (full, emulator, spacing, late), seed 1 | none | 0, 4,115, 0, 0 at L = 192; 0, 3,480, 0, 0 at L = 9,600 (known issue) | `make test` (`top reconcile_192`, `top reconcile_9600`) |
 | Discard counter of late periods: both sides of the cutoff, ended by run start and by disable, a second rejoin during a catch-up, a HALF_WIDTH raise during a catch-up | equal to the model | equal in all five | `make test` (`top late_discard_*`) |
 | Decision switch of a COMMIT at a spill start while every enabled source is late | STATUS[1] clear at the specified cycle | as specified, references before the boundary skipped | `make test` (`top commit_all_late`, `decision boundary_late*`) |
-| Formal proofs | all pass | 42 of 43 tasks pass, `sched_timeline` undecided (known issue) | `make formal` |
-| Line coverage of `rtl/*.sv` | >= 90% | 99.7% (3,089 of 3,099) | `make coverage` |
-| Branch coverage of `rtl/*.sv` | >= 90% | 97.4% (2,254 of 2,315) | `make coverage` |
+| Formal proofs | all pass | 145 of 145 tasks pass (slowest `link_tx_token` 229 s of its 240 s limit on a loaded machine) | `make formal` |
+| Line coverage of `rtl/*.sv` | >= 90% | 99.6% (3,106 of 3,117) | `make coverage` |
+| Branch coverage of `rtl/*.sv` | >= 90% | 97.4% (2,259 of 2,320) | `make coverage` |
 | Test-plan cover points | all hit | 46 of 46 | `make coverage` |
 | Central build size after synthesis, before the area work and in this release (third synthesis, before the last statistics counter, merge cutoff, source FIFO head and discard catch-up changes) | | 2,242,438 cells, 32.18 mm2 before; 1,447,446 cells (165,258 buffers), 25.36 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
 | Central build timed as mapped before placement, ideal clock, no wire load, third of three attempts | setup and hold >= 0 ns at both corners | setup -0.455 ns (1,099 endpoints) slow, +5.665 fast; hold -0.927 slow, -0.472 fast (known issue); the second attempt on earlier RTL gave setup -0.200 ns on 8 endpoints | `make synth` |
@@ -130,7 +130,7 @@ runs the Murphi model of the watermark protocol (rumur).
 | Unit sizes of this RTL, mapped alone, before and after the area work (cells with ABC's buffers) | | `sgt_coinc` at 16 sources 203,583 (one source 17,151 before, 7,096 after), `sgt_horizon` 114,431 before, 44,170 after, `sgt_merge_window` 22,236 before, 20,993 after, `sgt_skew_fifo` 16,909, `sgt_stats` 560,772 before, 438,316 after (before the bank increment), `sgt_stats_counter` 479 before, 546 after, `sgt_stats_conditions` 37,845 before, 44,054 after | `make unit_sta UNIT=<module>` |
 | Local build size after synthesis, second synthesis of this release | | 640,561 cells, 10.33 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
 | Worst setup slack of each changed unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | `sgt_merge` +1.094 (before the cutoff register), `sgt_merge_window` +0.887, `sgt_stats` +1.043 (before the bank increment), `sgt_stats_conditions` +4.494, `sgt_throttle_emu` +3.992, `sgt_coinc` +4.841, `sgt_horizon` +4.964, `sgt_link_rx` +5.181 | `make unit_sta UNIT=<module>` |
-| Layout of `sgt_dist`, `sgt_special`, `sgt_link_rx`, `sgt_record_output`, `sgt_ctrl_rt` (144, 5,106, 7,821, 10,650 and 6,382 cells after layout): routed, router DRC, setup and hold slack at slow and fast corners | all routed, 0, >= 0 ns | all routed, 0; setup 7.157 / 7.807, 1.176 / 5.479, 3.242 / 5.327, 2.439 / 5.261, 2.263 / 4.665 ns; hold 0.253 / 0.232, 0.257 / 0.165, 0.266 / 0.148, 0.374 / 0.136, 0.329 / 0.241 ns | `make pnr PNR_UNITS=<unit>` |
+| Layout of `sgt_dist`, `sgt_special`, `sgt_link_rx`, `sgt_record_output`, `sgt_ctrl_rt`, `sgt_record_buffer` (eight macros with their grid), `sgt_link_tx_track`, `sgt_coinc_compare` (144, 5,106, 7,821, 10,650, 6,382, 5,781, 3,184 and 5,842 cells after layout): routed, router DRC, setup and hold slack at slow and fast corners | all routed, 0, >= 0 ns | all routed, 0; setup 7.157 / 7.807, 1.176 / 5.479, 3.242 / 5.327, 2.439 / 5.261, 2.263 / 4.665, 0.406 / 4.412, 4.991 / 6.928, 1.090 / 4.178 ns; hold 0.253 / 0.232, 0.257 / 0.165, 0.266 / 0.148, 0.374 / 0.136, 0.329 / 0.241, 0.833 / 0.245, 0.245 / 0.202, 1.076 / 0.919 ns | `make pnr PNR_UNITS=<unit>` |
 | Two-source Central netlist (`sgt_central` with NUM_SOURCES = 2, this release before the discard counter change, 471,322 cells): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
 | Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the two-source Central build | `bash syn/gate_sim.sh <unit>` |
 | Planted faults in the check (57 rows) | every row killed, at most 2 waived | 55 killed, 2 waived in the previous release; in this release's check 11 rows ran (m09 to m25) before it was stopped for time, all killed | `make check` (`make mutants`) |
@@ -172,16 +172,17 @@ runs the Murphi model of the watermark protocol (rumur).
   own increment, 479 in the first release), and a group of four conditions to 44,054 cells
   (585,155 um2, 14% more area than with one increment on the selected base). The second increment
   keeps the latch of run start and spill end out of the carry chain.
-- `make pnr` does not pass. Five units are laid out and pass at both corners (`sgt_dist`,
-  `sgt_special`, `sgt_link_rx`, `sgt_record_output`, `sgt_ctrl_rt`). `sgt_ctrl_rt` passed on its
-  second attempt, after the hold repair was allowed more than the flow's fixed 20% of the
-  instances in buffers (`syn/pnr_hold.tcl`), since every settings flop keeps its value through a gate
-  from its own output and needs a hold buffer for the 0.2 ns margin. The record buffer's first layout
-  did not finish global routing (about 7,000 overflowing gcells, most of zero capacity) and was
-  stopped. `sgt_link_tx` and `sgt_skew_fifo` (with its two SRAM macros and their power grid) were left
-  in detailed routing with about 20,000 open violations in an earlier release, and the other units of
-  `syn/pnr_units.txt`, including the reduced rows of `sgt_horizon`, `sgt_merge` and `sgt_ctrl`, have
-  not been run. The whole builds are laid out only as their units.
+- `make pnr` does not pass. Eight units are laid out and pass at both corners (`sgt_dist`,
+  `sgt_special`, `sgt_link_rx`, `sgt_record_output`, `sgt_ctrl_rt`, `sgt_record_buffer`,
+  `sgt_link_tx_track`, `sgt_coinc_compare`). `sgt_ctrl_rt` passed on its second attempt, after the
+  hold repair was allowed more than the flow's fixed 20% of the instances in buffers
+  (`syn/pnr_hold.tcl`), since every settings flop keeps its value through a gate from its own
+  output and needs a hold buffer for the 0.2 ns margin. `sgt_record_buffer` passed on its second
+  attempt with its macros placed in facing pairs (`syn/pnr_record_buffer.tcl`), after the first did
+  not finish global routing. `sgt_link_tx` and `sgt_skew_fifo` (with its two SRAM macros and their
+  power grid) were left in detailed routing with about 20,000 open violations in an earlier release,
+  and the other units of `syn/pnr_units.txt`, including the reduced rows of `sgt_horizon`,
+  `sgt_merge` and `sgt_ctrl`, have not been run. The whole builds are laid out only as their units.
 - The interface gives the earliest admission cycle of a reference exactly, from the link frames, but
   its latest start (32 cycles after the earliest, plus stall cycles) is a bound that the checkers
   assert in every test, not one derived for all traffic. A backlog of skipped references or of
