@@ -632,7 +632,10 @@ task was ``sched_timeline_apart`` (66 s). The scheduler rows of the table give t
 run. The other times come from earlier runs on a heavily loaded machine, where ``link_tx_token``
 once took 211 s of its 240 s limit.
 The tasks ``merge_order_<group>``, ``record_assembler_order_<group>`` and
-``merge_pins_tags_any_latency`` were added after that run. They were run one at a time, beside
+``merge_pins_tags_any_latency`` were added after that run. The formal phase of a clean-clone
+``make check`` then ran all 145 tasks in 2,540 s on two cores and every task passed, on a machine
+that also ran two unit layouts (load average about 16), with ``link_tx_token`` at 229 s,
+``merge_order_101`` at 159 s and ``horizon_never_ahead`` at 151 s. They were run one at a time, beside
 other formal and layout jobs (load average 11 to 15 on 8 cores), which gave the times in the table,
 and the whole run was not repeated. Each group task stays below half of the limit in those runs.
 Together the 84 group tasks take about 2,400 s, so ``make formal`` now runs for about 20 minutes

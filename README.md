@@ -133,8 +133,8 @@ runs the Murphi model of the watermark protocol (rumur).
 | Layout of `sgt_dist`, `sgt_special`, `sgt_link_rx`, `sgt_record_output`, `sgt_ctrl_rt`, `sgt_record_buffer` (eight macros with their grid), `sgt_link_tx_track`, `sgt_coinc_compare` (144, 5,106, 7,821, 10,650, 6,382, 5,781, 3,184 and 5,842 cells after layout): routed, router DRC, setup and hold slack at slow and fast corners | all routed, 0, >= 0 ns | all routed, 0; setup 7.157 / 7.807, 1.176 / 5.479, 3.242 / 5.327, 2.439 / 5.261, 2.263 / 4.665, 0.406 / 4.412, 4.991 / 6.928, 1.090 / 4.178 ns; hold 0.253 / 0.232, 0.257 / 0.165, 0.266 / 0.148, 0.374 / 0.136, 0.329 / 0.241, 0.833 / 0.245, 0.245 / 0.202, 1.076 / 0.919 ns | `make pnr PNR_UNITS=<unit>` |
 | Two-source Central netlist (`sgt_central` with NUM_SOURCES = 2, this release before the discard counter change, 471,322 cells): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
 | Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the two-source Central build | `bash syn/gate_sim.sh <unit>` |
-| Planted faults in the check (57 rows) | every row killed, at most 2 waived | 55 killed, 2 waived in the previous release; in this release's check 11 rows ran (m09 to m25) before it was stopped for time, all killed | `make check` (`make mutants`) |
-| Check time in a clean clone on 8 cores, lint, elab and test, and the whole check | about 10 and 30 minutes | 7 min 12 s and 22 min 30 s in the previous release; not measured alone in this one (test phase 1,495 s on a machine shared with a synthesis and four planted-fault builds) | `make check` (`build/check.log`) |
+| Planted faults in the check (57 rows) | every row killed, at most 2 waived | 55 killed, 2 waived (m07, m38) | `make check` (`make mutants`) |
+| Check time in a clean clone on 8 cores, lint, elab and test, and the whole check | about 10 and 30 minutes | lint 89 s, elab 154 s, test 2,317 s (benches built in 848 s), formal 2,540 s, planted faults 3,535 s, whole check 3,550 s, on a machine that also ran two unit layouts and, in the first minutes, a Local synthesis (load average about 16), so not measured alone (known issue) | `make check` (`build/check.log`) |
 
 ## Known issues
 
@@ -218,5 +218,10 @@ runs the Murphi model of the watermark protocol (rumur).
   chip time and no register preloads a counter.
 - Specials may go out once RUN and TRIGGER_ENABLE are set, before the first run start, as the
   specification allows.
+- The check time of this release was measured only on a shared machine (59 min in all, test phase
+  39 min). The formal phase now holds 145 tasks and took 42 min on two cores there, and
+  `link_tx_token` took 229 s of its 240 s limit, so a busier machine can time it out. The planted
+  faults of the top bench wait for its unchanged build, which runs at one job and the lowest priority
+  and so gets little of the cores while the test pool runs.
 - The planted-fault builds of `make check` compile eight top benches at once, and the check used
   about 17 GB of memory at its peak. A machine with less than 24 GB needs a smaller `MUTANT_JOBS`.
