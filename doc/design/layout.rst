@@ -101,9 +101,8 @@ alone takes about half an hour and the replay ten minutes. Icarus needs 4 GB of 
 this netlist, and the kernel stopped it when less was free.
 
 The figures below come from ``make gate_top`` with seed 1 on the RTL of this release before the
-change of the discard counter in ``sgt_merge_window`` (which the Local and Central builds of the
-timing runs below also lack), with the syntheses, layouts and helper builds of the session sharing
-the machine.
+change of the discard counter in ``sgt_merge_window`` (which the second Local and Central timing
+runs below also lack), with syntheses, layouts and other builds sharing the machine.
 
 ==================================  =============================================================
 Figure                              Measured
