@@ -329,12 +329,13 @@ uint64_t DecisionModel::first_cycle_above(const std::vector<uint64_t>& history, 
 // design may rejoin at any commit from the earliest one that can pass the frontier to the model's, so a
 // primitive is certain only when every such commit gives it the same side of C. A period that a disable or
 // a run start ended keeps the cycle of its end.
-std::vector<DecisionDiscard> DecisionModel::late_discards(int source, uint64_t end_cycle) const {
+std::vector<DecisionDiscard> DecisionModel::period_discards(int source, uint64_t end_cycle) const {
   std::vector<DecisionDiscard> list;
   if (source == settings_.ref_source) return list;
   const std::vector<DecisionPrim>& prims = committed_[source];
 
-  for (const DecisionLateEpisode& episode : episodes_[source]) {
+  for (size_t period = 0; period < episodes_[source].size(); ++period) {
+    const DecisionLateEpisode& episode = episodes_[source][period];
     const uint64_t declared = episode.declared_cycle;
     const bool ended = !episode.rejoined && episode.end_cycle != UINT64_MAX;
     const uint64_t end = episode.rejoined ? episode.rejoin_cycle : ended ? std::min(episode.end_cycle, end_cycle) : end_cycle;
@@ -387,13 +388,127 @@ std::vector<DecisionDiscard> DecisionModel::late_discards(int source, uint64_t e
       // Counted after the cutoff passed it, or after whichever commit rejoins
       const uint64_t latest_start = episode.rejoined ? episode.earliest_rejoin_cycle : end;
       DecisionDiscard discard{source, t, std::min(std::max(commit, passed_high), latest_start),
-                              end + (episode.rejoined ? kDecisionFrontierMargin : 0), everywhere};
+                              end + (episode.rejoined ? kDecisionFrontierMargin : 0), everywhere, period};
       if (passed_low != UINT64_MAX) discard.last_cycle = std::min(discard.last_cycle, passed_low + kDecisionFrontierMargin);
       if (discard.last_cycle < discard.first_cycle) discard.last_cycle = discard.first_cycle;
       list.push_back(discard);
     }
   }
   return list;
+}
+
+namespace {
+
+// Cycles of counts made at three a cycle in the order given, none before its ready cycle
+struct CountQueue {
+  uint64_t cycle = 0;
+  uint64_t used = 0;
+  bool any = false;
+
+  uint64_t next(uint64_t ready) {
+    if (!any || ready > cycle) {
+      cycle = ready;
+      used = 0;
+      any = true;
+    } else if (used == kDecisionCountsPerCycle) {
+      ++cycle;
+      used = 0;
+    }
+    ++used;
+    return cycle;
+  }
+};
+
+}  // namespace
+
+// CATCH-UP
+
+// The counts of a period follow every count of the earlier periods that still runs at its declaration.
+// When such a waiting period has rejoined and the source is declared late again before that count has
+// ended, the waiting period counts nothing. The interface leaves open what a later declaration within
+// the same count does once a period has been dropped, so the period before it is not called.
+//
+// The interface bounds the pace of a catch-up only from above, so the latest cycles assume three counts
+// a cycle from the last ready cycle of each, plus the delay a count beyond three can take.
+std::vector<DecisionDiscard> DecisionModel::count_periods(int source, uint64_t end_cycle,
+                                                          std::vector<DecisionPeriodCount>* periods) const {
+  const std::vector<DecisionDiscard> all = period_discards(source, end_cycle);
+  const std::vector<DecisionLateEpisode>& episodes = episodes_[source];
+  std::vector<DecisionPeriodCount> counts(episodes.size());
+  std::vector<DecisionDiscard> list;
+  CountQueue low;
+  CountQueue high;
+  bool dropped_in_count = false;
+  size_t first = 0;
+
+  for (size_t period = 0; period < episodes.size(); ++period) {
+    DecisionPeriodCount& count = counts[period];
+    count.declared_cycle = episodes[period].declared_cycle;
+    size_t last = first;
+    while (last < all.size() && all[last].period == period) ++last;
+
+    // Waiting on the earlier count
+    const uint64_t end_low = low.any ? low.cycle : 0;
+    const uint64_t end_high = high.any ? high.cycle + kDecisionCountDelay : 0;
+    const bool surely_waits = low.any && count.declared_cycle + kDecisionDeclareMargin < end_low;
+    const bool may_wait = high.any && count.declared_cycle <= end_high + kDecisionDeclareMargin;
+    if (!may_wait) dropped_in_count = false;
+    count.waiting = surely_waits;
+
+    // Dropped by the next declaration
+    if (may_wait && episodes[period].rejoined && period + 1 < episodes.size()) {
+      const uint64_t next = episodes[period + 1].declared_cycle;
+      const bool surely_before = next + kDecisionDeclareMargin < end_low;
+      const bool maybe_before = next <= end_high + kDecisionDeclareMargin;
+      count.dropped = surely_waits && surely_before && !dropped_in_count;
+      count.unclear = maybe_before && !count.dropped;
+      if (maybe_before) dropped_in_count = true;
+    }
+    const bool dropped = count.dropped;
+    const bool unclear = count.unclear;
+
+    std::vector<DecisionDiscard> own(all.begin() + static_cast<std::ptrdiff_t>(first),
+                                     all.begin() + static_cast<std::ptrdiff_t>(last));
+    first = last;
+    if (dropped) {
+      for (const DecisionDiscard& discard : own) count.lost += discard.certain ? 1 : 0;
+      count.end_low = end_low;
+      count.end_high = end_high;
+      continue;
+    }
+
+    // Count cycles in ready order behind the earlier counts
+    std::vector<size_t> order(own.size());
+    for (size_t k = 0; k < order.size(); ++k) order[k] = k;
+    std::sort(order.begin(), order.end(), [&](size_t a, size_t b) { return own[a].first_cycle < own[b].first_cycle; });
+    for (size_t k : order) {
+      if (unclear) own[k].certain = false;
+      if (own[k].certain) own[k].first_cycle = low.next(own[k].first_cycle);
+    }
+    std::sort(order.begin(), order.end(), [&](size_t a, size_t b) { return own[a].last_cycle < own[b].last_cycle; });
+    for (size_t k : order) {
+      DecisionDiscard& discard = own[k];
+      const uint64_t made = high.next(discard.last_cycle);
+      if (made > discard.last_cycle) discard.last_cycle = made + kDecisionCountDelay;
+      if (discard.last_cycle < discard.first_cycle) discard.last_cycle = discard.first_cycle;
+      if (discard.certain) ++count.counted;
+    }
+    count.end_low = low.any ? low.cycle : 0;
+    count.end_high = high.any ? high.cycle + kDecisionCountDelay : 0;
+    list.insert(list.end(), own.begin(), own.end());
+  }
+  if (periods != nullptr) *periods = counts;
+  return list;
+}
+
+std::vector<DecisionDiscard> DecisionModel::late_discards(int source, uint64_t end_cycle) const {
+  return count_periods(source, end_cycle, nullptr);
+}
+
+std::vector<DecisionPeriodCount> DecisionModel::late_counts(int source, uint64_t end_cycle) const {
+  std::vector<DecisionPeriodCount> periods;
+  count_periods(source, end_cycle, &periods);
+  return periods;
 }
 
 void DecisionModel::spill_boundary(uint64_t boundary, uint64_t cycle) {

@@ -116,6 +116,23 @@ struct DecisionDiscard {
   uint64_t first_cycle;
   uint64_t last_cycle;
   bool certain;
+  size_t period = 0;  // index in the source's late episodes
+};
+
+// The counter makes at most three counts a cycle. The counts of a period declared while an earlier
+// period's count still runs follow that count, which ends in a cycle of [end_low, end_high].
+constexpr uint64_t kDecisionCountsPerCycle = 3;
+constexpr uint64_t kDecisionCountDelay = 4;  // cycles a count beyond three a cycle can follow
+
+struct DecisionPeriodCount {
+  uint64_t declared_cycle = 0;
+  uint64_t counted = 0;   // certain counts
+  uint64_t lost = 0;      // counts the drop removed
+  uint64_t end_low = 0;   // last count of this and every earlier period, zero when none
+  uint64_t end_high = 0;
+  bool waiting = false;   // declared before the earlier count ended
+  bool dropped = false;   // waiting, rejoined, and declared late again before that count ended
+  bool unclear = false;   // a call within the margins, or a case the interface leaves open
 };
 
 constexpr uint64_t kDecisionDeclareMargin = 4;  // cycles of a commit from a late declaration left undecided
@@ -170,6 +187,7 @@ class DecisionModel {
   // reference source. A period without a rejoin ends in end_cycle (the run start that ended the run, or the
   // cycle of the check while it is still open).
   std::vector<DecisionDiscard> late_discards(int source, uint64_t end_cycle) const;
+  std::vector<DecisionPeriodCount> late_counts(int source, uint64_t end_cycle) const;
 
   // Spill start at the given time and cycle with a commit pending. In a later cycle in which every enabled
   // source is late, no reference before the boundary can still arrive and the frontier moves up to it. The
@@ -212,6 +230,9 @@ class DecisionModel {
   uint64_t earliest_rejoin(int source, const DecisionLateEpisode& episode) const;
   uint64_t discard_half_width(int source, uint64_t cycle) const;
   uint64_t period_cutoff(int source, uint64_t declared, uint64_t end, uint64_t frontier, bool low) const;
+  std::vector<DecisionDiscard> period_discards(int source, uint64_t end_cycle) const;
+  std::vector<DecisionDiscard> count_periods(int source, uint64_t end_cycle,
+                                             std::vector<DecisionPeriodCount>* periods) const;
   void end_period(int source, uint64_t cycle);
   uint64_t frontier_high_at(uint64_t cycle) const;
   bool maybe_late(int source, uint64_t cycle) const;
