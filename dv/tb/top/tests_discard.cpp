@@ -227,22 +227,31 @@ void test_late_discard_disable(Bench& bench) {
 
 constexpr uint64_t kBacklog = 600;  // primitives of the late period that the cutoff passes in one step
 
+struct CatchUp {
+  uint64_t backlog = kBacklog;
+  uint64_t release = 3400;  // end of the hold at H2
+  uint64_t rejoin = 3090;   // end of the hold of source 1
+};
+
 // Source 1 falls silent and is declared late. While the reference source holds the frontier at
-// H1 = {start + 1001, 0}, it sends 600 primitives between H1 - 400 and H1 - 261, above the cutoff and below
+// H1 = {start + 1001, 0}, it sends the backlog between H1 - 400 and H1 - 261, above the cutoff and below
 // its watermark {start + 1000, 0}. The reference source then sends R2 at {start + 2700, 100} and holds
-// H2 = {start + 2701, 0}, so the frontier jumps and the cutoff passes all 600 at once. Source 1 sends its
-// rejoining frame about 90 cycles later, while at three counts a cycle most of them are still to be counted.
-void catch_up_period(Bench& bench, uint64_t start) {
+// H2 = {start + 2701, 0}, so the frontier jumps and the cutoff passes the whole backlog at once. Source 1
+// sends its rejoining frame about 90 cycles later, while at three counts a cycle most of it is still to
+// be counted.
+void catch_up_period(Bench& bench, uint64_t start, const CatchUp& shape = CatchUp()) {
   references(bench, start + 100, true);
   pin_frontier(bench, start + 1000, start + 3000);
-  pin_frontier(bench, start + 2700, start + 3400);
+  pin_frontier(bench, start + 2700, start + shape.release);
   bench.script[kLate]->silence(start + 500, start + 1100);
-  bench.script[kLate]->hold(start + 1000, start + 3090);
-  for (uint64_t k = 0; k < kBacklog; ++k)
-    bench.script[kLate]->add(fine(start + 999, 112 + static_cast<int64_t>(k * 140 / kBacklog)), static_cast<uint16_t>(k));
-  bench.stimulus += ", source 1 silent for 600 cycles, then while late 600 primitives just above the cutoff with "
-                    "the frontier held at {start + 1001, 0}, the frontier then moved to {start + 2701, 0} and source 1 "
-                    "rejoining 90 cycles later, start " + hex(start);
+  bench.script[kLate]->hold(start + 1000, start + shape.rejoin);
+  for (uint64_t k = 0; k < shape.backlog; ++k)
+    bench.script[kLate]->add(fine(start + 999, 112 + static_cast<int64_t>(k * 140 / shape.backlog)),
+                             static_cast<uint16_t>(k));
+  bench.stimulus += ", source 1 silent for 600 cycles, then while late " + std::to_string(shape.backlog) +
+                    " primitives just above the cutoff with the frontier held at {start + 1001, 0}, the frontier "
+                    "then moved to {start + 2701, 0} and source 1 rejoining " +
+                    std::to_string(shape.rejoin - 3000) + " cycles later, start " + hex(start);
 }
 
 uint64_t wait_rejoin(Bench& bench, size_t periods) {
@@ -327,12 +336,82 @@ void test_late_discard_raise(Bench& bench) {
   bench.pass();
 }
 
+// LATE AGAIN DURING THE CATCH-UP
+
+// A backlog of 750 keeps the first period counting for about 250 cycles after the jump. Its rejoining
+// frame carries one primitive far below the cutoff and the watermark W1 = {start + 2890, 0}, so the
+// second period is declared about 13 cycles after that commit. The reference source then sends
+// R3 = {start + 2910, 100} and holds {start + 2911, 0}. About 80 cycles later source 1 rejoins with six
+// primitives just above W1, below R3 - 512, and the watermark {start + 2996, 0}, so the third declaration
+// follows about 15 cycles after that commit, well inside the first period's count. A heartbeat after
+// {start + 3400} rejoins the third period with a current watermark.
+void test_late_discard_third_declaration(Bench& bench) {
+  Settings set;
+  const uint64_t start = discard_start(bench, &set);
+  CatchUp shape;
+  shape.backlog = 750;
+  shape.release = 3085;
+  shape.rejoin = 3070;
+  catch_up_period(bench, start, shape);
+  ScriptSource& late = *bench.script[kLate];
+
+  // First rejoin, then quiet until the frontier has moved
+  late.hold(start + 2890, start + 3170);
+  late.silence(start + 3071, start + 3170);
+  late.add(fine(start + 2650, 0), 0x500);
+
+  // Second rejoin, then quiet through the third declaration
+  pin_frontier(bench, start + 2910, start + 3500);
+  for (uint16_t k = 0; k < 6; ++k) late.add(fine(start + 2891 + k, 10), static_cast<uint16_t>(0x600 + k));
+  late.hold(start + 2996, start + 3400);
+  late.silence(start + 3171, start + 3400);
+  references(bench, start + 3500, true);
+  bench.stimulus += ", the first rejoining watermark {start + 2890, 0}, R3 at {start + 2910, 100} held until "
+                    "{start + 3500}, a second rejoining frame at {start + 3170} with 6 primitives below R3 - 512 "
+                    "and the watermark {start + 2996, 0}, and a heartbeat rejoining source 1 a third time after "
+                    "{start + 3400}";
+
+  const uint64_t first = wait_rejoin(bench, 1);
+  const uint64_t second = wait_rejoin(bench, 2);
+  const uint64_t third = wait_rejoin(bench, 3);
+  std::printf("source 1 rejoins in cycles %" PRIu64 ", %" PRIu64 " and %" PRIu64 " (model)\n", first, second, third);
+  bench.run(2000);
+  bench.drain();
+
+  // The model must see the second period wait and lose its count
+  const Run& run = bench.runs_[0];
+  const auto& episodes = run.decision.late_episodes(kLate);
+  if (episodes.size() != 3 || !episodes[2].rejoined)
+    bench.fail(bench.stimulus, "three late periods of source 1, each rejoined (model)",
+               std::to_string(episodes.size()) + " periods");
+  const std::vector<sgt_model::DecisionPeriodCount> periods =
+      run.decision.late_counts(kLate, std::min(run.end_cycle, bench.cycle));
+  const sgt_model::DecisionPeriodCount& waiting = periods[1];
+  std::printf("declarations in cycles %" PRIu64 ", %" PRIu64 " and %" PRIu64 ", first count ends in cycles %" PRIu64
+              " to %" PRIu64 " (model)\n",
+              periods[0].declared_cycle, periods[1].declared_cycle, periods[2].declared_cycle, periods[0].end_low,
+              periods[0].end_high);
+  bench.figure("cycles from the third declaration to the earliest end of the first count (model)",
+               static_cast<double>(periods[0].end_low) - static_cast<double>(periods[2].declared_cycle), "> 4");
+  bench.figure("primitives of the second period below its cutoff (model)", static_cast<double>(waiting.lost), "> 0");
+  if (!waiting.waiting || !waiting.dropped || waiting.unclear || waiting.lost == 0)
+    bench.fail(bench.stimulus,
+               "a second period that waits for the first count, rejoins and is followed by the third declaration "
+               "before that count ends, with primitives below its cutoff (model)",
+               std::string(waiting.waiting ? "waiting" : "not waiting") + (waiting.dropped ? ", dropped" : "") +
+                   (waiting.unclear ? ", unclear" : "") + ", " + std::to_string(waiting.lost) + " below the cutoff");
+  expect_discards(bench, 0, false);
+  traffic_verify(bench, true);
+  bench.pass();
+}
+
 const TestRegistrar kDiscardTests({
     {"late_discard_both_sides", test_late_discard_both_sides},
     {"late_discard_run_start", test_late_discard_run_start},
     {"late_discard_disable", test_late_discard_disable},
     {"late_discard_second_rejoin", test_late_discard_second_rejoin},
     {"late_discard_raise", test_late_discard_raise},
+    {"late_discard_third_declaration", test_late_discard_third_declaration},
 });
 
 }  // namespace
