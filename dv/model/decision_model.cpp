@@ -399,8 +399,10 @@ std::vector<DecisionDiscard> DecisionModel::period_discards(int source, uint64_t
 
 namespace {
 
-// Cycles of counts made at three a cycle in the order given, none before its ready cycle
+// Cycles of counts made at a given pace in the order given, none before its ready cycle
 struct CountQueue {
+  explicit CountQueue(uint64_t pace) : per_cycle(pace) {}
+  uint64_t per_cycle;
   uint64_t cycle = 0;
   uint64_t used = 0;
   bool any = false;
@@ -410,7 +412,7 @@ struct CountQueue {
       cycle = ready;
       used = 0;
       any = true;
-    } else if (used == kDecisionCountsPerCycle) {
+    } else if (used == per_cycle) {
       ++cycle;
       used = 0;
     }
@@ -428,16 +430,16 @@ struct CountQueue {
 // ended, the waiting period counts nothing. The interface leaves open what a later declaration within
 // the same count does once a period has been dropped, so the period before it is not called.
 //
-// The interface bounds the pace of a catch-up only from above, so the latest cycles assume three counts
-// a cycle from the last ready cycle of each, plus the delay a count beyond three can take.
+// The interface bounds the pace of a catch-up only from above, so the latest cycles assume one count a
+// cycle from the last ready cycle of each, plus the delay a count beyond three can take.
 std::vector<DecisionDiscard> DecisionModel::count_periods(int source, uint64_t end_cycle,
                                                           std::vector<DecisionPeriodCount>* periods) const {
   const std::vector<DecisionDiscard> all = period_discards(source, end_cycle);
   const std::vector<DecisionLateEpisode>& episodes = episodes_[source];
   std::vector<DecisionPeriodCount> counts(episodes.size());
   std::vector<DecisionDiscard> list;
-  CountQueue low;
-  CountQueue high;
+  CountQueue low(kDecisionCountsPerCycle);
+  CountQueue high(kDecisionSlowestCountsPerCycle);
   bool dropped_in_count = false;
   size_t first = 0;
 

@@ -120,8 +120,10 @@ struct DecisionDiscard {
 };
 
 // The counter makes at most three counts a cycle. The counts of a period declared while an earlier
-// period's count still runs follow that count, which ends in a cycle of [end_low, end_high].
+// period's count still runs follow that count, which ends in a cycle of [end_low, end_high]. The interface
+// gives no slowest pace for a catch-up, and the latest cycles assume one count a cycle.
 constexpr uint64_t kDecisionCountsPerCycle = 3;
+constexpr uint64_t kDecisionSlowestCountsPerCycle = 1;
 constexpr uint64_t kDecisionCountDelay = 4;  // cycles a count beyond three a cycle can follow
 
 struct DecisionPeriodCount {

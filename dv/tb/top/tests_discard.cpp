@@ -336,20 +336,18 @@ void test_late_discard_raise(Bench& bench) {
   bench.pass();
 }
 
-// LATE AGAIN DURING THE CATCH-UP
+// WAITING PERIOD
 
-// A backlog of 750 keeps the first period counting for about 250 cycles after the jump. Its rejoining
+// A backlog of 840 keeps the first period counting for about 280 cycles after the jump. Its rejoining
 // frame carries one primitive far below the cutoff and the watermark W1 = {start + 2890, 0}, so the
 // second period is declared about 13 cycles after that commit. The reference source then sends
 // R3 = {start + 2910, 100} and holds {start + 2911, 0}. About 80 cycles later source 1 rejoins with six
-// primitives just above W1, below R3 - 512, and the watermark {start + 2996, 0}, so the third declaration
-// follows about 15 cycles after that commit, well inside the first period's count. A heartbeat after
-// {start + 3400} rejoins the third period with a current watermark.
-void test_late_discard_third_declaration(Bench& bench) {
-  Settings set;
-  const uint64_t start = discard_start(bench, &set);
+// primitives just above W1 and below R3 - 512. With declare_again its watermark is {start + 2996, 0}, so
+// the third declaration follows about 15 cycles after that commit, well inside the first period's count,
+// and a heartbeat after {start + 3400} rejoins the third period with a current watermark.
+void waiting_period(Bench& bench, uint64_t start, bool declare_again) {
   CatchUp shape;
-  shape.backlog = 750;
+  shape.backlog = 840;
   shape.release = 3085;
   shape.rejoin = 3070;
   catch_up_period(bench, start, shape);
@@ -360,17 +358,77 @@ void test_late_discard_third_declaration(Bench& bench) {
   late.silence(start + 3071, start + 3170);
   late.add(fine(start + 2650, 0), 0x500);
 
-  // Second rejoin, then quiet through the third declaration
+  // Second rejoin
   pin_frontier(bench, start + 2910, start + 3500);
   for (uint16_t k = 0; k < 6; ++k) late.add(fine(start + 2891 + k, 10), static_cast<uint16_t>(0x600 + k));
-  late.hold(start + 2996, start + 3400);
-  late.silence(start + 3171, start + 3400);
+  if (declare_again) {
+    late.hold(start + 2996, start + 3400);
+    late.silence(start + 3171, start + 3400);
+  }
   references(bench, start + 3500, true);
   bench.stimulus += ", the first rejoining watermark {start + 2890, 0}, R3 at {start + 2910, 100} held until "
-                    "{start + 3500}, a second rejoining frame at {start + 3170} with 6 primitives below R3 - 512 "
-                    "and the watermark {start + 2996, 0}, and a heartbeat rejoining source 1 a third time after "
-                    "{start + 3400}";
+                    "{start + 3500}, and a second rejoining frame at {start + 3170} with 6 primitives below R3 - 512";
+  if (declare_again)
+    bench.stimulus += " and the watermark {start + 2996, 0}, then a heartbeat rejoining source 1 a third time after "
+                      "{start + 3400}";
+}
 
+std::vector<sgt_model::DecisionPeriodCount> period_counts(Bench& bench) {
+  const Run& run = bench.runs_[0];
+  return run.decision.late_counts(kLate, std::min(run.end_cycle, bench.cycle));
+}
+
+// The second period's counts follow the first period's, more than 64 cycles after its rejoin. The counter
+// read while the first period still counts must lie in the model's range for the cycles of the read.
+void test_late_discard_waiting(Bench& bench) {
+  Settings set;
+  const uint64_t start = discard_start(bench, &set);
+  waiting_period(bench, start, false);
+  wait_rejoin(bench, 1);
+  const uint64_t second = wait_rejoin(bench, 2);
+  bench.run(second + sgt_model::kDecisionFrontierMargin + 4 - bench.cycle);
+  const uint64_t before = bench.cycle;
+  const uint32_t early = bench.read(SGT_SRC_COUNTER(kLate, SGT_SRC_DISCARD));
+  const uint64_t after = bench.cycle;
+  const Run& run = bench.runs_[0];
+  const uint64_t from = run.start_cycle;
+  const Bench::DiscardRange low = bench.late_discards(0, kLate, from, before);
+  const Bench::DiscardRange high = bench.late_discards(0, kLate, from, after + 1);
+  const std::vector<sgt_model::DecisionPeriodCount> periods = period_counts(bench);
+  uint64_t earliest = ~0ULL;
+  for (const sgt_model::DecisionDiscard& discard : run.decision.late_discards(kLate, bench.cycle))
+    earliest = std::min(earliest, discard.first_cycle);
+  std::printf("source 1 rejoins a second time in cycle %" PRIu64 ", counter read in cycles %" PRIu64 " to %" PRIu64
+              ", first count from cycle %" PRIu64 ", ending in cycles %" PRIu64 " to %" PRIu64 " (model)\n",
+              second, before, after, earliest, periods[0].end_low, periods[0].end_high);
+  bench.figure("entries discarded in late periods at the read 68 cycles after the second rejoin (counter)", early,
+               "model " + std::to_string(low.low) + " to " + std::to_string(high.high));
+  if (periods.size() != 2 || !periods[1].waiting || periods[1].counted == 0 || after >= periods[0].end_low)
+    bench.fail(bench.stimulus,
+               "two periods, the second waiting with counts of its own and the read before the first count ends "
+               "(model)",
+               std::to_string(periods.size()) + " periods, read in cycle " + std::to_string(after));
+  if (high.high > periods[0].counted)
+    bench.fail(bench.stimulus, "no count of the second period possible at the read (model)",
+               std::to_string(high.high) + " counts possible");
+  if (low.uncertain != 0 || early < low.low || early > high.high)
+    bench.fail(bench.stimulus,
+               "source 1 entries discarded in late periods at the read = " + std::to_string(low.low) + " to " +
+                   std::to_string(high.high) + " (model)",
+               std::to_string(early));
+
+  bench.run(2000);
+  bench.drain();
+  expect_discards(bench, 0, false);
+  traffic_verify(bench, true);
+  bench.pass();
+}
+
+// The third declaration comes while the first period still counts, so the second period counts nothing.
+void test_late_discard_third_declaration(Bench& bench) {
+  Settings set;
+  const uint64_t start = discard_start(bench, &set);
+  waiting_period(bench, start, true);
   const uint64_t first = wait_rejoin(bench, 1);
   const uint64_t second = wait_rejoin(bench, 2);
   const uint64_t third = wait_rejoin(bench, 3);
@@ -379,13 +437,11 @@ void test_late_discard_third_declaration(Bench& bench) {
   bench.drain();
 
   // The model must see the second period wait and lose its count
-  const Run& run = bench.runs_[0];
-  const auto& episodes = run.decision.late_episodes(kLate);
+  const auto& episodes = bench.runs_[0].decision.late_episodes(kLate);
   if (episodes.size() != 3 || !episodes[2].rejoined)
     bench.fail(bench.stimulus, "three late periods of source 1, each rejoined (model)",
                std::to_string(episodes.size()) + " periods");
-  const std::vector<sgt_model::DecisionPeriodCount> periods =
-      run.decision.late_counts(kLate, std::min(run.end_cycle, bench.cycle));
+  const std::vector<sgt_model::DecisionPeriodCount> periods = period_counts(bench);
   const sgt_model::DecisionPeriodCount& waiting = periods[1];
   std::printf("declarations in cycles %" PRIu64 ", %" PRIu64 " and %" PRIu64 ", first count ends in cycles %" PRIu64
               " to %" PRIu64 " (model)\n",
@@ -411,6 +467,7 @@ const TestRegistrar kDiscardTests({
     {"late_discard_disable", test_late_discard_disable},
     {"late_discard_second_rejoin", test_late_discard_second_rejoin},
     {"late_discard_raise", test_late_discard_raise},
+    {"late_discard_waiting", test_late_discard_waiting},
     {"late_discard_third_declaration", test_late_discard_third_declaration},
 });
 
