@@ -825,6 +825,16 @@ any instance in the test run.
    * - ``sgt_merge``
      - ``cover_late_source_in_window``
      - A reference starts with a late source
+   * - ``sgt_merge``
+     - ``cover_start_at_earliest``
+     - A reference starts in the earliest cycle that its reference, windows and late declarations allow
+   * - ``sgt_merge``
+     - ``cover_start_at_reference_lead``
+     - A reference starts in the earliest cycle after its own commit
+   * - ``sgt_merge``
+     - ``cover_start_at_window_lead``
+     - A reference that was committed earlier starts in the earliest cycle its windows allow, not right
+       after the previous start
    * - ``sgt_sched``
      - ``cover_death_late``
      - A candidate dies late at admission
