@@ -158,9 +158,26 @@ that commit (or, with none waiting, the smaller of the watermarks then). The des
 any commit from the first whose watermark can pass the frontier to the model's own. A primitive is
 counted when it lies below C for every such choice, and a primitive between the bounds fails the test as
 a stimulus the model cannot decide. Each count carries the range of cycles in which it can be made,
-from the commit or the cycle the frontier bound passes it up to 64 cycles after the rejoin. A count whose
-range holds a spill end may fall in either bank, and only such counts widen the expected value. The
-reference source's counter equals its skipped references.
+from the commit or the cycle the frontier bound passes it up to 64 cycles after the rejoin. The counts
+of a source are then queued in period order, at three a cycle from the earliest of these cycles and at
+one a cycle from the latest, because the interface gives no slowest pace for a catch-up. A period
+declared before the queued counts of the earlier periods have ended waits behind them, and when it has
+rejoined and the source is declared late again before that end, it counts nothing. When the declaration
+after a rejoined period lies between the bounds of that end, with 4 cycles added on either side, the
+test fails as a stimulus the model cannot decide. So does a fourth declaration within one catch-up,
+which the interface leaves open. A count whose range holds a spill end may fall in either bank, and
+only such counts widen the expected value. The reference source's counter equals its skipped
+references.
+
+Two tests build a first late period of 841 counts whose catch-up runs past a second rejoin.
+``late_discard_waiting`` reads the counter 68 cycles after that rejoin, whose period has six counts of
+its own, while the first count still runs. The read gave 473, inside the model's range of 110 to 759,
+and the final count equals the model (847). ``late_discard_third_declaration`` declares the source late
+a third time 88 cycles before the earliest end of that catch-up, and the counter equals the model (841,
+the six of the second period dropped). With the drop left out of the model the test expects 847 and
+fails, and with the old count ranges the waiting test expects 847 at the read and fails. The 473 counts
+in the 252 cycles from the earliest possible first count show a catch-up pace below two a cycle in the
+design.
 
 A line may end with plusargs for the test. ``+shard=K/N`` runs part K of a sweep cut into N parts of
 nearly equal size, and the efficiency sweep runs as six such lines. Each part measures the step before
