@@ -237,8 +237,8 @@ struct CatchUp {
 // H1 = {start + 1001, 0}, it sends the backlog between H1 - 400 and H1 - 261, above the cutoff and below
 // its watermark {start + 1000, 0}. The reference source then sends R2 at {start + 2700, 100} and holds
 // H2 = {start + 2701, 0}, so the frontier jumps and the cutoff passes the whole backlog at once. Source 1
-// sends its rejoining frame about 90 cycles later, while at three counts a cycle most of it is still to
-// be counted.
+// sends its rejoining frame at {start + rejoin}, by default 90 cycles later, while at three counts a cycle
+// most of the backlog is still to be counted.
 void catch_up_period(Bench& bench, uint64_t start, const CatchUp& shape = CatchUp()) {
   references(bench, start + 100, true);
   pin_frontier(bench, start + 1000, start + 3000);
