@@ -118,7 +118,7 @@ runs the Murphi model of the watermark protocol (rumur).
 | Local outbound watermark lag, worst, under load with input faults | below the Central's LATE_TIMEOUT | 356 cycles | `make test` (`chain chain_load`) |
 | Counter reconciliation under choke, errors, autochoke, emulators near overflow, the lock, record stalls and a run start, L = 192 and 9,600 | raw = prescaled + accepted + every dead cause, per condition, as the model | equal for every condition and cause, live and banked | `make test` (`top reconcile_192`, `top reconcile_9600`) |
 | Admissions left to the strobes in the reconciliation tests, by check (full, emulator, spacing, late), seed 1 | none | 0, 4,115, 0, 0 at L = 192; 0, 3,480, 0, 0 at L = 9,600 (known issue) | `make test` (`top reconcile_192`, `top reconcile_9600`) |
-| Discard counter of late periods: both sides of the cutoff, ended by run start and by disable, a second rejoin during a catch-up, a HALF_WIDTH raise during a catch-up | equal to the model | equal in all five | `make test` (`top late_discard_*`) |
+| Discard counter of late periods: both sides of the cutoff, ended by run start and by disable, a second rejoin during a catch-up, a HALF_WIDTH raise during a catch-up, a third declaration during a catch-up, a read while a period waits | equal to the model | equal in all seven | `make test` (`top late_discard_*`) |
 | Decision switch of a COMMIT at a spill start while every enabled source is late | STATUS[1] clear at the specified cycle | as specified, references before the boundary skipped | `make test` (`top commit_all_late`, `decision boundary_late*`) |
 | Formal proofs | all pass | 145 of 145 tasks pass (slowest `link_tx_token` 229 s of its 240 s limit on a loaded machine) | `make formal` |
 | Line coverage of `rtl/*.sv` | >= 90% | 99.6% (3,106 of 3,117) | `make coverage` |
@@ -205,10 +205,12 @@ runs the Murphi model of the watermark protocol (rumur).
   entries and of the outbound heartbeat bounds are bounded at 12 cycles.
 - The emulator projection can still lie below the exact state after a raise of R_k, which the
   exact check at release covers, and the drop proof holds only while R_k is unchanged.
-- The discard counter keeps the count of one rejoined period that waits for the catch-up of an
-  earlier one. When the source is declared late a third time before that catch-up ends, the waiting
-  period counts nothing, as the interface states, while the model still counts it. No test reaches
-  that case. The model assumes a rejoin is decided within 16 cycles of the commit the bench sees.
+- The interface bounds the pace of a discard catch-up only from above (three counts a cycle), so the
+  model's latest cycle for each count assumes one count a cycle, which the interface does not
+  promise. A declaration that falls between the model's earliest and latest end of a running count
+  cannot be decided and fails the test, and a fourth declaration within one catch-up after a dropped
+  period is left undecided by the model. The model assumes a rejoin is decided within 16 cycles of
+  the commit the bench sees.
 - The top bench decides a dropped calibration claim only with a lock drop (`top calib_drop_spacing`);
   drops by choke, error or an emulator near a candidate inside the claim's spacing are not tested.
 - The benches start the reset synchronizers released before the first evaluation, so that the first
