@@ -1,4 +1,6 @@
 // Proof wrapper of the whole merge with two sources.
+`include "invariant.svh"
+
 module merge_props
   import sgt_pkg::*;
 #(
@@ -221,22 +223,9 @@ module merge_props
   end
 
   // INVARIANTS
-  // An invariant of the group under proof is asserted, and every other one is assumed to have held
-  // one cycle earlier. Each group is so proved from the whole set one step before, which together
-  // makes the whole set inductive, and no solver query carries every goal at once.
-`ifndef PROVE_GROUP
-`define PROVE_GROUP 0
-`endif
-`define INVARIANT(group, label, condition) \
-  if (1) begin : label \
-    logic held_q = 1'b1; \
-    always_ff @(posedge clk_i) held_q <= (condition); \
-    if (`PROVE_GROUP == 0 || `PROVE_GROUP == group) begin : g_assert \
-      always_comb assert (condition); \
-    end else begin : g_assume \
-      assume property (@(posedge clk_i) held_q); \
-    end \
-  end
+  // Each task of merge.sby asserts a few groups and assumes the rest one cycle earlier (see
+  // invariant.svh), and every group is asserted in exactly one task. Group 6 also assumes groups 5
+  // and 8 in its own cycle, so it must never share a task with them, and elaboration stops if it does.
 
   // ONE FATE PER ENTRY
   // Every pop is a valid head, the popped heads are discarded first and loaded after, and every
@@ -369,9 +358,12 @@ module merge_props
 
     // The queue bound follows from these two in the same cycle, and groups 5 and 8 prove them, so
     // the task of the queue bound assumes them in that cycle.
-    if (`PROVE_GROUP == 6) begin : g_queue_basis
+    if (`PROVING(6)) begin : g_queue_basis
       assume property (@(posedge clk_i) !rst_ni || !selected || (count <= DEPTH_W'(WINDOW_DEPTH)
           && (DEPTH_W + 1)'(queue_count) + (DEPTH_W + 1)'(ref_valid) <= (DEPTH_W + 1)'(count)));
+    end
+    if (`PROVING(6) && (`PROVING(0) || `PROVING(5) || `PROVING(8))) begin : g_queue_basis_shared
+      $error("group 6 assumes groups 5 and 8 in its own cycle and must not be asserted with them");
     end
 
     for (genvar i = 0; i < WINDOW_DEPTH; i++) begin : g_entry

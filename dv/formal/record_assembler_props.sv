@@ -1,4 +1,6 @@
 // Proof wrapper of the record assembler with two sources.
+`include "invariant.svh"
+
 module record_assembler_props
   import sgt_pkg::*;
   import sgt_record_pkg::*;
@@ -195,22 +197,8 @@ module record_assembler_props
   end
 
   // INVARIANTS
-  // An invariant of the group under proof is asserted, and every other one is assumed to have held
-  // one cycle earlier. Each group is so proved from the whole set one step before, which together
-  // makes the whole set inductive, and no solver query carries every goal at once.
-`ifndef PROVE_GROUP
-`define PROVE_GROUP 0
-`endif
-`define INVARIANT(group, label, condition) \
-  if (1) begin : label \
-    logic held_q = 1'b1; \
-    always_ff @(posedge clk_i) held_q <= (condition); \
-    if (`PROVE_GROUP == 0 || `PROVE_GROUP == group) begin : g_assert \
-      always_comb assert (condition); \
-    end else begin : g_assume \
-      assume property (@(posedge clk_i) held_q); \
-    end \
-  end
+  // Each task of record_assembler.sby asserts a few groups and assumes the rest one cycle earlier
+  // (see invariant.svh), and every group is asserted in exactly one task.
 
   // HANDSHAKES
   // A record is taken only when offered, a refused write or FIFO request is held unchanged until
