@@ -1,32 +1,6 @@
+# Every invariant group of merge_props.sv is asserted in exactly one task, and group 6 is kept apart
+# from groups 5 and 8, which it assumes in its own cycle. Tasks are listed longest first.
 [tasks]
-order_1
-order_2
-order_3
-order_4
-order_5
-order_6
-order_7
-order_8
-order_9
-order_20
-order_21
-order_22
-order_23
-order_24
-order_25
-order_26
-order_27
-order_28
-order_31
-order_32
-order_60
-order_61
-order_62
-order_63
-order_64
-order_65
-order_66
-order_67
 order_100
 order_101
 order_102
@@ -35,22 +9,21 @@ order_104
 order_105
 order_106
 order_107
-order_110
-order_111
-order_112
-order_113
-order_114
-order_115
-order_116
-order_117
-order_130
-order_131
-order_132
-order_133
-order_134
-order_135
-order_136
-order_137
+order_7
+order_8
+order_27
+order_times_a
+order_times_b
+order_after_a
+order_after_b
+order_after_c
+order_same_a
+order_same_b
+order_before_a
+order_before_b
+order_before_c
+order_before_d
+order_fate
 order_cover
 
 [options]
@@ -64,58 +37,29 @@ order_cover: depth 10
 order_cover: smtbmc yices
 
 [script]
-order_1: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=1 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_2: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=2 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_3: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=3 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_4: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=4 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_5: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=5 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_6: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=6 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_8: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=8 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_9: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=9 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_7: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=7 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_20: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=20 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_21: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=21 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_22: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=22 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_23: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=23 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_24: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=24 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_25: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=25 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_26: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=26 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_27: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=27 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_28: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=28 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_31: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=31 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_32: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=32 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_60: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=60 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_61: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=61 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_62: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=62 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_63: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=63 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_64: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=64 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_65: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=65 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_66: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=66 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_67: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=67 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_100: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=100 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_101: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=101 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_102: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=102 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_103: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=103 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_104: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=104 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_105: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=105 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_106: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=106 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_107: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=107 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_110: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=110 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_111: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=111 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_112: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=112 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_113: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=113 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_114: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=114 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_115: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=115 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_116: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=116 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_117: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=117 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_130: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=130 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_131: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=131 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_132: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=132 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_133: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=133 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_134: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=134 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_135: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=135 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_136: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=136 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
-order_137: read_slang -D REF_SOURCE=0 -D PROVE_GROUP=137 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
+order_100: read_slang -D REF_SOURCE=0 -D PROVE_GROUPS=100 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
+order_101: read_slang -D REF_SOURCE=0 -D PROVE_GROUPS=101 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
+order_102: read_slang -D REF_SOURCE=0 -D PROVE_GROUPS=102 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
+order_103: read_slang -D REF_SOURCE=0 -D PROVE_GROUPS=103 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
+order_104: read_slang -D REF_SOURCE=0 -D PROVE_GROUPS=104 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
+order_105: read_slang -D REF_SOURCE=0 -D PROVE_GROUPS=105 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
+order_106: read_slang -D REF_SOURCE=0 -D PROVE_GROUPS=106 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
+order_107: read_slang -D REF_SOURCE=0 -D PROVE_GROUPS=107 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
+order_7: read_slang -D REF_SOURCE=0 -D PROVE_GROUPS=7 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
+order_8: read_slang -D REF_SOURCE=0 -D PROVE_GROUPS=8 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
+order_27: read_slang -D REF_SOURCE=0 -D PROVE_GROUPS=27 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
+order_times_a: read_slang -D REF_SOURCE=0 -D PROVE_GROUPS=5,20,21,22,23 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
+order_times_b: read_slang -D REF_SOURCE=0 -D PROVE_GROUPS=24,25,26,28,31,32 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
+order_after_a: read_slang -D REF_SOURCE=0 -D PROVE_GROUPS=130,131,132,133 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
+order_after_b: read_slang -D REF_SOURCE=0 -D PROVE_GROUPS=134,135 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
+order_after_c: read_slang -D REF_SOURCE=0 -D PROVE_GROUPS=136,137 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
+order_same_a: read_slang -D REF_SOURCE=0 -D PROVE_GROUPS=60,61,62,63 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
+order_same_b: read_slang -D REF_SOURCE=0 -D PROVE_GROUPS=64,65,66,67 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
+order_before_a: read_slang -D REF_SOURCE=0 -D PROVE_GROUPS=110,111 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
+order_before_b: read_slang -D REF_SOURCE=0 -D PROVE_GROUPS=112,113 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
+order_before_c: read_slang -D REF_SOURCE=0 -D PROVE_GROUPS=114,115 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
+order_before_d: read_slang -D REF_SOURCE=0 -D PROVE_GROUPS=116,117 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
+order_fate: read_slang -D REF_SOURCE=0 -D PROVE_GROUPS=1,2,3,4,6,9 sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
 order_cover: read_slang -D COVER sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_props.sv --top merge_props
 prep -top merge_props
 ~order_cover: cutpoint w:u_merge.pin_room w:u_merge.window_ready
@@ -126,4 +70,5 @@ prep -top merge_props
 ../../rtl/sgt_merge_window.sv
 ../../rtl/sgt_merge_pins.sv
 ../../rtl/sgt_merge.sv
+invariant.svh
 merge_props.sv
