@@ -14,13 +14,32 @@ for tool in sby yosys yices-smt2 bitwuzla; do
   command -v "$tool" >/dev/null || missing="$missing $tool"
 done
 
-# One proof is one task of a .sby file, named <file>_<task>.
+# One proof is one task of a .sby file, named <file>_<task>. Arguments keep only the proofs whose
+# name equals one of them or starts with it and an underscore (merge, merge_order_7).
 proofs=()
 for file in dv/formal/*.sby; do
   for task in $(sed -n '/^\[tasks\]/,/^$/p' "$file" | grep -v '^\[' | grep -v '^$'); do
+    name=$(basename "$file" .sby)_$task
+    if [ $# -gt 0 ]; then
+      keep=0
+      for pattern in "$@"; do
+        case "$name" in "$pattern" | "$pattern"_*) keep=1 ;; esac
+      done
+      [ $keep = 1 ] || continue
+    fi
     proofs+=("$(basename "$file" .sby) $task")
   done
 done
+
+# ORDER
+# Proofs start longest first by the times of the last run, so that a long one does not start last
+# beside an idle job. A proof without a time starts first, in list order.
+times=build/formal_times.tsv
+order=$(for proof in "${proofs[@]}"; do
+  name=${proof/ /_}
+  seconds=$(awk -v name="$name" '$1 == name { print $2; exit }' "$times" 2>/dev/null)
+  echo "${seconds:-100000} $proof"
+done | sort -s -k1,1nr | cut -d' ' -f2-)
 
 run_one() {
   local unit=$1 task=$2 build=$3 limit=$4
@@ -42,14 +61,18 @@ run_one() {
 export -f run_one
 
 results=$build/results
+: >"$results"
 if [ -n "$missing" ]; then
-  : >"$results"
   for proof in "${proofs[@]}"; do
     echo "RESULT ${proof/ /_} missing-tool:$missing 0s" >>"$results"
   done
-else
-  printf '%s\n' "${proofs[@]}" |
+elif [ "${#proofs[@]}" -gt 0 ]; then
+  printf '%s\n' "$order" |
     xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" '"$build $limit" >"$results"
+  # Times of proofs outside this run are kept for the next ordering.
+  awk 'FILENAME == ARGV[1] { seen[$1] = 1; print; next } !($1 in seen)' \
+    <(awk '{ sub(/s$/, "", $4); print $2, $4 }' "$results") <(cat "$times" 2>/dev/null) >"$times.new"
+  mv "$times.new" "$times"
 fi
 
 passed=0
