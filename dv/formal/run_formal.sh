@@ -15,7 +15,7 @@ for tool in sby yosys yices-smt2 bitwuzla; do
 done
 
 # One proof is one task of a .sby file, named <file>_<task>. Arguments keep only the proofs whose
-# name equals one of them or starts with it and an underscore (merge, merge_order_7).
+# name equals one of them or starts with it and an underscore (merge_order, merge_order_fate).
 proofs=()
 for file in dv/formal/*.sby; do
   for task in $(sed -n '/^\[tasks\]/,/^$/p' "$file" | grep -v '^\[' | grep -v '^$'); do
