@@ -174,7 +174,10 @@ Formal proofs
 
 ``make formal`` runs SymbiYosys on the tasks of ``dv/formal/*.sby`` and prints ``PASS formal
 <file>_<task>`` or ``FAIL formal <file>_<task>`` for each, then ``formal: N passed, N failed``. A
-failed, undecided or timed-out proof (240 s each) or a missing tool is a failure. A proof named in
+failed, undecided or timed-out proof (240 s each) or a missing tool is a failure. Proofs start
+longest first by the times of the last run (``build/formal_times.tsv``), and in list order where no
+time is known. ``dv/formal/run_formal.sh`` with arguments runs only the proofs whose names equal an
+argument or start with it and an underscore (``merge_order``, ``merge_order_fate``). A proof named in
 ``dv/formal/known_issues.list`` prints ``KNOWN`` and does not fail the run. Each unit has a proof
 wrapper (``dv/formal/<unit>_props.sv``) that instantiates it, drives its inputs under the stated
 assumptions and keeps the past values the one-expression assertions need. The same properties are
@@ -219,13 +222,26 @@ the unit's registers match the model. Induction then closes in one step.
 The whole merge and the assembler need many helpers, and one induction query with all of them did
 not finish in 20 minutes for the merge (bitwuzla and yices) and took 7 minutes to return each
 counterexample for the assembler (yices). Their wrappers therefore sort the invariants into numbered
-groups, and each task proves one group (``PROVE_GROUP``) at k = 1. An invariant of the group under
-proof is asserted, and every other one is assumed to have held in the cycle before, through a
-register that copies it. A task so shows that its group holds after reset and in every cycle that
-follows a cycle in which all groups held. As every group has its task, all of them hold in every
-reachable cycle, while no solver query carries every goal at once. A group without a task would be
-assumed and never proved, so the task list of ``merge.sby`` and ``record_assembler.sby`` names every
-group of its wrapper.
+groups with the ``INVARIANT`` macro of ``dv/formal/invariant.svh``, and each task asserts the groups
+of its ``PROVE_GROUPS`` list at k = 1. An invariant of a listed group is asserted, and every other one
+is assumed to have held in the cycle before, through a register that copies it. A task so shows that
+its groups hold after reset and in every cycle that follows a cycle in which all groups held. As
+every group is asserted in some task, all of them hold in every reachable cycle. A group without a
+task would be assumed and never proved, so the task lists of ``merge.sby`` and
+``record_assembler.sby`` name every group of their wrapper exactly once. The queue bound of the merge
+(group 6) also assumes groups 5 and 8 in its own cycle, so it is never listed with them, and
+elaboration stops with an error if it is.
+
+Groups share a task where one query is no slower than the separate ones. Before the groups were
+joined, a merge task spent about 7 s in Yosys before the solver started (4 to 5 s to read and
+elaborate with slang, 2 s in ``prep``, under 1 s to write the SMT-LIB model), and the base case took
+about 1 s beside the induction. These 7 s were a quarter of the 1,429 s that the 53 single-group
+tasks took on two cores (load average 5 to 7). The queue order of one slot against the others
+(groups 100 to 107), the reference entry and window room groups (7 and 8) and group 27 take 43 to
+88 s each and stay alone. Four slots of ``g_after_ref`` in one task took 49 s for slots 0 to 3 but
+135 s for slots 4 to 7, against 89 s apart, four slots of ``g_before_loaded`` took 49 s against 52 s
+apart, and four ring slots of the assembler took 67 s against 60 s apart, so these groups go in
+pairs. The assembler spends only 2 to 3 s per task in Yosys, so its pairs save little.
 
 The two horizon proofs close in one or two steps in the same way. Their helper invariants are asserted, so
 they are proved together with the properties, and no assumption was added:
@@ -538,10 +554,10 @@ tracked case is reached within the bound.
        them, keep the queue in time order between the last start and the last load, and keep every
        stored time below 2^16.
      - ``sgt_merge``, ``sgt_merge_window``
-     - unbounded, k-induction (k = 1) in 52 invariant groups, reference on source 0
+     - unbounded, k-induction (k = 1) in 52 invariant groups and 23 tasks, reference on source 0
      - smtbmc bitwuzla
-     - pass, 8 s to 105 s per group, 1,591 s in all
-     - ``merge_order_<group>``
+     - pass, 19 s to 88 s per task, 1,194 s in all
+     - ``merge_order_*``
    * - A record is taken only when offered. A refused buffer write and a refused FIFO request are
        held unchanged until granted, and no FIFO request comes in the 15 quiet cycles after a run
        start. A ring slot is allocated only when free. Every granted write carries the next beats
@@ -550,10 +566,10 @@ tracked case is reached within the bound.
        resolves in the cycle after its last beat is written, with its own tag and in the order
        taken, and the done number counts the records written.
      - ``sgt_record_assembler``
-     - unbounded, k-induction (k = 1) in 32 invariant groups
+     - unbounded, k-induction (k = 1) in 32 invariant groups and 16 tasks
      - smtbmc bitwuzla
-     - pass, 8 s to 74 s per group, 790 s in all
-     - ``record_assembler_order_<group>``
+     - pass, 8 s to 37 s per task, 478 s in all
+     - ``record_assembler_order_*``
    * - Every pop is a valid head, and each popped head is either discarded or loaded, discards
        first. A loaded entry is the newest window entry one cycle later. Loads leave in time order
        (in the reference source's window these are the references, in the order they are queued),
@@ -640,6 +656,14 @@ other formal and layout jobs (load average 11 to 15 on 8 cores), which gave the 
 and the whole run was not repeated. Each group task stays below half of the limit in those runs.
 Together the 84 group tasks take about 2,400 s, so ``make formal`` now runs for about 20 minutes
 longer on two cores.
+
+The groups were later joined into fewer tasks, as described above, and only the changed tasks were
+run again. On two cores beside other builds (load average 5 to 7), the 53 merge tasks of one group
+each took 1,429 s in all and the 33 assembler tasks 541 s. The 24 merge tasks and 17 assembler tasks
+that replace them took 1,204 s and 546 s, 876 s of wall time for the pair of runs with
+``run_formal.sh merge_order record_assembler_order``, and every task passed. The merge saves 16%
+of its task time, the assembler nothing that the load would not hide. The other proof files were
+not changed and not run again.
 
 We checked that the grouped proofs can fail. With the record address of a taken record plus two
 instead of plus one as the first beat address, ``record_assembler_order_10`` fails its induction
