@@ -108,12 +108,14 @@ change, builds the row's bench there and runs the test with the seed of its firs
 ``dv/tests.list``. Each named test is first run on the unchanged RTL, and a kill counts only when that
 run passes.
 
-The unchanged runs and the rows share one pool of ``JOBS`` processes (all cores by default), and rows
-of the bench with the most rows start first. When ``ccache`` is installed the bench builds go through
-it with the cache in ``build/ccache``, so the C++ files that a fault leaves unchanged are compiled once.
-``make bench`` compiles each generated file alone for that, and a row of the top bench then recompiles
-two of its 137 compiled files. In the pool a row waits for the unchanged build of its bench before it
-builds, so that it finds those files in the cache.
+The unchanged runs and the rows share one pool of ``JOBS`` processes (all cores by default). The pool
+takes the unchanged builds first, then the rows, with the rows of the bench with the most rows first,
+and last the unchanged runs of the named tests, each as a job of its own. When ``ccache`` is installed
+the bench builds go through it with the cache in ``build/ccache``, so the C++ files that a fault leaves
+unchanged are compiled once. ``make bench`` compiles each generated file alone for that, and a row of
+the top bench then recompiles two of its 137 compiled files. In the pool a row waits for the unchanged
+build of its bench before it builds, so that it finds those files in the cache. Every row of a bench
+waits for that one build, so it runs with ``JOBS`` compile processes, while a row builds with one.
 ``make check`` starts the planted faults at the lowest priority (``nice -n 19``) beside lint, elab, the
 proofs and test, so that they take only the cores the test pool leaves idle, and prints their results
 after the coverage report.

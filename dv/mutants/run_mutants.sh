@@ -57,25 +57,38 @@ run_test() {
 }
 
 # UNMUTATED RUN
-# Each named test first runs on the unchanged RTL, so that a kill means the fault was seen.
+# Each named test first runs on the unchanged RTL, so that a kill means the fault was seen. The
+# unchanged build is the one job that every row of its bench waits for, so it compiles on JOBS cores,
+# and its tests are pool jobs of their own instead of a queue behind the build.
 run_base() {
   local bench=$1 dir=$work/base_$1
   copy_tree "$dir"
-  if ! (cd "$dir" && make -s bench BENCH="$bench" JOBS=1 BUILD=build COVERAGE=0) >"$dir/build.log" 2>&1; then
+  if ! (cd "$dir" && make -s bench BENCH="$bench" JOBS="$jobs" BUILD=build COVERAGE=0) >"$dir/build.log" 2>&1; then
     echo "NOBUILD" >"$dir/result"
     return
   fi
-  : >"$dir/result"
-  local test
-  for test in $(for id in $MUTANT_IDS; do
-    [ "$(row_field "$id" 8)" = "$bench" ] && row_field "$id" 9
-  done | sort -u); do
-    local entry seed args
-    entry=$(test_line "$bench" "$test")
-    [ -n "$entry" ] || continue
-    read -r seed args <<<"$entry"
-    echo "$test $(run_test "$dir" "$bench" "${test%@*}" "$seed" "$args" "$dir/$test.log")" >>"$dir/result"
+  echo "built" >"$dir/result"
+}
+
+run_base_test() {
+  local bench=$1 test=$2 dir=$work/base_$1 entry seed args
+  while [ ! -e "$dir/result" ]; do
+    sleep 5
   done
+  if [ "$(cat "$dir/result")" != built ]; then
+    echo "$test NOBUILD" >"$dir/$test.result"
+    return
+  fi
+  entry=$(test_line "$bench" "$test")
+  [ -n "$entry" ] || return
+  read -r seed args <<<"$entry"
+  echo "$test $(run_test "$dir" "$bench" "${test%@*}" "$seed" "$args" "$dir/$test.log")" >"$dir/$test.result"
+}
+
+base_tests() {
+  for id in $MUTANT_IDS; do
+    [ "$(row_field "$id" 8)" = "$1" ] && row_field "$id" 9
+  done | sort -u
 }
 
 # ONE MUTANT
@@ -146,6 +159,10 @@ case "${1:-}" in
     run_base "$2"
     exit 0
     ;;
+  --base-test)
+    run_base_test "$2" "$3"
+    exit 0
+    ;;
 esac
 
 # SELECTION
@@ -177,11 +194,12 @@ if [ "$waiver_count" -gt $max_waivers ]; then
 fi
 
 # RUNS
-# The unchanged runs and the planted faults share one pool. Rows of the bench with the most rows go
-# first, since that bench is the largest build in practice and its rows form the long tail otherwise.
+# The unchanged runs and the planted faults share one pool, in the order builds, rows, unchanged
+# tests, which is longest first. Rows of the bench with the most rows go first, since that bench is
+# the largest build in practice and its rows form the long tail otherwise.
 export MUTANT_IDS="$selected"
 export WAIT_FOR_BASE=1
-rm -f "$work"/base_*/result
+rm -f "$work"/base_*/result "$work"/base_*/*.result
 benches=$(for id in $selected; do row_field "$id" 8; done | sort | uniq -c | sort -k1,1nr | awk '{ print $2 }')
 {
   for bench in $benches; do
@@ -190,6 +208,11 @@ benches=$(for id in $selected; do row_field "$id" 8; done | sort | uniq -c | sor
   for bench in $benches; do
     for id in $selected; do
       [ "$(row_field "$id" 8)" = "$bench" ] && echo "--one $id"
+    done
+  done
+  for bench in $benches; do
+    for test in $(base_tests "$bench"); do
+      echo "--base-test $bench $test"
     done
   done
 } | xargs -P "$jobs" -L 1 bash "$0"
@@ -201,7 +224,7 @@ for id in $selected; do
   bench=$(row_field "$id" 8)
   test=$(row_field "$id" 9)
   result=$(cat "$work/$id/result" 2>/dev/null || echo "NOBUILD $id (no result)")
-  base=$(cat "$work/base_$bench/result" 2>/dev/null)
+  base=$(cat "$work/base_$bench"/*.result 2>/dev/null)
   kind=${result%% *}
   if [ "$kind" = KILLED ] && ! grep -q "^$test PASS$" <<<"$base"; then
     result="BASEFAIL $id $bench $test fails on the unchanged RTL, so its kill does not count"
