@@ -6,6 +6,7 @@ mkdir -p build
 log=build/check.log
 jobs=${JOBS:-$(nproc)}
 mutant_jobs=${MUTANT_JOBS:-$jobs}
+formal_jobs=${FORMAL_JOBS:-2}
 : >"$log"
 check_start=$(date +%s)
 
@@ -32,17 +33,19 @@ rm -f build/check_*.log build/check_*.time
 
 # PLANTED FAULTS
 # The planted faults build their own copies and keep the cores busy, so they run at the lowest
-# priority from the start and take only the cycles the test pool leaves idle.
+# priority from the start and take only the cycles the test pool leaves idle. Each bench's unchanged
+# build compiles on every core, because all rows of that bench wait for it.
 phase mutants nice -n 19 env JOBS="$mutant_jobs" bash dv/mutants/run_mutants.sh &
 mutant_pid=$!
 
 # LINT, ELAB AND FORMAL
-# These run beside the bench builds, which cannot use every core at once.
+# These run beside the bench builds, which cannot use every core at once. A proof runs its base case
+# and its induction as two processes, so two proofs at a time take two to four cores.
 phase lint bash syn/lint.sh &
 lint_pid=$!
 phase elab bash syn/elab.sh &
 elab_pid=$!
-phase formal bash dv/formal/run_formal.sh &
+phase formal env FORMAL_JOBS="$formal_jobs" bash dv/formal/run_formal.sh &
 formal_pid=$!
 
 # TEST AND COVERAGE
