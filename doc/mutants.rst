@@ -116,6 +116,10 @@ unchanged are compiled once. ``make bench`` compiles each generated file alone f
 the top bench then recompiles two of its 137 compiled files. In the pool a row waits for the unchanged
 build of its bench before it builds, so that it finds those files in the cache. Every row of a bench
 waits for that one build, so it runs with ``JOBS`` compile processes, while a row builds with one.
+On a machine shared with other builds (load average about 7), the unchanged top bench took 322 s on
+two cores (546 s of CPU time, about 70 s of it in Verilator), a row of the top bench (m10) took 85 s
+on one core with the cache filled, and the twelve tests that the top bench's rows name took 228 s in
+all, run two at a time.
 ``make check`` starts the planted faults at the lowest priority (``nice -n 19``) beside lint, elab, the
 proofs and test, so that they take only the cores the test pool leaves idle, and prints their results
 after the coverage report.
