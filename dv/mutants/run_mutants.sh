@@ -57,13 +57,20 @@ run_test() {
 }
 
 # UNMUTATED RUN
-# Each named test first runs on the unchanged RTL, so that a kill means the fault was seen. The
-# unchanged build is the one job that every row of its bench waits for, so it compiles on JOBS cores,
-# and its tests are pool jobs of their own instead of a queue behind the build.
+# Each named test first runs on the unchanged RTL, so that a kill means the fault was seen. Every row
+# of a bench waits for its unchanged build, so that build compiles on the bench's share of the pool by
+# its rows (at least one core), and its tests are pool jobs of their own instead of a queue behind the
+# build. Giving each build every core would start about six times JOBS compilers at once.
 run_base() {
-  local bench=$1 dir=$work/base_$1
+  local bench=$1 dir=$work/base_$1 rows=0 total=0 id share
+  for id in $MUTANT_IDS; do
+    total=$((total + 1))
+    [ "$(row_field "$id" 8)" = "$bench" ] && rows=$((rows + 1))
+  done
+  share=$(((jobs * rows + total - 1) / total))
+  [ "$share" -ge 1 ] || share=1
   copy_tree "$dir"
-  if ! (cd "$dir" && make -s bench BENCH="$bench" JOBS="$jobs" BUILD=build COVERAGE=0) >"$dir/build.log" 2>&1; then
+  if ! (cd "$dir" && make -s bench BENCH="$bench" JOBS="$share" BUILD=build COVERAGE=0) >"$dir/build.log" 2>&1; then
     echo "NOBUILD" >"$dir/result"
     return
   fi
