@@ -56,7 +56,7 @@ module sgt_stats
 );
 
   localparam int unsigned SOURCE_GROUP = NUM_SOURCES < 4 ? NUM_SOURCES : 4;  // sources per module
-  localparam int unsigned COND_GROUP = 4;  // conditions per counter module
+  localparam int unsigned COND_GROUP = 2;  // conditions per counter module
   localparam int unsigned SOURCE_COUNTERS = 11;
   localparam int unsigned COND_COUNTERS = 3 + NUM_CAUSES;
   localparam int unsigned GLOBAL_COUNTERS = 4 + NUM_CAUSES;
@@ -433,6 +433,10 @@ module sgt_stats
 
   assign cond_read_index   = cond_offset[6+:COND_GROUP_W];
   assign cond_read_counter = cond_offset[5:2];
+
+  if (NUM_CONDITIONS % COND_GROUP != 0) begin : g_cond_group_check
+    $error("NUM_CONDITIONS must be a multiple of COND_GROUP");
+  end
 
   for (genvar g = 0; g < COND_GROUPS; g++) begin : g_cond_group
     sgt_stats_conditions #(

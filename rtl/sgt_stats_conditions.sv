@@ -3,7 +3,7 @@ module sgt_stats_conditions
   import sgt_pkg::*;
   import sgt_ctrl_pkg::*;
 #(
-    parameter  int unsigned                     GROUP_CONDITIONS = 4,
+    parameter  int unsigned                     GROUP_CONDITIONS = 2,
     localparam int unsigned                     COND_COUNTERS    = 3 + NUM_CAUSES,
     localparam int unsigned                     GROUP_INDEX_W    = $clog2(GROUP_CONDITIONS),
     parameter  logic        [COND_COUNTERS-1:0] COND_MAPPED      = '1
