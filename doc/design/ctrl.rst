@@ -86,7 +86,7 @@ keep it small in three ways:
   The source, skipped, strobe, record and special counters are built with ``BANK_STEPS = 0``, and
   their bank is a plain register loaded at the latch.
 - The counters sit in groups of their own modules: ``sgt_stats_sources`` (eleven counters for each
-  of four sources), ``sgt_stats_conditions`` (fourteen counters for each of four conditions) and
+  of four sources), ``sgt_stats_conditions`` (fourteen counters for each of two conditions) and
   ``sgt_stats_specials`` (64 counters). Each group selects the addressed counter from the low
   offset bits, and the read port of ``sgt_stats`` selects among the group outputs. The event
   decode, the epochs, the bank flags and the outcome, skipped, strobe and record counters stay in
@@ -115,8 +115,29 @@ Module                       Instances  Cells    Without buffers  Worst slack
 
 The flop count stays at 30,975. Mapped whole, the unit lost a quarter of its logic (267,066 to
 203,469 cells without buffers, 5.99 to 5.06 mm2). The four condition groups, whose counters keep two
-adders, hold about half of what is left (4 x 29,062 cells without buffers when mapped alone). Each
-module is below 40,000 cells when mapped alone, buffers included.
+adders, hold about half of what is left (4 x 29,062 cells without buffers when mapped alone). The
+table gives the groups as they were at the end of the area work, with four conditions each.
+
+Selecting the bank increment after both carry chains took a group of four conditions to 44,054
+cells, above the 40,000 cells that a unit laid out alone may have. The condition counters are
+therefore split into eight groups of two conditions (``COND_GROUP`` of ``sgt_stats`` and the
+default of ``GROUP_CONDITIONS``). Condition c sits in group c / 2 at index c mod 2, which are
+offset bits 9:7 and bit 6 of its counter address. The read port selects among eight group outputs
+instead of four, in the same cycle and ahead of the same output register, so the read data still
+comes one cycle after the address.
+
+============================  ==========  ======  ===============  ===========  ===========
+``sgt_stats_conditions``      Conditions  Cells   Without buffers  Setup, slow  Setup, fast
+============================  ==========  ======  ===============  ===========  ===========
+before the split              4           44,054  34,414           +4.494 ns    +5.682 ns
+after the split               2           19,590  17,119           +4.503 ns    +5.745 ns
+============================  ==========  ======  ===============  ===========  ===========
+
+Cells and the slow setup slack are from ``make unit_sta UNIT=sgt_stats_conditions``, and the count
+without buffers leaves out the buffers that its timing step removes first (9,640 and 2,471). The
+fast setup slack is the same netlist timed with the fast Liberty (1.32 V, -40 C) and the same
+constraints. The logic halves with the conditions, while the buffers of ABC's fanout repair drop
+to about a quarter, so a group of two is less than half a group of four.
 
 The ripple costs slack. The worst path of the whole unit now starts at ``cond_stats_ref_time_i``,
 goes through the 48-bit epoch compare and the fanout of its result to the counters stepped at the

@@ -223,6 +223,8 @@ sgt_cond               15,286  the whole module                                 
 sgt_record_capture     15,799  part of ``sgt_record``                                   not run
 sgt_sched              17,575  the whole module, two 1024x64 macros                     not run
 sgt_horizon            18,953  the module at eight sources                              not run
+sgt_stats_conditions   19,590  one of the eight condition groups of ``sgt_stats``,      not run
+                               two conditions, from ``make unit_sta``
 sgt_stats_sources      19,679  a counter group of ``sgt_stats``                         not run
 sgt_skew_fifo          20,390  one of the sixteen source FIFOs, two 512x64 macros       no result
 sgt_merge_window       21,231  one of the sixteen windows of ``sgt_merge``              not run
@@ -234,8 +236,12 @@ sgt_record_log         26,845  part of ``sgt_record``                           
 sgt_stats_specials     27,710  a counter group of ``sgt_stats``                         not run
 sgt_throttle           32,794  the whole module                                         not run
 sgt_merge              37,994  the module at one source, with its window and the pins   not run
-sgt_stats_conditions   39,907  a counter group of ``sgt_stats``                         not run
 =====================  ======  =======================================================  ==========
+
+The cells of ``sgt_stats_conditions`` are from ``make unit_sta UNIT=sgt_stats_conditions``, which
+maps the unit with the same Yosys and ABC steps and the slow Liberty, because the flow's synthesis
+has not been run on the group of two conditions. A group of four mapped to 44,054 cells that way,
+so the condition counters now sit in eight groups (``ctrl.rst``, Area of the bank).
 
 ``sgt_horizon`` is taken at eight sources, two full groups of four, so both levels of its minimum
 tree remain. ``sgt_ctrl`` at two sources keeps the whole condition, throttle and special register
