@@ -139,6 +139,13 @@ fast setup slack is the same netlist timed with the fast Liberty (1.32 V, -40 C)
 constraints. The logic halves with the conditions, while the buffers of ABC's fanout repair drop
 to about a quarter, so a group of two is less than half a group of four.
 
+Mapped whole with ``make unit_sta UNIT=sgt_stats``, the unit has 516,872 cells (242,610 without
+buffers) and +2.612 ns of slow setup slack with eight groups, against 518,704 cells (243,203) and
++2.410 ns with four. Its worst path still starts at ``cond_stats_ref_time_i`` and ends after the
+carry ripple of a counter stepped at the condition stage. The sources and specials groups map to
+19,864 and 26,946 cells on the same RTL, so every counter group of ``sgt_stats`` is below 40,000
+cells mapped alone, buffers included.
+
 The ripple costs slack. The worst path of the whole unit now starts at ``cond_stats_ref_time_i``,
 goes through the 48-bit epoch compare and the fanout of its result to the counters stepped at the
 condition stage, and ends after the carry ripple of one of them, at +1.043 ns against +3.672 ns
