@@ -126,17 +126,16 @@ offset bits 9:7 and bit 6 of its counter address. The read port selects among ei
 instead of four, in the same cycle and ahead of the same output register, so the read data still
 comes one cycle after the address.
 
-============================  ==========  ======  ===============  ===========  ===========
-``sgt_stats_conditions``      Conditions  Cells   Without buffers  Setup, slow  Setup, fast
-============================  ==========  ======  ===============  ===========  ===========
-before the split              4           44,054  34,414           +4.494 ns    +5.682 ns
-after the split               2           19,590  17,119           +4.503 ns    +5.745 ns
-============================  ==========  ======  ===============  ===========  ===========
+============================  ==========  ======  ===============  ===========
+``sgt_stats_conditions``      Conditions  Cells   Without buffers  Setup, slow
+============================  ==========  ======  ===============  ===========
+before the split              4           44,054  34,414           +4.494 ns
+after the split               2           19,590  17,119           +4.503 ns
+============================  ==========  ======  ===============  ===========
 
 Cells and the slow setup slack are from ``make unit_sta UNIT=sgt_stats_conditions``, and the count
 without buffers leaves out the buffers that its timing step removes first (9,640 and 2,471). The
-fast setup slack is the same netlist timed with the fast Liberty (1.32 V, -40 C) and the same
-constraints. The logic halves with the conditions, while the buffers of ABC's fanout repair drop
+fast corner was not timed for these netlists. The logic halves with the conditions, while the buffers of ABC's fanout repair drop
 to about a quarter, so a group of two is less than half a group of four.
 
 Mapped whole with ``make unit_sta UNIT=sgt_stats``, the unit has 516,872 cells (242,610 without
