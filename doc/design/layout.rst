@@ -258,7 +258,7 @@ before the hold buffer limit was raised (see Results).
 
 The rows marked ``skip`` are not laid out as a whole. ``sgt_coinc``, ``sgt_stats`` and
 ``sgt_record`` are taken as the units named in the table. The rest of ``sgt_coinc`` (about 19,000
-cells beside its compares) and of ``sgt_stats`` (about 11,000 beside its counter groups) has no
+cells beside its compares) and of ``sgt_stats`` (about 15,000 beside its counter groups) has no
 layout. ``sgt_central`` and ``sgt_local`` are taken as their units.
 
 Synthesized size
