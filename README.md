@@ -124,10 +124,10 @@ runs the Murphi model of the watermark protocol (rumur).
 | Line coverage of `rtl/*.sv` | >= 90% | 99.6% (3,106 of 3,117) | `make coverage` |
 | Branch coverage of `rtl/*.sv` | >= 90% | 97.4% (2,259 of 2,320) | `make coverage` |
 | Test-plan cover points | all hit | 46 of 46 | `make coverage` |
-| Central build size after synthesis, before the area work and in this release (third synthesis, before the last statistics counter, merge cutoff, source FIFO head and discard catch-up changes) | | 2,242,438 cells, 32.18 mm2 before; 1,447,446 cells (165,258 buffers), 25.36 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
-| Central build timed as mapped before placement, ideal clock, no wire load, third of three attempts | setup and hold >= 0 ns at both corners | setup -0.455 ns (1,099 endpoints) slow, +5.665 fast; hold -0.927 slow, -0.472 fast (known issue); the second attempt on earlier RTL gave setup -0.200 ns on 8 endpoints | `make synth` |
+| Central build size after synthesis, before the area work and in this release (fourth synthesis, before the condition groups of two and the window copy of the reference select) | | 2,242,438 cells, 32.18 mm2 before; 1,396,269 cells (157,083 buffers), 24.94 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
+| Central build timed as mapped before placement, ideal clock, no wire load, fourth of four attempts | setup and hold >= 0 ns at both corners | setup -0.751 ns (7,014 endpoints) slow, +5.628 fast; hold -0.927 slow, -0.472 fast (known issue); the third attempt gave setup -0.455 ns on 1,099 endpoints | `make synth` |
 | Local build timed the same way, second attempt | setup and hold >= 0 ns at both corners | setup +0.448 slow, +6.104 fast; hold -0.927 slow, -0.472 fast (known issue) | `make synth SYNTH_BUILD=local` |
-| Unit sizes of this RTL, mapped alone, before and after the area work (cells with ABC's buffers) | | `sgt_coinc` at 16 sources 203,583 (one source 17,151 before, 7,096 after), `sgt_horizon` 114,431 before, 44,170 after, `sgt_merge_window` 22,236 before, 20,993 after, `sgt_skew_fifo` 16,909, `sgt_stats` 560,772 before, 438,316 after (before the bank increment), `sgt_stats_counter` 479 before, 546 after, `sgt_stats_conditions` 37,845 before, 44,054 after | `make unit_sta UNIT=<module>` |
+| Unit sizes of this RTL, mapped alone, before and after the area work (cells with ABC's buffers) | | `sgt_coinc` at 16 sources 203,583 (one source 17,151 before, 7,096 after), `sgt_horizon` 114,431 before, 44,170 after, `sgt_merge_window` 22,236 before, 20,993 after, `sgt_skew_fifo` 16,909, `sgt_stats` 560,772 before, 438,316 after (before the bank increment), `sgt_stats_counter` 479 before, 546 after, `sgt_stats_conditions` 37,845 before, 44,054 after with four conditions, 19,590 as a group of two, `sgt_stats` with eight groups of two 516,872 | `make unit_sta UNIT=<module>` |
 | Local build size after synthesis, second synthesis of this release | | 640,561 cells, 10.33 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
 | Worst setup slack of each changed unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | `sgt_merge` +1.094 (before the cutoff register), `sgt_merge_window` +0.887, `sgt_stats` +1.043 (before the bank increment), `sgt_stats_conditions` +4.494, `sgt_throttle_emu` +3.992, `sgt_coinc` +4.841, `sgt_horizon` +4.964, `sgt_link_rx` +5.181 | `make unit_sta UNIT=<module>` |
 | Layout of `sgt_dist`, `sgt_special`, `sgt_link_rx`, `sgt_record_output`, `sgt_ctrl_rt`, `sgt_record_buffer` (eight macros with their grid), `sgt_link_tx_track`, `sgt_coinc_compare` (144, 5,106, 7,821, 10,650, 6,382, 5,781, 3,184 and 5,842 cells after layout): routed, router DRC, setup and hold slack at slow and fast corners | all routed, 0, >= 0 ns | all routed, 0; setup 7.157 / 7.807, 1.176 / 5.479, 3.242 / 5.327, 2.439 / 5.261, 2.263 / 4.665, 0.406 / 4.412, 4.991 / 6.928, 1.090 / 4.178 ns; hold 0.253 / 0.232, 0.257 / 0.165, 0.266 / 0.148, 0.374 / 0.136, 0.329 / 0.241, 0.833 / 0.245, 0.245 / 0.202, 1.076 / 0.919 ns | `make pnr PNR_UNITS=<unit>` |
@@ -150,28 +150,28 @@ runs the Murphi model of the watermark protocol (rumur).
   `doc/design/link_rx.rst`.
 - The LATE_TIMEOUT floor of 192 cycles covers one 64-primitive burst in flight (at most 166 cycles of
   watermark lag measured). A source that can have two bursts in flight needs a larger timeout.
-- Whole-build timing is missed as a figure after three attempts with the present method (`make synth`,
+- Whole-build timing is missed as a figure after four attempts with the present method (`make synth`,
   the netlist timed as mapped before placement, ideal clock, no wire capacitance, both corners). The
-  third attempt, on this release's RTL before the last three timing changes, fails setup at the slow
-  corner by 0.455 ns on 1,099 endpoints (+5.665 ns fast). The worst family runs from the run start
-  flop through a chain of about 30 of ABC's fanout buffers into the carry chain of the statistics bank
-  counters. The next two run from the merge's reference valid flop through one window's pop
-  decision into the source FIFO head queue (-0.250 and -0.106 ns). After that run the bank counter
-  selects between its two increments after their carry chains, the merge loads the window cutoff one
-  cycle early into its own register, and the FIFO computes its head shifts before the pop selects one
-  (slack of those paths mapped alone +4.494 ns for a counter group, +1.028 ns for the merge at four
-  sources, +1.339 ns into the FIFO head queue). The whole build has not been timed with these
-  changes. The Local build was last timed in the second attempt (setup +0.448 and +6.104 ns). Hold
+  fourth attempt, on this release's RTL before the last two changes, fails setup at the slow corner
+  by 0.751 ns on 7,014 endpoints (+5.628 ns fast). The statistics counters, the family of the third
+  attempt, now have +2.029 ns. Every failing path starts at a bit of the merge's registered reference
+  select, which picks its source's slice of the wide reference multiplexers and so drives a couple of
+  hundred loads. ABC buffers that net as a serial chain of about 17 buffers (3.0 ns) before it reaches
+  the window's pop decision, which then runs into the source FIFO head queue (-0.751 ns) or the
+  merge's reference queue (-0.544 ns). WINDOW_COPY_PLACEHOLDER The Local build was last timed in the
+  second attempt (setup +0.448 and +6.104 ns). Hold
   fails at both corners in both builds before the clock tree (-0.927 ns at the slow corner on SRAM
   macro inputs, -0.472 ns at the fast corner on short flop-to-flop paths under the 0.2 ns
   uncertainty). The flow's hold repair after the clock tree fixes these in every laid-out unit, and
   the whole builds are not laid out. The timing method leaves out wires, the clock tree and recovery
   and removal of the unbuffered reset net (`doc/design/layout.rst`).
-- The statistics area is not reduced. They are about 262,000 cells of the Central build. A
+- The statistics area is not reduced. They are about 290,000 cells of the Central build. A
   statistics counter holds 64 flops. It maps to 546 cells alone (469 before the bank counter got its
-  own increment, 479 in the first release), and a group of four conditions to 44,054 cells
-  (585,155 um2, 14% more area than with one increment on the selected base). The second increment
-  keeps the latch of run start and spill end out of the carry chain.
+  own increment, 479 in the first release), and a group of four conditions mapped to 44,054 cells
+  (14% more area than with one increment on the selected base). The second increment keeps the latch
+  of run start and spill end out of the carry chain. The condition counters now sit in eight groups
+  of two conditions, 19,590 cells each (`make unit_sta UNIT=sgt_stats_conditions`), so that each
+  group can be laid out alone.
 - `make pnr` does not pass. Eight units are laid out and pass at both corners (`sgt_dist`,
   `sgt_special`, `sgt_link_rx`, `sgt_record_output`, `sgt_ctrl_rt`, `sgt_record_buffer`,
   `sgt_link_tx_track`, `sgt_coinc_compare`). `sgt_ctrl_rt` passed on its second attempt, after the
