@@ -101,20 +101,20 @@ alone takes about half an hour and the replay ten minutes. Icarus needs 4 GB of 
 this netlist, and the kernel stopped it when less was free.
 
 The figures below come from ``make gate_top`` with seed 1 on the RTL of this release before the
-change of the discard counter in ``sgt_merge_window`` (which the second Local and Central timing
-runs below also lack), with syntheses, layouts and other builds sharing the machine.
+condition counters were split into groups of two and the merge windows got their own copy of the
+reference select, with a layout flow and other builds sharing the machine.
 
 ==================================  =============================================================
 Figure                              Measured
 ==================================  =============================================================
-Cells of the reduced build          471,322 with 14 SRAM macros (ten 1024x64, four 512x64)
-Cell and macro area                 9.65 mm2
-Synthesis wall time                 16 min
+Cells of the reduced build          499,000 with 14 SRAM macros (ten 1024x64, four 512x64)
+Cell and macro area                 9.96 mm2
+Synthesis wall time                 17 min
 Cycles replayed                     5,680 (reset, configuration, 4,000 cycles of traffic, drain)
 References and strobes              410 references, 230 strobes, 180 dead with cause spacing
 Strobes and lane frames checked     230 of 230 at T + L as the model, no other strobe
 Control outputs                     known from the second reset cycle on, and in the reset check
-Replay and reset check wall time    about 10 min and 2 min
+Replay and reset check wall time    12 min and 2 min
 ==================================  =============================================================
 
 Results

@@ -131,7 +131,7 @@ runs the Murphi model of the watermark protocol (rumur).
 | Local build size after synthesis, second synthesis of this release | | 640,561 cells, 10.33 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
 | Worst setup slack of each changed unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | `sgt_merge` +1.094 (before the cutoff register), `sgt_merge_window` +0.887, `sgt_stats` +1.043 (before the bank increment), `sgt_stats_conditions` +4.494, `sgt_throttle_emu` +3.992, `sgt_coinc` +4.841, `sgt_horizon` +4.964, `sgt_link_rx` +5.181 | `make unit_sta UNIT=<module>` |
 | Layout of `sgt_dist`, `sgt_special`, `sgt_link_rx`, `sgt_record_output`, `sgt_ctrl_rt`, `sgt_record_buffer` (eight macros with their grid), `sgt_link_tx_track`, `sgt_coinc_compare` (144, 5,106, 7,821, 10,650, 6,382, 5,781, 3,184 and 5,842 cells after layout): routed, router DRC, setup and hold slack at slow and fast corners | all routed, 0, >= 0 ns | all routed, 0; setup 7.157 / 7.807, 1.176 / 5.479, 3.242 / 5.327, 2.439 / 5.261, 2.263 / 4.665, 0.406 / 4.412, 4.991 / 6.928, 1.090 / 4.178 ns; hold 0.253 / 0.232, 0.257 / 0.165, 0.266 / 0.148, 0.374 / 0.136, 0.329 / 0.241, 0.833 / 0.245, 0.245 / 0.202, 1.076 / 0.919 ns | `make pnr PNR_UNITS=<unit>` |
-| Two-source Central netlist (`sgt_central` with NUM_SOURCES = 2, this release before the discard counter change, 471,322 cells): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
+| Two-source Central netlist (`sgt_central` with NUM_SOURCES = 2, this release before the condition groups of two and the window copy of the reference select, 499,000 cells): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
 | Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the two-source Central build | `bash syn/gate_sim.sh <unit>` |
 | Planted faults in the check (57 rows) | every row killed, at most 2 waived | 55 killed, 2 waived (m07, m38) | `make check` (`make mutants`) |
 | Check time in a clean clone on 8 cores, lint, elab and test, and the whole check | about 10 and 30 minutes | lint 89 s, elab 154 s, test 2,317 s (benches built in 848 s), formal 2,540 s, planted faults 3,535 s, whole check 3,550 s, on a machine that also ran two unit layouts and, in the first minutes, a Local synthesis (load average about 16), so not measured alone (known issue) | `make check` (`build/check.log`) |
