@@ -511,6 +511,30 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
     }
     reserve_capped(projection_high, slot_cycle, admit_low, admit_high, certain);
   };
+  // Cause of a drop at release for a reservation without a strobe at its slot, -1 when every check passes
+  auto drop_cause = [&](uint64_t slot_cycle) {
+    int release = -1;
+    if (throttle_checks) release = throttle::release_cause(release_view(replay, run, slot_cycle));
+    if (release < 0 && (choke_possible(slot_cycle, set) || log_full_possible(slot_cycle - 1)))
+      release = sched::kBackpressure;
+    return release;
+  };
+  // A slot that may have been reserved and dropped at release. The upper projection holds the reservation
+  // without its drop, the settled one neither, and the timeline keeps the slot out. Unless told to keep the
+  // earlier one, the slot also becomes the one later candidates are spaced from.
+  auto keep_maybe_slot = [&](uint64_t slot_cycle, uint64_t admit_low, uint64_t admit_high, uint32_t spacing,
+                             bool space_from) {
+    if (throttle_checks) {
+      ProjectionEvent release_drop{true, slot_cycle};
+      release_drop.maybe = true;
+      reserve_high(slot_cycle, admit_low, admit_high, false);
+      events.insert({slot_cycle - 1, release_drop});
+    }
+    admitted_slots.push_back(slot_cycle);
+    maybe_slots.insert(slot_cycle);
+    log_drops_.emplace(slot_cycle - 1, kLogPhysics);
+    if (space_from) maybe_spacing = {slot_cycle, spacing};
+  };
 
   outcome_counts_.fill(0);
   dead_.fill(0);
@@ -775,10 +799,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
             if (never_reserved) {
               fits = false;
             } else if (!seen) {
-              const throttle::ReleaseView view = release_view(replay, run, slot_cycle);
-              int release = throttle::release_cause(view);
-              if (release < 0 && (choke_possible(slot_cycle, set) || log_full_possible(slot_cycle - 1)))
-                release = sched::kBackpressure;
+              const int release = drop_cause(slot_cycle);
               const bool dropped = release >= 0 && ((lost_causes_after(slot_cycle - 1) >> release) & 1u);
               const bool died = ((lost_causes_after(admit_low) | lost_causes_after(admit_high)) >> sched::kEmulator) & 1u;
               fits = dropped || !died;
@@ -792,17 +813,9 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
           }
           settle_events(admit_low, true);
           if (maybe_cause >= 0 && !full) {
-            // Both stay open: the upper projection holds the reservation without its drop, the settled one
-            // neither, and the timeline keeps the slot out until a later candidate tells the two apart.
+            // Both stay open until a later candidate tells the two apart
             timeline.restore(had_last, previous_last);
-            ProjectionEvent release_drop{true, slot_cycle};
-            release_drop.maybe = true;
-            reserve_high(slot_cycle, admit_low, admit_high, false);
-            admitted_slots.push_back(slot_cycle);
-            maybe_slots.insert(slot_cycle);
-            events.insert({slot_cycle - 1, release_drop});
-            log_drops_.emplace(slot_cycle - 1, kLogPhysics);
-            maybe_spacing = {slot_cycle, spacing};
+            keep_maybe_slot(slot_cycle, admit_low, admit_high, spacing, true);
             admission.admitted = false;
             admission.cause = sched::kEmulator;
           } else if (!fits && !full) {
@@ -836,51 +849,27 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
         // was not seen. Without one the candidate saw the claim, or was reserved and dropped at release when a
         // release check may fail there.
         if (admission.admitted && claim_open && !strobe_here) {
-          int release = -1;
-          if (throttle_checks) release = throttle::release_cause(release_view(replay, run, slot_cycle));
-          if (release < 0 && (choke_possible(slot_cycle, set) || log_full_possible(slot_cycle - 1)))
-            release = sched::kBackpressure;
+          const int release = drop_cause(slot_cycle);
           timeline.restore(had_last, previous_last);
           admission.admitted = false;
           admission.cause = sched::kSpacing;
           if (release >= 0) {
             maybe_cause = release;
-            ProjectionEvent release_drop{true, slot_cycle};
-            release_drop.maybe = true;
-            if (throttle_checks) {
-              reserve_high(slot_cycle, admit_low, admit_high, false);
-              events.insert({slot_cycle - 1, release_drop});
-            }
-            admitted_slots.push_back(slot_cycle);
-            maybe_slots.insert(slot_cycle);
-            log_drops_.emplace(slot_cycle - 1, kLogPhysics);
-            maybe_spacing = {slot_cycle, spacing};
+            keep_maybe_slot(slot_cycle, admit_low, admit_high, spacing, true);
           }
         }
       }
       // Admitted unless it came late. Without a strobe it died late, or it was reserved and dropped at release
       // when a release check may fail there.
       if (admission.admitted && late_maybe) {
-        int release = -1;
-        if (throttle_checks) release = throttle::release_cause(release_view(replay, run, slot_cycle));
-        if (release < 0 && (choke_possible(slot_cycle, set) || log_full_possible(slot_cycle - 1)))
-          release = sched::kBackpressure;
+        const int release = drop_cause(slot_cycle);
         timeline.restore(had_last, previous_last);
         admission.admitted = false;
         admission.cause = sched::kLate;
         if (release >= 0) {
           admission.cause = release;
           maybe_cause = sched::kLate;
-          if (throttle_checks) {
-            ProjectionEvent release_drop{true, slot_cycle};
-            release_drop.maybe = true;
-            reserve_high(slot_cycle, admit_low, admit_high, false);
-            events.insert({slot_cycle - 1, release_drop});
-          }
-          admitted_slots.push_back(slot_cycle);
-          maybe_slots.insert(slot_cycle);
-          log_drops_.emplace(slot_cycle - 1, kLogPhysics);
-          maybe_spacing = {slot_cycle, spacing};
+          keep_maybe_slot(slot_cycle, admit_low, admit_high, spacing, true);
         }
       }
       // Placed within the admission window, the special was seen or the candidate died of its own. The same holds
@@ -915,13 +904,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
           // With the earlier slot never reserved this one may have been reserved and dropped at release, so the
           // upper bound takes it as a reservation that may not have been made
           settle_events(admit_low, true);
-          ProjectionEvent release_drop{true, slot_cycle};
-          release_drop.maybe = true;
-          reserve_high(slot_cycle, admit_low, admit_high, false);
-          events.insert({slot_cycle - 1, release_drop});
-          admitted_slots.push_back(slot_cycle);
-          maybe_slots.insert(slot_cycle);
-          log_drops_.emplace(slot_cycle - 1, kLogPhysics);
+          keep_maybe_slot(slot_cycle, admit_low, admit_high, spacing, false);
         }
         if (maybe_near) {
           // With the slot never reserved it was admitted and lost at admission or at release
