@@ -8,6 +8,7 @@ dv/checkers/sgt_stats_checker.sv
 dv/checkers/sgt_stats_counter_checker.sv
 dv/checkers/sgt_core_checker.sv
 dv/tb/top/top_bench.cpp
+dv/tb/top/admission_tracker.cpp
 dv/tb/top/tests_base.cpp
 dv/tb/top/tests_spill.cpp
 dv/tb/top/tests_ctrl.cpp

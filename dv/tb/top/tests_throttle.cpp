@@ -162,6 +162,12 @@ void reconcile(Bench& bench, uint32_t latency) {
   bench.figure("admissions left open by the emulator projection", static_cast<double>(bench.emulator_either_), "0");
   bench.figure("of those, with a drop or special inside the admission range",
                static_cast<double>(bench.emulator_in_range_), "0");
+  bench.figure("admissions the bounds left open and every alternative decided",
+               static_cast<double>(bench.emulator_tracked_), "none set");
+  bench.figure("alternatives held at once, most", static_cast<double>(bench.tracker_peak_), "none set");
+  bench.figure("admissions the bounds decided and the alternatives decided otherwise",
+               static_cast<double>(bench.tracker_conflicts_), "0");
+  bench.figure("runs left without an alternative", static_cast<double>(bench.tracker_lost_), "0");
   bench.figure("admissions left open by a special or claim (spacing)", static_cast<double>(bench.spacing_open_), "0");
   bench.figure("admissions left open by the late guard", static_cast<double>(bench.late_open_), "0");
   bench.figure("strobes checked against the earliest admission", static_cast<double>(bench.early_checked_), "> 0");

@@ -1,6 +1,8 @@
 // Bench cycle, monitors, model checks and traffic set-up of the sgt_central bench.
 #include "top_bench.h"
 
+#include "admission_tracker.h"
+
 #include "../common/tb_main.h"
 
 namespace sgt_top {
@@ -550,6 +552,32 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
   uint64_t last_admitted_slot = 0;
   sched::RecordSpace space;
 
+  // Alternatives of the emulator projection, for the admissions the two bounds leave open
+  std::unique_ptr<AdmissionTracker> tracker;
+  if (throttle_checks) {
+    std::vector<uint64_t> placed(special_slots.begin(), special_slots.end());
+    for (uint64_t c : claimed_slots)
+      if (strobe_cycles_all_.count(c)) placed.push_back(c);
+    tracker = std::make_unique<AdmissionTracker>(run, replay, placed, strobe_cycles,
+                                                 [this, &run](uint64_t low, uint64_t high) {
+                                                   return lost_causes_between(low, high, run.end_cycle);
+                                                 });
+  }
+  // A reference that reserves nothing in any alternative
+  auto track_pass = [&](size_t i, bool dead) {
+    if (!tracker) return;
+    if (i >= run.admit_ranges.size()) {
+      tracker->invalidate();
+      return;
+    }
+    if (!tracker->valid()) return;
+    unsigned after = 0;
+    tracker->admit({dead ? AdmissionTracker::kDead : AdmissionTracker::kPass, 0, run.admit_ranges[i].low,
+                    run.admit_ranges[i].high, 0, false, -1},
+                   &after);
+    if (!tracker->valid()) ++tracker_lost_;
+  };
+
   RunTally tally;
   live_epoch_ = false;
   if (final) {
@@ -581,6 +609,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       if (!decided || run.horizon_cycle[i] >= run.end_cycle) break;
       const bool candidate = result.outcome != DecisionOutcome::kNoMatch &&
                              result.outcome != DecisionOutcome::kPrescaled && !run.inhibited(t);
+      if (tracker) tracker->invalidate();
       if (!candidate) continue;
       ++tally.flush_possible;
       // One not certainly admitted may have died at admission before the run ended, counted in a record of
@@ -640,11 +669,14 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
     uint16_t causes = 0;
     if (result.outcome == DecisionOutcome::kNoMatch) {
       outcome_counts_[0]++;
+      track_pass(i, false);
     } else if (result.outcome == DecisionOutcome::kPrescaled) {
       outcome_counts_[1]++;
+      track_pass(i, false);
     } else if (run.inhibited(t)) {
       cause = sched::kInhibit;
       dead_[cause]++;
+      track_pass(i, false);
     } else if (predict_late && decided &&
                (causes = open_admission(run, results, i, slot_cycle, admit_bound[i],
                                         strobe_index < strobes.size() && strobes[strobe_index].cycle == slot_cycle,
@@ -653,6 +685,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
                                                                static_cast<int64_t>(set.spacing)))) != 0) {
       cause = __builtin_ctz(causes);
       dead_[cause]++;
+      track_pass(i, true);
       Loss loss{run.horizon_cycle[i] > kDeclareSlack ? run.horizon_cycle[i] - kDeclareSlack : 0, admit_bound[i], cause};
       loss.alternatives = static_cast<uint16_t>(causes & ~(1u << cause));
       if (loss.alternatives != 0)
@@ -731,6 +764,31 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
         if (set.enable[s] && !((result.late >> s) & 1u)) beats += result.range_count[s];
       const bool never_reserved = unreserved || special_open;
       int maybe_cause = -1;
+
+      // The alternatives, before and after this candidate's own strobe and records
+      unsigned tracked = 0;
+      unsigned tracked_after = 0;
+      if (tracker && !decided) tracker->invalidate();
+      if (tracker && tracker->valid()) {
+        AdmissionTracker::Kind kind = AdmissionTracker::kNormal;
+        const sched::RecordSpace::Answer room = space.check(beats, admit_low, admit_high);
+        if (late_certain || special_near || never_reserved || room == sched::RecordSpace::kFull)
+          kind = AdmissionTracker::kDead;
+        else if (claim_open || late_maybe || room == sched::RecordSpace::kEither)
+          kind = AdmissionTracker::kEither;
+        // A strobe at the slot is this candidate's when its record carries the reference time
+        bool own_strobe = false;
+        if (strobe_here) {
+          const size_t global = strobe_global[strobe_index];
+          own_strobe = global >= records_.size() || records_[global].size() < 2 || (records_[global][1] & kTimeMask) == t;
+        }
+        tracked = tracker->admit({kind, slot_cycle, admit_low, admit_high, spacing, own_strobe, drop_cause(slot_cycle)},
+                                 &tracked_after);
+        if (!tracker->valid()) ++tracker_lost_;
+        tracker_peak_ = std::max(tracker_peak_, tracker->size());
+      }
+      const unsigned kReservedOnly = AdmissionTracker::kReserved;
+      const unsigned kEmulatorOnly = AdmissionTracker::kEmulator;
       std::string projection_text;  // bounds of F_proj - S at the admission, for a failure report
       if (admission.admitted) {
         const sched::RecordSpace::Answer answer = space.check(beats, admit_low, admit_high);
@@ -787,7 +845,23 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
                                std::to_string(pessimistic.emulator[e].projection() - static_cast<int64_t>(slot_cycle)) +
                                " (allowance " + std::to_string(pessimistic.emulator[e].allowance()) + ")";
           }
-          if (fits != fits_optimistic) {
+          // The alternatives decide where they are followed, because the settled bound takes a drop as
+          // having the newest reservation after it even when that reservation may have come later. The two
+          // bounds decide the rest.
+          const bool followed = tracked != 0;
+          const bool tracker_decides = tracked == kReservedOnly || tracked == kEmulatorOnly;
+          if (fits == fits_optimistic && tracker_decides && fits != (tracked == kReservedOnly)) ++tracker_conflicts_;
+          bool open = fits != fits_optimistic;
+          if (followed) {
+            open = !tracker_decides;
+            if (tracker_decides) fits = tracked == kReservedOnly;
+            if (tracker_decides && fits != fits_optimistic) ++emulator_tracked_;
+          }
+          if (std::getenv("TB_DEBUG") && followed && !open && fits != fits_optimistic)
+            std::printf("tracker decides: reference %s slot %llu admission %llu to %llu, fits %d, strobe %d\n",
+                        hex(t).c_str(), (unsigned long long)slot_cycle, (unsigned long long)admit_low,
+                        (unsigned long long)admit_high, int{fits}, int{seen});
+          if (open) {
             ++emulator_either_;
             for (const auto& event : events)
               if (event.first + 1 >= admit_low && event.first <= admit_high) {
@@ -798,6 +872,8 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
             // the next records tell the two apart where only one of them fits.
             if (never_reserved) {
               fits = false;
+            } else if ((tracked_after == kReservedOnly || tracked_after == kEmulatorOnly)) {
+              fits = tracked_after == kReservedOnly;
             } else if (!seen) {
               const int release = drop_cause(slot_cycle);
               const bool dropped = release >= 0 && ((lost_causes_after(slot_cycle - 1) >> release) & 1u);
@@ -1990,6 +2066,20 @@ std::string Bench::lost_describe(uint64_t at) const {
              std::to_string(previous) + " with causes {" + causes + "}";
     }
   return "no later strobe";
+}
+
+uint16_t Bench::lost_causes_between(uint64_t low, uint64_t high, uint64_t end) const {
+  auto k = static_cast<size_t>(std::lower_bound(strobes_.begin(), strobes_.end(), low, [](const StrobeSeen& s, uint64_t c) {
+                                 return s.cycle + kBoundarySlack < c;
+                               }) -
+                               strobes_.begin());
+  uint16_t causes = 0;
+  for (; k < strobes_.size(); ++k) {
+    if (k > 0 && strobes_[k - 1].cycle > high + kBoundarySlack) return causes;
+    if (k >= records_.size() || records_[k].empty() || strobes_[k].cycle + kBoundarySlack >= end) return 0x7FF;
+    causes |= static_cast<uint16_t>((records_[k][0] >> 16) & 0x7FF);
+  }
+  return 0x7FF;
 }
 
 uint16_t Bench::lost_causes_after(uint64_t at) const {

@@ -610,6 +610,9 @@ class Bench {
   void check_before_runs();
   // Causes of the candidates lost before the first strobe after a cycle, from that strobe's record
   uint16_t lost_causes_after(uint64_t at) const;
+  // Causes of the records that may count a loss made between two cycles, all ones when one is missing or
+  // comes near or after the end of the run
+  uint16_t lost_causes_between(uint64_t low, uint64_t high, uint64_t end) const;
   // Loss count and causes of the first record after a cycle, in words
   std::string lost_describe(uint64_t at) const;
   // Spill-end cycles of a run (spill stops while it is active), from the spill inputs or the internal generator
@@ -629,6 +632,10 @@ class Bench {
   std::set<uint64_t> strobe_cycles_all_;  // every strobe cycle, physics and special
   uint64_t emulator_either_ = 0;    // admissions the emulator projection bounds left to the strobe
   uint64_t emulator_in_range_ = 0;  // of those, with a drop or special strobe inside the admission range
+  uint64_t emulator_tracked_ = 0;   // admissions the bounds leave open and every alternative decides
+  uint64_t tracker_conflicts_ = 0;  // admissions the bounds decide and the alternatives decide otherwise
+  uint64_t tracker_lost_ = 0;       // runs in which no alternative was left
+  size_t tracker_peak_ = 0;         // most alternatives held at once
   uint64_t spacing_open_ = 0;       // admissions a special or claim within the range left open
   uint64_t late_open_ = 0;          // admissions whose range holds the late guard
   uint64_t early_checked_ = 0;      // strobes checked against the earliest admission

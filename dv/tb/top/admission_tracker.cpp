@@ -1,0 +1,244 @@
+// Emulator projections of a run as a set of alternatives, one per admission history the ports allow.
+#include "admission_tracker.h"
+
+#include <cstdio>
+#include <cstdlib>
+
+namespace sgt_top {
+
+namespace {
+
+constexpr size_t kMostAlternatives = 2048;
+constexpr uint64_t kSpacingMost = 256;  // beyond every SPACING
+
+}  // namespace
+
+void AdmissionTracker::advance(Hypothesis& h, uint64_t limit) const {
+  // Specials before the run start are cleared by it
+  while (h.special_next < specials_.size() && special_key(specials_[h.special_next]) < h.applied) ++h.special_next;
+  while (true) {
+    const uint64_t special = h.special_next < specials_.size() ? special_key(specials_[h.special_next]) : ~0ULL;
+    const uint64_t release = h.pending.empty() ? ~0ULL : release_key(h.pending.front());
+    const uint64_t next = std::min(special, release);
+    if (next >= limit) break;
+    const uint64_t at = next / 2;
+    if (next == special) {
+      for (int e = 0; e < throttle::kEmulators; ++e) {
+        throttle::Emulator emulator;
+        emulator.configure(settings(e, at));
+        emulator.set_projection(h.projection[e]);
+        emulator.special(static_cast<int64_t>(specials_[h.special_next]));
+        h.projection[e] = emulator.projection();
+      }
+      ++h.special_next;
+    } else {
+      const uint64_t slot = h.pending.front();
+      h.pending.erase(h.pending.begin());
+      // A reservation that sent no strobe was dropped, and every slot still pending is later
+      if (!physics_strobes_.count(slot)) {
+        const bool later = !h.pending.empty();
+        for (int e = 0; e < throttle::kEmulators; ++e) {
+          throttle::Emulator emulator;
+          emulator.configure(settings(e, at));
+          emulator.set_projection(h.projection[e]);
+          emulator.set_reservations(h.reservations[e]);
+          emulator.set_exact(replay_.exact(e, at));
+          emulator.drop(later, static_cast<int64_t>(at));
+          h.projection[e] = emulator.projection();
+          h.reservations[e] = emulator.reservations();
+        }
+      }
+    }
+  }
+  h.applied = std::max(h.applied, limit);
+
+  // F below now acts as now, and a slot SPACING behind every later one no longer matters
+  const uint64_t now = (h.applied - 1) / 2;
+  for (int e = 0; e < throttle::kEmulators; ++e) {
+    h.projection[e] = std::max(h.projection[e], static_cast<int64_t>(now));
+    h.reservations[e] = std::max(h.reservations[e], static_cast<int64_t>(now));
+  }
+  if (h.last_slot != 0 && h.last_slot + kSpacingMost <= now) h.last_slot = 0;
+}
+
+bool AdmissionTracker::admits(const Hypothesis& h, uint64_t slot, uint64_t at) const {
+  for (int e = 0; e < throttle::kEmulators; ++e) {
+    const throttle::EmuSettings& emu = settings(e, at);
+    if (!emu.enabled()) continue;
+    const int64_t allowance = static_cast<int64_t>(emu.depth - 1) * static_cast<int64_t>(bound(e, at));
+    if (h.projection[e] - static_cast<int64_t>(slot) > allowance) return false;
+  }
+  return true;
+}
+
+void AdmissionTracker::reserve(Hypothesis& h, uint64_t slot, uint64_t at) const {
+  for (int e = 0; e < throttle::kEmulators; ++e) {
+    throttle::Emulator emulator;
+    emulator.configure(settings(e, at));
+    emulator.set_projection(h.projection[e]);
+    emulator.set_reservations(h.reservations[e]);
+    emulator.reserve(static_cast<int64_t>(slot));
+    h.projection[e] = emulator.projection();
+    h.reservations[e] = emulator.reservations();
+  }
+  h.pending.insert(std::upper_bound(h.pending.begin(), h.pending.end(), slot), slot);
+  h.last_slot = slot;
+}
+
+// An alternative that allows the next admission from an earlier cycle covers a later one that it reaches
+// with the same state.
+bool AdmissionTracker::dominates(const Hypothesis& earlier, const Hypothesis& later) const {
+  if (earlier.from > later.from) return false;
+  Hypothesis moved = earlier;
+  advance(moved, later.applied);
+  return moved.same_state(later);
+}
+
+void AdmissionTracker::merge(std::vector<Hypothesis>& list) const {
+  std::sort(list.begin(), list.end(), [](const Hypothesis& a, const Hypothesis& b) { return a.from < b.from; });
+  std::vector<Hypothesis> kept;
+  for (Hypothesis& h : list) {
+    bool covered = false;
+    for (const Hypothesis& other : kept)
+      if (dominates(other, h)) {
+        covered = true;
+        break;
+      }
+    if (!covered) kept.push_back(std::move(h));
+  }
+  list.swap(kept);
+}
+
+unsigned AdmissionTracker::admit(const Candidate& candidate, unsigned* after) {
+  *after = 0;
+  if (hypotheses_.empty()) return 0;
+  std::vector<Hypothesis> next;
+  unsigned before = 0;
+  const uint64_t slot = candidate.slot;
+  for (const Hypothesis& h : hypotheses_) {
+    const uint64_t first = std::max(candidate.low, h.from);
+    if (first > candidate.high) continue;
+
+    // Nothing is reserved: the earliest admission covers every later one
+    if (candidate.kind == kPass || candidate.kind == kDead) {
+      Hypothesis child = h;
+      advance(child, 2 * first + 2);
+      child.from = first + 1;
+      next.push_back(std::move(child));
+      continue;
+    }
+
+    // Each admission cycle in turn. Cycles that give the same outcome and state form one group, which the
+    // earliest stands for, and the group's cycles decide which records may count a loss.
+    const bool spaced = h.last_slot != 0 && static_cast<int64_t>(slot - h.last_slot) < static_cast<int64_t>(candidate.spacing);
+    struct Group {
+      unsigned outcome;
+      uint64_t low;
+      uint64_t high;
+      Hypothesis state;   // after the admission in cycle low
+      Hypothesis moved;   // the same, brought up to the latest cycle of the group
+    };
+    std::vector<Group> groups;
+    Hypothesis check = h;
+    for (uint64_t at = first; at <= candidate.high; ++at) {
+      advance(check, 2 * at + 1);
+      const bool fits = !spaced && admits(check, slot, at);
+      Hypothesis base = check;
+      advance(base, 2 * at + 2);
+      base.from = at + 1;
+      std::vector<std::pair<unsigned, Hypothesis>> outcomes;
+      if (fits) {
+        Hypothesis reserved = base;
+        reserve(reserved, slot, at);
+        outcomes.push_back({kReserved, std::move(reserved)});
+        // A drop in the admission cycle comes before the update. It is also taken with the admitted
+        // candidate as its later reservation, which the interface's list of requests that meet states.
+        if (!check.pending.empty() && release_key(check.pending.front()) == 2 * at + 1 &&
+            !physics_strobes_.count(check.pending.front())) {
+          Hypothesis counted = check;
+          reserve(counted, slot, at);
+          advance(counted, 2 * at + 2);
+          counted.from = at + 1;
+          outcomes.push_back({kReserved, std::move(counted)});
+        }
+      }
+      if (!fits) outcomes.push_back({spaced ? kSpacing : kEmulator, base});
+      if (candidate.kind == kEither && fits) outcomes.push_back({kOther, base});
+      for (auto& [outcome, state] : outcomes) {
+        bool joined = false;
+        for (Group& group : groups) {
+          if (group.outcome != outcome || group.high + 1 != at) continue;
+          advance(group.moved, state.applied);
+          if (group.moved.same_state(state)) {
+            group.high = at;
+            joined = true;
+            break;
+          }
+        }
+        if (!joined) groups.push_back({outcome, at, at, state, state});
+      }
+    }
+
+    // A death at admission is counted by the cycle before the late guard, as the bench's losses take it
+    const uint64_t dead_by = slot - sched::kLateGuard - 1;
+    for (Group& group : groups) {
+      before |= group.outcome;
+      bool possible = true;
+      switch (group.outcome) {
+        case kReserved:
+          if (!candidate.strobe)
+            possible = candidate.drop_cause >= 0 && ((causes_(slot - 1, slot) >> candidate.drop_cause) & 1u);
+          break;
+        case kEmulator:
+          possible = !candidate.strobe && ((causes_(group.low, dead_by) >> sched::kEmulator) & 1u);
+          break;
+        case kSpacing:
+          possible = !candidate.strobe && ((causes_(group.low, dead_by) >> sched::kSpacing) & 1u);
+          break;
+        default:
+          possible = !candidate.strobe;
+          break;
+      }
+      if (!possible) continue;
+      *after |= group.outcome;
+      next.push_back(std::move(group.state));
+    }
+  }
+  if (next.empty() && std::getenv("TB_DEBUG")) {
+    std::printf("tracker empty: kind %d slot %llu admission %llu to %llu strobe %d drop cause %d before %u, %zu alternatives:",
+                int{candidate.kind}, (unsigned long long)slot, (unsigned long long)candidate.low,
+                (unsigned long long)candidate.high, int{candidate.strobe}, candidate.drop_cause, before, hypotheses_.size());
+    std::printf(" run end %llu", (unsigned long long)run_.end_cycle);
+    for (const Hypothesis& h : hypotheses_) {
+      if (&h - &hypotheses_[0] >= 3) break;
+      std::printf(" [from %llu last %llu pending %zu F", (unsigned long long)h.from, (unsigned long long)h.last_slot,
+                  h.pending.size());
+      for (int e = 0; e < 3; ++e)
+        std::printf(" %lld/%lld", (long long)(h.projection[e] - (int64_t)slot), (long long)(h.reservations[e] - (int64_t)slot));
+      std::printf("]");
+    }
+    std::printf(" causes %x at slot %x\n", causes_(candidate.low, candidate.high), causes_(slot - 1, slot));
+  }
+  merge(next);
+  if (next.size() > kMostAlternatives) {
+    if (std::getenv("TB_DEBUG")) {
+      std::printf("tracker full: slot %llu admission %llu to %llu, %zu alternatives:", (unsigned long long)slot,
+                  (unsigned long long)candidate.low, (unsigned long long)candidate.high, next.size());
+      for (size_t k = 0; k < next.size() && k < 6; ++k) {
+        const Hypothesis& h = next[k];
+        std::printf(" [from %llu last %llu pending %zu F", (unsigned long long)h.from, (unsigned long long)h.last_slot,
+                    h.pending.size());
+        for (int e = 0; e < 3; ++e)
+          std::printf(" %lld/%lld", (long long)(h.projection[e] - (int64_t)slot), (long long)(h.reservations[e] - (int64_t)slot));
+        std::printf("]");
+      }
+      std::printf("\n");
+    }
+    next.clear();
+  }
+  hypotheses_.swap(next);
+  peak_ = std::max(peak_, hypotheses_.size());
+  return before;
+}
+
+}  // namespace sgt_top
