@@ -134,10 +134,57 @@ guard fails the test, and so does a death counted in the record of a strobe more
 that cycle. The stalls while every pin is in use and while the merge holds a reference at a spill
 boundary are not seen at the ports, so the latest cycle leaves them out. The latest start follows the
 earliest start of the bench's own chain, which takes the previous reference's earliest start for its
-actual one. With seed 1, ``reconcile_192`` leaves 4,115 emulator checks open and ``reconcile_9600``
-3,480, and neither leaves a full, spacing or late check open. About half of the open emulator checks
-have a drop or a special strobe inside the range. The others follow an earlier candidate that died at
-admission or was dropped at release, which its record's lost causes do not tell apart.
+actual one.
+
+The top bench follows the emulator projection as a set of alternatives, one for each admission history
+that the ports allow. An alternative holds F_proj and F_res of every emulator, the reservations still
+pending and the last reserved slot. Each candidate is tried in every cycle of its range from the cycle
+after the previous admission, with the specials and the drops of the alternative's own pending
+reservations applied in cycle order, and the cycles that give the same outcome and state are kept as
+one. An alternative is dropped when the candidate's own evidence disagrees with it:
+
+- a strobe at the slot whose record carries the reference time rules out a death at admission,
+- a reservation without a strobe needs a release check that can fail at S - 1, and the cause of that
+  check in a record that may count the drop,
+- a death at admission needs its cause in a record that may count it, up to the cycle before the late
+  guard, and records near or after the end of the run are not used.
+
+An alternative that allows the next admission from an earlier cycle and reaches the same state covers
+the later one. A check is decided when every live alternative gives the same outcome. Otherwise it is
+open, and it is resolved for the bookkeeping of losses by the candidate's own evidence as before.
+
+The interface differs on a candidate admitted in the cycle of a drop. Under Emulator it is not a later
+reservation of that drop, and under Requests that meet the correction counts it as one. The
+alternatives take it both ways. The two bounds of F_proj that the bench kept before are still used
+where no alternative is followed (a candidate the record space or a claim leaves open). Their settled
+bound is not a lower bound, because a drop takes the newest reservation as later even when that
+reservation may have been admitted after the drop. The alternatives therefore decide wherever they are
+followed, and 16 checks of each ``reconcile_192`` run that the bounds alone would decide stay open. If
+an alternative's drop is taken without its later reservations, ``reconcile_192`` fails at its first
+reservation, so the decided checks are not vacuous. More than 2,048 alternatives would end the
+following for the rest of the run, and no run came near (at most 62 at L = 192 and 720 at L = 9,600).
+
+Emulator checks left open by the reconciliation tests, with the earlier bounds and with the
+alternatives:
+
+=====================  ====  ======  =====  ===========================  ==============
+Test                   Seed  Before  After  After, split by the cycle    Run time after
+=====================  ====  ======  =====  ===========================  ==============
+``reconcile_192``      1     4,115   672    122                          41 s
+``reconcile_192``      2     4,418   592    96                           41 s
+``reconcile_9600``     1     3,480   137    T9A                          T9B
+``reconcile_9600``     2     1,355   59     T9C                          T9D
+=====================  ====  ======  =====  ===========================  ==============
+
+No run leaves a full, spacing or late check open, and none ends without an alternative. A check split
+by the cycle changes outcome with the admission cycle inside one alternative, because a drop or a
+special falls inside its range. The others differ between alternatives. Most of them follow an earlier
+candidate without a strobe that may have died at admission with cause emulator or been reserved and
+dropped at release. Cause emulator is given for both, and a record counts deaths and drops together,
+so the records tell the two apart only when the cause or the record that counts the loss differs. A
+record field that counted the deaths at admission apart from the drops at release would decide most of
+the remaining checks, and the admission cycle of each candidate at the ports would decide those split
+by the cycle. The alternatives make ``reconcile_9600`` seed 1 about three times slower (40 s before).
 
 ``calib_drop_spacing`` pins the cycle itself. Its SCALER trials measure the delay from window coverage
 to admission, which the interface gives under Admission cycle, because a special placed in P - 1 is

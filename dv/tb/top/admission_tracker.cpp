@@ -114,6 +114,7 @@ unsigned AdmissionTracker::admit(const Candidate& candidate, unsigned* after) {
   if (hypotheses_.empty()) return 0;
   std::vector<Hypothesis> next;
   unsigned before = 0;
+  last_split_by_cycle_ = false;
   const uint64_t slot = candidate.slot;
   for (const Hypothesis& h : hypotheses_) {
     const uint64_t first = std::max(candidate.low, h.from);
@@ -181,10 +182,16 @@ unsigned AdmissionTracker::admit(const Candidate& candidate, unsigned* after) {
 
     // A death at admission is counted by the cycle before the late guard, as the bench's losses take it
     const uint64_t dead_by = slot - sched::kLateGuard - 1;
+    unsigned own = 0;
+    for (const Group& group : groups) own |= group.outcome;
+    if ((own & (kReserved | kEmulator)) == (kReserved | kEmulator)) last_split_by_cycle_ = true;
     for (Group& group : groups) {
       before |= group.outcome;
       bool possible = true;
-      switch (group.outcome) {
+      switch (candidate.kind == kUnreserved ? 0u : group.outcome) {
+        case 0:
+          possible = group.outcome != kReserved;
+          break;
         case kReserved:
           if (!candidate.strobe)
             possible = candidate.drop_cause >= 0 && ((causes_(slot - 1, slot) >> candidate.drop_cause) & 1u);

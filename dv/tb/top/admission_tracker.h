@@ -14,9 +14,10 @@ namespace sgt_top {
 class AdmissionTracker {
  public:
   // What the bench knows of a reference before the emulator: not a candidate at admission, dead at admission
-  // for a cause that holds in every alternative, decided by the reservations and the emulators, or one that
-  // may or may not have been reserved for a reason the tracker does not follow
-  enum Kind { kPass, kDead, kNormal, kEither };
+  // for a cause that holds in every alternative, decided by the reservations and the emulators, one that
+  // may or may not have been reserved for a reason the tracker does not follow, or one known not to have
+  // been reserved whose cause of death is not known
+  enum Kind { kPass, kDead, kNormal, kEither, kUnreserved };
   // Outcomes at admission, as bits
   enum Outcome : unsigned { kReserved = 1, kEmulator = 2, kSpacing = 4, kOther = 8 };
 
@@ -51,6 +52,8 @@ class AdmissionTracker {
   void invalidate() { hypotheses_.clear(); }
   size_t size() const { return hypotheses_.size(); }
   size_t peak() const { return peak_; }
+  // The last candidate's outcome changed with its admission cycle within one alternative
+  bool split_by_cycle() const { return last_split_by_cycle_; }
 
   // Outcomes the live alternatives give the candidate before its own strobe and records are seen. The
   // alternatives that disagree with those are then dropped, and the outcomes left go to after.
@@ -96,6 +99,7 @@ class AdmissionTracker {
   CausesFn causes_;
   std::vector<Hypothesis> hypotheses_;
   size_t peak_ = 0;
+  bool last_split_by_cycle_ = false;
 };
 
 }  // namespace sgt_top

@@ -162,6 +162,9 @@ void reconcile(Bench& bench, uint32_t latency) {
   bench.figure("admissions left open by the emulator projection", static_cast<double>(bench.emulator_either_), "0");
   bench.figure("of those, with a drop or special inside the admission range",
                static_cast<double>(bench.emulator_in_range_), "0");
+  bench.figure("of those, open within one alternative by the admission cycle",
+               static_cast<double>(bench.emulator_by_cycle_), "0");
+  bench.figure("of those, decided by the two bounds alone", static_cast<double>(bench.emulator_bounds_only_), "0");
   bench.figure("admissions the bounds left open and every alternative decided",
                static_cast<double>(bench.emulator_tracked_), "none set");
   bench.figure("alternatives held at once, most", static_cast<double>(bench.tracker_peak_), "none set");

@@ -772,8 +772,10 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       if (tracker && tracker->valid()) {
         AdmissionTracker::Kind kind = AdmissionTracker::kNormal;
         const sched::RecordSpace::Answer room = space.check(beats, admit_low, admit_high);
-        if (late_certain || special_near || never_reserved || room == sched::RecordSpace::kFull)
+        if (late_certain || special_near || room == sched::RecordSpace::kFull)
           kind = AdmissionTracker::kDead;
+        else if (never_reserved)
+          kind = AdmissionTracker::kUnreserved;
         else if (claim_open || late_maybe || room == sched::RecordSpace::kEither)
           kind = AdmissionTracker::kEither;
         // A strobe at the slot is this candidate's when its record carries the reference time
@@ -863,6 +865,8 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
                         (unsigned long long)admit_high, int{fits}, int{seen});
           if (open) {
             ++emulator_either_;
+            if (followed && tracker->split_by_cycle()) ++emulator_by_cycle_;
+            if (followed && fits == fits_optimistic) ++emulator_bounds_only_;
             for (const auto& event : events)
               if (event.first + 1 >= admit_low && event.first <= admit_high) {
                 ++emulator_in_range_;

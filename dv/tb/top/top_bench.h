@@ -633,6 +633,8 @@ class Bench {
   uint64_t emulator_either_ = 0;    // admissions the emulator projection bounds left to the strobe
   uint64_t emulator_in_range_ = 0;  // of those, with a drop or special strobe inside the admission range
   uint64_t emulator_tracked_ = 0;   // admissions the bounds leave open and every alternative decides
+  uint64_t emulator_by_cycle_ = 0;     // of those, open within one alternative by the admission cycle
+  uint64_t emulator_bounds_only_ = 0;  // of those, decided by the two bounds alone
   uint64_t tracker_conflicts_ = 0;  // admissions the bounds decide and the alternatives decide otherwise
   uint64_t tracker_lost_ = 0;       // runs in which no alternative was left
   size_t tracker_peak_ = 0;         // most alternatives held at once
