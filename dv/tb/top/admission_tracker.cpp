@@ -180,8 +180,6 @@ unsigned AdmissionTracker::admit(const Candidate& candidate, unsigned* after) {
       }
     }
 
-    // A death at admission is counted by the cycle before the late guard, as the bench's losses take it
-    const uint64_t dead_by = slot - sched::kLateGuard - 1;
     unsigned own = 0;
     for (const Group& group : groups) own |= group.outcome;
     if ((own & (kReserved | kEmulator)) == (kReserved | kEmulator)) last_split_by_cycle_ = true;
@@ -197,10 +195,10 @@ unsigned AdmissionTracker::admit(const Candidate& candidate, unsigned* after) {
             possible = candidate.drop_cause >= 0 && ((causes_(slot - 1, slot) >> candidate.drop_cause) & 1u);
           break;
         case kEmulator:
-          possible = !candidate.strobe && ((causes_(group.low, dead_by) >> sched::kEmulator) & 1u);
+          possible = !candidate.strobe && ((causes_(group.low, group.high) >> sched::kEmulator) & 1u);
           break;
         case kSpacing:
-          possible = !candidate.strobe && ((causes_(group.low, dead_by) >> sched::kSpacing) & 1u);
+          possible = !candidate.strobe && ((causes_(group.low, group.high) >> sched::kSpacing) & 1u);
           break;
         default:
           possible = !candidate.strobe;
