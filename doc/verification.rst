@@ -156,7 +156,8 @@ open, and it is resolved for the bookkeeping of losses by the candidate's own ev
 
 The interface differs on a candidate admitted in the cycle of a drop. Under Emulator it is not a later
 reservation of that drop, and under Requests that meet the correction counts it as one. The
-alternatives take it both ways. The two bounds of F_proj that the bench kept before are still used
+alternatives take all three orders: the correction before the update without the candidate, and with
+it counted as later either before or after its update. The two bounds of F_proj that the bench kept before are still used
 where no alternative is followed, which is for a candidate that dies for a reason all alternatives
 share (a full record buffer) and after the following has ended in a run. Their settled
 bound is not a lower bound, because a drop takes the newest reservation as later even when that

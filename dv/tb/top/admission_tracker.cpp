@@ -1,4 +1,3 @@
-// Emulator projections of a run as a set of alternatives, one per admission history the ports allow.
 #include "admission_tracker.h"
 
 #include <cstdio>
@@ -9,7 +8,8 @@ namespace sgt_top {
 namespace {
 
 constexpr size_t kMostAlternatives = 2048;
-constexpr uint64_t kSpacingMost = 256;  // beyond every SPACING
+constexpr uint64_t kSpacingMost = 256;              // beyond every SPACING
+constexpr uint64_t kNeverReleased = uint64_t{1} << 60;  // a slot no run reaches
 
 }  // namespace
 
@@ -153,18 +153,30 @@ unsigned AdmissionTracker::admit(const Candidate& candidate, unsigned* after) {
         reserve(reserved, slot, at);
         outcomes.push_back({kReserved, std::move(reserved)});
         // A drop in the admission cycle comes before the update. It is also taken with the admitted
-        // candidate as its later reservation, which the interface's list of requests that meet states.
+        // candidate as its later reservation, which the interface's list of requests that meet states,
+        // both with the correction after the update and before it.
         if (!check.pending.empty() && release_key(check.pending.front()) == 2 * at + 1 &&
             !physics_strobes_.count(check.pending.front())) {
-          Hypothesis counted = check;
-          reserve(counted, slot, at);
-          advance(counted, 2 * at + 2);
-          counted.from = at + 1;
-          outcomes.push_back({kReserved, std::move(counted)});
+          Hypothesis after_update = check;
+          reserve(after_update, slot, at);
+          advance(after_update, 2 * at + 2);
+          after_update.from = at + 1;
+          outcomes.push_back({kReserved, std::move(after_update)});
+          Hypothesis before_update = check;
+          before_update.pending.push_back(kNeverReleased);
+          advance(before_update, 2 * at + 2);
+          before_update.pending.pop_back();
+          reserve(before_update, slot, at);
+          before_update.from = at + 1;
+          outcomes.push_back({kReserved, std::move(before_update)});
         }
       }
-      if (!fits) outcomes.push_back({spaced ? kSpacing : kEmulator, base});
-      if (candidate.kind == kEither && fits) outcomes.push_back({kOther, base});
+      // A candidate that may not have been reserved for another reason died of a cause the tracker does
+      // not know
+      if (candidate.kind == kEither)
+        outcomes.push_back({kOther, base});
+      else if (!fits)
+        outcomes.push_back({spaced ? kSpacing : kEmulator, base});
       for (auto& [outcome, state] : outcomes) {
         bool joined = false;
         for (Group& group : groups) {

@@ -1,4 +1,3 @@
-// Emulator projections of a run as a set of alternatives, one per admission history the ports allow.
 #pragma once
 #include <algorithm>
 #include <array>
