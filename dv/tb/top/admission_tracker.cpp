@@ -109,6 +109,20 @@ void AdmissionTracker::merge(std::vector<Hypothesis>& list) const {
   list.swap(kept);
 }
 
+void AdmissionTracker::report(const char* what, const Candidate& candidate, const std::vector<Hypothesis>& list) const {
+  if (!std::getenv("TB_DEBUG")) return;
+  std::printf("alternatives: %s at slot %llu, admission %llu to %llu, strobe %d, drop cause %d, %zu held:", what,
+              (unsigned long long)candidate.slot, (unsigned long long)candidate.low,
+              (unsigned long long)candidate.high, int{candidate.strobe}, candidate.drop_cause, list.size());
+  for (size_t k = 0; k < list.size() && k < 3; ++k) {
+    std::printf(" [from %llu, %zu pending, F_proj - S", (unsigned long long)list[k].from, list[k].pending.size());
+    for (int e = 0; e < throttle::kEmulators; ++e)
+      std::printf(" %lld", (long long)(list[k].projection[e] - static_cast<int64_t>(candidate.slot)));
+    std::printf("]");
+  }
+  std::printf("\n");
+}
+
 unsigned AdmissionTracker::admit(const Candidate& candidate, unsigned* after) {
   *after = 0;
   if (hypotheses_.empty()) return 0;
@@ -131,7 +145,8 @@ unsigned AdmissionTracker::admit(const Candidate& candidate, unsigned* after) {
 
     // Each admission cycle in turn. Cycles that give the same outcome and state form one group, which the
     // earliest stands for, and the group's cycles decide which records may count a loss.
-    const bool spaced = h.last_slot != 0 && static_cast<int64_t>(slot - h.last_slot) < static_cast<int64_t>(candidate.spacing);
+    const bool spaced =
+        h.last_slot != 0 && static_cast<int64_t>(slot - h.last_slot) < static_cast<int64_t>(candidate.spacing);
     struct Group {
       unsigned outcome;
       uint64_t low;
@@ -221,36 +236,10 @@ unsigned AdmissionTracker::admit(const Candidate& candidate, unsigned* after) {
       next.push_back(std::move(group.state));
     }
   }
-  if (next.empty() && std::getenv("TB_DEBUG")) {
-    std::printf("tracker empty: kind %d slot %llu admission %llu to %llu strobe %d drop cause %d before %u, %zu alternatives:",
-                int{candidate.kind}, (unsigned long long)slot, (unsigned long long)candidate.low,
-                (unsigned long long)candidate.high, int{candidate.strobe}, candidate.drop_cause, before, hypotheses_.size());
-    std::printf(" run end %llu", (unsigned long long)run_.end_cycle);
-    for (const Hypothesis& h : hypotheses_) {
-      if (&h - &hypotheses_[0] >= 3) break;
-      std::printf(" [from %llu last %llu pending %zu F", (unsigned long long)h.from, (unsigned long long)h.last_slot,
-                  h.pending.size());
-      for (int e = 0; e < 3; ++e)
-        std::printf(" %lld/%lld", (long long)(h.projection[e] - (int64_t)slot), (long long)(h.reservations[e] - (int64_t)slot));
-      std::printf("]");
-    }
-    std::printf(" causes %x at slot %x\n", causes_(candidate.low, candidate.high), causes_(slot - 1, slot));
-  }
+  if (next.empty()) report("no alternative left", candidate, hypotheses_);
   merge(next);
   if (next.size() > kMostAlternatives) {
-    if (std::getenv("TB_DEBUG")) {
-      std::printf("tracker full: slot %llu admission %llu to %llu, %zu alternatives:", (unsigned long long)slot,
-                  (unsigned long long)candidate.low, (unsigned long long)candidate.high, next.size());
-      for (size_t k = 0; k < next.size() && k < 6; ++k) {
-        const Hypothesis& h = next[k];
-        std::printf(" [from %llu last %llu pending %zu F", (unsigned long long)h.from, (unsigned long long)h.last_slot,
-                    h.pending.size());
-        for (int e = 0; e < 3; ++e)
-          std::printf(" %lld/%lld", (long long)(h.projection[e] - (int64_t)slot), (long long)(h.reservations[e] - (int64_t)slot));
-        std::printf("]");
-      }
-      std::printf("\n");
-    }
+    report("too many alternatives", candidate, next);
     next.clear();
   }
   hypotheses_.swap(next);

@@ -90,6 +90,7 @@ class AdmissionTracker {
   void reserve(Hypothesis& h, uint64_t slot, uint64_t at) const;
   bool dominates(const Hypothesis& earlier, const Hypothesis& later) const;
   void merge(std::vector<Hypothesis>& list) const;
+  void report(const char* what, const Candidate& candidate, const std::vector<Hypothesis>& list) const;
 
   const Run& run_;
   const ThrottleReplay& replay_;

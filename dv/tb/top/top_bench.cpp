@@ -552,7 +552,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
   uint64_t last_admitted_slot = 0;
   sched::RecordSpace space;
 
-  // Alternatives of the emulator projection, for the admissions the two bounds leave open
+  // Alternatives of the emulator projection, one per admission history the ports allow
   std::unique_ptr<AdmissionTracker> tracker;
   if (throttle_checks) {
     std::vector<uint64_t> placed(special_slots.begin(), special_slots.end());
@@ -876,7 +876,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
             // the next records tell the two apart where only one of them fits.
             if (never_reserved) {
               fits = false;
-            } else if ((tracked_after == kReservedOnly || tracked_after == kEmulatorOnly)) {
+            } else if (tracked_after == kReservedOnly || tracked_after == kEmulatorOnly) {
               fits = tracked_after == kReservedOnly;
             } else if (!seen) {
               const int release = drop_cause(slot_cycle);
@@ -2073,10 +2073,9 @@ std::string Bench::lost_describe(uint64_t at) const {
 }
 
 uint16_t Bench::lost_causes_between(uint64_t low, uint64_t high, uint64_t end) const {
-  auto k = static_cast<size_t>(std::lower_bound(strobes_.begin(), strobes_.end(), low, [](const StrobeSeen& s, uint64_t c) {
-                                 return s.cycle + kBoundarySlack < c;
-                               }) -
-                               strobes_.begin());
+  auto first = std::lower_bound(strobes_.begin(), strobes_.end(), low,
+                                [](const StrobeSeen& s, uint64_t c) { return s.cycle + kBoundarySlack < c; });
+  auto k = static_cast<size_t>(first - strobes_.begin());
   uint16_t causes = 0;
   for (; k < strobes_.size(); ++k) {
     if (k > 0 && strobes_[k - 1].cycle > high + kBoundarySlack) return causes;
