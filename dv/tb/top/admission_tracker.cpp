@@ -1,6 +1,7 @@
 #include "admission_tracker.h"
 
 #include <cstdio>
+#include <tuple>
 #include <cstdlib>
 
 namespace sgt_top {
@@ -89,18 +90,27 @@ void AdmissionTracker::reserve(Hypothesis& h, uint64_t slot, uint64_t at) const 
 // with the same state.
 bool AdmissionTracker::dominates(const Hypothesis& earlier, const Hypothesis& later) const {
   if (earlier.from > later.from) return false;
+  // Moving on only releases pending slots from the front, so the later one's must end the earlier one's
+  if (later.pending.size() > earlier.pending.size() ||
+      !std::equal(later.pending.begin(), later.pending.end(), earlier.pending.end() - later.pending.size()))
+    return false;
   Hypothesis moved = earlier;
   advance(moved, later.applied);
   return moved.same_state(later);
 }
 
 void AdmissionTracker::merge(std::vector<Hypothesis>& list) const {
-  std::sort(list.begin(), list.end(), [](const Hypothesis& a, const Hypothesis& b) { return a.from < b.from; });
+  auto key = [](const Hypothesis& h) {
+    return std::tie(h.from, h.projection, h.reservations, h.last_slot, h.pending, h.special_next);
+  };
+  std::sort(list.begin(), list.end(), [&](const Hypothesis& a, const Hypothesis& b) { return key(a) < key(b); });
+  list.erase(std::unique(list.begin(), list.end(), [&](const Hypothesis& a, const Hypothesis& b) { return key(a) == key(b); }),
+             list.end());
   std::vector<Hypothesis> kept;
   for (Hypothesis& h : list) {
     bool covered = false;
     for (const Hypothesis& other : kept)
-      if (dominates(other, h)) {
+      if (other.from < h.from && dominates(other, h)) {
         covered = true;
         break;
       }
