@@ -176,10 +176,10 @@ alternatives:
 =====================  ====  ======  =====  =================  ===========  ==========
 Test                   Seed  Before  After  Split by the cycle  Time before  Time after
 =====================  ====  ======  =====  =================  ===========  ==========
-``reconcile_192``      1     4,115   640    122                 40 s         42 s
-``reconcile_192``      2     4,418   573    100                 38 s         44 s
-``reconcile_9600``     1     3,480   117    82                  40 s         122 s
-``reconcile_9600``     2     1,355   56     44                  42 s         45 s
+``reconcile_192``      1     4,115   640    122                 40 s         41 s
+``reconcile_192``      2     4,418   573    100                 38 s         38 s
+``reconcile_9600``     1     3,480   117    82                  40 s         64 s
+``reconcile_9600``     2     1,355   56     44                  42 s         43 s
 =====================  ====  ======  =====  =================  ===========  ==========
 
 No run leaves a full, spacing or late check open, and none ends without an alternative. A check split
@@ -192,7 +192,10 @@ two apart only when the cause or the record that counts the loss differs. A reco
 the deaths at admission apart from the drops at release would tell the first kind apart, and the
 admission cycle of each candidate at the ports would decide the second kind and those split by the
 cycle. Seed 1 of ``reconcile_9600`` holds up to 720 alternatives with about a hundred pending
-reservations each, which makes it three times slower. The loss counts of the records are not used yet.
+reservations each, which makes it 1.6 times slower. The times were taken on a machine shared with
+other jobs. With the alternatives, every top line of ``dv/tests.list`` was run with its seed and
+arguments, and all passed except ``bursts`` and ``bursts_equal``, which fail for their listed reasons.
+The loss counts of the records are not used yet.
 They could rule out more alternatives, but a record's count also takes the deaths of candidates
 admitted after the one being judged, so the judgement would have to wait for them.
 
