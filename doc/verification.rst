@@ -155,49 +155,48 @@ the later one. A check is decided when every live alternative gives the same out
 open, and it is resolved for the bookkeeping of losses by the candidate's own evidence as before.
 
 The interface differs on a candidate admitted in the cycle of a drop. Under Emulator it is not a later
-reservation of that drop, and under Requests that meet the correction counts it as one. The
-alternatives take all three orders: the correction before the update without the candidate, and with
-it counted as later either before or after its update. The two bounds of F_proj that the bench kept before are still used
-where no alternative is followed, which is for a candidate that dies for a reason all alternatives
-share (a full record buffer) and after the following has ended in a run. Their settled
-bound is not a lower bound, because a drop takes the newest reservation as later even when that
-reservation may have been admitted after the drop. The alternatives therefore decide wherever they are
-followed, and 16 checks of each ``reconcile_192`` run that the bounds alone would decide stay open. A
-candidate the bench knows was never reserved (a special placed after its admission within SPACING of
-its slot) is judged by the alternatives too, and fails the test when every alternative reserves it. We
-ran both tests with the drop of an alternative taken as having no later reservation. Each failed at a
-strobe the changed model did not expect (``reconcile_192`` seed 1 at cycle 1,442, ``reconcile_9600``
-seed 2 at cycle 20,203), so the decided checks can fail. More than 2,048 alternatives would end the
-following for the rest of the run. No run came near, with at most 62 at L = 192 and 720 at L = 9,600.
+reservation of that drop, and under Requests that meet the correction counts it as one. The alternatives
+take all three orders: the correction before the update without the candidate, and with it counted as
+later either before or after its update. The two bounds of F_proj that the bench kept before are still
+used where no alternative is followed, which is for a candidate that dies for a reason all alternatives
+share (a full record buffer) and after the following has ended in a run. Their settled bound is not a
+lower bound, because a drop takes the newest reservation as later even when that reservation may have
+been admitted after the drop. The alternatives therefore decide wherever they are followed, and 16
+checks of each ``reconcile_192`` run that the bounds alone would decide stay open. A candidate the bench
+knows was never reserved (a special placed after its admission within SPACING of its slot) is judged by
+the alternatives too, and fails the test when every alternative reserves it. We ran both tests with the
+drop of an alternative taken as having no later reservation. Each failed at a strobe the changed model
+did not expect (``reconcile_192`` seed 1 at cycle 1,442, ``reconcile_9600`` seed 2 at cycle 20,203), so
+the decided checks can fail. More than 2,048 alternatives would end the following for the rest of the
+run. No run came near, with at most 62 at L = 192 and 720 at L = 9,600.
 
 Emulator checks left open by the reconciliation tests, with the earlier bounds and with the
 alternatives:
 
-=====================  ====  ======  =====  =================  ===========  ==========
-Test                   Seed  Before  After  Split by the cycle  Time before  Time after
-=====================  ====  ======  =====  =================  ===========  ==========
-``reconcile_192``      1     4,115   640    122                 40 s         41 s
-``reconcile_192``      2     4,418   573    100                 38 s         38 s
-``reconcile_9600``     1     3,480   117    82                  40 s         64 s
-``reconcile_9600``     2     1,355   56     44                  42 s         43 s
-=====================  ====  ======  =====  =================  ===========  ==========
+==================  ====  ======  =====  ==================  ===========  ==========
+Test                Seed  Before  After  Split by the cycle  Time before  Time after
+==================  ====  ======  =====  ==================  ===========  ==========
+``reconcile_192``   1     4,115   640    122                 40 s         41 s
+``reconcile_192``   2     4,418   573    100                 38 s         38 s
+``reconcile_9600``  1     3,480   117    82                  40 s         64 s
+``reconcile_9600``  2     1,355   56     44                  42 s         43 s
+==================  ====  ======  =====  ==================  ===========  ==========
 
-No run leaves a full, spacing or late check open, and none ends without an alternative. A check split
-by the cycle changes outcome with the admission cycle inside one alternative, because a drop or a
-special falls inside its range. The others differ between alternatives. These come from an earlier
-candidate without a strobe that may have died at admission or been reserved and dropped at release, or
-from an earlier admission that may have come before or after a drop. Cause emulator is given for a
-death and for a drop alike, and a record counts deaths and drops together, so the records tell the
-two apart only when the cause or the record that counts the loss differs. A record field that counted
-the deaths at admission apart from the drops at release would tell the first kind apart, and the
-admission cycle of each candidate at the ports would decide the second kind and those split by the
-cycle. Seed 1 of ``reconcile_9600`` holds up to 720 alternatives with about a hundred pending
-reservations each, which makes it 1.6 times slower. The times were taken on a machine shared with
-other jobs. With the alternatives, every top line of ``dv/tests.list`` was run with its seed and
-arguments, and all passed except ``bursts`` and ``bursts_equal``, which fail for their listed reasons.
-The loss counts of the records are not used yet.
-They could rule out more alternatives, but a record's count also takes the deaths of candidates
-admitted after the one being judged, so the judgement would have to wait for them.
+No run leaves a full, spacing or late check open, and none ends without an alternative. A check split by
+the cycle changes outcome with the admission cycle inside one alternative, because a drop or a special
+falls inside its range. The others differ between alternatives. These come from an earlier candidate
+without a strobe that may have died at admission or been reserved and dropped at release, or from an
+earlier admission that may have come before or after a drop. Cause emulator is given for a death and for
+a drop alike, and a record counts deaths and drops together, so the records tell the two apart only when
+the cause or the record that counts the loss differs. A record field that counted the deaths at
+admission apart from the drops at release would tell the first kind apart, and the admission cycle of
+each candidate at the ports would decide the second kind and those split by the cycle. Seed 1 of
+``reconcile_9600`` holds up to 720 alternatives with about a hundred pending reservations each, which
+makes it 1.6 times slower. The times were taken on a machine shared with other jobs. With the
+alternatives, every top line of ``dv/tests.list`` was run with its seed and arguments, and all passed
+except ``bursts`` and ``bursts_equal``, which fail for their listed reasons. The loss counts of the
+records are not used yet. They could rule out more alternatives, but a record's count also takes the
+deaths of candidates admitted after the one being judged, so the judgement would have to wait for them.
 
 ``calib_drop_spacing`` pins the cycle itself. Its SCALER trials measure the delay from window coverage
 to admission, which the interface gives under Admission cycle, because a special placed in P - 1 is
