@@ -961,7 +961,8 @@ The outcome where two requests meet on one resource in one cycle:
 - Release and admission: both take effect. The admission compares with the last reserved slot, which a
   release does not change.
 - A dropped release and an admission: the admission checks the emulator projection before the
-  correction of the drop, and the correction counts the admitted candidate as a later reservation.
+  correction of the drop, and the admitted candidate is added after the correction, so it is not a
+  later reservation of that drop.
 - A calibration claim and an admission: the claim comes after the admission and counts its slot. A
   calibration claim and a special placement: the special is placed and the claim waits a cycle.
 - A strobe and a lock release: the lock stays set.
