@@ -154,10 +154,11 @@ An alternative that allows the next admission from an earlier cycle and reaches 
 the later one. A check is decided when every live alternative gives the same outcome. Otherwise it is
 open, and it is resolved for the bookkeeping of losses by the candidate's own evidence as before.
 
-The interface differs on a candidate admitted in the cycle of a drop. Under Emulator it is not a later
-reservation of that drop, and under Requests that meet the correction counts it as one. The alternatives
-take all three orders: the correction before the update without the candidate, and with it counted as
-later either before or after its update. The two bounds of F_proj that the bench kept before are still
+A candidate admitted in the cycle of a drop is added after the correction and is not a later
+reservation of that drop (interface, Emulator and Requests that meet). The alternatives still take
+all three orders: the correction before the update without the candidate, and with it counted as
+later either before or after its update, so the two orders the interface rules out only keep checks
+open and never decide one. The two bounds of F_proj that the bench kept before are still
 used where no alternative is followed, which is for a candidate that dies for a reason all alternatives
 share (a full record buffer) and after the following has ended in a run. Their settled bound is not a
 lower bound, because a drop takes the newest reservation as later even when that reservation may have
