@@ -117,7 +117,7 @@ runs the Murphi model of the watermark protocol (rumur).
 | Random special stream in the top build, firings in 100,000 and 400,000 cycles | 250 and 1,000, each +- 5 sigma | 258 and 1,032 | `make test` (`top random_rate`), `make long` (`top random_rate_long`) |
 | Local outbound watermark lag, worst, under load with input faults | below the Central's LATE_TIMEOUT | 356 cycles | `make test` (`chain chain_load`) |
 | Counter reconciliation under choke, errors, autochoke, emulators near overflow, the lock, record stalls and a run start, L = 192 and 9,600 | raw = prescaled + accepted + every dead cause, per condition, as the model | equal for every condition and cause, live and banked | `make test` (`top reconcile_192`, `top reconcile_9600`) |
-| Admissions left to the strobes in the reconciliation tests, by check (full, emulator, spacing, late), seed 1 | none | 0, 4,115, 0, 0 at L = 192; 0, 3,480, 0, 0 at L = 9,600 (known issue) | `make test` (`top reconcile_192`, `top reconcile_9600`) |
+| Admissions left to the strobes in the reconciliation tests, by check (full, emulator, spacing, late), seed 1, second attempt | none | 0, 640, 0, 0 at L = 192; 0, 117, 0, 0 at L = 9,600 (known issue; 4,115 and 3,480 emulator checks in the first attempt) | `make test` (`top reconcile_192`, `top reconcile_9600`) |
 | Discard counter of late periods: both sides of the cutoff, ended by run start and by disable, a second rejoin during a catch-up, a HALF_WIDTH raise during a catch-up, a third declaration during a catch-up, a read while a period waits | equal to the model | equal in all seven | `make test` (`top late_discard_*`) |
 | Decision switch of a COMMIT at a spill start while every enabled source is late | STATUS[1] clear at the specified cycle | as specified, references before the boundary skipped | `make test` (`top commit_all_late`, `decision boundary_late*`) |
 | Formal proofs | all pass | 145 of 145 tasks pass (slowest `link_tx_token` 229 s of its 240 s limit on a loaded machine) | `make formal` |
@@ -183,17 +183,22 @@ runs the Murphi model of the watermark protocol (rumur).
   power grid) were left in detailed routing with about 20,000 open violations in an earlier release,
   and the other units of `syn/pnr_units.txt`, including the reduced rows of `sgt_horizon`,
   `sgt_merge` and `sgt_ctrl`, have not been run. The whole builds are laid out only as their units.
-- The interface gives the earliest admission cycle of a reference exactly, from the link frames, but
-  its latest start (32 cycles after the earliest, plus stall cycles) is a bound that the checkers
-  assert in every test, not one derived for all traffic. A backlog of skipped references or of
-  entries below the discard cutoff can exceed it, and stalls while all 32 pins are in use or while
-  the merge holds a reference at a spill boundary do not show at the ports. The reconciliation bench
-  places each admission in that range, measured from its own chain of earliest starts rather than
-  from the previous reference's actual start. With seed 1 it still leaves 4,115 (L = 192) and 3,480
-  (L = 9,600) emulator checks per test to be decided by the strobes, against a target of none,
-  because the lost causes of a record count deaths at admission and drops at release together, so
-  the bench cannot follow the projection after them. None is left open for full,
-  spacing or late.
+- The admission target (none left to the strobes) is missed after two attempts. The interface gives
+  the earliest admission cycle of a reference exactly, from the link frames, but its latest start
+  (32 cycles after the earliest, plus stall cycles) is a bound that the checkers assert in every
+  test, not one derived for all traffic. A backlog of skipped references or of entries below the
+  discard cutoff can exceed it, and stalls while all 32 pins are in use or while the merge holds a
+  reference at a spill boundary do not show at the ports. The reconciliation bench places each
+  admission in that range and follows the emulator projection as a set of alternatives, one per
+  admission history the ports allow, pruned by each candidate's strobe and the lost causes of the
+  records. With seed 1 it still leaves 640 (L = 192) and 117 (L = 9,600) emulator checks to the
+  strobes (4,115 and 3,480 in the first attempt), and none for full, spacing or late. A record
+  counts a death at admission and a drop at release with cause emulator together, and the
+  admission cycle itself is not seen at the ports; either as a port-visible fact would decide most
+  of the rest. The alternatives rely on the admission range's latest cycle and on a death being
+  counted within 4 cycles of its range. Where the bench takes a record buffer as certainly full and
+  the emulator as certainly failing for one candidate, it expects cause full, while the outcome
+  order gives emulator; no test has met that case.
 - The start order of the whole `sgt_merge` is proved with two sources, the reference on source 0
   and times below 2^16 fine steps, with the pin room and window readiness as free inputs. The
   reference on source 1 is not run. The pin-tag hold bound holds only relative to an assumed resolve
