@@ -145,6 +145,7 @@ module sgt_merge
   logic [NUM_SOURCES-1:0] window_occupied;
   fifo_seq_t window_range_start[NUM_SOURCES];
   logic [NUM_SOURCES-1:0] window_reference;
+  logic [NUM_SOURCES-1:0] window_reference_n_q;  // active-low copy of the select
   logic [NUM_SOURCES-1:0] window_need_head;
   logic window_next_valid;
   logic window_cutoff_valid;
@@ -195,6 +196,20 @@ module sgt_merge
     end else begin
       for (int s = 0; s < NUM_SOURCES; s++) begin
         ref_select_q[s] <= (cfg_ref_source_i == SOURCE_W'(s));
+      end
+    end
+  end
+
+  // The window control takes its own copy of the select, because the select drives a few hundred
+  // mux bits and its buffer tree delayed the pop path. The copy is stored inverted, since synthesis
+  // merges flops with identical inputs and a keep attribute from the slang front end does not reach
+  // the flop cell.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_reference_n_q <= ~NUM_SOURCES'(1);
+    end else begin
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        window_reference_n_q[s] <= (cfg_ref_source_i != SOURCE_W'(s));
       end
     end
   end
@@ -504,7 +519,7 @@ module sgt_merge
   // have discarded entries in its window. Its loaded entries keep the cutoff of the others.
   always_comb begin
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      window_reference[s] = ref_select_q[s];
+      window_reference[s] = !window_reference_n_q[s];
       window_need_head[s] = window_reference[s] && !ref_valid_q && queue_empty;
       window_head_cutoff[s] = window_reference[s] ? frontier_q : window_cutoff_q[s];
       window_head_cutoff_valid[s] = window_reference[s] ? frontier_valid_q : window_cutoff_valid;

@@ -52,7 +52,9 @@ module sgt_merge_checker
     input logic [1:0] ref_load,
     input logic [$clog2(WINDOW_DEPTH):0] queue_count,
     input logic [$clog2(WINDOW_DEPTH):0] queue_read,
-    input logic [WINDOW_DEPTH-1:0] queue_head
+    input logic [WINDOW_DEPTH-1:0] queue_head,
+    input logic [NUM_SOURCES-1:0] ref_select,
+    input logic [NUM_SOURCES-1:0] window_reference_n
 );
 
   typedef logic signed [FIFO_SEQ_W-1:0] seq_diff_t;
@@ -352,6 +354,9 @@ module sgt_merge_checker
   a_reference_queue_head :
   assert property (queue_head == WINDOW_DEPTH'(1) << queue_read[$clog2(WINDOW_DEPTH)-1:0]);
 
+  a_window_reference_copy :
+  assert property (window_reference_n == ~ref_select);
+
   // Every reference loaded from the reference source starts once, unless a run start drops it.
   localparam int unsigned WAITING_W = $clog2(WINDOW_DEPTH) + 2;
 
@@ -448,5 +453,7 @@ bind sgt_merge sgt_merge_checker #(
     .ref_load                    (ref_load),
     .queue_count                 (queue_count),
     .queue_read                  (queue_read_q),
-    .queue_head                  (queue_head_q)
+    .queue_head                  (queue_head_q),
+    .ref_select                  (ref_select_q),
+    .window_reference_n          (window_reference_n_q)
 );
