@@ -235,6 +235,15 @@ source is late, so every source looks the same to the select. A write in the run
 is decoded by the second cycle of the run, before any source can show a head, so the extra cycle
 is never seen at the ports of a run.
 
+The window control has a second register of the same decode (``window_reference_n_q``), loaded from
+the same compares in the same cycle. It drives the reference input of each ``sgt_merge_window``, the
+head cutoff mux between the frontier and the window cutoff, and the need-head term. The first
+register (``ref_select_q``) keeps the wide reference muxes (watermark, load, load entry, discard) with
+a few hundred loads, and its buffer tree would otherwise sit in front of the window pop path. The
+second register holds the complement, because synthesis merges flops with identical inputs and the
+slang front end does not pass a keep attribute on to the flop. The merge checker asserts that the two
+registers are complements in every cycle out of reset.
+
 The lag of one cycle is safe for these reasons:
 
 - Every decision in the merge (loads, discards, readiness and the bounds) uses the copies, so the
