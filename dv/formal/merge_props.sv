@@ -262,11 +262,13 @@ module merge_props
 `endif
 
   // INDUCTION HELPERS
-  // The select is the decoded setting after the first run start, the queue head is the one-hot
-  // read slot and every stored time keeps its top bits at zero.
+  // The select is the decoded setting after the first run start, the windows' copy is its
+  // complement, the queue head is the one-hot read slot and every stored time keeps its top bits at
+  // zero.
   for (genvar s = 0; s < SOURCES; s++) begin : g_select
     `INVARIANT(3, g_select, !rst_ni || first_q
         || u_merge.ref_select_q[s] == (cfg_ref_source_i == SOURCE_W'(s)))
+    `INVARIANT(3, g_window_select, !rst_ni || u_merge.window_reference_n_q[s] == !u_merge.ref_select_q[s])
     `INVARIANT(4, g_popped_top, !rst_ni || popped_stamp_q[s][TIME_W-1-:TOP_W] == '0)
   end
 
