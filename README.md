@@ -158,7 +158,11 @@ runs the Murphi model of the watermark protocol (rumur).
   select, which picks its source's slice of the wide reference multiplexers and so drives a couple of
   hundred loads. ABC buffers that net as a serial chain of about 17 buffers (3.0 ns) before it reaches
   the window's pop decision, which then runs into the source FIFO head queue (-0.751 ns) or the
-  merge's reference queue (-0.544 ns). WINDOW_COPY_PLACEHOLDER The Local build was last timed in the
+  merge's reference queue (-0.544 ns). After that run the windows take their own
+  registered copy of the select (`doc/design/merge.rst`), so the pop path starts at a flop with a
+  small fanout. The merge mapped alone at 16 sources then has +1.239 ns and no path from either
+  select register among its worst (`make unit_sta UNIT=sgt_merge`), but unit timing removes ABC's
+  buffers first, so the whole build must be synthesized again to show the change. The Local build was last timed in the
   second attempt (setup +0.448 and +6.104 ns). Hold
   fails at both corners in both builds before the clock tree (-0.927 ns at the slow corner on SRAM
   macro inputs, -0.472 ns at the fast corner on short flop-to-flop paths under the 0.2 ns
