@@ -21,7 +21,7 @@ queue: smtbmc yices
 queue_cover: smtbmc yices
 
 [script]
-token: read_slang -D PROOF_TOKEN -D PROOF_FRAMING -D FRAMING_HELPERS -D TOKEN_HELPERS sgt_pkg.sv sgt_crc32.sv sgt_link_tx.sv link_tx_props.sv --top link_tx_props
+token: read_slang -D PROOF_TOKEN -D PROOF_FRAMING -D FRAMING_HELPERS -D TOKEN_HELPERS -D ASSUME_FRAMING sgt_pkg.sv sgt_crc32.sv sgt_link_tx.sv link_tx_props.sv --top link_tx_props
 framing: read_slang -D PROOF_FRAMING -D FRAMING_HELPERS sgt_pkg.sv sgt_crc32.sv sgt_link_tx.sv link_tx_props.sv --top link_tx_props
 queue_cover: read_slang -D PROOF_QUEUE -D PROOF_TOKEN -D COVER sgt_pkg.sv sgt_crc32.sv sgt_link_tx.sv link_tx_props.sv --top link_tx_props
 queue: read_slang -D PROOF_QUEUE -D PROOF_TOKEN sgt_pkg.sv sgt_crc32.sv sgt_link_tx.sv link_tx_props.sv --top link_tx_props

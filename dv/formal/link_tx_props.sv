@@ -21,6 +21,14 @@ module link_tx_props
   localparam int unsigned IDLE_LIMIT = 32;
   localparam int unsigned HIGH_W = TIME_W - LINK_W;
 
+  // The token proof takes the framing invariants, which the framing task proves on their own, as
+  // assumptions, so that its induction step only has to decide the token properties.
+`ifdef ASSUME_FRAMING
+`define FRAMING_CHECK assume
+`else
+`define FRAMING_CHECK assert
+`endif
+
   logic tx_stats_valid;
   outcome_e tx_stats_outcome;
   logic [NUM_CONDITIONS-1:0] tx_stats_accepted;
@@ -136,22 +144,22 @@ module link_tx_props
 
 `ifdef PROOF_FRAMING
   // FRAMING
-  assert property (@(posedge clk_i) !rst_ni || link_q == LINK_IDLE || tx_valid);
-  assert property (@(posedge clk_i) !rst_ni || link_q != LINK_IDLE || !tx_valid || tx_ctrl);
-  assert property (@(posedge clk_i) !rst_ni || link_q != LINK_TRAILER || !tx_valid || tx_ctrl);
-  assert property (@(posedge clk_i) !rst_ni || link_q != LINK_HEARTBEAT || !tx_valid || !tx_ctrl);
-  assert property (@(posedge clk_i) !rst_ni || link_q == LINK_IDLE || !tx_valid
+  `FRAMING_CHECK property (@(posedge clk_i) !rst_ni || link_q == LINK_IDLE || tx_valid);
+  `FRAMING_CHECK property (@(posedge clk_i) !rst_ni || link_q != LINK_IDLE || !tx_valid || tx_ctrl);
+  `FRAMING_CHECK property (@(posedge clk_i) !rst_ni || link_q != LINK_TRAILER || !tx_valid || tx_ctrl);
+  `FRAMING_CHECK property (@(posedge clk_i) !rst_ni || link_q != LINK_HEARTBEAT || !tx_valid || !tx_ctrl);
+  `FRAMING_CHECK property (@(posedge clk_i) !rst_ni || link_q == LINK_IDLE || !tx_valid
       || frame_words_q < COUNT_W'(FRAME_MAX));
 
   // HEARTBEAT SPACING
-  assert property (@(posedge clk_i) !rst_ni || tx_valid || idle_run_q < COUNT_W'(IDLE_LIMIT));
+  `FRAMING_CHECK property (@(posedge clk_i) !rst_ni || tx_valid || idle_run_q < COUNT_W'(IDLE_LIMIT));
 
   // ONE OUTCOME PER CANDIDATE
-  assert property (@(posedge clk_i) !rst_ni || tx_stats_valid == (cond_tx_valid_i && !run_start_i));
-  assert property (@(posedge clk_i) !rst_ni || !tx_stats_valid
+  `FRAMING_CHECK property (@(posedge clk_i) !rst_ni || tx_stats_valid == (cond_tx_valid_i && !run_start_i));
+  `FRAMING_CHECK property (@(posedge clk_i) !rst_ni || !tx_stats_valid
       || tx_stats_outcome == ((queued == COUNT_W'(QUEUE_DEPTH)) ? OUT_FULL : OUT_ACCEPTED));
-  assert property (@(posedge clk_i) !rst_ni || queued <= COUNT_W'(QUEUE_DEPTH));
-  assert property (@(posedge clk_i) !rst_ni || !word_a || queued_q != '0);
+  `FRAMING_CHECK property (@(posedge clk_i) !rst_ni || queued <= COUNT_W'(QUEUE_DEPTH));
+  `FRAMING_CHECK property (@(posedge clk_i) !rst_ni || !word_a || queued_q != '0);
 
 `endif
 
@@ -163,18 +171,18 @@ module link_tx_props
   assign word_kind  = u_link_tx.word_kind_q;
   assign prim_words = COUNT_W'(u_link_tx.frame_prims_q) << 1;
 
-  assert property (@(posedge clk_i) !rst_ni || queued == u_link_tx.queue_level_q);
-  assert property (@(posedge clk_i) !rst_ni || u_link_tx.queue_level_q
+  `FRAMING_CHECK property (@(posedge clk_i) !rst_ni || queued == u_link_tx.queue_level_q);
+  `FRAMING_CHECK property (@(posedge clk_i) !rst_ni || u_link_tx.queue_level_q
       == COUNT_W'(u_link_tx.store_write_q - u_link_tx.store_read_q) + COUNT_W'(u_link_tx.next_valid_q));
-  assert property (@(posedge clk_i) !rst_ni || u_link_tx.idle_count_q
+  `FRAMING_CHECK property (@(posedge clk_i) !rst_ni || u_link_tx.idle_count_q
       == (tx_valid ? '0 : 6'(idle_run_q) + 6'd1));
-  assert property (@(posedge clk_i) !rst_ni
+  `FRAMING_CHECK property (@(posedge clk_i) !rst_ni
       || COUNT_W'(u_link_tx.store_write_q - u_link_tx.store_read_q) <= COUNT_W'(QUEUE_DEPTH));
-  assert property (@(posedge clk_i) !rst_ni || u_link_tx.frame_prims_q <= 4'(LINK_MAX_PRIMS));
-  assert property (@(posedge clk_i) !rst_ni || tx_valid == (word_kind != 3'd0));
-  assert property (@(posedge clk_i) !rst_ni || tx_ctrl == (word_kind == 3'd1 || word_kind == 3'd4
+  `FRAMING_CHECK property (@(posedge clk_i) !rst_ni || u_link_tx.frame_prims_q <= 4'(LINK_MAX_PRIMS));
+  `FRAMING_CHECK property (@(posedge clk_i) !rst_ni || tx_valid == (word_kind != 3'd0));
+  `FRAMING_CHECK property (@(posedge clk_i) !rst_ni || tx_ctrl == (word_kind == 3'd1 || word_kind == 3'd4
       || word_kind == 3'd6));
-  assert property (@(posedge clk_i) !rst_ni
+  `FRAMING_CHECK property (@(posedge clk_i) !rst_ni
       || (word_kind == 3'd0 && link_q == LINK_IDLE)
       || (word_kind == 3'd1 && link_q == LINK_IDLE)
       || (word_kind == 3'd2 && link_q == LINK_BODY_A && frame_words_q == prim_words - COUNT_W'(1))
