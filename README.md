@@ -121,9 +121,9 @@ runs the Murphi model of the watermark protocol (rumur).
 | Discard counter of late periods: both sides of the cutoff, ended by run start and by disable, a second rejoin during a catch-up, a HALF_WIDTH raise during a catch-up, a third declaration during a catch-up, a read while a period waits | equal to the model | equal in all seven | `make test` (`top late_discard_*`) |
 | Decision switch of a COMMIT at a spill start while every enabled source is late | STATUS[1] clear at the specified cycle | as specified, references before the boundary skipped | `make test` (`top commit_all_late`, `decision boundary_late*`) |
 | Formal proofs | all pass | 145 of 145 tasks pass (slowest `link_tx_token` 229 s of its 240 s limit on a loaded machine) | `make formal` |
-| Line coverage of `rtl/*.sv` | >= 90% | 99.6% (3,106 of 3,117) | `make coverage` |
-| Branch coverage of `rtl/*.sv` | >= 90% | 97.4% (2,259 of 2,320) | `make coverage` |
-| Test-plan cover points | all hit | 46 of 46 | `make coverage` |
+| Line coverage of `rtl/*.sv` | >= 90% | 99.6% (3,112 of 3,123) | `make coverage` |
+| Branch coverage of `rtl/*.sv` | >= 90% | 97.4% (2,263 of 2,324) | `make coverage` |
+| Test-plan cover points | all hit | 49 of 49 | `make coverage` |
 | Central build size after synthesis, before the area work and in this release (fourth synthesis, before the condition groups of two and the window copy of the reference select) | | 2,242,438 cells, 32.18 mm2 before; 1,396,269 cells (157,083 buffers), 24.94 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
 | Central build timed as mapped before placement, ideal clock, no wire load, fourth of four attempts | setup and hold >= 0 ns at both corners | setup -0.751 ns (7,014 endpoints) slow, +5.628 fast; hold -0.927 slow, -0.472 fast (known issue); the third attempt gave setup -0.455 ns on 1,099 endpoints | `make synth` |
 | Local build timed the same way, second attempt | setup and hold >= 0 ns at both corners | setup +0.448 slow, +6.104 fast; hold -0.927 slow, -0.472 fast (known issue) | `make synth SYNTH_BUILD=local` |
@@ -134,7 +134,7 @@ runs the Murphi model of the watermark protocol (rumur).
 | Two-source Central netlist (`sgt_central` with NUM_SOURCES = 2, this release before the condition groups of two and the window copy of the reference select, 499,000 cells): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
 | Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the two-source Central build | `bash syn/gate_sim.sh <unit>` |
 | Planted faults in the check (57 rows) | every row killed, at most 2 waived | 55 killed, 2 waived (m07, m38) | `make check` (`make mutants`) |
-| Check time in a clean clone on 8 cores, lint, elab and test, and the whole check | about 10 and 30 minutes | lint 89 s, elab 154 s, test 2,317 s (benches built in 848 s), formal 2,540 s, planted faults 3,535 s, whole check 3,550 s, on a machine that also ran two unit layouts and, in the first minutes, a Local synthesis (load average about 16), so not measured alone (known issue) | `make check` (`build/check.log`) |
+| Check time in a clean clone on 8 cores, lint, elab and test, and the whole check, second attempt | about 10 and 30 minutes | lint 137 s, elab 200 s, test 1,790 s (benches built in 1,247 s), formal 1,974 s, planted faults 2,764 s, whole check 2,770 s, with two unit layouts running beside it (known issue) | `make check` (`build/check.log`) |
 
 ## Known issues
 
@@ -229,10 +229,16 @@ runs the Murphi model of the watermark protocol (rumur).
   chip time and no register preloads a counter.
 - Specials may go out once RUN and TRIGGER_ENABLE are set, before the first run start, as the
   specification allows.
-- The check time of this release was measured only on a shared machine (59 min in all, test phase
-  39 min). The formal phase now holds 145 tasks and took 42 min on two cores there, and
-  `link_tx_token` took 229 s of its 240 s limit, so a busier machine can time it out. The planted
-  faults of the top bench wait for its unchanged build, which runs at one job and the lowest priority
-  and so gets little of the cores while the test pool runs.
+- The check-time aims (lint, elab and test in about 10 minutes, the whole check in 30 on 8 cores)
+  are missed after two attempts. The formal phase now holds 100 tasks (merge and record assembler
+  invariant groups proved several to a task), `run_formal.sh` starts the proofs longest first from
+  the last run's times, and each bench's unchanged build for the planted faults compiles on its
+  share of the cores. The clean-clone check of this release ran beside two unit layouts. They ran
+  at the lowest priority, but each in its own scheduler group, which the kernel gives an equal share
+  of the cores whatever its priority, until that group's priority was lowered after 23 minutes.
+  It took 46 min in all, with the bench builds at 21 min and the test phase at 30 min, so the idle
+  figure is still not measured. In that run `link_tx_token` reached its 240 s limit; the proof now
+  takes the framing invariants, which the framing task proves on their own, as assumptions (87 s
+  against 149 s under the same load).
 - The planted-fault builds of `make check` compile eight top benches at once, and the check used
   about 17 GB of memory at its peak. A machine with less than 24 GB needs a smaller `MUTANT_JOBS`.
