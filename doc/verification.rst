@@ -508,11 +508,12 @@ tracked case is reached within the bound.
      - pass, 1 s
      - ``link_tx_framing``
    * - An accepted token is the next primitive sent after those queued before it, with its time and
-       payload, and no other primitive carries it.
+       payload, and no other primitive carries it. The framing invariants of ``link_tx_framing``
+       are assumed.
      - ``sgt_link_tx``
      - unbounded, k-induction (k = 4)
      - smtbmc bitwuzla
-     - pass, 116 s
+     - pass, 87 s
      - ``link_tx_token``
    * - The same at 12 cycles, and heartbeats never move back, never pass a queued primitive and never
        fall below a primitive sent.
@@ -741,6 +742,14 @@ that replace them took 1,204 s and 546 s, 876 s of wall time for the pair of run
 ``run_formal.sh merge_order record_assembler_order``, and every task passed. The merge saves 16%
 of its task time, the assembler nothing that the load would not hide. The other proof files were
 not changed and not run again.
+
+In the clean-clone check of this release ``link_tx_token`` reached its 240 s limit, beside the test
+pool and two layout flows, and failed. It had asserted the framing invariants as well as the token
+properties. Those invariants are proved on their own by ``link_tx_framing``, so they hold in every
+reachable state, and the token task now takes them as assumptions (``ASSUME_FRAMING``), which leaves
+its induction step only the token properties and their helpers. Run alone beside the planted faults
+of that check (load average about 10), the task took 87 s, against 149 s for the old task under the
+same load.
 
 We checked that the grouped proofs can fail. With the record address of a taken record plus two
 instead of plus one as the first beat address, ``record_assembler_order_10`` fails its induction
