@@ -125,20 +125,22 @@ machine whose load stood at about 25 on 8 cores, so the wall times are long. Cel
 placed instances without fill and decap cells. The slacks are the worst setup and hold slacks after
 detailed routing and extraction.
 
-=================  ======  ===============  ======  ==========  ===============  ===============  ======
-Unit               Cells   Core (um)        Routed  Router DRC  Setup slow/fast  Hold slow/fast   Wall
-=================  ======  ===============  ======  ==========  ===============  ===============  ======
-sgt_dist           144     99.8 x 94.5      yes     0           7.157 / 7.807    0.253 / 0.232    12 min
-sgt_special        5,106   354.7 x 351.5    yes     0           1.176 / 5.479    0.257 / 0.165    85 min
-sgt_link_rx        7,821   449.3 x 446.0    yes     0           3.242 / 5.327    0.266 / 0.148    83 min
-sgt_record_output  10,650  529.0 x 525.4    yes     0           2.439 / 5.261    0.374 / 0.136    59 min
-sgt_ctrl_rt        6,382   447.4 x 442.3    yes     0           2.263 / 4.665    0.329 / 0.241    84 min
-sgt_record_buffer  5,781   1699.7 x 1697.2  yes     0           0.406 / 4.412    0.833 / 0.245    47 min
-sgt_link_tx_track  3,184   295.7 x 291.1    yes     0           4.991 / 6.928    0.245 / 0.202    20 min
-sgt_coinc_compare  5,842   352.8 x 347.8    yes     0           1.090 / 4.178    1.076 / 0.919    75 min
-=================  ======  ===============  ======  ==========  ===============  ===============  ======
+==================  ======  ===============  ======  ==========  ===============  ===============  ======
+Unit                Cells   Core (um)        Routed  Router DRC  Setup slow/fast  Hold slow/fast   Wall
+==================  ======  ===============  ======  ==========  ===============  ===============  ======
+sgt_dist            144     99.8 x 94.5      yes     0           7.157 / 7.807    0.253 / 0.232    12 min
+sgt_special         5,106   354.7 x 351.5    yes     0           1.176 / 5.479    0.257 / 0.165    85 min
+sgt_link_rx         7,821   449.3 x 446.0    yes     0           3.242 / 5.327    0.266 / 0.148    83 min
+sgt_record_output   10,650  529.0 x 525.4    yes     0           2.439 / 5.261    0.374 / 0.136    59 min
+sgt_ctrl_rt         6,382   447.4 x 442.3    yes     0           2.263 / 4.665    0.329 / 0.241    84 min
+sgt_record_buffer   5,781   1699.7 x 1697.2  yes     0           0.406 / 4.412    0.833 / 0.245    47 min
+sgt_link_tx_track   3,184   295.7 x 291.1    yes     0           4.991 / 6.928    0.245 / 0.202    20 min
+sgt_coinc_compare   5,842   352.8 x 347.8    yes     0           1.090 / 4.178    1.076 / 0.919    75 min
+sgt_record_capture  25,383  816.0 x 812.7    yes     0           1.919 / 5.675    0.651 / 0.174    96 min
+==================  ======  ===============  ======  ==========  ===============  ===============  ======
 
-The eight units pass. ``sgt_ctrl_rt`` passed on its second attempt, with the raised hold buffer limit
+The nine units pass. ``sgt_record_capture`` was laid out in this release beside ``sgt_cond`` and
+the clean-clone check, and has 25,383 placed cells against 15,799 after synthesis. ``sgt_ctrl_rt`` passed on its second attempt, with the raised hold buffer limit
 of Method. Its clock tree step inserted 1,433 hold buffers, which is why it has 6,382 cells after
 layout against 4,033 after synthesis. Its worst setup path runs from ``rt_addr_i`` to
 ``rt_rdata_o``. The first attempt is described below. ``sgt_record_buffer``, ``sgt_link_tx_track``
@@ -219,8 +221,8 @@ sgt_ctrl_rt            4,033   part of ``sgt_ctrl``, with the raised hold buffer
 sgt_coinc_compare      5,067   one of the sixteen compares of ``sgt_coinc``             passes
 sgt_link_rx            5,842   one of the sixteen per-source links                      passes
 sgt_record_output      7,182   part of ``sgt_record``                                   passes
-sgt_cond               15,286  the whole module                                         not run
-sgt_record_capture     15,799  part of ``sgt_record``                                   not run
+sgt_cond               15,286  the whole module at 25% utilization (3,292 ports)        stopped
+sgt_record_capture     15,799  part of ``sgt_record``                                   passes
 sgt_sched              17,575  the whole module, two 1024x64 macros                     not run
 sgt_horizon            18,953  the module at eight sources                              not run
 sgt_stats_conditions   19,590  one of the eight condition groups of ``sgt_stats``,      not run
@@ -249,6 +251,11 @@ file, which does not depend on the number of sources. ``sgt_merge`` maps to 103,
 sources, 51,740 of them buffers, so it is taken at one source. Its window then keeps both the
 reference and the plain role, since the reference source is a setting, but the selections across
 sources shrink to one input.
+
+``sgt_cond`` has 3,292 ports, which need a die edge of 3,160 um at the pin spacing of the flow, so
+its floorplan is taken at 25% utilization instead of 40%. Its first run stopped at pin placement at
+40%. The run at 25% was still in the detailed router (19,544 open violations after the second
+iteration) when it was stopped at the end of the work on this release, so it has no result.
 
 ``sgt_link_tx`` (28,674 placed instances) and ``sgt_skew_fifo`` (with its two macros and the macro
 grid of ``syn/pnr_pdn.tcl``) were taken to detailed routing once more. Both were still in the second

@@ -130,7 +130,7 @@ runs the Murphi model of the watermark protocol (rumur).
 | Unit sizes of this RTL, mapped alone, before and after the area work (cells with ABC's buffers) | | `sgt_coinc` at 16 sources 203,583 (one source 17,151 before, 7,096 after), `sgt_horizon` 114,431 before, 44,170 after, `sgt_merge_window` 22,236 before, 20,993 after, `sgt_skew_fifo` 16,909, `sgt_stats` 560,772 before, 438,316 after (before the bank increment), `sgt_stats_counter` 479 before, 546 after, `sgt_stats_conditions` 37,845 before, 44,054 after with four conditions, 19,590 as a group of two, `sgt_stats` with eight groups of two 516,872 | `make unit_sta UNIT=<module>` |
 | Local build size after synthesis, second synthesis of this release | | 640,561 cells, 10.33 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
 | Worst setup slack of each changed unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | `sgt_merge` +1.239 (16 sources, with the window copy of the reference select), `sgt_merge_window` +0.887, `sgt_stats` +2.612 (eight condition groups), `sgt_stats_conditions` +4.503 (two conditions), `sgt_throttle_emu` +3.992, `sgt_coinc` +4.841, `sgt_horizon` +4.964, `sgt_link_rx` +5.181 | `make unit_sta UNIT=<module>` |
-| Layout of `sgt_dist`, `sgt_special`, `sgt_link_rx`, `sgt_record_output`, `sgt_ctrl_rt`, `sgt_record_buffer` (eight macros with their grid), `sgt_link_tx_track`, `sgt_coinc_compare` (144, 5,106, 7,821, 10,650, 6,382, 5,781, 3,184 and 5,842 cells after layout): routed, router DRC, setup and hold slack at slow and fast corners | all routed, 0, >= 0 ns | all routed, 0; setup 7.157 / 7.807, 1.176 / 5.479, 3.242 / 5.327, 2.439 / 5.261, 2.263 / 4.665, 0.406 / 4.412, 4.991 / 6.928, 1.090 / 4.178 ns; hold 0.253 / 0.232, 0.257 / 0.165, 0.266 / 0.148, 0.374 / 0.136, 0.329 / 0.241, 0.833 / 0.245, 0.245 / 0.202, 1.076 / 0.919 ns | `make pnr PNR_UNITS=<unit>` |
+| Layout of `sgt_dist`, `sgt_special`, `sgt_link_rx`, `sgt_record_output`, `sgt_ctrl_rt`, `sgt_record_buffer` (eight macros with their grid), `sgt_link_tx_track`, `sgt_coinc_compare`, `sgt_record_capture` (144, 5,106, 7,821, 10,650, 6,382, 5,781, 3,184, 5,842 and 25,383 cells after layout): routed, router DRC, setup and hold slack at slow and fast corners | all routed, 0, >= 0 ns | all routed, 0; setup 7.157 / 7.807, 1.176 / 5.479, 3.242 / 5.327, 2.439 / 5.261, 2.263 / 4.665, 0.406 / 4.412, 4.991 / 6.928, 1.090 / 4.178, 1.919 / 5.675 ns; hold 0.253 / 0.232, 0.257 / 0.165, 0.266 / 0.148, 0.374 / 0.136, 0.329 / 0.241, 0.833 / 0.245, 0.245 / 0.202, 1.076 / 0.919, 0.651 / 0.174 ns | `make pnr PNR_UNITS=<unit>` |
 | Two-source Central netlist (`sgt_central` with NUM_SOURCES = 2, this release before the condition groups of two and the window copy of the reference select, 499,000 cells): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
 | Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the two-source Central build | `bash syn/gate_sim.sh <unit>` |
 | Planted faults in the check (57 rows) | every row killed, at most 2 waived | 55 killed, 2 waived (m07, m38) | `make check` (`make mutants`) |
@@ -176,17 +176,19 @@ runs the Murphi model of the watermark protocol (rumur).
   of run start and spill end out of the carry chain. The condition counters now sit in eight groups
   of two conditions, 19,590 cells each (`make unit_sta UNIT=sgt_stats_conditions`), so that each
   group can be laid out alone.
-- `make pnr` does not pass. Eight units are laid out and pass at both corners (`sgt_dist`,
+- `make pnr` does not pass. Nine units are laid out and pass at both corners (`sgt_dist`,
   `sgt_special`, `sgt_link_rx`, `sgt_record_output`, `sgt_ctrl_rt`, `sgt_record_buffer`,
-  `sgt_link_tx_track`, `sgt_coinc_compare`). `sgt_ctrl_rt` passed on its second attempt, after the
-  hold repair was allowed more than the flow's fixed 20% of the instances in buffers
-  (`syn/pnr_hold.tcl`), since every settings flop keeps its value through a gate from its own
-  output and needs a hold buffer for the 0.2 ns margin. `sgt_record_buffer` passed on its second
+  `sgt_link_tx_track`, `sgt_coinc_compare`, `sgt_record_capture`). `sgt_ctrl_rt` passed on its
+  second attempt, after the hold repair was allowed more than the flow's fixed 20% of the instances
+  in buffers (`syn/pnr_hold.tcl`), since every settings flop keeps its value through a gate from its
+  own output and needs a hold buffer for the 0.2 ns margin. `sgt_record_buffer` passed on its second
   attempt with its macros placed in facing pairs (`syn/pnr_record_buffer.tcl`), after the first did
-  not finish global routing. `sgt_link_tx` and `sgt_skew_fifo` (with its two SRAM macros and their
-  power grid) were left in detailed routing with about 20,000 open violations in an earlier release,
-  and the other units of `syn/pnr_units.txt`, including the reduced rows of `sgt_horizon`,
-  `sgt_merge` and `sgt_ctrl`, have not been run. The whole builds are laid out only as their units.
+  not finish global routing. `sgt_cond` needs a floorplan at 25% utilization for its 3,292 ports,
+  and that run was stopped in the detailed router without a result. `sgt_link_tx` and
+  `sgt_skew_fifo` (with its two SRAM macros and their power grid) were left in detailed routing with
+  about 20,000 open violations in an earlier release, and the other units of `syn/pnr_units.txt`,
+  including the condition counter groups of two and the reduced rows of `sgt_horizon`, `sgt_merge`
+  and `sgt_ctrl`, have not been run. The whole builds are laid out only as their units.
 - The admission target (none left to the strobes) is missed after two attempts. The interface gives
   the earliest admission cycle of a reference exactly, from the link frames, but its latest start
   (32 cycles after the earliest, plus stall cycles) is a bound that the checkers assert in every
