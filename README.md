@@ -120,7 +120,7 @@ runs the Murphi model of the watermark protocol (rumur).
 | Admissions left to the strobes in the reconciliation tests, by check (full, emulator, spacing, late), seed 1, second attempt | none | 0, 640, 0, 0 at L = 192; 0, 117, 0, 0 at L = 9,600 (known issue; 4,115 and 3,480 emulator checks in the first attempt) | `make test` (`top reconcile_192`, `top reconcile_9600`) |
 | Discard counter of late periods: both sides of the cutoff, ended by run start and by disable, a second rejoin during a catch-up, a HALF_WIDTH raise during a catch-up, a third declaration during a catch-up, a read while a period waits | equal to the model | equal in all seven | `make test` (`top late_discard_*`) |
 | Decision switch of a COMMIT at a spill start while every enabled source is late | STATUS[1] clear at the specified cycle | as specified, references before the boundary skipped | `make test` (`top commit_all_late`, `decision boundary_late*`) |
-| Formal proofs | all pass | 145 of 145 tasks pass (slowest `link_tx_token` 229 s of its 240 s limit on a loaded machine) | `make formal` |
+| Formal proofs | all pass | 100 of 100 tasks pass in 1,322 s on two cores (slowest `link_tx_token` 92 s of its 240 s limit), in a clean clone beside one layout flow; in the check above `link_tx_token` timed out before its proof was changed (known issue) | `make formal` |
 | Line coverage of `rtl/*.sv` | >= 90% | 99.6% (3,112 of 3,123) | `make coverage` |
 | Branch coverage of `rtl/*.sv` | >= 90% | 97.4% (2,263 of 2,324) | `make coverage` |
 | Test-plan cover points | all hit | 49 of 49 | `make coverage` |
