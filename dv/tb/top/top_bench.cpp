@@ -859,10 +859,6 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
             if (tracker_decides) fits = tracked == kReservedOnly;
             if (tracker_decides && fits != fits_optimistic) ++emulator_tracked_;
           }
-          if (std::getenv("TB_DEBUG") && followed && !open && fits != fits_optimistic)
-            std::printf("tracker decides: reference %s slot %llu admission %llu to %llu, fits %d, strobe %d\n",
-                        hex(t).c_str(), (unsigned long long)slot_cycle, (unsigned long long)admit_low,
-                        (unsigned long long)admit_high, int{fits}, int{seen});
           if (open) {
             ++emulator_either_;
             if (followed && tracker->split_by_cycle()) ++emulator_by_cycle_;
