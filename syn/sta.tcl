@@ -201,6 +201,35 @@ report_checks -corner slow -path_delay max -format full_clock -fields {fanout ca
 report_checks -corner fast -path_delay min -format full_clock -fields {fanout cap slew} -digits 3
 stamp reports
 
+# RUN START
+# The registered run start latches every statistics counter, so its worst path and the loads of the
+# buffered net are given for comparison with the unit timed alone.
+set run_start [lsearch -all -inline \
+  [lmap cell [get_cells -hierarchical -quiet *run_start_q*] {get_full_name $cell}] *u_ctrl*]
+if {[llength $run_start] == 0} {
+  puts "run_start none matched"
+}
+foreach name $run_start {
+  set paths [find_timing_paths -from [get_cells $name] -corner slow -path_delay max]
+  if {[llength $paths] == 0} {
+    puts "run_start $name no path"
+    continue
+  }
+  set path [lindex $paths 0]
+  set loads 0
+  foreach point [get_property $path points] {
+    set pin [get_property $point pin]
+    if {[get_property $pin direction] eq "output"} {
+      set loads [expr {max($loads, [llength [get_pins -quiet -of_objects [get_nets -quiet -of_objects $pin]]] - 1)}]
+    }
+  }
+  puts [format "run_start %s slack %.3f to %s points %d widest_fanout %d" $name \
+    [get_property $path slack] [get_full_name [get_property $path endpoint]] \
+    [llength [get_property $path points]] $loads]
+  report_checks -from [get_cells $name] -corner slow -path_delay max -fields {fanout cap slew} -digits 3
+}
+stamp run_start
+
 # LIBRARY WIRE LOAD
 # A rough second figure with the library's default wire load model (1k) on every net. Nets of a
 # 2.2 million cell design are longer than this model assumes, so the figure is not a pass or fail.
