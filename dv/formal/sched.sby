@@ -1,3 +1,5 @@
+# Every invariant group of sched_props.sv is asserted in exactly one task. The queue task assumes
+# no other group.
 [tasks]
 queue
 timeline_spacing
@@ -57,23 +59,23 @@ timeline_apart: smtbmc bitwuzla
 timeline_stored: smtbmc bitwuzla
 
 [script]
-queue: read_slang -D PROOF_QUEUE -D PROOF_VIEW sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
-timeline_spacing: read_slang -D TIMELINE -D PROOF_SPACING sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
-timeline_order: read_slang -D TIMELINE -D PROOF_ORDER sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
-timeline_release: read_slang -D TIMELINE -D PROOF_RELEASE sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
-timeline_lead: read_slang -D TIMELINE -D PROOF_LEAD sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
-timeline_track: read_slang -D TIMELINE -D PROOF_TRACK sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
-timeline_prefetch: read_slang -D TIMELINE -D PROOF_PREFETCH sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
-timeline_reads: read_slang -D TIMELINE -D PROOF_READS sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
-timeline_rows: read_slang -D TIMELINE -D PROOF_ROWS sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
-timeline_chain: read_slang -D TIMELINE -D PROOF_CHAIN sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
-timeline_first: read_slang -D TIMELINE -D PROOF_FIRST sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
-timeline_push: read_slang -D TIMELINE -D PROOF_PUSH sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
-timeline_tail: read_slang -D TIMELINE -D PROOF_TAIL sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
-timeline_gap: read_slang -D TIMELINE -D PROOF_GAP sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
-timeline_calib: read_slang -D TIMELINE -D PROOF_CALIB sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
-timeline_apart: read_slang -D TIMELINE -D PROOF_APART sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
-timeline_stored: read_slang -D TIMELINE -D PROOF_STORED sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
+queue: read_slang -D PROVE_GROUPS=4,5 -D PROVE_ALONE sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
+timeline_spacing: read_slang -D PROVE_GROUPS=1 sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
+timeline_order: read_slang -D PROVE_GROUPS=2 sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
+timeline_release: read_slang -D PROVE_GROUPS=3 sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
+timeline_lead: read_slang -D PROVE_GROUPS=6 sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
+timeline_track: read_slang -D PROVE_GROUPS=7 sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
+timeline_prefetch: read_slang -D PROVE_GROUPS=8 sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
+timeline_reads: read_slang -D PROVE_GROUPS=9 sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
+timeline_rows: read_slang -D PROVE_GROUPS=10 sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
+timeline_chain: read_slang -D PROVE_GROUPS=11 sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
+timeline_first: read_slang -D PROVE_GROUPS=12 sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
+timeline_push: read_slang -D PROVE_GROUPS=13 sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
+timeline_tail: read_slang -D PROVE_GROUPS=14 sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
+timeline_gap: read_slang -D PROVE_GROUPS=15 sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
+timeline_calib: read_slang -D PROVE_GROUPS=16 sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
+timeline_apart: read_slang -D PROVE_GROUPS=17 sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
+timeline_stored: read_slang -D PROVE_GROUPS=18 sgt_pkg.sv sgt_ctrl_pkg.sv sgt_sram_model.sv sgt_sram_1p.sv sgt_sched_pending.sv sgt_sched_special.sv sgt_sched_flush.sv sgt_sched.sv sched_props.sv --top sched_props
 prep -top sched_props
 timeline_spacing: memory_map
 timeline_spacing: opt -fast
@@ -117,4 +119,5 @@ timeline_stored: opt -fast
 ../../rtl/sgt_sched_special.sv
 ../../rtl/sgt_sched_flush.sv
 ../../rtl/sgt_sched.sv
+invariant.svh
 sched_props.sv

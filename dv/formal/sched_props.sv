@@ -1,4 +1,6 @@
 // Proof wrapper of the scheduler with an eight-entry pending queue.
+`include "invariant.svh"
+
 module sched_props
   import sgt_pkg::*;
   import sgt_ctrl_pkg::*;
@@ -282,10 +284,7 @@ module sched_props
   end
 
   // PROOF GROUPS
-  // Every group of invariants is asserted in one task of sched.sby, the queue and view groups in
-  // the queue task, and a timeline task assumes every other group as it held one cycle before.
-  // This is sound because every group is asserted in a task of this design, so by induction over
-  // the cycles all groups hold in every cycle.
+  // Each group below is one numbered invariant at the end of the file.
   logic spacing_ok;
   logic order_ok;
   logic release_ok;
@@ -710,153 +709,26 @@ module sched_props
     end
   end
 
-  // ASSERTED AND ASSUMED GROUPS
-  logic spacing_held_q = 1'b1;
-  logic order_held_q = 1'b1;
-  logic release_held_q = 1'b1;
-  logic queue_held_q = 1'b1;
-  logic view_held_q = 1'b1;
-  logic lead_held_q = 1'b1;
-  logic track_held_q = 1'b1;
-  logic prefetch_held_q = 1'b1;
-  logic reads_held_q = 1'b1;
-  logic rows_held_q = 1'b1;
-  logic chain_held_q = 1'b1;
-  logic first_held_q = 1'b1;
-  logic push_held_q = 1'b1;
-  logic tail_held_q = 1'b1;
-  logic gap_held_q = 1'b1;
-  logic calib_held_q = 1'b1;
-  logic apart_held_q = 1'b1;
-  logic stored_held_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    spacing_held_q <= spacing_ok;
-    order_held_q <= order_ok;
-    release_held_q <= release_ok;
-    queue_held_q <= queue_ok;
-    view_held_q <= view_ok;
-    lead_held_q <= lead_ok;
-    track_held_q <= track_ok;
-    prefetch_held_q <= prefetch_ok;
-    reads_held_q <= reads_ok;
-    rows_held_q <= rows_ok;
-    chain_held_q <= chain_ok;
-    first_held_q <= first_ok;
-    push_held_q <= push_ok;
-    tail_held_q <= tail_ok;
-    gap_held_q <= gap_ok;
-    calib_held_q <= calib_ok;
-    apart_held_q <= apart_ok;
-    stored_held_q <= stored_ok;
-  end
-
-`ifdef PROOF_SPACING
-  always_comb assert (spacing_ok);
-`elsif TIMELINE
-  always_comb assume (spacing_held_q);
-`endif
-
-`ifdef PROOF_ORDER
-  always_comb assert (order_ok);
-`elsif TIMELINE
-  always_comb assume (order_held_q);
-`endif
-
-`ifdef PROOF_RELEASE
-  always_comb assert (release_ok);
-`elsif TIMELINE
-  always_comb assume (release_held_q);
-`endif
-
-`ifdef PROOF_QUEUE
-  always_comb assert (queue_ok);
-`elsif TIMELINE
-  always_comb assume (queue_held_q);
-`endif
-
-`ifdef PROOF_VIEW
-  always_comb assert (view_ok);
-`elsif TIMELINE
-  always_comb assume (view_held_q);
-`endif
-
-`ifdef PROOF_LEAD
-  always_comb assert (lead_ok);
-`elsif TIMELINE
-  always_comb assume (lead_held_q);
-`endif
-
-`ifdef PROOF_TRACK
-  always_comb assert (track_ok);
-`elsif TIMELINE
-  always_comb assume (track_held_q);
-`endif
-
-`ifdef PROOF_PREFETCH
-  always_comb assert (prefetch_ok);
-`elsif TIMELINE
-  always_comb assume (prefetch_held_q);
-`endif
-
-`ifdef PROOF_READS
-  always_comb assert (reads_ok);
-`elsif TIMELINE
-  always_comb assume (reads_held_q);
-`endif
-
-`ifdef PROOF_ROWS
-  always_comb assert (rows_ok);
-`elsif TIMELINE
-  always_comb assume (rows_held_q);
-`endif
-
-`ifdef PROOF_CHAIN
-  always_comb assert (chain_ok);
-`elsif TIMELINE
-  always_comb assume (chain_held_q);
-`endif
-
-`ifdef PROOF_FIRST
-  always_comb assert (first_ok);
-`elsif TIMELINE
-  always_comb assume (first_held_q);
-`endif
-
-`ifdef PROOF_PUSH
-  always_comb assert (push_ok);
-`elsif TIMELINE
-  always_comb assume (push_held_q);
-`endif
-
-`ifdef PROOF_TAIL
-  always_comb assert (tail_ok);
-`elsif TIMELINE
-  always_comb assume (tail_held_q);
-`endif
-
-`ifdef PROOF_GAP
-  always_comb assert (gap_ok);
-`elsif TIMELINE
-  always_comb assume (gap_held_q);
-`endif
-
-`ifdef PROOF_CALIB
-  always_comb assert (calib_ok);
-`elsif TIMELINE
-  always_comb assume (calib_held_q);
-`endif
-
-`ifdef PROOF_APART
-  always_comb assert (apart_ok);
-`elsif TIMELINE
-  always_comb assume (apart_held_q);
-`endif
-
-`ifdef PROOF_STORED
-  always_comb assert (stored_ok);
-`elsif TIMELINE
-  always_comb assume (stored_held_q);
-`endif
+  // INVARIANT GROUPS
+  // Each task of sched.sby asserts its groups and assumes the rest one cycle earlier (see
+  // invariant.svh). The queue task asserts groups 4 and 5 and assumes no other group.
+  `INVARIANT(1, g_spacing, spacing_ok)
+  `INVARIANT(2, g_order, order_ok)
+  `INVARIANT(3, g_release, release_ok)
+  `INVARIANT(4, g_queue, queue_ok)
+  `INVARIANT(5, g_view, view_ok)
+  `INVARIANT(6, g_lead, lead_ok)
+  `INVARIANT(7, g_track, track_ok)
+  `INVARIANT(8, g_prefetch_entries, prefetch_ok)
+  `INVARIANT(9, g_reads, reads_ok)
+  `INVARIANT(10, g_rows, rows_ok)
+  `INVARIANT(11, g_chain, chain_ok)
+  `INVARIANT(12, g_first, first_ok)
+  `INVARIANT(13, g_push, push_ok)
+  `INVARIANT(14, g_tail, tail_ok)
+  `INVARIANT(15, g_gap, gap_ok)
+  `INVARIANT(16, g_calib, calib_ok)
+  `INVARIANT(17, g_apart, apart_ok)
+  `INVARIANT(18, g_stored, stored_ok)
 
 endmodule
