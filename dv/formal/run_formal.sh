@@ -89,6 +89,91 @@ while read -r _ name result seconds; do
   fi
 done < <(sort "$results")
 
+# GROUPS
+# A wrapper that uses the INVARIANT macro must have every group it uses asserted in a proving task
+# of its .sby (a task without PROVE_GROUPS asserts every group), or that group is only ever assumed.
+# Group numbers of the form base + genvar take the loop's range.
+units=$(printf '%s\n' "${proofs[@]}" | cut -d' ' -f1 | sort -u)
+for props in dv/formal/*_props.sv; do
+  grep -q '`INVARIANT(' "$props" || continue
+  unit=$(basename "$props" _props.sv)
+  [ $# -eq 0 ] || printf '%s\n' "$units" | grep -qx "$unit" || continue
+  if [ ! -f "dv/formal/$unit.sby" ]; then
+    echo "FAIL formal groups $props: dv/formal/$unit.sby not found"
+    failed=$((failed + 1))
+    continue
+  fi
+  report=$(awk -v props="$props" -v sby="dv/formal/$unit.sby" '
+    function fail(text) { print "FAIL formal groups " props ": " text; bad++ }
+    function applies(prefix, task,   item, n, k) {
+      n = split(prefix, item, " ")
+      for (k = 1; k <= n; k++)
+        if (item[k] == task || (item[k] ~ /^~/ && substr(item[k], 2) != task)) return 1
+      return 0
+    }
+    FILENAME != sby && /(localparam|parameter) .* = [0-9]+[;,]?$/ {
+      line = $0; sub(/ *[;,]$/, "", line); n = split(line, word, " ")
+      value[word[n - 2]] = word[n]
+    }
+    FILENAME == props && /for \(genvar [a-z_]+ = 0; / {
+      line = $0; sub(/.*for \(genvar /, "", line); split(line, word, "[ ;]+")
+      range[word[1]] = word[6] ~ /^[0-9]+$/ ? word[6] : value[word[6]]
+    }
+    FILENAME == props && /`INVARIANT\(/ {
+      line = $0; sub(/.*`INVARIANT\( */, "", line); sub(/ *,.*/, "", line)
+      if (line ~ /^[0-9]+$/) { used[line + 0] = 1; next }
+      n = split(line, word, " ")
+      if (n != 3 || word[1] !~ /^[0-9]+$/ || word[2] != "+" || range[word[3]] == "") {
+        fail("group " line " not understood at line " FNR); next
+      }
+      for (k = 0; k < range[word[3]]; k++) used[word[1] + k] = 1
+    }
+    FILENAME == sby && /^\[/ { section = $0; next }
+    FILENAME == sby && section == "[tasks]" && NF && $1 !~ /^#/ { tasks[++count] = $1 }
+    FILENAME == sby && (section == "[options]" || section == "[script]") {
+      prefix = ""; line = $0
+      if (line ~ /^[~A-Za-z0-9_ ]+:/) {
+        prefix = line; sub(/:.*/, "", prefix); sub(/^[^:]*: */, "", line)
+      }
+      for (t = 1; t <= count; t++) {
+        if (prefix != "" && !applies(prefix, tasks[t])) continue
+        if (line ~ /^mode /) mode[tasks[t]] = substr(line, 6)
+        if (line ~ /^read/) {
+          list = line ~ /PROVE_GROUPS=/ ? line : "PROVE_GROUPS=0"
+          sub(/.*PROVE_GROUPS=/, "", list); sub(/ .*/, "", list); groups[tasks[t]] = list
+        }
+      }
+    }
+    END {
+      for (t = 1; t <= count; t++) {
+        if (mode[tasks[t]] != "prove") continue
+        proving++
+        n = split(groups[tasks[t]], word, ",")
+        for (k = 1; k <= n; k++) asserted[word[k] + 0] = 1
+      }
+      if (!proving) fail("no proving task in " sby)
+      total = 0
+      for (group in used) {
+        total++
+        if (!(0 in asserted) && !(group in asserted))
+          fail("group " group " is asserted in no task of " sby)
+      }
+      for (group in asserted)
+        if (group != 0 && !(group in used)) fail("group " group " is listed in " sby " but not used")
+      if (!total) fail("no groups found")
+      if (bad) exit 1
+      print "PASS formal groups " props " (" total " groups in " proving " proving tasks)"
+    }' rtl/sgt_pkg.sv "$props" "dv/formal/$unit.sby" 2>&1)
+  status=$?
+  sort -V <<<"$report"
+  passed=$((passed + $(grep -c '^PASS' <<<"$report")))
+  failed=$((failed + $(grep -c '^FAIL' <<<"$report")))
+  if [ "$status" -ne 0 ] && ! grep -q '^FAIL' <<<"$report"; then
+    echo "FAIL formal groups $props: check stopped with status $status"
+    failed=$((failed + 1))
+  fi
+done
+
 [ "${#proofs[@]}" -gt 0 ] || { echo "FAIL formal: no proofs found"; failed=$((failed + 1)); }
 echo "formal: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]
