@@ -255,10 +255,12 @@ failed, undecided or timed-out proof (240 s each) or a missing tool is a failure
 longest first by the times of the last run (``build/formal_times.tsv``), and in list order where no
 time is known. ``dv/formal/run_formal.sh`` with arguments runs only the proofs whose names equal an
 argument or start with it and an underscore (``merge_order``, ``merge_order_fate``). A proof named in
-``dv/formal/known_issues.list`` prints ``KNOWN`` and does not fail the run. Each unit has a proof
-wrapper (``dv/formal/<unit>_props.sv``) that instantiates it, drives its inputs under the stated
-assumptions and keeps the past values the one-expression assertions need. The same properties are
-written as concurrent assertions in the unit's bound checker and run in every Verilator test.
+``dv/formal/known_issues.list`` prints ``KNOWN`` and does not fail the run. The check that every
+invariant group is asserted in some task, described below, adds its own lines to the summary. Each
+unit has a proof wrapper (``dv/formal/<unit>_props.sv``) that instantiates it, drives its inputs
+under the stated assumptions and keeps the past values the one-expression assertions need. The same
+properties are written as concurrent assertions in the unit's bound checker and run in every
+Verilator test.
 
 We prove at the unit's real widths. The horizon runs with two sources, which still fills one
 four-leaf group of its tree. The equivalence of the horizon against its full-width reference runs
@@ -304,10 +306,29 @@ of its ``PROVE_GROUPS`` list at k = 1. An invariant of a listed group is asserte
 is assumed to have held in the cycle before, through a register that copies it. A task so shows that
 its groups hold after reset and in every cycle that follows a cycle in which all groups held. As
 every group is asserted in some task, all of them hold in every reachable cycle. A group without a
-task would be assumed and never proved, so the task lists of ``merge.sby`` and
-``record_assembler.sby`` name every group of their wrapper exactly once. The queue bound of the merge
-(group 6) also assumes groups 5 and 8 in its own cycle, so it is never listed with them, and
+task would be assumed and never proved, so the task lists of ``merge.sby``,
+``record_assembler.sby`` and ``sched.sby`` name every group of their wrapper exactly once. A task
+that defines ``PROVE_ALONE`` asserts its groups and assumes no other group. The queue bound of the
+merge (group 6) also assumes groups 5 and 8 in its own cycle, so it is never listed with them, and
 elaboration stops with an error if it is.
+
+Before its summary, ``run_formal.sh`` checks that every group is asserted somewhere. For each
+wrapper that uses the macro and has a task in the run, it reads the group numbers of the
+``INVARIANT`` lines (a number written as base + genvar takes the range of its generate loop) and
+the ``PROVE_GROUPS`` lists of the prove tasks of the wrapper's ``.sby`` file. A prove task without a
+list asserts every group. Cover tasks are left out, because a cover run checks its assertions only
+up to its depth. The check reads the files only and takes about a second. It prints one line per
+wrapper and counts it in the summary:
+
+- ``PASS formal groups <wrapper>`` when every group is asserted in some prove task.
+- ``FAIL formal groups <wrapper>: group N is asserted in no task of <file>`` for each group left out.
+  A group listed in a task but not used by the wrapper, a group number that the check cannot read
+  and a file without a prove task fail in the same way.
+
+We took group 15 out of ``sched.sby``, group 9 out of ``merge.sby`` and group 97 out of
+``record_assembler.sby`` in a copy of the files and ran ``sched_queue``, ``merge_order_fate`` and
+``record_assembler_order_state`` there. The three proofs passed, the check named the three groups,
+and the run ended with ``formal: 3 passed, 3 failed``.
 
 Groups share a task where one query is no slower than the separate ones. Before the groups were
 joined, a merge task spent about 7 s in Yosys before the solver started (4 to 5 s to read and
@@ -341,19 +362,48 @@ they are proved together with the properties, and no assumption was added:
 
 The scheduler timeline is proved in sixteen tasks of ``dv/formal/sched.sby``
 (``sched_timeline_*``), with helpers of the same kind in ``dv/formal/sched_props.sv``. The wrapper
-gathers its invariants into groups: each of the three properties, and the helper groups listed in
-the table below. A task asserts one group and assumes every other group as it held one cycle
-before, through a register that the wrapper loads with the group's result. This is sound because
-every group is asserted in a task of the same design under the same environment. If all groups
-hold in every cycle before a given one, each task shows its own group in that cycle, so by
-induction over the cycles all groups hold in every cycle. The queue counts and locations and the
-release and overflow properties are asserted in ``sched_queue``, which assumes nothing, and are
-assumed one cycle late in the timeline tasks. Every timeline task is a one-step induction with
+computes each group as one signal (``<name>_ok``) and declares it with the ``INVARIANT`` macro under
+the number in the table below. Each of the three properties is a group of its own. A timeline task
+asserts one group and assumes every other group as it held one cycle before, as in the merge. The
+queue counts and locations and the release and overflow properties (groups 4 and 5) are asserted
+in ``sched_queue`` at k = 2, which defines ``PROVE_ALONE`` and so assumes nothing, and are assumed
+one cycle late in the timeline tasks. Every timeline task is a one-step induction with
 bitwuzla, with the SRAM models mapped to registers (``memory_map``), which took the row order
 from over 200 s to 70 s on its own. One task asserting every group did not finish in 240 s with
 yices, bitwuzla, boolector or ``abc pdr``. The first induction counterexample of that task was a
 real fault, a calibration that passed its release checks did not become the last slot, and the RTL
 now makes a fired calibration the last slot.
+
+The groups were first switched by defines of their own in the wrapper, with the same assertions and
+the same registers for the assumptions. Moving them to the macro left every task's assertions and
+assumptions as they were. On two cores beside other jobs (load average about 10), the 19 scheduler
+and pending queue tasks took 256 s in all before the move and 232 s after it, and four timeline
+tasks run side by side in both forms differed by at most 6 s.
+
+Invariant groups of the scheduler wrapper:
+
+=====  ============  ===========================
+Group  Name          Task
+=====  ============  ===========================
+1      ``spacing``   ``sched_timeline_spacing``
+2      ``order``     ``sched_timeline_order``
+3      ``release``   ``sched_timeline_release``
+4      ``queue``     ``sched_queue``
+5      ``view``      ``sched_queue``
+6      ``lead``      ``sched_timeline_lead``
+7      ``track``     ``sched_timeline_track``
+8      ``prefetch``  ``sched_timeline_prefetch``
+9      ``reads``     ``sched_timeline_reads``
+10     ``rows``      ``sched_timeline_rows``
+11     ``chain``     ``sched_timeline_chain``
+12     ``first``     ``sched_timeline_first``
+13     ``push``      ``sched_timeline_push``
+14     ``tail``      ``sched_timeline_tail``
+15     ``gap``       ``sched_timeline_gap``
+16     ``calib``     ``sched_timeline_calib``
+17     ``apart``     ``sched_timeline_apart``
+18     ``stored``    ``sched_timeline_stored``
+=====  ============  ===========================
 
 Besides the lead bounds of the admission stage and the last slot, the order, lead and position of
 every held entry by location (prefetch entry, read stage, SRAM row, push register) and the tie of
