@@ -764,6 +764,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
         if (set.enable[s] && !((result.late >> s) & 1u)) beats += result.range_count[s];
       const bool never_reserved = unreserved || special_open;
       int maybe_cause = -1;
+      uint16_t causes_left_open = 0;  // other causes of an admission death the stimulus leaves open
 
       // The alternatives, before and after this candidate's own strobe and records
       unsigned tracked = 0;
@@ -870,7 +871,12 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
               }
             // Without a strobe the trigger died at admission or was dropped at release. The causes carried by
             // the next records tell the two apart where only one of them fits.
-            if (never_reserved) {
+            if (full) {
+              // Dead at admission, of the emulator if it failed, since that check comes before full. Records
+              // that may count the loss without an emulator cause make it full, otherwise both stay open.
+              fits = !((lost_causes_between(admit_low, admit_high, run.end_cycle) >> sched::kEmulator) & 1u);
+              if (!fits) causes_left_open = static_cast<uint16_t>(1u << sched::kEmulator);
+            } else if (never_reserved) {
               fits = false;
             } else if (tracked_after == kReservedOnly || tracked_after == kEmulatorOnly) {
               fits = tracked_after == kReservedOnly;
@@ -888,24 +894,28 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
             }
           }
           settle_events(admit_low, true);
-          if (maybe_cause >= 0 && !full) {
+          if (causes_left_open != 0) {
+            ++emulator_or_full_;
+          } else if (maybe_cause >= 0 && !full) {
             // Both stay open until a later candidate tells the two apart
             timeline.restore(had_last, previous_last);
             keep_maybe_slot(slot_cycle, admit_low, admit_high, spacing, true);
             admission.admitted = false;
             admission.cause = sched::kEmulator;
-          } else if (!fits && !full) {
+          } else if (!fits) {
             if (seen)
               fail(stimulus + ", reference " + hex(t) + ", admission between cycles " + std::to_string(admit_low) +
                        " and " + std::to_string(admit_high),
                    "death with cause emulator (projection over the reservations overflows at slot " + hex(slot) + ")",
                    "strobe at now " + hex(slot));
+            if (answer == sched::RecordSpace::kFull) ++emulator_over_full_;
             timeline.restore(had_last, previous_last);
             admission.admitted = false;
             admission.cause = sched::kEmulator;
           }
         }
-        if (full) {
+        // Full where the emulator passed or stayed open
+        if (full && admission.admitted) {
           timeline.restore(had_last, previous_last);
           admission.admitted = false;
           admission.cause = sched::kFull;
@@ -972,6 +982,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
           if (maybe_cause >= 0 && maybe_cause != cause) loss.alternatives = static_cast<uint16_t>(1u << maybe_cause);
         }
         if (special_alternative >= 0) loss.alternatives |= static_cast<uint16_t>(1u << special_alternative);
+        loss.alternatives |= static_cast<uint16_t>(causes_left_open & ~(1u << cause));
         if (late_maybe) {
           if (cause != sched::kLate) loss.alternatives |= static_cast<uint16_t>(1u << sched::kLate);
           loss.high = std::max(loss.high, maybe_slots.count(slot_cycle) ? slot_cycle : run.admit_ranges[i].high);

@@ -635,6 +635,8 @@ class Bench {
   uint64_t emulator_tracked_ = 0;   // admissions the bounds leave open and every alternative decides
   uint64_t emulator_by_cycle_ = 0;     // of those, open within one alternative by the admission cycle
   uint64_t emulator_bounds_only_ = 0;  // of those, decided by the two bounds alone
+  uint64_t emulator_over_full_ = 0;    // certain emulator deaths with the record buffer certainly full
+  uint64_t emulator_or_full_ = 0;      // open emulator checks with the record buffer full, either cause
   uint64_t tracker_conflicts_ = 0;  // admissions the bounds decide and the alternatives decide otherwise
   uint64_t tracker_lost_ = 0;       // runs in which no alternative was left
   size_t tracker_peak_ = 0;         // most alternatives held at once
