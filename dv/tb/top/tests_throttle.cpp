@@ -480,6 +480,79 @@ void test_lock_disable(Bench& bench) {
   bench.pass();
 }
 
+// A candidate that fails the emulator while the record buffer is full dies with cause emulator, the first
+// failing check. The stream is stalled and RECORD_MARKS 32/16 drops nearly every release, so the dropped
+// records fill the buffer behind the stalled one. Emulator 0 is then set to D 1, R 1,500, and each SCALER
+// special at P raises its projection to P + R, above the slot of every candidate admitted up to P + R - L.
+void test_emu_over_full(Bench& bench) {
+  constexpr uint32_t kLatency = 192;
+  constexpr uint32_t kSpacing = 8;
+  constexpr uint64_t kFill = 14000;
+  constexpr uint64_t kReferences = 2150;  // the last one well before the check
+  Settings set;
+  set.preset = 0x1000;
+  set.latency = kLatency;
+  set.spacing = kSpacing;
+  set.enable[0] = true;
+  set.link_timeout = 0xFFFFFF;
+  set.cond[0].enable = true;
+  set.mark_high = 32;
+  set.mark_low = 16;
+  set.write_throttle = true;
+  bench.reset();
+  bench.throttle_checks = true;
+  bench.configure(set);
+  bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+  bench.make_script(0);
+  bench.run_start(set.preset);
+  bench.start_sources();
+  bench.script[0]->start_now();
+  bench.stalls = {{bench.cycle, ~0ULL}};
+  for (uint64_t k = 0; k < kReferences; ++k)
+    bench.script[0]->add(((bench.now + 100 + kSpacing * k) & kCoarseMask) << 8, 0x100);
+  bench.stimulus = "reference source alone, L 192, SPACING 8, a reference every 8 cycles, TREADY low, RECORD_MARKS "
+                   "32/16, emulators off for " + std::to_string(kFill) + " cycles, then emulator 0 D 1 R 1500 and "
+                   "two SCALER requests";
+  bench.run(kFill);
+
+  ThrottleSettings slow;
+  slow.emu[0] = {1, 1500};
+  bench.commit_throttle(slow, kSpacing);
+  bench.write(SGT_COMMAND, SGT_COMMAND_SCALER);
+  bench.run(200);
+  // Waits for the exact state, R after the first
+  bench.write(SGT_COMMAND, SGT_COMMAND_SCALER);
+  bench.run(3200);
+  bench.stalls.clear();
+  directed_check(bench);
+
+  uint64_t scalers = 0;
+  for (const StrobeSeen& strobe : bench.strobes_) scalers += strobe.type == special::kScaler;
+  bench.figure("SCALER strobes", static_cast<double>(scalers), "2");
+  bench.figure("emulator deaths with the record buffer certainly full", static_cast<double>(bench.emulator_over_full_),
+               "> 0");
+  bench.figure("emulator checks left open with the record buffer full", static_cast<double>(bench.emulator_or_full_),
+               "none set");
+  if (bench.emulator_over_full_ == 0)
+    bench.fail(bench.stimulus, "candidates that fail the emulator with the record buffer certainly full", "none");
+
+  // The per-condition counters were compared with the model in the check; these are the ones the case moves
+  const uint32_t emulator_dead = bench.read(SGT_COND_DEAD(0, sched::kEmulator));
+  const uint32_t full_dead = bench.read(SGT_COND_DEAD(0, sched::kFull));
+  bench.figure("condition 0 dead emulator", emulator_dead,
+               "model " + std::to_string(bench.cond_counts_[0][3 + sched::kEmulator]) + ", up to " +
+                   std::to_string(bench.emulator_or_full_) + " more");
+  bench.figure("condition 0 dead full", full_dead,
+               "model " + std::to_string(bench.cond_counts_[0][3 + sched::kFull]) + ", up to " +
+                   std::to_string(bench.emulator_or_full_) + " fewer");
+  if (emulator_dead < bench.emulator_over_full_)
+    bench.fail(bench.stimulus,
+               "condition 0 dead emulator at least " + std::to_string(bench.emulator_over_full_) +
+                   ", the model's emulator deaths with the record buffer certainly full",
+               std::to_string(emulator_dead));
+  bench.pass();
+}
+
 const TestRegistrar kThrottleTests({
     {"autochoke_leak", test_autochoke_leak},
     {"autochoke_tick", test_autochoke_tick},
@@ -491,6 +564,7 @@ const TestRegistrar kThrottleTests({
     {"emu_drop_worked", test_emu_drop_worked},
     {"emu_drop_after_empty", test_emu_drop_after_empty},
     {"settings_pending", test_settings_pending},
+    {"emu_over_full", test_emu_over_full},
     {"lock_slot", test_lock_slot},
     {"reset_choke", test_reset_choke},
 });
