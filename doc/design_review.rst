@@ -5,7 +5,7 @@ The plan was reviewed before design work by readers who had no part in it. They 
 through it and reported only faults they could show. A second reading of the plan added cases 12 to 15, the protocol model added case 16, and the
 review of the throttle and the Local build added cases 17 to 19. Case 20 was found in the rules of
 the spill boundary after the block was complete, and a review of the complete block added cases 21
-to 24.
+to 24. Case 25 was found in a review of the top bench.
 Each row gives the failing case, its severity, the change made, and the test or run that covers it. A
 row without a test says so.
 
@@ -215,3 +215,15 @@ row without a test says so.
        error). The design and the front-end model already did so.
      - frontend bench: ``run_start_watermark`` (valid and expired old watermarks, heartbeats below
        and at the preset, a time base moved back)
+   * - 25
+     - A candidate fails the emulator projection at admission while the record buffer is full. The
+       interface takes the first failing check as the cause, which is emulator, but the top bench
+       expected full. It would have failed a correct design and passed one that checks full first, and
+       it also expected full where it could not decide the emulator check.
+     - low
+     - The bench gives cause emulator wherever the emulator check certainly fails, full or not. With the
+       buffer full and the emulator check undecided it gives full only when no record that may count
+       the loss carries cause emulator, and otherwise the counters and records accept either cause. The
+       design was right.
+     - top bench: ``emu_over_full`` (300 candidates that fail the emulator with the buffer certainly
+       full at seed 1, counted per condition as the model; the test fails when none does)

@@ -91,7 +91,7 @@ Tests
        ``spill_commit``, ``spill_commit_held``, ``spill_write_refused``, ``spill_edges``, ``spill_bank``,
        ``spill_reset``, ``commit_all_late``,
        ``reconcile_192``, ``reconcile_9600``, ``choke_edges``, ``emu_depth1``, ``emu_drop_worked``,
-       ``emu_drop_after_empty``, ``settings_pending``,
+       ``emu_drop_after_empty``, ``settings_pending``, ``emu_over_full``,
        ``lock_slot``, ``reset_choke``, ``special_each``, ``random_rate``, ``calib_limits``,
        ``specials_load_192``, ``specials_load_9600``, ``special_cycles``, ``periodic_spill_edges``,
        ``spill_toggle_fast``, ``calib_race``, ``calib_spacing``, ``calib_drop_spacing``,
@@ -198,6 +198,14 @@ alternatives, every top line of ``dv/tests.list`` was run with its seed and argu
 except ``bursts`` and ``bursts_equal``, which fail for their listed reasons. The loss counts of the
 records are not used yet. They could rule out more alternatives, but a record's count also takes the
 deaths of candidates admitted after the one being judged, so the judgement would have to wait for them.
+
+A candidate that finds the record buffer full is judged by the two bounds. It dies with cause emulator
+where both bounds fail it, because the emulator check comes before full in the outcome table. Where they
+disagree, it dies with cause full when no record that may count the loss carries cause emulator, and
+otherwise the counters and records accept either cause. ``emu_over_full`` fills the buffer with dropped
+records behind a stalled stream and then raises the projection with a special, so that 300 candidates
+at seed 1 fail the emulator with the buffer certainly full. It fails when none does, and it failed with
+the earlier rule, which gave such a candidate cause full.
 
 ``calib_drop_spacing`` pins the cycle itself. Its SCALER trials measure the delay from window coverage
 to admission, which the interface gives under Admission cycle, because a special placed in P - 1 is

@@ -202,9 +202,7 @@ runs the Murphi model of the watermark protocol (rumur).
   counts a death at admission and a drop at release with cause emulator together, and the
   admission cycle itself is not seen at the ports; either as a port-visible fact would decide most
   of the rest. The alternatives rely on the admission range's latest cycle and on a death being
-  counted within 4 cycles of its range. Where the bench takes a record buffer as certainly full and
-  the emulator as certainly failing for one candidate, it expects cause full, while the outcome
-  order gives emulator; no test has met that case.
+  counted within 4 cycles of its range.
 - The start order of the whole `sgt_merge` is proved with two sources, the reference on source 0
   and times below 2^16 fine steps, with the pin room and window readiness as free inputs. The
   reference on source 1 is not run. The pin-tag hold bound holds only relative to an assumed resolve
