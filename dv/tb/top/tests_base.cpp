@@ -150,6 +150,30 @@ void test_bursts_link_rate(Bench& bench) { bursts_run(bench, 192, false, 14.0 / 
 // One primitive per cycle, with no second burst on a source before the first has left its link
 void test_bursts_apart(Bench& bench) { bursts_run(bench, 192, false, 1.0, true); }
 
+// Bursts apart under one accept-all condition with wide windows. The large record of a burst's first
+// reference holds the head pin while the rest of the burst starts, so all 32 pins fill.
+void bursts_accept_all_run(Bench& bench, uint32_t latency) {
+  TrafficOptions options;
+  options.latency = latency;
+  options.cycles = 20000;
+  options.burst_probability = 1.0 / 1000;
+  options.burst_apart = true;
+  options.tweak = [](Settings& set) {
+    for (int s = 0; s < kSources; ++s) set.half_width[s] = 512 + (s * 17) % 257;
+    set.half_width[set.ref_source] = 768;
+    for (int c = 0; c < kConditions; ++c) set.cond[c] = Condition{};
+    set.cond[0].enable = true;
+    set.cond[0].prescale = 1;
+  };
+  traffic_start(bench, options);
+  bench.run(options.cycles);
+  traffic_check(bench, true);
+  bench.pass();
+}
+
+void test_bursts_accept_all(Bench& bench) { bursts_accept_all_run(bench, 192); }
+void test_bursts_accept_all_9600(Bench& bench) { bursts_accept_all_run(bench, 9600); }
+
 // References decided under load with every source delayed by d cycles; the largest d without a late outcome
 // gives the smallest L at zero arrival skew as 192 - d.
 void test_min_latency(Bench& bench) {
@@ -780,6 +804,8 @@ const TestRegistrar kBaseTests({
     {"bursts_equal", test_bursts_equal},
     {"bursts_link_rate", test_bursts_link_rate},
     {"bursts_apart", test_bursts_apart},
+    {"bursts_accept_all", test_bursts_accept_all},
+    {"bursts_accept_all_9600", test_bursts_accept_all_9600},
     {"inhibit", test_inhibit},
     {"min_latency", test_min_latency},
     {"record_close", test_record_close},

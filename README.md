@@ -205,6 +205,14 @@ runs the Murphi model of the watermark protocol (rumur).
   counted within 4 cycles of its range. Where the bench takes a record buffer as certainly full and
   the emulator as certainly failing for one candidate, it expects cause full, while the outcome
   order gives emulator; no test has met that case.
+- Bursts under one accept-all condition fill all 32 pins, because the large record of a burst's first
+  reference holds the head pin while the rest of the burst starts. The bench's admission range leaves
+  these stalls out. With seed 1 a strobe that the model places does not come, and 96 of 3,502
+  references die late at L = 192 (`top bursts_accept_all`). At L = 9,600 no reference dies late, but
+  one that the model admits is lost for spacing (`top bursts_accept_all_9600`). With seed 2 at
+  L = 192 the merge start checker finds a start 37 cycles after its earliest start outside stalls,
+  beyond its bound of 32. Both tests are the only ones known to reach the cover point
+  `cover_pins_full`.
 - The start order of the whole `sgt_merge` is proved with two sources, the reference on source 0
   and times below 2^16 fine steps, with the pin room and window readiness as free inputs. The
   reference on source 1 is not run. The pin-tag hold bound holds only relative to an assumed resolve
