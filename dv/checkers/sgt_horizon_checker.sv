@@ -132,12 +132,6 @@ module sgt_horizon_checker
 
     a_pulses_apart :
     assert property (!(horizon_ctrl_late_declared_o[s] && horizon_ctrl_rejoined_o[s]));
-
-    c_declared :
-    cover property (horizon_ctrl_late_declared_o[s]);
-
-    c_rejoined :
-    cover property (horizon_ctrl_rejoined_o[s]);
   end
 
   // COVER POINTS

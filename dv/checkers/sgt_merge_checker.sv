@@ -378,22 +378,18 @@ module sgt_merge_checker
   assert property (waiting_q == waiting_t'(queue_count) + waiting_t'(ref_valid) +
                    waiting_t'(merge_coinc_valid_o));
 
-  // COVERAGE
-  c_truncated :
-  cover property (merge_coinc_valid_o && merge_coinc_truncated_o != '0);
-
-  c_back_to_back :
-  cover property (merge_coinc_valid_o [* 4]);
-
-  c_reference_skipped :
-  cover property (merge_ctrl_ref_skipped_o && frontier_valid);
-
-  c_pins_full :
-  cover property (pin_count == (PIN_TAG_W + 1)'(PIN_DEPTH));
-
   // COVER POINTS
   cover_reference_skipped :
   cover property (merge_ctrl_ref_skipped_o);
+
+  cover_reference_skipped_with_frontier :
+  cover property (merge_ctrl_ref_skipped_o && frontier_valid);
+
+  cover_start_back_to_back :
+  cover property (merge_coinc_valid_o [* 4]);
+
+  cover_pins_full :
+  cover property (pin_count == (PIN_TAG_W + 1)'(PIN_DEPTH));
 
   cover_window_truncated :
   cover property (merge_coinc_valid_o && merge_coinc_truncated_o != '0);

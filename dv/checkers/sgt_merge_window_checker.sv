@@ -204,16 +204,16 @@ module sgt_merge_window_checker
   end
 
   // COVER POINTS
-  c_late_discard_counted :
+  cover_late_discard_counted :
   cover property (!reference_i && late_i && counted != '0);
 
-  c_catch_up_counted :
+  cover_catch_up_counted :
   cover property (catch_q && counted != '0);
 
-  c_catch_up_several_cycles :
+  cover_catch_up_several_cycles :
   cover property (catch_q [* 3]);
 
-  c_rejoin_during_catch_up :
+  cover_rejoin_during_catch_up :
   cover property (catch_q && rejoin_i);
 
 endmodule

@@ -203,25 +203,18 @@ module sgt_skew_fifo_checker
       capture_expected, CAPTURE_LATENCY
   ));
 
-  // COVERAGE
-  c_double_pop :
-  cover property (merge_fifo_pop_i == 2'd2);
-
-  c_full :
-  cover property (fifo_rx_full_o);
-
-  c_capture :
-  cover property (fifo_record_valid_o);
-
-  c_hold_pinned :
-  cover property (merge_fifo_hold_valid_i && merge_fifo_hold_i != read_seq_q);
-
   // COVER POINTS
   cover_fifo_full :
   cover property (fifo_rx_full_o);
 
   cover_capture_read :
   cover property (fifo_record_gnt_o);
+
+  cover_double_pop :
+  cover property (merge_fifo_pop_i == 2'd2);
+
+  cover_hold_pinned :
+  cover property (merge_fifo_hold_valid_i && merge_fifo_hold_i != read_seq_q);
 
 endmodule
 
