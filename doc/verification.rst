@@ -889,8 +889,19 @@ Cover points
 ~~~~~~~~~~~~
 
 The cover points name what the test plan must reach. Each is a ``cover property`` in the bound checker
-of its unit, listed in ``dv/coverage/cover_points.txt``, and the check fails when one is never hit by
-any instance in the test run.
+of its unit, listed in ``dv/coverage/cover_points.txt`` (59 points). The check fails when a listed point
+is never hit by any instance in the test run, and when the merged data hold a cover property that is not
+listed, so every cover property of a checker is a listed point. The counts of all instances and of all
+iterations of a generate loop are summed. A cover property that repeats another, or differs from it
+only by instance or loop index, is therefore not kept:
+
+- The horizon covers a late declaration and a rejoin over all sources only.
+- The FIFO covers the capture grant only. The capture data follow each grant after CAPTURE_LATENCY
+  cycles (``a_capture_latency``).
+
+``cover_pins_full`` needs the head record to hold its pin while a burst starts behind it. It is reached
+by ``top bursts_accept_all`` and ``top bursts_accept_all_9600``, which fail on the stalls it causes and
+are known issues. In ``top bursts_apart`` and ``top record_close`` at most 23 pins were in use.
 
 .. list-table::
    :header-rows: 1
@@ -920,6 +931,12 @@ any instance in the test run.
    * - ``sgt_skew_fifo``
      - ``cover_capture_read``
      - The record builder reads a primitive from a FIFO
+   * - ``sgt_skew_fifo``
+     - ``cover_double_pop``
+     - The merge pops two entries of a FIFO in one cycle
+   * - ``sgt_skew_fifo``
+     - ``cover_hold_pinned``
+     - The merge hold is behind the read pointer
    * - ``sgt_horizon``
      - ``cover_late_declared``
      - A source is declared late
@@ -930,11 +947,32 @@ any instance in the test run.
      - ``cover_reference_skipped``
      - A reference is skipped
    * - ``sgt_merge``
+     - ``cover_reference_skipped_with_frontier``
+     - A reference is skipped while the frontier is loaded
+   * - ``sgt_merge``
      - ``cover_window_truncated``
      - A window is truncated
    * - ``sgt_merge``
      - ``cover_late_source_in_window``
      - A reference starts with a late source
+   * - ``sgt_merge``
+     - ``cover_start_back_to_back``
+     - References start in four consecutive cycles
+   * - ``sgt_merge``
+     - ``cover_pins_full``
+     - All 32 pins are in use
+   * - ``sgt_merge_window``
+     - ``cover_late_discard_counted``
+     - A late source counts a discard outside a reference
+   * - ``sgt_merge_window``
+     - ``cover_catch_up_counted``
+     - A discard is counted during a catch-up
+   * - ``sgt_merge_window``
+     - ``cover_catch_up_several_cycles``
+     - A catch-up lasts three cycles or more
+   * - ``sgt_merge_window``
+     - ``cover_rejoin_during_catch_up``
+     - A source rejoins during a catch-up
    * - ``sgt_merge``
      - ``cover_start_at_earliest``
      - A reference starts in the earliest cycle that its reference, windows and late declarations allow
@@ -945,6 +983,9 @@ any instance in the test run.
      - ``cover_start_at_window_lead``
      - A reference that was committed earlier starts in the earliest cycle its windows allow, not right
        after the previous start
+   * - ``sgt_core``
+     - ``cover_admission_back_to_back``
+     - Candidates are admitted in four consecutive cycles
    * - ``sgt_sched``
      - ``cover_death_late``
      - A candidate dies late at admission

@@ -176,7 +176,8 @@ def uncovered(args):
 
 
 # COVER POINTS
-# Each point of the list must be hit in at least one instance of its checker.
+# Each point of the list must be hit in at least one instance of its checker, and every cover property
+# in the data must be on the list, so that a new one cannot go unchecked.
 def points(args):
     counts = collections.Counter()
     with open(args.data) as handle:
@@ -189,20 +190,37 @@ def points(args):
                 continue
             counts[(os.path.basename(fields.get("f", "")), fields.get("o", ""))] += int(match.group(2))
     listed = []
+    bad = []
     with open(args.points) as handle:
-        for text in handle:
-            if text.strip() and not text.startswith("#"):
-                checker, name = text.split()[:2]
-                listed.append((checker, name))
+        for number, text in enumerate(handle, 1):
+            if not text.strip() or text.startswith("#"):
+                continue
+            fields = text.split()
+            if len(fields) != 2 or (fields[0], fields[1]) in listed:
+                bad.append("%s:%d" % (args.points, number))
+                continue
+            listed.append((fields[0], fields[1]))
     missed = []
     for checker, name in listed:
         count = counts.get((checker + ".sv", name))
-        print("  %-28s %-34s %s" % (checker, name, "not built" if count is None else count))
+        print("  %-28s %-38s %s" % (checker, name, "not built" if count is None else count))
         if not count:
             missed.append(name)
-    if missed:
-        print("FAIL coverage cover points: %d of %d hit, never hit: %s"
-              % (len(listed) - len(missed), len(listed), " ".join(missed)))
+    known = set((checker + ".sv", name) for checker, name in listed)
+    unlisted = sorted(key for key in counts if key not in known)
+    for file, name in unlisted:
+        print("  %-28s %-38s %d, not listed" % (os.path.splitext(file)[0], name, counts[(file, name)]))
+    if missed or unlisted or bad:
+        problems = []
+        if missed:
+            problems.append("never hit: " + " ".join(missed))
+        if unlisted:
+            problems.append("not listed: " + " ".join("%s.%s" % (os.path.splitext(file)[0], name)
+                                                      for file, name in unlisted))
+        if bad:
+            problems.append("bad lines: " + " ".join(bad))
+        print("FAIL coverage cover points: %d of %d hit, %s"
+              % (len(listed) - len(missed), len(listed), ", ".join(problems)))
         return 1
     print("PASS coverage cover points: %d of %d hit" % (len(listed), len(listed)))
     return 0
