@@ -204,8 +204,7 @@ stamp reports
 # RUN START
 # The registered run start latches every statistics counter, so its worst path and the loads of the
 # buffered net are given for comparison with the unit timed alone.
-set run_start [lsearch -all -inline \
-  [lmap cell [get_cells -hierarchical -quiet *run_start_q*] {get_full_name $cell}] *u_ctrl*]
+set run_start [lmap cell [get_cells -quiet *u_ctrl/*run_start*] {get_full_name $cell}]
 if {[llength $run_start] == 0} {
   puts "run_start none matched"
 }
