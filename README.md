@@ -203,13 +203,25 @@ runs the Murphi model of the watermark protocol (rumur).
   admission cycle itself is not seen at the ports; either as a port-visible fact would decide most
   of the rest. The alternatives rely on the admission range's latest cycle and on a death being
   counted within 4 cycles of its range.
-- Bursts under one accept-all condition fill all 32 pins, because the large record of a burst's first
-  reference holds the head pin while the rest of the burst starts. The bench's admission range leaves
-  these stalls out. With seed 1 a strobe that the model places does not come, and 96 of 3,502
-  references die late at L = 192 (`top bursts_accept_all`). At L = 9,600 no reference dies late, but
-  one that the model admits is lost for spacing (`top bursts_accept_all_9600`). With seed 2 at
-  L = 192 the merge start checker finds a start 37 cycles after its earliest start outside stalls,
-  beyond its bound of 32. Both tests are the only ones known to reach the cover point
+- Bursts under one accept-all condition fill all 32 pins. An admitted reference holds its pin until
+  the record builder has copied its record, at most one beat per cycle, and the pins are released
+  in start order. In a burst a candidate is admitted about every 8 cycles with a record of 5 to 29
+  beats, so the records wait in the 8-entry capture queue and the merge stalls while every pin is
+  in use (1,396 cycles of the run with seed 1 at L = 192). With seed 1 the reference 0x9f2dd74685
+  starts within the bench's admission range and dies with cause full at cycle 1158, because the
+  capture queue is full. The bench's full check follows only the record buffer, so it expects the
+  strobe at cycle 1302 (10,710 at L = 9,600). The design counts the death in the dead full counter
+  and in the record of the strobe at cycle 1178, and its counters reconcile in both runs. At
+  L = 192 a further 96 of 3,502 references die late, because the pin stalls delay their starts
+  past the late guard, and the bench's admission range leaves these stalls out. The first of them
+  met 85 stall cycles between its coarse time and its start (`top bursts_accept_all`). At
+  L = 9,600 no reference dies late (`top bursts_accept_all_9600`). With seed 2 at L = 192 the
+  merge start checker fails a start 37 cycles after its earliest start outside stalls. That start
+  waits for a source whose watermark stays below T + hw until the source's window holds eight
+  entries in range, and it comes 11 cycles after the merge sees the frame that brings them (3
+  cycles of FIFO lead, 3 to discard 6 entries below the cutoff and 5 to load). The window is then
+  truncated, and the rule of the earliest start gives a truncated source no term, so the checker
+  counts from before that frame. Both tests are the only ones known to reach the cover point
   `cover_pins_full`.
 - The start order of the whole `sgt_merge` is proved with two sources, the reference on source 0
   and times below 2^16 fine steps, with the pin room and window readiness as free inputs. The
