@@ -3,8 +3,11 @@ module sgt_stats
   import sgt_pkg::*;
   import sgt_ctrl_pkg::*;
 #(
-    parameter int unsigned NUM_SOURCES = 16,
-    parameter logic        LOCAL_BUILD = 1'b0
+    parameter int unsigned NUM_SOURCES        = 16,
+    parameter logic        LOCAL_BUILD        = 1'b0,
+    // A unit layout keeps fewer counter groups. The counters left out read 0.
+    parameter int unsigned COUNTED_CONDITIONS = NUM_CONDITIONS,
+    parameter logic        SPECIAL_COUNTERS   = 1'b1
 ) (
     input  logic                               clk_i,
     input  logic                               rst_ni,
@@ -423,6 +426,7 @@ module sgt_stats
 
   // PER-CONDITION COUNTERS
   localparam int unsigned COND_GROUPS = NUM_CONDITIONS / COND_GROUP;
+  localparam int unsigned COUNTED_GROUPS = COUNTED_CONDITIONS / COND_GROUP;
   localparam int unsigned COND_GROUP_W = $clog2(COND_GROUP);
   localparam int unsigned COND_GROUPS_W = COND_GROUPS > 1 ? $clog2(COND_GROUPS) : 1;
 
@@ -438,7 +442,11 @@ module sgt_stats
     $error("NUM_CONDITIONS must be a multiple of COND_GROUP");
   end
 
-  for (genvar g = 0; g < COND_GROUPS; g++) begin : g_cond_group
+  if (COUNTED_CONDITIONS > NUM_CONDITIONS || COUNTED_CONDITIONS % COND_GROUP != 0) begin : g_counted_check
+    $error("COUNTED_CONDITIONS must be a multiple of COND_GROUP up to NUM_CONDITIONS");
+  end
+
+  for (genvar g = 0; g < COUNTED_GROUPS; g++) begin : g_cond_group
     sgt_stats_conditions #(
         .GROUP_CONDITIONS(COND_GROUP),
         .COND_MAPPED     (COND_MAPPED)
@@ -464,6 +472,11 @@ module sgt_stats
     );
   end
 
+  for (genvar g = COUNTED_GROUPS; g < COND_GROUPS; g++) begin : g_cond_absent
+    assign cond_read_live[g] = '0;
+    assign cond_read_bank[g] = '0;
+  end
+
   // SPECIAL TRIGGER COUNTERS
   logic     [NUM_TYPE_CODES-1:0] special_event     [SPECIAL_KINDS];
   counter_t                      special_read_live;
@@ -479,7 +492,7 @@ module sgt_stats
   end
 
   // The Local build has no special triggers, so its special counters stay mapped and read 0.
-  if (!LOCAL_BUILD) begin : g_specials
+  if (!LOCAL_BUILD && SPECIAL_COUNTERS) begin : g_specials
     sgt_stats_specials u_specials (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),

@@ -150,6 +150,21 @@ goes through the 48-bit epoch compare and the fanout of its result to the counte
 condition stage, and ends after the carry ripple of one of them, at +1.043 ns against +3.672 ns
 before.
 
+Two parameters of ``sgt_stats`` leave counter groups out, so that the unit can be laid out alone
+at a size below 40,000 cells (``layout.rst``, Units). Both builds keep them at their defaults.
+
+========================  ==================  ================================================
+Parameter                 Default             Counters kept
+========================  ==================  ================================================
+``COUNTED_CONDITIONS``    ``NUM_CONDITIONS``  the condition groups of the first conditions,
+                                              0 to 16 in steps of two (``COND_GROUP``)
+``SPECIAL_COUNTERS``      1                   the special trigger counters when 1
+========================  ==================  ================================================
+
+A counter that is left out keeps its address, sets the hit flag and reads 0, as the special
+counters of the Local build do. Elaboration stops with an error for a count of conditions that is
+odd or above ``NUM_CONDITIONS``.
+
 We looked at a ping-pong organisation, with two register sets per counter and a select bit that
 flips at the latch. It saves the copy from live to bank, but not an adder: an outcome of the ended
 epoch and one of the current epoch can arrive in the same cycle, so each set still needs its own
