@@ -11,11 +11,13 @@ paths=${2:-5}
 lib=$FLOW_HOME/platforms/ihp-sg13g2/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 sram=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/lib
 work=build/unit_sta/$unit
+# UNIT_PARAMS=NAME=VALUE,... sets parameters of the unit.
+params=$(echo "${UNIT_PARAMS:-}" | tr ',' '\n' | sed '/^$/d; s/^/-G /' | tr '\n' ' ')
 mkdir -p "$work"
 printf 'set_driving_cell sg13g2_buf_4\nset_load 6.0\n' >"$work/abc.constr"
 yosys -q -l "$work/synth.log" -p "
     read_verilog -lib syn/sram_macros.v
-    read_slang -DSGT_IHP_SRAM --top $unit -f ${FILELIST:-rtl/sgt_central.f}
+    read_slang -DSGT_IHP_SRAM $params --top $unit -f ${FILELIST:-rtl/sgt_central.f}
     synth -top $unit -flatten -noabc -extra-map $FLOW_HOME/platforms/common/lcu_kogge_stone.v
     techmap -map $FLOW_HOME/platforms/ihp-sg13g2/cells_latch.v
     dfflibmap -liberty $lib -dont_use sg13g2_dfrbp_2
