@@ -188,6 +188,13 @@ flow's synthesis (``synth_stat.txt`` of each unit synthesized alone through the 
 buffers that ABC inserts) and how each stands for its module. The floorplan steps (2_1 to 2_4) were
 run for the four rows added in this release and finish without errors.
 
+The Floorplan column gives the cells of ``2_floorplan.odb`` for the rows whose floorplan we ran
+with the flow's ``floorplan`` target and the settings of ``syn/pnr.sh``. In this flow the floorplan
+keeps the buffers of ABC, because ``REMOVE_ABC_BUFFERS`` is off by default, and its setup repair only
+removes, sizes and swaps cells on failing paths. The buffers are removed at the start of global
+placement (``GPL_TIMING_DRIVEN``), so a count without them is given below where it matters. It
+comes from ``remove_buffers`` in OpenROAD on the same database.
+
 The first layout of ``sgt_record_buffer`` left its eight macros to the macro placer, which put
 them in two columns of four. A 1024x64 macro has all its signal pins on one long edge, and the
 placer turned only the two middle rows towards the 231 um channel between them. The outer rows
@@ -209,36 +216,39 @@ repaired with ``SETUP_SLACK_MARGIN = 1.0``, so that repair keeps 1 ns of setup s
 inserts hold buffers. The constraints and the pass criteria stay as they are. The layout with that
 margin passes with the figures of Results.
 
-=====================  ======  =======================================================  ==========
-Unit                   Cells   Taken as                                                 Layout
-=====================  ======  =======================================================  ==========
-sgt_dist               93      the whole module                                         passes
-sgt_record_buffer      1,714   part of ``sgt_record``, eight 1024x64 macros in a        passes
-                               1,700 um core with the macro grid
-sgt_link_tx_track      2,187   the whole module, from the Local build                   passes
-sgt_special            3,975   the whole module                                         passes
-sgt_ctrl_rt            4,033   part of ``sgt_ctrl``, with the raised hold buffer limit  passes
-sgt_coinc_compare      5,067   one of the sixteen compares of ``sgt_coinc``             passes
-sgt_link_rx            5,842   one of the sixteen per-source links                      passes
-sgt_record_output      7,182   part of ``sgt_record``                                   passes
-sgt_cond               15,286  the whole module at 25% utilization (3,292 ports)        stopped
-sgt_record_capture     15,799  part of ``sgt_record``                                   passes
-sgt_sched              17,575  the whole module, two 1024x64 macros                     not run
-sgt_horizon            18,953  the module at eight sources                              not run
-sgt_stats_conditions   19,590  one of the eight condition groups of ``sgt_stats``,      not run
-                               two conditions, from ``make unit_sta``
-sgt_stats_sources      19,679  a counter group of ``sgt_stats``                         not run
-sgt_skew_fifo          20,390  one of the sixteen source FIFOs, two 512x64 macros       no result
-sgt_merge_window       21,231  one of the sixteen windows of ``sgt_merge``              not run
-sgt_ctrl               23,636  the module at two sources, with ``sgt_ctrl_rt``          not run
-sgt_merge_pins         25,432  part of ``sgt_merge``                                    not run
-sgt_record_assembler   26,125  part of ``sgt_record``                                   not run
-sgt_link_tx            26,556  the whole module, from the Local build                   no result
-sgt_record_log         26,845  part of ``sgt_record``                                   not run
-sgt_stats_specials     27,710  a counter group of ``sgt_stats``                         not run
-sgt_throttle           32,794  the whole module                                         not run
-sgt_merge              37,994  the module at one source, with its window and the pins   not run
-=====================  ======  =======================================================  ==========
+=====================  ======  ==========  =======================================================  ==========
+Unit                   Cells   Floorplan   Taken as                                                 Layout
+=====================  ======  ==========  =======================================================  ==========
+sgt_dist               93                  the whole module                                         passes
+sgt_record_buffer      1,714               part of ``sgt_record``, eight 1024x64 macros in a        passes
+                                           1,700 um core with the macro grid
+sgt_link_tx_track      2,187               the whole module, from the Local build                   passes
+sgt_special            3,975               the whole module                                         passes
+sgt_ctrl_rt            4,033               part of ``sgt_ctrl``, with the raised hold buffer limit  passes
+sgt_coinc_compare      5,067               one of the sixteen compares of ``sgt_coinc``             passes
+sgt_link_rx            5,842               one of the sixteen per-source links                      passes
+sgt_record_output      7,182               part of ``sgt_record``                                   passes
+sgt_coinc              13,689  13,996      the module at two sources, with two compares             not run
+sgt_cond               15,286              the whole module at 25% utilization (3,292 ports)        stopped
+sgt_record_capture     15,799              part of ``sgt_record``                                   passes
+sgt_sched              17,575              the whole module, two 1024x64 macros                     not run
+sgt_horizon            18,953              the module at eight sources                              not run
+sgt_stats_conditions   19,590              one of the eight condition groups of ``sgt_stats``,      not run
+                                           two conditions, from ``make unit_sta``
+sgt_stats_sources      19,679              a counter group of ``sgt_stats``                         not run
+sgt_skew_fifo          20,390              one of the sixteen source FIFOs, two 512x64 macros       no result
+sgt_merge_window       21,231              one of the sixteen windows of ``sgt_merge``              not run
+sgt_stats              23,537  23,537      the module at two sources, one sources group and no      not run
+                                           condition or special counters
+sgt_ctrl               23,636              the module at two sources, with ``sgt_ctrl_rt``          not run
+sgt_merge_pins         25,432              part of ``sgt_merge``                                    not run
+sgt_record_assembler   26,125              part of ``sgt_record``                                   not run
+sgt_link_tx            26,556              the whole module, from the Local build                   no result
+sgt_record_log         26,845              part of ``sgt_record``                                   not run
+sgt_stats_specials     27,710              a counter group of ``sgt_stats``                         not run
+sgt_throttle           32,794              the whole module                                         not run
+sgt_merge              37,994              the module at one source, with its window and the pins   not run
+=====================  ======  ==========  =======================================================  ==========
 
 The cells of ``sgt_stats_conditions`` are from ``make unit_sta UNIT=sgt_stats_conditions``, which
 maps the unit with the same Yosys and ABC steps and the slow Liberty, because the flow's synthesis
@@ -247,10 +257,7 @@ so the condition counters now sit in eight groups (``ctrl.rst``, Area of the ban
 
 ``sgt_horizon`` is taken at eight sources, two full groups of four, so both levels of its minimum
 tree remain. ``sgt_ctrl`` at two sources keeps the whole condition, throttle and special register
-file, which does not depend on the number of sources. ``sgt_merge`` maps to 103,488 cells at two
-sources, 51,740 of them buffers, so it is taken at one source. Its window then keeps both the
-reference and the plain role, since the reference source is a setting, but the selections across
-sources shrink to one input.
+file, which does not depend on the number of sources.
 
 ``sgt_cond`` has 3,292 ports, which need a die edge of 3,160 um at the pin spacing of the flow, so
 its floorplan is taken at 25% utilization instead of 40%. Its first run stopped at pin placement at
@@ -263,10 +270,76 @@ iteration of the detailed router with about 20,000 open violations, on a machine
 when the runs were stopped, so neither has a result. ``sgt_ctrl_rt`` failed in the clock tree step
 before the hold buffer limit was raised (see Results).
 
-The rows marked ``skip`` are not laid out as a whole. ``sgt_coinc``, ``sgt_stats`` and
-``sgt_record`` are taken as the units named in the table. The rest of ``sgt_coinc`` (about 19,000
-cells beside its compares) and of ``sgt_stats`` (about 15,000 beside its counter groups) has no
-layout. ``sgt_central`` and ``sgt_local`` are taken as their units.
+``sgt_coinc`` is taken at two sources. Its compares are laid out alone as ``sgt_coinc_compare``.
+The rest of the module (about 19,000 cells at sixteen sources) is the reference stage and, for each
+source, the same stage registers, hit count, first-entry search and flags, so two sources keep all
+of its kinds of logic, beside two compares. The row has 13,689 cells after the flow's synthesis and
+13,996 after its floorplan, which adds 308 tie cells. ``UNIT_PARAMS=NUM_SOURCES=2 bash
+syn/unit_sta.sh sgt_coinc`` maps it to 13,189 cells with +5.084 ns of slow setup slack.
+
+``sgt_stats`` is taken at two sources with ``COUNTED_CONDITIONS = 0`` and ``SPECIAL_COUNTERS = 0``
+(``ctrl.rst``, Area of the bank). The row keeps everything beside the counter groups: the latch
+alignment, the epochs and pending counts, the bank flags, the event decode, the outcome, skipped,
+strobe and record counters and the read port, whose condition and special inputs then read 0. Two
+sources leave one sources group of two. The row has 23,537 cells after the flow's synthesis and
+after its floorplan, 2,357 of them buffers (21,180 without). We would have kept one group of each
+kind, but no group beside the sources fits below 40,000 cells. The sizes at two sources from
+``UNIT_PARAMS=NUM_SOURCES=2,COUNTED_CONDITIONS=<n>,SPECIAL_COUNTERS=<0|1> bash syn/unit_sta.sh
+sgt_stats`` are:
+
+======================================  =======  ===============  ===========  ==========
+Counter groups kept                     Cells    Without buffers  Setup, slow  Wire load
+======================================  =======  ===============  ===========  ==========
+sources                                 23,608   21,138           +3.135 ns    30k
+sources, one condition group            49,528   38,588           +3.070 ns    50k
+sources, specials                       98,203   45,101           +3.211 ns    100k
+sources, one condition group, specials  133,177  62,180           +2.523 ns    100k
+======================================  =======  ===============  ===========  ==========
+
+Inside the unit a condition group adds about 26,000 cells, against 19,590 alone, and the specials
+about 75,000, against 27,710 alone. ABC picks its wire load model from the mapped area (the last
+column), and a heavier model makes it buffer far more nets. Only the sources group stays below
+40,000 cells as synthesized, so the condition and special groups are left to their own rows. With
+``COUNTED_CONDITIONS=2`` the unit would be below the limit once its buffers are removed.
+
+``sgt_merge`` is taken at one source, since two do not fit one layout even without ABC's buffers.
+At two sources the flow's synthesis gives 103,485 cells, 52,280 of them buffers. Its floorplan has
+103,486 cells with the buffers still in, and a worst setup slack of -1.633 ns into
+``merge_fifo_pop_o[3]`` (2,077 failing endpoints) that its repair did not close. Without the buffers
+51,040 cells remain. Mapped with the hierarchy kept (Yosys ``stat`` per module after the same ABC
+script), two sources come to 57,580 cells, 5,340 of them buffers:
+
+==================  =========  ======  =======
+Module              Instances  Cells   Buffers
+==================  =========  ======  =======
+sgt_merge_window    2          21,070  1,901
+sgt_merge_pins      1          4,013   399
+sgt_merge           1          11,427  1,139
+==================  =========  ======  =======
+
+The two windows alone have 38,338 cells without buffers. The 47,000 buffers that the flat synthesis
+adds do not sit on a few signals. Mapped flat, two sources give ABC 397,746 um2 of logic, above the
+317,520 um2 at which the Liberty's wire load selection moves from 50k to 100k (one source maps to
+226,193 um2, with 50k). ABC's delay estimate then grows to 1,564 ns against the 10.417 ns target,
+and its buffering step puts a single buffer on each of about 31,000 nets across the unit. The
+largest tree has 434 buffers. The top level mapped alone buffers only its fanout trees: 367 buffers
+on 35 unnamed nets of 50 to 245 loads, 450 on 399 smaller unnamed nets, 48 on the frontier, 46 each
+on the queue head select, the horizon time and the boundary time, 34 on the reference stamp, 20 on
+the reference source select, 24 on the window copy of that select and 18 on ``run_start_i``.
+
+At one source the row keeps the reference queue, the next and started reference, the frontier, the
+boundary hold, the discard cutoffs, one window in both roles (the reference source is a setting)
+and the pins with one range per entry. It leaves out what crosses sources: the reference source
+view (late flag, head, empty flag, watermark, loads, load entries and discards), which becomes one
+select bit, the AND of the window ready flags, the all-late test of the boundary, and the fanout of
+the reference take and recompute to the bounds and cutoffs of every source. The selection path
+that the whole-build timing found critical, from the reference queue into the FIFO heads through
+the window load decision, is therefore laid out only in its one-source form. With
+``UNIT_PARAMS=NUM_SOURCES=<n> bash syn/unit_sta.sh sgt_merge``, one source maps to 37,954 cells
+(8,482 buffers removed for timing, +1.540 ns) and two to 107,345 (55,826 removed, +1.392 ns).
+
+The rows marked ``skip`` are not laid out as a whole. ``sgt_record`` is taken as the units named in
+the table, and ``sgt_central`` and ``sgt_local`` as their units.
 
 Synthesized size
 ----------------
