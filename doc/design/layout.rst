@@ -346,52 +346,51 @@ Synthesized size
 
 The table gives the cells of each module in the Central build (``make synth``, the per-module
 statistics of ``synth_stat.txt``, cells with the buffers that ABC inserts), summed over its
-instances. The before column is the build before the area work of this release. The after column is
-the second synthesis of this release (the RTL with the scheduler's copy of ``now`` and the one-hot
-reference queue head, before the later changes of the statistics counter, the emulator drop
-correction and the discard counter of ``sgt_merge_window``), with 42 SRAM macros (ten 1024x64, 32
-512x64) in the area of ``sgt_sram_1p``. ``sgt_stats_counter`` was a module of its own before and is
-now below the size that the flow keeps, so its cells are counted in the statistics groups.
+instances. The before column is the build before the area work of the first release. This run is
+the fifth synthesis, of the present RTL, with 42 SRAM macros (ten 1024x64, 32 512x64) in the area of
+``sgt_sram_1p``. ``sgt_stats_counter`` was a module of its own before and is now below the size that
+the flow keeps, so its cells are counted in the statistics groups. The Local build of the same run
+has 638,241 cells (58,170 buffers) and 10.36 mm2 with 16 SRAM macros (512x64).
 
 ======================  ===========  =========  ===========  ==========
-Module                       Before  Instances        After  Area (mm2)
+Module                       Before  Instances     This run  Area (mm2)
 ======================  ===========  =========  ===========  ==========
 sgt_stats_counter           437,656                                    
-sgt_merge_window            365,280         16      312,224       3.184
-sgt_skew_fifo               255,479         16      255,479       2.862
-sgt_stats_conditions                         4      148,318       1.937
+sgt_merge_window            365,280         16      335,056       3.473
+sgt_skew_fifo               255,479         16      199,834       2.402
+sgt_stats_conditions                         8      155,431       2.000
 sgt_link_rx                  88,871         16       89,243       1.277
-sgt_coinc_compare                           16       81,776       0.811
-sgt_stats_sources                            4       76,535       1.120
-sgt_skew_fifo_gaps           76,176         16       76,176       0.934
-sgt_merge                    48,391          1       49,312       0.715
+sgt_coinc_compare                           16       80,816       0.804
+sgt_stats_sources                            4       78,450       1.112
+sgt_skew_fifo_gaps           76,176         16       76,176       0.935
 sgt_horizon                 103,201          1       45,047       0.534
-sgt_ctrl_decision            28,070          1       28,055       0.587
-sgt_record_assembler         31,824          1       26,950       0.294
-sgt_record_log               26,762          1       26,869       0.445
-sgt_merge_pins               25,576          1       25,445       0.454
-sgt_stats_specials                           1       24,980       0.397
-sgt_throttle_emu             22,209          4       23,682       0.260
-sgt_coinc                   532,769          1       19,263       0.270
+sgt_merge                    48,391          1       39,171       0.525
+sgt_ctrl_decision            28,070          1       28,079       0.588
+sgt_record_assembler         31,824          1       27,457       0.298
+sgt_record_log               26,762          1       26,884       0.444
+sgt_stats_specials                           1       26,571       0.406
+sgt_throttle_emu             22,209          4       25,939       0.278
+sgt_merge_pins               25,576          1       25,462       0.456
+sgt_coinc                   532,769          1       19,213       0.268
 sgt_record_capture           15,696          1       15,696       0.266
-sgt_cond                     13,865          1       15,566       0.168
-sgt_stats                   119,217          1       11,927       0.158
-sgt_sched                     9,666          1        9,158       0.139
+sgt_stats                   119,217          1       15,300       0.182
+sgt_cond                     13,865          1       14,260       0.155
+sgt_sched                     9,666          1        9,184       0.144
 sgt_crc32                     8,848         16        8,848       0.101
 sgt_record_output             7,135          1        7,155       0.112
-sgt_sched_flush               4,322          1        4,330       0.047
+sgt_sched_flush               4,322          1        4,345       0.047
 sgt_ctrl_rt                   4,161          1        4,161       0.080
-sgt_sram_1p                   2,856         42        2,856       7.566
+sgt_sram_1p                   2,856         42        2,856       7.575
 sgt_sched_special             2,748          1        2,801       0.028
-sgt_ctrl                      2,559          1        2,572       0.038
-sgt_special_streams           2,557          1        2,564       0.030
+sgt_special_streams           2,557          1        2,594       0.030
+sgt_ctrl                      2,559          1        2,554       0.039
 sgt_sched_pending             2,482          1        2,482       0.036
 sgt_record_buffer             1,193          1        1,193       0.016
 sgt_special                   1,104          1        1,104       0.014
 sgt_special_spill               815          1          815       0.010
 sgt_throttle                    721          1          721       0.010
 sgt_central                     229          1          269       0.006
-Total                     2,242,438               1,403,572       24.91
+Total                     2,242,438               1,375,167       24.65
 ======================  ===========  =========  ===========  ==========
 
 The area work changed five units. Their sizes mapped alone (``make unit_sta``, cells with the
@@ -514,24 +513,40 @@ run failed and named its reason.
 Whole-build timing
 ------------------
 
-Both builds were synthesized and timed twice with this method (``make synth`` and ``make synth
-SYNTH_BUILD=local``), the second time after the RTL fixes of the first run's failing paths. Slacks
-are in ns, as mapped, with no wire capacitance, an ideal clock and recovery and removal left to the
-layout, with the number of failing endpoints in parentheses.
+The Central build has been synthesized and timed five times with this method (``make synth``) and
+the Local build three times (``make synth SYNTH_BUILD=local``), each run after the RTL fixes of the
+one before. Slacks are in ns, as mapped, with no wire capacitance, an ideal clock and recovery and
+removal left to the layout, with the number of failing endpoints in parentheses. The third Central
+run is kept only as its worst setup slack.
 
 ==============================  ==================  ==================  ==================  ==================
 Run                             Setup slow          Setup fast          Hold slow           Hold fast
 ==============================  ==================  ==================  ==================  ==================
 Central, first                  -0.925 (86)         5.490               -0.927 (3,084)      -0.472 (64,043)
 Central, second                 -0.200 (8)          5.825               -0.927 (3,084)      -0.472 (63,706)
+Central, third                  -0.455 (1,099)
+Central, fourth                 -0.751 (7,014)      5.628               -0.927              -0.472
+Central, fifth                  0.353               6.060               -0.927 (3,084)      -0.472 (67,844)
 Local, first                    0.341               6.046               -0.927 (1,168)      -0.472 (34,956)
 Local, second                   0.448               6.104               -0.927 (1,168)      -0.472 (34,870)
+Local, third                    1.096               6.382               -0.927 (1,168)      -0.472 (32,738)
 ==============================  ==================  ==================  ==================  ==================
 
-The first Central run had 1,401,773 cells (158,498 of them buffers) and 24.94 mm2, synthesized in 57
-minutes with six threads, and the timing took 17 minutes and 6.9 GB. The second had 1,403,572 cells
-(158,308 buffers) and 24.92 mm2, synthesized in 52 minutes. The Local runs had 638,993 and 640,561
-cells, and their timing took 8 minutes and 3.2 GB.
+The fifth Central run and the third Local run are of the present RTL. The Central netlist has
+1,375,167 cells (139,274 of them buffers) and 24.65 mm2. Its synthesis took 34 minutes with five
+threads, beside the Local synthesis with three (16 minutes), and the timing took 9.5 minutes and
+6.8 GB. The Local netlist has 638,241 cells (58,170 buffers), and its timing took 4 minutes and
+3.2 GB. Setup passes at both corners in both builds. The worst Central paths at the slow corner are:
+
+=====================================================================  ======  =========
+Family                                                                 Slack   Endpoints
+=====================================================================  ======  =========
+merge window entries into the window cutoff register                   0.353   768
+emulator release backlog into the scheduler's last spaced slot         0.944   40
+merge reference queue write slot into the source FIFO head queue       1.252   2,000
+merge reference queue write slot into the queue stamp and sequence     1.393   472
+merge window entries into the reference range registers                1.647   563
+=====================================================================  ======  =========
 
 The first run failed setup at the slow corner in three families:
 
@@ -545,11 +560,20 @@ The first run failed setup at the slow corner in three families:
   decision (-0.097 ns, 41 endpoints). Its low bit selected every stamp and sequence bit of the
   queue head through ten buffers. The head is now selected by a one-hot copy of the read slot.
 
-The second run passes both families (+0.609 ns into the last slot, +0.123 ns into the FIFO heads)
-and fails by 0.200 ns on 8 endpoints into the per-condition counters, from the emulators' exact
-state through the release checks and the outcome step into the shared incrementer of the statistics
-counter. The counter has been changed since, as Synthesized size describes, and the whole build has
-not been timed with that change. The miss of the second run stands as the result of this method.
+The second run failed by 0.200 ns on 8 endpoints into the per-condition counters, from the
+emulators' exact state through the release checks and the outcome step into the shared incrementer
+of the statistics counter. Each count now increments from its own flops, as Synthesized size
+describes. The third and fourth runs failed from the merge's registered one-hot reference select,
+which picks its source's slice of the wide reference multiplexers and drove a couple of hundred
+loads through a serial chain of about 17 of ABC's buffers (3.0 ns) before the windows' pop
+decision. The windows now take their own registered copy of the select (``merge.rst``), and no path
+of the fifth run starts at either select register.
+
+The whole-build timing also gives the worst path from the registered run start in ``sgt_ctrl``,
+which latches every statistics counter. In the fifth Central run it has +5.838 ns at the slow corner
+(into the condition stage's outcome valid, 54 points) and the widest net on it drives 92 loads, and
+in the third Local run +6.156 ns with 45 loads. Paths from the run start into the statistics
+counters are therefore not near failing in the builds.
 
 Hold fails at both corners in both builds, by the same amounts. At the slow corner the failing
 endpoints lie in the three units with SRAM macros (the source FIFOs, the pending queue and the record
