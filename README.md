@@ -124,11 +124,11 @@ runs the Murphi model of the watermark protocol (rumur).
 | Line coverage of `rtl/*.sv` | >= 90% | 99.6% (3,112 of 3,123) | `make coverage` |
 | Branch coverage of `rtl/*.sv` | >= 90% | 97.4% (2,263 of 2,324) | `make coverage` |
 | Test-plan cover points | all hit | 49 of 49 | `make coverage` |
-| Central build size after synthesis, before the area work and in this release (fourth synthesis, before the condition groups of two and the window copy of the reference select) | | 2,242,438 cells, 32.18 mm2 before; 1,396,269 cells (157,083 buffers), 24.94 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
-| Central build timed as mapped before placement, ideal clock, no wire load, fourth of four attempts | setup and hold >= 0 ns at both corners | setup -0.751 ns (7,014 endpoints) slow, +5.628 fast; hold -0.927 slow, -0.472 fast (known issue); the third attempt gave setup -0.455 ns on 1,099 endpoints | `make synth` |
-| Local build timed the same way, second attempt | setup and hold >= 0 ns at both corners | setup +0.448 slow, +6.104 fast; hold -0.927 slow, -0.472 fast (known issue) | `make synth SYNTH_BUILD=local` |
+| Central build size after synthesis, before the area work and now (fifth synthesis, present RTL) | | 2,242,438 cells, 32.18 mm2 before; 1,375,167 cells (139,274 buffers), 24.65 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
+| Central build timed as mapped before placement, ideal clock, no wire load, fifth attempt, present RTL | setup and hold >= 0 ns at both corners | setup +0.353 ns slow, +6.060 fast; hold -0.927 slow (3,084 endpoints), -0.472 fast (67,844) before the clock tree (known issue); the fourth attempt gave setup -0.751 ns on 7,014 endpoints | `make synth` |
+| Local build timed the same way, third attempt, present RTL | setup and hold >= 0 ns at both corners | setup +1.096 slow, +6.382 fast; hold -0.927 slow, -0.472 fast before the clock tree (known issue) | `make synth SYNTH_BUILD=local` |
 | Unit sizes of this RTL, mapped alone, before and after the area work (cells with ABC's buffers) | | `sgt_coinc` at 16 sources 203,583 (one source 17,151 before, 7,096 after), `sgt_horizon` 114,431 before, 44,170 after, `sgt_merge_window` 22,236 before, 20,993 after, `sgt_skew_fifo` 16,909, `sgt_stats` 560,772 before, 438,316 after (before the bank increment), `sgt_stats_counter` 479 before, 546 after, `sgt_stats_conditions` 37,845 before, 44,054 after with four conditions, 19,590 as a group of two, `sgt_stats` with eight groups of two 516,872 | `make unit_sta UNIT=<module>` |
-| Local build size after synthesis, second synthesis of this release | | 640,561 cells, 10.33 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
+| Local build size after synthesis, third synthesis, present RTL | | 638,241 cells (58,170 buffers), 10.36 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
 | Worst setup slack of each changed unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | `sgt_merge` +1.239 (16 sources, with the window copy of the reference select), `sgt_merge_window` +0.887, `sgt_stats` +2.612 (eight condition groups), `sgt_stats_conditions` +4.503 (two conditions), `sgt_throttle_emu` +3.992, `sgt_coinc` +4.841, `sgt_horizon` +4.964, `sgt_link_rx` +5.181 | `make unit_sta UNIT=<module>` |
 | Layout of `sgt_dist`, `sgt_special`, `sgt_link_rx`, `sgt_record_output`, `sgt_ctrl_rt`, `sgt_record_buffer` (eight macros with their grid), `sgt_link_tx_track`, `sgt_coinc_compare`, `sgt_record_capture` (144, 5,106, 7,821, 10,650, 6,382, 5,781, 3,184, 5,842 and 25,383 cells after layout): routed, router DRC, setup and hold slack at slow and fast corners | all routed, 0, >= 0 ns | all routed, 0; setup 7.157 / 7.807, 1.176 / 5.479, 3.242 / 5.327, 2.439 / 5.261, 2.263 / 4.665, 0.406 / 4.412, 4.991 / 6.928, 1.090 / 4.178, 1.919 / 5.675 ns; hold 0.253 / 0.232, 0.257 / 0.165, 0.266 / 0.148, 0.374 / 0.136, 0.329 / 0.241, 0.833 / 0.245, 0.245 / 0.202, 1.076 / 0.919, 0.651 / 0.174 ns | `make pnr PNR_UNITS=<unit>` |
 | Two-source Central netlist (`sgt_central` with NUM_SOURCES = 2, this release before the condition groups of two and the window copy of the reference select, 499,000 cells): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
@@ -150,26 +150,17 @@ runs the Murphi model of the watermark protocol (rumur).
   `doc/design/link_rx.rst`.
 - The LATE_TIMEOUT floor of 192 cycles covers one 64-primitive burst in flight (at most 166 cycles of
   watermark lag measured). A source that can have two bursts in flight needs a larger timeout.
-- Whole-build timing is missed as a figure after four attempts with the present method (`make synth`,
-  the netlist timed as mapped before placement, ideal clock, no wire capacitance, both corners). The
-  fourth attempt, on this release's RTL before the last two changes, fails setup at the slow corner
-  by 0.751 ns on 7,014 endpoints (+5.628 ns fast). The statistics counters, the family of the third
-  attempt, now have +2.029 ns. Every failing path starts at a bit of the merge's registered reference
-  select, which picks its source's slice of the wide reference multiplexers and so drives a couple of
-  hundred loads. ABC buffers that net as a serial chain of about 17 buffers (3.0 ns) before it reaches
-  the window's pop decision, which then runs into the source FIFO head queue (-0.751 ns) or the
-  merge's reference queue (-0.544 ns). After that run the windows take their own
-  registered copy of the select (`doc/design/merge.rst`), so the pop path starts at a flop with a
-  small fanout. The merge mapped alone at 16 sources then has +1.239 ns and no path from either
-  select register among its worst (`make unit_sta UNIT=sgt_merge`), but unit timing removes ABC's
-  buffers first, so the whole build must be synthesized again to show the change. The Local build was last timed in the
-  second attempt (setup +0.448 and +6.104 ns). Hold
-  fails at both corners in both builds before the clock tree (-0.927 ns at the slow corner on SRAM
-  macro inputs, -0.472 ns at the fast corner on short flop-to-flop paths under the 0.2 ns
-  uncertainty). The flow's hold repair after the clock tree fixes these in every laid-out unit, and
-  the whole builds are not laid out. The timing method leaves out wires, the clock tree and recovery
-  and removal of the unbuffered reset net (`doc/design/layout.rst`).
-- The statistics area is not reduced. They are about 290,000 cells of the Central build. A
+- Whole-build hold is not met as a figure of `make synth`, which times the netlist as mapped before
+  placement with an ideal clock and no wire capacitance. Setup passes at both corners in both builds
+  of the present RTL (the fifth Central and third Local synthesis, +0.353 and +1.096 ns slow). Hold
+  fails before the clock tree in both builds (-0.927 ns at the slow corner on SRAM macro inputs,
+  -0.472 ns at the fast corner on short flop-to-flop paths under the 0.2 ns uncertainty), so
+  `make synth` ends with a failure. The flow's hold repair after the clock tree fixes these in
+  every laid-out unit, and the whole builds are not laid out. The method leaves out wires, the
+  clock tree and recovery and removal of the unbuffered reset net (`doc/design/layout.rst`). With
+  the library's 1k wire load the worst slow setup slack is -2.117 ns (Central), a rough margin that
+  is not checked.
+- The statistics area is not reduced. They are about 275,000 cells of the Central build (fifth synthesis). A
   statistics counter holds 64 flops. It maps to 546 cells alone (469 before the bank counter got its
   own increment, 479 in the first release), and a group of four conditions mapped to 44,054 cells
   (14% more area than with one increment on the selected base). The second increment keeps the latch
