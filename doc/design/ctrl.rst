@@ -145,6 +145,38 @@ carry ripple of a counter stepped at the condition stage. The sources and specia
 19,864 and 26,946 cells on the same RTL, so every counter group of ``sgt_stats`` is below 40,000
 cells mapped alone, buffers included.
 
+A scratch corner script of earlier work, which is not in the repository, reported -13.4 ns on a
+path from ``run_start_i`` for this netlist with 0 ns port delays. We timed the netlist that ``make
+unit_sta UNIT=sgt_stats`` writes (``build/unit_sta/sgt_stats/netlist.v``) again with scratch
+OpenROAD scripts, also kept out of the repository, at the slow corner with the clock, uncertainty
+and Liberty files of ``syn/unit_sta.sh``. Slacks are in ns, and the last column is the most loads
+on one net of the worst path from ``run_start_i``.
+
+===========================================  ===========  ====================  ======  ======
+Setup                                        Worst        From ``run_start_i``  Stages  Loads
+===========================================  ===========  ====================  ======  ======
+as mapped, ABC's buffers, 0 ns               -795.897     -5.221                143     6
+as mapped, 0 ns, ``1k`` wire load            -1,408.731   -7.495                143     6
+ABC's buffers removed, no repair, 0 ns       -10,367.881  -10,367.881           5       12,055
+ABC's buffers kept, ``repair_design``, 0 ns  -5.101       -5.101                143     6
+the same with the ``1k`` wire load           -9.913       -9.913                143     6
+as ``make unit_sta``, 2 ns                   +2.612       +3.480                39      8
+as ``make unit_sta``, 0 ns                   +4.196       +5.480                39      8
+===========================================  ===========  ====================  ======  ======
+
+None of these setups gives -13.4 ns exactly, but every negative figure from ``run_start_i`` comes
+from the buffering of ``latch``, the OR of ``run_start_i`` and ``ctrl_stats_spill_stop_i`` that
+latches the outcome and condition counters. Its inverted net has 12,055 loads once ABC's buffers
+are removed, and ABC buffers it as a chain of 140 buffers with two loads each, which takes about
+15 ns. The chain is the worst path of the unit once the nets that ABC left on one gate are repaired
+(the as-mapped worst is a nor2 cell that drives the 8,584 loads of the source counters' link latch).
+With the buffer tree of ``make unit_sta``, the path from ``run_start_i`` has no net above 8 loads
+and meets setup with 5.480 ns to spare at 0 ns port delays, so we take the -13.4 ns to be a figure
+of the same kind, an artefact of how the mapped netlist was buffered and not a logic path of the
+unit. At the fast corner (the Liberty files of ``syn/sta.tcl``) the as-mapped path from
+``run_start_i`` meets setup (+3.621 ns), and the ``make unit_sta`` netlist has +7.691 ns at 0 ns
+port delays.
+
 The ripple costs slack. The worst path of the whole unit now starts at ``cond_stats_ref_time_i``,
 goes through the 48-bit epoch compare and the fanout of its result to the counters stepped at the
 condition stage, and ends after the carry ripple of one of them, at +1.043 ns against +3.672 ns
