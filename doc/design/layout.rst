@@ -388,6 +388,15 @@ Recovery and removal are not checked. The reset synchronizer drives every asynch
 through one net that only placement buffers (38,462 pins in the Local build, where the first run
 that checked them gave -961 ns), so these checks are left to the layout.
 
+Timed as mapped, a wide fanout is only as fast as ABC's buffering of it. In the statistics unit
+mapped alone by ``make unit_sta UNIT=sgt_stats``, ABC buffers the latch from ``run_start_i`` as a
+chain of 140 buffers and leaves the 8,584 loads of another latch on one gate. The same netlist
+gives -795.897 ns at the slow corner as mapped with 0 ns port delays (timed with scratch OpenROAD
+scripts that are not in the repository) and +2.612 ns after the repair of ``syn/unit_sta.sh``
+(``ctrl.rst``, Area of the bank). The whole build is mapped by the flow's synthesis script with its
+own ABC settings, and the ``run_start`` line of its timing gives the worst path and widest net from
+the registered run start.
+
 The run fails when:
 
 - a port other than ``clk_i`` lacks a minimum or a maximum delay on either edge,
