@@ -177,6 +177,11 @@ unit. At the fast corner (the Liberty files of ``syn/sta.tcl``) the as-mapped pa
 ``run_start_i`` meets setup (+3.621 ns), and the ``make unit_sta`` netlist has +7.691 ns at 0 ns
 port delays.
 
+The whole build does not have the path. In the fifth Central synthesis (``make synth``, timed as
+mapped with the flow's own buffering) the worst path from the registered run start has +5.838 ns at
+the slow corner, and the widest net on it drives 92 loads. The Local build gives +6.156 ns and 45
+loads.
+
 The ripple costs slack. The worst path of the whole unit now starts at ``cond_stats_ref_time_i``,
 goes through the 48-bit epoch compare and the fanout of its result to the counters stepped at the
 condition stage, and ends after the carry ripple of one of them, at +1.043 ns against +3.672 ns
