@@ -5,7 +5,8 @@ The plan was reviewed before design work by readers who had no part in it. They 
 through it and reported only faults they could show. A second reading of the plan added cases 12 to 15, the protocol model added case 16, and the
 review of the throttle and the Local build added cases 17 to 19. Case 20 was found in the rules of
 the spill boundary after the block was complete, and a review of the complete block added cases 21
-to 24. Case 25 was found in a review of the top bench.
+to 24. Case 25 was found in a review of the top bench, and cases 26 to 28 in a review of the
+checkers, the proofs and the burst tests.
 Each row gives the failing case, its severity, the change made, and the test or run that covers it. A
 row without a test says so.
 
@@ -227,3 +228,29 @@ row without a test says so.
        design was right.
      - top bench: ``emu_over_full`` (300 candidates that fail the emulator with the buffer certainly
        full at seed 1, counted per condition as the model; the test fails when none does)
+   * - 26
+     - A cover property of the core, horizon, merge, window or FIFO checker that is not in the list of
+       cover points is never checked for being hit, so a cover property that no test reaches passes
+       the coverage check.
+     - low
+     - Every cover property is listed or, where it repeats a listed point, removed. The cover point
+       check fails on a cover property in the coverage data that the list does not hold.
+     - ``make coverage`` (a scratch cover property and a point taken off the list each fail it)
+   * - 27
+     - A proof task assumes every invariant group that it does not assert, which is sound only while
+       every group is asserted in some task. Nothing checked that, and the scheduler's groups kept
+       their own switches outside the shared include.
+     - medium
+     - The scheduler's groups use the shared include, and ``make formal`` fails when a group of a
+       proof is asserted in no proving task.
+     - ``make formal`` (a group taken out of every task fails it)
+   * - 28
+     - A reference waits for a source whose watermark stays below T + hw until its window holds eight
+       entries in range. It starts 11 cycles after the merge sees the frame that brings them, but the
+       window is then truncated, and the earliest-start rule gives a truncated source no term, so the
+       start checker counts from before that frame and finds the start 37 cycles late.
+     - low
+     - None yet. The rule of the earliest start needs a term for a truncated source from the frame
+       that brings its eighth entry in range. The design starts the reference as the interface
+       allows, and the test is a listed known issue.
+     - top bench: ``bursts_accept_all`` with seed 2 (fails)
