@@ -38,3 +38,11 @@ export PLACE_PINS_ARGS     = -exclude top:* -exclude bottom:* \
   -exclude left:0-372 -exclude left:524-1219 -exclude left:1370-1740 \
   -exclude right:0-372 -exclude right:524-1219 -exclude right:1370-1740
 endif
+
+# Macro placement of sgt_skew_fifo. The ports keep off the edge spans behind the macros and their
+# halos, since nets from there crossed the macros in global routing.
+ifeq ($(PNR_UNIT),sgt_skew_fifo)
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/pnr_skew_fifo.tcl
+export PLACE_PINS_ARGS     = -exclude left:0-255 -exclude left:1091-1345 \
+  -exclude bottom:0-846 -exclude top:0-846
+endif
