@@ -30,7 +30,9 @@ the platform's grid: horizontal Metal5 pairs every 10 um over each macro join it
 and VSS! bars on Metal4 and reach the TopMetal1 stripes. In ``sgt_record_buffer`` the macros are
 placed by ``syn/pnr_record_buffer.tcl`` (``MACRO_PLACEMENT_TCL``) instead of the macro placer, and
 ``PLACE_PINS_ARGS`` keeps the ports to the ends of its two channels on the left and right edges.
-Units gives the reason.
+In ``sgt_skew_fifo``, ``syn/pnr_skew_fifo.tcl`` fixes its two macros against the left edge with
+their pins facing the channel between them, and ``PLACE_PINS_ARGS`` keeps the ports off the edge
+spans behind the macros and their halos. Units gives the reasons.
 
 The flow's ``repair_timing`` stops with an error once its hold buffers pass 20% of the instances,
 and the flow has no variable for that limit. ``syn/pnr_hold.tcl`` is sourced before the clock tree
@@ -262,6 +264,74 @@ grid of ``syn/pnr_pdn.tcl``) were taken to detailed routing once more. Both were
 iteration of the detailed router with about 20,000 open violations, on a machine short of memory,
 when the runs were stopped, so neither has a result. ``sgt_ctrl_rt`` failed in the clock tree step
 before the hold buffer limit was raised (see Results).
+
+We then took ``sgt_sched``, ``sgt_skew_fifo``, ``sgt_link_tx`` and ``sgt_cond`` through the flow to
+global routing only. Each ran with the make target ``grt`` instead of the default and with the
+settings of its row as ``syn/pnr.sh`` passes them, one flow at a time beside other layout flows.
+Detailed routing was not run, so none of the four has a layout result, and the table says only how
+the global route looked. Cells are the instances after the floorplan step (2_1), with macros and tie
+cells. Usage is the global router's final congestion report in ``5_1_grt.log``. The worst gcell is
+the highest usage of one gcell outside the macros, read from the gcell grid after a second global
+route of ``5_1_grt.odb`` without pin access, and the next column gives the share of those gcells
+at 90% or more on Metal2 and Metal3. Setup is the worst slack at the slow corner after
+detailed placement and after the global route with its repair. The wall time runs from synthesis
+for ``sgt_sched``, ``sgt_link_tx`` and the first ``sgt_cond``, from macro placement for
+``sgt_skew_fifo`` and from global placement for the second ``sgt_cond``.
+
+==================  ======  ===============  ========  =================  ===============  ===========  ===============  ======
+Unit                Cells   Core (um)        Overflow  Usage M2-M5 (%)    Worst gcell (%)  At 90% (%)   Setup place/GRT  Wall
+==================  ======  ===============  ========  =================  ===============  ===========  ===============  ======
+sgt_sched           19,410  1607.0 x 1602.7  0         13.2/13.6/2.4/1.3  100/100/100/100  1.1 / 1.5    -0.135 / -0.162  21 min
+sgt_skew_fifo       18,649  1304.6 x 1300.3  0         14.6/17.9/0.3/0.5  100/100/87/46    0.4 / 1.1    2.157 / 0.046    11 min
+sgt_link_tx         31,068  1014.2 x 1009.3  0         26.6/28.7/0.7/1.0  100/100/87/62    1.2 / 1.1    2.542 / 1.188    13 min
+sgt_cond, 0.60      15,288  808.8 x 805.1    0         34.7/37.2/4.6/4.1  100/100/100/100  4.7 / 5.7    0.321 / 0.333    8 min
+sgt_cond, 0.40      15,288  808.8 x 805.1    0         37.9/36.4/3.5/3.3  100/100/87/69    4.0 / 3.6    1.168 / 1.319    7 min
+==================  ======  ===============  ========  =================  ===============  ===========  ===============  ======
+
+The table gives the second run of ``sgt_skew_fifo``. In the first, the macro placer put its two
+512x64 macros against the left edge, one at the bottom and one at the top, with their pins facing
+the 878 um channel between them, and the pin placer put 407 of the 1,031 ports on the edge spans behind the macros and their halos. Global routing
+failed (GRT-0116) with a total overflow of 1,471, and 1,357 of the 1,447 overflowing gcells lay over
+the macros, where the nets of ports such as ``fifo_merge_head_o`` and ``cfg_preset_i`` crossed gcells
+without capacity. That is the fault of the first record buffer layout, and it leaves the detailed
+router violations that it cannot remove. ``syn/pnr_skew_fifo.tcl`` now fixes the macros where the
+placer put them, and ``PLACE_PINS_ARGS`` excludes the left edge beside the macros and the bottom and
+top edges up to 846 um. Global routing then ends without overflow on every layer, and ``check_power_grid`` finds every
+shape of VDD and VSS connected.
+
+Setup is the risk that remains in ``sgt_skew_fifo``. Its slack falls from 2.157 ns after placement to
+0.046 ns after the global route. The worst path runs from ``now_i`` through eight hold buffers into
+``u_gaps.window_start_q``, because the clock tree step inserted 2,784 hold buffers and the port
+paths share them. The record buffer lost 0.8 ns between the global route estimate and detailed
+routing on paths of this kind, so this unit may miss setup after routing. The setup margin of the
+record buffer has not been tried on it.
+
+The macro placer put the two 1024x64 macros of ``sgt_sched`` in the same way, against the left edge
+with their pins facing an 890 um channel. 346 of its 1,364 ports landed on the edge spans behind the
+macros. Their nets reach the core through the halos and the margin between die and core, where the
+fullest gcells lie, but global routing ends without overflow, and ``check_power_grid`` finds VDD
+and VSS connected. We left its row and its placement as they are. Its setup is negative before
+routing. The worst slack after placement is -0.135 ns, from ``now_i`` to
+``sched_special_calib_slot_o``, and after the global route -0.162 ns (TNS -0.743 ns), from
+``cond_sched_cand_i`` through five hold buffers into ``slot_spaced_s1``. Unless repair after
+detailed routing closes it, the layout of this unit will fail setup.
+
+``sgt_link_tx`` routes globally without overflow with its row as it is. The clock tree step inserts
+5,411 hold buffers, which take it from 32,001 to 37,993 placed instances and its cell utilization
+from 44% to 55%. Metal2 and Metal3 carry nearly all of the wire. The gcells at 90% or more (331 on
+Metal2 and 309 on Metal3 of 27,889) are spread over the core rather than gathered in one place, and
+``check_power_grid`` finds VDD and VSS connected. We kept the row, since the global route shows no
+fault of the floorplan, and the earlier detailed router runs were stopped on a machine short of
+memory after two iterations.
+
+``sgt_cond`` has the most wire for its area of the four. At a placement density of 0.60, with
+cells on 28% of the core, 4.7% of the open Metal2 gcells and 5.7% of the Metal3
+gcells were at 90% or more, many of them on the edges, where its 3,292 ports take 87% of the pin
+slots. We lowered its density to 0.40, nearer its utilization, so that the cells spread over more of the
+core and their wire spreads with them. The run from global placement on then had 4.0%
+and 3.6% of such gcells and none on Metal4 and Metal5, and its setup slack after the global route
+rose from 0.333 ns to 1.319 ns. The ports still fill most of every edge, so the edge gcells stay
+full. Ports on a second layer per edge (``IO_PLACER_H`` and ``IO_PLACER_V``) have not been tried.
 
 The rows marked ``skip`` are not laid out as a whole. ``sgt_coinc``, ``sgt_stats`` and
 ``sgt_record`` are taken as the units named in the table. The rest of ``sgt_coinc`` (about 19,000
