@@ -272,7 +272,6 @@ iteration of the detailed router with about 20,000 open violations, on a machine
 when the runs were stopped, so neither has a result. ``sgt_ctrl_rt`` failed in the clock tree step
 before the hold buffer limit was raised (see Results).
 
-<<<<<<< HEAD
 ``sgt_coinc`` is taken at two sources. Its compares are laid out alone as ``sgt_coinc_compare``.
 The rest of the module (about 19,000 cells at sixteen sources) is the reference stage and, for each
 source, the same stage registers, hit count, first-entry search and flags, so two sources keep all
@@ -341,9 +340,6 @@ the window load decision, is therefore laid out only in its one-source form. Wit
 ``UNIT_PARAMS=NUM_SOURCES=<n> bash syn/unit_sta.sh sgt_merge``, one source maps to 37,954 cells
 (8,482 buffers removed for timing, +1.540 ns) and two to 107,345 (55,826 removed, +1.392 ns).
 
-The rows marked ``skip`` are not laid out as a whole. ``sgt_record`` is taken as the units named in
-the table, and ``sgt_central`` and ``sgt_local`` as their units.
-=======
 We then took ``sgt_sched``, ``sgt_skew_fifo``, ``sgt_link_tx`` and ``sgt_cond`` through the flow to
 global routing only. Each ran with the make target ``grt`` instead of the default and with the
 settings of its row as ``syn/pnr.sh`` passes them, one flow at a time beside other layout flows.
@@ -412,11 +408,8 @@ and 3.6% of such gcells and none on Metal4 and Metal5, and its setup slack after
 rose from 0.333 ns to 1.319 ns. The ports still fill most of every edge, so the edge gcells stay
 full. Ports on a second layer per edge (``IO_PLACER_H`` and ``IO_PLACER_V``) have not been tried.
 
-The rows marked ``skip`` are not laid out as a whole. ``sgt_coinc``, ``sgt_stats`` and
-``sgt_record`` are taken as the units named in the table. The rest of ``sgt_coinc`` (about 19,000
-cells beside its compares) and of ``sgt_stats`` (about 15,000 beside its counter groups) has no
-layout. ``sgt_central`` and ``sgt_local`` are taken as their units.
->>>>>>> hroute
+The rows marked ``skip`` are not laid out as a whole. ``sgt_record`` is taken as the units named in
+the table, and ``sgt_central`` and ``sgt_local`` as their units.
 
 Synthesized size
 ----------------
