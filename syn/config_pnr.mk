@@ -47,9 +47,10 @@ export PLACE_PINS_ARGS     = -exclude left:0-255 -exclude left:1091-1345 \
   -exclude bottom:0-846 -exclude top:0-846
 endif
 
-# Hold buffers on the port paths of the scheduler and the source FIFO left little or negative setup
-# slack after the global route, so repair keeps 1 ns of setup slack in reserve, as in the record
-# buffer. The constraints and the pass criteria are unchanged.
-ifneq ($(filter $(PNR_UNIT),sgt_sched sgt_skew_fifo),)
+# Hold buffers on the port paths of the scheduler left negative setup slack after the global route,
+# so repair keeps 1 ns of setup slack in reserve, as in the record buffer. The constraints and the
+# pass criteria are unchanged. The source FIFO is repaired without the reserve, which kept the hold
+# repair off the paths into its macro data pins.
+ifeq ($(PNR_UNIT),sgt_sched)
 export SETUP_SLACK_MARGIN = 1.0
 endif

@@ -127,19 +127,21 @@ machine whose load stood at about 25 on 8 cores, so the wall times are long. Cel
 placed instances without fill and decap cells. The slacks are the worst setup and hold slacks after
 detailed routing and extraction.
 
-==================  ======  ===============  ======  ==========  ===============  ===============  ======
-Unit                Cells   Core (um)        Routed  Router DRC  Setup slow/fast  Hold slow/fast   Wall
-==================  ======  ===============  ======  ==========  ===============  ===============  ======
-sgt_dist            144     99.8 x 94.5      yes     0           7.157 / 7.807    0.253 / 0.232    12 min
-sgt_special         5,106   354.7 x 351.5    yes     0           1.176 / 5.479    0.257 / 0.165    85 min
-sgt_link_rx         7,821   449.3 x 446.0    yes     0           3.242 / 5.327    0.266 / 0.148    83 min
-sgt_record_output   10,650  529.0 x 525.4    yes     0           2.439 / 5.261    0.374 / 0.136    59 min
-sgt_ctrl_rt         6,382   447.4 x 442.3    yes     0           2.263 / 4.665    0.329 / 0.241    84 min
-sgt_record_buffer   5,781   1699.7 x 1697.2  yes     0           0.406 / 4.412    0.833 / 0.245    47 min
-sgt_link_tx_track   3,184   295.7 x 291.1    yes     0           4.991 / 6.928    0.245 / 0.202    20 min
-sgt_coinc_compare   5,842   352.8 x 347.8    yes     0           1.090 / 4.178    1.076 / 0.919    75 min
-sgt_record_capture  25,383  816.0 x 812.7    yes     0           1.919 / 5.675    0.651 / 0.174    96 min
-==================  ======  ===============  ======  ==========  ===============  ===============  ======
+====================  ======  ===============  ======  ==========  ===============  ===============  ======
+Unit                  Cells   Core (um)        Routed  Router DRC  Setup slow/fast  Hold slow/fast   Wall
+====================  ======  ===============  ======  ==========  ===============  ===============  ======
+sgt_dist              144     99.8 x 94.5      yes     0           7.157 / 7.807    0.253 / 0.232    12 min
+sgt_special           5,106   354.7 x 351.5    yes     0           1.176 / 5.479    0.257 / 0.165    85 min
+sgt_link_rx           7,821   449.3 x 446.0    yes     0           3.242 / 5.327    0.266 / 0.148    83 min
+sgt_record_output     10,650  529.0 x 525.4    yes     0           2.439 / 5.261    0.374 / 0.136    59 min
+sgt_ctrl_rt           6,382   447.4 x 442.3    yes     0           2.263 / 4.665    0.329 / 0.241    84 min
+sgt_record_buffer     5,781   1699.7 x 1697.2  yes     0           0.406 / 4.412    0.833 / 0.245    47 min
+sgt_link_tx_track     3,184   295.7 x 291.1    yes     0           4.991 / 6.928    0.245 / 0.202    20 min
+sgt_coinc_compare     5,842   352.8 x 347.8    yes     0           1.090 / 4.178    1.076 / 0.919    75 min
+sgt_record_capture    25,383  816.0 x 812.7    yes     0           1.919 / 5.675    0.651 / 0.174    96 min
+sgt_horizon           20,668  728.2 x 725.8    yes     0           0.965 / 5.270    0.452 / 0.151    59 min
+sgt_stats_conditions  22,513  785.3 x 782.5    yes     0           0.179 / 3.820    0.540 / 0.167    62 min
+====================  ======  ===============  ======  ==========  ===============  ===============  ======
 
 The nine units pass. ``sgt_record_capture`` was laid out in this release beside ``sgt_cond`` and
 the clean-clone check, and has 25,383 placed cells against 15,799 after synthesis. ``sgt_ctrl_rt`` passed on its second attempt, with the raised hold buffer limit
