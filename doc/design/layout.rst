@@ -143,7 +143,14 @@ sgt_horizon           20,668  728.2 x 725.8    yes     0           0.965 / 5.270
 sgt_stats_conditions  22,513  785.3 x 782.5    yes     0           0.179 / 3.820    0.540 / 0.167    62 min
 ====================  ======  ===============  ======  ==========  ===============  ===============  ======
 
-The nine units pass. ``sgt_record_capture`` was laid out in this release beside ``sgt_cond`` and
+The rows from ``sgt_horizon`` on were laid out with ``bash syn/pnr.sh --one <unit>`` and four threads
+a flow, two flows at a time, on a machine whose load stood at about 10 on 8 cores. ``sgt_horizon``
+and ``sgt_stats_conditions`` pass at their first attempt. The worst setup path of ``sgt_horizon``
+runs from ``now_i`` into the committed watermark register, and that of ``sgt_stats_conditions`` from
+``read_condition_i`` through the read multiplexer to ``read_bank_o``. ``sgt_sched`` and
+``sgt_skew_fifo`` do not pass yet (Macro units below).
+
+The nine units above them pass. ``sgt_record_capture`` was laid out in this release beside ``sgt_cond`` and
 the clean-clone check, and has 25,383 placed cells against 15,799 after synthesis. ``sgt_ctrl_rt`` passed on its second attempt, with the raised hold buffer limit
 of Method. Its clock tree step inserted 1,433 hold buffers, which is why it has 6,382 cells after
 layout against 4,033 after synthesis. Its worst setup path runs from ``rt_addr_i`` to
@@ -235,10 +242,10 @@ sgt_record_output      7,182               part of ``sgt_record``               
 sgt_coinc              13,689  13,996      the module at two sources, with two compares             not run
 sgt_cond               15,286              the whole module at 25% utilization (3,292 ports)        stopped
 sgt_record_capture     15,799              part of ``sgt_record``                                   passes
-sgt_sched              17,575              the whole module, two 1024x64 macros                     not run
-sgt_horizon            18,953              the module at eight sources                              not run
-sgt_stats_conditions   19,590              one of the eight condition groups of ``sgt_stats``,      not run
-                                           two conditions, from ``make unit_sta``
+sgt_sched              17,575              the whole module, two 1024x64 macros                     fails
+sgt_horizon            18,953              the module at eight sources                              passes
+sgt_stats_conditions   19,798              one of the eight condition groups of ``sgt_stats``,      passes
+                                           two conditions
 sgt_stats_sources      19,679              a counter group of ``sgt_stats``                         not run
 sgt_skew_fifo          20,390              one of the sixteen source FIFOs, two 512x64 macros       no result
 sgt_merge_window       21,231              one of the sixteen windows of ``sgt_merge``              not run
@@ -254,10 +261,9 @@ sgt_throttle           32,794              the whole module                     
 sgt_merge              37,994              the module at one source, with its window and the pins   not run
 =====================  ======  ==========  =======================================================  ==========
 
-The cells of ``sgt_stats_conditions`` are from ``make unit_sta UNIT=sgt_stats_conditions``, which
-maps the unit with the same Yosys and ABC steps and the slow Liberty, because the flow's synthesis
-has not been run on the group of two conditions. A group of four mapped to 44,054 cells that way,
-so the condition counters now sit in eight groups (``ctrl.rst``, Area of the bank).
+A group of four conditions mapped to 44,054 cells with ``make unit_sta``, so the condition counters
+now sit in eight groups of two (``ctrl.rst``, Area of the bank). The flow's synthesis of a group of
+two gives 19,798 cells (19,590 with ``make unit_sta``).
 
 ``sgt_horizon`` is taken at eight sources, two full groups of four, so both levels of its minimum
 tree remain. ``sgt_ctrl`` at two sources keeps the whole condition, throttle and special register

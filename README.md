@@ -38,7 +38,7 @@ The specification of the ports, framing, record format and registers is `doc/int
 unit notes are in `doc/design/`, the design review table in `doc/design_review.rst`, the verification
 notes in `doc/verification.rst`, and software sees the block through `sw/sgt_regs.h`.
 
-## Features in this release
+## Features
 
 - Central build (`sgt_central`) with sixteen links: frame decode, CRC-32, sequence, order, range and
   link-down checks, frame rollback and gap ranges.
@@ -66,6 +66,17 @@ notes in `doc/verification.rst`, and software sees the block through `sw/sgt_reg
 - Local build (`sgt_local`) with eight links and one outbound link: a 64-entry queue, the inbound
   framing with CRC-32, heartbeats after at most 32 idle cycles, and a watermark that never passes a
   coincidence still to be sent.
+
+## Release status
+
+This is not yet release 1.0. Both builds of the present RTL meet setup at both corners in
+`make synth`, with hold left to the repair after the clock tree of the layout. `make pnr` does not
+pass: 11 of its 29 rows pass, `sgt_sched` and `sgt_skew_fifo` fail on the hold of their macro data
+pins and the scheduler on one setup path, 13 rows have not been run, and `make pnr` counts the
+three rows taken as their parts (`sgt_record`, `sgt_central`, `sgt_local`) as not run (Known
+issues). The
+known issues below include missed targets and open verification work, and none of them is a known
+data corruption or hang.
 
 ## Running the checks
 
@@ -130,7 +141,7 @@ runs the Murphi model of the watermark protocol (rumur).
 | Unit sizes of this RTL, mapped alone, before and after the area work (cells with ABC's buffers) | | `sgt_coinc` at 16 sources 203,583 (one source 17,151 before, 7,096 after), `sgt_horizon` 114,431 before, 44,170 after, `sgt_merge_window` 22,236 before, 20,993 after, `sgt_skew_fifo` 16,909, `sgt_stats` 560,772 before, 438,316 after (before the bank increment), `sgt_stats_counter` 479 before, 546 after, `sgt_stats_conditions` 37,845 before, 44,054 after with four conditions, 19,590 as a group of two, `sgt_stats` with eight groups of two 516,872 | `make unit_sta UNIT=<module>` |
 | Local build size after synthesis, third synthesis, present RTL | | 638,241 cells (58,170 buffers), 10.36 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
 | Worst setup slack of each changed unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | `sgt_merge` +1.239 (16 sources, with the window copy of the reference select), `sgt_merge_window` +0.887, `sgt_stats` +2.612 (eight condition groups), `sgt_stats_conditions` +4.503 (two conditions), `sgt_throttle_emu` +3.992, `sgt_coinc` +4.841, `sgt_horizon` +4.964, `sgt_link_rx` +5.181 | `make unit_sta UNIT=<module>` |
-| Layout of `sgt_dist`, `sgt_special`, `sgt_link_rx`, `sgt_record_output`, `sgt_ctrl_rt`, `sgt_record_buffer` (eight macros with their grid), `sgt_link_tx_track`, `sgt_coinc_compare`, `sgt_record_capture` (144, 5,106, 7,821, 10,650, 6,382, 5,781, 3,184, 5,842 and 25,383 cells after layout): routed, router DRC, setup and hold slack at slow and fast corners | all routed, 0, >= 0 ns | all routed, 0; setup 7.157 / 7.807, 1.176 / 5.479, 3.242 / 5.327, 2.439 / 5.261, 2.263 / 4.665, 0.406 / 4.412, 4.991 / 6.928, 1.090 / 4.178, 1.919 / 5.675 ns; hold 0.253 / 0.232, 0.257 / 0.165, 0.266 / 0.148, 0.374 / 0.136, 0.329 / 0.241, 0.833 / 0.245, 0.245 / 0.202, 1.076 / 0.919, 0.651 / 0.174 ns | `make pnr PNR_UNITS=<unit>` |
+| Layout of `sgt_dist`, `sgt_special`, `sgt_link_rx`, `sgt_record_output`, `sgt_ctrl_rt`, `sgt_record_buffer` (eight macros with their grid), `sgt_link_tx_track`, `sgt_coinc_compare`, `sgt_record_capture`, `sgt_horizon` (eight sources), `sgt_stats_conditions` (144, 5,106, 7,821, 10,650, 6,382, 5,781, 3,184, 5,842, 25,383, 20,668 and 22,513 cells after layout): routed, router DRC, setup and hold slack at slow and fast corners | all routed, 0, >= 0 ns | all routed, 0; setup 7.157 / 7.807, 1.176 / 5.479, 3.242 / 5.327, 2.439 / 5.261, 2.263 / 4.665, 0.406 / 4.412, 4.991 / 6.928, 1.090 / 4.178, 1.919 / 5.675, 0.965 / 5.270, 0.179 / 3.820 ns; hold 0.253 / 0.232, 0.257 / 0.165, 0.266 / 0.148, 0.374 / 0.136, 0.329 / 0.241, 0.833 / 0.245, 0.245 / 0.202, 1.076 / 0.919, 0.651 / 0.174, 0.452 / 0.151, 0.540 / 0.167 ns | `make pnr PNR_UNITS=<unit>` |
 | Two-source Central netlist (`sgt_central` with NUM_SOURCES = 2, 499,000 cells), older RTL: before the condition groups of two, the window copy of the reference select and the later changes; not run on the present RTL: strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
 | Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the two-source Central build | `bash syn/gate_sim.sh <unit>` |
 | Planted faults in the check (57 rows) | every row killed, at most 2 waived | 55 killed, 2 waived (m07, m38) | `make check` (`make mutants`) |
