@@ -54,10 +54,3 @@ endif
 ifeq ($(PNR_UNIT),sgt_sched)
 export SETUP_SLACK_MARGIN = 1.0
 endif
-
-# With the extracted parasitics of the routed layout the source FIFO's macro data pins missed hold by
-# up to 0.252 ns at the slow corner (library hold time 0.90 ns), where the global route had shown no
-# hold violation. Its repair therefore pads every hold path by 0.6 ns, against 0.2 ns elsewhere.
-ifeq ($(PNR_UNIT),sgt_skew_fifo)
-export HOLD_SLACK_MARGIN = 0.6
-endif

@@ -178,19 +178,23 @@ runs the Murphi model of the watermark protocol (rumur).
   of run start and spill end out of the carry chain. The condition counters now sit in eight groups
   of two conditions, 19,590 cells each (`make unit_sta UNIT=sgt_stats_conditions`), so that each
   group can be laid out alone.
-- `make pnr` does not pass. Nine units are laid out and pass at both corners (`sgt_dist`,
+- `make pnr` does not pass. Eleven units are laid out and pass at both corners (`sgt_dist`,
   `sgt_special`, `sgt_link_rx`, `sgt_record_output`, `sgt_ctrl_rt`, `sgt_record_buffer`,
-  `sgt_link_tx_track`, `sgt_coinc_compare`, `sgt_record_capture`). `sgt_ctrl_rt` passed on its
-  second attempt, after the hold repair was allowed more than the flow's fixed 20% of the instances
-  in buffers (`syn/pnr_hold.tcl`), since every settings flop keeps its value through a gate from its
-  own output and needs a hold buffer for the 0.2 ns margin. `sgt_record_buffer` passed on its second
-  attempt with its macros placed in facing pairs (`syn/pnr_record_buffer.tcl`), after the first did
-  not finish global routing. `sgt_cond` needs a floorplan at 25% utilization for its 3,292 ports,
-  and that run was stopped in the detailed router without a result. `sgt_link_tx` and
-  `sgt_skew_fifo` (with its two SRAM macros and their power grid) were left in detailed routing with
-  about 20,000 open violations in an earlier release, and the other units of `syn/pnr_units.txt`,
-  including the condition counter groups of two and the reduced rows of `sgt_horizon`, `sgt_merge`
-  and `sgt_ctrl`, have not been run. The whole builds are laid out only as their units.
+  `sgt_link_tx_track`, `sgt_coinc_compare`, `sgt_record_capture`, `sgt_horizon` at eight sources
+  and `sgt_stats_conditions`). `sgt_ctrl_rt` passed on its second attempt, after the hold repair was
+  allowed more than the flow's fixed 20% of the instances in buffers (`syn/pnr_hold.tcl`), and
+  `sgt_record_buffer` on its second, with its macros placed in facing pairs
+  (`syn/pnr_record_buffer.tcl`). `sgt_sched` fails at its first attempt, with every net routed and
+  no router DRC, by -0.563 ns of setup at the slow corner (from `now_i` into the calibration slot
+  register of `sgt_sched_special`) and -0.336 / -0.211 ns of hold at the slow and fast corners on
+  the data and address pins of its pending queue macros, whose hold time at the slow corner rises
+  once the layout is routed. SKEW_FIFO_RESULT The other rows of `syn/pnr_units.txt` (`sgt_cond`, `sgt_link_tx`, `sgt_throttle`,
+  `sgt_ctrl` at two sources, `sgt_merge` at one, `sgt_merge_window`, `sgt_merge_pins`,
+  `sgt_coinc` at two, `sgt_stats` reduced, `sgt_stats_sources`, `sgt_stats_specials`,
+  `sgt_record_assembler` and `sgt_record_log`) have not been run. `sgt_cond`, `sgt_link_tx`,
+  `sgt_sched` and `sgt_skew_fifo` were taken to global routing with no overflow before their full
+  runs. The whole builds are laid out only as their units, and `make pnr` counts the rows that are
+  taken as parts (`sgt_record`, `sgt_central`, `sgt_local`) as not run.
 - The admission target (none left to the strobes) is missed after two attempts. The interface gives
   the earliest admission cycle of a reference exactly, from the link frames, but its latest start
   (32 cycles after the earliest, plus stall cycles) is a bound that the checkers assert in every
