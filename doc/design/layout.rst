@@ -186,6 +186,40 @@ sgt_merge at one            37,994  2,354  2,225         6%
 Laying out ``sgt_ctrl`` in place of ``sgt_ctrl_rt`` would not help under the 20% limit, since its
 register files give it a larger share of such flops. The raised limit covers both units.
 
+The scheduler and the source FIFO were laid out in full for the first time, each with its macros,
+the macro grid of ``syn/pnr_pdn.tcl`` and the floorplans that Units describes. Both routed every
+net with no router DRC violation, and both failed on hold at the macro pins.
+
+========================  ======  ===============  ==========  ===============  =================  ======
+Run                       Cells   Core (um)        Router DRC  Setup slow/fast  Hold slow/fast     Wall
+========================  ======  ===============  ==========  ===============  =================  ======
+sgt_sched                 25,924  1607.0 x 1602.7  0           -0.563 / 3.799   -0.336 / -0.211    45 min
+sgt_skew_fifo, first      22,980  1304.6 x 1300.3  0           0.990 / 4.805    -0.252 / -0.147    37 min
+sgt_skew_fifo, second     22,943  1304.6 x 1300.3  0           0.107 / 4.547    -0.262 / -0.156    38 min
+========================  ======  ===============  ==========  ===============  =================  ======
+
+Both first runs kept 1 ns of setup slack in reserve during repair (``SETUP_SLACK_MARGIN``), as the
+record buffer does. In the source FIFO the clock tree step then found 1,740 endpoints below the
+hold margin and inserted only 373 hold buffers, against 2,784 without the reserve, and after routing
+the data pins of the even macro missed hold by up to 0.252 ns at the slow corner. On that path
+(``combine_q[3]`` into ``A_DIN[3]``) the library hold time of the macro is 0.90 ns with the routed
+parasitics, while the global route had shown no hold violation. The scheduler fails hold in the
+same way on the data and address pins of the pending queue macros (-0.336 ns), and also setup at the
+slow corner by 0.563 ns from ``now_i`` into the calibration slot register of ``sgt_sched_special``,
+a port path that starts 2 ns into the cycle. Its global route without the reserve had given
+-0.162 ns on a path from ``cond_sched_cand_i``, so that path needs a change of the unit before its
+second attempt.
+
+The second run of the source FIFO left the reserve out. Its clock tree step inserted 2,784 hold
+buffers, yet the same macro data pins missed hold after routing by 0.262 ns (25 endpoints below
+0 ns at the end), and setup fell to 0.107 ns. The reserve is therefore not the cause. On the failing
+paths a hold buffer drives the macro pin with a 0.19 ns transition, and the macro's hold time at the
+slow corner grows with that transition, which only the extracted wires show. A third run with a hold
+margin of 0.6 ns in place of 0.2 ns inserted 1,329 hold buffers and stopped in global routing with
+an overflow of 134 (GRT-0116). The source FIFO is listed as failed after two attempts. A next
+attempt would keep the data transition at the macro pins short (a strong driver placed at the pin)
+rather than add delay.
+
 The gate-level reset check passes on the synthesized netlists of ``sgt_dist``, ``sgt_special`` and
 ``sgt_link_rx`` and on the routed netlists (``6_final.v``) of ``sgt_special`` and ``sgt_link_rx``.
 In ``sgt_link_rx`` the primitive, the two commit times and the commit count stay unknown after reset with idle inputs,
@@ -247,7 +281,7 @@ sgt_horizon            18,953              the module at eight sources          
 sgt_stats_conditions   19,798              one of the eight condition groups of ``sgt_stats``,      passes
                                            two conditions
 sgt_stats_sources      19,679              a counter group of ``sgt_stats``                         not run
-sgt_skew_fifo          20,390              one of the sixteen source FIFOs, two 512x64 macros       no result
+sgt_skew_fifo          20,390              one of the sixteen source FIFOs, two 512x64 macros       fails
 sgt_merge_window       21,231              one of the sixteen windows of ``sgt_merge``              not run
 sgt_stats              23,537  23,537      the module at two sources, one sources group and no      not run
                                            condition or special counters

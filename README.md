@@ -180,21 +180,25 @@ runs the Murphi model of the watermark protocol (rumur).
   group can be laid out alone.
 - `make pnr` does not pass. Eleven units are laid out and pass at both corners (`sgt_dist`,
   `sgt_special`, `sgt_link_rx`, `sgt_record_output`, `sgt_ctrl_rt`, `sgt_record_buffer`,
-  `sgt_link_tx_track`, `sgt_coinc_compare`, `sgt_record_capture`, `sgt_horizon` at eight sources
-  and `sgt_stats_conditions`). `sgt_ctrl_rt` passed on its second attempt, after the hold repair was
+  `sgt_link_tx_track`, `sgt_coinc_compare`, `sgt_record_capture`, `sgt_horizon` at eight sources and
+  `sgt_stats_conditions`). `sgt_ctrl_rt` passed on its second attempt, after the hold repair was
   allowed more than the flow's fixed 20% of the instances in buffers (`syn/pnr_hold.tcl`), and
   `sgt_record_buffer` on its second, with its macros placed in facing pairs
   (`syn/pnr_record_buffer.tcl`). `sgt_sched` fails at its first attempt, with every net routed and
   no router DRC, by -0.563 ns of setup at the slow corner (from `now_i` into the calibration slot
   register of `sgt_sched_special`) and -0.336 / -0.211 ns of hold at the slow and fast corners on
   the data and address pins of its pending queue macros, whose hold time at the slow corner rises
-  once the layout is routed. SKEW_FIFO_RESULT The other rows of `syn/pnr_units.txt` (`sgt_cond`, `sgt_link_tx`, `sgt_throttle`,
-  `sgt_ctrl` at two sources, `sgt_merge` at one, `sgt_merge_window`, `sgt_merge_pins`,
-  `sgt_coinc` at two, `sgt_stats` reduced, `sgt_stats_sources`, `sgt_stats_specials`,
-  `sgt_record_assembler` and `sgt_record_log`) have not been run. `sgt_cond`, `sgt_link_tx`,
-  `sgt_sched` and `sgt_skew_fifo` were taken to global routing with no overflow before their full
-  runs. The whole builds are laid out only as their units, and `make pnr` counts the rows that are
-  taken as parts (`sgt_record`, `sgt_central`, `sgt_local`) as not run.
+  once the layout is routed. `sgt_skew_fifo` fails after two attempts, both routed with no router
+  DRC: hold -0.252 / -0.147 ns with setup 0.990 / 4.805 ns in the first, and -0.262 / -0.156 ns with
+  0.107 / 4.547 ns in the second, each on the data pins of one FIFO macro, whose hold time at the
+  slow corner grows with the transition that the routed wire gives the pin. A third run with a 0.6
+  ns hold margin overflowed in global routing. The other rows of `syn/pnr_units.txt` (`sgt_cond`,
+  `sgt_link_tx`, `sgt_throttle`, `sgt_ctrl` at two sources, `sgt_merge` at one, `sgt_merge_window`,
+  `sgt_merge_pins`, `sgt_coinc` at two, `sgt_stats` reduced, `sgt_stats_sources`,
+  `sgt_stats_specials`, `sgt_record_assembler` and `sgt_record_log`) have not been run. `sgt_cond`,
+  `sgt_link_tx`, `sgt_sched` and `sgt_skew_fifo` were taken to global routing with no overflow
+  before their full runs. The whole builds are laid out only as their units, and `make pnr` counts
+  the rows that are taken as parts (`sgt_record`, `sgt_central`, `sgt_local`) as not run.
 - The admission target (none left to the strobes) is missed after two attempts. The interface gives
   the earliest admission cycle of a reference exactly, from the link frames, but its latest start
   (32 cycles after the earliest, plus stall cycles) is a bound that the checkers assert in every
