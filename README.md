@@ -131,10 +131,10 @@ runs the Murphi model of the watermark protocol (rumur).
 | Admissions left to the strobes in the reconciliation tests, by check (full, emulator, spacing, late), seed 1, second attempt | none | 0, 640, 0, 0 at L = 192; 0, 117, 0, 0 at L = 9,600 (known issue; 4,115 and 3,480 emulator checks in the first attempt) | `make test` (`top reconcile_192`, `top reconcile_9600`) |
 | Discard counter of late periods: both sides of the cutoff, ended by run start and by disable, a second rejoin during a catch-up, a HALF_WIDTH raise during a catch-up, a third declaration during a catch-up, a read while a period waits | equal to the model | equal in all seven | `make test` (`top late_discard_*`) |
 | Decision switch of a COMMIT at a spill start while every enabled source is late | STATUS[1] clear at the specified cycle | as specified, references before the boundary skipped | `make test` (`top commit_all_late`, `decision boundary_late*`) |
-| Formal proofs | all pass | 100 of 100 tasks pass in 1,322 s on two cores (slowest `link_tx_token` 92 s of its 240 s limit), in a clean clone beside one layout flow; in the check above `link_tx_token` timed out before its proof was changed (known issue) | `make formal` |
-| Line coverage of `rtl/*.sv` | >= 90% | 99.6% (3,112 of 3,123) | `make coverage` |
-| Branch coverage of `rtl/*.sv` | >= 90% | 97.4% (2,263 of 2,324) | `make coverage` |
-| Test-plan cover points | all hit | 49 of 49 | `make coverage` |
+| Formal proofs | all pass | 100 of 100 tasks and the 3 invariant group checks pass in 700 s on two cores in the idle clean-clone check (slowest `link_tx_token` and `horizon_never_ahead` 46 s) | `make formal` |
+| Line coverage of `rtl/*.sv` | >= 90% | 99.6% (3,113 of 3,124) | `make coverage` |
+| Branch coverage of `rtl/*.sv` | >= 90% | 97.4% (2,265 of 2,326) | `make coverage` |
+| Test-plan cover points, every cover property of the checkers | all hit | 59 of 59 | `make coverage` |
 | Central build size after synthesis, before the area work and now (fifth synthesis, present RTL) | | 2,242,438 cells, 32.18 mm2 before; 1,375,167 cells (139,274 buffers), 24.65 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
 | Central build timed as mapped before placement, ideal clock, no wire load, fifth attempt, present RTL | setup and hold >= 0 ns at both corners | setup +0.353 ns slow, +6.060 fast; hold -0.927 slow (3,084 endpoints), -0.472 fast (67,844) before the clock tree (known issue); the fourth attempt gave setup -0.751 ns on 7,014 endpoints | `make synth` |
 | Local build timed the same way, third attempt, present RTL | setup and hold >= 0 ns at both corners | setup +1.096 slow, +6.382 fast; hold -0.927 slow, -0.472 fast before the clock tree (known issue) | `make synth SYNTH_BUILD=local` |
@@ -144,8 +144,8 @@ runs the Murphi model of the watermark protocol (rumur).
 | Layout of `sgt_dist`, `sgt_special`, `sgt_link_rx`, `sgt_record_output`, `sgt_ctrl_rt`, `sgt_record_buffer` (eight macros with their grid), `sgt_link_tx_track`, `sgt_coinc_compare`, `sgt_record_capture`, `sgt_horizon` (eight sources), `sgt_stats_conditions` (144, 5,106, 7,821, 10,650, 6,382, 5,781, 3,184, 5,842, 25,383, 20,668 and 22,513 cells after layout): routed, router DRC, setup and hold slack at slow and fast corners | all routed, 0, >= 0 ns | all routed, 0; setup 7.157 / 7.807, 1.176 / 5.479, 3.242 / 5.327, 2.439 / 5.261, 2.263 / 4.665, 0.406 / 4.412, 4.991 / 6.928, 1.090 / 4.178, 1.919 / 5.675, 0.965 / 5.270, 0.179 / 3.820 ns; hold 0.253 / 0.232, 0.257 / 0.165, 0.266 / 0.148, 0.374 / 0.136, 0.329 / 0.241, 0.833 / 0.245, 0.245 / 0.202, 1.076 / 0.919, 0.651 / 0.174, 0.452 / 0.151, 0.540 / 0.167 ns | `make pnr PNR_UNITS=<unit>` |
 | Two-source Central netlist (`sgt_central` with NUM_SOURCES = 2, 499,000 cells), older RTL: before the condition groups of two, the window copy of the reference select and the later changes; not run on the present RTL: strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
 | Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the two-source Central build | `bash syn/gate_sim.sh <unit>` |
-| Planted faults in the check (57 rows) | every row killed, at most 2 waived | 55 killed, 2 waived (m07, m38) | `make check` (`make mutants`) |
-| Check time in a clean clone on 8 cores, lint, elab and test, and the whole check, second attempt | about 10 and 30 minutes | lint 137 s, elab 200 s, test 1,790 s (benches built in 1,247 s), formal 1,974 s, planted faults 2,764 s, whole check 2,770 s, with two unit layouts running beside it (known issue) | `make check` (`build/check.log`) |
+| Planted faults in the check (57 rows) | every row killed, at most 2 waived | 55 killed, 2 waived (m07, m38); in the idle clean-clone check m38 was not found at its line after the statistics unit gained its layout parameters, and after its row was pointed at the moved line `bash dv/mutants/run_mutants.sh m38 m20 m41 m42` gave m38 waived and the other three killed | `make check` (`make mutants`) |
+| Check time in a clean clone on an idle machine with 8 cores and an empty HOME, lint, elab and test, and the whole check | about 10 and 30 minutes | lint 37 s, elab 48 s, test 473 s (benches built in 195 s), formal 700 s, planted faults 966 s, whole check 975 s | `make check` (`build/check.log`) |
 
 ## Known issues
 
@@ -259,16 +259,5 @@ runs the Murphi model of the watermark protocol (rumur).
   chip time and no register preloads a counter.
 - Specials may go out once RUN and TRIGGER_ENABLE are set, before the first run start, as the
   specification allows.
-- The check-time aims (lint, elab and test in about 10 minutes, the whole check in 30 on 8 cores)
-  are missed after two attempts. The formal phase now holds 100 tasks (merge and record assembler
-  invariant groups proved several to a task), `run_formal.sh` starts the proofs longest first from
-  the last run's times, and each bench's unchanged build for the planted faults compiles on its
-  share of the cores. The clean-clone check of this release ran beside two unit layouts. They ran
-  at the lowest priority, but each in its own scheduler group, which the kernel gives an equal share
-  of the cores whatever its priority, until that group's priority was lowered after 23 minutes.
-  It took 46 min in all, with the bench builds at 21 min and the test phase at 30 min, so the idle
-  figure is still not measured. In that run `link_tx_token` reached its 240 s limit; the proof now
-  takes the framing invariants, which the framing task proves on their own, as assumptions (87 s
-  against 149 s under the same load).
 - The planted-fault builds of `make check` compile eight top benches at once, and the check used
   about 17 GB of memory at its peak. A machine with less than 24 GB needs a smaller `MUTANT_JOBS`.
