@@ -13,9 +13,10 @@ export SYNTH_HIERARCHICAL = 0
 # The IHP power ring needs 20 um between die and core.
 export CORE_MARGIN = 20
 
-# Hold buffer limit of repair_timing
-export PRE_CTS_TCL          = $(SYN_DIR)/pnr_hold.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/pnr_hold.tcl
+# Hold buffer limit and macro hold reserve of repair_timing
+export PRE_CTS_TCL           = $(SYN_DIR)/pnr_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL  = $(SYN_DIR)/pnr_hold.tcl
+export POST_GLOBAL_ROUTE_TCL = $(SYN_DIR)/pnr_hold_end.tcl
 
 # Per-corner setup and hold, routing and router DRC summary for syn/pnr.sh
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_report.tcl
