@@ -55,26 +55,89 @@ units=("$@")
 if [ ${#units[@]} -eq 0 ]; then
   mapfile -t units < <(awk '!/^#/ && NF { print $1 }' "$list")
 fi
-run=()
-skipped=0
-for unit in "${units[@]}"; do
-  line=$(awk -v unit="$unit" '$1 == unit' "$list")
-  if [ -z "$line" ]; then
-    echo "FAIL pnr $unit: not in $list"
+
+# ROWS
+declare -A build_of parts_of
+while read -r unit build third _; do
+  if [ -n "${build_of[$unit]:-}" ]; then
+    echo "FAIL pnr $unit: listed twice in $list"
     exit 1
   fi
-  if [ "$(echo "$line" | awk '{ print $2 }')" = skip ]; then
-    echo "NOT RUN pnr $unit: $(echo "$line" | cut -d' ' -f2- | sed 's/^ *skip *//')"
-    skipped=$((skipped + 1))
-  else
-    run+=("$unit")
+  if [ "$build" = parts ]; then
+    [ -n "$third" ] || { echo "FAIL pnr $unit: parts row names no parts"; exit 1; }
+    parts_of[$unit]=${third//,/ }
+  elif [ -z "$build" ] || [ ! -f "rtl/sgt_$build.f" ]; then
+    echo "FAIL pnr $unit: build '$build' is neither parts nor a file list rtl/sgt_<build>.f"
+    exit 1
   fi
+  build_of[$unit]=$build
+done < <(awk '!/^#/ && NF' "$list")
+
+# Every part must be a row of the list, and no row may be a part of itself.
+check_parts() {
+  local unit=$1 part
+  shift
+  for part in ${parts_of[$unit]:-}; do
+    [ -n "${build_of[$part]:-}" ] || { echo "FAIL pnr $unit: part $part is not in $list"; exit 1; }
+    case " $unit $* " in
+      *" $part "*) echo "FAIL pnr $unit: part $part contains $unit"; exit 1 ;;
+    esac
+    check_parts "$part" "$unit" "$@"
+  done
+}
+
+run=()
+for unit in "${units[@]}"; do
+  [ -n "${build_of[$unit]:-}" ] || { echo "FAIL pnr $unit: not in $list"; exit 1; }
+  check_parts "$unit"
+  [ "${build_of[$unit]}" = parts ] || run+=("$unit")
 done
+
+# LAYOUTS
 mkdir -p build/pnr
 summary=$(mktemp)
 printf '%s\n' "${run[@]}" | xargs -r -P "$jobs" -I{} bash syn/pnr.sh --one {} | tee "$summary"
-passed=$(grep -c '^PASS' "$summary")
+declare -A result_of
+for unit in "${run[@]}"; do
+  result_of[$unit]=fail
+  grep -q "^PASS pnr $unit:" "$summary" && result_of[$unit]=pass
+done
 rm -f "$summary"
-failed=$((${#run[@]} - passed))
+
+# PARTS
+# A parts row fails when any part fails, and is not run while a part was not run.
+row_result() {
+  local part result=pass
+  [ "${build_of[$1]}" = parts ] || { echo "${result_of[$1]:-none}"; return; }
+  for part in ${parts_of[$1]}; do
+    case $(row_result "$part") in
+      fail) result=fail ;;
+      none) [ $result = fail ] || result=none ;;
+    esac
+  done
+  echo $result
+}
+passed=0
+failed=0
+skipped=0
+for unit in "${units[@]}"; do
+  result=$(row_result "$unit")
+  if [ "${build_of[$unit]}" = parts ]; then
+    reasons=()
+    for part in ${parts_of[$unit]}; do
+      [ "$(row_result "$part")" = "$result" ] && reasons+=("$part")
+    done
+    case $result in
+      pass) echo "PASS pnr $unit: all parts pass" ;;
+      fail) echo "FAIL pnr $unit: ${reasons[*]} failed" ;;
+      none) echo "NOT RUN pnr $unit: ${reasons[*]} not run" ;;
+    esac
+  fi
+  case $result in
+    pass) passed=$((passed + 1)) ;;
+    fail) failed=$((failed + 1)) ;;
+    none) skipped=$((skipped + 1)) ;;
+  esac
+done
 echo "pnr: $passed passed, $failed failed, $skipped not run"
 [ $failed -eq 0 ] && [ $skipped -eq 0 ]

@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
 # Maps one unit alone as the flow does (fast adders, ABC area script, slow Liberty) and times it
 # after buffering with an ideal clock and 2 ns port delays, to compare a unit before and after a change.
-# The buffers that ABC inserts are removed first, as the flow does at floorplan, so that its chains
-# of small buffers on wide fanouts do not stand in for the repair.
+# The buffers that ABC inserts are removed first, as the flow does at global placement, so that
+# its chains of small buffers on wide fanouts do not stand in for the repair.
 set -u
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp

@@ -147,8 +147,8 @@ UNIT=sgt_coinc_compare``). The one- and two-source figures come from the same sc
 naming ``sgt_pkg.sv``, the engine files and a wrapper module that sets ``NUM_SOURCES``. Cells are the
 count that Yosys reports after ABC, area is in square micrometres, and slack is the worst setup slack
 with 2 ns input and output delays. ABC adds chains of small buffers on wide fanouts, which the script
-removes before timing, as the flow does at floorplan. The cells include them, and their number is
-given as buffers.
+removes before timing, as the flow does at global placement. The cells include them, and their
+number is given as buffers.
 
 ==========================  ===========  ========  ===========  ==========  ========
 Module                      Version      Cells     Buffers      Area        Slack

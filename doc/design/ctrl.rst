@@ -98,7 +98,7 @@ at 2^32 - 1 without bound at full width for every step width in use.
 
 The sizes below are from ``make unit_sta UNIT=<module>`` (Yosys and ABC with the slow Liberty, timed
 after buffering with 2 ns port delays). The cell counts include the buffers that ABC inserts, which
-the flow removes before placement, so the count without them is given as well. The first row is the
+the flow removes at global placement, so the count without them is given as well. The first row is the
 unit before the ripple adders and the groups, mapped whole. ``sgt_stats`` alone was mapped the same
 way with its three group modules as black boxes, which leaves out its timing.
 

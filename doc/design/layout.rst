@@ -18,9 +18,15 @@ whether it holds SRAM macros. A sixth column may give top parameters, such as ``
 the same configuration and constraints. The rest of the line says how the unit is taken. The flow
 does not synthesize a unit again when only its parameters change, so remove its folder under
 ``build/pnr`` after such a change. ``make pnr PNR_UNITS="sgt_dist sgt_cond"`` lays out only the units
-named. Two flows run at a time with two threads each, at ``nice -n 10``. A unit marked ``skip``
-is printed as ``NOT RUN`` with the reason in its line, and the run ends with a count of units
-passed, failed and not run. It fails while any unit fails or is not laid out.
+named. Two flows run at a time with two threads each, at ``nice -n 10``.
+
+A row whose build is ``parts`` is not laid out itself. Its third column names the rows it is made
+of, joined by commas, and a part may be a parts row too. Such a row passes when every part passes in
+the same run and fails when any part fails. Otherwise it is printed as ``NOT RUN`` with the parts
+that were not run, so naming it in ``PNR_UNITS`` without its parts gives no result. The run ends
+with a count of rows passed, failed and not run, and it fails while any row fails or is not run. A
+row without a known build or a list of parts, a part that is not a row of the file, and a row that
+contains itself stop the script before any layout.
 
 ``syn/config_pnr.mk`` includes ``syn/config.mk`` and sets the unit as ``DESIGN_NAME``. A unit is
 synthesized flat. The floorplan is either a core utilization (``util:40``) or, for a unit too
@@ -295,6 +301,29 @@ sgt_throttle           32,794              the whole module                     
 sgt_merge              37,994              the module at one source, with its window and the pins   not run
 =====================  ======  ==========  =======================================================  ==========
 
+The last three rows of ``syn/pnr_units.txt`` are taken as their parts. ``sgt_record`` names its
+five units, since the record builder has no logic beside them. ``sgt_central`` and ``sgt_local``
+name, for every module of their build, a row that lays it out whole, inside a larger unit, at fewer
+sources or as ``sgt_record``. The parts rows leave out:
+
+================  =====  ====================================================================
+Module            Cells  Left out
+================  =====  ====================================================================
+sgt_rst_sync             the whole module, in both builds
+sgt_core                 its own logic: the commit delay register and gap flag of each source,
+                         the scheduler's copy of ``now`` (Central), the outcome select into the
+                         statistics and the tied-off outputs (Local)
+sgt_central       269    the top, whose source holds only the link wiring
+sgt_local                the top, whose source holds only the link wiring
+================  =====  ====================================================================
+
+The synthesis keeps a module only above 500 gates of its own, so Synthesized size has no line for
+``sgt_core``, ``sgt_rst_sync`` or ``sgt_dist``, and the 269 cells given for ``sgt_central`` hold
+all three. The Local build has no per-module figures. In that build ``sgt_ctrl``, ``sgt_ctrl_rt``
+and ``sgt_stats`` have ``LOCAL_BUILD`` set, which also maps fewer counters in each condition group,
+while their rows and ``sgt_stats_conditions`` lay out the Central form, with more registers and
+counters. The Local spill state (``sgt_special_spill``) is laid out only inside ``sgt_special``.
+
 A group of four conditions mapped to 44,054 cells with ``make unit_sta``, so the condition counters
 now sit in eight groups of two (``ctrl.rst``, Area of the bank). The flow's synthesis of a group of
 two gives 19,798 cells (19,590 with ``make unit_sta``).
@@ -450,9 +479,6 @@ and 3.6% of such gcells and none on Metal4 and Metal5, and its setup slack after
 rose from 0.333 ns to 1.319 ns. The ports still fill most of every edge, so the edge gcells stay
 full. Ports on a second layer per edge (``IO_PLACER_H`` and ``IO_PLACER_V``) have not been tried.
 
-The rows marked ``skip`` are not laid out as a whole. ``sgt_record`` is taken as the units named in
-the table, and ``sgt_central`` and ``sgt_local`` as their units.
-
 Synthesized size
 ----------------
 
@@ -506,7 +532,7 @@ Total                     2,242,438               1,375,167       24.65
 ======================  ===========  =========  ===========  ==========
 
 The area work changed five units. Their sizes mapped alone (``make unit_sta``, cells with the
-buffers that ABC inserts and the flow removes at floorplan) are:
+buffers that ABC inserts and the flow removes at global placement) are:
 
 =========================  ==========  =========  ================================================
 Unit                       Before      After      Change
@@ -531,8 +557,8 @@ at 469 cells (6,537 um2 against 6,931) alone. In a group of four conditions the 
 ABC's buffering: 40,125 cells and 0.520 mm2 against 37,845 and 0.517 mm2, so the statistics area is
 unchanged in effect. Of the 430,128 cells of ``sgt_stats`` mapped alone, about
 231,000 are the buffers of ABC's fanout repair on the latch, epoch and read-select nets, which the
-flow removes at floorplan, so the counter logic itself is not the larger part. The discard counter
-of ``sgt_merge_window`` added 1,578 cells to each window (20,993 mapped alone, slack +0.887 ns).
+flow removes at global placement, so the counter logic itself is not the larger part. The discard
+counter of ``sgt_merge_window`` added 1,578 cells to each window (20,993 mapped alone, slack +0.887 ns).
 
 The Local build of the second synthesis has 640,561 cells (57,159 buffers) and 10.33 mm2 with 16
 SRAM macros (512x64).

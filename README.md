@@ -72,11 +72,10 @@ notes in `doc/verification.rst`, and software sees the block through `sw/sgt_reg
 This is not yet release 1.0. Both builds of the present RTL meet setup at both corners in
 `make synth`, with hold left to the repair after the clock tree of the layout. `make pnr` does not
 pass: 11 of its 29 rows pass, `sgt_sched` and `sgt_skew_fifo` fail on the hold of their macro data
-pins and the scheduler on one setup path, 13 rows have not been run, and `make pnr` counts the
-three rows taken as their parts (`sgt_record`, `sgt_central`, `sgt_local`) as not run (Known
-issues). The
-known issues below include missed targets and open verification work, and none of them is a known
-data corruption or hang.
+pins and the scheduler on one setup path, 13 rows have not been run, and the three rows taken as
+their parts (`sgt_record`, `sgt_central`, `sgt_local`) pass only when every part passes in the same
+run (Known issues). The known issues below include missed targets and open verification work, and
+none of them is a known data corruption or hang.
 
 ## Running the checks
 
@@ -102,7 +101,7 @@ ccache and lcov.
 Outside the check, `make long` runs `dv/tests_long.list` (the efficiency sweep at hw = 768 and the
 long random-rate run; shorter runs of both are in the check), `make synth` (or
 `make synth SYNTH_BUILD=local`) synthesizes a build with the IHP macros in the OpenROAD flow and times
-the netlist as mapped, before placement, at the slow and fast corners, `make unit_sta UNIT=<module>` maps and times one unit alone, `make pnr` lays
+the netlist as mapped, before placement, at the slow and fast corners, `make unit_sta UNIT=<module>` maps and times one unit alone (`UNIT_PARAMS=NAME=VALUE,...` sets its parameters), `make pnr` lays
 the design out unit by unit, `make gate_top` synthesizes the Central build at two sources and replays
 a latency test of the top bench on its netlist in Icarus (`doc/design/layout.rst`),
 `bash syn/gate_sim.sh <unit>` runs the gate-level reset check of a unit's netlist, and `make model`
@@ -197,8 +196,9 @@ runs the Murphi model of the watermark protocol (rumur).
   `sgt_merge_pins`, `sgt_coinc` at two, `sgt_stats` reduced, `sgt_stats_sources`,
   `sgt_stats_specials`, `sgt_record_assembler` and `sgt_record_log`) have not been run. `sgt_cond`,
   `sgt_link_tx`, `sgt_sched` and `sgt_skew_fifo` were taken to global routing with no overflow
-  before their full runs. The whole builds are laid out only as their units, and `make pnr` counts
-  the rows that are taken as parts (`sgt_record`, `sgt_central`, `sgt_local`) as not run.
+  before their full runs. The whole builds are laid out only as their units, and `make pnr` passes a
+  row taken as its parts (`sgt_record`, `sgt_central`, `sgt_local`) only when every part passes in
+  the same run, fails it when a part fails and counts it as not run otherwise.
 - The admission target (none left to the strobes) is missed after two attempts. The interface gives
   the earliest admission cycle of a reference exactly, from the link frames, but its latest start
   (32 cycles after the earliest, plus stall cycles) is a bound that the checkers assert in every
