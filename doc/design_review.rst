@@ -1,14 +1,14 @@
 Design review
 =============
 
-The plan was reviewed before design work by readers who had no part in it. They worked concrete cases
-through it and reported only faults they could show. A second reading of the plan added cases 12 to 15, the protocol model added case 16, and the
-review of the throttle and the Local build added cases 17 to 19. Case 20 was found in the rules of
-the spill boundary after the block was complete, and a review of the complete block added cases 21
-to 24. Case 25 was found in a review of the top bench, and cases 26 to 28 in a review of the
-checkers, the proofs and the burst tests.
-Each row gives the failing case, its severity, the change made, and the test or run that covers it. A
-row without a test says so.
+Each row is a concrete case in which the specification or the design failed, with its severity,
+the change made and the tests or proofs that check it. Where the check is partial, bounded or fails,
+the row says so.
+
+Cases 1 to 15 were worked through the specification before design work, and case 16 came from the
+Murphi model of the watermark protocol. Cases 17 to 28 were found later in the throttle and the Local
+build, the rules of the spill boundary, the complete block, the top bench, the checkers, the proofs
+and the burst tests.
 
 .. list-table::
    :header-rows: 1
@@ -18,7 +18,7 @@ row without a test says so.
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Checked by
    * - 1
      - Nine or more reference primitives inside one half-width fill the window, the ninth never loads
        and the merge stops.
@@ -150,7 +150,7 @@ row without a test says so.
      - medium
      - Flush counts every candidate past the condition stage that has no outcome yet, per condition,
        into the bank of the run that ended.
-     - top bench: ``reconcile_192``, ``reconcile_9600`` (listed known issues); the scheduler checker
+     - top bench: ``reconcile_192``, ``reconcile_9600``; the scheduler checker
        compares the flush counts with its own outstanding set
    * - 19
      - A new EMU_READOUT reaches the exact emulator state one cycle before the projection, so a strobe
@@ -192,9 +192,11 @@ row without a test says so.
        below its highest discard cutoff, counted after the rejoin, and for the reference source its
        skipped references. Late-period entries are not evicted while their count is open.
      - top bench: the counter compared for equality with the model in every test that reads the
-       source counters (``efficiency_late``, ``linkfail_192``, ``spill_bank`` and others); the window
-       checker's period count. No test has a late period with primitives on both sides of its cutoff
-       or one ended by a run start.
+       source counters (``efficiency_late``, ``linkfail_192``, ``spill_bank`` and others), and the
+       late periods of ``late_discard_both_sides``, ``late_discard_run_start``,
+       ``late_discard_disable``, ``late_discard_second_rejoin``, ``late_discard_raise``,
+       ``late_discard_waiting`` and ``late_discard_third_declaration``; the window checker's period
+       count
    * - 23
      - A calibration claimed at C is dropped under the lock at C - 1, and a candidate whose slot lies
        inside the claim's spacing is admitted in cycle C. The interface admits it, but the top bench

@@ -3,8 +3,8 @@ Planted faults
 
 The tests are checked by planting deliberate bugs in the RTL and showing that a test fails. Each bug
 is a one-line change to a logic line of a unit, and it is made in a copy of the tree under
-``build/mutants/``, never in the product. Thirty such faults are kept in ``dv/mutants/mutants.tsv``,
-half on control lines and half on data lines, each with the test that should catch it.
+``build/mutants/``, never in the product. The 57 faults of ``dv/mutants/mutants.tsv`` (29 on control
+lines and 28 on data lines) each name the test that should catch it.
 
 Drawing the lines
 -----------------
@@ -95,7 +95,8 @@ Table columns
        bench fits. ``test@seed`` runs the line with that seed instead of the first one, for a fault
        that shows only as an unknown value, which each seed fills differently
    * - ``status``
-     - ``pending`` until run, then the last result
+     - ``pending`` until a run with ``UPDATE=1`` writes its result there. ``make mutants`` and
+       ``make check`` do not write it, so the column can lag behind their results
 
 Running
 -------
@@ -103,9 +104,11 @@ Running
 ``make mutants`` runs ``dv/mutants/run_mutants.sh``. A row runs once its unit is listed in
 ``dv/mutants/ci_units.txt``, which names the units whose own tests pass. Row ids given as arguments run
 regardless of that list. For each row the script copies ``rtl/``, ``dv/``, ``sw/``, ``syn/`` and the
-``Makefile`` into ``build/mutants/<id>/``, checks that the old text is still on its line, applies the
+``Makefile`` into ``build/mutants/<id>/``, finds the row's line, applies the
 change, builds the row's bench there and runs the test with the seed of its first line in
-``dv/tests.list``. Each named test is first run on the unchanged RTL, and a kill counts only when that
+``dv/tests.list``. The line is the row's line number when the old text is still there. Otherwise it
+is the one line of the file whose text equals the old text, so a line moved by edits above it is still
+found. Each named test is first run on the unchanged RTL, and a kill counts only when that
 run passes.
 
 The unchanged runs and the rows share one pool of ``JOBS`` processes (all cores by default). The pool
@@ -139,7 +142,8 @@ after the coverage report.
    * - ``NOBUILD``
      - The copy did not build; not a kill, and the row leaves the table
    * - ``GONE``
-     - The old text is no longer on that line; the row leaves the table
+     - The old text is neither on that line nor on exactly one other line of the file, and the row
+       leaves the table
    * - ``TIMEOUT``
      - The wall-clock limit (``MUTANT_TIMEOUT``, 900 s) ran out; not a kill
    * - ``NOTEST``
@@ -156,5 +160,6 @@ Survivors
 
 A survivor gets a new test that fails with the fault in place and passes without it, and the row's
 ``test`` column is changed to name it. When no stimulus can tell the two designs apart, the fault is
-shown to be equivalent with eqy or mcy and the proof is kept with the table. At most two survivors may
-be waived in ``dv/mutants/waivers.tsv``, one line each with the id and the reason.
+waived in ``dv/mutants/waivers.tsv``, one line each with the id and a written reason why no test can
+see the fault. No equivalence proof is kept. At most two survivors may be waived, and the script fails
+with more.

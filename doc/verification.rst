@@ -1,8 +1,8 @@
 Verification
 ============
 
-We check the block against one transaction-level C++ model written from ``doc/interface.rst`` by
-engineers who did not read the RTL. The model lives in ``dv/model/``: the link source model
+We check the block against one transaction-level C++ model written from ``doc/interface.rst`` alone,
+without reference to the RTL. The model lives in ``dv/model/``: the link source model
 (``link_phy``), the receiver and FIFO (``frontend_model``), the references and their outcomes
 (``decision_model``), the timeline, lanes and records (``sched_model``, ``record_model``), the
 throttle and emulators (``throttle_model``), the special triggers (``special_model``), the banked
@@ -76,12 +76,13 @@ Tests
        ``err_order``, ``err_range``, ``err_overflow``, ``err_overflow_hold``, ``err_sequence``,
        ``err_mixed``, ``rollback``, ``link_down``, ``offset_limits``, ``run_start_old``,
        ``reset_midframe``, ``random_init``, ``wm_invalid``, ``gap_queue``, ``range_edge``,
-       ``burst_lag``
+       ``burst_lag``, ``run_start_watermark``
    * - ``decision``
      - ``burst9_ref``, ``burst64_ref``, ``burst9_other``, ``burst64_other``, ``hw_pending``,
        ``quiet_ref``, ``backlog``, ``edge_hw0``, ``edge_hw1``, ``edge_hw768``, ``wrap``, ``gaps``,
        ``late``, ``late_invalid``, ``dead_ref``, ``random``, ``random_all``, ``random_inhibit``,
-       ``ref_late_catchup``, ``ref_late_rejoin``
+       ``ref_late_catchup``, ``ref_late_rejoin``, ``boundary_late``, ``boundary_late_last``,
+       ``boundary_late_wait``, ``boundary_none``
    * - ``top``
      - ``latency_192``, ``latency_9600``, ``latency_9600_arrival``, ``bursts``, ``min_latency``,
        ``reset``, ``run_start``, ``accept_all_free``, ``accept_all_choke``, ``latency_change``,
@@ -96,10 +97,15 @@ Tests
        ``specials_load_192``, ``specials_load_9600``, ``special_cycles``, ``periodic_spill_edges``,
        ``spill_toggle_fast``, ``calib_race``, ``calib_spacing``, ``calib_drop_spacing``,
        ``special_reserved_gap``,
-       ``lock_specials``, ``autochoke_leak``, ``autochoke_tick``, ``lock_disable``
+       ``lock_specials``, ``autochoke_leak``, ``autochoke_tick``, ``lock_disable``,
+       ``bursts_accept_all``, ``bursts_accept_all_9600``, ``gate_latency_192``,
+       ``late_discard_both_sides``, ``late_discard_run_start``, ``late_discard_disable``,
+       ``late_discard_second_rejoin``, ``late_discard_raise``, ``late_discard_waiting``,
+       ``late_discard_third_declaration``, and in ``make long`` ``efficiency_late_768`` and
+       ``random_rate_long``
    * - ``emu``
      - ``random``, ``depth1``, ``drop_alone``, ``settings_change``, ``reset_traffic``, ``run_start``,
-       ``readout_change``
+       ``readout_change``, ``drop_worked``, ``drop_random``
    * - ``special``
      - ``each_type``, ``periodic_inputs``, ``periodic_internal``, ``spill_toggle``, ``random_rate``,
        ``merge_suppress``, ``priority_all``, ``calib_offset``, ``calib_merge``, ``announce_collapse``,
@@ -194,8 +200,10 @@ admission apart from the drops at release would tell the first kind apart, and t
 each candidate at the ports would decide the second kind and those split by the cycle. Seed 1 of
 ``reconcile_9600`` holds up to 720 alternatives with about a hundred pending reservations each, which
 makes it 1.6 times slower. The times were taken on a machine shared with other jobs. With the
-alternatives, every top line of ``dv/tests.list`` was run with its seed and arguments, and all passed
-except ``bursts`` and ``bursts_equal``, which fail for their listed reasons. The loss counts of the
+alternatives, every top line of ``dv/tests.list`` as it stood then was run with its seed and arguments,
+and all passed except ``bursts`` and ``bursts_equal``, which fail for their listed reasons. The
+accept-all burst tests (``bursts_accept_all`` and ``bursts_accept_all_9600``) were added later and are
+listed known issues as well. The loss counts of the
 records are not used yet. They could rule out more alternatives, but a record's count also takes the
 deaths of candidates admitted after the one being judged, so the judgement would have to wait for them.
 
@@ -292,7 +300,7 @@ pipeline, 8-beat FIFO) run at full size. The release log runs at
 sources only widen the stored ranges. One merge window runs at its 8 entries with times below 2^16 fine steps,
 so its time compares stay within the plain order of time and the proof finishes in time. The
 window proof reads two internal registers of ``sgt_merge_window`` (``count_q`` and ``next_seq_q``)
-as induction helpers, and everything else through the ports.
+as auxiliary invariants, and everything else through the ports.
 
 The whole merge runs with two sources (the ``NUM_SOURCES`` parameter, 16 in the design), with the
 reference on source 0, its eight-entry windows and its 32 pin slots, which have no size parameter,
@@ -306,19 +314,19 @@ These proofs are inductive with k = 1: each wrapper keeps a reference model of t
 (the held tags, the log entries, the expected beats) and asserts, with immediate assertions, that
 the unit's registers match the model. Induction then closes in one step.
 
-The whole merge and the assembler need many helpers, and one induction query with all of them did
-not finish in 20 minutes for the merge (bitwuzla and yices) and took 7 minutes to return each
+The whole merge and the assembler need many auxiliary invariants, and one induction query with all of
+them did not finish in 20 minutes for the merge (bitwuzla and yices) and took 7 minutes to return each
 counterexample for the assembler (yices). Their wrappers therefore sort the invariants into numbered
 groups with the ``INVARIANT`` macro of ``dv/formal/invariant.svh``, and each task asserts the groups
 of its ``PROVE_GROUPS`` list at k = 1. An invariant of a listed group is asserted, and every other one
 is assumed to have held in the cycle before, through a register that copies it. A task so shows that
-its groups hold after reset and in every cycle that follows a cycle in which all groups held. As
-every group is asserted in some task, all of them hold in every reachable cycle. A group without a
-task would be assumed and never proved, so the task lists of ``merge.sby``,
-``record_assembler.sby`` and ``sched.sby`` name every group of their wrapper exactly once. A task
-that defines ``PROVE_ALONE`` asserts its groups and assumes no other group. The queue bound of the
-merge (group 6) also assumes groups 5 and 8 in its own cycle, so it is never listed with them, and
-elaboration stops with an error if it is.
+its groups hold after reset and in every cycle that follows a cycle in which all groups held. As every
+group is asserted in some task, all of them hold in every reachable cycle. A group without a task
+would be assumed and never proved, so the task lists of ``merge.sby``, ``record_assembler.sby`` and
+``sched.sby`` name every group of their wrapper exactly once. A task that defines ``PROVE_ALONE``
+asserts its groups and assumes no other group. The queue bound of the merge (group 6) also assumes
+groups 5 and 8 in its own cycle, so it is never listed with them, and elaboration stops with an error
+if it is.
 
 Before its summary, ``run_formal.sh`` checks that every group is asserted somewhere. For each
 wrapper that uses the macro and has a task in the run, it reads the group numbers of the
@@ -349,8 +357,8 @@ tasks took on two cores (load average 5 to 7). The queue order of one slot again
 apart, and four ring slots of the assembler took 67 s against 60 s apart, so these groups go in
 pairs. The assembler spends only 2 to 3 s per task in Yosys, so its pairs save little.
 
-The two horizon proofs close in one or two steps in the same way. Their helper invariants are asserted, so
-they are proved together with the properties, and no assumption was added:
+The two horizon proofs close in one or two steps in the same way. Their auxiliary invariants are
+asserted, so they are proved together with the properties, and no assumption was added:
 
 - ``horizon_never_ahead`` ties each tree stage to the wrapper's history with immediate assertions. A
   member leaf holds the watermark of its source from one cycle before, with the age against that
@@ -365,22 +373,21 @@ they are proved together with the properties, and no assumption was added:
   stage, that a member's key is the reference's age with the sign bit inverted and that the age lies
   within the watermark bounds, that the narrow limit is the low part of the full limit and lies
   less than 2^24 cycles behind the next coarse time, and that the late, cover and settle registers
-  are equal. Its helpers are clocked assertions, which check the cycle before, so it runs at
-  depth 2.
+  are equal. Its auxiliary invariants are clocked assertions, which check the cycle before, so it
+  runs at depth 2.
 
-The scheduler timeline is proved in sixteen tasks of ``dv/formal/sched.sby``
-(``sched_timeline_*``), with helpers of the same kind in ``dv/formal/sched_props.sv``. The wrapper
-computes each group as one signal (``<name>_ok``) and declares it with the ``INVARIANT`` macro under
-the number in the table below. Each of the three properties is a group of its own. A timeline task
-asserts one group and assumes every other group as it held one cycle before, as in the merge. The
-queue counts and locations and the release and overflow properties (groups 4 and 5) are asserted
-in ``sched_queue`` at k = 2, which defines ``PROVE_ALONE`` and so assumes nothing, and are assumed
-one cycle late in the timeline tasks. Every timeline task is a one-step induction with
-bitwuzla, with the SRAM models mapped to registers (``memory_map``), which took the row order
-from over 200 s to 70 s on its own. One task asserting every group did not finish in 240 s with
-yices, bitwuzla, boolector or ``abc pdr``. The first induction counterexample of that task was a
-real fault, a calibration that passed its release checks did not become the last slot, and the RTL
-now makes a fired calibration the last slot.
+The scheduler timeline is proved in sixteen tasks of ``dv/formal/sched.sby`` (``sched_timeline_*``),
+with auxiliary invariants of the same kind in ``dv/formal/sched_props.sv``. The wrapper computes each
+group as one signal (``<name>_ok``) and declares it with the ``INVARIANT`` macro under the number in
+the table below. Each of the three properties is a group of its own. A timeline task asserts one group
+and assumes every other group as it held one cycle before, as in the merge. The queue counts and
+locations and the release and overflow properties (groups 4 and 5) are asserted in ``sched_queue`` at
+k = 2, which defines ``PROVE_ALONE`` and so assumes nothing, and are assumed one cycle late in the
+timeline tasks. Every timeline task is a one-step induction with bitwuzla, with the SRAM models mapped
+to registers (``memory_map``), which took the row order from over 200 s to 70 s on its own. One task
+asserting every group did not finish in 240 s with yices, bitwuzla, boolector or ``abc pdr``. The
+first induction counterexample of that task was a real fault, a calibration that passed its release
+checks did not become the last slot, and the RTL now makes a fired calibration the last slot.
 
 The groups were first switched by defines of their own in the wrapper, with the same assertions and
 the same registers for the assumptions. Moving them to the macro left every task's assertions and
@@ -444,7 +451,7 @@ their leads on now, so the comparison does not change while now counts on, and t
 keep the difference from wrapping. With the leads compared, the row chain and the order of the
 first row took 94 s and 131 s, against 20 s and 22 s now.
 
-Each helper of this list is also a concurrent assertion of ``sgt_sched_checker``, on its own
+Each invariant of this list is also a concurrent assertion of ``sgt_sched_checker``, on its own
 ghost gaps, reservation ring and calibration copy, with ``early_q`` reached through the bind (the
 due flag through its existing calibration release checks). The tail bound and the calibration
 copy and count are checked on the ring and on the checker's own copy and count. The ones that
@@ -614,7 +621,7 @@ tracked case is reached within the bound.
      - smtbmc bitwuzla
      - pass, 22 s
      - ``sched_timeline_release``
-   * - The timeline helpers, one group per task: the admission stage and last slot (``lead``), the
+   * - The timeline invariants, one group per task: the admission stage and last slot (``lead``), the
        tracked entry, tail and head position (``track``), slot order and time of the prefetch, the
        read stages, the SRAM rows, the row chain, the first row and the push register
        (``prefetch``, ``reads``, ``rows``, ``chain``, ``first``, ``push``), every entry behind
@@ -685,7 +692,7 @@ tracked case is reached within the bound.
        discards first, at each source. References start in non-decreasing time within a run. Every
        reference loaded from the reference source starts exactly once unless a run start drops it.
        The waiting references and the next reference never outnumber the entries of the reference
-       window, so the reference queue never holds more than eight. The helpers tie the queue
+       window, so the reference queue never holds more than eight. The auxiliary invariants tie the queue
        to the newest entries of the reference window and the next reference to the entry below
        them, keep the queue in time order between the last start and the last load, and keep every
        stored time below 2^16.
@@ -777,6 +784,10 @@ derandomizer to D and a refused strobe, and ``throttle_emu_projection_cover`` a 
 with three reservations pending and a refused admission. ``throttle_emu_drop_cover`` reaches its
 three drop cases.
 
+Two equivalence proofs of area changes are left out of the table and described in the unit notes:
+``coinc_compare`` (four tasks, ``doc/design/coinc.rst``) and ``merge_window_compare`` (two tasks,
+``doc/design/merge.rst``).
+
 The whole run of 58 tasks took 736 s on two cores with ``dv/formal/run_formal.sh``, on a machine
 shared with other builds (load average about 10), and every task passed. The slowest were
 ``link_tx_token`` (162 s) and ``horizon_never_ahead`` (85 s), and the slowest scheduler timeline
@@ -789,9 +800,8 @@ The tasks ``merge_order_<group>``, ``record_assembler_order_<group>`` and
 that also ran two unit layouts (load average about 16), with ``link_tx_token`` at 229 s,
 ``merge_order_101`` at 159 s and ``horizon_never_ahead`` at 151 s. They were run one at a time, beside
 other formal and layout jobs (load average 11 to 15 on 8 cores), which gave the times in the table,
-and the whole run was not repeated. Each group task stays below half of the limit in those runs.
-Together the 84 group tasks take about 2,400 s, so ``make formal`` now runs for about 20 minutes
-longer on two cores.
+and the whole run was not repeated. Each group task stays below half of the limit in those runs,
+and together the 84 group tasks took about 2,400 s.
 
 The groups were later joined into fewer tasks, as described above, and only the changed tasks were
 run again. On two cores beside other builds (load average 5 to 7), the 53 merge tasks of one group
@@ -799,15 +809,15 @@ each took 1,429 s in all and the 33 assembler tasks 541 s. The 24 merge tasks an
 that replace them took 1,204 s and 546 s, 876 s of wall time for the pair of runs with
 ``run_formal.sh merge_order record_assembler_order``, and every task passed. The merge saves 16%
 of its task time, the assembler nothing that the load would not hide. The other proof files were
-not changed and not run again.
+not changed and not run again. The 18 files of ``dv/formal/`` now hold 100 tasks.
 
-In the clean-clone check of this release ``link_tx_token`` reached its 240 s limit, beside the test
-pool and two layout flows, and failed. It had asserted the framing invariants as well as the token
-properties. Those invariants are proved on their own by ``link_tx_framing``, so they hold in every
-reachable state, and the token task now takes them as assumptions (``ASSUME_FRAMING``), which leaves
-its induction step only the token properties and their helpers. Run alone beside the planted faults
-of that check (load average about 10), the task took 87 s, against 149 s for the old task under the
-same load.
+In a later clean-clone check ``link_tx_token`` reached its 240 s limit, beside the test pool and two
+layout flows, and failed. It had asserted the framing invariants as well as the token properties.
+Those invariants are proved on their own by ``link_tx_framing``, so they hold in every reachable
+state, and the token task now takes them as assumptions (``ASSUME_FRAMING``), which leaves its
+induction step only the token properties and their auxiliary invariants. Run alone beside the planted
+faults of that check (load average about 10), the task took 87 s, against 149 s for the old task under
+the same load.
 
 We checked that the grouped proofs can fail. With the record address of a taken record plus two
 instead of plus one as the first beat address, ``record_assembler_order_10`` fails its induction
@@ -826,7 +836,7 @@ order taken, and its pipeline and FIFO pass every beat once and in order.
 
 The horizon rows give the CPU time of a task, measured with ``/usr/bin/time -v`` around ``sby`` on a
 loaded machine, on which the earlier full-width horizon took 48 s for ``horizon_never_ahead``. Both
-engines run with ``--nopresat``. The helper invariants brought the two proofs well inside the limit:
+engines run with ``--nopresat``. The auxiliary invariants brought the two proofs well inside the limit:
 
 .. list-table::
    :header-rows: 1
@@ -841,9 +851,9 @@ engines run with ``--nopresat``. The helper invariants brought the two proofs we
      - bitwuzla, k = 5: 87 s CPU, 532 s wall
      - bitwuzla, k = 2: 28 s to 34 s CPU, 29 s to 34 s wall
 
-With the helpers, yices had not finished the one-step induction of ``horizon_never_ahead`` after two
-minutes, nor boolector after 100 s, and ``abc pdr`` had not finished the proof without the helpers
-after five minutes.
+With the auxiliary invariants, yices had not finished the one-step induction of
+``horizon_never_ahead`` after two minutes, nor boolector after 100 s, and ``abc pdr`` had not finished
+the proof without them after five minutes.
 
 What is not proved:
 
@@ -892,20 +902,21 @@ What is not proved:
   which covers every row.
 - The last-slot age of row 7 of the design review is checked by concurrent assertions in the
   scheduler checker in every top test, but not proved.
-- The emulator is proved for small D and R and leads, not over the full ranges. The projection is
-  proved without drops and without specials placed while reservations are pending, so the drop
-  correction is checked only in the tests.
+- The emulator is proved for small D and R and leads, not over the full ranges. The projection
+  proof runs without drops and without specials placed while reservations are pending. The drop
+  proof (``throttle_emu_drop``) adds drops, specials and admissions at any time, but with D and R
+  held, so a drop after a change of R_k is checked only in the tests.
 - The top test ``emu_drop_worked`` runs the worked case of the drop correction with every time doubled
   (R = 20, SPACING 12). At R = 10 the candidate would have to be admitted within 10 cycles after the
   drop, which the admission delay of about 15 cycles after window coverage does not allow. At top level
   the candidate that the earlier rule admits still passes the exact check at its release, because
   SPACING keeps it at least 6 cycles after the last reservation, so the test shows a death at admission
   rather than a drop at release.
-- The top bench does not know the admission cycle of a candidate, so it bounds the emulator projection
-  from both sides and settles a candidate between the bounds by the causes in the next records. A
-  candidate less than SPACING after a slot that may never have been reserved enters the upper bound as
-  a reservation that may not have been made, but later candidates are still spaced from the earlier
-  slot only.
+- The top bench does not know the admission cycle of a candidate, so it follows the emulator
+  projection as a set of alternatives and uses the two bounds only where no alternative is followed
+  (see above). In the bounds, a candidate less than SPACING after a slot that may never have been
+  reserved enters the upper bound as a reservation that may not have been made, but later candidates
+  are still spaced from the earlier slot only.
 
 Coverage
 --------
@@ -924,8 +935,9 @@ function and each ``case`` item, including ``default``. Branch points are the ar
 ``else`` arm counted even where it is not written, and of each ``?:`` operator, in procedural code and in
 continuous assignments. The lcov trace counts:
 
-- a line: a source line inside the statements of one or more points, executed when any of them ran;
-- a branch: one branch point, taken when its count is not zero. Case items count as lines only.
+- A line is a source line inside the statements of one or more points. It is executed when any of
+  them ran.
+- A branch is one branch point, taken when its count is not zero. Case items count as lines only.
 
 Counts are summed over every instance of a module, every bench and every test, so a unit of both builds
 counts once. Verilator places points only in elaborated code, so a generate branch that no bench builds

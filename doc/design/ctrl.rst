@@ -145,12 +145,13 @@ carry ripple of a counter stepped at the condition stage. The sources and specia
 19,864 and 26,946 cells on the same RTL, so every counter group of ``sgt_stats`` is below 40,000
 cells mapped alone, buffers included.
 
-A scratch corner script of earlier work, which is not in the repository, reported -13.4 ns on a
-path from ``run_start_i`` for this netlist with 0 ns port delays. We timed the netlist that ``make
-unit_sta UNIT=sgt_stats`` writes (``build/unit_sta/sgt_stats/netlist.v``) again with scratch
+A corner script kept outside the repository reported -13.4 ns on a path from ``run_start_i`` for
+this netlist with 0 ns port delays. We timed the netlist that ``make unit_sta UNIT=sgt_stats``
+writes (``build/unit_sta/sgt_stats/netlist.v``) again with scratch
 OpenROAD scripts, also kept out of the repository, at the slow corner with the clock, uncertainty
 and Liberty files of ``syn/unit_sta.sh``. Slacks are in ns, and the last column is the most loads
-on one net of the worst path from ``run_start_i``.
+on one net of the worst path from ``run_start_i``. Of these figures only the worst slack at 2 ns
+(+2.612 ns) comes from a make target, and the others cannot be repeated from the repository.
 
 ===========================================  ===========  ====================  ======  ======
 Setup                                        Worst        From ``run_start_i``  Stages  Loads
@@ -211,7 +212,11 @@ keep the copy. A real saving would need the late outcomes of the ended epoch in 
 that are folded into the bank by one shared adder before the bank is ready.
 
 We also tried one adder shared by the live and the bank register of a counter, with a mux that picks
-the base. Mapped alone, a counter with bank steps took 496 cells that way against 477 with two ripple
-adders, because the mux costs as much as the adder it saves, so each register keeps its own. Side
-counters folded in by a shared adder would move the cycle in which the bank becomes ready, which the
+the base. Mapped alone, before the later changes to the increments, a counter with bank steps took
+496 cells that way against 477 with two adders, because the mux costs as much as the adder it saves.
+A later shared incrementer, which relied on a counter stepping only one of its counts outside the
+latch, saved cells but put the late outcome step in front of the carry chain (``layout.rst``,
+Synthesized size), so it was taken out again. Each register keeps its own increment, and the bank's
+increment is selected after both carry chains, at 546 cells per counter mapped alone. Side counters
+folded in by a shared adder would move the cycle in which the bank becomes ready, which the
 interface specification fixes, so we did not build them.

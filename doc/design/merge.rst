@@ -85,8 +85,9 @@ one resolved slot per cycle at its head, and resolves for slots not in use are i
 Each started reference must be resolved exactly once, on one of the three ports. The queue
 releases a resolved head slot in the cycle it sees it, so when every reference is resolved within R
 cycles of its start, every pin is released within R + 1 cycles. The merge checker asserts the single
-resolve and the immediate release in every test, and the bound is proved for the pin queue (see the
-verification notes).
+resolve and the immediate release in every test. The pin queue's proof of the bound assumes that
+every reference resolves within 40 cycles, which the resolving units do not guarantee, so the bound
+holds only for such runs. The tag rules are proved with no limit (see the verification notes).
 
 The hold is the head slot's range start while the queue is not empty, and otherwise the range start
 of the window. Entries already loaded into a window have left the FIFO read pointer, and a later
@@ -202,7 +203,8 @@ The catch-up select is a register, so the rejoin pulse and the reference select 
 compares, and the catch-up adds one 2:1 mux in front of them. ``make unit_sta
 UNIT=sgt_merge_window`` gives 20,993 cells (area 219,814) and +0.887 ns worst slack for the window
 with the count, against 19,415 cells and +1.112 ns before, on the path from ``cutoff_i`` through a
-compare to ``fifo_pop_o``. ``sgt_merge`` was not timed again.
+compare to ``fifo_pop_o``. With the count and the window copy of the reference select (below),
+``make unit_sta UNIT=sgt_merge`` gives +1.239 ns for the whole merge at 16 sources.
 
 If a source is declared late again while the catch-up of its previous rejoin is still running, the
 catch-up goes on with its own cutoff and entry count and the new period starts its own. When the
@@ -210,7 +212,8 @@ new period rejoins before that catch-up has ended, its entries lie behind those 
 counted, so it waits. Its entry count and cutoff stay in the registers of the late period, and a
 flag starts its catch-up in the cycle after the running one ends. A third declaration before then
 overwrites those registers, so the waiting period counts nothing, as the interface states. ``top
-late_discard_second_rejoin`` covers the wait, and no test reaches the third declaration.
+late_discard_second_rejoin`` covers the wait, and ``top late_discard_third_declaration`` the third
+declaration.
 
 Settings and run start
 ----------------------
@@ -294,7 +297,9 @@ With the one-hot reference select, the worst path of ``sgt_merge`` runs from
 ``cfg_ref_source_i`` among the reported ones.
 
 The figures come from ``make unit_sta UNIT=sgt_merge_window`` and ``make unit_sta UNIT=sgt_merge``
-(slow corner, area in square micrometres), and the window slack before was +1.103 ns. ``make formal`` proves the change in two tasks of
+(slow corner, area in square micrometres), and the window slack before was +1.103 ns. The
+``sgt_merge`` row was taken before the window copy of the reference select, and the window row
+before the late discard count. ``make formal`` proves the change in two tasks of
 ``merge_window_compare.sby``. The task ``newest`` proves by induction that the newest-stamp register equals
 the stamp of the last valid entry whenever the window holds one, and that valid entries form a prefix
 of the count, for any input sequence. The task ``beyond`` proves at the full 48 bits that the OR of

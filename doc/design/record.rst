@@ -178,5 +178,5 @@ The capture queue and allocation, the release log, the stream handshake and the 
 the output stage are also proved with SymbiYosys (see the verification notes). The log depth and
 margin are parameters of ``sgt_record_log`` (32 and 4) so that the proof can run at 8 entries.
 
-Lint (Verilator ``-Wall`` with the project waivers, and slang) is clean. The unit has no committed
-testbench yet.
+Lint (Verilator ``-Wall`` with the project waivers, and slang) is clean. The unit has no bench of
+its own and is checked through the top bench, its bound checker and the proofs above.

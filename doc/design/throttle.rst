@@ -134,7 +134,8 @@ under random drops and specials (seeds 1 and 2: 5,945 and 5,748 drops with a lat
 95 and 62 percent of them corrected exactly, and in 1,696 and 1,203 of them the earlier rule falls below
 the exact finish time). The ``drop`` task of ``throttle_emu.sby`` proves by k-induction at depth 4 that
 the projection never falls below the exact finish time of up to three pending reservations, with drops
-and specials at any time, together with both bounds on the excess (the second for up to two specials).
+and specials at any time and D and R held, together with both bounds on the excess (the second for up
+to two specials).
 The earlier rule fails that proof in eight cycles.
 
 The reservation backlog takes the place of the backlog of the last reserved slot, and each emulator

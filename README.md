@@ -98,8 +98,8 @@ from the start at the lowest priority. The check ends with `check: N passed, N f
 Verilator 5, slang, Verible, Yosys with read_slang, SymbiYosys with yices and bitwuzla, g++, zlib,
 ccache and lcov.
 
-Outside the check, `make long` runs `dv/tests_long.list` (the efficiency sweep at hw = 768 and the
-long random-rate run; shorter runs of both are in the check), `make synth` (or
+Outside the check, `make long` runs `dv/tests_long.list` (the efficiency test with two late sources
+at hw = 768 and the long random-rate run, with shorter runs of both in the check), `make synth` (or
 `make synth SYNTH_BUILD=local`) synthesizes a build with the IHP macros in the OpenROAD flow and times
 the netlist as mapped, before placement, at the slow and fast corners, `make unit_sta UNIT=<module>` maps and times one unit alone (`UNIT_PARAMS=NAME=VALUE,...` sets its parameters), `make pnr` lays
 the design out unit by unit, `make gate_top` synthesizes the Central build at two sources and replays
@@ -127,7 +127,7 @@ runs the Murphi model of the watermark protocol (rumur).
 | Random special stream in the top build, firings in 100,000 and 400,000 cycles | 250 and 1,000, each +- 5 sigma | 258 and 1,032 | `make test` (`top random_rate`), `make long` (`top random_rate_long`) |
 | Local outbound watermark lag, worst, under load with input faults | below the Central's LATE_TIMEOUT | 356 cycles | `make test` (`chain chain_load`) |
 | Counter reconciliation under choke, errors, autochoke, emulators near overflow, the lock, record stalls and a run start, L = 192 and 9,600 | raw = prescaled + accepted + every dead cause, per condition, as the model | equal for every condition and cause, live and banked | `make test` (`top reconcile_192`, `top reconcile_9600`) |
-| Admissions left to the strobes in the reconciliation tests, by check (full, emulator, spacing, late), seed 1, second attempt | none | 0, 640, 0, 0 at L = 192; 0, 117, 0, 0 at L = 9,600 (known issue; 4,115 and 3,480 emulator checks in the first attempt) | `make test` (`top reconcile_192`, `top reconcile_9600`) |
+| Admissions left to the strobes in the reconciliation tests, by check (full, emulator, spacing, late), seed 1, second attempt | none | 0, 640, 0, 0 at L = 192 and 0, 117, 0, 0 at L = 9,600, against 4,115 and 3,480 emulator checks in the first attempt (known issue) | `make test` (`top reconcile_192`, `top reconcile_9600`) |
 | Discard counter of late periods: both sides of the cutoff, ended by run start and by disable, a second rejoin during a catch-up, a HALF_WIDTH raise during a catch-up, a third declaration during a catch-up, a read while a period waits | equal to the model | equal in all seven | `make test` (`top late_discard_*`) |
 | Decision switch of a COMMIT at a spill start while every enabled source is late | STATUS[1] clear at the specified cycle | as specified, references before the boundary skipped | `make test` (`top commit_all_late`, `decision boundary_late*`) |
 | Formal proofs | all pass | 100 of 100 tasks and the 3 invariant group checks pass in 700 s on two cores in the idle clean-clone check (slowest `link_tx_token` and `horizon_never_ahead` 46 s) | `make formal` |
@@ -153,10 +153,10 @@ runs the Murphi model of the watermark protocol (rumur).
   the same link, pass with no late outcome (`top bursts_link_rate`, `top bursts_apart`). With two
   bursts in flight on one link the 128 primitives need at least 296 cycles of link time, beyond what
   L = 192 allows, and 88 of 14,577 references die late (`top bursts`). With 64 primitives at one time
-  stamp the watermark passes them about 166 cycles after their time (148 at the link's floor) and the
-  merge then starts one reference per cycle, so the last is admitted about 236 cycles after its time
-  and 208 of 14,396 references die late (`top bursts_equal`). No overflow occurs, and both pass at
-  L = 9,600. The cycles the design adds beyond the link's own time are listed in
+  stamp the watermark passes them about 166 cycles after their time (153 with the link at its
+  floor) and the merge then starts one reference per cycle, so the last is admitted about 236
+  cycles after its time and 208 of 14,396 references die late (`top bursts_equal`). No overflow
+  occurs, and both pass at L = 9,600. The cycles the design adds beyond the link's own time are listed in
   `doc/design/link_rx.rst`.
 - The LATE_TIMEOUT floor of 192 cycles covers one 64-primitive burst in flight (at most 166 cycles of
   watermark lag measured). A source that can have two bursts in flight needs a larger timeout.
@@ -172,8 +172,8 @@ runs the Murphi model of the watermark protocol (rumur).
   is not checked.
 - The statistics area is not reduced. They are about 275,000 cells of the Central build (fifth synthesis). A
   statistics counter holds 64 flops. It maps to 546 cells alone (469 before the bank counter got its
-  own increment, 479 in the first release), and a group of four conditions mapped to 44,054 cells
-  (14% more area than with one increment on the selected base). The second increment keeps the latch
+  own increment, 479 before the area work), and a group of four conditions mapped to 44,054 cells
+  against 40,125 with one increment on the selected base. The second increment keeps the latch
   of run start and spill end out of the carry chain. The condition counters now sit in eight groups
   of two conditions, 19,590 cells each (`make unit_sta UNIT=sgt_stats_conditions`), so that each
   group can be laid out alone.
@@ -210,9 +210,10 @@ runs the Murphi model of the watermark protocol (rumur).
   records. With seed 1 it still leaves 640 (L = 192) and 117 (L = 9,600) emulator checks to the
   strobes (4,115 and 3,480 in the first attempt), and none for full, spacing or late. A record
   counts a death at admission and a drop at release with cause emulator together, and the
-  admission cycle itself is not seen at the ports; either as a port-visible fact would decide most
-  of the rest. The alternatives rely on the admission range's latest cycle and on a death being
-  counted within 4 cycles of its range.
+  admission cycle itself is not seen at the ports. A record field that counted the deaths apart
+  from the drops, or the admission cycle at the ports, would decide most of the rest. The
+  alternatives rely on the admission range's latest cycle and on a death being counted within 4
+  cycles of its range.
 - Bursts under one accept-all condition fill all 32 pins. An admitted reference holds its pin until
   the record builder has copied its record, at most one beat per cycle, and the pins are released
   in start order. In a burst a candidate is admitted about every 8 cycles with a record of 5 to 29
