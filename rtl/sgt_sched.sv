@@ -78,7 +78,6 @@ module sgt_sched
 );
 
   localparam int unsigned RELEASE_MARGIN = 8;
-  localparam int unsigned LATE_BOUND = RELEASE_MARGIN + 1;
   localparam int unsigned RELEASE_LEAD = 2;  // head slot compared two cycles ahead
   localparam int unsigned AGE_W = 16;
   localparam int unsigned DEAD_COUNT_W = 16;
@@ -143,7 +142,7 @@ module sgt_sched
   // The lead is the slot minus now of the next cycle, taken on the low bits only. A candidate whose
   // true lead does not fit dies late before the emulators are asked.
   assign cand_lead = EMU_LEAD_W'(cond_sched_cand_i.ref_time[TIME_W-1:FINE_W]) +
-      EMU_LEAD_W'(cfg_latency_i) - EMU_LEAD_W'(now_i) - EMU_LEAD_W'(1);
+      EMU_LEAD_W'(cfg_latency_i) + ~EMU_LEAD_W'(now_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -186,7 +185,8 @@ module sgt_sched
   death_t               death_entry;
   logic                 calib_fire;
 
-  assign late_diff = slot_s1 - now_i - coarse_t'(LATE_BOUND);
+  // ~now is -now - 1, so the difference is slot - now - (RELEASE_MARGIN + 1) in one carry chain
+  assign late_diff = slot_s1 + ~now_i - coarse_t'(RELEASE_MARGIN);
   assign spacing_diff = slot_s1 - last_slot_q - coarse_t'(cfg_spacing_i);
   assign last_far = !last_valid_q || last_age_q == '1;
 

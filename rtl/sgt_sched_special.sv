@@ -60,19 +60,26 @@ module sgt_sched_special
   end
 
   // FREE SLOT
-  slot_t   now_next;
-  slot_t   head_ahead;
-  slot_t   calib_ahead;
+  // A slot is spaced when it lies at least the spacing past now + 1, modulo 2^SLOT_W. Because now_i
+  // arrives late, the spacing is taken off in the same carry chain as the distance, and the carries
+  // of the two sums into bit SLOT_W differ exactly when the slot is spaced.
+  function automatic logic slot_spaced(slot_t slot, slot_t now, logic [SPACING_W-1:0] spacing);
+    logic [  SLOT_W:0] ahead = {1'b0, slot} + {1'b0, ~now};
+    logic [SLOT_W+1:0] room = {2'b0, slot} + {2'b0, ~now} + {2'b0, ~slot_t'(spacing)} + 1'b1;
+    return room[SLOT_W] ^ ahead[SLOT_W];
+  endfunction
+
+  logic    head_spaced;
+  logic    calib_spaced;
   logic    head_clear;
   logic    calib_clear;
   logic    calib_busy_q;
   coarse_t calib_slot_q;
 
-  assign now_next = SLOT_W'(now_i) + slot_t'(1);
-  assign head_ahead = head_slot_i - now_next;
-  assign calib_ahead = SLOT_W'(calib_slot_q) - now_next;
-  assign head_clear = pending_empty_i || (head_valid_i && head_ahead >= slot_t'(cfg_spacing_i));
-  assign calib_clear = !calib_busy_q || calib_ahead >= slot_t'(cfg_spacing_i);
+  assign head_spaced = slot_spaced(head_slot_i, SLOT_W'(now_i), cfg_spacing_i);
+  assign calib_spaced = slot_spaced(SLOT_W'(calib_slot_q), SLOT_W'(now_i), cfg_spacing_i);
+  assign head_clear = pending_empty_i || (head_valid_i && head_spaced);
+  assign calib_clear = !calib_busy_q || calib_spaced;
 
   // Specials go out only while triggers are enabled, and requests wait otherwise.
   assign place_o = special_sched_req_i && cfg_trigger_enable_i && !run_start_i &&
