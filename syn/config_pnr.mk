@@ -55,3 +55,12 @@ endif
 ifeq ($(PNR_UNIT),sgt_sched)
 export SETUP_SLACK_MARGIN = 1.0
 endif
+
+# Macro placement of sgt_sched, as the macro placer chose it. Its second layout overflowed in global
+# routing with ports on the edge spans behind the macros, so the ports keep off those spans as in the
+# source FIFO.
+ifeq ($(PNR_UNIT),sgt_sched)
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/pnr_sched.tcl
+export PLACE_PINS_ARGS     = -exclude left:0-400 -exclude left:1248-1647 \
+  -exclude bottom:0-846 -exclude top:0-846
+endif
