@@ -250,7 +250,10 @@ row without a test says so.
        window is then truncated, and the earliest-start rule gives a truncated source no term, so the
        start checker counts from before that frame and finds the start 37 cycles late.
      - low
-     - None yet. The rule of the earliest start needs a term for a truncated source from the frame
-       that brings its eighth entry in range. The design starts the reference as the interface
-       allows, and the test is a listed known issue.
-     - top bench: ``bursts_accept_all`` with seed 2 (fails)
+     - A truncated source now gives the earlier of its covering frame and the frame that brings its
+       eighth primitive in range, which counts 9 cycles like a covering frame with primitives. The
+       start checker finds that primitive among the entries the merge has popped, the window's
+       evicted ones included, and the top bench among the committed primitives. The start is then 8
+       cycles after its earliest.
+     - top bench: ``bursts_accept_all`` with seed 2 (the start passes, and the test fails on a death
+       with cause full, see the README)

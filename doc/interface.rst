@@ -409,20 +409,29 @@ of the cycles m to m + 4 takes it out of the pipeline as described under the out
 
 For a reference at time T, the covering frame of an enabled source s is its first frame after which
 W_s > T + hw_s. Each event below gives an earliest start, counted from the cycle of the event, and the
-reference starts no earlier than the latest of them. A source that is late gives the earlier of its
-covering frame and its late declaration, counted from the first cycle in which its late condition
-holds. A source whose window is truncated for the reference gives no term, because a window that
-holds eight primitives in range does not wait for its watermark.
+reference starts no earlier than the latest of them. Each enabled source gives one term, the earliest
+start that one of its events below allows:
 
-===============================================  ===============
-Event in cycle 0                                 Earliest start
-===============================================  ===============
-start of the previous reference of the run       1
-trailer of the frame that carries the reference  11
-trailer of a covering frame without primitives   6
-trailer of a covering frame with primitives      9
-late declaration of the source                   2
-===============================================  ===============
+- its covering frame,
+- its late declaration, counted from the first cycle in which its late condition holds, when the
+  source is late,
+- the frame that brings its eighth primitive in range, counted in time order from T - hw_s, when its
+  window is truncated for the reference, because a window that holds eight primitives in range does
+  not wait for its watermark.
+
+The eighth primitive reaches the merge through the FIFO and is loaded into the window like the
+entries of a covering frame, so the two frames have the same lead.
+
+===================================================  ===============
+Event in cycle 0                                     Earliest start
+===================================================  ===============
+start of the previous reference of the run           1
+trailer of the frame that carries the reference      11
+trailer of a covering frame without primitives       6
+trailer of a covering frame with primitives          9
+trailer of the frame with the eighth in range        9
+late declaration of the source                       2
+===================================================  ===============
 
 A reference that waits for nothing else starts in exactly that cycle. When the reference arrives last
 and its own frame covers every source, it is admitted 15 cycles after that frame's trailer.

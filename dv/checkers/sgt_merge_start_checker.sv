@@ -4,41 +4,48 @@ module sgt_merge_start_checker
 #(
     parameter int unsigned NUM_SOURCES = 16
 ) (
-    input logic                         clk_i,
-    input logic                         rst_ni,
-    input logic                         run_start_i,
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           run_start_i,
     // the merge's registered copies of the settings
-    input logic      [ NUM_SOURCES-1:0] cfg_enable_i,
-    input logic      [HALF_WIDTH_W-1:0] cfg_half_width_i            [NUM_SOURCES],
-    input sgt_time_t                    fifo_merge_watermark_i      [NUM_SOURCES],
-    input logic      [ NUM_SOURCES-1:0] fifo_merge_watermark_valid_i,
-    input fifo_seq_t                    fifo_merge_commit_seq_i     [NUM_SOURCES],
-    input logic      [ NUM_SOURCES-1:0] horizon_merge_late_i,
-    input logic                         merge_coinc_valid_o,
-    input sgt_time_t                    merge_coinc_ref_time_o,
-    input logic      [ NUM_SOURCES-1:0] merge_coinc_truncated_o,
+    input logic        [ NUM_SOURCES-1:0] cfg_enable_i,
+    input logic        [HALF_WIDTH_W-1:0] cfg_half_width_i            [NUM_SOURCES],
+    input sgt_time_t                      fifo_merge_watermark_i      [NUM_SOURCES],
+    input logic        [ NUM_SOURCES-1:0] fifo_merge_watermark_valid_i,
+    input fifo_seq_t                      fifo_merge_commit_seq_i     [NUM_SOURCES],
+    input fifo_entry_t [             1:0] fifo_merge_head_i           [NUM_SOURCES],
+    input logic        [             1:0] merge_fifo_pop_o            [NUM_SOURCES],
+    input logic        [ NUM_SOURCES-1:0] horizon_merge_late_i,
+    input logic                           merge_coinc_valid_o,
+    input sgt_time_t                      merge_coinc_ref_time_o,
+    input win_entry_t  [WINDOW_DEPTH-1:0] merge_coinc_window_o        [NUM_SOURCES],
+    input logic        [ NUM_SOURCES-1:0] merge_coinc_truncated_o,
     // internal
-    input logic      [ NUM_SOURCES-1:0] ref_select,
-    input logic                         ref_advance,
-    input fifo_seq_t                    ref_seq,
-    input logic                         pin_room,
-    input logic                         settings_change,
-    input logic                         recompute,
-    input logic                         boundary_hold
+    input logic        [ NUM_SOURCES-1:0] ref_select,
+    input logic                           ref_advance,
+    input fifo_seq_t                      ref_seq,
+    input logic                           pin_room,
+    input logic                           settings_change,
+    input logic                           recompute,
+    input logic                           boundary_hold
 );
 
   // Cycles from an event to the earliest start it allows: the commit of the reference, a covering
   // commit without entries, one with entries, which must pass the FIFO fetch, and a late
   // declaration. The merge sees a commit five cycles after its trailer is on the link, so the
-  // commit leads are five less than those of the interface.
+  // commit leads are five less than those of the interface. The commit of a truncated source's
+  // eighth entry in range counts as one with entries.
   localparam int REFERENCE_LEAD = 6;
   localparam int COVER_LEAD = 1;
   localparam int ENTRY_LEAD = 4;
   localparam int LATE_LEAD = 1;
   localparam int EXCESS_MAX = 32;
   localparam int HISTORY = 256;
+  localparam int POPPED = 128;
 
   typedef logic [$clog2(HISTORY)-1:0] history_t;
+  typedef logic [$clog2(POPPED)-1:0] popped_t;
+  typedef logic signed [FIFO_SEQ_W-1:0] seq_diff_t;
 
   // The FIFO sequence number seq is committed when the commit count has passed it.
   function automatic logic seq_committed(fifo_seq_t commit_seq, fifo_seq_t seq);
@@ -119,6 +126,48 @@ module sgt_merge_start_checker
     end
   end
 
+  // POPPED ENTRIES
+  // Every entry leaves its FIFO at the heads in sequence order, discarded or loaded. The stamps of
+  // the latest POPPED of a source give the entries in range that a truncated window has evicted.
+  logic      [      POPPED-1:0] popped_valid_q[NUM_SOURCES];
+  fifo_seq_t                    popped_seq_q  [NUM_SOURCES] [POPPED];
+  sgt_time_t                    popped_stamp_q[NUM_SOURCES] [POPPED];
+  logic      [HALF_WIDTH_W-1:0] half_width_q  [NUM_SOURCES];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        popped_valid_q[s] <= '0;
+        half_width_q[s]   <= '0;
+      end
+    end else begin
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        half_width_q[s] <= cfg_half_width_i[s];
+        if (run_start_i) begin
+          popped_valid_q[s] <= '0;
+        end else begin
+          for (int k = 0; k < 2; k++) begin
+            if (k < int'(merge_fifo_pop_o[s])) begin
+              popped_valid_q[s][popped_t'(fifo_merge_head_i[s][k].seq)] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      for (int k = 0; k < 2; k++) begin
+        if (k < int'(merge_fifo_pop_o[s])) begin
+          popped_seq_q[s][popped_t'(fifo_merge_head_i[s][k].seq)] <= fifo_merge_head_i[s][k].seq;
+          popped_stamp_q[s][popped_t'(fifo_merge_head_i[s][k].seq)] <=
+              fifo_merge_head_i[s][k].prim.stamp;
+        end
+      end
+    end
+  end
+
   function automatic history_t back(history_t write, int k);
     return write - history_t'(k + 1);
   endfunction
@@ -163,7 +212,7 @@ module sgt_merge_start_checker
       end
       reference_margin = age - REFERENCE_LEAD;
       for (int s = 0; s < NUM_SOURCES; s++) begin
-        if (enable_q[s] && !merge_coinc_truncated_o[s]) begin
+        if (enable_q[s]) begin
           int lead;
           int margin;
           age  = 0;
@@ -183,6 +232,73 @@ module sgt_merge_start_checker
             lead = ENTRY_LEAD;
           end
           margin = age - lead;
+          // A truncated window no longer waits from the commit of its eighth entry in range on,
+          // counted from the first in range, which the window may have evicted.
+          if (merge_coinc_truncated_o[s]) begin
+            sgt_time_t low;
+            sgt_time_t high;
+            fifo_seq_t first;
+            fifo_seq_t eighth;
+            logic      found;
+            logic      ended;
+            logic      known;
+            int        evicted;
+            low   = merge_coinc_ref_time_o - TIME_W'(half_width_q[s]);
+            high  = merge_coinc_ref_time_o + TIME_W'(half_width_q[s]);
+            found = 1'b0;
+            first = '0;
+            for (int e = 0; e < WINDOW_DEPTH; e++) begin
+              if (merge_coinc_window_o[s][e].valid && !time_after(
+                      low, merge_coinc_window_o[s][e].stamp
+                  ) && !time_after(
+                      merge_coinc_window_o[s][e].stamp, high
+                  ) && (!found || seq_diff_t'(merge_coinc_window_o[s][e].seq - first) < 0)) begin
+                found = 1'b1;
+                first = merge_coinc_window_o[s][e].seq;
+              end
+            end
+            ended   = !found;
+            known   = 1'b0;
+            evicted = 0;
+            for (int k = 1; k < POPPED; k++) begin
+              if (!ended) begin
+                fifo_seq_t seq;
+                popped_t   slot;
+                seq  = first - fifo_seq_t'(k);
+                slot = popped_t'(seq);
+                if (!popped_valid_q[s][slot]) begin
+                  ended = 1'b1;
+                  known = 1'b1;
+                end else if (popped_seq_q[s][slot] != seq) begin
+                  ended = 1'b1;
+                end else if (time_after(
+                        low, popped_stamp_q[s][slot]
+                    ) || time_after(
+                        popped_stamp_q[s][slot], high
+                    )) begin
+                  ended = 1'b1;
+                  known = 1'b1;
+                end else begin
+                  evicted++;
+                end
+              end
+            end
+            // An eighth older than the popped entries is not placed, and the source is left out.
+            if (!known) begin
+              margin = HISTORY;
+            end else begin
+              eighth = first - fifo_seq_t'(evicted) + fifo_seq_t'(WINDOW_DEPTH - 1);
+              age    = 0;
+              open   = 1'b1;
+              for (int k = 0; k < HISTORY; k++) begin
+                open &= !run_start_q[k] && seq_committed(commit_seq_q[s][back(write_q, k)], eighth);
+                age += int'(open);
+              end
+              if (age - ENTRY_LEAD > margin) begin
+                margin = age - ENTRY_LEAD;
+              end
+            end
+          end
           // A late source no longer holds the reference from its declaration on.
           if (late_q[s][0]) begin
             age  = 0;
@@ -266,9 +382,12 @@ bind sgt_merge sgt_merge_start_checker #(
     .fifo_merge_watermark_i      (fifo_merge_watermark_i),
     .fifo_merge_watermark_valid_i(fifo_merge_watermark_valid_i),
     .fifo_merge_commit_seq_i     (fifo_merge_commit_seq_i),
+    .fifo_merge_head_i           (fifo_merge_head_i),
+    .merge_fifo_pop_o            (merge_fifo_pop_o),
     .horizon_merge_late_i        (horizon_merge_late_i),
     .merge_coinc_valid_o         (merge_coinc_valid_o),
     .merge_coinc_ref_time_o      (merge_coinc_ref_time_o),
+    .merge_coinc_window_o        (merge_coinc_window_o),
     .merge_coinc_truncated_o     (merge_coinc_truncated_o),
     .ref_select                  (ref_select_q),
     .ref_advance                 (ref_advance),

@@ -1604,16 +1604,32 @@ std::vector<AdmitRange> Bench::admission_range(const Run& run, const std::vector
       k = found + 1;
     }
 
-    // Covering frames and late declarations
+    // Covering frames, eighth primitives in range and late declarations
     for (int s = 0; s < kSources && known; ++s) {
-      if (!((deciding->enable >> s) & 1u) || ((results[i].truncated >> s) & 1u)) continue;
-      const uint64_t edge = sgt_model::decision_time_add(t, deciding->half_width[s]);
+      if (!((deciding->enable >> s) & 1u)) continue;
+      const int64_t hw = deciding->half_width[s];
+      const uint64_t edge = sgt_model::decision_time_add(t, hw);
       const auto& frames = run.frames[s];
       auto cover = std::find_if(frames.begin(), frames.end(),
                                 [&](const FrameCommit& f) { return tdiff(f.watermark, edge) > 0; });
       uint64_t term_low = ~0ULL;
       uint64_t term_high = ~0ULL;
       if (cover != frames.end()) term_low = term_high = cover->cycle + (cover->prims ? kCoverEntryLead : kCoverLead);
+      if ((results[i].truncated >> s) & 1u) {
+        const auto& prims = run.committed[s];
+        const uint64_t window_low = sgt_model::decision_time_add(t, -hw);
+        const size_t first = static_cast<size_t>(
+            std::partition_point(prims.begin(), prims.end(),
+                                 [&](const record::Prim& p) { return tdiff(p.time, window_low) < 0; }) -
+            prims.begin());
+        const size_t eighth = first + sgt_model::kDecisionWindowDepth - 1;
+        auto bringing =
+            std::find_if(frames.begin(), frames.end(), [&](const FrameCommit& f) { return f.total > eighth; });
+        if (eighth < prims.size() && tdiff(prims[eighth].time, edge) <= 0 && bringing != frames.end()) {
+          term_low = std::min(term_low, bringing->cycle + kCoverEntryLead);
+          term_high = std::min(term_high, bringing->cycle + kCoverEntryLead);
+        }
+      }
       if ((results[i].late >> s) & 1u) {
         const uint64_t until = cover != frames.end() ? cover->cycle : ~0ULL;
         const sgt_model::DecisionLateEpisode* episode = nullptr;

@@ -225,14 +225,20 @@ runs the Murphi model of the watermark protocol (rumur).
   L = 192 a further 96 of 3,502 references die late, because the pin stalls delay their starts
   past the late guard, and the bench's admission range leaves these stalls out. The first of them
   met 85 stall cycles between its coarse time and its start (`top bursts_accept_all`). At
-  L = 9,600 no reference dies late (`top bursts_accept_all_9600`). With seed 2 at L = 192 the
-  merge start checker fails a start 37 cycles after its earliest start outside stalls. That start
-  waits for a source whose watermark stays below T + hw until the source's window holds eight
-  entries in range, and it comes 11 cycles after the merge sees the frame that brings them (3
-  cycles of FIFO lead, 3 to discard 6 entries below the cutoff and 5 to load). The window is then
-  truncated, and the rule of the earliest start gives a truncated source no term, so the checker
-  counts from before that frame. Both tests are the only ones known to reach the cover point
-  `cover_pins_full`.
+  L = 9,600 no reference dies late (`top bursts_accept_all_9600`). With seed 2 at L = 192 the bench
+  expects the strobe of the reference 0xd7d58198b at cycle 1513, and the record of the next strobe
+  counts 6 lost candidates with causes spacing and full. Only 9 released records then wait to be
+  sent, far below the record buffer's marks, so the full death is taken to come from the capture
+  queue as with seed 1. The design counts 303 of its 3,823 references dead late in that run. Both
+  tests are the only ones known to reach the cover point `cover_pins_full`.
+- The interface does not give what the bench would need to follow the capture queue and the pins.
+  It names the capture queue's depth and the stall while all 32 pins are in use, but not when a
+  candidate enters and leaves that queue, when a pin is freed (which record copy ends it, and that
+  pins are released in start order), or how fast a record is copied. The copy is not bounded at the
+  ports at all, because each primitive beat waits for a capture grant that its source FIFO refuses
+  while it writes a row or fetches for the merge. Neither the queue nor the pins show at the ports,
+  and the dead full counter does not tell the capture queue from the record buffer or the pending
+  queue. The bench therefore leaves these deaths and stalls out, and the two tests stay known issues.
 - The start order of the whole `sgt_merge` is proved with two sources, the reference on source 0
   and times below 2^16 fine steps, with the pin room and window readiness as free inputs. The
   reference on source 1 is not run. The pin-tag hold bound holds only relative to an assumed resolve
