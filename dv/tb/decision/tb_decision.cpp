@@ -1236,6 +1236,27 @@ bool build_plan(const std::string& test, Bench& bench) {
     return true;
   }
 
+  if (test == "eight_in_range") {
+    // Exactly eight primitives of one source in the window of a reference, committed 50 cycles
+    // ahead, while the source holds its watermark below the window's upper edge
+    base_plan(bench, 0.05);
+    plan.traffic_end = 12000;
+    int target = (set.ref_source + 5) % kSources;
+    plan.rate[target] = 0.0;
+    set.half_width[target] = 768;
+    plan.half_width_max[target] = 768;
+    for (int b = 0; b < 3; ++b) {
+      uint64_t at = 2000 + 3000 * b;
+      int64_t t0 = static_cast<int64_t>(at) * 256 + static_cast<int64_t>(rng() % 256);
+      uint64_t sent = at - 50;
+      for (int64_t d : {-700, -500, -300, -100, 100, 300, 500, 700})
+        plan.extra.push_back({target, {t0 + d, static_cast<uint16_t>(rng()), sent}});
+      plan.extra.push_back({set.ref_source, {t0, static_cast<uint16_t>(rng()), sent}});
+      plan.holds.push_back({target, sent + 35, at + 120});
+    }
+    return true;
+  }
+
   if (test == "hw_pending") {
     base_plan(bench, 0.1);
     for (int s = 0; s < kSources; ++s) {

@@ -239,6 +239,14 @@ runs the Murphi model of the watermark protocol (rumur).
   while it writes a row or fetches for the merge. Neither the queue nor the pins show at the ports,
   and the dead full counter does not tell the capture queue from the record buffer or the pending
   queue. The bench therefore leaves these deaths and stalls out, and the two tests stay known issues.
+- A window that holds eight primitives in range starts its reference without waiting for the
+  watermark, and the design then sets the truncated bit, although the source may have exactly eight
+  in range. In `decision eight_in_range` a source commits exactly eight primitives within T +- 700
+  fine steps (half-width 768) 50 cycles ahead of their time and holds its watermark below T + hw.
+  The reference starts at cycle 2035, before the watermark passes, with the truncated bit set. The
+  interface sets that bit only for more than eight primitives in the window and also lets a window
+  with eight in range start without its watermark, and with exactly eight the two rules cannot both
+  hold.
 - The start order of the whole `sgt_merge` is proved with two sources, the reference on source 0
   and times below 2^16 fine steps, with the pin room and window readiness as free inputs. The
   reference on source 1 is not run. The pin-tag hold bound holds only relative to an assumed resolve
