@@ -6,7 +6,8 @@ through it and reported only faults they could show. A second reading of the pla
 review of the throttle and the Local build added cases 17 to 19. Case 20 was found in the rules of
 the spill boundary after the block was complete, and a review of the complete block added cases 21
 to 24. Case 25 was found in a review of the top bench, and cases 26 to 28 in a review of the
-checkers, the proofs and the burst tests.
+checkers, the proofs and the burst tests. Case 29 was found by a decision test with exactly eight
+primitives in a window.
 Each row gives the failing case, its severity, the change made, and the test or run that covers it. A
 row without a test says so.
 
@@ -257,3 +258,16 @@ row without a test says so.
        cycles after its earliest.
      - top bench: ``bursts_accept_all`` with seed 2 (the start passes, and the test fails on a death
        with cause full, see the README)
+   * - 29
+     - The interface set the truncated bit only for more than eight primitives in the window, but let a
+       window that holds eight in range decide its source without the watermark. With exactly eight in
+       range and the watermark held below T + hw, the reference started with the bit set, and the two
+       rules could not both hold.
+     - low
+     - The interface sets the truncated bit for eight or more primitives in the window, with or without
+       the watermark, and names the eight in range as the second way a source is decided. The decision
+       model and the merge checker (``a_full_truncated``) follow it. The design still clears the bit
+       when the watermark has passed T + hw by the time the eighth reaches the merge.
+     - decision bench: ``eight_in_range`` (passes), ``eight_in_range_covered`` (fails, a listed known
+       issue, see the README). The top bench's ``bursts_accept_all`` and ``bursts_accept_all_9600``
+       fail the same checker assertion.

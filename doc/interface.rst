@@ -300,17 +300,19 @@ Coincidences
 ------------
 
 The references are the primitives of the source named by REF_SOURCE, taken in time order. A reference at
-time T is decided only when, for every enabled source s that is not seen as late, W_s > T + hw_s and
-every committed primitive of s with time <= T + hw_s is in its window, where hw_s is the source's
-HALF_WIDTH in fine steps (0 to 768). A source is seen as late by a reference when it is late and its
-watermark is invalid or T + hw_s >= W_s. Entries of a late source that were complete before it fell
-silent are still used.
+time T is decided only when every enabled source s that is not seen as late meets one of two rules.
+Either W_s > T + hw_s and every committed primitive of s with time <= T + hw_s is in its window, or,
+whatever W_s, its window holds eight primitives of s that lie in the window of T.
+Here hw_s is the source's HALF_WIDTH in fine steps (0 to 768). A source is seen as late by a reference
+when it is late and its watermark is invalid or T + hw_s >= W_s. Entries of a late source that were
+complete before it fell silent are still used.
 
 A primitive of source s at time t is in the window of reference T when -hw_s <= t - T <= +hw_s, both
 edges included. The reference itself is in its own source's window. Each source holds at most eight
-entries per reference: when more than eight of its primitives fall in one window, only eight are used
-and its truncated bit is set. The eight are consecutive in time order, and on the reference source they
-include the reference. Which eight they are is otherwise not specified.
+entries per reference: when eight or more of its primitives fall in one window, eight are used and its
+truncated bit is set, whether or not its watermark has passed T + hw_s. The eight are consecutive in
+time order, and on the reference source they include the reference. Which eight they are is otherwise
+not specified.
 
 For every source the coincidence engine gives four flags:
 
@@ -416,8 +418,7 @@ start that one of its events below allows:
 - its late declaration, counted from the first cycle in which its late condition holds, when the
   source is late,
 - the frame that brings its eighth primitive in range, counted in time order from T - hw_s, when its
-  window is truncated for the reference, because a window that holds eight primitives in range does
-  not wait for its watermark.
+  window is truncated for the reference.
 
 The eighth primitive reaches the merge through the FIFO and is loaded into the window like the
 entries of a covering frame, so the two frames have the same lead.

@@ -81,7 +81,7 @@ Tests
      - ``burst9_ref``, ``burst64_ref``, ``burst9_other``, ``burst64_other``, ``hw_pending``,
        ``quiet_ref``, ``backlog``, ``edge_hw0``, ``edge_hw1``, ``edge_hw768``, ``wrap``, ``gaps``,
        ``late``, ``late_invalid``, ``dead_ref``, ``random``, ``random_all``, ``random_inhibit``,
-       ``ref_late_catchup``, ``ref_late_rejoin``, ``eight_in_range``
+       ``ref_late_catchup``, ``ref_late_rejoin``, ``eight_in_range``, ``eight_in_range_covered``
    * - ``top``
      - ``latency_192``, ``latency_9600``, ``latency_9600_arrival``, ``bursts``, ``min_latency``,
        ``reset``, ``run_start``, ``accept_all_free``, ``accept_all_choke``, ``latency_change``,

@@ -207,6 +207,11 @@ module sgt_merge_checker
     assert property (merge_coinc_valid_o && enable_q && !merge_coinc_late_o[s] &&
                      !merge_coinc_truncated_o[s] |-> head_beyond || full_in_range);
 
+    // Eight primitives in range truncate the window, whether or not the watermark has passed.
+    a_full_truncated :
+    assert property (merge_coinc_valid_o && enable_q && !merge_coinc_late_o[s] && full_in_range |->
+                     merge_coinc_truncated_o[s]);
+
     // DISCARD CUTOFF
     // The cutoff is selected a cycle early and registered. With a reference it is T - hwmax once a
     // settings change is recomputed, and without one the frontier of the cycle before less hwmax.

@@ -610,7 +610,7 @@ DecisionReferenceFate DecisionModel::reference_fate(size_t index) const {
     uint64_t ready = 0;
     for (int s = 0; s < settings_.num_sources; ++s) {
       if (!enabled(s)) continue;
-      uint64_t at = ready_cycle(s, decision_time_add(t, settings_.half_width[s]));
+      uint64_t at = source_ready(s, t);
       if (at != UINT64_MAX) ready = std::max(ready, at);
     }
     if (ready + margin >= episode.declared_cycle) fate.unclear = true;
@@ -627,16 +627,42 @@ uint64_t DecisionModel::ready_cycle(int source, uint64_t limit) const {
   return UINT64_MAX;
 }
 
+// Commit cycle of the eighth primitive of the source in the window of the reference, which
+// decides the source for it without the watermark.
+uint64_t DecisionModel::eighth_cycle(int source, uint64_t ref_time) const {
+  const int64_t hw = settings_.half_width[source];
+  const std::vector<DecisionPrim>& prims = committed_[source];
+  auto low = std::partition_point(prims.begin(), prims.end(), [&](const DecisionPrim& prim) {
+    return decision_time_diff(prim.time, ref_time) < -hw;
+  });
+  const size_t eighth = static_cast<size_t>(low - prims.begin()) + kDecisionWindowDepth - 1;
+  if (eighth >= prims.size() || decision_time_diff(prims[eighth].time, ref_time) > hw) return UINT64_MAX;
+  return commit_cycle_[source][eighth];
+}
+
+uint64_t DecisionModel::source_ready(int source, uint64_t ref_time) const {
+  return std::min(ready_cycle(source, decision_time_add(ref_time, settings_.half_width[source])),
+                  eighth_cycle(source, ref_time));
+}
+
 bool DecisionModel::seen_late(int source, uint64_t ref_time, bool* ambiguous) const {
   uint64_t high = decision_time_add(ref_time, settings_.half_width[source]);
   for (const DecisionLateEpisode& episode : episodes_[source]) {
     if (episode.rejoined && decision_time_diff(ref_time, episode.rejoin_boundary) >= 0) continue;
-    if (decision_time_diff(high, episode.watermark) >= 0) return true;
-    if (episode.watermark_valid) return false;
+
+    // A window short of its watermark is still decided by eight primitives in range, so the
+    // reference is seen late only when the others and those eight were not all there before the
+    // declaration.
     uint64_t ready = 0;
+    if (decision_time_diff(high, episode.watermark) >= 0) {
+      ready = eighth_cycle(source, ref_time);
+      if (ready == UINT64_MAX) return true;
+    } else if (episode.watermark_valid) {
+      return false;
+    }
     for (int s = 0; s < settings_.num_sources; ++s) {
       if (s == source || !enabled(s)) continue;
-      ready = std::max(ready, ready_cycle(s, decision_time_add(ref_time, settings_.half_width[s])));
+      ready = std::max(ready, source_ready(s, ref_time));
     }
     if (ready + kDecisionLateMargin > episode.declared_cycle &&
         ready < episode.declared_cycle + kDecisionLateMargin) {
@@ -701,11 +727,11 @@ std::vector<DecisionResult> DecisionModel::decide(
         continue;
       }
 
-      // Eight entries at most: the oldest in range, slid forward on the reference source so that
-      // the reference itself stays in its own window.
+      // Eight entries at most, and eight in range truncate: the oldest in range, slid forward on
+      // the reference source so that the reference itself stays in its own window.
       size_t count = high - low;
       size_t first = low;
-      if (count > kDecisionWindowDepth) {
+      if (count >= kDecisionWindowDepth) {
         result.truncated |= static_cast<uint16_t>(1u << s);
         size_t first_min = low;
         size_t first_max = high - kDecisionWindowDepth;

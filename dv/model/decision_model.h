@@ -213,9 +213,10 @@ class DecisionModel {
   }
 
   // Decisions for every committed reference, in reference order.
-  // Without a choice, a truncated source uses its oldest eight in-window entries (the reference
-  // source slides forward to keep the reference itself). With a choice, any eight consecutive
-  // in-window entries are legal, and the flags follow the eight given.
+  // A source with eight or more in-window entries is truncated. Without a choice, it uses its
+  // oldest eight in-window entries (the reference source slides forward to keep the reference
+  // itself). With a choice, any eight consecutive in-window entries are legal, and the flags follow
+  // the eight given.
   // References that must be skipped are left out of the results and counted.
   std::vector<DecisionResult> decide(DecisionCounts* counts,
                                      const DecisionTruncationChoice* choice = nullptr,
@@ -224,6 +225,8 @@ class DecisionModel {
  private:
   bool seen_late(int source, uint64_t ref_time, bool* ambiguous) const;
   uint64_t ready_cycle(int source, uint64_t limit) const;
+  uint64_t eighth_cycle(int source, uint64_t ref_time) const;
+  uint64_t source_ready(int source, uint64_t ref_time) const;
   bool overlaps_gap(int source, uint64_t low, uint64_t high) const;
   void open_gap(int source, uint64_t now_coarse, uint64_t cycle);
   DecisionReferenceFate reference_fate(size_t index) const;

@@ -1241,6 +1241,7 @@ bool build_plan(const std::string& test, Bench& bench) {
     // ahead, while the source holds its watermark below the window's upper edge
     base_plan(bench, 0.05);
     plan.traffic_end = 12000;
+    plan.need_truncated = 3;
     int target = (set.ref_source + 5) % kSources;
     plan.rate[target] = 0.0;
     set.half_width[target] = 768;
@@ -1253,6 +1254,34 @@ bool build_plan(const std::string& test, Bench& bench) {
         plan.extra.push_back({target, {t0 + d, static_cast<uint16_t>(rng()), sent}});
       plan.extra.push_back({set.ref_source, {t0, static_cast<uint16_t>(rng()), sent}});
       plan.holds.push_back({target, sent + 35, at + 120});
+    }
+    return true;
+  }
+
+  if (test == "eight_in_range_covered") {
+    // Exactly eight primitives of one source in the window of a reference, with the source's
+    // watermark past the window's upper edge by the time the eighth reaches the merge. The
+    // reference comes 170 cycles after the eight and at least two idle heartbeats after the
+    // covering watermark, or waits while the eighth comes in the covering frame, alone or with the
+    // other seven.
+    base_plan(bench, 0.05);
+    plan.traffic_end = 12000;
+    plan.need_truncated = 3;
+    int target = (set.ref_source + 5) % kSources;
+    plan.rate[target] = 0.0;
+    set.half_width[target] = 768;
+    plan.half_width_max[target] = 768;
+    for (int b = 0; b < 3; ++b) {
+      uint64_t at = 2000 + 3000 * b;
+      int64_t t0 = static_cast<int64_t>(at) * 256 + static_cast<int64_t>(rng() % 256);
+      uint64_t ref_sent = b == 0 ? at + 120 : at - 50;
+      for (int64_t d : {-700, -500, -300, -100, 100, 300, 500, 700}) {
+        uint64_t sent = b == 0 || (b == 1 && d < 700) ? at - 50 : at + 10;
+        plan.extra.push_back({target, {t0 + d, static_cast<uint16_t>(rng()), sent}});
+      }
+      plan.extra.push_back({set.ref_source, {t0, static_cast<uint16_t>(rng()), ref_sent}});
+      plan.quiet.push_back({set.ref_source, t0 - 100 * 256, t0});
+      plan.quiet.push_back({set.ref_source, t0 + 1, t0 + 100 * 256});
     }
     return true;
   }
