@@ -309,10 +309,16 @@ complete before it fell silent are still used.
 
 A primitive of source s at time t is in the window of reference T when -hw_s <= t - T <= +hw_s, both
 edges included. The reference itself is in its own source's window. Each source holds at most eight
-entries per reference: when eight or more of its primitives fall in one window, eight are used and its
-truncated bit is set, whether or not its watermark has passed T + hw_s. The eight are consecutive in
-time order, and on the reference source they include the reference. Which eight they are is otherwise
-not specified.
+entries per reference: when more than eight of its primitives fall in one window, eight are used and its
+truncated bit is set. The eight are consecutive in time order, and on the reference source they include
+the reference. Which eight they are is otherwise not specified.
+
+With exactly eight in the window, the truncated bit is set when the eight decided the source, that is
+when the reference is decided before the covering frame of s counts for the merge, and clear when it is
+decided later. At the ports the bit follows the start range of the reference (see Admission cycle). It
+is set when the whole range lies before the earliest start that the covering frame of s allows, and
+clear when the whole range lies at or after it. When the range holds that cycle, either value is
+allowed.
 
 For every source the coincidence engine gives four flags:
 
@@ -417,8 +423,9 @@ start that one of its events below allows:
 - its covering frame,
 - its late declaration, counted from the first cycle in which its late condition holds, when the
   source is late,
-- the frame that brings its eighth primitive in range, counted in time order from T - hw_s, when its
-  window is truncated for the reference.
+- the frame that brings its eighth primitive in range, counted in time order from T - hw_s, when eight
+  or more of its primitives lie in the window of T, because such a window does not wait for its
+  watermark.
 
 The eighth primitive reaches the merge through the FIFO and is loaded into the window like the
 entries of a covering frame, so the two frames have the same lead.

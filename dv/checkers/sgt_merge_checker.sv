@@ -59,6 +59,10 @@ module sgt_merge_checker
 
   typedef logic signed [FIFO_SEQ_W-1:0] seq_diff_t;
 
+  localparam int unsigned POPPED_DEPTH = 2 * WINDOW_DEPTH;
+
+  typedef logic [$clog2(POPPED_DEPTH)-1:0] popped_t;
+
   default clocking cb @(posedge clk_i);
   endclocking
 
@@ -207,10 +211,61 @@ module sgt_merge_checker
     assert property (merge_coinc_valid_o && enable_q && !merge_coinc_late_o[s] &&
                      !merge_coinc_truncated_o[s] |-> head_beyond || full_in_range);
 
-    // Eight primitives in range truncate the window, whether or not the watermark has passed.
+    // POPPED HEADS
+    // The stamps of the latest popped heads give the entry just before the oldest in the window. At
+    // most eight heads are popped after it, so sixteen slots keep it.
+    logic      [POPPED_DEPTH-1:0] popped_valid_q;
+    fifo_seq_t                    popped_seq_q    [POPPED_DEPTH];
+    sgt_time_t                    popped_stamp_q  [POPPED_DEPTH];
+    fifo_seq_t                    before_seq;
+    popped_t                      before_slot;
+    logic                         before_known;
+    logic                         before_in_range;
+    logic                         complete;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        popped_valid_q <= '0;
+      end else if (run_start_i) begin
+        popped_valid_q <= '0;
+      end else begin
+        for (int k = 0; k < 2; k++) begin
+          if (k < int'(merge_fifo_pop_o[s])) begin
+            popped_valid_q[popped_t'(fifo_merge_head_i[s][k].seq)] <= 1'b1;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      for (int k = 0; k < 2; k++) begin
+        if (k < int'(merge_fifo_pop_o[s])) begin
+          popped_seq_q[popped_t'(fifo_merge_head_i[s][k].seq)] <= fifo_merge_head_i[s][k].seq;
+          popped_stamp_q[popped_t'(fifo_merge_head_i[s][k].seq)] <= fifo_merge_head_i[s][k].prim.stamp;
+        end
+      end
+    end
+
+    assign before_seq = merge_coinc_window_o[s][0].seq - 1'b1;
+    assign before_slot = popped_t'(before_seq);
+    assign before_known = !popped_valid_q[before_slot] || popped_seq_q[before_slot] == before_seq;
+    assign before_in_range = popped_valid_q[before_slot] && popped_seq_q[before_slot] == before_seq &&
+        !time_after(
+        window_low, popped_stamp_q[before_slot]
+    ) && !time_after(
+        popped_stamp_q[before_slot], window_high
+    );
+
+    // Complete at the decision: the watermark has passed T + hw and the head lies beyond it or the
+    // FIFO holds nothing committed.
+    assign complete = watermark_valid_q && time_after(watermark_q, window_high) && head_beyond;
+
+    // A full window in range is truncated when a ninth primitive in range has left it or the source
+    // was not complete at the decision, and clear otherwise. A ninth that has not yet reached the
+    // heads leaves the source incomplete, so it needs no separate term.
     a_full_truncated :
-    assert property (merge_coinc_valid_o && enable_q && !merge_coinc_late_o[s] && full_in_range |->
-                     merge_coinc_truncated_o[s]);
+    assert property (merge_coinc_valid_o && enable_q && !merge_coinc_late_o[s] && full_in_range &&
+                     before_known |-> merge_coinc_truncated_o[s] == (before_in_range || !complete));
 
     // DISCARD CUTOFF
     // The cutoff is selected a cycle early and registered. With a reference it is T - hwmax once a

@@ -640,6 +640,23 @@ uint64_t DecisionModel::eighth_cycle(int source, uint64_t ref_time) const {
   return commit_cycle_[source][eighth];
 }
 
+// Earliest start a commit allows, with the longer lead when the frame carried primitives
+uint64_t DecisionModel::commit_start(int source, uint64_t cycle) const {
+  const std::vector<uint64_t>& cycles = commit_cycle_[source];
+  const bool prims = std::binary_search(cycles.begin(), cycles.end(), cycle);
+  return cycle + (prims ? leads_.cover_entry : leads_.cover);
+}
+
+uint64_t DecisionModel::cover_start(int source, uint64_t ref_time) const {
+  const uint64_t cycle = ready_cycle(source, decision_time_add(ref_time, settings_.half_width[source]));
+  return cycle == UINT64_MAX ? cycle : commit_start(source, cycle);
+}
+
+uint64_t DecisionModel::eighth_start(int source, uint64_t ref_time) const {
+  const uint64_t cycle = eighth_cycle(source, ref_time);
+  return cycle == UINT64_MAX ? cycle : cycle + leads_.cover_entry;
+}
+
 uint64_t DecisionModel::source_ready(int source, uint64_t ref_time) const {
   return std::min(ready_cycle(source, decision_time_add(ref_time, settings_.half_width[source])),
                   eighth_cycle(source, ref_time));
@@ -693,6 +710,10 @@ std::vector<DecisionResult> DecisionModel::decide(
   std::array<size_t, kDecisionSources> low_index{};
   std::array<size_t, kDecisionSources> high_index{};
   std::array<uint32_t, kDecisionConditions> prescale_count{};
+  std::array<size_t, kDecisionSources> cover_index{};
+  uint64_t previous_low = 0;
+  uint64_t previous_high = 0;
+  uint64_t previous_latest = 0;
 
   for (size_t i = 0; i < refs.size(); ++i) {
     DecisionReferenceFate fate = reference_fate(i);
@@ -727,12 +748,14 @@ std::vector<DecisionResult> DecisionModel::decide(
         continue;
       }
 
-      // Eight entries at most, and eight in range truncate: the oldest in range, slid forward on
-      // the reference source so that the reference itself stays in its own window.
+      // Eight entries at most: the oldest in range, slid forward on the reference source so that
+      // the reference itself stays in its own window. More than eight truncate, and exactly eight
+      // wait for the start range below.
       size_t count = high - low;
       size_t first = low;
+      if (count == kDecisionWindowDepth) result.eight |= static_cast<uint16_t>(1u << s);
       if (count >= kDecisionWindowDepth) {
-        result.truncated |= static_cast<uint16_t>(1u << s);
+        if (count > kDecisionWindowDepth) result.truncated |= static_cast<uint16_t>(1u << s);
         size_t first_min = low;
         size_t first_max = high - kDecisionWindowDepth;
         if (s == ref) {
@@ -767,6 +790,67 @@ std::vector<DecisionResult> DecisionModel::decide(
       result.flags |= source_flags << (4 * s);
       result.range_count[s] = static_cast<uint8_t>(count);
       result.range_first[s] = count > 0 ? static_cast<uint16_t>(first % kDecisionSeqModulo) : 0;
+    }
+
+    // START RANGE
+    // Each enabled source allows the start from its covering frame, from the frame with its eighth
+    // in range when it has eight or more, and from its declaration when seen late.
+    uint64_t low = results.empty() ? 0 : previous_low + 1;
+    uint64_t high = results.empty() ? 0 : previous_high + 1;
+    low = std::max(low, commit_cycle_[ref][i] + leads_.reference);
+    high = std::max(high, commit_cycle_[ref][i] + leads_.reference);
+    std::array<uint64_t, kDecisionSources> cover{};
+    bool known = true;
+    for (int s = 0; s < settings_.num_sources; ++s) {
+      if (!((settings_.enable >> s) & 1u)) continue;
+      const uint64_t edge = decision_time_add(t, settings_.half_width[s]);
+      const auto& history = history_[s];
+      size_t& k = cover_index[s];
+      while (k < history.size() && decision_time_diff(history[k].second, edge) <= 0) ++k;
+      cover[s] = k < history.size() ? commit_start(s, history[k].first) : UINT64_MAX;
+      uint64_t term_low = cover[s];
+      uint64_t term_high = cover[s];
+      if (((result.eight | result.truncated) >> s) & 1u) {
+        const uint64_t eighth = eighth_start(s, t);
+        term_low = std::min(term_low, eighth);
+        term_high = std::min(term_high, eighth);
+      }
+      if ((result.late >> s) & 1u) {
+        const uint64_t until = k < history.size() ? history[k].first : UINT64_MAX;
+        const DecisionLateEpisode* episode = nullptr;
+        for (const DecisionLateEpisode& each : episodes_[s])
+          if (each.declared_cycle <= until) episode = &each;
+        if (episode != nullptr) {
+          const uint64_t declared = episode->declared_cycle;
+          term_low = std::min(term_low, (declared > leads_.declare_slack ? declared - leads_.declare_slack : 0) +
+                                            leads_.late);
+          term_high = std::min(term_high, declared + leads_.late);
+        }
+      }
+      if (term_high == UINT64_MAX) {
+        known = false;
+        continue;
+      }
+      low = std::max(low, term_low);
+      high = std::max(high, term_high);
+    }
+    uint64_t latest = known ? high + leads_.excess : UINT64_MAX;
+    if (!results.empty() && previous_latest != UINT64_MAX) latest = std::max(latest, previous_latest + 1);
+    if (!results.empty() && previous_latest == UINT64_MAX) latest = UINT64_MAX;
+    previous_low = low;
+    previous_high = high;
+    previous_latest = latest;
+
+    // Exactly eight truncate when the whole range lies before the covering frame of the source
+    // allows the start, and not when it lies at or after it.
+    for (int s = 0; s < settings_.num_sources; ++s) {
+      const uint16_t bit = static_cast<uint16_t>(1u << s);
+      if (!(result.eight & bit)) continue;
+      if (latest < cover[s]) {
+        result.truncated |= bit;
+      } else if (low < cover[s]) {
+        result.truncated_free |= bit;
+      }
     }
 
     // Conditions and prescalers

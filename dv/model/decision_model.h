@@ -64,6 +64,8 @@ struct DecisionResult {
   uint16_t late = 0;
   uint16_t incomplete = 0;
   uint16_t truncated = 0;
+  uint16_t eight = 0;            // sources with exactly eight primitives in the window
+  uint16_t truncated_free = 0;   // of those, the ones whose start range leaves the truncated bit open
   std::array<uint16_t, kDecisionSources> range_first{};
   std::array<uint8_t, kDecisionSources> range_count{};
   uint16_t matched = 0;
@@ -76,6 +78,17 @@ struct DecisionResult {
 // Sequence number of the first of the eight entries used by a truncated source, as reported by
 // the design under test, per reference and source; negative when none is reported.
 using DecisionTruncationChoice = std::vector<std::array<int32_t, kDecisionSources>>;
+
+// Earliest merge start of a reference from each event of the rule under Admission cycle, in cycles of
+// the model after the event. The defaults count from the trailer of a frame on the link.
+struct DecisionStartLeads {
+  uint64_t reference = 11;     // frame carrying the reference
+  uint64_t cover = 6;          // covering frame without primitives
+  uint64_t cover_entry = 9;    // covering frame with primitives, and the frame with the eighth in range
+  uint64_t late = 2;           // late declaration
+  uint64_t declare_slack = 4;  // cycles the design may see a late declaration before the model
+  uint64_t excess = 32;        // cycles the start may come after its earliest
+};
 
 struct DecisionCounts {
   std::array<uint64_t, kDecisionConditions> raw{};
@@ -161,6 +174,8 @@ struct DecisionReferenceFate {
 class DecisionModel {
  public:
   void configure(const DecisionSettings& settings);
+  void start_leads(const DecisionStartLeads& leads) { leads_ = leads; }
+  const DecisionStartLeads& start_leads() const { return leads_; }
   const DecisionSettings& settings() const { return settings_; }
 
   // FIFO side
@@ -212,11 +227,18 @@ class DecisionModel {
     return episodes_[source];
   }
 
+  // Earliest start that the covering frame of the source allows for the reference, and that the
+  // frame with its eighth primitive in range allows; all ones when there is none.
+  uint64_t cover_start(int source, uint64_t ref_time) const;
+  uint64_t eighth_start(int source, uint64_t ref_time) const;
+
   // Decisions for every committed reference, in reference order.
-  // A source with eight or more in-window entries is truncated. Without a choice, it uses its
-  // oldest eight in-window entries (the reference source slides forward to keep the reference
-  // itself). With a choice, any eight consecutive in-window entries are legal, and the flags follow
-  // the eight given.
+  // A source with more than eight in-window entries is truncated. With exactly eight it is truncated
+  // when the reference starts before its covering frame allows, and the bit is free when the start
+  // range of the reference holds that cycle. Without a choice, a truncated source uses its oldest
+  // eight in-window entries (the reference source slides forward to keep the reference itself).
+  // With a choice, any eight consecutive in-window entries are legal, and the flags follow the
+  // eight given.
   // References that must be skipped are left out of the results and counted.
   std::vector<DecisionResult> decide(DecisionCounts* counts,
                                      const DecisionTruncationChoice* choice = nullptr,
@@ -226,6 +248,7 @@ class DecisionModel {
   bool seen_late(int source, uint64_t ref_time, bool* ambiguous) const;
   uint64_t ready_cycle(int source, uint64_t limit) const;
   uint64_t eighth_cycle(int source, uint64_t ref_time) const;
+  uint64_t commit_start(int source, uint64_t cycle) const;
   uint64_t source_ready(int source, uint64_t ref_time) const;
   bool overlaps_gap(int source, uint64_t low, uint64_t high) const;
   void open_gap(int source, uint64_t now_coarse, uint64_t cycle);
@@ -246,6 +269,7 @@ class DecisionModel {
   uint64_t first_cycle_above(const std::vector<uint64_t>& history, uint64_t from, uint64_t time) const;
 
   DecisionSettings settings_;
+  DecisionStartLeads leads_;
   std::array<std::vector<DecisionPrim>, kDecisionSources> committed_;
   std::array<std::vector<DecisionGap>, kDecisionSources> gaps_;
   std::array<std::vector<DecisionLateEpisode>, kDecisionSources> episodes_;

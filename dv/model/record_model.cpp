@@ -116,7 +116,8 @@ std::string compare(const Fields& expected, const std::array<std::vector<Prim>, 
   field("event number", expected.event, observed.event);
   field("trigger type", expected.type, observed.type);
   field("reference time", expected.ref_time, observed.ref_time);
-  field("truncated mask", expected.truncated, observed.truncated);
+  field("truncated mask", expected.truncated & ~expected.truncated_either,
+        observed.truncated & ~expected.truncated_either);
   field("matched conditions", expected.matched, observed.matched);
   field("accepted conditions", expected.accepted, observed.accepted);
   field("late mask", expected.late, observed.late);

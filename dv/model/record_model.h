@@ -25,6 +25,7 @@ struct Fields {
   uint16_t lost_causes = 0;  // 11 bits
   uint16_t lost_count = 0;
   uint16_t truncated = 0;
+  uint16_t truncated_either = 0;  // expected only: sources whose truncated bit may take either value
   uint64_t ref_time = 0;
   uint16_t matched = 0;
   uint16_t accepted = 0;

@@ -593,6 +593,7 @@ void Chain::check_central() {
     want.type = sched::kTypePhysics;
     want.ref_time = r.ref_time;
     want.truncated = r.truncated;
+    want.truncated_either = r.truncated_free;
     want.matched = r.matched;
     want.accepted = r.accepted;
     want.late = r.late;

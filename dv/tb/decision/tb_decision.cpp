@@ -136,6 +136,8 @@ struct Plan {
   int need_late_complete = 0;  // seen late with the window complete before the declaration
   int need_incomplete = 0;
   int need_truncated = 0;
+  int need_eight_truncated = 0;  // exactly eight in range, truncated by the start range
+  int need_eight_clear = 0;      // exactly eight in range, clear by the start range
   int need_edge_in = 0;
   int need_edge_out = 0;
   int64_t edge_offset = -1;
@@ -630,7 +632,8 @@ int Bench::compare() {
                     ", count 8} (cycle " + std::to_string(o.cycle) + ")");
       }
       bool bad = ((e.flags ^ o.flags) & fmask) || ((e.late ^ o.late) & bit) ||
-                 ((e.incomplete ^ o.incomplete) & bit) || ((e.truncated ^ o.truncated) & bit) ||
+                 ((e.incomplete ^ o.incomplete) & bit) ||
+                 ((e.truncated ^ o.truncated) & bit & ~e.truncated_free) ||
                  e.range_count[s] != o.range_count[s] ||
                  (e.range_count[s] != 0 && e.range_first[s] != o.range_first[s]);
       if (!bad) continue;
@@ -794,6 +797,9 @@ int Bench::compare() {
   int with_late = 0;
   int with_incomplete = 0;
   int with_truncated = 0;
+  int eight_truncated = 0;
+  int eight_clear = 0;
+  int eight_free = 0;
   int edge_in = 0;
   int edge_out = 0;
   int late_complete = 0;
@@ -812,6 +818,9 @@ int Bench::compare() {
     }
     with_incomplete += e.incomplete != 0;
     with_truncated += e.truncated != 0;
+    eight_truncated += (e.eight & e.truncated) != 0;
+    eight_clear += (e.eight & ~e.truncated & ~e.truncated_free) != 0;
+    eight_free += e.truncated_free != 0;
     if (plan_.edge_offset < 0) continue;
     for (int s = 0; s < set.num_sources; ++s) {
       if (s == set.ref_source) continue;
@@ -828,6 +837,8 @@ int Bench::compare() {
               expected.size(), counts.candidates, counts.no_match, counts.all_prescaled,
               counts.inhibited, with_late, late_complete, with_incomplete, with_truncated, edge_in,
               edge_out);
+  std::printf("exactly eight in range: truncated %d, clear %d, either %d\n", eight_truncated,
+              eight_clear, eight_free);
   int skipped_late = 0;
   int after_rejoin = 0;
   int skipped_rejoin = 0;
@@ -881,16 +892,21 @@ int Bench::compare() {
   }
   if (with_late < plan_.need_late || with_incomplete < plan_.need_incomplete ||
       with_truncated < plan_.need_truncated || edge_in < plan_.need_edge_in ||
-      edge_out < plan_.need_edge_out) {
+      edge_out < plan_.need_edge_out || eight_truncated < plan_.need_eight_truncated ||
+      eight_clear < plan_.need_eight_clear) {
     return fail("  stimulus: test plan " + name_ +
                 "\n  expected (test plan): at least late " + std::to_string(plan_.need_late) +
                 ", incomplete " + std::to_string(plan_.need_incomplete) + ", truncated " +
                 std::to_string(plan_.need_truncated) + ", edge in " +
                 std::to_string(plan_.need_edge_in) + ", edge out " +
-                std::to_string(plan_.need_edge_out) + " references\n  observed: late " +
+                std::to_string(plan_.need_edge_out) + ", exactly eight truncated " +
+                std::to_string(plan_.need_eight_truncated) + ", exactly eight clear " +
+                std::to_string(plan_.need_eight_clear) + " references\n  observed: late " +
                 std::to_string(with_late) + ", incomplete " + std::to_string(with_incomplete) +
                 ", truncated " + std::to_string(with_truncated) + ", edge in " +
-                std::to_string(edge_in) + ", edge out " + std::to_string(edge_out));
+                std::to_string(edge_in) + ", edge out " + std::to_string(edge_out) +
+                ", exactly eight truncated " + std::to_string(eight_truncated) + ", clear " +
+                std::to_string(eight_clear));
   }
   return 0;
 }
@@ -989,6 +1005,12 @@ int Bench::run() {
   context_->randSeed(rand_seed_);
   top_ = std::make_unique<Vtb>(context_.get());
   model_.configure(plan_.settings);
+  // The model sees a commit in the cycle the receiver commits, four cycles after the trailer.
+  sgt_model::DecisionStartLeads leads;
+  leads.reference -= 4;
+  leads.cover -= 4;
+  leads.cover_entry -= 4;
+  model_.start_leads(leads);
   generate_traffic();
   std::printf("test %s seed %" PRIu64 ": reference source %d, enable %04x, conditions %04x\n",
               name_.c_str(), seed_, plan_.settings.ref_source, plan_.settings.enable,
@@ -1238,10 +1260,11 @@ bool build_plan(const std::string& test, Bench& bench) {
 
   if (test == "eight_in_range") {
     // Exactly eight primitives of one source in the window of a reference, committed 50 cycles
-    // ahead, while the source holds its watermark below the window's upper edge
+    // ahead, while the source holds its watermark below the window's upper edge, so the reference
+    // starts before the covering frame and the bit is set
     base_plan(bench, 0.05);
     plan.traffic_end = 12000;
-    plan.need_truncated = 3;
+    plan.need_eight_truncated = 3;
     int target = (set.ref_source + 5) % kSources;
     plan.rate[target] = 0.0;
     set.half_width[target] = 768;
@@ -1263,10 +1286,10 @@ bool build_plan(const std::string& test, Bench& bench) {
     // watermark past the window's upper edge by the time the eighth reaches the merge. The
     // reference comes 170 cycles after the eight and at least two idle heartbeats after the
     // covering watermark, or waits while the eighth comes in the covering frame, alone or with the
-    // other seven.
+    // other seven. Every start then comes after the covering frame, so the bit is clear.
     base_plan(bench, 0.05);
     plan.traffic_end = 12000;
-    plan.need_truncated = 3;
+    plan.need_eight_clear = 3;
     int target = (set.ref_source + 5) % kSources;
     plan.rate[target] = 0.0;
     set.half_width[target] = 768;

@@ -255,6 +255,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
   skipped_ = decision_counts.skipped;
   const std::vector<uint64_t> admit_bound = admission_high(run);
   run.admit_ranges = admission_range(run, results);
+  eight_in_range(run, results);
   late_incomplete(run, results, admit_bound);
   open_causes_.clear();
   outcome_log_.clear();
@@ -1083,6 +1084,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
         fields.type = sched::kTypePhysics;
         fields.ref_time = t;
         fields.truncated = result.truncated;
+        fields.truncated_either = result.truncated_free;
         fields.matched = result.matched;
         fields.accepted = result.accepted;
         fields.late = result.late;
@@ -1615,7 +1617,7 @@ std::vector<AdmitRange> Bench::admission_range(const Run& run, const std::vector
       uint64_t term_low = ~0ULL;
       uint64_t term_high = ~0ULL;
       if (cover != frames.end()) term_low = term_high = cover->cycle + (cover->prims ? kCoverEntryLead : kCoverLead);
-      if ((results[i].truncated >> s) & 1u) {
+      if (((results[i].truncated | results[i].eight) >> s) & 1u) {
         const auto& prims = run.committed[s];
         const uint64_t window_low = sgt_model::decision_time_add(t, -hw);
         const size_t first = static_cast<size_t>(
@@ -1669,6 +1671,42 @@ std::vector<AdmitRange> Bench::admission_range(const Run& run, const std::vector
     previous_latest = latest;
   }
   return ranges;
+}
+
+// A source with exactly eight primitives in range is truncated when the whole start range of the reference lies
+// before the earliest start its covering frame allows, and clear when the range lies at or after it. Either value
+// is accepted in between.
+void Bench::eight_in_range(Run& run, std::vector<DecisionResult>& results) const {
+  run.eight_in_range = 0;
+  run.eight_either = 0;
+  for (size_t i = 0; i < results.size() && i < run.admit_ranges.size(); ++i) {
+    DecisionResult& result = results[i];
+    if (result.eight == 0) continue;
+    ++run.eight_in_range;
+    result.truncated &= static_cast<uint16_t>(~result.eight);
+    result.truncated_free = 0;
+    const uint64_t t = result.ref_time;
+    const DecisionSettings* deciding = &run.decision.settings();
+    for (const auto& entry : run.decision_from)
+      if (entry.first != ~0ULL && tdiff(t, entry.first) >= 0) deciding = &entry.second.settings();
+    const uint64_t low = run.admit_ranges[i].low - kStartToAdmit;
+    const uint64_t latest = run.admit_ranges[i].high - kStartToAdmit;
+    for (int s = 0; s < kSources; ++s) {
+      const uint16_t bit = static_cast<uint16_t>(1u << s);
+      if (!(result.eight & bit)) continue;
+      const uint64_t edge = sgt_model::decision_time_add(t, deciding->half_width[s]);
+      const auto& frames = run.frames[s];
+      auto cover = std::find_if(frames.begin(), frames.end(),
+                                [&](const FrameCommit& f) { return tdiff(f.watermark, edge) > 0; });
+      const uint64_t allowed = cover == frames.end() ? ~0ULL : cover->cycle + (cover->prims ? kCoverEntryLead : kCoverLead);
+      if (latest < allowed) {
+        result.truncated |= bit;
+      } else if (low < allowed) {
+        result.truncated_free |= bit;
+      }
+    }
+    run.eight_either += result.truncated_free != 0;
+  }
 }
 
 // A source decided as late does not hold the reference back, so a gap it opens after the decision is not

@@ -204,6 +204,8 @@ struct Run {
   std::array<std::vector<FrameCommit>, kSources> frames;
   std::vector<uint64_t> stall_cycles;  // merge stalls after a change of HALF_WIDTH or a threshold
   std::vector<AdmitRange> admit_ranges;  // per decided reference, filled by the run's check
+  uint64_t eight_in_range = 0;           // references with exactly eight of a source in range
+  uint64_t eight_either = 0;             // of those, with the truncated bit left open by the start range
   // Decision sets committed during the run, each with the first reference time it decides (all ones until
   // its spill start is known) and a model fed like the first
   std::vector<std::pair<uint64_t, DecisionModel>> decision_from;
@@ -323,6 +325,16 @@ class Bench {
     throw Failure();
   }
   void pass() {
+    uint64_t eight = 0;
+    uint64_t either = 0;
+    for (const Run& run : runs_) {
+      eight += run.eight_in_range;
+      either += run.eight_either;
+    }
+    if (eight != 0)
+      std::printf("FIGURE references with exactly eight of a source in range, truncated bit left open = %" PRIu64
+                  " of %" PRIu64 "\n",
+                  either, eight);
     std::printf("PASS %s (%" PRIu64 " cycles)\n", name_.c_str(), cycle);
     std::fflush(stdout);
   }
@@ -589,6 +601,7 @@ class Bench {
   void apply_decision(uint64_t ref_time_from);
   std::vector<DecisionResult> decide_run(const Run& run, sgt_model::DecisionCounts* counts);
   void late_incomplete(const Run& run, std::vector<DecisionResult>& results, const std::vector<uint64_t>& admit_high);
+  void eight_in_range(Run& run, std::vector<DecisionResult>& results) const;
   uint16_t open_admission(const Run& run, const std::vector<DecisionResult>& results, size_t index, uint64_t slot_cycle, uint64_t admit_high, bool strobe_seen,
                           bool spacing_kills) const;
 
