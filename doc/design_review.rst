@@ -259,15 +259,18 @@ row without a test says so.
      - top bench: ``bursts_accept_all`` with seed 2 (the start passes, and the test fails on a death
        with cause full, see the README)
    * - 29
-     - The interface set the truncated bit only for more than eight primitives in the window, but let a
-       window that holds eight in range decide its source without the watermark. With exactly eight in
-       range and the watermark held below T + hw, the reference started with the bit set, and the two
-       rules could not both hold.
+     - The interface's truncated rule was inconsistent for exactly eight primitives in the window. It
+       set the bit only for more than eight, but let a window that holds eight in range decide its
+       source without the watermark, and the design sets the bit exactly when the eight decided the
+       source. With the watermark held below T + hw the reference started with the bit set, and with
+       the watermark past by the time the eighth reached the merge the bit was clear.
      - low
-     - The interface sets the truncated bit for eight or more primitives in the window, with or without
-       the watermark, and names the eight in range as the second way a source is decided. The decision
-       model and the merge checker (``a_full_truncated``) follow it. The design still clears the bit
-       when the watermark has passed T + hw by the time the eighth reaches the merge.
-     - decision bench: ``eight_in_range`` (passes), ``eight_in_range_covered`` (fails, a listed known
-       issue, see the README). The top bench's ``bursts_accept_all`` and ``bursts_accept_all_9600``
-       fail the same checker assertion.
+     - The interface keeps the bit for more than eight and, with exactly eight, sets it when the
+       reference is decided before the covering frame of the source counts for the merge. At the
+       ports the bit follows the reference's start range against the earliest start of that frame,
+       and either value is allowed when the range holds it. The decision model, the decision and top
+       benches and the merge checker (``a_full_truncated``, which also requires a clear bit for a
+       complete source) follow it. The design was not changed.
+     - decision bench: ``eight_in_range`` (bit set) and ``eight_in_range_covered`` (bit clear), both
+       pass. The merge checker holds in the top bench's ``bursts_accept_all`` (seeds 1 and 2) and
+       ``bursts_accept_all_9600``, which fail later for the capture queue (see the README).

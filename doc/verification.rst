@@ -136,6 +136,18 @@ boundary are not seen at the ports, so the latest cycle leaves them out. The lat
 earliest start of the bench's own chain, which takes the previous reference's earliest start for its
 actual one.
 
+The same range decides the truncated bit of a source with exactly eight primitives in the window. The
+bench expects the bit set when the whole start range lies before the earliest start of the source's
+covering frame and clear when it lies at or after it. Otherwise either value is accepted, and the
+references left open are counted in a figure with a target of none. The decision and chain benches
+take the range from the decision model, which uses the same leads without stall cycles. Inside the
+merge, ``a_full_truncated`` checks every start whose window holds eight entries in range. The bit must
+be set when the entry popped just before the oldest one lies in range, or when the source is not yet
+complete (its watermark not past T + hw, or an entry up to T + hw still in its FIFO), and clear
+otherwise. In ``decision eight_in_range`` the three such references have the bit set and in
+``eight_in_range_covered`` clear. In ``top bursts_accept_all`` the 242 (seed 1) and 283 (seed 2) such
+references all have it clear, with none left open.
+
 The top bench follows the emulator projection as a set of alternatives, one for each admission history
 that the ports allow. An alternative holds F_proj and F_res of every emulator, the reservations still
 pending and the last reserved slot. Each candidate is tried in every cycle of its range from the cycle

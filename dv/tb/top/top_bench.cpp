@@ -1678,6 +1678,7 @@ std::vector<AdmitRange> Bench::admission_range(const Run& run, const std::vector
 // is accepted in between.
 void Bench::eight_in_range(Run& run, std::vector<DecisionResult>& results) const {
   run.eight_in_range = 0;
+  run.eight_truncated = 0;
   run.eight_either = 0;
   for (size_t i = 0; i < results.size() && i < run.admit_ranges.size(); ++i) {
     DecisionResult& result = results[i];
@@ -1705,6 +1706,7 @@ void Bench::eight_in_range(Run& run, std::vector<DecisionResult>& results) const
         result.truncated_free |= bit;
       }
     }
+    run.eight_truncated += (result.truncated & result.eight) != 0;
     run.eight_either += result.truncated_free != 0;
   }
 }

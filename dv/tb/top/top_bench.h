@@ -205,6 +205,7 @@ struct Run {
   std::vector<uint64_t> stall_cycles;  // merge stalls after a change of HALF_WIDTH or a threshold
   std::vector<AdmitRange> admit_ranges;  // per decided reference, filled by the run's check
   uint64_t eight_in_range = 0;           // references with exactly eight of a source in range
+  uint64_t eight_truncated = 0;          // of those, with the truncated bit set by the start range
   uint64_t eight_either = 0;             // of those, with the truncated bit left open by the start range
   // Decision sets committed during the run, each with the first reference time it decides (all ones until
   // its spill start is known) and a model fed like the first
@@ -319,24 +320,32 @@ class Bench {
 
   // FAILURE REPORT
   [[noreturn]] void fail(const std::string& stimulus, const std::string& expected, const std::string& observed) {
+    eight_figure();
     std::printf("FAIL %s at cycle %" PRIu64 "\n  stimulus: %s\n  expected: %s\n  observed: %s\n", name_.c_str(),
                 cycle, stimulus.c_str(), expected.c_str(), observed.c_str());
     std::fflush(stdout);
     throw Failure();
   }
   void pass() {
+    eight_figure();
+    std::printf("PASS %s (%" PRIu64 " cycles)\n", name_.c_str(), cycle);
+    std::fflush(stdout);
+  }
+  // References of the checked runs with exactly eight of a source in range, and those whose truncated bit
+  // the start range leaves open
+  void eight_figure() {
     uint64_t eight = 0;
+    uint64_t truncated = 0;
     uint64_t either = 0;
     for (const Run& run : runs_) {
       eight += run.eight_in_range;
+      truncated += run.eight_truncated;
       either += run.eight_either;
     }
     if (eight != 0)
       std::printf("FIGURE references with exactly eight of a source in range, truncated bit left open = %" PRIu64
-                  " of %" PRIu64 "\n",
-                  either, eight);
-    std::printf("PASS %s (%" PRIu64 " cycles)\n", name_.c_str(), cycle);
-    std::fflush(stdout);
+                  " of %" PRIu64 ", %" PRIu64 " set (target none)\n",
+                  either, eight, truncated);
   }
   void figure(const std::string& what, double value, const std::string& target) {
     std::printf("FIGURE %s = %g (target %s)\n", what.c_str(), value, target.c_str());

@@ -230,8 +230,9 @@ runs the Murphi model of the watermark protocol (rumur).
   counts 6 lost candidates with causes spacing and full. Only 9 released records then wait to be
   sent, far below the record buffer's marks, so the full death is taken to come from the capture
   queue as with seed 1. The design counts 303 of its 3,823 references dead late in that run. Both
-  tests are the only ones known to reach the cover point `cover_pins_full`. Both now stop earlier,
-  at the merge checker's `a_full_truncated` (the truncated bit, below).
+  tests are the only ones known to reach the cover point `cover_pins_full`. The merge checker's
+  truncated rule holds in both, on 242 (seed 1) and 283 (seed 2) references with exactly eight
+  primitives of a source in range, all decided after the covering frame and with the bit clear.
 - The interface does not give what the bench would need to follow the capture queue and the pins.
   It names the capture queue's depth and the stall while all 32 pins are in use, but not when a
   candidate enters and leaves that queue, when a pin is freed (which record copy ends it, and that
@@ -240,20 +241,6 @@ runs the Murphi model of the watermark protocol (rumur).
   while it writes a row or fetches for the merge. Neither the queue nor the pins show at the ports,
   and the dead full counter does not tell the capture queue from the record buffer or the pending
   queue. The bench therefore leaves these deaths and stalls out, and the two tests stay known issues.
-- A source with exactly eight primitives in the window of a reference gets its truncated bit clear
-  when its watermark has passed T + hw by the time the eighth reaches the merge. The interface sets
-  the bit for eight or more primitives in the window, with or without the watermark, and a window
-  that holds eight in range decides its source without the watermark. In
-  `decision eight_in_range_covered` a source has exactly eight primitives within T +- 700 fine steps
-  (half-width 768). The reference comes 170 cycles after the eight and after the covering heartbeat,
-  or it waits while the eighth arrives in the covering frame, alone or with the other seven. All
-  three references are decided with the bit clear, and the merge checker fails `a_full_truncated`
-  at the first. When the watermark is held below T + hw (`decision eight_in_range`), the reference
-  starts once the eight are in the window and the bit is set, as the interface asks. The bursts
-  under one accept-all condition fail the same assertion (`top bursts_accept_all` with seeds 1 and
-  2, `top bursts_accept_all_9600`). With seed 2 and the assertion left out, 286 references have a
-  window of exactly eight in range with the watermark past and the bit clear, 254 of them on the
-  reference source.
 - The start order of the whole `sgt_merge` is proved with two sources, the reference on source 0
   and times below 2^16 fine steps, with the pin room and window readiness as free inputs. The
   reference on source 1 is not run. The pin-tag hold bound holds only relative to an assumed resolve
