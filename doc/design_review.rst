@@ -8,7 +8,7 @@ the row says so.
 Cases 1 to 15 were worked through the specification before design work, and case 16 came from the
 Murphi model of the watermark protocol. Cases 17 to 28 were found later in the throttle and the Local
 build, the rules of the spill boundary, the complete block, the top bench, the checkers, the proofs
-and the burst tests.
+and the burst tests, and case 29 by a decision test with exactly eight primitives in a window.
 
 .. list-table::
    :header-rows: 1
@@ -252,7 +252,26 @@ and the burst tests.
        window is then truncated, and the earliest-start rule gives a truncated source no term, so the
        start checker counts from before that frame and finds the start 37 cycles late.
      - low
-     - None yet. The rule of the earliest start needs a term for a truncated source from the frame
-       that brings its eighth entry in range. The design starts the reference as the interface
-       allows, and the test is a listed known issue.
-     - top bench: ``bursts_accept_all`` with seed 2 (fails)
+     - A truncated source now gives the earlier of its covering frame and the frame that brings its
+       eighth primitive in range, which counts 9 cycles like a covering frame with primitives. The
+       start checker finds that primitive among the entries the merge has popped, the window's
+       evicted ones included, and the top bench among the committed primitives. The start is then 8
+       cycles after its earliest.
+     - top bench: ``bursts_accept_all`` with seed 2 (the start passes, and the test fails on a death
+       with cause full, see the README)
+   * - 29
+     - The interface's truncated rule was inconsistent for exactly eight primitives in the window. It
+       set the bit only for more than eight, but let a window that holds eight in range decide its
+       source without the watermark, and the design sets the bit exactly when the eight decided the
+       source. With the watermark held below T + hw the reference started with the bit set, and with
+       the watermark past by the time the eighth reached the merge the bit was clear.
+     - low
+     - The interface keeps the bit for more than eight and, with exactly eight, sets it when the
+       reference is decided before the covering frame of the source counts for the merge. At the
+       ports the bit follows the reference's start range against the earliest start of that frame,
+       and either value is allowed when the range holds it. The decision model, the decision and top
+       benches and the merge checker (``a_full_truncated``, which also requires a clear bit for a
+       complete source) follow it. The design was not changed.
+     - decision bench: ``eight_in_range`` (bit set) and ``eight_in_range_covered`` (bit clear), both
+       pass. The merge checker holds in the top bench's ``bursts_accept_all`` (seeds 1 and 2) and
+       ``bursts_accept_all_9600``, which fail later for the capture queue (see the README).

@@ -300,17 +300,25 @@ Coincidences
 ------------
 
 The references are the primitives of the source named by REF_SOURCE, taken in time order. A reference at
-time T is decided only when, for every enabled source s that is not seen as late, W_s > T + hw_s and
-every committed primitive of s with time <= T + hw_s is in its window, where hw_s is the source's
-HALF_WIDTH in fine steps (0 to 768). A source is seen as late by a reference when it is late and its
-watermark is invalid or T + hw_s >= W_s. Entries of a late source that were complete before it fell
-silent are still used.
+time T is decided only when every enabled source s that is not seen as late meets one of two rules.
+Either W_s > T + hw_s and every committed primitive of s with time <= T + hw_s is in its window, or,
+whatever W_s, its window holds eight primitives of s that lie in the window of T.
+Here hw_s is the source's HALF_WIDTH in fine steps (0 to 768). A source is seen as late by a reference
+when it is late and its watermark is invalid or T + hw_s >= W_s. Entries of a late source that were
+complete before it fell silent are still used.
 
 A primitive of source s at time t is in the window of reference T when -hw_s <= t - T <= +hw_s, both
 edges included. The reference itself is in its own source's window. Each source holds at most eight
-entries per reference: when more than eight of its primitives fall in one window, only eight are used
-and its truncated bit is set. The eight are consecutive in time order, and on the reference source they
-include the reference. Which eight they are is otherwise not specified.
+entries per reference: when more than eight of its primitives fall in one window, eight are used and its
+truncated bit is set. The eight are consecutive in time order, and on the reference source they include
+the reference. Which eight they are is otherwise not specified.
+
+With exactly eight in the window, the truncated bit is set when the eight decided the source, that is
+when the reference is decided before the covering frame of s counts for the merge, and clear when it is
+decided later. At the ports the bit follows the start range of the reference (see Admission cycle). It
+is set when the whole range lies before the earliest start that the covering frame of s allows, and
+clear when the whole range lies at or after it. When the range holds that cycle, either value is
+allowed.
 
 For every source the coincidence engine gives four flags:
 
@@ -409,20 +417,29 @@ of the cycles m to m + 4 takes it out of the pipeline as described under the out
 
 For a reference at time T, the covering frame of an enabled source s is its first frame after which
 W_s > T + hw_s. Each event below gives an earliest start, counted from the cycle of the event, and the
-reference starts no earlier than the latest of them. A source that is late gives the earlier of its
-covering frame and its late declaration, counted from the first cycle in which its late condition
-holds. A source whose window is truncated for the reference gives no term, because a window that
-holds eight primitives in range does not wait for its watermark.
+reference starts no earlier than the latest of them. Each enabled source gives one term, the earliest
+start that one of its events below allows:
 
-===============================================  ===============
-Event in cycle 0                                 Earliest start
-===============================================  ===============
-start of the previous reference of the run       1
-trailer of the frame that carries the reference  11
-trailer of a covering frame without primitives   6
-trailer of a covering frame with primitives      9
-late declaration of the source                   2
-===============================================  ===============
+- its covering frame,
+- its late declaration, counted from the first cycle in which its late condition holds, when the
+  source is late,
+- the frame that brings its eighth primitive in range, counted in time order from T - hw_s, when eight
+  or more of its primitives lie in the window of T, because such a window does not wait for its
+  watermark.
+
+The eighth primitive reaches the merge through the FIFO and is loaded into the window like the
+entries of a covering frame, so the two frames have the same lead.
+
+===================================================  ===============
+Event in cycle 0                                     Earliest start
+===================================================  ===============
+start of the previous reference of the run           1
+trailer of the frame that carries the reference      11
+trailer of a covering frame without primitives       6
+trailer of a covering frame with primitives          9
+trailer of the frame with the eighth in range        9
+late declaration of the source                       2
+===================================================  ===============
 
 A reference that waits for nothing else starts in exactly that cycle. When the reference arrives last
 and its own frame covers every source, it is admitted 15 cycles after that frame's trailer.

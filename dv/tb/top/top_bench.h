@@ -204,6 +204,9 @@ struct Run {
   std::array<std::vector<FrameCommit>, kSources> frames;
   std::vector<uint64_t> stall_cycles;  // merge stalls after a change of HALF_WIDTH or a threshold
   std::vector<AdmitRange> admit_ranges;  // per decided reference, filled by the run's check
+  uint64_t eight_in_range = 0;           // references with exactly eight of a source in range
+  uint64_t eight_truncated = 0;          // of those, with the truncated bit set by the start range
+  uint64_t eight_either = 0;             // of those, with the truncated bit left open by the start range
   // Decision sets committed during the run, each with the first reference time it decides (all ones until
   // its spill start is known) and a model fed like the first
   std::vector<std::pair<uint64_t, DecisionModel>> decision_from;
@@ -317,14 +320,32 @@ class Bench {
 
   // FAILURE REPORT
   [[noreturn]] void fail(const std::string& stimulus, const std::string& expected, const std::string& observed) {
+    eight_figure();
     std::printf("FAIL %s at cycle %" PRIu64 "\n  stimulus: %s\n  expected: %s\n  observed: %s\n", name_.c_str(),
                 cycle, stimulus.c_str(), expected.c_str(), observed.c_str());
     std::fflush(stdout);
     throw Failure();
   }
   void pass() {
+    eight_figure();
     std::printf("PASS %s (%" PRIu64 " cycles)\n", name_.c_str(), cycle);
     std::fflush(stdout);
+  }
+  // References of the checked runs with exactly eight of a source in range, and those whose truncated bit
+  // the start range leaves open
+  void eight_figure() {
+    uint64_t eight = 0;
+    uint64_t truncated = 0;
+    uint64_t either = 0;
+    for (const Run& run : runs_) {
+      eight += run.eight_in_range;
+      truncated += run.eight_truncated;
+      either += run.eight_either;
+    }
+    if (eight != 0)
+      std::printf("FIGURE references with exactly eight of a source in range, truncated bit left open = %" PRIu64
+                  " of %" PRIu64 ", %" PRIu64 " set (target none)\n",
+                  either, eight, truncated);
   }
   void figure(const std::string& what, double value, const std::string& target) {
     std::printf("FIGURE %s = %g (target %s)\n", what.c_str(), value, target.c_str());
@@ -589,6 +610,7 @@ class Bench {
   void apply_decision(uint64_t ref_time_from);
   std::vector<DecisionResult> decide_run(const Run& run, sgt_model::DecisionCounts* counts);
   void late_incomplete(const Run& run, std::vector<DecisionResult>& results, const std::vector<uint64_t>& admit_high);
+  void eight_in_range(Run& run, std::vector<DecisionResult>& results) const;
   uint16_t open_admission(const Run& run, const std::vector<DecisionResult>& results, size_t index, uint64_t slot_cycle, uint64_t admit_high, bool strobe_seen,
                           bool spacing_kills) const;
 
