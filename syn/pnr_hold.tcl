@@ -11,11 +11,11 @@ proc repair_timing_helper {args} {
 }
 
 # MACRO HOLD RESERVE
-# The slow-corner hold time of an SRAM input rises with the transition at its clock pin, and in the
-# source FIFO and the pending queue the macro inputs lost up to 0.34 ns of hold slack from the
-# global route estimate to the routed layout. Repair therefore sees 0.4 ns more hold uncertainty at
-# the macro clock pins (0.6 ns in place of the clock's 0.2 ns), and syn/pnr_hold_end.tcl takes it
-# off after global routing, so that the routed layout is timed with the constraints as written.
+# In the source FIFO and the pending queue the SRAM inputs, whose slow-corner hold time is about
+# 0.9 ns, lost up to 0.34 ns of hold slack from the global route estimate to the routed layout.
+# Repair therefore sees 0.4 ns more hold uncertainty at the macro clock pins (0.6 ns in place of the
+# clock's 0.2 ns), and syn/pnr_hold_end.tcl takes it off after global routing, so that the routed
+# layout is timed with the constraints as written.
 set macro_clock_pins [get_pins -quiet -of_objects [get_cells -quiet -filter "is_memory"] \
   -filter "direction == input && is_clock"]
 if {[llength $macro_clock_pins] > 0} {

@@ -1,7 +1,7 @@
 Layout
 ======
 
-The Central build is about 2.2 million cells after synthesis, and this machine routes about 30,000
+The Central build is about 1.4 million cells after synthesis, and this machine routes about 30,000
 cells in an hour, so a whole-build layout would take days. We lay the design out unit by unit
 instead. Each unit is taken alone through the stock OpenROAD flow on IHP SG13G2 (synthesis,
 floorplan, placement, clock tree, global and detailed routing, extraction and the final report),
@@ -18,7 +18,8 @@ whether it holds SRAM macros. A sixth column may give top parameters, such as ``
 the same configuration and constraints. The rest of the line says how the unit is taken. The flow
 does not synthesize a unit again when only its parameters change, so remove its folder under
 ``build/pnr`` after such a change. ``make pnr PNR_UNITS="sgt_dist sgt_cond"`` lays out only the units
-named. Two flows run at a time with two threads each, at ``nice -n 10``.
+named. Two flows run at a time with two threads each, at ``nice -n 10``, and
+``NUM_CORES=4 bash syn/pnr.sh --one <unit>`` runs one row alone with four threads.
 
 A row whose build is ``parts`` is not laid out itself. Its third column names the rows it is made
 of, joined by commas, and a part may be a parts row too. Such a row passes when every part passes in
@@ -36,15 +37,27 @@ the platform's grid: horizontal Metal5 pairs every 10 um over each macro join it
 and VSS! bars on Metal4 and reach the TopMetal1 stripes. In ``sgt_record_buffer`` the macros are
 placed by ``syn/pnr_record_buffer.tcl`` (``MACRO_PLACEMENT_TCL``) instead of the macro placer, and
 ``PLACE_PINS_ARGS`` keeps the ports to the ends of its two channels on the left and right edges.
-In ``sgt_skew_fifo``, ``syn/pnr_skew_fifo.tcl`` fixes its two macros against the left edge with
-their pins facing the channel between them, and ``PLACE_PINS_ARGS`` keeps the ports off the edge
-spans behind the macros and their halos. Units gives the reasons.
+In ``sgt_skew_fifo`` and ``sgt_sched``, ``syn/pnr_skew_fifo.tcl`` and ``syn/pnr_sched.tcl`` fix
+the two macros against the left edge with their pins facing the channel between them, where the
+macro placer put them, and ``PLACE_PINS_ARGS`` keeps the ports off the edge spans behind the macros
+and their halos. Units gives the reasons.
 
 The flow's ``repair_timing`` stops with an error once its hold buffers pass 20% of the instances,
 and the flow has no variable for that limit. ``syn/pnr_hold.tcl`` is sourced before the clock tree
 and global route steps (``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL``). It wraps the flow's
 ``repair_timing_helper`` and adds ``-max_buffer_percent 60``, leaving the hold margin and the
 constraints as they are. A unit that stays below 20% is repaired as before.
+
+The same script gives repair a hold reserve at the SRAM macros. The slow-corner hold time of a
+macro data input is 0.88 to 1.22 ns in the 512x64 Liberty, depending on the clock and data
+transitions, and macro inputs that met hold after the global route missed it by up to 0.34 ns
+once routed, in the first layouts of the source FIFO and the scheduler. We did not isolate whether
+the clock or the data side of those paths moved. The script sets a hold uncertainty of 0.6 ns in place of the
+clock's 0.2 ns on the clock pins of every macro, so that the clock tree and global route repair pad
+the macro inputs by 0.4 ns more than other endpoints. ``syn/pnr_hold_end.tcl``
+(``POST_GLOBAL_ROUTE_TCL``) takes it off before the global route writes its constraints, so
+detailed routing and the final report use ``syn/constraint.sdc`` as written. Units without macros
+are unchanged by it.
 
 Every unit is timed with ``syn/constraint.sdc``: the 10.417 ns clock on ``clk_i`` with 0.2 ns of
 uncertainty, and separate minimum (0.5 ns) and maximum (2.0 ns) delays on every other input and
@@ -104,25 +117,26 @@ results of the reduced build apart from those of the full build.
   then does the trace stay in step with the bench's APB master.
 - ``syn/gate_sim.sh`` runs the reset check on the same netlist.
 
-Records are not compared on the netlist. The test runs outside ``make check``, since the synthesis
-alone takes about half an hour and the replay ten minutes. Icarus needs 4 GB of memory or more for
-this netlist, and the kernel stopped it when less was free.
+Records are not compared on the netlist. The test runs outside ``make check``, since it takes
+about 14 minutes. Icarus needs 4 GB of memory or more for this netlist, and the kernel stopped it
+when less was free.
 
-The figures below come from ``make gate_top`` with seed 1 on the RTL of this release before the
-condition counters were split into groups of two and the merge windows got their own copy of the
-reference select, with a layout flow and other builds sharing the machine.
+The figures below come from ``make gate_top`` with seed 1 on the present RTL, with two layout flows
+of four threads each sharing the 8-core machine. A run on the RTL before the scheduler's shorter
+``now`` paths gave the same strobes, 479,681 cells and the same reset check.
 
 ==================================  =============================================================
 Figure                              Measured
 ==================================  =============================================================
-Cells of the reduced build          499,000 with 14 SRAM macros (ten 1024x64, four 512x64)
-Cell and macro area                 9.96 mm2
-Synthesis wall time                 17 min
+Cells of the reduced build          479,639 with 14 SRAM macros (ten 1024x64, four 512x64)
+Cell and macro area                 9.67 mm2
+Synthesis wall time                 6 min (361 s)
 Cycles replayed                     5,680 (reset, configuration, 4,000 cycles of traffic, drain)
 References and strobes              410 references, 230 strobes, 180 dead with cause spacing
 Strobes and lane frames checked     230 of 230 at T + L as the model, no other strobe
 Control outputs                     known from the second reset cycle on, and in the reset check
-Replay and reset check wall time    12 min and 2 min
+                                    (7 control outputs on each of 64 cycles)
+Replay and reset check wall time    5 min (311 s) and 1 min (56 s)
 ==================================  =============================================================
 
 Results

@@ -134,14 +134,14 @@ runs the Murphi model of the watermark protocol (rumur).
 | Line coverage of `rtl/*.sv` | >= 90% | 99.6% (3,113 of 3,124) | `make coverage` |
 | Branch coverage of `rtl/*.sv` | >= 90% | 97.4% (2,265 of 2,326) | `make coverage` |
 | Test-plan cover points, every cover property of the checkers | all hit | 59 of 59 | `make coverage` |
-| Central build size after synthesis, before the area work and now (fifth synthesis, present RTL) | | 2,242,438 cells, 32.18 mm2 before; 1,375,167 cells (139,274 buffers), 24.65 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
-| Central build timed as mapped before placement, ideal clock, no wire load, fifth attempt, present RTL | setup and hold >= 0 ns at both corners | setup +0.353 ns slow, +6.060 fast; hold -0.927 slow (3,084 endpoints), -0.472 fast (67,844) before the clock tree (known issue); the fourth attempt gave setup -0.751 ns on 7,014 endpoints | `make synth` |
-| Local build timed the same way, third attempt, present RTL | setup and hold >= 0 ns at both corners | setup +1.096 slow, +6.382 fast; hold -0.927 slow, -0.472 fast before the clock tree (known issue) | `make synth SYNTH_BUILD=local` |
+| Central build size after synthesis, before the area work and now (fifth synthesis, of the RTL before the scheduler's shorter `now` paths) | | 2,242,438 cells, 32.18 mm2 before; 1,375,167 cells (139,274 buffers), 24.65 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
+| Central build timed as mapped before placement, ideal clock, no wire load, fifth attempt, of the RTL before the scheduler's shorter `now` paths | setup and hold >= 0 ns at both corners | setup +0.353 ns slow, +6.060 fast; hold -0.927 slow (3,084 endpoints), -0.472 fast (67,844) before the clock tree (known issue); the fourth attempt gave setup -0.751 ns on 7,014 endpoints | `make synth` |
+| Local build timed the same way, third attempt, of the RTL before the scheduler's shorter `now` paths | setup and hold >= 0 ns at both corners | setup +1.096 slow, +6.382 fast; hold -0.927 slow, -0.472 fast before the clock tree (known issue) | `make synth SYNTH_BUILD=local` |
 | Unit sizes of this RTL, mapped alone, before and after the area work (cells with ABC's buffers) | | `sgt_coinc` at 16 sources 203,583 (one source 17,151 before, 7,096 after), `sgt_horizon` 114,431 before, 44,170 after, `sgt_merge_window` 22,236 before, 20,993 after, `sgt_skew_fifo` 16,909, `sgt_stats` 560,772 before, 438,316 after (before the bank increment), `sgt_stats_counter` 479 before, 546 after, `sgt_stats_conditions` 37,845 before, 44,054 after with four conditions, 19,590 as a group of two, `sgt_stats` with eight groups of two 516,872 | `make unit_sta UNIT=<module>` |
-| Local build size after synthesis, third synthesis, present RTL | | 638,241 cells (58,170 buffers), 10.36 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
+| Local build size after synthesis, third synthesis, of the same RTL | | 638,241 cells (58,170 buffers), 10.36 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
 | Worst setup slack of each changed unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | `sgt_merge` +1.239 (16 sources, with the window copy of the reference select), `sgt_merge_window` +0.887, `sgt_stats` +2.612 (eight condition groups), `sgt_stats_conditions` +4.503 (two conditions), `sgt_throttle_emu` +3.992, `sgt_coinc` +4.841, `sgt_horizon` +4.964, `sgt_link_rx` +5.181 | `make unit_sta UNIT=<module>` |
 | Layout of `sgt_dist`, `sgt_special`, `sgt_link_rx`, `sgt_record_output`, `sgt_ctrl_rt`, `sgt_record_buffer` (eight macros with their grid), `sgt_link_tx_track`, `sgt_coinc_compare`, `sgt_record_capture`, `sgt_horizon` (eight sources), `sgt_stats_conditions` (144, 5,106, 7,821, 10,650, 6,382, 5,781, 3,184, 5,842, 25,383, 20,668 and 22,513 cells after layout): routed, router DRC, setup and hold slack at slow and fast corners | all routed, 0, >= 0 ns | all routed, 0; setup 7.157 / 7.807, 1.176 / 5.479, 3.242 / 5.327, 2.439 / 5.261, 2.263 / 4.665, 0.406 / 4.412, 4.991 / 6.928, 1.090 / 4.178, 1.919 / 5.675, 0.965 / 5.270, 0.179 / 3.820 ns; hold 0.253 / 0.232, 0.257 / 0.165, 0.266 / 0.148, 0.374 / 0.136, 0.329 / 0.241, 0.833 / 0.245, 0.245 / 0.202, 1.076 / 0.919, 0.651 / 0.174, 0.452 / 0.151, 0.540 / 0.167 ns | `make pnr PNR_UNITS=<unit>` |
-| Two-source Central netlist (`sgt_central` with NUM_SOURCES = 2, 499,000 cells), older RTL: before the condition groups of two, the window copy of the reference select and the later changes; not run on the present RTL: strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
+| Two-source Central netlist of the present RTL (`sgt_central` with NUM_SOURCES = 2, 479,639 cells, 14 SRAM macros): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
 | Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the two-source Central build | `bash syn/gate_sim.sh <unit>` |
 | Planted faults in the check (57 rows) | every row killed, at most 2 waived | 55 killed, 2 waived (m07, m38); in the idle clean-clone check m38 was not found at its line after the statistics unit gained its layout parameters, and after its row was pointed at the moved line `bash dv/mutants/run_mutants.sh m38 m20 m41 m42` gave m38 waived and the other three killed | `make check` (`make mutants`) |
 | Check time in a clean clone on an idle machine with 8 cores and an empty HOME, lint, elab and test, and the whole check | about 10 and 30 minutes | lint 37 s, elab 48 s, test 473 s (benches built in 195 s), formal 700 s, planted faults 966 s, whole check 975 s | `make check` (`build/check.log`) |
@@ -162,7 +162,10 @@ runs the Murphi model of the watermark protocol (rumur).
   watermark lag measured). A source that can have two bursts in flight needs a larger timeout.
 - Whole-build hold is not met as a figure of `make synth`, which times the netlist as mapped before
   placement with an ideal clock and no wire capacitance. Setup passes at both corners in both builds
-  of the present RTL (the fifth Central and third Local synthesis, +0.353 and +1.096 ns slow). Hold
+  (the fifth Central and third Local synthesis, +0.353 and +1.096 ns slow). These runs are of the
+  RTL before the scheduler's `now` paths were shortened. That change was proved equivalent to the
+  RTL before it with eqy (the scheduler with a pending queue of 8 entries) and leaves no register
+  changed, but the builds have not been synthesized again since. Hold
   fails before the clock tree in both builds (-0.927 ns at the slow corner on SRAM macro inputs,
   -0.472 ns at the fast corner on short flop-to-flop paths under the 0.2 ns uncertainty), so
   `make synth` ends with a failure. The flow's hold repair after the clock tree fixes these in
