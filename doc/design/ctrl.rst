@@ -183,6 +183,10 @@ mapped with the flow's own buffering) the worst path from the registered run sta
 the slow corner, and the widest net on it drives 92 loads. The Local build gives +6.156 ns and 45
 loads.
 
+The layout of the statistics unit at two sources without condition and special counters
+(``make pnr PNR_UNITS=sgt_stats``) has its worst slow setup path from ``run_start_i`` into a bank
+register of the global counters, at +0.472 ns after routing, with the 2 ns input delay of the port.
+
 The ripple costs slack. The worst path of the whole unit now starts at ``cond_stats_ref_time_i``,
 goes through the 48-bit epoch compare and the fanout of its result to the counters stepped at the
 condition stage, and ends after the carry ripple of one of them, at +1.043 ns against +3.672 ns

@@ -142,10 +142,11 @@ Replay and reset check wall time    5 min (311 s) and 1 min (56 s)
 Results
 -------
 
-The figures below were measured with ``make pnr`` (``syn/pnr.sh``), with two flows sharing a
-machine whose load stood at about 25 on 8 cores, so the wall times are long. Cells are the
-placed instances without fill and decap cells. The slacks are the worst setup and hold slacks after
-detailed routing and extraction.
+The figures below were measured with ``make pnr`` (``syn/pnr.sh``). Cells are the placed instances
+without fill and decap cells. The slacks are the worst setup and hold slacks after detailed routing
+and extraction. The first nine rows ran with two flows of two threads on a machine whose load stood
+at about 25 on 8 cores, so their wall times are long. The rows from ``sgt_horizon`` on ran with
+``NUM_CORES=4 bash syn/pnr.sh --one <unit>``, two flows at a time, with a load of about 10.
 
 ====================  ======  ===============  ======  ==========  ===============  ===============  ======
 Unit                  Cells   Core (um)        Routed  Router DRC  Setup slow/fast  Hold slow/fast   Wall
@@ -161,30 +162,45 @@ sgt_coinc_compare     5,842   352.8 x 347.8    yes     0           1.090 / 4.178
 sgt_record_capture    25,383  816.0 x 812.7    yes     0           1.919 / 5.675    0.651 / 0.174    96 min
 sgt_horizon           20,668  728.2 x 725.8    yes     0           0.965 / 5.270    0.452 / 0.151    59 min
 sgt_stats_conditions  22,513  785.3 x 782.5    yes     0           0.179 / 3.820    0.540 / 0.167    62 min
+sgt_cond              19,374  808.8 x 805.1    yes     0           1.920 / 5.811    0.547 / 0.173    47 min
+sgt_coinc             16,190  599.5 x 593.5    yes     0           1.334 / 5.531    0.198 / 0.198    54 min
+sgt_skew_fifo         23,172  1304.6 x 1300.3  yes     0           0.141 / 4.072    0.445 / 0.097    35 min
+sgt_stats_sources     25,468  830.9 x 827.8    yes     0           0.662 / 4.027    0.490 / 0.133    35 min
+sgt_sched             25,025  1606.6 x 1602.7  yes     0           0.851 / 4.008    0.604 / 0.137    43 min
+sgt_stats             28,959  874.1 x 869.4    yes     0           0.472 / 4.808    0.674 / 0.161    41 min
+@@MORE@@
 ====================  ======  ===============  ======  ==========  ===============  ===============  ======
 
-The rows from ``sgt_horizon`` on were laid out with ``bash syn/pnr.sh --one <unit>`` and four threads
-a flow, two flows at a time, on a machine whose load stood at about 10 on 8 cores. ``sgt_horizon``
-and ``sgt_stats_conditions`` pass at their first attempt. The worst setup path of ``sgt_horizon``
-runs from ``now_i`` into the committed watermark register, and that of ``sgt_stats_conditions`` from
-``read_condition_i`` through the read multiplexer to ``read_bank_o``. ``sgt_sched`` and
-``sgt_skew_fifo`` do not pass yet (Macro units below).
+Every row of the table passes. ``sgt_ctrl_rt`` passed at its second attempt. Its first (4,161
+cells) stopped in the clock tree step, where 1,004 endpoints, nearly all of them active settings
+loaded straight from their shadow registers, failed hold by the 0.2 ns margin once the clock tree was
+built, and ``repair_timing`` stopped at its limit of 20% of the instances after inserting 990 hold
+buffers. The second ran with the raised limit of Method and inserted 1,433 hold buffers, which is
+why the unit has 6,382 cells after layout against 4,033 after synthesis. ``sgt_record_buffer``
+passed at its second attempt, with its macros placed in facing pairs (Units). ``sgt_record_capture``
+has 25,383 placed cells against 15,799 after synthesis.
 
-The nine units above them pass. ``sgt_record_capture`` was laid out in this release beside ``sgt_cond`` and
-the clean-clone check, and has 25,383 placed cells against 15,799 after synthesis. ``sgt_ctrl_rt`` passed on its second attempt, with the raised hold buffer limit
-of Method. Its clock tree step inserted 1,433 hold buffers, which is why it has 6,382 cells after
-layout against 4,033 after synthesis. Its worst setup path runs from ``rt_addr_i`` to
-``rt_rdata_o``. The first attempt is described below. ``sgt_record_buffer``, ``sgt_link_tx_track``
-and ``sgt_coinc_compare`` were laid out in this release with ``bash syn/pnr.sh <unit>``, beside
-other layout flows and builds. ``sgt_record_output`` was laid out in this release, beside ``sgt_ctrl_rt`` and
-the whole-build syntheses. ``sgt_ctrl_rt`` (4,161 cells) stopped in the clock tree step: 1,004
-endpoints, nearly all of them active settings loaded straight from their shadow registers, failed
-hold by the 0.2 ns margin once the clock tree was built, and ``repair_timing`` stopped at its limit
-of buffers (20% of the instances) after inserting 990 hold buffers. The flow offers no setting for
-that limit, and the margin is not lowered, so the unit is listed as failed. The worst setup path of ``sgt_special`` runs from ``cfg_spill_period_i``
-into the spill position counter of ``sgt_special_spill``, and that of ``sgt_link_rx`` from the
-registered link word into the CRC register. These layouts predate the registered link-down compare
+The worst setup paths are port paths in most units. In ``sgt_special`` it runs from
+``cfg_spill_period_i`` into the spill position counter of ``sgt_special_spill``, in ``sgt_ctrl_rt``
+from ``rt_addr_i`` to ``rt_rdata_o``, in ``sgt_horizon`` from ``now_i`` into the committed watermark
+register, in ``sgt_stats_conditions`` from ``read_condition_i`` through the read multiplexer to
+``read_bank_o``, in ``sgt_skew_fifo`` from ``now_i`` into the gap window start of
+``sgt_skew_fifo_gaps``, and in ``sgt_stats`` from ``run_start_i`` into a bank register of the global
+counters (0.472 ns). In ``sgt_link_rx`` it runs from the registered link word into the CRC
+register. The layouts of ``sgt_special`` and ``sgt_link_rx`` predate the registered link-down compare
 of ``sgt_link_rx``, which removed its path from ``cfg_link_timeout_i`` to ``rx_fifo_link_down_o``.
+
+``sgt_cond`` passes at its first full run, with the lower placement density of Units. ``sgt_coinc``
+at two sources passes at its first, with a hold slack of 0.198 ns at both corners, on the flop
+inputs that the 0.2 ns uncertainty leaves closest.
+
+``sgt_merge_window`` fails at its first attempt and has no routed result. Its clock tree step found
+753 endpoints below the hold margin and inserted 977 hold buffers. Timed on ``4_cts.odb`` with
+placement parasitics (a scratch OpenROAD script), the worst setup path then runs from the port
+``cutoff_i[3]`` through two chains of about 20 single buffers into ``next_seq_q[5]`` (-1.28 ns). The
+global route repair took the worst setup slack from -2.209 ns to -1.557 ns, with 816 endpoints
+still failing (the worst at ``fifo_pop_o[0]``), and the incremental global route after it overflowed
+(GRT-0116). The run took 18 minutes.
 
 Every setting flop of ``sgt_ctrl_rt`` keeps its value through a gate from its own output back to
 its input. With an ideal clock at the fast corner that loop has a hold slack of -0.024 ns, because
@@ -206,55 +222,71 @@ sgt_merge at one            37,994  2,354  2,225         6%
 Laying out ``sgt_ctrl`` in place of ``sgt_ctrl_rt`` would not help under the 20% limit, since its
 register files give it a larger share of such flops. The raised limit covers both units.
 
-The scheduler and the source FIFO were laid out in full for the first time, each with its macros,
-the macro grid of ``syn/pnr_pdn.tcl`` and the floorplans that Units describes. Both routed every
-net with no router DRC violation, and both failed on hold at the macro pins.
+Macro units
+~~~~~~~~~~~
 
-========================  ======  ===============  ==========  ===============  =================  ======
-Run                       Cells   Core (um)        Router DRC  Setup slow/fast  Hold slow/fast     Wall
-========================  ======  ===============  ==========  ===============  =================  ======
-sgt_sched                 25,924  1607.0 x 1602.7  0           -0.563 / 3.799   -0.336 / -0.211    45 min
-sgt_skew_fifo, first      22,980  1304.6 x 1300.3  0           0.990 / 4.805    -0.252 / -0.147    37 min
-sgt_skew_fifo, second     22,943  1304.6 x 1300.3  0           0.107 / 4.547    -0.262 / -0.156    38 min
-========================  ======  ===============  ==========  ===============  =================  ======
+The scheduler and the source FIFO are laid out with their macros, the macro grid of
+``syn/pnr_pdn.tcl`` and the macro placement of Units. Their runs so far:
 
-Both first runs kept 1 ns of setup slack in reserve during repair (``SETUP_SLACK_MARGIN``), as the
-record buffer does. In the source FIFO the clock tree step then found 1,740 endpoints below the
-hold margin and inserted only 373 hold buffers, against 2,784 without the reserve, and after routing
-the data pins of the even macro missed hold by up to 0.252 ns at the slow corner. On that path
-(``combine_q[3]`` into ``A_DIN[3]``) the library hold time of the macro is 0.90 ns with the routed
-parasitics, while the global route had shown no hold violation. The scheduler fails hold in the
-same way on the data and address pins of the pending queue macros (-0.336 ns), and also setup at the
-slow corner by 0.563 ns from ``now_i`` into the calibration slot register of ``sgt_sched_special``,
-a port path that starts 2 ns into the cycle. Its global route without the reserve had given
--0.162 ns on a path from ``cond_sched_cand_i``, so that path needs a change of the unit before its
-second attempt.
+==========================  ======  ===============  ==========  ===============  =================  ======
+Run                         Cells   Core (um)        Router DRC  Setup slow/fast  Hold slow/fast     Wall
+==========================  ======  ===============  ==========  ===============  =================  ======
+sgt_sched, first            25,924  1607.0 x 1602.7  0           -0.563 / 3.799   -0.336 / -0.211    45 min
+sgt_sched, second           -       -                -           not routed       not routed         10 min
+sgt_sched, third            25,025  1606.6 x 1602.7  0           0.851 / 4.008    0.604 / 0.137      43 min
+sgt_skew_fifo, first        22,980  1304.6 x 1300.3  0           0.990 / 4.805    -0.252 / -0.147    37 min
+sgt_skew_fifo, second       22,943  1304.6 x 1300.3  0           0.107 / 4.547    -0.262 / -0.156    38 min
+sgt_skew_fifo, third        23,172  1304.6 x 1300.3  0           0.141 / 4.072    0.445 / 0.097      35 min
+==========================  ======  ===============  ==========  ===============  =================  ======
 
-The second run of the source FIFO left the reserve out. Its clock tree step inserted 2,784 hold
-buffers, yet the same macro data pins missed hold after routing by 0.262 ns (25 endpoints below
-0 ns at the end), and setup fell to 0.107 ns. The reserve is therefore not the cause. On the failing
-paths a hold buffer drives the macro pin with a 0.19 ns transition, and the macro's hold time at the
-slow corner grows with that transition, which only the extracted wires show. A third run with a hold
-margin of 0.6 ns in place of 0.2 ns inserted 1,329 hold buffers and stopped in global routing with
-an overflow of 134 (GRT-0116). The source FIFO is listed as failed after two attempts. A next
-attempt would keep the data transition at the macro pins short (a strong driver placed at the pin)
-rather than add delay.
+The first runs of both units routed every net with no router DRC violation and failed hold at the
+macro pins after routing, while the global route had shown no hold violation there. Both kept 1 ns
+of setup slack in reserve during repair (``SETUP_SLACK_MARGIN``), as the record buffer does. In the
+source FIFO the clock tree step then found 1,740 endpoints below the hold margin and inserted only
+373 hold buffers, and after routing the data pins of the even macro missed hold by up to 0.252 ns at
+the slow corner (``combine_q[3]`` into ``A_DIN[3]``, where the macro's hold time is 0.90 ns). The
+second run of the source FIFO left the reserve out. Its clock tree step inserted 2,784 hold buffers,
+yet the same pins missed hold by 0.262 ns, so the reserve was not the cause. A run with a hold margin
+of 0.6 ns for every endpoint in place of 0.2 ns inserted 1,329 hold buffers and stopped in global
+routing with an overflow of 134 (GRT-0116), so it is not counted as an attempt.
+
+The third run of the source FIFO used the macro hold reserve of Method, which pads only the macro
+inputs. Its clock tree step found 1,742 endpoints below the margin and inserted 2,982 hold buffers,
+and the global route repair 11 more. It passes, and its worst hold paths no longer end at a macro.
+The constraints written after the global route and read by the final report hold only the clock's
+0.2 ns of uncertainty.
+
+The scheduler also failed setup at the slow corner in its first run, by 0.563 ns from ``now_i`` into
+the calibration slot register of ``sgt_sched_special``, a port path that starts 2 ns into the cycle.
+The free-slot checks now take the distance of a slot from ``now + 1`` and compare it with the
+spacing in one carry chain, and the late check and the emulator lead use ``~now`` in place of
+``-now - 1``. eqy proved the scheduler equivalent to its earlier RTL with a pending queue of 8
+entries (the configuration was not kept). Mapped alone (``make unit_sta UNIT=sgt_sched``), the worst
+slack from ``now_i`` rose from 2.370 ns to 3.480 ns and the path into ``calib_slot_q`` from 4.18 ns
+to 5.28 ns. The second run, with this RTL and the macro hold reserve, stopped in global routing with
+an overflow of 10,643 (6,510 on Metal2), after the pin placer put 561 of the 1,366 ports on the edge
+spans behind the two macros, as in the first source FIFO layout. The third run fixes the macros
+where the placer put them and keeps the ports off those spans (``syn/pnr_sched.tcl``).
+Global routing then ends without overflow, and the layout passes. Its clock tree step found 2,221
+endpoints below the hold margin and inserted 56 hold buffers, and the global route repair 7 more.
+Its worst setup path now runs from ``run_start_i`` to ``sched_stats_flush_count_o``, and its worst
+hold paths do not end at a macro.
 
 The gate-level reset check passes on the synthesized netlists of ``sgt_dist``, ``sgt_special`` and
 ``sgt_link_rx`` and on the routed netlists (``6_final.v``) of ``sgt_special`` and ``sgt_link_rx``.
-In ``sgt_link_rx`` the primitive, the two commit times and the commit count stay unknown after reset with idle inputs,
-while the write, commit and abort strobes beside them are known.
+In ``sgt_link_rx`` the primitive, the two commit times and the commit count stay unknown after reset
+with idle inputs, while the write, commit and abort strobes beside them are known.
 
 Units
 -----
 
 The table lists the units of ``syn/pnr_units.txt``, smallest first, with their cells after the
 flow's synthesis (``synth_stat.txt`` of each unit synthesized alone through the flow, with the
-buffers that ABC inserts) and how each stands for its module. The floorplan steps (2_1 to 2_4) were
-run for the four rows added in this release and finish without errors.
+buffers that ABC inserts) and how each stands for its module.
 
-The Floorplan column gives the cells of ``2_floorplan.odb`` for the rows whose floorplan we ran
-with the flow's ``floorplan`` target and the settings of ``syn/pnr.sh``. In this flow the floorplan
+The Floorplan column gives the cells of ``2_floorplan.odb`` for the two rows whose floorplan we ran
+alone with the flow's ``floorplan`` target and the settings of ``syn/pnr.sh``, where it finished
+without errors. In this flow the floorplan
 keeps the buffers of ABC, because ``REMOVE_ABC_BUFFERS`` is off by default, and its setup repair only
 removes, sizes and swaps cells on failing paths. The buffers are removed at the start of global
 placement (``GPL_TIMING_DRIVEN``), so a count without them is given below where it matters. It
@@ -293,23 +325,23 @@ sgt_ctrl_rt            4,033               part of ``sgt_ctrl``, with the raised
 sgt_coinc_compare      5,067               one of the sixteen compares of ``sgt_coinc``             passes
 sgt_link_rx            5,842               one of the sixteen per-source links                      passes
 sgt_record_output      7,182               part of ``sgt_record``                                   passes
-sgt_coinc              13,689  13,996      the module at two sources, with two compares             not run
-sgt_cond               15,286              the whole module at 25% utilization (3,292 ports)        stopped
+sgt_coinc              13,689  13,996      the module at two sources, with two compares             passes
+sgt_cond               15,286              the whole module at 25% utilization (3,292 ports)        passes
 sgt_record_capture     15,799              part of ``sgt_record``                                   passes
-sgt_sched              17,575              the whole module, two 1024x64 macros                     fails
+sgt_skew_fifo          17,139              one of the sixteen source FIFOs, two 512x64 macros       passes
+sgt_sched              17,292              the whole module, two 1024x64 macros                     passes
 sgt_horizon            18,953              the module at eight sources                              passes
+sgt_stats_sources      19,679              a counter group of ``sgt_stats``                         passes
 sgt_stats_conditions   19,798              one of the eight condition groups of ``sgt_stats``,      passes
                                            two conditions
-sgt_stats_sources      19,679              a counter group of ``sgt_stats``                         not run
-sgt_skew_fifo          20,390              one of the sixteen source FIFOs, two 512x64 macros       fails
-sgt_merge_window       21,231              one of the sixteen windows of ``sgt_merge``              not run
-sgt_stats              23,537  23,537      the module at two sources, one sources group and no      not run
+sgt_merge_window       21,192              one of the sixteen windows of ``sgt_merge``              fails
+sgt_stats              23,537  23,537      the module at two sources, one sources group and no      passes
                                            condition or special counters
-sgt_ctrl               23,636              the module at two sources, with ``sgt_ctrl_rt``          not run
+sgt_ctrl               23,636              the module at two sources, with ``sgt_ctrl_rt``          @@ctrl@@
 sgt_merge_pins         25,432              part of ``sgt_merge``                                    not run
-sgt_record_assembler   26,125              part of ``sgt_record``                                   not run
-sgt_link_tx            26,556              the whole module, from the Local build                   no result
-sgt_record_log         26,845              part of ``sgt_record``                                   not run
+sgt_record_assembler   26,125              part of ``sgt_record``                                   @@asm@@
+sgt_link_tx            26,556              the whole module, from the Local build                   not run
+sgt_record_log         26,845              part of ``sgt_record``                                   @@log@@
 sgt_stats_specials     27,710              a counter group of ``sgt_stats``                         not run
 sgt_throttle           32,794              the whole module                                         not run
 sgt_merge              37,994              the module at one source, with its window and the pins   not run
@@ -348,20 +380,18 @@ file, which does not depend on the number of sources.
 
 ``sgt_cond`` has 3,292 ports, which need a die edge of 3,160 um at the pin spacing of the flow, so
 its floorplan is taken at 25% utilization instead of 40%. Its first run stopped at pin placement at
-40%. The run at 25% was still in the detailed router (19,544 open violations after the second
-iteration) when it was stopped at the end of the work on this release, so it has no result.
+40%, and a run at 25% and a density of 0.60 was stopped in the detailed router with 19,544 open
+violations after its second iteration. The row now has a density of 0.40 (see the global route table below) and passes.
 
-``sgt_link_tx`` (28,674 placed instances) and ``sgt_skew_fifo`` (with its two macros and the macro
-grid of ``syn/pnr_pdn.tcl``) were taken to detailed routing once more. Both were still in the second
-iteration of the detailed router with about 20,000 open violations, on a machine short of memory,
-when the runs were stopped, so neither has a result. ``sgt_ctrl_rt`` failed in the clock tree step
-before the hold buffer limit was raised (see Results).
+``sgt_link_tx`` (28,674 placed instances) was taken to detailed routing once and stopped in its
+second iteration with about 20,000 open violations on a machine short of memory, so it has no
+result yet.
 
 ``sgt_coinc`` is taken at two sources. Its compares are laid out alone as ``sgt_coinc_compare``.
 The rest of the module (about 19,000 cells at sixteen sources) is the reference stage and, for each
 source, the same stage registers, hit count, first-entry search and flags, so two sources keep all
 of its kinds of logic, beside two compares. The row has 13,689 cells after the flow's synthesis and
-13,996 after its floorplan, which adds 308 tie cells. ``UNIT_PARAMS=NUM_SOURCES=2 bash
+13,996 after its floorplan, which adds 307 tie cells. ``UNIT_PARAMS=NUM_SOURCES=2 bash
 syn/unit_sta.sh sgt_coinc`` maps it to 13,189 cells with +5.084 ns of slow setup slack.
 
 ``sgt_stats`` is taken at two sources with ``COUNTED_CONDITIONS = 0`` and ``SPECIAL_COUNTERS = 0``
@@ -426,7 +456,8 @@ the window load decision, is therefore laid out only in its one-source form. Wit
 (8,482 buffers removed for timing, +1.540 ns) and two to 107,345 (55,826 removed, +1.392 ns).
 
 We then took ``sgt_sched``, ``sgt_skew_fifo``, ``sgt_link_tx`` and ``sgt_cond`` through the flow to
-global routing only. Each ran with the make target ``grt`` instead of the default and with the
+global routing only. Each ran with the flow's own make target ``grt`` (the flow's Makefile called as ``syn/pnr.sh``
+calls it, with ``grt`` in place of the default target, outside ``make pnr``) and with the
 settings of its row as ``syn/pnr.sh`` passes them, one flow at a time beside other layout flows.
 Detailed routing was not run, so none of the four has a layout result, and the table says only how
 the global route looked. Cells are the instances after the floorplan step (2_1), with macros and tie
@@ -463,8 +494,8 @@ Setup is the risk that remains in ``sgt_skew_fifo``. Its slack falls from 2.157 
 0.046 ns after the global route. The worst path runs from ``now_i`` through eight hold buffers into
 ``u_gaps.window_start_q``, because the clock tree step inserted 2,784 hold buffers and the port
 paths share them. The record buffer lost 0.8 ns between the global route estimate and detailed
-routing on paths of this kind, so this unit may miss setup after routing. The setup margin of the
-record buffer has not been tried on it.
+routing on paths of this kind, so this unit could have missed setup after routing. Its routed layouts
+kept 0.107 to 0.990 ns (Results).
 
 The macro placer put the two 1024x64 macros of ``sgt_sched`` in the same way, against the left edge
 with their pins facing an 890 um channel. 346 of its 1,364 ports landed on the edge spans behind the
@@ -473,8 +504,9 @@ fullest gcells lie, but global routing ends without overflow, and ``check_power_
 and VSS connected. We left its row and its placement as they are. Its setup is negative before
 routing. The worst slack after placement is -0.135 ns, from ``now_i`` to
 ``sched_special_calib_slot_o``, and after the global route -0.162 ns (TNS -0.743 ns), from
-``cond_sched_cand_i`` through five hold buffers into ``slot_spaced_s1``. Unless repair after
-detailed routing closes it, the layout of this unit will fail setup.
+``cond_sched_cand_i`` through five hold buffers into ``slot_spaced_s1``. Its first routed layout
+failed setup from ``now_i`` (Results), and the layout passes since the scheduler's ``now`` paths were
+shortened.
 
 ``sgt_link_tx`` routes globally without overflow with its row as it is. The clock tree step inserts
 5,411 hold buffers, which take it from 32,001 to 37,993 placed instances and its cell utilization
@@ -498,7 +530,7 @@ Synthesized size
 
 The table gives the cells of each module in the Central build (``make synth``, the per-module
 statistics of ``synth_stat.txt``, cells with the buffers that ABC inserts), summed over its
-instances. The before column is the build before the area work of the first release. This run is
+instances. The before column is the build before the area work. This run is
 the fifth synthesis, of the present RTL, with 42 SRAM macros (ten 1024x64, 32 512x64) in the area of
 ``sgt_sram_1p``. ``sgt_stats_counter`` was a module of its own before and is now below the size that
 the flow keeps, so its cells are counted in the statistics groups. The Local build of the same run
