@@ -168,7 +168,7 @@ sgt_skew_fifo         23,172  1304.6 x 1300.3  yes     0           0.141 / 4.072
 sgt_stats_sources     25,468  830.9 x 827.8    yes     0           0.662 / 4.027    0.490 / 0.133    35 min
 sgt_sched             25,025  1606.6 x 1602.7  yes     0           0.851 / 4.008    0.604 / 0.137    43 min
 sgt_stats             28,959  874.1 x 869.4    yes     0           0.472 / 4.808    0.674 / 0.161    41 min
-@@MORE@@
+sgt_ctrl              38,696  1118.4 x 1115.1  yes     0           0.592 / 5.096    0.708 / 0.163    83 min
 ====================  ======  ===============  ======  ==========  ===============  ===============  ======
 
 Every row of the table passes. ``sgt_ctrl_rt`` passed at its second attempt. Its first (4,161
@@ -201,6 +201,15 @@ placement parasitics (a scratch OpenROAD script), the worst setup path then runs
 global route repair took the worst setup slack from -2.209 ns to -1.557 ns, with 816 endpoints
 still failing (the worst at ``fifo_pop_o[0]``), and the incremental global route after it overflowed
 (GRT-0116). The run took 18 minutes.
+
+``sgt_ctrl`` at two sources passes at its first attempt, with 38,696 placed cells against 23,636
+after synthesis. Its clock tree step found 6,664 endpoints below the hold margin, most of them the
+register-file loops of the table above, and inserted 8,656 hold buffers under the raised limit of
+Method. Its detailed router needed 50 minutes for the first pass and ran a second pass after it.
+``sgt_record_assembler`` was started last and had 41,898 open violations after the first iteration
+of the detailed router when the work stopped, so it has no result. ``sgt_merge_pins``,
+``sgt_link_tx``, ``sgt_record_log``, ``sgt_stats_specials``, ``sgt_throttle`` and ``sgt_merge``
+have not been run.
 
 Every setting flop of ``sgt_ctrl_rt`` keeps its value through a gate from its own output back to
 its input. With an ideal clock at the fast corner that loop has a hold slack of -0.024 ns, because
@@ -337,11 +346,11 @@ sgt_stats_conditions   19,798              one of the eight condition groups of 
 sgt_merge_window       21,192              one of the sixteen windows of ``sgt_merge``              fails
 sgt_stats              23,537  23,537      the module at two sources, one sources group and no      passes
                                            condition or special counters
-sgt_ctrl               23,636              the module at two sources, with ``sgt_ctrl_rt``          @@ctrl@@
+sgt_ctrl               23,636              the module at two sources, with ``sgt_ctrl_rt``          passes
 sgt_merge_pins         25,432              part of ``sgt_merge``                                    not run
-sgt_record_assembler   26,125              part of ``sgt_record``                                   @@asm@@
+sgt_record_assembler   26,125              part of ``sgt_record``                                   no result
 sgt_link_tx            26,556              the whole module, from the Local build                   not run
-sgt_record_log         26,845              part of ``sgt_record``                                   @@log@@
+sgt_record_log         26,845              part of ``sgt_record``                                   not run
 sgt_stats_specials     27,710              a counter group of ``sgt_stats``                         not run
 sgt_throttle           32,794              the whole module                                         not run
 sgt_merge              37,994              the module at one source, with its window and the pins   not run

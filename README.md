@@ -69,13 +69,13 @@ notes in `doc/verification.rst`, and software sees the block through `sw/sgt_reg
 
 ## Release status
 
-This is not yet release 1.0. Both builds of the present RTL meet setup at both corners in
-`make synth`, with hold left to the repair after the clock tree of the layout. `make pnr` does not
-pass: 11 of its 29 rows pass, `sgt_sched` and `sgt_skew_fifo` fail on the hold of their macro data
-pins and the scheduler on one setup path, 13 rows have not been run, and the three rows taken as
-their parts (`sgt_record`, `sgt_central`, `sgt_local`) pass only when every part passes in the same
-run (Known issues). The known issues below include missed targets and open verification work, and
-none of them is a known data corruption or hang.
+This is not yet release 1.0. Both builds meet setup at both corners in `make synth`, with hold
+left to the repair after the clock tree of the layout, in runs made before the scheduler's `now`
+paths were shortened. `make pnr` does not pass. Of its 26 unit rows, 18 pass, one fails
+(`sgt_merge_window`) and 7 have no result yet, so the three rows taken as their parts
+(`sgt_record`, `sgt_central`, `sgt_local`) do not pass (Known issues). The known issues below
+include missed targets and open verification work, and none of them is a known data corruption or
+hang.
 
 ## Running the checks
 
@@ -131,7 +131,7 @@ runs the Murphi model of the watermark protocol (rumur).
 | Discard counter of late periods: both sides of the cutoff, ended by run start and by disable, a second rejoin during a catch-up, a HALF_WIDTH raise during a catch-up, a third declaration during a catch-up, a read while a period waits | equal to the model | equal in all seven | `make test` (`top late_discard_*`) |
 | Decision switch of a COMMIT at a spill start while every enabled source is late | STATUS[1] clear at the specified cycle | as specified, references before the boundary skipped | `make test` (`top commit_all_late`, `decision boundary_late*`) |
 | Formal proofs | all pass | 100 of 100 tasks and the 3 invariant group checks pass in 700 s on two cores in the idle clean-clone check (slowest `link_tx_token` and `horizon_never_ahead` 46 s) | `make formal` |
-| Line coverage of `rtl/*.sv` | >= 90% | 99.6% (3,113 of 3,124) | `make coverage` |
+| Line coverage of `rtl/*.sv` | >= 90% | 99.6% (3,117 of 3,128) | `make coverage` |
 | Branch coverage of `rtl/*.sv` | >= 90% | 97.4% (2,265 of 2,326) | `make coverage` |
 | Test-plan cover points, every cover property of the checkers | all hit | 59 of 59 | `make coverage` |
 | Central build size after synthesis, before the area work and now (fifth synthesis, of the RTL before the scheduler's shorter `now` paths) | | 2,242,438 cells, 32.18 mm2 before; 1,375,167 cells (139,274 buffers), 24.65 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
@@ -140,11 +140,11 @@ runs the Murphi model of the watermark protocol (rumur).
 | Unit sizes of this RTL, mapped alone, before and after the area work (cells with ABC's buffers) | | `sgt_coinc` at 16 sources 203,583 (one source 17,151 before, 7,096 after), `sgt_horizon` 114,431 before, 44,170 after, `sgt_merge_window` 22,236 before, 20,993 after, `sgt_skew_fifo` 16,909, `sgt_stats` 560,772 before, 438,316 after (before the bank increment), `sgt_stats_counter` 479 before, 546 after, `sgt_stats_conditions` 37,845 before, 44,054 after with four conditions, 19,590 as a group of two, `sgt_stats` with eight groups of two 516,872 | `make unit_sta UNIT=<module>` |
 | Local build size after synthesis, third synthesis, of the same RTL | | 638,241 cells (58,170 buffers), 10.36 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
 | Worst setup slack of each changed unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | `sgt_merge` +1.239 (16 sources, with the window copy of the reference select), `sgt_merge_window` +0.887, `sgt_stats` +2.612 (eight condition groups), `sgt_stats_conditions` +4.503 (two conditions), `sgt_throttle_emu` +3.992, `sgt_coinc` +4.841, `sgt_horizon` +4.964, `sgt_link_rx` +5.181 | `make unit_sta UNIT=<module>` |
-| Layout of `sgt_dist`, `sgt_special`, `sgt_link_rx`, `sgt_record_output`, `sgt_ctrl_rt`, `sgt_record_buffer` (eight macros with their grid), `sgt_link_tx_track`, `sgt_coinc_compare`, `sgt_record_capture`, `sgt_horizon` (eight sources), `sgt_stats_conditions` (144, 5,106, 7,821, 10,650, 6,382, 5,781, 3,184, 5,842, 25,383, 20,668 and 22,513 cells after layout): routed, router DRC, setup and hold slack at slow and fast corners | all routed, 0, >= 0 ns | all routed, 0; setup 7.157 / 7.807, 1.176 / 5.479, 3.242 / 5.327, 2.439 / 5.261, 2.263 / 4.665, 0.406 / 4.412, 4.991 / 6.928, 1.090 / 4.178, 1.919 / 5.675, 0.965 / 5.270, 0.179 / 3.820 ns; hold 0.253 / 0.232, 0.257 / 0.165, 0.266 / 0.148, 0.374 / 0.136, 0.329 / 0.241, 0.833 / 0.245, 0.245 / 0.202, 1.076 / 0.919, 0.651 / 0.174, 0.452 / 0.151, 0.540 / 0.167 ns | `make pnr PNR_UNITS=<unit>` |
+| Layout of the 26 unit rows of `syn/pnr_units.txt` (three more rows are taken as their parts): every net routed, router DRC, setup and hold slack at the slow and fast corners | every row passes | 18 rows pass with every net routed, no router DRC and no negative slack, `sgt_merge_window` fails and 7 rows have no result; the cells, slacks and wall time of each are in `doc/design/layout.rst` | `make pnr PNR_UNITS=<unit>` |
 | Two-source Central netlist of the present RTL (`sgt_central` with NUM_SOURCES = 2, 479,639 cells, 14 SRAM macros): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
 | Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the two-source Central build | `bash syn/gate_sim.sh <unit>` |
-| Planted faults in the check (57 rows) | every row killed, at most 2 waived | 55 killed, 2 waived (m07, m38); in the idle clean-clone check m38 was not found at its line after the statistics unit gained its layout parameters, and after its row was pointed at the moved line `bash dv/mutants/run_mutants.sh m38 m20 m41 m42` gave m38 waived and the other three killed | `make check` (`make mutants`) |
-| Check time in a clean clone on an idle machine with 8 cores and an empty HOME, lint, elab and test, and the whole check | about 10 and 30 minutes | lint 37 s, elab 48 s, test 473 s (benches built in 195 s), formal 700 s, planted faults 966 s, whole check 975 s | `make check` (`build/check.log`) |
+| Planted faults in the check (57 rows) | every row killed, at most 2 waived | 55 killed, 2 waived (m07, m38) in the clean-clone check of this tree | `make check` (`make mutants`) |
+| Check time in a clean clone on an idle machine with 8 cores and an empty HOME, lint, elab and test, and the whole check | about 10 and 30 minutes | lint 37 s, elab 48 s, test 473 s (benches built in 195 s), formal 700 s, planted faults 966 s, whole check 975 s; the check of this tree beside two layout flows of four threads each took 1,585 s (lint 51 s, elab 60 s, test 901 s, formal 727 s, planted faults 1,585 s) and gave 342 passed, 0 failed | `make check` (`build/check.log`) |
 
 ## Known issues
 
@@ -180,28 +180,22 @@ runs the Murphi model of the watermark protocol (rumur).
   of run start and spill end out of the carry chain. The condition counters now sit in eight groups
   of two conditions, 19,590 cells each (`make unit_sta UNIT=sgt_stats_conditions`), so that each
   group can be laid out alone.
-- `make pnr` does not pass. Eleven units are laid out and pass at both corners (`sgt_dist`,
-  `sgt_special`, `sgt_link_rx`, `sgt_record_output`, `sgt_ctrl_rt`, `sgt_record_buffer`,
-  `sgt_link_tx_track`, `sgt_coinc_compare`, `sgt_record_capture`, `sgt_horizon` at eight sources and
-  `sgt_stats_conditions`). `sgt_ctrl_rt` passed on its second attempt, after the hold repair was
-  allowed more than the flow's fixed 20% of the instances in buffers (`syn/pnr_hold.tcl`), and
-  `sgt_record_buffer` on its second, with its macros placed in facing pairs
-  (`syn/pnr_record_buffer.tcl`). `sgt_sched` fails at its first attempt, with every net routed and
-  no router DRC, by -0.563 ns of setup at the slow corner (from `now_i` into the calibration slot
-  register of `sgt_sched_special`) and -0.336 / -0.211 ns of hold at the slow and fast corners on
-  the data and address pins of its pending queue macros, whose hold time at the slow corner rises
-  once the layout is routed. `sgt_skew_fifo` fails after two attempts, both routed with no router
-  DRC: hold -0.252 / -0.147 ns with setup 0.990 / 4.805 ns in the first, and -0.262 / -0.156 ns with
-  0.107 / 4.547 ns in the second, each on the data pins of one FIFO macro, whose hold time at the
-  slow corner grows with the transition that the routed wire gives the pin. A third run with a 0.6
-  ns hold margin overflowed in global routing. The other rows of `syn/pnr_units.txt` (`sgt_cond`,
-  `sgt_link_tx`, `sgt_throttle`, `sgt_ctrl` at two sources, `sgt_merge` at one, `sgt_merge_window`,
-  `sgt_merge_pins`, `sgt_coinc` at two, `sgt_stats` reduced, `sgt_stats_sources`,
-  `sgt_stats_specials`, `sgt_record_assembler` and `sgt_record_log`) have not been run. `sgt_cond`,
-  `sgt_link_tx`, `sgt_sched` and `sgt_skew_fifo` were taken to global routing with no overflow
-  before their full runs. The whole builds are laid out only as their units, and `make pnr` passes a
-  row taken as its parts (`sgt_record`, `sgt_central`, `sgt_local`) only when every part passes in
-  the same run, fails it when a part fails and counts it as not run otherwise.
+- `make pnr` does not pass. 18 of the 26 unit rows of `syn/pnr_units.txt` pass at both corners
+  with every net routed and no router DRC (`doc/design/layout.rst`, Results). The macro units pass
+  since repair keeps a 0.4 ns hold reserve at the SRAM clock pins through the clock tree and global
+  route steps (`syn/pnr_hold.tcl`). `sgt_skew_fifo` passes at its third attempt, after two routed
+  runs that missed hold at the macro data pins by 0.252 and 0.262 ns. `sgt_sched` passes at its
+  third, after a first run that missed hold there by 0.336 ns and setup by 0.563 ns from `now_i`,
+  and a second that overflowed in global routing with 561 ports on the edges behind its macros.
+  `sgt_ctrl` at two sources passes at its first attempt.
+  `sgt_merge_window` fails at its first attempt and has no routed result. After the clock tree its
+  worst setup slack before repair is -1.840 ns (on `fifo_pop_o[1]`), repair leaves -1.557 ns on 816 endpoints after
+  the global route, and the incremental global route then overflows. Its port paths need a change
+  of the unit before a second attempt. `sgt_record_assembler` was started but had not left detailed
+  routing (41,898 open violations after the first iteration) when the work stopped, so it has no
+  result. `sgt_merge_pins`, `sgt_link_tx`, `sgt_record_log`, `sgt_stats_specials`, `sgt_throttle`, `sgt_merge` have not been run. The three rows taken as their parts (`sgt_record`,
+  `sgt_central`, `sgt_local`) pass only when every part passes in the same run, and they leave out
+  the reset synchronizer and the glue logic of `sgt_core` (`doc/design/layout.rst`, Units).
 - The admission target (none left to the strobes) is missed after two attempts. The interface gives
   the earliest admission cycle of a reference exactly, from the link frames, but its latest start
   (32 cycles after the earliest, plus stall cycles) is a bound that the checkers assert in every
