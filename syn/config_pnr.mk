@@ -48,18 +48,13 @@ export PLACE_PINS_ARGS     = -exclude left:0-255 -exclude left:1091-1345 \
   -exclude bottom:0-846 -exclude top:0-846
 endif
 
-# Hold buffers on the port paths of the scheduler left negative setup slack after the global route,
-# so repair keeps 1 ns of setup slack in reserve, as in the record buffer. The constraints and the
-# pass criteria are unchanged. The source FIFO is repaired without the reserve, which kept the hold
-# repair off the paths into its macro data pins.
+# Scheduler. Hold buffers on its port paths left negative setup slack after the global route, so
+# repair keeps 1 ns of setup slack in reserve, as in the record buffer. The constraints and the pass
+# criteria are unchanged. Its macros are fixed where the macro placer put them, and the ports keep
+# off the edge spans behind them, since its second layout overflowed in global routing with ports
+# there, as the first source FIFO layout did.
 ifeq ($(PNR_UNIT),sgt_sched)
-export SETUP_SLACK_MARGIN = 1.0
-endif
-
-# Macro placement of sgt_sched, as the macro placer chose it. Its second layout overflowed in global
-# routing with ports on the edge spans behind the macros, so the ports keep off those spans as in the
-# source FIFO.
-ifeq ($(PNR_UNIT),sgt_sched)
+export SETUP_SLACK_MARGIN  = 1.0
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/pnr_sched.tcl
 export PLACE_PINS_ARGS     = -exclude left:0-400 -exclude left:1248-1647 \
   -exclude bottom:0-846 -exclude top:0-846

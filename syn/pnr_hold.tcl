@@ -16,8 +16,10 @@ proc repair_timing_helper {args} {
 # Repair therefore sees 0.4 ns more hold uncertainty at the macro clock pins (0.6 ns in place of the
 # clock's 0.2 ns), and syn/pnr_hold_end.tcl takes it off after global routing, so that the routed
 # layout is timed with the constraints as written.
-set macro_clock_pins [get_pins -quiet -of_objects [get_cells -quiet -filter "is_memory"] \
-  -filter "direction == input && is_clock"]
-if {[llength $macro_clock_pins] > 0} {
-  set_clock_uncertainty -hold 0.6 $macro_clock_pins
+proc macro_clock_pins {} {
+  return [get_pins -quiet -of_objects [get_cells -quiet -filter "is_memory"] \
+    -filter "direction == input && is_clock"]
+}
+if {[llength [macro_clock_pins]] > 0} {
+  set_clock_uncertainty -hold 0.6 [macro_clock_pins]
 }

@@ -647,11 +647,6 @@ uint64_t DecisionModel::commit_start(int source, uint64_t cycle) const {
   return cycle + (prims ? leads_.cover_entry : leads_.cover);
 }
 
-uint64_t DecisionModel::cover_start(int source, uint64_t ref_time) const {
-  const uint64_t cycle = ready_cycle(source, decision_time_add(ref_time, settings_.half_width[source]));
-  return cycle == UINT64_MAX ? cycle : commit_start(source, cycle);
-}
-
 uint64_t DecisionModel::eighth_start(int source, uint64_t ref_time) const {
   const uint64_t cycle = eighth_cycle(source, ref_time);
   return cycle == UINT64_MAX ? cycle : cycle + leads_.cover_entry;

@@ -227,9 +227,8 @@ class DecisionModel {
     return episodes_[source];
   }
 
-  // Earliest start that the covering frame of the source allows for the reference, and that the
-  // frame with its eighth primitive in range allows; all ones when there is none.
-  uint64_t cover_start(int source, uint64_t ref_time) const;
+  // Earliest start that the frame with the source's eighth primitive in range allows for the
+  // reference; all ones when there is none.
   uint64_t eighth_start(int source, uint64_t ref_time) const;
 
   // Decisions for every committed reference, in reference order.

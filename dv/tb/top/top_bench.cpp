@@ -1571,6 +1571,24 @@ std::vector<uint64_t> Bench::admission_high(const Run& run) const {
   return high;
 }
 
+// Decision set in force at reference time t
+const DecisionSettings& Bench::deciding_settings(const Run& run, uint64_t t) const {
+  const DecisionSettings* deciding = &run.decision.settings();
+  for (const auto& entry : run.decision_from)
+    if (entry.first != ~0ULL && tdiff(t, entry.first) >= 0) deciding = &entry.second.settings();
+  return *deciding;
+}
+
+// First frame of a source whose watermark passes edge, and the earliest start it allows (all ones without one)
+std::vector<FrameCommit>::const_iterator Bench::covering_frame(const std::vector<FrameCommit>& frames,
+                                                               uint64_t edge) {
+  return std::find_if(frames.begin(), frames.end(), [&](const FrameCommit& f) { return tdiff(f.watermark, edge) > 0; });
+}
+
+uint64_t Bench::cover_start(const std::vector<FrameCommit>& frames, std::vector<FrameCommit>::const_iterator cover) {
+  return cover == frames.end() ? ~0ULL : cover->cycle + (cover->prims ? kCoverEntryLead : kCoverLead);
+}
+
 // Admission cycles of each decided reference from the link frames, by the rule under Admission cycle. The
 // design may see a late declaration up to kDeclareSlack cycles before the model, which only the earliest start
 // takes in. Stalls while every pin is in use or at a spill boundary do not show at the ports and are not counted.
@@ -1584,9 +1602,7 @@ std::vector<AdmitRange> Bench::admission_range(const Run& run, const std::vector
   size_t k = 0;
   for (size_t i = 0; i < results.size() && i < run.horizon_cycle.size(); ++i) {
     const uint64_t t = results[i].ref_time;
-    const DecisionSettings* deciding = &run.decision.settings();
-    for (const auto& entry : run.decision_from)
-      if (entry.first != ~0ULL && tdiff(t, entry.first) >= 0) deciding = &entry.second.settings();
+    const DecisionSettings& deciding = deciding_settings(run, t);
 
     // Frame carrying the reference
     size_t found = k;
@@ -1608,15 +1624,13 @@ std::vector<AdmitRange> Bench::admission_range(const Run& run, const std::vector
 
     // Covering frames, eighth primitives in range and late declarations
     for (int s = 0; s < kSources && known; ++s) {
-      if (!((deciding->enable >> s) & 1u)) continue;
-      const int64_t hw = deciding->half_width[s];
+      if (!((deciding.enable >> s) & 1u)) continue;
+      const int64_t hw = deciding.half_width[s];
       const uint64_t edge = sgt_model::decision_time_add(t, hw);
       const auto& frames = run.frames[s];
-      auto cover = std::find_if(frames.begin(), frames.end(),
-                                [&](const FrameCommit& f) { return tdiff(f.watermark, edge) > 0; });
-      uint64_t term_low = ~0ULL;
-      uint64_t term_high = ~0ULL;
-      if (cover != frames.end()) term_low = term_high = cover->cycle + (cover->prims ? kCoverEntryLead : kCoverLead);
+      auto cover = covering_frame(frames, edge);
+      uint64_t term_low = cover_start(frames, cover);
+      uint64_t term_high = term_low;
       if (((results[i].truncated | results[i].eight) >> s) & 1u) {
         const auto& prims = run.committed[s];
         const uint64_t window_low = sgt_model::decision_time_add(t, -hw);
@@ -1687,19 +1701,15 @@ void Bench::eight_in_range(Run& run, std::vector<DecisionResult>& results) const
     result.truncated &= static_cast<uint16_t>(~result.eight);
     result.truncated_free = 0;
     const uint64_t t = result.ref_time;
-    const DecisionSettings* deciding = &run.decision.settings();
-    for (const auto& entry : run.decision_from)
-      if (entry.first != ~0ULL && tdiff(t, entry.first) >= 0) deciding = &entry.second.settings();
+    const DecisionSettings& deciding = deciding_settings(run, t);
     const uint64_t low = run.admit_ranges[i].low - kStartToAdmit;
     const uint64_t latest = run.admit_ranges[i].high - kStartToAdmit;
     for (int s = 0; s < kSources; ++s) {
       const uint16_t bit = static_cast<uint16_t>(1u << s);
       if (!(result.eight & bit)) continue;
-      const uint64_t edge = sgt_model::decision_time_add(t, deciding->half_width[s]);
+      const uint64_t edge = sgt_model::decision_time_add(t, deciding.half_width[s]);
       const auto& frames = run.frames[s];
-      auto cover = std::find_if(frames.begin(), frames.end(),
-                                [&](const FrameCommit& f) { return tdiff(f.watermark, edge) > 0; });
-      const uint64_t allowed = cover == frames.end() ? ~0ULL : cover->cycle + (cover->prims ? kCoverEntryLead : kCoverLead);
+      const uint64_t allowed = cover_start(frames, covering_frame(frames, edge));
       if (latest < allowed) {
         result.truncated |= bit;
       } else if (low < allowed) {

@@ -601,6 +601,9 @@ class Bench {
   void spill_pulse(bool start, unsigned cycles = 3);
   std::vector<uint64_t> admission_high(const Run& run) const;
   std::vector<AdmitRange> admission_range(const Run& run, const std::vector<DecisionResult>& results) const;
+  const DecisionSettings& deciding_settings(const Run& run, uint64_t t) const;
+  static std::vector<FrameCommit>::const_iterator covering_frame(const std::vector<FrameCommit>& frames, uint64_t edge);
+  static uint64_t cover_start(const std::vector<FrameCommit>& frames, std::vector<FrameCommit>::const_iterator cover);
   // Decision settings staged by a COMMIT during the run, and the reference time from which they apply
   void stage_decision(const Settings& next);
   // A COMMIT while stopped, between two writes of CONTROL, with the source configurations of the set given
