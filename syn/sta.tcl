@@ -225,7 +225,11 @@ foreach name $run_start {
   puts [format "run_start %s slack %.3f to %s points %d widest_fanout %d" $name \
     [get_property $path slack] [get_full_name [get_property $path endpoint]] \
     [llength [get_property $path points]] $loads]
-  report_checks -from [get_cells $name] -corner slow -path_delay max -fields {fanout cap slew} -digits 3
+  # report_checks would search again, which takes minutes on the whole build, so the paths found
+  # above are printed with its options
+  set options {-fields {fanout cap slew} -digits 3}
+  sta::parse_report_path_options report_checks options full 0
+  sta::report_path_ends $paths
 }
 stamp run_start
 

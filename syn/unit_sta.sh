@@ -8,11 +8,26 @@ cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
 unit=${1:?usage: syn/unit_sta.sh <module> [paths]}
 paths=${2:-5}
+[[ $unit =~ ^[A-Za-z_][A-Za-z0-9_]*$ ]] || { echo "FAIL unit_sta: '$unit' is not a module name"; exit 1; }
 lib=$FLOW_HOME/platforms/ihp-sg13g2/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 sram=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/lib
+
+# WORK FOLDER
+# UNIT_PARAMS=NAME=VALUE,... sets parameters of the unit. Every parameter set and file list gets a
+# folder of its own, and the folder is emptied first so that a run that stops leaves no figures of
+# an earlier one behind.
+settings=$(tr -s ', \t' '\n' <<<"${UNIT_PARAMS:-}" | sed '/^$/d')
+params=""
+while read -r setting; do
+  [ -n "$setting" ] || continue
+  [[ $setting =~ ^[A-Za-z_][A-Za-z0-9_]*=[A-Za-z0-9_.+-]+$ ]] ||
+    { echo "FAIL unit_sta: parameter '$setting' is not NAME=VALUE"; exit 1; }
+  params+="-G $setting "
+done <<<"$settings"
 work=build/unit_sta/$unit
-# UNIT_PARAMS=NAME=VALUE,... sets parameters of the unit.
-params=$(echo "${UNIT_PARAMS:-}" | tr ',' '\n' | sed '/^$/d; s/^/-G /' | tr '\n' ' ')
+[ -z "$settings" ] || work=$work-$(paste -sd, <<<"$settings")
+[ -z "${FILELIST:-}" ] || work=$work-$(basename "$FILELIST" .f)
+rm -rf "$work"
 mkdir -p "$work"
 printf 'set_driving_cell sg13g2_buf_4\nset_load 6.0\n' >"$work/abc.constr"
 yosys -q -l "$work/synth.log" -p "
@@ -54,6 +69,7 @@ report_worst_slack -max -digits 3
 report_wns -digits 3
 report_tns -digits 3
 TCL
-openroad -no_init -exit "$work/sta.tcl" >"$work/sta.log" 2>&1
+openroad -no_init -exit "$work/sta.tcl" >"$work/sta.log" 2>&1 ||
+  { echo "FAIL unit_sta: openroad stopped, see $work/sta.log"; exit 1; }
 grep -E "Chip area|cells$" "$work/synth.log" | tail -n 2
 grep -E "^(worst slack|wns|tns)" "$work/sta.log" || { echo "FAIL unit_sta: no timing summary, see $work/sta.log"; exit 1; }

@@ -14,22 +14,57 @@ for tool in sby yosys yices-smt2 bitwuzla; do
   command -v "$tool" >/dev/null || missing="$missing $tool"
 done
 
-# One proof is one task of a .sby file, named <file>_<task>. Arguments keep only the proofs whose
-# name equals one of them or starts with it and an underscore (merge_order, merge_order_fate).
+# TASKS
+# Every .sby is read once into one line per task: file, task, mode and the PROVE_GROUPS list of its
+# read command, tab separated. The list is 0 for a read without PROVE_GROUPS and empty without a read.
+tasks=$(awk '
+  function applies(prefix, task,   item, n, k) {
+    n = split(prefix, item, " ")
+    for (k = 1; k <= n; k++)
+      if (item[k] == task || (item[k] ~ /^~/ && substr(item[k], 2) != task)) return 1
+    return 0
+  }
+  function flush(   t) {
+    for (t = 1; t <= count; t++) print unit "\t" task[t] "\t" mode[task[t]] "\t" groups[task[t]]
+  }
+  FNR == 1 {
+    flush()
+    unit = FILENAME; sub(/.*\//, "", unit); sub(/\.sby$/, "", unit)
+    section = ""; count = 0; split("", mode); split("", groups)
+  }
+  /^\[/ { section = $0; next }
+  section == "[tasks]" && NF && $1 !~ /^#/ { task[++count] = $1 }
+  section == "[options]" || section == "[script]" {
+    prefix = ""; line = $0
+    if (line ~ /^[~A-Za-z0-9_ ]+:/) {
+      prefix = line; sub(/:.*/, "", prefix); sub(/^[^:]*: */, "", line)
+    }
+    for (t = 1; t <= count; t++) {
+      if (prefix != "" && !applies(prefix, task[t])) continue
+      if (line ~ /^mode /) mode[task[t]] = substr(line, 6)
+      if (line ~ /^read/) {
+        list = line ~ /PROVE_GROUPS=/ ? line : "PROVE_GROUPS=0"
+        sub(/.*PROVE_GROUPS=/, "", list); sub(/ .*/, "", list); groups[task[t]] = list
+      }
+    }
+  }
+  END { flush() }' dv/formal/*.sby) || { echo "FAIL formal: the .sby files could not be read"; exit 1; }
+
+# One proof is one task, named <file>_<task>. Arguments keep only the proofs whose name equals one
+# of them or starts with it and an underscore (merge_order, merge_order_fate).
 proofs=()
-for file in dv/formal/*.sby; do
-  for task in $(sed -n '/^\[tasks\]/,/^$/p' "$file" | grep -v '^\[' | grep -v '^$'); do
-    name=$(basename "$file" .sby)_$task
-    if [ $# -gt 0 ]; then
-      keep=0
-      for pattern in "$@"; do
-        case "$name" in "$pattern" | "$pattern"_*) keep=1 ;; esac
-      done
-      [ $keep = 1 ] || continue
-    fi
-    proofs+=("$(basename "$file" .sby) $task")
-  done
-done
+while IFS=$'\t' read -r unit task _; do
+  [ -n "$unit" ] || continue
+  name=${unit}_$task
+  if [ $# -gt 0 ]; then
+    keep=0
+    for pattern in "$@"; do
+      case "$name" in "$pattern" | "$pattern"_*) keep=1 ;; esac
+    done
+    [ $keep = 1 ] || continue
+  fi
+  proofs+=("$unit $task")
+done <<<"$tasks"
 
 # ORDER
 # Proofs start longest first by the times of the last run, so that a long one does not start last
@@ -103,15 +138,9 @@ for props in dv/formal/*_props.sv; do
     failed=$((failed + 1))
     continue
   fi
-  report=$(awk -v props="$props" -v sby="dv/formal/$unit.sby" '
+  report=$(TASKS="$tasks" awk -v props="$props" -v unit="$unit" -v sby="dv/formal/$unit.sby" '
     function fail(text) { print "FAIL formal groups " props ": " text; bad++ }
-    function applies(prefix, task,   item, n, k) {
-      n = split(prefix, item, " ")
-      for (k = 1; k <= n; k++)
-        if (item[k] == task || (item[k] ~ /^~/ && substr(item[k], 2) != task)) return 1
-      return 0
-    }
-    FILENAME != sby && /(localparam|parameter) .* = [0-9]+[;,]?$/ {
+    /(localparam|parameter) .* = [0-9]+[;,]?$/ {
       line = $0; sub(/ *[;,]$/, "", line); n = split(line, word, " ")
       value[word[n - 2]] = word[n]
     }
@@ -128,27 +157,13 @@ for props in dv/formal/*_props.sv; do
       }
       for (k = 0; k < range[word[3]]; k++) used[word[1] + k] = 1
     }
-    FILENAME == sby && /^\[/ { section = $0; next }
-    FILENAME == sby && section == "[tasks]" && NF && $1 !~ /^#/ { tasks[++count] = $1 }
-    FILENAME == sby && (section == "[options]" || section == "[script]") {
-      prefix = ""; line = $0
-      if (line ~ /^[~A-Za-z0-9_ ]+:/) {
-        prefix = line; sub(/:.*/, "", prefix); sub(/^[^:]*: */, "", line)
-      }
-      for (t = 1; t <= count; t++) {
-        if (prefix != "" && !applies(prefix, tasks[t])) continue
-        if (line ~ /^mode /) mode[tasks[t]] = substr(line, 6)
-        if (line ~ /^read/) {
-          list = line ~ /PROVE_GROUPS=/ ? line : "PROVE_GROUPS=0"
-          sub(/.*PROVE_GROUPS=/, "", list); sub(/ .*/, "", list); groups[tasks[t]] = list
-        }
-      }
-    }
     END {
-      for (t = 1; t <= count; t++) {
-        if (mode[tasks[t]] != "prove") continue
+      lines = split(ENVIRON["TASKS"], task, "\n")
+      for (t = 1; t <= lines; t++) {
+        split(task[t], field, "\t")
+        if (field[1] != unit || field[3] != "prove") continue
         proving++
-        n = split(groups[tasks[t]], word, ",")
+        n = split(field[4], word, ",")
         for (k = 1; k <= n; k++) asserted[word[k] + 0] = 1
       }
       if (!proving) fail("no proving task in " sby)
@@ -163,7 +178,7 @@ for props in dv/formal/*_props.sv; do
       if (!total) fail("no groups found")
       if (bad) exit 1
       print "PASS formal groups " props " (" total " groups in " proving " proving tasks)"
-    }' rtl/sgt_pkg.sv "$props" "dv/formal/$unit.sby" 2>&1)
+    }' rtl/sgt_pkg.sv "$props" 2>&1)
   status=$?
   sort -V <<<"$report"
   passed=$((passed + $(grep -c '^PASS' <<<"$report")))
