@@ -456,7 +456,7 @@ the discard cutoff can exceed it.
 
 Every stall cycle delays the start by one more cycle. The merge stalls
 
-- while all 32 pins are in use, which depends on how fast the records read their primitives,
+- while all 32 pins are held (see Pins),
 - in the two cycles after a change of HALF_WIDTH (in force or in the shadow set), THRESHOLD0 or
   THRESHOLD1 takes effect,
 - while it holds the first reference at or after a spill boundary (see Spill boundary),
@@ -468,6 +468,40 @@ and record buffer), for the emulator projection, for spacing against a special p
 claimed in that range, and for late when the slot is more than 8 cycles after the earliest admission
 and at most 8 cycles after the latest. Spacing against the last reservation does not depend on the
 cycle.
+
+Pins
+~~~~
+
+A started reference holds one of 32 pins from its start cycle m to its release cycle r, so that the
+source FIFOs keep the primitives of its window. The merge starts a reference in cycle m only when fewer
+than 32 pins were held in cycle m - 1, where a pin taken or released in that cycle counts as held.
+After a stall on all 32 pins the next start comes 2 cycles after the release at the earliest. During
+the stall the merge starts nothing, but its windows and its queue of loaded references go on loading
+and discarding entries, so the waiting references start one per cycle afterwards unless another stall
+or their own earliest start holds them.
+
+Pins are released in start order, at most one per cycle. The pin of a reference is released in cycle
+r = max(q, r' + 1), where r' is the release of the reference started before it and q depends on the
+outcome:
+
+=========================  ===============================================
+Outcome                    q
+=========================  ===============================================
+condition-stage outcome    m + 4
+death at admission         report cycle of the death + 1
+admitted                   E + 7, with E from the copy of its record
+=========================  ===============================================
+
+Deaths at admission are reported one per cycle in admission order. A death in cycle a is reported in
+the first cycle from max(a + 1, previous report + 1) that is not the release cycle S - 1 of a
+reserved trigger, so its q is a + 2 unless a release or an earlier report comes first.
+
+For an admitted candidate, E is the cycle of the last request of its copy (see Capture queue and
+copy). The last beat reaches the buffer 5 cycles after that request, so q = E + 7, unless row writes
+that waited for the output stage have left the buffer writes behind the requests. Such a lag lasts
+until the requests pause, and in the tests named under Capture queue and copy q came at most at
+E + 12. A record without primitives ends its copy with header beat 3, and its q can then come as
+early as E + 4. A run start releases every pin.
 
 Special placement
 ~~~~~~~~~~~~~~~~~
@@ -698,6 +732,36 @@ output stage takes the entries in order, each when it starts that record or skip
 leaves the log then. A dropped physics release that follows a dropped entry still waiting in the log
 (not at its head) shares that entry. The log counts as full while fewer than 4 entries are free, and a
 physics release that finds it full at S - 1 is dropped with cause backpressure.
+
+Capture queue and copy
+~~~~~~~~~~~~~~~~~~~~~~
+
+The record builder copies every admitted record from the source FIFOs into the buffer, one record at
+a time and in admission order. A candidate admitted in cycle a enters the capture queue in that cycle
+and leaves it when its copy starts, in cycle C = max(a + 1, E'), where E' is the cycle of the last
+request of the copy before it. The copy moves at most one beat per cycle. It issues header beats 1 to 3
+in cycles C + 1 to C + 3 and then requests the n primitives of the record (the sum of the counts of
+beat 3) in record order, one in each cycle from C + 4 on in which the source FIFO grants it. Beat 0 is built by the output stage and is not
+copied. A copy that loses no cycle makes its last request in cycle E = C + 3 + n.
+
+A copy loses a cycle when
+
+- the FIFO of the source being read refuses the request, because in that cycle it writes a row of two
+  primitives from its link or reads a row of two entries for the merge,
+- all 8 places for beats in flight are taken, because row writes waited for reads of the output stage
+  in the same buffer bank (each row write waits at most one cycle).
+
+These cycles depend on the FIFO and buffer accesses, which a model at the ports does not follow, so E
+is exact for a copy without a loss and otherwise a lower bound. We measured the losses in the top
+tests ``bursts_accept_all`` with seeds 1 and 2 and, with seed 1, ``bursts_accept_all_9600``,
+``bursts``, ``accept_all_free`` and ``latency_192``. A copy lost at most 28 cycles there, which is a
+measured figure and not a derived bound.
+
+Admission reads the queue as it stands in its own cycle. A candidate in cycle a finds the queue full
+when 8 candidates admitted before a have not started their copies before a, so an entry whose copy
+starts in cycle a still counts. A death takes no entry. Special records are built by the output stage
+and use neither the queue nor the buffer, and a record dropped at release is copied like any other. A
+run start empties the queue and stops the copy in progress.
 
 Registers
 ---------

@@ -89,6 +89,15 @@ resolve and the immediate release in every test. The pin queue's proof of the bo
 every reference resolves within 40 cycles, which the resolving units do not guarantee, so the bound
 holds only for such runs. The tag rules are proved with no limit (see the verification notes).
 
+The start decision compares the occupied slots plus the reference in the start register with the 32
+slots. A pop takes effect at the clock edge, so a slot popped in cycle r can take a start decided in
+cycle r + 1, which reaches the start register and the coincidence ports in cycle r + 2. The interface
+counts a start from the start register and states this as fewer than 32 pins held in the cycle before
+the start. The condition stage resolves three cycles after the start register, the scheduler when it
+reports a death, and the record builder 6 cycles after the last request of a copy at the earliest.
+Only the start waits for ``pin_room``, so the windows and the reference queue go on loading while no
+slot is free.
+
 The hold is the head slot's range start while the queue is not empty, and otherwise the range start
 of the window. Entries already loaded into a window have left the FIFO read pointer, and a later
 reference pins them, so the hold must cover them as well. The hold therefore never moves backwards,

@@ -28,6 +28,10 @@ the length. ``record_sched_capture_ready_o`` is registered from the next queue c
 any cycle in which it is high always fits. ``record_sched_free_beats_o`` is registered from the next
 values of the allocation and free pointers, so it already counts a capture made in the previous cycle.
 
+An entry leaves the queue when the assembler loads it, at the start of its copy. The queue therefore
+holds the records still waiting and not the one being copied, and the ready of a cycle counts an entry
+that the assembler loads in that cycle, because the pop takes effect at the clock edge.
+
 The allocation, free and release pointers are 14 bits wide (address plus wrap bit), so a full buffer
 (8192 beats) and an empty one are told apart. Space is given back when a record has left on the
 stream or when a dropped record is skipped.
@@ -52,9 +56,39 @@ halves are in, when the record ends there, or when the next beat belongs to anot
 are written with only the macro of the filled half enabled. Beat 0 of a physics record is never
 written, because the output stage builds it from the log entry.
 
-With grants in every cycle the assembler moves one beat per cycle. A record is copied when the row
-holding its last beat has been written. Then ``record_merge_resolve_o`` pulses one cycle later with
-the record's pin tag, and the copy-done record number advances.
+The next entry is loaded in the cycle of the last request of the current record, so there is no gap
+between records, and an entry that finds the assembler idle is loaded in the cycle after its capture.
+With grants in every cycle the assembler moves one beat per cycle. The source FIFO serves its
+single-port macros in the order row write, fetch for the merge heads, capture read, so a request is
+refused in a cycle in which the FIFO writes a row from its link or fetches a row for the merge. A
+granted request returns its data 3 cycles later.
+
+A record is copied when the row holding its last beat has been written. Then
+``record_merge_resolve_o`` pulses one cycle later with the record's pin tag, and the copy-done record
+number advances. For a last request granted in cycle E, the data returns in E + 3, enters the
+write-combining register in E + 4, the row is written in E + 5 and the resolve pulses in E + 6. The
+merge releases the pin in E + 7 when it is the head pin. A bank conflict with the output stage holds a
+row write for one cycle, which stops the drain of the ring for that cycle, and when the ring is full
+the requests stop as well.
+
+We measured the copies in simulation traces of six top tests, counting the cycles a copy lost against
+3 + n and the resolve cycle against E:
+
+==============================  ======  ==============  ================  ==============
+Test and seed                   Copies  Without a loss  Most lost cycles  Latest resolve
+==============================  ======  ==============  ================  ==============
+``bursts_accept_all 1``         1,214   371             21                E + 11
+``bursts_accept_all 2``         1,214   345             25                E + 10
+``bursts_accept_all_9600 1``    1,199   371             28                E + 10
+``bursts 1``                    5,599   3,291           16                E + 11
+``accept_all_free 1``           3,525   2,151           5                 E + 9
+``latency_192 1``               5,490   3,373           6                 E + 9
+==============================  ======  ==============  ================  ==============
+
+In ``bursts_accept_all 1`` the 2,341 refused requests split into 1,007 row writes and 1,334 fetches,
+mostly on the two sources that carry the bursts, and the ring was full in 31 cycles. The refusals
+follow the link and merge traffic of the sources being read, so the lost cycles are not bounded by
+the record builder alone.
 
 Record buffer
 -------------
