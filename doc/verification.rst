@@ -154,6 +154,27 @@ otherwise. In ``decision eight_in_range`` the three such references have the bit
 ``eight_in_range_covered`` clear. In ``top bursts_accept_all`` the 242 (seed 1) and 283 (seed 2) such
 references all have it clear, with none left open.
 
+The merge checker and the start checker (``sgt_merge_checker``, ``sgt_merge_start_checker``) take
+the popped heads from one record per source (``sgt_merge_popped_record``), indexed by FIFO sequence
+number, with 16 slots for the merge checker and 128 for the start checker. A run start empties the
+record. The FIFO numbers its entries from 0 again after a run start, so an entry of the run that
+ended is never the one just before a window entry, and an empty slot means that the oldest window
+entry is the first of the run. Keeping the old entries would be wrong for a window that begins at
+entry 0, because the slot before it can still hold an old entry with the same number. The record
+asserts the numbering it relies on (``a_pop_in_sequence``): every popped head carries the next
+sequence number, counted from 0 after reset and after each run start. With the count stepped one too
+far on a double pop in a copy of the record, ``decision random`` fails this assertion. The fault was
+not kept.
+
+At the end of a test the start checker prints how many starts it checked and the largest lateness
+outside stalls among them, with that start's reference time. This is a report only, and
+``a_start_excess`` keeps its bound of 32 cycles. With the shared record and the report, every
+decision, top and chain test of ``dv/tests.list`` was run at its listed seed. All pass except the
+five listed known issues (``top bursts``, ``bursts_equal``, ``bursts_accept_all`` at seeds 1 and 2
+and ``bursts_accept_all_9600``), which fail as ``dv/known_issues.list`` describes. The largest
+lateness was 20 cycles in the decision tests, 17 in the top tests and 12 in the chain tests. The
+other benches and the proofs do not use these checkers and were not run for this change.
+
 The top bench follows the emulator projection as a set of alternatives, one for each admission history
 that the ports allow. An alternative holds F_proj and F_res of every emulator, the reservations still
 pending and the last reserved slot. Each candidate is tried in every cycle of its range from the cycle

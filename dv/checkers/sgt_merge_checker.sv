@@ -213,7 +213,8 @@ module sgt_merge_checker
 
     // POPPED HEADS
     // The stamps of the latest popped heads give the entry just before the oldest in the window. At
-    // most eight heads are popped after it, so sixteen slots keep it.
+    // most eight heads are popped after it, so sixteen slots keep it. An empty slot means that the
+    // oldest is the first entry of the run.
     logic      [POPPED_DEPTH-1:0] popped_valid_q;
     fifo_seq_t                    popped_seq_q    [POPPED_DEPTH];
     sgt_time_t                    popped_stamp_q  [POPPED_DEPTH];
@@ -223,28 +224,18 @@ module sgt_merge_checker
     logic                         before_in_range;
     logic                         complete;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        popped_valid_q <= '0;
-      end else if (run_start_i) begin
-        popped_valid_q <= '0;
-      end else begin
-        for (int k = 0; k < 2; k++) begin
-          if (k < int'(merge_fifo_pop_o[s])) begin
-            popped_valid_q[popped_t'(fifo_merge_head_i[s][k].seq)] <= 1'b1;
-          end
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      for (int k = 0; k < 2; k++) begin
-        if (k < int'(merge_fifo_pop_o[s])) begin
-          popped_seq_q[popped_t'(fifo_merge_head_i[s][k].seq)] <= fifo_merge_head_i[s][k].seq;
-          popped_stamp_q[popped_t'(fifo_merge_head_i[s][k].seq)] <= fifo_merge_head_i[s][k].prim.stamp;
-        end
-      end
-    end
+    sgt_merge_popped_record #(
+        .DEPTH(POPPED_DEPTH)
+    ) u_popped (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .run_start_i      (run_start_i),
+        .fifo_merge_head_i(fifo_merge_head_i[s]),
+        .merge_fifo_pop_o (merge_fifo_pop_o[s]),
+        .popped_valid_o   (popped_valid_q),
+        .popped_seq_o     (popped_seq_q),
+        .popped_stamp_o   (popped_stamp_q)
+    );
 
     assign before_seq = merge_coinc_window_o[s][0].seq - 1'b1;
     assign before_slot = popped_t'(before_seq);

@@ -127,43 +127,36 @@ module sgt_merge_start_checker
   end
 
   // POPPED ENTRIES
-  // Every entry leaves its FIFO at the heads in sequence order, discarded or loaded. The stamps of
-  // the latest POPPED of a source give the entries in range that a truncated window has evicted.
+  // The stamps of the latest POPPED of a source give the entries in range that a truncated window
+  // has evicted.
   logic      [      POPPED-1:0] popped_valid_q[NUM_SOURCES];
   fifo_seq_t                    popped_seq_q  [NUM_SOURCES] [POPPED];
   sgt_time_t                    popped_stamp_q[NUM_SOURCES] [POPPED];
   logic      [HALF_WIDTH_W-1:0] half_width_q  [NUM_SOURCES];
 
+  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_popped
+    sgt_merge_popped_record #(
+        .DEPTH(POPPED)
+    ) u_popped (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .run_start_i      (run_start_i),
+        .fifo_merge_head_i(fifo_merge_head_i[s]),
+        .merge_fifo_pop_o (merge_fifo_pop_o[s]),
+        .popped_valid_o   (popped_valid_q[s]),
+        .popped_seq_o     (popped_seq_q[s]),
+        .popped_stamp_o   (popped_stamp_q[s])
+    );
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int s = 0; s < NUM_SOURCES; s++) begin
-        popped_valid_q[s] <= '0;
-        half_width_q[s]   <= '0;
+        half_width_q[s] <= '0;
       end
     end else begin
       for (int s = 0; s < NUM_SOURCES; s++) begin
         half_width_q[s] <= cfg_half_width_i[s];
-        if (run_start_i) begin
-          popped_valid_q[s] <= '0;
-        end else begin
-          for (int k = 0; k < 2; k++) begin
-            if (k < int'(merge_fifo_pop_o[s])) begin
-              popped_valid_q[s][popped_t'(fifo_merge_head_i[s][k].seq)] <= 1'b1;
-            end
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int s = 0; s < NUM_SOURCES; s++) begin
-      for (int k = 0; k < 2; k++) begin
-        if (k < int'(merge_fifo_pop_o[s])) begin
-          popped_seq_q[s][popped_t'(fifo_merge_head_i[s][k].seq)] <= fifo_merge_head_i[s][k].seq;
-          popped_stamp_q[s][popped_t'(fifo_merge_head_i[s][k].seq)] <=
-              fifo_merge_head_i[s][k].prim.stamp;
-        end
       end
     end
   end
@@ -358,6 +351,39 @@ module sgt_merge_start_checker
         merge_coinc_ref_time_o,
         excess - int'(stalled)
     );
+
+  // LATENESS REPORT
+  // The largest lateness the assertion has passed is printed at the end of the simulation. It is
+  // kept across resets, so it covers the whole test.
+  int        lateness_max;
+  int        lateness_starts;
+  sgt_time_t lateness_time;
+
+  initial begin
+    lateness_max    = -1;
+    lateness_starts = 0;
+    lateness_time   = '0;
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni && merge_coinc_valid_o && !run_seen) begin
+      lateness_starts <= lateness_starts + 1;
+      if (excess - int'(stalled) > lateness_max) begin
+        lateness_max  <= excess - int'(stalled);
+        lateness_time <= merge_coinc_ref_time_o;
+      end
+    end
+  end
+
+  final begin
+    if (lateness_starts == 0) begin
+      $display("%m: no start checked for lateness");
+    end else begin
+      $display(
+          "%m: %0d starts, at most %0d cycles after the earliest start outside stalls (reference %0h)",
+          lateness_starts, lateness_max, lateness_time);
+    end
+  end
 
   // COVER POINTS
   cover_start_at_earliest :

@@ -4,6 +4,7 @@ dv/checkers/sgt_cond_checker.sv
 dv/checkers/sgt_dist_checker.sv
 dv/checkers/sgt_horizon_checker.sv
 dv/checkers/sgt_link_rx_checker.sv
+dv/checkers/sgt_merge_popped_record.sv
 dv/checkers/sgt_merge_checker.sv
 dv/checkers/sgt_merge_start_checker.sv
 dv/checkers/sgt_merge_window_checker.sv

@@ -3,6 +3,7 @@
 -f rtl/sgt_central.f
 dv/checkers/sgt_skew_fifo_checker.sv
 dv/checkers/sgt_horizon_checker.sv
+dv/checkers/sgt_merge_popped_record.sv
 dv/checkers/sgt_merge_checker.sv
 dv/checkers/sgt_merge_start_checker.sv
 dv/checkers/sgt_merge_window_checker.sv
