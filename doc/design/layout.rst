@@ -540,7 +540,7 @@ Synthesized size
 The table gives the cells of each module in the Central build (``make synth``, the per-module
 statistics of ``synth_stat.txt``, cells with the buffers that ABC inserts), summed over its
 instances. The before column is the build before the area work. This run is
-the fifth synthesis, of the present RTL, with 42 SRAM macros (ten 1024x64, 32 512x64) in the area of
+the sixth synthesis, of the present RTL, with 42 SRAM macros (ten 1024x64, 32 512x64) in the area of
 ``sgt_sram_1p``. ``sgt_stats_counter`` was a module of its own before and is now below the size that
 the flow keeps, so its cells are counted in the statistics groups. The Local build of the same run
 has 638,241 cells (58,170 buffers) and 10.36 mm2 with 16 SRAM macros (512x64).
@@ -568,13 +568,13 @@ sgt_coinc                   532,769          1       19,213       0.268
 sgt_record_capture           15,696          1       15,696       0.266
 sgt_stats                   119,217          1       15,300       0.182
 sgt_cond                     13,865          1       14,260       0.155
-sgt_sched                     9,666          1        9,184       0.144
+sgt_sched                     9,666          1        9,145       0.144
 sgt_crc32                     8,848         16        8,848       0.101
 sgt_record_output             7,135          1        7,155       0.112
 sgt_sched_flush               4,322          1        4,345       0.047
 sgt_ctrl_rt                   4,161          1        4,161       0.080
 sgt_sram_1p                   2,856         42        2,856       7.575
-sgt_sched_special             2,748          1        2,801       0.028
+sgt_sched_special             2,748          1        2,677       0.028
 sgt_special_streams           2,557          1        2,594       0.030
 sgt_ctrl                      2,559          1        2,554       0.039
 sgt_sched_pending             2,482          1        2,482       0.036
@@ -583,7 +583,7 @@ sgt_special                   1,104          1        1,104       0.014
 sgt_special_spill               815          1          815       0.010
 sgt_throttle                    721          1          721       0.010
 sgt_central                     229          1          269       0.006
-Total                     2,242,438               1,375,167       24.65
+Total                     2,242,438               1,375,004       24.65
 ======================  ===========  =========  ===========  ==========
 
 The area work changed five units. Their sizes mapped alone (``make unit_sta``, cells with the
@@ -715,8 +715,8 @@ run failed and named its reason.
 Whole-build timing
 ------------------
 
-The Central build has been synthesized and timed five times with this method (``make synth``) and
-the Local build three times (``make synth SYNTH_BUILD=local``), each run after the RTL fixes of the
+The Central build has been synthesized and timed six times with this method (``make synth``) and
+the Local build four times (``make synth SYNTH_BUILD=local``), each run after the RTL fixes of the
 one before. Slacks are in ns, as mapped, with no wire capacitance, an ideal clock and recovery and
 removal left to the layout, with the number of failing endpoints in parentheses. The third Central
 run is kept only as its worst setup slack.
@@ -729,22 +729,26 @@ Central, second                 -0.200 (8)          5.825               -0.927 (
 Central, third                  -0.455 (1,099)
 Central, fourth                 -0.751 (7,014)      5.628               -0.927              -0.472
 Central, fifth                  0.353               6.060               -0.927 (3,084)      -0.472 (67,844)
+Central, sixth                  0.353               6.060               -0.927 (3,084)      -0.472 (67,858)
 Local, first                    0.341               6.046               -0.927 (1,168)      -0.472 (34,956)
 Local, second                   0.448               6.104               -0.927 (1,168)      -0.472 (34,870)
 Local, third                    1.096               6.382               -0.927 (1,168)      -0.472 (32,738)
+Local, fourth                   1.096               6.382               -0.927 (1,168)      -0.472 (32,738)
 ==============================  ==================  ==================  ==================  ==================
 
-The fifth Central run and the third Local run are of the present RTL. The Central netlist has
-1,375,167 cells (139,274 of them buffers) and 24.65 mm2. Its synthesis took 34 minutes with five
-threads, beside the Local synthesis with three (16 minutes), and the timing took 9.5 minutes and
-6.8 GB. The Local netlist has 638,241 cells (58,170 buffers), and its timing took 4 minutes and
-3.2 GB. Setup passes at both corners in both builds. The worst Central paths at the slow corner are:
+The sixth Central run and the fourth Local run are of the present RTL. The sixth Central run
+follows the scheduler's shorter ``now`` paths. The Local build has no scheduler, so its fourth run
+gives the same netlist and figures as the third. The Central netlist has 1,375,004 cells (139,267 of
+them buffers) and 24.65 mm2. Its synthesis took 25 minutes with four threads, beside the Local
+synthesis with four (11 minutes), and the timing took 7.3 minutes and 6.7 GB. The Local netlist has
+638,241 cells (58,170 buffers), and its timing took 3 minutes and 3.1 GB. Setup passes at both
+corners in both builds. The worst Central paths at the slow corner are:
 
 =====================================================================  ======  =========
 Family                                                                 Slack   Endpoints
 =====================================================================  ======  =========
 merge window entries into the window cutoff register                   0.353   768
-emulator release backlog into the scheduler's last spaced slot         0.944   40
+emulator release backlog into the scheduler's last spaced slot         1.050   40
 merge reference queue write slot into the source FIFO head queue       1.252   2,000
 merge reference queue write slot into the queue stamp and sequence     1.393   472
 merge window entries into the reference range registers                1.647   563
@@ -769,10 +773,10 @@ describes. The third and fourth runs failed from the merge's registered one-hot 
 which picks its source's slice of the wide reference multiplexers and drove a couple of hundred
 loads through a serial chain of about 17 of ABC's buffers (3.0 ns) before the windows' pop
 decision. The windows now take their own registered copy of the select (``merge.rst``), and no path
-of the fifth run starts at either select register.
+of the fifth or sixth run starts at either select register.
 
 The whole-build timing also gives the worst path from the registered run start in ``sgt_ctrl``,
-which latches every statistics counter. In the fifth Central run it has +5.838 ns at the slow corner
+which latches every statistics counter. In the sixth Central run it has +5.838 ns at the slow corner
 (into the condition stage's outcome valid, 54 points) and the widest net on it drives 92 loads, and
 in the third Local run +6.156 ns with 45 loads. Paths from the run start into the statistics
 counters are therefore not near failing in the builds.

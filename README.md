@@ -70,8 +70,7 @@ notes in `doc/verification.rst`, and software sees the block through `sw/sgt_reg
 ## Release status
 
 This is not yet release 1.0. Both builds meet setup at both corners in `make synth`, with hold
-left to the repair after the clock tree of the layout, in runs made before the scheduler's `now`
-paths were shortened. `make pnr` does not pass. Of its 26 unit rows, 18 pass, one fails
+left to the repair after the clock tree of the layout. `make pnr` does not pass. Of its 26 unit rows, 18 pass, one fails
 (`sgt_merge_window`) and 7 have no result yet, so the three rows taken as their parts
 (`sgt_record`, `sgt_central`, `sgt_local`) do not pass (Known issues). The known issues below
 include missed targets and open verification work, and none of them is a known data corruption or
@@ -134,11 +133,11 @@ runs the Murphi model of the watermark protocol (rumur).
 | Line coverage of `rtl/*.sv` | >= 90% | 99.6% (3,117 of 3,128) | `make coverage` |
 | Branch coverage of `rtl/*.sv` | >= 90% | 97.4% (2,265 of 2,326) | `make coverage` |
 | Test-plan cover points, every cover property of the checkers | all hit | 59 of 59 | `make coverage` |
-| Central build size after synthesis, before the area work and now (fifth synthesis, of the RTL before the scheduler's shorter `now` paths) | | 2,242,438 cells, 32.18 mm2 before; 1,375,167 cells (139,274 buffers), 24.65 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
-| Central build timed as mapped before placement, ideal clock, no wire load, fifth attempt, of the RTL before the scheduler's shorter `now` paths | setup and hold >= 0 ns at both corners | setup +0.353 ns slow, +6.060 fast; hold -0.927 slow (3,084 endpoints), -0.472 fast (67,844) before the clock tree (known issue); the fourth attempt gave setup -0.751 ns on 7,014 endpoints | `make synth` |
-| Local build timed the same way, third attempt, of the RTL before the scheduler's shorter `now` paths | setup and hold >= 0 ns at both corners | setup +1.096 slow, +6.382 fast; hold -0.927 slow, -0.472 fast before the clock tree (known issue) | `make synth SYNTH_BUILD=local` |
+| Central build size after synthesis, before the area work and now (sixth synthesis) | | 2,242,438 cells, 32.18 mm2 before; 1,375,004 cells (139,267 buffers), 24.65 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
+| Central build timed as mapped before placement, ideal clock, no wire load, sixth attempt | setup and hold >= 0 ns at both corners | setup +0.353 ns slow, +6.060 fast; hold -0.927 slow (3,084 endpoints), -0.472 fast (67,858) before the clock tree (known issue); the fourth attempt gave setup -0.751 ns on 7,014 endpoints | `make synth` |
+| Local build timed the same way, fourth attempt | setup and hold >= 0 ns at both corners | setup +1.096 slow, +6.382 fast; hold -0.927 slow, -0.472 fast before the clock tree (known issue) | `make synth SYNTH_BUILD=local` |
 | Unit sizes of this RTL, mapped alone, before and after the area work (cells with ABC's buffers) | | `sgt_coinc` at 16 sources 203,583 (one source 17,151 before, 7,096 after), `sgt_horizon` 114,431 before, 44,170 after, `sgt_merge_window` 22,236 before, 20,993 after, `sgt_skew_fifo` 16,909, `sgt_stats` 560,772 before, 438,316 after (before the bank increment), `sgt_stats_counter` 479 before, 546 after, `sgt_stats_conditions` 37,845 before, 44,054 after with four conditions, 19,590 as a group of two, `sgt_stats` with eight groups of two 516,872 | `make unit_sta UNIT=<module>` |
-| Local build size after synthesis, third synthesis, of the same RTL | | 638,241 cells (58,170 buffers), 10.36 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
+| Local build size after synthesis, fourth synthesis | | 638,241 cells (58,170 buffers), 10.36 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
 | Worst setup slack of each changed unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | `sgt_merge` +1.239 (16 sources, with the window copy of the reference select), `sgt_merge_window` +0.887, `sgt_stats` +2.612 (eight condition groups), `sgt_stats_conditions` +4.503 (two conditions), `sgt_throttle_emu` +3.992, `sgt_coinc` +4.841, `sgt_horizon` +4.964, `sgt_link_rx` +5.181 | `make unit_sta UNIT=<module>` |
 | Layout of the 26 unit rows of `syn/pnr_units.txt` (three more rows are taken as their parts): every net routed, router DRC, setup and hold slack at the slow and fast corners | every row passes | 18 rows pass with every net routed, no router DRC and no negative slack, `sgt_merge_window` fails and 7 rows have no result; the cells, slacks and wall time of each are in `doc/design/layout.rst` | `make pnr PNR_UNITS=<unit>` |
 | Two-source Central netlist of the present RTL (`sgt_central` with NUM_SOURCES = 2, 479,639 cells, 14 SRAM macros): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
@@ -162,10 +161,7 @@ runs the Murphi model of the watermark protocol (rumur).
   watermark lag measured). A source that can have two bursts in flight needs a larger timeout.
 - Whole-build hold is not met as a figure of `make synth`, which times the netlist as mapped before
   placement with an ideal clock and no wire capacitance. Setup passes at both corners in both builds
-  (the fifth Central and third Local synthesis, +0.353 and +1.096 ns slow). These runs are of the
-  RTL before the scheduler's `now` paths were shortened. That change was proved equivalent to the
-  RTL before it with eqy (the scheduler with a pending queue of 8 entries) and leaves no register
-  changed, but the builds have not been synthesized again since. Hold
+  (the sixth Central and fourth Local synthesis, +0.353 and +1.096 ns slow). Hold
   fails before the clock tree in both builds (-0.927 ns at the slow corner on SRAM macro inputs,
   -0.472 ns at the fast corner on short flop-to-flop paths under the 0.2 ns uncertainty), so
   `make synth` ends with a failure. The flow's hold repair after the clock tree fixes these in
@@ -173,7 +169,7 @@ runs the Murphi model of the watermark protocol (rumur).
   clock tree and recovery and removal of the unbuffered reset net (`doc/design/layout.rst`). With
   the library's 1k wire load the worst slow setup slack is -2.117 ns (Central), a rough margin that
   is not checked.
-- The statistics area is not reduced. They are about 275,000 cells of the Central build (fifth synthesis). A
+- The statistics area is not reduced. They are about 275,000 cells of the Central build (sixth synthesis). A
   statistics counter holds 64 flops. It maps to 546 cells alone (469 before the bank counter got its
   own increment, 479 before the area work), and a group of four conditions mapped to 44,054 cells
   against 40,125 with one increment on the selected base. The second increment keeps the latch
