@@ -150,6 +150,8 @@ module sgt_merge
   logic window_next_valid;
   logic window_cutoff_valid;
   sgt_time_t window_cutoff_q[NUM_SOURCES];  // T - hwmax, or frontier - hwmax without a reference
+  sgt_time_t window_cutoff_next[NUM_SOURCES];
+  logic window_cutoff_load;
   logic [NUM_SOURCES-1:0] window_head_cutoff_valid;
   sgt_time_t window_head_cutoff[NUM_SOURCES];
 
@@ -493,19 +495,25 @@ module sgt_merge
   // DISCARD CUTOFF OF THE WINDOWS
   // The cutoff is selected a cycle early from the next value of the reference valid flag, so that
   // the flag and its fanout to every source stay off the window compares and the FIFO pops behind
-  // them. Without a reference it holds the frontier of the cycle before less hwmax.
+  // them. Without a reference it holds the frontier of the cycle before less hwmax. Each window
+  // loads its own copy from the same next value.
+  assign window_cutoff_load = !ref_valid_d || ref_take || recompute_q;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      window_cutoff_next[s] = ref_valid_d ? ref_base - TIME_W'(half_width_max_q[s]) :
+          frontier_q - TIME_W'(half_width_max_q[s]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int s = 0; s < NUM_SOURCES; s++) begin
         window_cutoff_q[s] <= '0;
       end
-    end else begin
+    end else if (window_cutoff_load) begin
       for (int s = 0; s < NUM_SOURCES; s++) begin
-        if (!ref_valid_d) begin
-          window_cutoff_q[s] <= frontier_q - TIME_W'(half_width_max_q[s]);
-        end else if (ref_take || recompute_q) begin
-          window_cutoff_q[s] <= ref_base - TIME_W'(half_width_max_q[s]);
-        end
+        window_cutoff_q[s] <= window_cutoff_next[s];
       end
     end
   end
@@ -553,7 +561,8 @@ module sgt_merge
         .next_low_i            (ref_low_q[s]),
         .need_head_i           (window_need_head[s]),
         .cutoff_valid_i        (window_cutoff_valid),
-        .cutoff_i              (window_cutoff_q[s]),
+        .cutoff_load_i         (window_cutoff_load),
+        .cutoff_next_i         (window_cutoff_next[s]),
         .head_cutoff_valid_i   (window_head_cutoff_valid[s]),
         .head_cutoff_i         (window_head_cutoff[s]),
         .cutoff_hold_i         (settings_change_q || recompute_q),

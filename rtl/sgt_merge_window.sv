@@ -29,7 +29,8 @@ module sgt_merge_window
     input  sgt_time_t                      next_low_i,
     input  logic                           need_head_i,
     input  logic                           cutoff_valid_i,
-    input  sgt_time_t                      cutoff_i,
+    input  logic                           cutoff_load_i,
+    input  sgt_time_t                      cutoff_next_i,
     input  logic                           head_cutoff_valid_i,
     input  sgt_time_t                      head_cutoff_i,
     input  logic                           cutoff_hold_i,
@@ -56,6 +57,16 @@ module sgt_merge_window
   typedef logic [PENDING_W-1:0] pending_t;
   typedef logic [TOTAL_W-1:0] total_t;
 
+  // Same result as time_after. The sign of the difference follows from one magnitude compare of the
+  // low bits, so that no 48-bit sum feeds a zero test.
+  function automatic logic stamp_after(sgt_time_t a, sgt_time_t b);
+    logic [TIME_W-2:0] a_low;
+    logic [TIME_W-2:0] b_low;
+    a_low = a[TIME_W-2:0];
+    b_low = b[TIME_W-2:0];
+    return (a[TIME_W-1] == b[TIME_W-1]) ? (a_low > b_low) : (a_low < b_low);
+  endfunction
+
   win_entry_t  [WINDOW_DEPTH-1:0] entry_q;
   win_entry_t  [WINDOW_DEPTH-1:0] entry_d;
   depth_t                         count_q;
@@ -64,21 +75,32 @@ module sgt_merge_window
   sgt_time_t                      newest_stamp_q;
   logic                           evicted_q;
   sgt_time_t                      evicted_stamp_q;
+  sgt_time_t                      cutoff_q;  // the merge's window cutoff, loaded in the same cycle
 
-  logic        [WINDOW_DEPTH-1:0] entry_old;
+  logic        [WINDOW_DEPTH-1:0] entry_stale;
   logic                           newest_beyond;
+  depth_t                         stale_count;
   depth_t                         drop_count;
   logic        [             1:0] head_old;
   logic                           head_beyond;
   logic                           watermark_beyond;
   logic                           oldest_in_range;
   logic        [             1:0] discard;
+  logic                           evict_ready;
+  logic                           evict_wanted;
   logic                           evict;
-  depth_t                         room;
+  depth_t                         room_base;
+  logic                           room_one;
+  logic                           room_two;
   logic        [             1:0] load;
+  logic        [             1:0] pop;
   fifo_entry_t [             1:0] load_entry;
-  logic        [     SHIFT_W-1:0] shift;
   logic        [     SHIFT_W-1:0] kept;
+  win_entry_t  [WINDOW_DEPTH-1:0] stored_entry;
+  win_entry_t  [WINDOW_DEPTH-1:0] drop_entry;
+  win_entry_t  [WINDOW_DEPTH-1:0] evict_entry;
+  win_entry_t  [             1:0] head_entry;
+  win_entry_t                     head_first;
   logic                           entry_enable;
 
   logic                           covered;
@@ -105,10 +127,12 @@ module sgt_merge_window
   fifo_seq_t                      late_ahead;
   fifo_seq_t                      catch_ahead;
   logic                           catch_active;
-  sgt_time_t                      catch_cutoff;
-  sgt_time_t                      window_cutoff;
+  logic                           catch_next;
+  sgt_time_t                      catch_cutoff_next;
+  sgt_time_t                      cutoff_next;
+  sgt_time_t                      window_cutoff_q;  // catch-up cutoff or window cutoff
   logic                           window_cutoff_valid;
-  sgt_time_t                      head_cutoff;
+  logic        [             1:0] head_below;
   logic                           head_cutoff_valid;
   logic                           evict_block;
   logic                           catch_done;
@@ -132,105 +156,148 @@ module sgt_merge_window
   // rejoin cycle still counts as late, so that the catch-up starts from registers.
   assign late_rise = late_i && !late_prior_q;
   assign catch_active = catch_q;
-  assign catch_cutoff = catch_cutoff_q;
 
-  assign window_cutoff = catch_active ? catch_cutoff : cutoff_i;
   assign window_cutoff_valid = catch_active ? !cutoff_hold_i : cutoff_valid_i;
-  assign head_cutoff = catch_active ? catch_cutoff : head_cutoff_i;
   assign head_cutoff_valid = catch_active ? !cutoff_hold_i : head_cutoff_valid_i;
+
+  // WINDOW CUTOFF REGISTERS
+  // The merge keeps the same cutoff register for the head cutoff, and the window loads a copy from
+  // the same next value. A second register holds the cutoff that applies to the entries, with the
+  // catch-up select already made, so that the entry compares and the drop count start at a flop.
+  assign cutoff_next = cutoff_load_i ? cutoff_next_i : cutoff_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cutoff_q <= '0;
+      window_cutoff_q <= '0;
+    end else begin
+      if (cutoff_load_i) begin
+        cutoff_q <= cutoff_next_i;
+      end
+      window_cutoff_q <= catch_next ? catch_cutoff_next : cutoff_next;
+    end
+  end
 
   // ENTRY COMPARES
   always_comb begin
-    drop_count = '0;
+    stale_count = '0;
     for (int i = 0; i < WINDOW_DEPTH; i++) begin
-      entry_old[i] = entry_q[i].valid && window_cutoff_valid &&
-          time_after(window_cutoff, entry_q[i].stamp);
-      drop_count = drop_count + depth_t'(entry_old[i]);
+      entry_stale[i] = entry_q[i].valid && stamp_after(window_cutoff_q, entry_q[i].stamp);
+      stale_count = stale_count + depth_t'(entry_stale[i]);
     end
   end
+
+  assign drop_count = window_cutoff_valid ? stale_count : '0;
 
   // Entries are in time order, so some entry lies beyond T + hw exactly when the newest does. The
   // newest stamp is kept in its own register, which takes every loaded entry.
-  assign newest_beyond   = (count_q != '0) && time_after(newest_stamp_q, next_high_i);
+  assign newest_beyond = (count_q != '0) && stamp_after(newest_stamp_q, next_high_i);
 
-  assign oldest_in_range = !time_after(next_low_i, entry_q[0].stamp);
+  assign oldest_in_range = !stamp_after(next_low_i, entry_q[0].stamp);
 
   // HEAD COMPARES
+  // The heads are compared with both cutoffs and the catch-up select picks a result, which keeps
+  // the select off the input cutoff.
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      head_old[k] = fifo_head_valid_i[k] && head_cutoff_valid &&
-          time_after(head_cutoff, fifo_head_i[k].prim.stamp);
+      head_below[k] = catch_active ? stamp_after(window_cutoff_q, fifo_head_i[k].prim.stamp) :
+          stamp_after(head_cutoff_i, fifo_head_i[k].prim.stamp);
+      head_old[k] = fifo_head_valid_i[k] && head_cutoff_valid && head_below[k];
     end
   end
 
-  assign head_beyond = time_after(fifo_head_i[0].prim.stamp, next_high_i);
-  assign watermark_beyond = fifo_watermark_valid_i && time_after(fifo_watermark_i, next_high_i);
+  assign head_beyond = stamp_after(fifo_head_i[0].prim.stamp, next_high_i);
+  assign watermark_beyond = fifo_watermark_valid_i && stamp_after(fifo_watermark_i, next_high_i);
 
   // DISCARD AND LOAD
-  // The reference source discards one entry per cycle, so every skipped reference gets its own pulse.
-  always_comb begin
-    discard = 2'd0;
-    if (head_old[0]) begin
-      discard = (head_old[1] && fifo_head_valid_i[1] && !reference_i) ? 2'd2 : 2'd1;
-    end
-  end
-
   // A full window never waits for room, except that the reference source keeps its next reference.
   // An entry committed while the source is late is not evicted until its count is decided.
-  assign evict = (count_q == FULL) && (drop_count == '0) && (discard == 2'd0) &&
-      fifo_head_valid_i[0] && ((next_valid_i && !head_beyond) || need_head_i) &&
+  assign evict_ready = (count_q == FULL) && (drop_count == '0) && fifo_head_valid_i[0] &&
       (!reference_i || !next_valid_i || (entry_q[0].seq != next_seq_i)) && !evict_block;
+  assign evict_wanted = evict_ready && ((next_valid_i && !head_beyond) || need_head_i);
+  assign evict = evict_wanted && !head_old[0];
 
-  assign room = FULL - count_q + drop_count + depth_t'(evict);
+  // The room before an eviction comes from registers. An eviction needs a full window without
+  // drops, so it always makes exactly one place.
+  assign room_base = FULL - count_q + drop_count;
+  assign room_one = evict_wanted || (room_base != '0);
+  assign room_two = !evict_wanted && (room_base > depth_t'(1));
 
+  // An old first head is discarded, and the window then takes at most the second head and does not
+  // evict. The reference source discards one entry per cycle, so every skipped reference gets its
+  // own pulse. The first head compare is the last select, at the end of the pop path.
   always_comb begin
-    load = 2'(fifo_head_valid_i[0] && !head_old[0]) +
-        2'(fifo_head_valid_i[0] && fifo_head_valid_i[1] && !head_old[1]);
-    if (depth_t'(load) > room) begin
-      load = room[1:0];
+    if (head_old[0]) begin
+      discard = (head_old[1] && fifo_head_valid_i[1] && !reference_i) ? 2'd2 : 2'd1;
+      load = {1'b0, fifo_head_valid_i[1] && !head_old[1] && (room_base != '0)};
+    end else begin
+      discard = 2'd0;
+      load[1] = fifo_head_valid_i[0] && fifo_head_valid_i[1] && !head_old[1] && room_two;
+      load[0] = fifo_head_valid_i[0] && room_one &&
+          !(fifo_head_valid_i[1] && !head_old[1] && room_two);
     end
+    pop = discard + load;
   end
 
   assign load_entry[0] = head_old[0] ? fifo_head_i[1] : fifo_head_i[0];
   assign load_entry[1] = fifo_head_i[1];
 
   // WINDOW UPDATE
-  assign shift = SHIFT_W'(drop_count) + SHIFT_W'(evict);
-  assign kept = SHIFT_W'(count_q) - shift;
+  // Threshold flags are formed on the stored entries and the heads, ahead of the shift. An eviction
+  // only happens in a full window with no drop, so it always moves the window by one and appends at
+  // most one head at the end. The drop shift is taken from registers and the eviction selects late.
+  always_comb begin
+    for (int j = 0; j < WINDOW_DEPTH; j++) begin
+      stored_entry[j] = entry_q[j];
+      stored_entry[j].thresh0 = entry_q[j].valid && (entry_q[j].payload >= thresh0_i);
+      stored_entry[j].thresh1 = entry_q[j].valid && (entry_q[j].payload >= thresh1_i);
+    end
+    for (int k = 0; k < 2; k++) begin
+      head_entry[k].valid = 1'b1;
+      head_entry[k].seq = fifo_head_i[k].seq;
+      head_entry[k].stamp = fifo_head_i[k].prim.stamp;
+      head_entry[k].payload = fifo_head_i[k].prim.payload;
+      head_entry[k].thresh0 = fifo_head_i[k].prim.payload >= thresh0_i;
+      head_entry[k].thresh1 = fifo_head_i[k].prim.payload >= thresh1_i;
+    end
+  end
+
+  assign head_first = head_old[0] ? head_entry[1] : head_entry[0];
+  assign kept = SHIFT_W'(count_q) - SHIFT_W'(drop_count);
 
   always_comb begin
     for (int i = 0; i < WINDOW_DEPTH; i++) begin
-      entry_d[i] = '0;
+      drop_entry[i] = '0;
       for (int j = 0; j < WINDOW_DEPTH; j++) begin
-        if ((shift == SHIFT_W'(j)) && (i + j < WINDOW_DEPTH)) begin
-          entry_d[i] = entry_q[i+j];
+        if ((drop_count == depth_t'(j)) && (i + j < WINDOW_DEPTH)) begin
+          drop_entry[i] = stored_entry[i+j];
         end
       end
       if (SHIFT_W'(i) >= kept) begin
-        entry_d[i] = '0;
+        drop_entry[i] = '0;
         if ((SHIFT_W'(i) == kept) && (load != 2'd0)) begin
-          entry_d[i].valid = 1'b1;
-          entry_d[i].seq = load_entry[0].seq;
-          entry_d[i].stamp = load_entry[0].prim.stamp;
-          entry_d[i].payload = load_entry[0].prim.payload;
+          drop_entry[i] = head_first;
         end
         if ((SHIFT_W'(i) == kept + 1'b1) && (load == 2'd2)) begin
-          entry_d[i].valid = 1'b1;
-          entry_d[i].seq = load_entry[1].seq;
-          entry_d[i].stamp = load_entry[1].prim.stamp;
-          entry_d[i].payload = load_entry[1].prim.payload;
+          drop_entry[i] = head_entry[1];
         end
       end
-      entry_d[i].thresh0 = entry_d[i].valid && (entry_d[i].payload >= thresh0_i);
-      entry_d[i].thresh1 = entry_d[i].valid && (entry_d[i].payload >= thresh1_i);
+
+      if (i + 1 < WINDOW_DEPTH) begin
+        evict_entry[i] = stored_entry[i+1];
+      end else begin
+        evict_entry[i] = (load != 2'd0) ? head_first : '0;
+      end
+
+      entry_d[i] = evict ? evict_entry[i] : drop_entry[i];
       if (clear_i) begin
         entry_d[i] = '0;
       end
     end
   end
 
-  assign count_d = clear_i ? '0 : depth_t'(kept) + depth_t'(load);
-  assign entry_enable = clear_i || (shift != '0) || (load != 2'd0) || thresh_update_i;
+  assign count_d = clear_i ? '0 : count_q - drop_count - depth_t'(evict) + depth_t'(load);
+  assign entry_enable = clear_i || (drop_count != '0) || evict || (load != 2'd0) || thresh_update_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -280,7 +347,7 @@ module sgt_merge_window
   assign seen_late = late_i && !watermark_beyond;
   assign complete = watermark_beyond && covered;
   assign full_in_range = (count_q == FULL) && oldest_in_range && !newest_beyond;
-  assign eviction_seen = (evicted_q && !time_after(
+  assign eviction_seen = (evicted_q && !stamp_after(
       next_low_i, evicted_stamp_q
   )) || (evict && oldest_in_range);
 
@@ -322,12 +389,12 @@ module sgt_merge_window
     highest_next = highest_q;
     if (late_rise) begin
       highest_next_valid = cutoff_valid_i;
-      highest_next = cutoff_i;
-    end else if ((late_i || rejoin_i) && cutoff_valid_i && (!highest_valid_q || time_after(
-            cutoff_i, highest_q
+      highest_next = cutoff_q;
+    end else if ((late_i || rejoin_i) && cutoff_valid_i && (!highest_valid_q || stamp_after(
+            cutoff_q, highest_q
         ))) begin
       highest_next_valid = 1'b1;
-      highest_next = cutoff_i;
+      highest_next = cutoff_q;
     end
   end
 
@@ -341,6 +408,11 @@ module sgt_merge_window
   assign catch_start = rejoin_i && !catch_continue;
   assign wait_start = rejoin_i && catch_continue;
   assign wait_done = wait_q && !late_rise && catch_active && catch_done;
+
+  assign catch_next = !clear_i &&
+      (catch_continue || wait_done || (catch_start && highest_next_valid && !reference_i));
+  assign catch_cutoff_next = (!clear_i && (catch_start || wait_done)) ? highest_next :
+      catch_cutoff_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -367,7 +439,7 @@ module sgt_merge_window
       late_ahead_q <= late_ahead - fifo_seq_t'(late_skip);
       catch_ahead_q <= (catch_start || wait_done) ? late_ahead - fifo_seq_t'(late_skip) :
           catch_ahead - fifo_seq_t'(catch_skip);
-      catch_q <= catch_continue || wait_done || (catch_start && highest_next_valid && !reference_i);
+      catch_q <= catch_next;
       counted_q <= counted;
       pending_q <= pending_t'(total - total_t'(drained));
       if (late_rise || wait_done) begin
@@ -395,7 +467,7 @@ module sgt_merge_window
   end
 
   // OUTPUTS
-  assign fifo_pop_o = clear_i ? 2'd0 : discard + load;
+  assign fifo_pop_o = clear_i ? 2'd0 : pop;
   assign discard_o = clear_i ? 2'd0 : discard;
   assign discard_count_o = clear_i ? 2'd0 : drained;
   assign load_o = clear_i ? 2'd0 : load;

@@ -18,9 +18,10 @@ module sgt_merge_window_checker
     input logic        [4:0] pending_q,
     input logic              catch_active,
     input logic              catch_q,
-    input sgt_time_t         catch_cutoff,
+    input sgt_time_t         catch_cutoff_q,
     input logic              cutoff_valid_i,
-    input sgt_time_t         cutoff_i,
+    input sgt_time_t         cutoff_q,
+    input sgt_time_t         window_cutoff_q,
     input logic              cutoff_hold_i,
     input fifo_seq_t         late_ahead,
     input logic              window_cutoff_valid,
@@ -77,21 +78,25 @@ module sgt_merge_window_checker
       count_late_prior_q <= late_i;
       if (late_i && !count_late_prior_q && !catch_q) begin
         count_high_valid_q <= cutoff_valid_i;
-        count_high_q <= cutoff_i;
+        count_high_q <= cutoff_q;
       end else if (cutoff_valid_i && (!count_high_valid_q || time_after(
-              cutoff_i, count_high_q
+              cutoff_q, count_high_q
           ))) begin
         count_high_valid_q <= 1'b1;
-        count_high_q <= cutoff_i;
+        count_high_q <= cutoff_q;
       end
     end
   end
 
   a_catch_below_cutoff :
-  assert property (catch_q |-> count_high_valid_q && !time_after(catch_cutoff, count_high_q));
+  assert property (catch_q |-> count_high_valid_q && !time_after(catch_cutoff_q, count_high_q));
 
   a_catch_applied :
   assert property (catch_active |-> window_cutoff_valid == !cutoff_hold_i);
+
+  // The entry cutoff register is loaded a cycle early with the catch-up select already made.
+  a_window_cutoff_select :
+  assert property (window_cutoff_q == (catch_q ? catch_cutoff_q : cutoff_q));
 
   // PERIOD COUNT
   // A second count of one late period from the popped heads: the entries committed from the
@@ -134,7 +139,7 @@ module sgt_merge_window_checker
         first_q <= commit_prior_q;
         members_q <= int'(fifo_seq_t'(fifo_commit_seq_i - commit_prior_q));
         highest_valid_q <= cutoff_valid_i;
-        highest_q <= cutoff_i;
+        highest_q <= cutoff_q;
         counts_q <= 0;
         seen_q <= '0;
       end else begin
@@ -160,9 +165,9 @@ module sgt_merge_window_checker
               if (late_i) begin
                 members_q <= members_q + int'(fifo_seq_t'(fifo_commit_seq_i - commit_prior_q));
               end
-              if (cutoff_valid_i && (!highest_valid_q || time_after(cutoff_i, highest_q))) begin
+              if (cutoff_valid_i && (!highest_valid_q || time_after(cutoff_q, highest_q))) begin
                 highest_valid_q <= 1'b1;
-                highest_q <= cutoff_i;
+                highest_q <= cutoff_q;
               end
               if (rejoin_i) begin
                 period_q <= (highest_valid_q || cutoff_valid_i) ? PERIOD_CATCH : PERIOD_IDLE;
@@ -172,8 +177,8 @@ module sgt_merge_window_checker
           PERIOD_CATCH: begin
             // The catch-up discards against the period's cutoff C to its end.
             a_catch_period_cutoff :
-            assert (!catch_q || catch_cutoff == highest_q)
-            else $error("catch-up cutoff %0h, period cutoff %0h", catch_cutoff, highest_q);
+            assert (!catch_q || catch_cutoff_q == highest_q)
+            else $error("catch-up cutoff %0h, period cutoff %0h", catch_cutoff_q, highest_q);
             if (late_i) begin
               period_q <= PERIOD_IDLE;
             end else if (!catch_active && counted_q == '0 && pending_q == '0) begin
@@ -235,9 +240,10 @@ bind sgt_merge_window sgt_merge_window_checker u_merge_window_checker (
     .pending_q          (pending_q),
     .catch_active       (catch_active),
     .catch_q            (catch_q),
-    .catch_cutoff       (catch_cutoff),
+    .catch_cutoff_q     (catch_cutoff_q),
     .cutoff_valid_i     (cutoff_valid_i),
-    .cutoff_i           (cutoff_i),
+    .cutoff_q           (cutoff_q),
+    .window_cutoff_q    (window_cutoff_q),
     .cutoff_hold_i      (cutoff_hold_i),
     .late_ahead         (late_ahead),
     .window_cutoff_valid(window_cutoff_valid),

@@ -288,6 +288,16 @@ module merge_props
         || (u_merge.ref_stamp_q - u_merge.window_cutoff_q[s]) < TIME_W'(1 << HALF_WIDTH_W))
   end
 
+  // Each window's copy of its cutoff equals the merge's register, and its entry cutoff is the
+  // catch-up cutoff or that copy.
+  for (genvar s = 0; s < SOURCES; s++) begin : g_cutoff_copy
+    `INVARIANT(4, g_cutoff_copy, !rst_ni
+        || u_merge.g_window[s].u_window.cutoff_q == u_merge.window_cutoff_q[s])
+    `INVARIANT(4, g_entry_cutoff, !rst_ni || u_merge.g_window[s].u_window.window_cutoff_q
+        == (u_merge.g_window[s].u_window.catch_q ? u_merge.g_window[s].u_window.catch_cutoff_q
+        : u_merge.g_window[s].u_window.cutoff_q))
+  end
+
   // Everything waiting in the merge is at or after the last start, in time order, and at or before
   // the last loaded reference, which the last pop does not precede. Queue slots are named by their
   // place, and their offset from the read slot gives their order.

@@ -24,7 +24,8 @@ module merge_window_props
     input sgt_time_t                     next_low_i,
     input logic                          need_head_i,
     input logic                          cutoff_valid_i,
-    input sgt_time_t                     cutoff_i,
+    input logic                          cutoff_load_i,
+    input sgt_time_t                     cutoff_next_i,
     input logic                          head_cutoff_valid_i,
     input sgt_time_t                     head_cutoff_i,
     input logic                          cutoff_hold_i
@@ -73,7 +74,8 @@ module merge_window_props
       .next_low_i            (next_low_i),
       .need_head_i           (need_head_i),
       .cutoff_valid_i        (cutoff_valid_i),
-      .cutoff_i              (cutoff_i),
+      .cutoff_load_i         (cutoff_load_i),
+      .cutoff_next_i         (cutoff_next_i),
       .head_cutoff_valid_i   (head_cutoff_valid_i),
       .head_cutoff_i         (head_cutoff_i),
       .cutoff_hold_i         (cutoff_hold_i),
@@ -161,18 +163,28 @@ module merge_window_props
   assume property (@(posedge clk_i) fifo_head_i[0].prim.stamp[TIME_W-1-:TOP_W] == '0);
 
   // The merge holds the reference select during the run and gives other sources one cutoff for
-  // their heads and their windows.
+  // their heads and their windows. Its cutoff register takes the next value that the window's copy
+  // takes.
   logic reference_q;
+  sgt_time_t cutoff_q;
 
   always_ff @(posedge clk_i) begin
     reference_q <= reference_i;
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cutoff_q <= '0;
+    end else if (cutoff_load_i) begin
+      cutoff_q <= cutoff_next_i;
+    end
+  end
+
   assume property (@(posedge clk_i) init_q || reference_i == reference_q);
   assume property (@(posedge clk_i) reference_i || (head_cutoff_valid_i == cutoff_valid_i
-      && head_cutoff_i == cutoff_i));
+      && head_cutoff_i == cutoff_q));
   assume property (@(posedge clk_i) fifo_head_i[1].prim.stamp[TIME_W-1-:TOP_W] == '0);
-  assume property (@(posedge clk_i) cutoff_i[TIME_W-1-:TOP_W] == '0);
+  assume property (@(posedge clk_i) cutoff_next_i[TIME_W-1-:TOP_W] == '0);
   assume property (@(posedge clk_i) head_cutoff_i[TIME_W-1-:TOP_W] == '0);
 
   // ONE FATE PER ENTRY
@@ -242,6 +254,10 @@ module merge_window_props
 
   always_comb assert (!rst_ni || u_window.highest_q[TIME_W-1-:TOP_W] == '0);
   always_comb assert (!rst_ni || u_window.catch_cutoff_q[TIME_W-1-:TOP_W] == '0);
+  always_comb assert (!rst_ni || cutoff_q[TIME_W-1-:TOP_W] == '0);
+  always_comb assert (!rst_ni || u_window.cutoff_q == cutoff_q);
+  always_comb assert (!rst_ni || u_window.window_cutoff_q == (u_window.catch_q ?
+      u_window.catch_cutoff_q : u_window.cutoff_q));
 
   for (genvar i = 0; i < WINDOW_DEPTH; i++) begin : g_helper
     always_comb assert (!rst_ni || window[i].stamp[TIME_W-1-:TOP_W] == '0);
