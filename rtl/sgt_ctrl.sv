@@ -634,7 +634,12 @@ module sgt_ctrl
   assign ctrl_run_start_o = run_start_q;
   assign ctrl_stats_spill_stop_o = special_ctrl_spill_stop_i && run_q;
   assign ctrl_merge_boundary_valid_o = boundary_valid_q;
-  assign ctrl_merge_boundary_time_o = coarse_to_time(boundary_time_q);
+  // While no boundary is open the merge is sent the time of the next cycle, which is the boundary
+  // time should the spill start in that cycle. The merge compares against its registered copy a
+  // cycle ahead of use, so it needs the boundary time two cycles before the boundary opens.
+  assign ctrl_merge_boundary_time_o = coarse_to_time(
+      boundary_valid_q ? boundary_time_q : (boundary_start ? now_q : now_next)
+  );
   assign now_next = run_start_q ? preset_q : now_q + 1'b1;
   assign ctrl_now_o = now_q;
   assign ctrl_now_next_o = now_next;

@@ -169,7 +169,11 @@ module sgt_merge
   sgt_time_t frontier_q;
   logic frontier_valid_q;
   sgt_time_t retire_q;
-  sgt_time_t low_water_q;  // min(reference watermark, horizon)
+  logic watermark_valid_q;
+  sgt_time_t watermark_q;  // reference watermark of the cycle before
+  logic horizon_valid_q;
+  sgt_time_t horizon_q;
+  sgt_time_t low_water;  // min(reference watermark, horizon) of the cycle before
   logic low_water_valid_q;
   logic frontier_cutoff_valid_q;
 
@@ -294,9 +298,10 @@ module sgt_merge
   // A reference at or after the boundary is not started until the decision set has switched.
   // The hold lasts one cycle past the switch, until the copies above carry the new set.
   logic boundary_valid_q;
+  sgt_time_t boundary_time_q;
   logic boundary_open;
-  logic boundary_ref_after;
-  logic boundary_frontier_after;
+  logic boundary_ref_after_q;  // boundary not after the next reference
+  logic boundary_frontier_after_q;  // boundary not after the frontier
   logic boundary_hold;
   logic boundary_all_late;
   logic boundary_jump;
@@ -304,24 +309,24 @@ module sgt_merge
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       boundary_valid_q <= 1'b0;
+      boundary_time_q  <= '0;
     end else begin
       boundary_valid_q <= ctrl_merge_boundary_valid_i;
+      boundary_time_q  <= ctrl_merge_boundary_time_i;
     end
   end
 
   assign boundary_open = ctrl_merge_boundary_valid_i || boundary_valid_q;
-  assign boundary_ref_after = !time_after(ctrl_merge_boundary_time_i, ref_stamp_q);
-  assign boundary_frontier_after = !time_after(ctrl_merge_boundary_time_i, frontier_q);
-  assign boundary_hold = boundary_open && ref_valid_q && boundary_ref_after;
+  assign boundary_hold = boundary_open && ref_valid_q && boundary_ref_after_q;
   assign merge_ctrl_boundary_reached_o = ctrl_merge_boundary_valid_i && frontier_valid_q &&
-      boundary_frontier_after && !start_valid_q;
+      boundary_frontier_after_q && !start_valid_q;
 
   // While every enabled source is late, no reference before the boundary can still arrive once
   // the merge holds none and the reference source shows no head. The frontier then moves up to
   // the boundary, so that later heads below it are skipped and the switch follows.
   assign boundary_all_late = ((enable_q & ~horizon_merge_late_i) == '0);
   assign boundary_jump = ctrl_merge_boundary_valid_i && boundary_all_late && !ref_valid_q &&
-      queue_empty && !ref_head_valid && !(frontier_valid_q && boundary_frontier_after);
+      queue_empty && !ref_head_valid && !(frontier_valid_q && boundary_frontier_after_q);
 
   // NEXT REFERENCE
   assign pin_room = (32'(pin_count) + 32'(start_valid_q)) < PIN_DEPTH;
@@ -404,26 +409,37 @@ module sgt_merge
     if (ref_late) begin
       candidate_known = horizon_merge_valid_i;
     end else if (ref_fifo_empty) begin
-      candidate_time  = low_water_q;
+      candidate_time  = low_water;
       candidate_known = low_water_valid_q;
     end
   end
 
-  // Watermarks and horizon of the previous run are still visible in the cycle of run start.
+  // The minimum is taken from registered copies of the watermark and the horizon, so that its
+  // compare starts at flops. Watermarks and horizon of the previous run are still visible in the
+  // cycle of run start.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      low_water_q <= '0;
       low_water_valid_q <= 1'b0;
+      watermark_valid_q <= 1'b0;
+      watermark_q <= '0;
+      horizon_valid_q <= 1'b0;
+      horizon_q <= '0;
     end else begin
       low_water_valid_q <= (ref_watermark_valid || horizon_merge_valid_i) && !run_start_i;
-      if (ref_watermark_valid && horizon_merge_valid_i) begin
-        low_water_q <= time_after(ref_watermark, horizon_merge_time_i) ? horizon_merge_time_i :
-            ref_watermark;
-      end else if (ref_watermark_valid) begin
-        low_water_q <= ref_watermark;
-      end else begin
-        low_water_q <= horizon_merge_time_i;
-      end
+      watermark_valid_q <= ref_watermark_valid;
+      watermark_q <= ref_watermark;
+      horizon_valid_q <= horizon_merge_valid_i;
+      horizon_q <= horizon_merge_time_i;
+    end
+  end
+
+  always_comb begin
+    if (watermark_valid_q && horizon_valid_q) begin
+      low_water = time_after(watermark_q, horizon_q) ? horizon_q : watermark_q;
+    end else if (watermark_valid_q) begin
+      low_water = watermark_q;
+    end else begin
+      low_water = horizon_q;
     end
   end
 
@@ -452,7 +468,7 @@ module sgt_merge
     end else if (!queue_empty) begin
       frontier_d = queue_head_stamp;
     end else if (boundary_jump) begin
-      frontier_d = ctrl_merge_boundary_time_i;
+      frontier_d = boundary_time_q;
     end else begin
       frontier_d = candidate_q;
     end
@@ -468,6 +484,51 @@ module sgt_merge
     end else if (frontier_update) begin
       frontier_q <= frontier_d;
       frontier_valid_q <= 1'b1;
+    end
+  end
+
+  // BOUNDARY COMPARES
+  // The control block sends the boundary time a cycle before it opens the boundary and holds it
+  // until the boundary has closed, so the registered copy already carries it in the cycle before
+  // the opening. Both flags are therefore compared a cycle ahead against the next reference and
+  // the next frontier, with one compare per frontier candidate to keep the update off them.
+  logic next_ref_after;
+  logic next_queue_after;
+  logic next_candidate_after;
+  logic next_frontier_after;
+  logic next_clear_after;
+  logic frontier_after_d;
+
+  assign next_ref_after = !time_after(boundary_time_q, ref_stamp_q);
+  assign next_queue_after = !time_after(boundary_time_q, queue_head_stamp);
+  assign next_candidate_after = !time_after(boundary_time_q, candidate_q);
+  assign next_frontier_after = !time_after(boundary_time_q, frontier_q);
+  assign next_clear_after = !time_after(boundary_time_q, '0);
+
+  // A jump sets the frontier to the boundary itself
+  always_comb begin
+    if (run_start_i) begin
+      frontier_after_d = next_clear_after;
+    end else if (!frontier_update) begin
+      frontier_after_d = next_frontier_after;
+    end else if (ref_valid_q) begin
+      frontier_after_d = next_ref_after;
+    end else if (!queue_empty) begin
+      frontier_after_d = next_queue_after;
+    end else if (boundary_jump) begin
+      frontier_after_d = 1'b1;
+    end else begin
+      frontier_after_d = next_candidate_after;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      boundary_ref_after_q <= 1'b1;
+      boundary_frontier_after_q <= 1'b1;
+    end else begin
+      boundary_ref_after_q <= ref_take ? next_queue_after : next_ref_after;
+      boundary_frontier_after_q <= frontier_after_d;
     end
   end
 

@@ -54,7 +54,11 @@ module sgt_merge_checker
     input logic [$clog2(WINDOW_DEPTH):0] queue_read,
     input logic [WINDOW_DEPTH-1:0] queue_head,
     input logic [NUM_SOURCES-1:0] ref_select,
-    input logic [NUM_SOURCES-1:0] window_reference_n
+    input logic [NUM_SOURCES-1:0] window_reference_n,
+    input logic boundary_open,
+    input sgt_time_t boundary_time,
+    input logic boundary_ref_after,
+    input logic boundary_frontier_after
 );
 
   typedef logic signed [FIFO_SEQ_W-1:0] seq_diff_t;
@@ -132,6 +136,20 @@ module sgt_merge_checker
   assert property (ref_valid && frontier_valid |-> !time_after(
       merge_horizon_frontier_o, ref_stamp
   ));
+
+  // SPILL BOUNDARY
+  // The boundary flags are compared a cycle ahead, which holds only if the control block sends the
+  // boundary time before it opens the boundary and keeps it until the boundary has closed.
+  a_boundary_time_stable :
+  assert property (boundary_open |-> $stable(boundary_time));
+
+  a_boundary_ref_after :
+  assert property (boundary_open && ref_valid |->
+                   boundary_ref_after == !time_after(boundary_time, ref_stamp));
+
+  a_boundary_frontier_after :
+  assert property (boundary_open && frontier_valid |->
+                   boundary_frontier_after == !time_after(boundary_time, merge_horizon_frontier_o));
 
   // START ONLY WHEN COMPLETE
   // A started reference was decided one cycle earlier, so the FIFO state is taken from that cycle.
@@ -502,5 +520,9 @@ bind sgt_merge sgt_merge_checker #(
     .queue_read                  (queue_read_q),
     .queue_head                  (queue_head_q),
     .ref_select                  (ref_select_q),
-    .window_reference_n          (window_reference_n_q)
+    .window_reference_n          (window_reference_n_q),
+    .boundary_open               (boundary_open),
+    .boundary_time               (boundary_time_q),
+    .boundary_ref_after          (boundary_ref_after_q),
+    .boundary_frontier_after     (boundary_frontier_after_q)
 );
