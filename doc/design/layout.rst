@@ -196,11 +196,12 @@ inputs that the 0.2 ns uncertainty leaves closest.
 
 ``sgt_merge_window`` fails at its first attempt and has no routed result. Its clock tree step found
 753 endpoints below the hold margin and inserted 977 hold buffers. Timed on ``4_cts.odb`` with
-placement parasitics (a scratch OpenROAD script), the worst setup path then runs from the port
-``cutoff_i[3]`` through two chains of about 20 single buffers into ``next_seq_q[5]`` (-1.28 ns). The
-global route repair took the worst setup slack from -2.209 ns to -1.557 ns, with 816 endpoints
-still failing (the worst at ``fifo_pop_o[0]``), and the incremental global route after it overflowed
-(GRT-0116). The run took 18 minutes.
+placement parasitics (a scratch OpenROAD script), the worst setup path ran from the cutoff port of
+that RTL (``cutoff_i[3]``) through two chains of about 20 single buffers into ``next_seq_q[5]``
+(-1.28 ns). The window now loads its cutoff registers from ``cutoff_next_i``, which feeds no other
+logic. The global route repair took the worst setup slack from -2.209 ns to -1.557 ns, with 816
+endpoints still failing (the worst at ``fifo_pop_o[0]``), and the incremental global route after it
+overflowed (GRT-0116). The run took 18 minutes.
 
 ``sgt_ctrl`` at two sources passes at its first attempt, with 38,696 placed cells against 23,636
 after synthesis. Its clock tree step found 6,664 endpoints below the hold margin, most of them the

@@ -145,17 +145,30 @@ and no reference started in the previous cycle. ``sgt_ctrl`` switches the decisi
 report comes and no reference has started in the four cycles before (the coincidence, condition and
 admission stages).
 
+The control block sends B two cycles before it opens the boundary and holds it until the boundary
+has closed (see the control note). The merge registers B and forms both boundary flags a cycle ahead
+into flops: the next reference at or after B, and the frontier at or after B. The reference flag
+compares B with the reference that the next-reference register will hold, which is the queue head on
+a take. The frontier flag has one compare for each value the frontier can take next (the next
+reference, the queue head, the registered candidate and the cleared frontier of run start), and the
+frontier update only selects among the results. A jump sets the flag without a compare. The hold,
+the report and the jump condition therefore start at flops, and the boundary time input feeds only
+its register. The merge checker asserts in every test that the registered B is stable while the
+boundary is open and that both flags equal the direct compares with the next reference and the
+frontier.
+
 The frontier also moves up to B when no reference before B can still arrive. That is the case in a
 cycle in which the boundary is open, every enabled source is late (in the merge's copy of the
 enables), the next-reference register and the reference queue are empty, and the reference-source
-FIFO shows no head. With no source enabled the late condition holds trivially. The move takes
-priority over the candidate of the table above and is made only when B is after the frontier or the
-frontier is not yet valid. A head below B that shows up later is skipped against the frontier, and a
-late source rejoins only with a watermark after B. The frontier reaches B one cycle after the
-condition, the report follows in that cycle, and with the control block's four-cycle drain this gives
-the switch cycle max(s, D, P + 3) + 2 of the specification (spill start s, last late declaration D,
-last start P). The decision bench checks that cycle in ``boundary_late``, ``boundary_late_last``,
-``boundary_late_wait`` and ``boundary_none``, with the bench in place of the control block.
+FIFO shows no head. With no source enabled the late condition holds trivially. The move loads the
+registered B. It takes priority over the candidate of the table above and is made only when B is
+after the frontier or the frontier is not yet valid. A head below B that shows up later is skipped
+against the frontier, and a late source rejoins only with a watermark after B. The frontier reaches
+B one cycle after the condition, the report follows in that cycle, and with the control block's
+four-cycle drain this gives the switch cycle max(s, D, P + 3) + 2 of the specification (spill start
+s, last late declaration D, last start P). The decision bench checks that cycle in
+``boundary_late``, ``boundary_late_last``, ``boundary_late_wait`` and ``boundary_none``, with the
+bench in place of the control block.
 
 The jump moves ``merge_fifo_retire_o``, the outbound watermark of the Local build and the
 statistics bank in the same way as any frontier move. The discard cutoff without a loaded reference
@@ -208,12 +221,14 @@ to a small backlog that drains three per cycle, so each count reaches the statis
 cycles. At most two entries are popped per cycle, so the backlog stays at twelve or less, which the
 window checker asserts. A run start clears the backlog and the period.
 
-The catch-up select is a register, so the rejoin pulse and the reference select stay off the cutoff
-compares, and the catch-up adds one 2:1 mux in front of them. ``make unit_sta
-UNIT=sgt_merge_window`` gives 20,993 cells (area 219,814) and +0.887 ns worst slack for the window
-with the count, against 19,415 cells and +1.112 ns before, on the path from ``cutoff_i`` through a
-compare to ``fifo_pop_o``. With the count and the window copy of the reference select (below),
-``make unit_sta UNIT=sgt_merge`` gives +1.239 ns for the whole merge at 16 sources.
+Each window keeps its own copy of the merge's cutoff register (``cutoff_q``), loaded from the same
+next value through ``cutoff_load_i`` and ``cutoff_next_i``. A second register (``window_cutoff_q``)
+holds the cutoff that applies to the entries, with the catch-up select already made. The entry
+compares and the drop count therefore start at flops, and the rejoin pulse, the reference select
+and the cutoff select of the merge stay off them. The heads are compared with both the head cutoff
+of the merge and the entry cutoff, and the registered catch-up flag selects the result. The window
+checker asserts in every cycle that the entry cutoff register holds the catch-up cutoff during a
+catch-up and the copy otherwise.
 
 If a source is declared late again while the catch-up of its previous rejoin is still running, the
 catch-up goes on with its own cutoff and entry count and the new period starts its own. When the
@@ -273,13 +288,42 @@ The lag of one cycle is safe for these reasons:
 Timing
 ------
 
-The longest path runs from the bound registers through one 48-bit drop compare per window entry, the
-16-source readiness AND and the enables of the start, next-reference and pin registers. The
-settings inputs only feed the copies and the change flags, so they stay off the paths to the
-discard, the pops and the start.
-``merge_fifo_pop_o`` leaves after one compare and the load arithmetic, so the FIFO should use it
-in a short path. The frontier register is fed by one compare of the registered candidate against the
-frontier and a mux, and loaded references take it without a compare.
+Every time compare of the window (``stamp_after``) is one magnitude compare of the low 47 bits,
+whose direction is chosen by the top bits of the two times. It gives the result of ``time_after``
+without the 48-bit difference and its zero test. The entry compares start at the entry registers and
+the entry cutoff register, so the drop count and the drop shift come from flops. The room before an
+eviction also comes from registers, because an eviction needs a full window without drops and always
+makes exactly one place. The cutoff compare of the first head is therefore the last select of the
+discard, the load and ``merge_fifo_pop_o``, and the eviction picks between the two shifted windows
+at the end of the update. The FIFO should still use the pop count in a short path.
+
+The settings inputs only feed the copies and the change flags, so they stay off the paths to the
+discard, the pops and the start. The boundary flags start at flops (Spill boundary). The minimum of
+the reference watermark and the horizon is taken from registered copies of both, so its compare
+starts at flops and the candidate still sees the values of the cycle before. The frontier register
+is fed by one compare of the registered candidate against the frontier and a mux, and loaded
+references take it without a compare.
+
+With ``make unit_sta UNIT=sgt_merge UNIT_PARAMS=NUM_SOURCES=1`` the worst path of the merge at one
+source runs from ``fifo_merge_watermark_i`` through the window's ready flag, the advance of the next
+reference and the cutoff select into the entry cutoff register of the window, at +3.111 ns. The
+registered boundary compares and the registered copies of the watermark and the horizon moved these
+port paths:
+
+=================================================  ==========  ==========
+Worst path at one source                           Before      After
+=================================================  ==========  ==========
+from ``ctrl_merge_boundary_time_i``                +1.540 ns   +8.030 ns
+into ``merge_ctrl_boundary_reached_o``             +1.540 ns   +6.076 ns
+from ``horizon_merge_time_i``                      +2.678 ns   +7.740 ns
+=================================================  ==========  ==========
+
+Before the change, the first two rows were one path from the boundary time input through the
+frontier compare to the report. The boundary time input now ends at its register, the report path
+starts at ``ctrl_merge_boundary_valid_i``, and the horizon path ends at the candidate register. The
+after figures were reported from and to these ports with ``report_checks`` on the netlist and
+constraints of that run. The merge at 16 sources has not been timed since the registered cutoffs
+and boundary compares.
 
 Area
 ----
@@ -289,31 +333,43 @@ seven 48-bit compares from every window. The cutoff compares stay one per entry,
 cycle can drop any number of entries, and a narrow compare against the cutoff would need a bound on
 the distance of an entry from the reference that a long silence of every source can break.
 
-The threshold flags are still formed for every entry after the shift, sixteen 16-bit compares per
-window. Re-evaluating stored entries in the two blocked cycles after a threshold change would take
-eight compares plus four for the loaded entries, and the stale flags would have to follow entries
-that shift in those cycles, so the saving does not pay for the control.
+The threshold flags are formed on the eight stored entries and the two heads ahead of the shift,
+twenty 16-bit compares per window, so that the shift moves finished entries and adds no compare to
+the entry path. Flags formed only for the heads would need the stored entries re-evaluated in the
+two blocked cycles after a threshold change, and the stale flags would have to follow entries that
+shift in those cycles, so the saving does not pay for the control.
 
-=====================  =========================  =========================  ============
-Unit                   Cells before               Cells after                Slack after
-=====================  =========================  =========================  ============
-``sgt_merge_window``   22,236 (area 224,192)      19,415 (area 201,319)      +1.112 ns
-``sgt_merge``          not measured               711,847 (area 6,919,870)   +1.094 ns
-=====================  =========================  =========================  ============
+=======================================================  =====================  ===========
+``make unit_sta UNIT=sgt_merge_window``                  Cells (area)           Worst slack
+=======================================================  =====================  ===========
+one compare per entry against ``T + hw``                 22,236 (224,192)       +1.103 ns
+newest-stamp compare                                     19,415 (201,319)       +1.112 ns
+with the late discard count                              20,993 (219,814)       +0.887 ns
+registered entry cutoff and shortened pop path           15,016 (174,223)       +3.393 ns
+=======================================================  =====================  ===========
 
-With the one-hot reference select, the worst path of ``sgt_merge`` runs from
-``fifo_merge_head_i`` through the head compares to ``merge_fifo_pop_o``, and no path starts at
-``cfg_ref_source_i`` among the reported ones.
+=======================================================  =====================  ===========
+``make unit_sta UNIT=sgt_merge``                         Cells (area)           Worst slack
+=======================================================  =====================  ===========
+16 sources, before the window copy of the select         711,847 (6,919,870)    +1.094 ns
+16 sources, with that copy and the late discard count    not recorded           +1.239 ns
+one source (``UNIT_PARAMS=NUM_SOURCES=1``), present      27,661 (341,242)       +3.111 ns
+=======================================================  =====================  ===========
 
-The figures come from ``make unit_sta UNIT=sgt_merge_window`` and ``make unit_sta UNIT=sgt_merge``
-(slow corner, area in square micrometres), and the window slack before was +1.103 ns. The
-``sgt_merge`` row was taken before the window copy of the reference select, and the window row
-before the late discard count. ``make formal`` proves the change in two tasks of
-``merge_window_compare.sby``. The task ``newest`` proves by induction that the newest-stamp register equals
+The last row of each table is the present RTL. Area is in square micrometres at the slow corner.
+Every path of the present window from an input port has +3.58 ns or more. With the one-hot
+reference select, no reported path of ``sgt_merge`` at 16 sources started at ``cfg_ref_source_i``.
+
+A SymbiYosys miter of ``sgt_merge`` at two sources, before and after the registered entry cutoff,
+was proved equal at every port by k-induction. Its configuration is not kept in the repository.
+``eqy`` could not prove the change, because the registers move by a cycle. No equivalence proof
+covers the registered boundary compares.
+
+The newest-stamp compare is proved in two tasks of ``merge_window_compare.sby`` by ``make formal``.
+The task ``newest`` proves by induction that the newest-stamp register equals
 the stamp of the last valid entry whenever the window holds one, and that valid entries form a prefix
 of the count, for any input sequence. The task ``beyond`` proves at the full 48 bits that the OR of
 the old per-entry compares equals the newest-entry compare, for valid entries in time order that lie
 with ``T + hw`` in one range of 2^47 fine steps. The interface specification keeps every compared
 time within that range of the modular comparison, and the checker asserts the time order of the
 window entries in every simulation.
-
