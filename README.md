@@ -136,9 +136,9 @@ runs the Murphi model of the watermark protocol (rumur).
 | Central build size after synthesis, before the area work and now (sixth synthesis) | | 2,242,438 cells, 32.18 mm2 before; 1,375,004 cells (139,267 buffers), 24.65 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
 | Central build timed as mapped before placement, ideal clock, no wire load, sixth attempt | setup and hold >= 0 ns at both corners | setup +0.353 ns slow, +6.060 fast; hold -0.927 slow (3,084 endpoints), -0.472 fast (67,858) before the clock tree (known issue); the fourth attempt gave setup -0.751 ns on 7,014 endpoints | `make synth` |
 | Local build timed the same way, fourth attempt | setup and hold >= 0 ns at both corners | setup +1.096 slow, +6.382 fast; hold -0.927 slow, -0.472 fast before the clock tree (known issue) | `make synth SYNTH_BUILD=local` |
-| Unit sizes of this RTL, mapped alone, before and after the area work (cells with ABC's buffers) | | `sgt_coinc` at 16 sources 203,583 (one source 17,151 before, 7,096 after), `sgt_horizon` 114,431 before, 44,170 after, `sgt_merge_window` 22,236 before, 20,993 after, `sgt_skew_fifo` 16,909, `sgt_stats` 560,772 before, 438,316 after (before the bank increment), `sgt_stats_counter` 479 before, 546 after, `sgt_stats_conditions` 37,845 before, 44,054 after with four conditions, 19,590 as a group of two, `sgt_stats` with eight groups of two 516,872 | `make unit_sta UNIT=<module>` |
+| Unit sizes of this RTL, mapped alone, before and after the area work (cells with ABC's buffers) | | `sgt_coinc` at 16 sources 203,583 (one source 17,151 before, 7,096 after), `sgt_horizon` 114,431 before, 44,170 after, `sgt_merge_window` 22,236 before, 20,993 after, 15,016 with the registered entry cutoff, `sgt_skew_fifo` 16,909, `sgt_stats` 560,772 before, 438,316 after (before the bank increment), `sgt_stats_counter` 479 before, 546 after, `sgt_stats_conditions` 37,845 before, 44,054 after with four conditions, 19,590 as a group of two, `sgt_stats` with eight groups of two 516,872 | `make unit_sta UNIT=<module>` |
 | Local build size after synthesis, fourth synthesis | | 638,241 cells (58,170 buffers), 10.36 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
-| Worst setup slack of each changed unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | `sgt_merge` +1.239 (16 sources, with the window copy of the reference select), `sgt_merge_window` +0.887, `sgt_stats` +2.612 (eight condition groups), `sgt_stats_conditions` +4.503 (two conditions), `sgt_throttle_emu` +3.992, `sgt_coinc` +4.841, `sgt_horizon` +4.964, `sgt_link_rx` +5.181 | `make unit_sta UNIT=<module>` |
+| Worst setup slack of each changed unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | `sgt_merge` +1.239 (16 sources, with the window copy of the reference select, before the registered entry cutoff and boundary compares) and +3.111 (one source, with both), `sgt_merge_window` +3.393 (+0.887 before the registered entry cutoff), `sgt_stats` +2.612 (eight condition groups), `sgt_stats_conditions` +4.503 (two conditions), `sgt_throttle_emu` +3.992, `sgt_coinc` +4.841, `sgt_horizon` +4.964, `sgt_link_rx` +5.181 | `make unit_sta UNIT=<module>` |
 | Layout of the 26 unit rows of `syn/pnr_units.txt` (three more rows are taken as their parts): every net routed, router DRC, setup and hold slack at the slow and fast corners | every row passes | 18 rows pass with every net routed, no router DRC and no negative slack, `sgt_merge_window` fails and 7 rows have no result; the cells, slacks and wall time of each are in `doc/design/layout.rst` | `make pnr PNR_UNITS=<unit>` |
 | Two-source Central netlist of the present RTL (`sgt_central` with NUM_SOURCES = 2, 479,639 cells, 14 SRAM macros): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
 | Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the two-source Central build | `bash syn/gate_sim.sh <unit>` |
