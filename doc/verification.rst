@@ -137,10 +137,63 @@ Every admission check whose outcome is the same over the whole range is decided 
 match the design. The reconciliation tests count the admissions left open, by check, as figures with a
 target of none. A strobe whose slot leaves no admission at or after the earliest cycle before the late
 guard fails the test, and so does a death counted in the record of a strobe more than 4 cycles before
-that cycle. The stalls while every pin is in use and while the merge holds a reference at a spill
-boundary are not seen at the ports, so the latest cycle leaves them out. The latest start follows the
-earliest start of the bench's own chain, which takes the previous reference's earliest start for its
-actual one.
+that cycle. The stall while the merge holds a reference at a spill boundary is not seen at the ports,
+so the latest cycle leaves it out. The latest start follows the earliest start of the bench's own
+chain, which takes the previous reference's earliest start for its actual one, and the pins below.
+
+Capture queue and pins
+~~~~~~~~~~~~~~~~~~~~~~
+
+The top bench follows the capture queue, the record copies and the pins by the interface's rules
+(Pins, Capture queue and copy), with every cycle kept as a lower and an upper bound. The lower bound
+takes only the copies that certainly happened and lets none lose a cycle, which gives E for a copy
+without a loss. The upper bound takes every copy that may have happened, each losing 28 cycles, and
+releases the pin of an admitted record at E + 12. Both are the largest figures measured, not derived
+bounds, and the bench assumes them. A run whose copies lose more or whose pins go later can show a
+death or a late start that the model rules out, and the test then fails. Its message gives the
+capture queue bounds at the admission and states the two figures.
+
+- A reference that reaches no admission releases its pin at m + 4. A death at admission is reported
+  one per cycle in order and never in S - 1 of a slot that may be reserved. An admitted record's copy
+  starts at max(a + 1, E') and makes its last request at C + 3 + n or later.
+- Pins are released in start order. A start needs the release of the reference 32 starts back, so
+  the earliest start is raised to 2 cycles after its lower bound. The latest start is raised to 2
+  cycles after its upper bound, or one cycle after the previous latest start. The windows go on
+  loading during the stall, as the interface states, so the 32-cycle excess is not extended by it.
+- The full check counts the entries whose copy starts in or after the admission cycle. It is
+  decided as full when 8 certain entries start at or after the latest admission cycle, and as not
+  full when fewer than 8 possible ones may start at or after the earliest. Otherwise it is open, and a
+  strobe at the slot decides it. Without a strobe the records decide it. The candidate died with cause
+  full unless the record after its slot carries the cause of a possible release drop and no record
+  that may count the loss carries full. With both causes present either stays open, and the record's
+  space counts only for the upper bounds of the record buffer.
+- Later evidence lowers the upper bounds. An admitted candidate found fewer than 8 entries, so the copy
+  8 certain entries back had started. A copy ends before the next certain one starts and 5 cycles
+  before its record's last beat leaves. A strobe whose record carries the reference time shows that
+  its reference started by S - 13, every earlier reference one cycle earlier per reference, and the
+  pin of the reference 32 starts back released by then. A start bound that these leave below the
+  lower bound fails the test.
+
+We planted three faults in a scratch copy of the bench. Counting one entry fewer in the capture
+queue made ``top bursts_accept_all`` seed 2 fail at cycle 14,511, where the design killed a candidate
+with cause full that the changed model admitted. Leaving out the pins made seeds 1 and 2 fail at
+deaths with cause late (cycles 1,898 and 4,220), and copies without a lost cycle made all three
+accept-all burst runs fail at a strobe the changed model expected (cycles 1,302, 1,611 and 10,710).
+In ``top bursts_accept_all`` seed 1 the pins raise the earliest start of 137 references and the
+latest start of 1,539. No admission is certainly full, and the capture queue leaves 776 full checks
+of 1,214 strobes to the strobe.
+
+The upper bound of the copies falls behind whenever copies that each lose 28 cycles take longer than
+the gap between admissions, which is true of every accept-all test. The capture queue then leaves
+nearly every full check open (3,498 in ``accept_all_free``), and where the records do not come out,
+as in ``emu_over_full`` with TREADY low, the open checks keep candidates that may have been reserved,
+whose copies stretch the pins and the start range up to the late guard. Two tests that passed before
+now fail for this reason. ``emu_over_full`` can no longer show the record buffer certainly full, and
+``gate_latency_192``, which needs every admission decided by the model, leaves 147 to the strobe. A
+bound on the lost cycles of a run of copies, or the copy progress at the ports, would close these
+checks again. With the capture queue and the pins, every top line of ``dv/tests.list`` was run with
+its seed and arguments. All passed except these two and ``bursts`` and ``bursts_equal``, which fail
+for their listed reasons.
 
 The same range decides the truncated bit of a source with exactly eight primitives in the window. The
 bench expects the bit set when the whole start range lies before the earliest start of the source's
@@ -201,9 +254,13 @@ Test                Seed  Before  After  Split by the cycle  Time before  Time a
 ``reconcile_9600``  2     1,355   56     44                  42 s         43 s
 ==================  ====  ======  =====  ==================  ===========  ==========
 
-No run leaves a full, spacing or late check open, and none ends without an alternative. A check split by
-the cycle changes outcome with the admission cycle inside one alternative, because a drop or a special
-falls inside its range. The others differ between alternatives. These come from an earlier candidate
+No run left a full, spacing or late check open, and none ended without an alternative, before the
+bench followed the capture queue and the pins. With them, seed 1 of ``reconcile_192`` leaves 2,461
+emulator, 1,582 full and 746 late checks open, and seed 1 of ``reconcile_9600`` 1,413 emulator and
+2,416 full checks. The alternatives passed 2,048 twice at L = 192 and once at L = 9,600, because the
+start ranges are wider, and each time the bounds took over for the rest of the run. Seed 2 was not run
+again. A check split by the cycle changes outcome with the admission cycle inside one alternative,
+because a drop or a special falls inside its range. The others differ between alternatives. These come from an earlier candidate
 without a strobe that may have died at admission or been reserved and dropped at release, or from an
 earlier admission that may have come before or after a drop. Cause emulator is given for a death and for
 a drop alike, and a record counts deaths and drops together, so the records tell the two apart only when
@@ -214,8 +271,8 @@ each candidate at the ports would decide the second kind and those split by the 
 makes it 1.6 times slower. The times were taken on a machine shared with other jobs. With the
 alternatives, every top line of ``dv/tests.list`` as it stood then was run with its seed and arguments,
 and all passed except ``bursts`` and ``bursts_equal``, which fail for their listed reasons. The
-accept-all burst tests (``bursts_accept_all`` and ``bursts_accept_all_9600``) were added later and are
-listed known issues as well. The loss counts of the
+accept-all burst tests (``bursts_accept_all`` and ``bursts_accept_all_9600``) were added later and pass
+with the capture queue and the pins. The loss counts of the
 records are not used yet. They could rule out more alternatives, but a record's count also takes the
 deaths of candidates admitted after the one being judged, so the judgement would have to wait for them.
 

@@ -69,8 +69,8 @@ void RecordMarks::update(int64_t unsent) {
 
 // RECORD SPACE
 
-void RecordSpace::admit(uint32_t beats, uint64_t release_cycle) {
-  entries_.push_back({beats, release_cycle, ~0ULL, ~0ULL});
+void RecordSpace::admit(uint32_t beats, uint64_t release_cycle, bool certain) {
+  entries_.push_back({beats, release_cycle, ~0ULL, ~0ULL, certain});
 }
 
 void RecordSpace::set_return(uint64_t low, uint64_t high, uint64_t step) {
@@ -93,7 +93,8 @@ uint64_t RecordSpace::held_upper(uint64_t cycle) const {
 
 uint64_t RecordSpace::held_lower(uint64_t cycle) const {
   uint64_t beats = 0;
-  for (auto it = entries_.rbegin(); it != entries_.rend() && it->return_low > cycle; ++it) beats += it->beats;
+  for (auto it = entries_.rbegin(); it != entries_.rend() && it->return_low > cycle; ++it)
+    if (it->certain) beats += it->beats;
   return beats;
 }
 
@@ -103,7 +104,7 @@ RecordSpace::Answer RecordSpace::check(uint32_t beats, uint64_t admit_low, uint6
   uint64_t pending_lower = 0;
   for (auto it = entries_.rbegin(); it != entries_.rend() && it->release_cycle >= admit_low; ++it) {
     ++pending_upper;
-    if (it->release_cycle > admit_high) ++pending_lower;
+    if (it->release_cycle > admit_high && it->certain) ++pending_lower;
   }
   const bool full_certain =
       held_lower(admit_high) + beats > kRecordRingBeats || pending_lower >= kPendingDepth;
@@ -111,6 +112,122 @@ RecordSpace::Answer RecordSpace::check(uint32_t beats, uint64_t admit_low, uint6
       held_upper(admit_low) + beats > kRecordRingBeats || pending_upper >= kPendingDepth;
   if (full_certain) return kFull;
   return full_possible ? kEither : kFits;
+}
+
+// CAPTURE QUEUE
+
+void CaptureQueue::clear() {
+  copies_.clear();
+  next_copy_ = 0;
+  end_low_ = 0;
+}
+
+Bounds CaptureQueue::end_of(uint64_t copy) const {
+  const uint64_t first = next_copy_ - copies_.size();
+  if (copy < first || copy >= next_copy_) return {0, kNoCap};
+  return copies_[copy - first].end;
+}
+
+void CaptureQueue::count(uint64_t admit_low, uint64_t admit_high, uint32_t* certain, uint32_t* possible) const {
+  *certain = 0;
+  *possible = 0;
+  for (const Copy& copy : copies_) {
+    if (copy.start.high >= admit_low) ++*possible;
+    if (copy.certain && copy.start.low >= admit_high) ++*certain;
+  }
+}
+
+CaptureQueue::Answer CaptureQueue::check(uint64_t admit_low, uint64_t admit_high) const {
+  uint32_t certain = 0;
+  uint32_t possible = 0;
+  count(admit_low, admit_high, &certain, &possible);
+  if (certain >= kCaptureDepth) return kFull;
+  return possible >= kCaptureDepth ? kEither : kFits;
+}
+
+void CaptureQueue::settle_high() {
+  auto forward = [this] {
+    for (size_t k = 0; k < copies_.size(); ++k) {
+      Copy& copy = copies_[k];
+      uint64_t start = copy.admit_high + 1;
+      if (k > 0) start = std::max(start, copies_[k - 1].end.high);
+      if (copy.end_cap != kNoCap && copy.end_cap >= kCopyHeader + copy.prims)
+        start = std::min(start, copy.end_cap - kCopyHeader - copy.prims);
+      copy.start.high = std::max(copy.start.low, std::min(start, copy.start_cap));
+      const uint64_t end = std::min(copy.start.high + kCopyHeader + copy.prims + kCopyLossMost, copy.end_cap);
+      copy.end.high = std::max(copy.end.low, end);
+    }
+  };
+  forward();
+  uint64_t limit = kNoCap;
+  for (size_t k = copies_.size(); k-- > 0;) {
+    Copy& copy = copies_[k];
+    copy.end_cap = std::min(copy.end_cap, limit);
+    copy.start_cap = std::min(copy.start_cap, limit);
+    if (copy.certain) limit = std::min(limit, copy.start.high);
+  }
+  forward();
+}
+
+Bounds CaptureQueue::admit(uint32_t prims, uint64_t admit_low, uint64_t admit_high, bool certain, uint64_t end_cap) {
+  // The new entry found the copy kCaptureDepth certain entries back started
+  if (certain) {
+    uint32_t seen = 0;
+    for (size_t k = copies_.size(); k-- > 0;) {
+      if (!copies_[k].certain || ++seen < kCaptureDepth) continue;
+      copies_[k].start_cap = std::min(copies_[k].start_cap, admit_high - 1);
+      break;
+    }
+  }
+
+  Copy copy{prims, admit_high, certain, kNoCap, end_cap, {0, 0}, {0, 0}};
+  copy.start.low = std::max(admit_low + 1, end_low_);
+  copy.end.low = copy.start.low + kCopyHeader + prims;
+  copy.start.high = copy.start.low;
+  copy.end.high = copy.end.low;
+  if (certain) end_low_ = copy.end.low;
+  copies_.push_back(copy);
+  ++next_copy_;
+  if (copies_.size() > 16 * kCaptureDepth) copies_.pop_front();
+  settle_high();
+  return copies_.back().end;
+}
+
+// PINS
+
+void PinQueue::clear() { holds_.clear(); }
+
+Bounds PinQueue::next_start() const {
+  if (holds_.size() < kPins) return {0, 0};
+  const Bounds& release = holds_[holds_.size() - kPins].release;
+  return {release.low + kPinRestart, release.high + kPinRestart};
+}
+
+void PinQueue::settle(size_t from) {
+  for (size_t k = from; k < holds_.size(); ++k) {
+    Hold& hold = holds_[k];
+    hold.release = hold.q;
+    if (k > 0) {
+      hold.release.low = std::max(hold.release.low, holds_[k - 1].release.low + 1);
+      hold.release.high = std::max(hold.release.high, holds_[k - 1].release.high + 1);
+    }
+    hold.release.high = std::max(hold.release.low, std::min(hold.release.high, hold.cap));
+  }
+}
+
+void PinQueue::release(uint64_t q_low, uint64_t q_high, uint64_t cap) {
+  // The oldest release stays as the base of the chain
+  holds_.push_back({{q_low, q_high}, cap, {0, 0}});
+  if (holds_.size() > kPins + 1) holds_.pop_front();
+  settle(holds_.size() - 1);
+}
+
+void PinQueue::lower(size_t back, uint64_t q_high) {
+  if (back + 1 >= holds_.size()) return;
+  const size_t k = holds_.size() - 1 - back;
+  if (q_high >= holds_[k].q.high) return;
+  holds_[k].q.high = std::max(holds_[k].q.low, q_high);
+  settle(k);
 }
 
 }  // namespace sched

@@ -3,6 +3,7 @@
 
 #include <array>
 #include <cstdint>
+#include <deque>
 #include <string>
 #include <vector>
 
@@ -143,8 +144,9 @@ class RecordSpace {
 
   void clear() { entries_.clear(); }
   Answer check(uint32_t beats, uint64_t admit_low, uint64_t admit_high) const;
-  // An admitted record; release_cycle is the cycle of its slot.
-  void admit(uint32_t beats, uint64_t release_cycle);
+  // An admitted record; release_cycle is the cycle of its slot. A record that may also never have been
+  // admitted counts only for the upper bounds.
+  void admit(uint32_t beats, uint64_t release_cycle, bool certain = true);
   // Bounds of the cycle the last admitted record's space returns. They are raised to those of the entry
   // before, the upper one by step cycles more.
   void set_return(uint64_t low, uint64_t high, uint64_t step);
@@ -158,8 +160,86 @@ class RecordSpace {
     uint64_t release_cycle;
     uint64_t return_low;
     uint64_t return_high;
+    bool certain;
   };
   std::vector<Entry> entries_;
+};
+
+// Capture queue and record copy, each cycle as two bounds. The lower bound takes only copies that certainly
+// happened and lose no cycle. The upper bound takes every copy that may have happened, each losing
+// kCopyLossMost cycles, which is the most measured in the top tests and not a derived bound. The upper bound
+// is lowered where the queue depth or a caller's cap shows that a copy started or ended earlier.
+constexpr uint32_t kCaptureDepth = 8;
+constexpr uint64_t kCopyHeader = 3;     // header beats 1 to 3 ahead of the primitives
+constexpr uint64_t kCopyLossMost = 28;  // lost cycles of one copy
+constexpr uint64_t kNoCap = ~uint64_t{0};
+
+struct Bounds {
+  uint64_t low;
+  uint64_t high;
+};
+
+class CaptureQueue {
+ public:
+  enum Answer { kFits, kFull, kEither };
+
+  void clear();
+  // The queue as an admission between the two cycles finds it. An entry whose copy starts in the cycle of
+  // the admission still counts.
+  Answer check(uint64_t admit_low, uint64_t admit_high) const;
+  // Entries an admission between the two cycles certainly finds and may find
+  void count(uint64_t admit_low, uint64_t admit_high, uint32_t* certain, uint32_t* possible) const;
+  // A record of prims primitives admitted between the two cycles, certain false when the candidate may
+  // also have died at admission, and end_cap the latest last request that other evidence allows. A certain
+  // admission found fewer than kCaptureDepth entries, so the copy kCaptureDepth certain entries back had
+  // started. Returns the bounds of the last request E of the new copy.
+  Bounds admit(uint32_t prims, uint64_t admit_low, uint64_t admit_high, bool certain, uint64_t end_cap = kNoCap);
+  // Number of the copy admitted last, and the present bounds of a copy's E by its number
+  uint64_t last_copy() const { return next_copy_ - 1; }
+  Bounds end_of(uint64_t copy) const;
+
+ private:
+  struct Copy {
+    uint32_t prims;
+    uint64_t admit_high;
+    bool certain;
+    uint64_t start_cap;
+    uint64_t end_cap;
+    Bounds start;
+    Bounds end;
+  };
+  // Upper bounds of every copy, after a cap. A copy ends before a later certain copy starts.
+  void settle_high();
+  std::deque<Copy> copies_;
+  uint64_t next_copy_ = 0;
+  uint64_t end_low_ = 0;  // last request of the latest certain copy
+};
+
+// Pins of the merge, with the start and release of every reference as two bounds. References start and
+// release their pins in start order, and a start needs fewer than kPins held in the cycle before it.
+constexpr size_t kPins = 32;
+constexpr uint64_t kPinRestart = 2;  // from the release that ends a stall on every pin to the next start
+
+class PinQueue {
+ public:
+  void clear();
+  // Bounds of the next start that the pins allow, 0 while fewer than kPins references have started
+  Bounds next_start() const;
+  // Release of the reference started last, from the bounds of its q and the latest release other evidence
+  // allows
+  void release(uint64_t q_low, uint64_t q_high, uint64_t cap = kNoCap);
+  // Lowers the latest q of a reference, back counted from the one released last (0)
+  void lower(size_t back, uint64_t q_high);
+  size_t held() const { return holds_.size(); }
+
+ private:
+  struct Hold {
+    Bounds q;
+    uint64_t cap;
+    Bounds release;
+  };
+  void settle(size_t from);
+  std::deque<Hold> holds_;  // of the last kPins references and the one before them
 };
 
 }  // namespace sched

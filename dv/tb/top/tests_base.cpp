@@ -168,6 +168,14 @@ void bursts_accept_all_run(Bench& bench, uint32_t latency) {
   traffic_start(bench, options);
   bench.run(options.cycles);
   traffic_check(bench, true);
+  bench.figure("admissions that certainly find the capture queue full", static_cast<double>(bench.capture_full_),
+               "as the model");
+  bench.figure("admissions the capture queue bounds left to the strobe", static_cast<double>(bench.capture_either_),
+               "none needed");
+  bench.figure("references whose earliest start the pins raised", static_cast<double>(bench.pin_raised_low_),
+               "as the model");
+  bench.figure("references whose latest start the pin stalls raised", static_cast<double>(bench.pin_raised_high_),
+               "as the model");
   bench.pass();
 }
 

@@ -255,7 +255,9 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
   skipped_ = decision_counts.skipped;
   const std::vector<uint64_t> admit_bound = admission_high(run);
   run.admit_ranges = admission_range(run, results);
-  eight_in_range(run, results);
+  run.eight_in_range = 0;
+  run.eight_truncated = 0;
+  run.eight_either = 0;
   late_incomplete(run, results, admit_bound);
   open_causes_.clear();
   outcome_log_.clear();
@@ -271,6 +273,29 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       strobes.push_back(strobes_[k]);
       strobe_global.push_back(k);
     }
+  // Latest start of each reference that the strobes allow. A strobe whose record carries the reference time
+  // was admitted by S - 9, and the references before it started one per cycle at most.
+  std::vector<uint64_t> start_cap(run.admit_ranges.size(), sched::kNoCap);
+  // Latest last request of each copy that the stream allows, from the last beat of its record
+  std::vector<uint64_t> end_seen(run.admit_ranges.size(), sched::kNoCap);
+  {
+    std::map<uint64_t, size_t> strobe_at;
+    for (size_t k = 0; k < strobes.size(); ++k) strobe_at[strobes[k].cycle] = strobe_global[k];
+    uint64_t cap = sched::kNoCap;
+    for (size_t k = start_cap.size(); k-- > 0;) {
+      if (cap != sched::kNoCap) --cap;
+      const uint64_t t = results[k].ref_time;
+      const uint64_t slot_cycle = run.cycle_of(sched::slot_of(t, run.latency_for(t)));
+      auto found = strobe_at.find(slot_cycle);
+      if (found != strobe_at.end() && found->second < records_.size() && records_[found->second].size() >= 2 &&
+          (records_[found->second][1] & kTimeMask) == t && slot_cycle > sched::kLateGuard + 1 + kStartToAdmit) {
+        cap = std::min(cap, slot_cycle - sched::kLateGuard - 1 - kStartToAdmit);
+        if (found->second < record_end_cycle_.size() && record_end_cycle_[found->second] > kCopyToBuffer)
+          end_seen[k] = record_end_cycle_[found->second] - kCopyToBuffer;
+      }
+      start_cap[k] = cap;
+    }
+  }
   std::vector<uint64_t> special_cycles;
   for (const StrobeSeen& strobe : strobes_)
     if (strobe.run == index && strobe.type != sched::kTypePhysics && strobe.type != 0) special_cycles.push_back(strobe.cycle);
@@ -522,6 +547,8 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       release = sched::kBackpressure;
     return release;
   };
+  std::set<uint64_t> release_cycles;  // S - 1 of every trigger that may be reserved
+  bool maybe_kept = false;            // the candidate being judged may have been reserved
   // A slot that may have been reserved and dropped at release. The upper projection holds the reservation
   // without its drop, the settled one neither, and the timeline keeps the slot out. Unless told to keep the
   // earlier one, the slot also becomes the one later candidates are spaced from.
@@ -535,6 +562,8 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
     }
     admitted_slots.push_back(slot_cycle);
     maybe_slots.insert(slot_cycle);
+    release_cycles.insert(slot_cycle - 1);
+    maybe_kept = true;
     log_drops_.emplace(slot_cycle - 1, kLogPhysics);
     if (space_from) maybe_spacing = {slot_cycle, spacing};
   };
@@ -552,6 +581,88 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
   for (const StrobeSeen& strobe : strobes_) strobe_cycles_all_.insert(strobe.cycle);
   uint64_t last_admitted_slot = 0;
   sched::RecordSpace space;
+
+  // Capture queue, record copies and pins, each cycle as two bounds
+  sched::CaptureQueue capture;
+  sched::PinQueue pins;
+  sched::Bounds pin_hold{0, 0};  // q of the reference started last
+  bool pin_pending = false;
+  // Copy and death bounds behind each held pin, so that a copy found to end earlier lowers its release
+  struct PinSource {
+    uint64_t copy;
+    uint64_t death_high;
+  };
+  std::deque<PinSource> pin_sources;
+  PinSource pin_source{sched::kNoCap, 0};
+  uint64_t start_low = 0;
+  uint64_t start_latest = 0;
+  uint64_t report_low = 0;   // last report of a certain death at admission
+  uint64_t report_high = 0;  // last report of a possible one
+  for (uint64_t p : special_slots) release_cycles.insert(p - 1);
+  for (uint64_t c : claimed_slots) release_cycles.insert(c - 1);
+  auto room_at = [&](uint32_t beats, uint64_t admit_low, uint64_t admit_high) {
+    const sched::RecordSpace::Answer buffer = space.check(beats, admit_low, admit_high);
+    const sched::CaptureQueue::Answer queue = capture.check(admit_low, admit_high);
+    if (buffer == sched::RecordSpace::kFull || queue == sched::CaptureQueue::kFull) return sched::RecordSpace::kFull;
+    if (buffer == sched::RecordSpace::kEither || queue == sched::CaptureQueue::kEither) return sched::RecordSpace::kEither;
+    return sched::RecordSpace::kFits;
+  };
+  auto queue_text = [&](uint64_t admit_low, uint64_t admit_high) {
+    uint32_t certain = 0;
+    uint32_t possible = 0;
+    capture.count(admit_low, admit_high, &certain, &possible);
+    return "capture queue holding " + std::to_string(certain) + " to " + std::to_string(possible) + " of " +
+           std::to_string(sched::kCaptureDepth) + " entries, with copies losing at most " +
+           std::to_string(sched::kCopyLossMost) + " cycles and pins released by E + " +
+           std::to_string(kPinAfterCopyMost) + " in the model";
+  };
+  // Pin hold of a death at admission. Deaths are reported one per cycle in order, never in S - 1 of a
+  // reserved trigger, and the pin goes in the cycle after the report.
+  auto death_hold = [&](uint64_t admit_low, uint64_t admit_high, bool certain) {
+    const uint64_t low = std::max(admit_low + 1, report_low + 1);
+    uint64_t high = std::max(admit_high + 1, report_high + 1);
+    while (release_cycles.count(high)) ++high;
+    if (certain) report_low = low;
+    report_high = high;
+    return sched::Bounds{low + 1, high + 1};
+  };
+  // Latest release of a pin that the starts allow, from the reference kPins starts later
+  auto release_cap = [&](size_t index) {
+    const size_t later = index + sched::kPins;
+    if (later >= start_cap.size() || start_cap[later] == sched::kNoCap) return sched::kNoCap;
+    return start_cap[later] - sched::kPinRestart;
+  };
+  // Pin hold of an admitted record, from the last request of its copy
+  auto copy_hold = [&](size_t index, uint32_t beats, uint64_t admit_low, uint64_t admit_high, bool certain) {
+    const uint32_t prims = beats - record::kHeaderBeats;
+    const uint64_t after = prims == 0 ? kPinAfterHeader : kPinAfterCopy;
+    const uint64_t release = release_cap(index);
+    uint64_t end_cap = release != sched::kNoCap && release >= after ? release - after : sched::kNoCap;
+    end_cap = std::min(end_cap, end_seen[index]);
+    const sched::Bounds end = capture.admit(prims, admit_low, admit_high, certain, end_cap);
+    pin_source.copy = capture.last_copy();
+    return sched::Bounds{end.low + (prims == 0 ? kPinAfterHeader : kPinAfterCopy), end.high + kPinAfterCopyMost};
+  };
+  // A candidate that was admitted or died at admission
+  auto either_hold = [&](size_t index, uint32_t beats, uint64_t admit_low, uint64_t admit_high) {
+    const AdmitRange& range = run.admit_ranges[index];
+    if (admit_high < admit_low) return death_hold(range.low, range.high, true);
+    const sched::Bounds died = death_hold(range.low, range.high, false);
+    const sched::Bounds copied = copy_hold(index, beats, admit_low, admit_high, false);
+    pin_source.death_high = died.high;
+    return sched::Bounds{std::min(died.low, copied.low), std::max(died.high, copied.high)};
+  };
+  auto open_hold = [&](size_t index, uint64_t slot_cycle, uint32_t beats) {
+    const AdmitRange& range = run.admit_ranges[index];
+    if (slot_cycle <= range.low + sched::kLateGuard) return death_hold(range.low, range.high, true);
+    return either_hold(index, beats, range.low, std::min(range.high, slot_cycle - sched::kLateGuard - 1));
+  };
+  auto record_beats = [&](const DecisionResult& result) {
+    uint32_t beats = record::kHeaderBeats;
+    for (int s = 0; s < kSources; ++s)
+      if (set.enable[s] && !((result.late >> s) & 1u)) beats += result.range_count[s];
+    return beats;
+  };
 
   // Alternatives of the emulator projection, one per admission history the ports allow
   std::unique_ptr<AdmissionTracker> tracker;
@@ -591,6 +702,50 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
   }
 
   for (size_t i = 0; i < results.size(); ++i) {
+    // Start range with the pins. The windows go on loading while every pin is held, so a reference waiting
+    // for a pin starts 2 cycles after the release at the latest, or one cycle after the reference before it.
+    // A reference that reaches no admission releases its pin at m + 4, and the candidate paths below set the
+    // hold of the others.
+    if (i < run.admit_ranges.size()) {
+      if (pin_pending) {
+        pins.release(pin_hold.low, pin_hold.high, release_cap(i - 1));
+        pin_sources.push_back(pin_source);
+        if (pin_sources.size() > pins.held()) pin_sources.pop_front();
+        for (size_t back = 0; back < pin_sources.size(); ++back) {
+          const PinSource& source = pin_sources[pin_sources.size() - 1 - back];
+          if (source.copy == sched::kNoCap) continue;
+          const uint64_t end = capture.end_of(source.copy).high;
+          if (end != sched::kNoCap) pins.lower(back, std::max(source.death_high, end + kPinAfterCopyMost));
+        }
+      }
+      pin_source = {sched::kNoCap, 0};
+      AdmitRange& range = run.admit_ranges[i];
+      const sched::Bounds allowed = pins.next_start();
+      uint64_t low = std::max(range.low - kStartToAdmit, allowed.low);
+      uint64_t latest = std::max(range.high - kStartToAdmit, allowed.high);
+      if (i > 0) {
+        low = std::max(low, start_low + 1);
+        latest = std::max(latest, start_latest + 1);
+      }
+      latest = std::min(latest, start_cap[i]);
+      if (latest < low) {
+        if (start_cap[i] >= range.low - kStartToAdmit)
+          fail(stimulus + ", reference " + hex(results[i].ref_time) + " (earliest start " +
+                   std::to_string(range.low - kStartToAdmit) + " from the frames)",
+               "no start before cycle " + std::to_string(low) + ", which the pins held by the references before it allow",
+               "a strobe at or after it that needs a start by cycle " + std::to_string(start_cap[i]));
+        latest = low;
+      }
+      if (low > range.low - kStartToAdmit) ++pin_raised_low_;
+      if (latest > range.high - kStartToAdmit) ++pin_raised_high_;
+      start_low = low;
+      start_latest = latest;
+      range.low = low + kStartToAdmit;
+      range.high = latest + kStartToAdmit;
+      eight_in_range(run, results[i], i);
+      pin_hold = {range.low, range.high};
+      pin_pending = true;
+    }
     const DecisionResult& result = results[i];
     const uint64_t t = result.ref_time;
     // Outcomes of references before the last spill end went into the bank
@@ -620,23 +775,23 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       const uint32_t spacing = run.spacing_at(run.horizon_cycle[i]);
       timeline.configure(spacing);
       auto special_after = special_slots.lower_bound(slot_cycle > spacing ? slot_cycle - spacing + 1 : 0);
+      const uint32_t beats = record_beats(result);
       if ((special_after != special_slots.end() && *special_after < slot_cycle) ||
           claim_near(slot_cycle, spacing, run.horizon_cycle[i], slot_cycle) != 0) {
         losses_.push_back(open_loss);
+        pin_hold = open_hold(i, slot_cycle, beats);
         continue;
       }
       const bool had_last = timeline.have_last();
       const uint64_t previous_last = timeline.last_slot();
       if (!timeline.admit(t, latency).admitted) {
         losses_.push_back(open_loss);
+        pin_hold = open_hold(i, slot_cycle, beats);
         continue;
       }
       const uint64_t admit_low = run.admit_ranges[i].low;
       const uint64_t admit_high = std::min(run.admit_ranges[i].high, slot_cycle - sched::kLateGuard - 1);
-      uint32_t beats = record::kHeaderBeats;
-      for (int s = 0; s < kSources; ++s)
-        if (set.enable[s] && !((result.late >> s) & 1u)) beats += result.range_count[s];
-      bool fits = space.check(beats, admit_low, admit_high) == sched::RecordSpace::kFits;
+      bool fits = room_at(beats, admit_low, admit_high) == sched::RecordSpace::kFits;
       if (throttle_checks) {
         settle_events(admit_low, false);
         configure_bank(projection, run.throttle_at(admit_low));
@@ -648,13 +803,16 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       if (!fits || admit_high + 2 >= run.end_cycle) {
         timeline.restore(had_last, previous_last);
         losses_.push_back(open_loss);
+        pin_hold = open_hold(i, slot_cycle, beats);
         continue;
       }
       projection.reserve(static_cast<int64_t>(slot_cycle));
       if (throttle_checks) reserve_high(slot_cycle, admit_low, admit_high, true);
       admitted_slots.push_back(slot_cycle);
+      release_cycles.insert(slot_cycle - 1);
       space.admit(beats, slot_cycle);
       space.set_return(slot_cycle, slot_cycle + kDropSlack, kSkipCycles);
+      pin_hold = copy_hold(i, beats, admit_low, admit_high, true);
       ++tally.flush_certain;
       continue;
     }
@@ -692,7 +850,9 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       if (loss.alternatives != 0)
         open_causes_.push_back({causes, cause, static_cast<uint16_t>(result.matched & result.accepted)});
       losses_.push_back(loss);
+      pin_hold = death_hold(run.admit_ranges[i].low, std::max(run.admit_ranges[i].high, admit_bound[i]), true);
     } else {
+      maybe_kept = false;
       const bool had_last = timeline.have_last();
       const uint64_t previous_last = timeline.last_slot();
       const uint64_t spacing_cycle = decided ? run.horizon_cycle[i] : slot_cycle;
@@ -760,9 +920,8 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
         admission = timeline.admit(t, latency);
       }
 
-      uint32_t beats = record::kHeaderBeats;
-      for (int s = 0; s < kSources; ++s)
-        if (set.enable[s] && !((result.late >> s) & 1u)) beats += result.range_count[s];
+      const uint32_t beats = record_beats(result);
+      const sched::RecordSpace::Answer room = room_at(beats, admit_low, admit_high);
       const bool never_reserved = unreserved || special_open;
       int maybe_cause = -1;
       uint16_t causes_left_open = 0;  // other causes of an admission death the stimulus leaves open
@@ -773,7 +932,6 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       if (tracker && !decided) tracker->invalidate();
       if (tracker && tracker->valid()) {
         AdmissionTracker::Kind kind = AdmissionTracker::kNormal;
-        const sched::RecordSpace::Answer room = space.check(beats, admit_low, admit_high);
         if (late_certain || special_near || room == sched::RecordSpace::kFull)
           kind = AdmissionTracker::kDead;
         else if (never_reserved)
@@ -795,7 +953,10 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       const unsigned kEmulatorOnly = AdmissionTracker::kEmulator;
       std::string projection_text;  // bounds of F_proj - S at the admission, for a failure report
       if (admission.admitted) {
-        const sched::RecordSpace::Answer answer = space.check(beats, admit_low, admit_high);
+        const sched::RecordSpace::Answer answer = room;
+        const sched::CaptureQueue::Answer queue = capture.check(admit_low, admit_high);
+        if (queue == sched::CaptureQueue::kFull) ++capture_full_;
+        if (queue == sched::CaptureQueue::kEither) ++capture_either_;
         // Evidence at the slot: a strobe whose record carries this reference time
         bool seen = false;
         if (strobe_index < strobes.size() && strobes[strobe_index].cycle == slot_cycle) {
@@ -808,16 +969,32 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
           fail(stimulus + ", reference " + hex(t) + " (" + std::to_string(beats) + " beats, admission between cycles " +
                    std::to_string(admit_low) + " and " + std::to_string(admit_high) + ")",
                "death with cause full (record beats held at least " + std::to_string(space.held_lower(admit_high)) +
-                   " of " + std::to_string(sched::kRecordRingBeats) + ")",
+                   " of " + std::to_string(sched::kRecordRingBeats) + ", " + queue_text(admit_low, admit_high) + ")",
                "strobe at now " + hex(slot) + " with its record");
-        if (answer == sched::RecordSpace::kEither && !seen && !never_reserved) {
+        bool full_maybe = false;
+        if (queue == sched::CaptureQueue::kEither && !seen && never_reserved) {
+          // Never reserved, so it died at admission of its own
+          full = true;
+        } else if (queue == sched::CaptureQueue::kEither && !seen) {
+          // The capture queue leaves the check open, and a strobe never tells it apart. Without a drop cause in
+          // the record after the slot the candidate died with cause full, and without cause full in a record
+          // that may count the loss it was dropped at release. With both, either stays open.
+          const int release = drop_cause(slot_cycle);
+          const bool dropped = release >= 0 && ((lost_causes_after(slot_cycle - 1) >> release) & 1u);
+          const bool died = (lost_causes_between(admit_low, admit_high, run.end_cycle) >> sched::kFull) & 1u;
+          full = died || !dropped;
+          if (dropped && died) {
+            full_maybe = true;
+            maybe_cause = release;
+          }
+        } else if (answer == sched::RecordSpace::kEither && !seen && !never_reserved) {
           // Either full at admission or dropped at release; a drop needs the marks or a full release log
           if (choke_possible(slot_cycle, set) || log_full_possible(slot_cycle - 1))
             fail(stimulus + ", reference " + hex(t) + " (" + std::to_string(beats) +
                      " beats, admission between cycles " + std::to_string(admit_low) + " and " +
                      std::to_string(admit_high) + ", record beats held " +
                      std::to_string(space.held_lower(admit_high)) + " to " +
-                     std::to_string(space.held_upper(admit_low)) + ")",
+                     std::to_string(space.held_upper(admit_low)) + ", " + queue_text(admit_low, admit_high) + ")",
                  "a stimulus that tells a full record buffer from a release drop", "no strobe at now " + hex(slot));
           full = true;
         }
@@ -920,6 +1097,11 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
           timeline.restore(had_last, previous_last);
           admission.admitted = false;
           admission.cause = sched::kFull;
+          if (full_maybe) {
+            keep_maybe_slot(slot_cycle, admit_low, admit_high, spacing, true);
+            space.admit(beats, slot_cycle, false);
+            space.set_return(slot_cycle, slot_cycle + kDropSlack, kSkipCycles);
+          }
         }
         if (admission.admitted && unreserved)
           fail(stimulus + ", reference " + hex(t) + ", admission between cycles " + std::to_string(admit_low) + " and " +
@@ -971,6 +1153,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
         if (throttle_checks) reserve_high(slot_cycle, admit_low, admit_high, true);
         projection.reserve(static_cast<int64_t>(slot_cycle));
         admitted_slots.push_back(slot_cycle);
+        release_cycles.insert(slot_cycle - 1);
         admitted_.push_back({slot_cycle, admit_high});
         space.admit(beats, slot_cycle);
         admitted = true;
@@ -1063,7 +1246,8 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
                      " cycles after its coarse time), L " + std::to_string(latency) + ", dead late counter " +
                      std::to_string(read_quiet(SGT_DEAD(sched::kLate))) + ", released records not yet sent " +
                      std::to_string(outstanding) + "; admission between cycles " + std::to_string(admit_low) +
-                     " and " + std::to_string(admit_high) + projection_text + "; " + outcome_summary(),
+                     " and " + std::to_string(admit_high) + projection_text + ", " +
+                     queue_text(admit_low, admit_high) + "; " + outcome_summary(),
                  "strobe at now " + hex(slot) + " (cycle " + std::to_string(slot_cycle) + ")",
                  (strobe_index < strobes.size() ? "next strobe at now " + hex(strobes[strobe_index].now)
                                                 : std::string("no strobe")) +
@@ -1117,6 +1301,16 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
           space.set_return(~0ULL, ~0ULL, 0);
       } else if (admitted) {
         space.set_return(slot_cycle, slot_cycle + kDropSlack, kSkipCycles);
+      }
+
+      // Capture queue entry and pin hold
+      if (decided) {
+        if (admitted)
+          pin_hold = copy_hold(i, beats, admit_low, admit_high, true);
+        else if (maybe_kept || maybe_near)
+          pin_hold = either_hold(i, beats, admit_low, admit_high);
+        else
+          pin_hold = death_hold(run.admit_ranges[i].low, run.admit_ranges[i].high, true);
       }
     }
     for (int c = 0; c < kConditions; ++c) {
@@ -1591,7 +1785,8 @@ uint64_t Bench::cover_start(const std::vector<FrameCommit>& frames, std::vector<
 
 // Admission cycles of each decided reference from the link frames, by the rule under Admission cycle. The
 // design may see a late declaration up to kDeclareSlack cycles before the model, which only the earliest start
-// takes in. Stalls while every pin is in use or at a spill boundary do not show at the ports and are not counted.
+// takes in. The run's check adds the pins, whose releases follow the outcomes, and stalls at a spill boundary do
+// not show at the ports and are not counted.
 std::vector<AdmitRange> Bench::admission_range(const Run& run, const std::vector<DecisionResult>& results) const {
   const int ref = run.settings.ref_source;
   const auto& refs = run.committed[ref];
@@ -1690,35 +1885,29 @@ std::vector<AdmitRange> Bench::admission_range(const Run& run, const std::vector
 // A source with exactly eight primitives in range is truncated when the whole start range of the reference lies
 // before the earliest start its covering frame allows, and clear when the range lies at or after it. Either value
 // is accepted in between.
-void Bench::eight_in_range(Run& run, std::vector<DecisionResult>& results) const {
-  run.eight_in_range = 0;
-  run.eight_truncated = 0;
-  run.eight_either = 0;
-  for (size_t i = 0; i < results.size() && i < run.admit_ranges.size(); ++i) {
-    DecisionResult& result = results[i];
-    if (result.eight == 0) continue;
-    ++run.eight_in_range;
-    result.truncated &= static_cast<uint16_t>(~result.eight);
-    result.truncated_free = 0;
-    const uint64_t t = result.ref_time;
-    const DecisionSettings& deciding = deciding_settings(run, t);
-    const uint64_t low = run.admit_ranges[i].low - kStartToAdmit;
-    const uint64_t latest = run.admit_ranges[i].high - kStartToAdmit;
-    for (int s = 0; s < kSources; ++s) {
-      const uint16_t bit = static_cast<uint16_t>(1u << s);
-      if (!(result.eight & bit)) continue;
-      const uint64_t edge = sgt_model::decision_time_add(t, deciding.half_width[s]);
-      const auto& frames = run.frames[s];
-      const uint64_t allowed = cover_start(frames, covering_frame(frames, edge));
-      if (latest < allowed) {
-        result.truncated |= bit;
-      } else if (low < allowed) {
-        result.truncated_free |= bit;
-      }
+void Bench::eight_in_range(Run& run, DecisionResult& result, size_t index) const {
+  if (result.eight == 0) return;
+  ++run.eight_in_range;
+  result.truncated &= static_cast<uint16_t>(~result.eight);
+  result.truncated_free = 0;
+  const uint64_t t = result.ref_time;
+  const DecisionSettings& deciding = deciding_settings(run, t);
+  const uint64_t low = run.admit_ranges[index].low - kStartToAdmit;
+  const uint64_t latest = run.admit_ranges[index].high - kStartToAdmit;
+  for (int s = 0; s < kSources; ++s) {
+    const uint16_t bit = static_cast<uint16_t>(1u << s);
+    if (!(result.eight & bit)) continue;
+    const uint64_t edge = sgt_model::decision_time_add(t, deciding.half_width[s]);
+    const auto& frames = run.frames[s];
+    const uint64_t allowed = cover_start(frames, covering_frame(frames, edge));
+    if (latest < allowed) {
+      result.truncated |= bit;
+    } else if (low < allowed) {
+      result.truncated_free |= bit;
     }
-    run.eight_truncated += (result.truncated & result.eight) != 0;
-    run.eight_either += result.truncated_free != 0;
   }
+  run.eight_truncated += (result.truncated & result.eight) != 0;
+  run.eight_either += result.truncated_free != 0;
 }
 
 // A source decided as late does not hold the reference back, so a gap it opens after the decision is not
@@ -1768,7 +1957,7 @@ uint16_t Bench::open_admission(const Run& run, const std::vector<DecisionResult>
   size_t crowd = 0;
   for (size_t k = index; k-- > 0 && run.horizon_cycle[k] + kAdmissionSlack >= covered;)
     crowd += results[k].outcome == DecisionOutcome::kCandidate;
-  const bool full = crowd >= kCaptureDepth;
+  const bool full = crowd >= sched::kCaptureDepth;
   uint16_t causes = 0;
   if (admit_high >= guard) causes |= 1u << sched::kLate;
   if (spacing_kills) {

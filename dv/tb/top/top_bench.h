@@ -65,7 +65,10 @@ constexpr uint64_t kReleaseLead = 4;      // cycles the design may count a relea
 constexpr uint64_t kSendLag = 8;          // cycles the design may count a sent beat after its handshake
 constexpr uint64_t kDrainCycles = 2;      // cycles per reference the decision path may take to drain a backlog
 constexpr uint64_t kDeclareSlack = 4;     // cycles the design may see a late declaration before the model
-constexpr size_t kCaptureDepth = 8;        // capture queue entries
+constexpr uint64_t kPinAfterCopy = 7;       // from the last request of a copy to the release of its pin
+constexpr uint64_t kPinAfterHeader = 4;     // the same, at the earliest, for a record without primitives
+constexpr uint64_t kPinAfterCopyMost = 12;  // the latest measured, which the bench takes as a bound
+constexpr uint64_t kCopyToBuffer = 5;       // from the last request of a copy to its last beat in the buffer
 constexpr uint64_t kSpillSeen = 3;         // cycles from a spill input edge to the spill change inside the block
 
 inline std::string hex(uint64_t value) {
@@ -613,7 +616,7 @@ class Bench {
   void apply_decision(uint64_t ref_time_from);
   std::vector<DecisionResult> decide_run(const Run& run, sgt_model::DecisionCounts* counts);
   void late_incomplete(const Run& run, std::vector<DecisionResult>& results, const std::vector<uint64_t>& admit_high);
-  void eight_in_range(Run& run, std::vector<DecisionResult>& results) const;
+  void eight_in_range(Run& run, DecisionResult& result, size_t index) const;
   uint16_t open_admission(const Run& run, const std::vector<DecisionResult>& results, size_t index, uint64_t slot_cycle, uint64_t admit_high, bool strobe_seen,
                           bool spacing_kills) const;
 
@@ -739,6 +742,10 @@ class Bench {
   uint64_t released_beats_ = 0;
   uint64_t most_outstanding_at_strobe_ = 0;
   uint64_t full_either_ = 0;  // admissions the record space bounds left open, decided by the strobe
+  uint64_t capture_full_ = 0;    // admissions that certainly find the capture queue full
+  uint64_t capture_either_ = 0;  // admissions the capture queue bounds left open
+  uint64_t pin_raised_low_ = 0;   // references whose earliest start the pins raised
+  uint64_t pin_raised_high_ = 0;  // references whose latest start the pin stalls raised
   uint64_t fewest_outstanding_at_log_drop_ = ~0ULL;
 
   // Strobes before the cycle whose records have not yet ended on the stream
