@@ -139,7 +139,8 @@ target of none. A strobe whose slot leaves no admission at or after the earliest
 guard fails the test, and so does a death counted in the record of a strobe more than 4 cycles before
 that cycle. The stall while the merge holds a reference at a spill boundary is not seen at the ports,
 so the latest cycle leaves it out. The latest start follows the earliest start of the bench's own
-chain, which takes the previous reference's earliest start for its actual one, and the pins below.
+chain, which takes the previous reference's earliest start for its actual one, and, in the tests
+that follow the record copies, the pins below.
 
 Capture queue and pins
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -147,11 +148,9 @@ Capture queue and pins
 The top bench follows the capture queue, the record copies and the pins by the interface's rules
 (Pins, Capture queue and copy), with every cycle kept as a lower and an upper bound. The lower bound
 takes only the copies that certainly happened and lets none lose a cycle, which gives E for a copy
-without a loss. The upper bound takes every copy that may have happened, each losing 28 cycles, and
-releases the pin of an admitted record at E + 12. Both are the largest figures measured, not derived
-bounds, and the bench assumes them. A run whose copies lose more or whose pins go later can show a
-death or a late start that the model rules out, and the test then fails. Its message gives the
-capture queue bounds at the admission and states the two figures.
+without a loss. The upper bound takes every copy that may have happened, with the lost cycles derived
+below, and releases the pin of an admitted record at E + 12. That release is the latest measured and
+not derived, and the bench assumes it.
 
 - A reference that reaches no admission releases its pin at m + 4. A death at admission is reported
   one per cycle in order and never in S - 1 of a slot that may be reserved. An admitted record's copy
@@ -174,26 +173,65 @@ capture queue bounds at the admission and states the two figures.
   pin of the reference 32 starts back released by then. A start bound that these leave below the
   lower bound fails the test.
 
+Lost cycles of a copy
+~~~~~~~~~~~~~~~~~~~~~
+
+The bench bounds the lost cycles of each copy from the link traffic it drives and the start bounds of
+the references. The bound holds for every start between the copy's lower and upper start bound, so a
+copy that starts earlier than the upper bound also ends no later than the upper bound of its E. The
+queue order then carries it along the copies.
+
+- The sources are read in record order. While source s is read, a request is refused only in a cycle
+  in which the FIFO of s writes a row from its link or reads one for the merge. The bench counts, for
+  each source of the copy in turn, the most rows of s that can fall in a span of its own requests,
+  over every start the copy allows, and lengthens the span by that count until it no longer grows.
+  When the start bounds lie more than 64 cycles apart, it counts the rows of the whole range instead.
+- A frame's primitives are written in rows of two, so a frame of p primitives writes (p + 1) / 2 rows.
+  Each row is counted anywhere from the frame's header to 3 cycles after its commit, and an aborted
+  frame counts as 7 rows up to 36 cycles before its error.
+- An entry is read for the merge once it is committed and before the reference whose window reaches
+  it starts. At the start of a span the bench takes every entry up to the window edge of the last
+  reference that has certainly started as read, and by its end every committed entry up to the window
+  edge of the last reference that may have started, plus 8 more, as readable. The difference, in rows
+  of two plus one, bounds the reads. The reference source counts twice, because its entries are also
+  read as references.
+- Every beat of the copy (3 + n) may wait once for a read of the output stage, and the output stage
+  reads no more beats than the stream takes in the cycles of the copy plus 8 it may hold.
+
+The interface states the row sizes, the refusals and the one-cycle wait of a row write. It does not
+give the cycle in which a row is written, whether the rows of a FIFO follow the frames, whether the
+merge reads an entry only once (twice on the reference source), how far a window loads past the
+references that may have started, or how many beats the output stage holds. The bench takes the values
+above for these and names them with its constants (kRowWriteLag, kRowWriteLead, kWindowAhead,
+kOutputHeld). With them the bound allowed one copy up to 1,637 lost cycles in ``bursts_accept_all``
+seed 1 and 29,013 in ``bursts_accept_all_9600``, where the interface measured 28. The reads and the
+wide start ranges dominate, because every entry between the references that certainly and possibly
+started counts, and the start ranges of queued copies grow with the bounds of the copies before them.
+The ports give only an upper bound of a copy's end, so the bench cannot show that a copy lost more
+than 28 cycles, and the measured figure is no longer used.
+
+The derived bound is followed only by the accept-all burst tests (``bursts_accept_all`` and
+``bursts_accept_all_9600``), where the queue and the pins decide the outcome. Elsewhere the chain of
+copy upper bounds falls behind the admissions even at 10 MHz, because each copy is allowed many times
+its own length, and checks that the bench decides without the capture queue would be left open. In a
+scratch build that followed the bound in every test, ``gate_latency_192`` left 147 admissions to the
+strobe and ``emu_over_full`` lost its certainly full record buffer, so both failed. Seed 1 of
+``accept_all_free`` left 3,515 full checks to the strobe, and seed 1 of ``reconcile_192`` left 2,493
+full, 3,094 emulator and 1,101 late checks open. The other tests therefore take the capture queue as
+full only when it certainly is and leave the pin stalls out of the latest start, as before. They
+still raise the earliest start by the pins.
+
 We planted three faults in a scratch copy of the bench. Counting one entry fewer in the capture
 queue made ``top bursts_accept_all`` seed 2 fail at cycle 14,511, where the design killed a candidate
 with cause full that the changed model admitted. Leaving out the pins made seeds 1 and 2 fail at
 deaths with cause late (cycles 1,898 and 4,220), and copies without a lost cycle made all three
 accept-all burst runs fail at a strobe the changed model expected (cycles 1,302, 1,611 and 10,710).
+With the derived bound in place, copies without a lost cycle again made seeds 1 and 2 fail at the
+strobes of cycles 1,302 and 1,611. Leaving out the merge reads and keeping the row writes and the
+waits let both seeds pass, so these runs do not show that the reads are needed.
 In ``top bursts_accept_all`` seed 1 the pins raise the earliest start of 137 references and the
-latest start of 1,539. No admission is certainly full, and the capture queue leaves 776 full checks
-of 1,214 strobes to the strobe.
-
-The upper bound of the copies falls behind whenever copies that each lose 28 cycles take longer than
-the gap between admissions, which is true of every accept-all test. The capture queue then leaves
-nearly every full check open (3,498 in ``accept_all_free``), and where the records do not come out,
-as in ``emu_over_full`` with TREADY low, the open checks keep candidates that may have been reserved,
-whose copies stretch the pins and the start range up to the late guard. Two tests that passed before
-now fail for this reason. ``emu_over_full`` can no longer show the record buffer certainly full, and
-``gate_latency_192``, which needs every admission decided by the model, leaves 147 to the strobe. A
-bound on the lost cycles of a run of copies, or the copy progress at the ports, would close these
-checks again. With the capture queue and the pins, every top line of ``dv/tests.list`` was run with
-its seed and arguments. All passed except these two and ``bursts`` and ``bursts_equal``, which fail
-for their listed reasons.
+latest start of 1,558. No admission is certainly full, and the capture queue leaves 779 full checks
+to the strobe.
 
 The same range decides the truncated bit of a source with exactly eight primitives in the window. The
 bench expects the bit set when the whole start range lies before the earliest start of the source's
@@ -254,12 +292,10 @@ Test                Seed  Before  After  Split by the cycle  Time before  Time a
 ``reconcile_9600``  2     1,355   56     44                  42 s         43 s
 ==================  ====  ======  =====  ==================  ===========  ==========
 
-No run left a full, spacing or late check open, and none ended without an alternative, before the
-bench followed the capture queue and the pins. With them, seed 1 of ``reconcile_192`` leaves 2,461
-emulator, 1,582 full and 746 late checks open, and seed 1 of ``reconcile_9600`` 1,413 emulator and
-2,416 full checks. The alternatives passed 2,048 twice at L = 192 and once at L = 9,600, because the
-start ranges are wider, and each time the bounds took over for the rest of the run. Seed 2 was not run
-again. A check split by the cycle changes outcome with the admission cycle inside one alternative,
+No run leaves a full, spacing or late check open, and none ends without an alternative. The
+reconciliation tests do not follow the upper bounds of the copies and pins, and seed 1 of both gave
+the figures above again after the capture queue and the pins were added. Seed 2 was not run again.
+A check split by the cycle changes outcome with the admission cycle inside one alternative,
 because a drop or a special falls inside its range. The others differ between alternatives. These come from an earlier candidate
 without a strobe that may have died at admission or been reserved and dropped at release, or from an
 earlier admission that may have come before or after a drop. Cause emulator is given for a death and for
@@ -272,7 +308,9 @@ makes it 1.6 times slower. The times were taken on a machine shared with other j
 alternatives, every top line of ``dv/tests.list`` as it stood then was run with its seed and arguments,
 and all passed except ``bursts`` and ``bursts_equal``, which fail for their listed reasons. The
 accept-all burst tests (``bursts_accept_all`` and ``bursts_accept_all_9600``) were added later and pass
-with the capture queue and the pins. The loss counts of the
+with the capture queue and the pins. With the derived copy bound, every top line of ``dv/tests.list``
+was run with its seed and arguments, and all passed except ``bursts`` and ``bursts_equal``, which fail
+for their listed reasons. The loss counts of the
 records are not used yet. They could rule out more alternatives, but a record's count also takes the
 deaths of candidates admitted after the one being judged, so the judgement would have to wait for them.
 

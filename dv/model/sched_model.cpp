@@ -118,6 +118,8 @@ RecordSpace::Answer RecordSpace::check(uint32_t beats, uint64_t admit_low, uint6
 
 void CaptureQueue::clear() {
   copies_.clear();
+  end_before_ = 0;
+  loss_most_ = 0;
   next_copy_ = 0;
   end_low_ = 0;
 }
@@ -145,17 +147,26 @@ CaptureQueue::Answer CaptureQueue::check(uint64_t admit_low, uint64_t admit_high
   return possible >= kCaptureDepth ? kEither : kFits;
 }
 
+uint64_t CaptureQueue::end_high(Copy& copy) {
+  if (copy.bound_for.low != copy.start.low || copy.bound_for.high != copy.start.high) {
+    copy.bound_for = copy.start;
+    copy.bound_end = std::max(end_bound_(copy.parts, copy.start.low, copy.start.high),
+                              copy.start.high + kCopyHeader + copy.prims);
+    loss_most_ = std::max(loss_most_, copy.bound_end - copy.start.high - kCopyHeader - copy.prims);
+  }
+  return copy.bound_end;
+}
+
 void CaptureQueue::settle_high() {
   auto forward = [this] {
-    for (size_t k = 0; k < copies_.size(); ++k) {
-      Copy& copy = copies_[k];
-      uint64_t start = copy.admit_high + 1;
-      if (k > 0) start = std::max(start, copies_[k - 1].end.high);
+    uint64_t previous_end = end_before_;
+    for (Copy& copy : copies_) {
+      uint64_t start = std::max(copy.admit_high + 1, previous_end);
       if (copy.end_cap != kNoCap && copy.end_cap >= kCopyHeader + copy.prims)
         start = std::min(start, copy.end_cap - kCopyHeader - copy.prims);
       copy.start.high = std::max(copy.start.low, std::min(start, copy.start_cap));
-      const uint64_t end = std::min(copy.start.high + kCopyHeader + copy.prims + kCopyLossMost, copy.end_cap);
-      copy.end.high = std::max(copy.end.low, end);
+      copy.end.high = std::max(copy.end.low, std::min(end_high(copy), copy.end_cap));
+      previous_end = copy.end.high;
     }
   };
   forward();
@@ -169,7 +180,11 @@ void CaptureQueue::settle_high() {
   forward();
 }
 
-Bounds CaptureQueue::admit(uint32_t prims, uint64_t admit_low, uint64_t admit_high, bool certain, uint64_t end_cap) {
+Bounds CaptureQueue::admit(const CopyParts& parts, uint64_t admit_low, uint64_t admit_high, bool certain,
+                           uint64_t end_cap) {
+  uint32_t prims = 0;
+  for (const auto& part : parts) prims += part.second;
+
   // The new entry found the copy kCaptureDepth certain entries back started
   if (certain) {
     uint32_t seen = 0;
@@ -180,7 +195,7 @@ Bounds CaptureQueue::admit(uint32_t prims, uint64_t admit_low, uint64_t admit_hi
     }
   }
 
-  Copy copy{prims, admit_high, certain, kNoCap, end_cap, {0, 0}, {0, 0}};
+  Copy copy{parts, prims, admit_high, certain, kNoCap, end_cap, {0, 0}, {0, 0}, {kNoCap, kNoCap}, 0};
   copy.start.low = std::max(admit_low + 1, end_low_);
   copy.end.low = copy.start.low + kCopyHeader + prims;
   copy.start.high = copy.start.low;
@@ -188,7 +203,10 @@ Bounds CaptureQueue::admit(uint32_t prims, uint64_t admit_low, uint64_t admit_hi
   if (certain) end_low_ = copy.end.low;
   copies_.push_back(copy);
   ++next_copy_;
-  if (copies_.size() > 16 * kCaptureDepth) copies_.pop_front();
+  if (copies_.size() > 16 * kCaptureDepth) {
+    end_before_ = copies_.front().end.high;
+    copies_.pop_front();
+  }
   settle_high();
   return copies_.back().end;
 }

@@ -4,7 +4,9 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <string>
+#include <utility>
 #include <vector>
 
 namespace sgt_model {
@@ -166,12 +168,11 @@ class RecordSpace {
 };
 
 // Capture queue and record copy, each cycle as two bounds. The lower bound takes only copies that certainly
-// happened and lose no cycle. The upper bound takes every copy that may have happened, each losing
-// kCopyLossMost cycles, which is the most measured in the top tests and not a derived bound. The upper bound
-// is lowered where the queue depth or a caller's cap shows that a copy started or ended earlier.
+// happened and lose no cycle. The upper bound takes every copy that may have happened, with the lost cycles
+// that the caller's end bound allows for it. It is lowered where the queue depth or a caller's cap shows that
+// a copy started or ended earlier.
 constexpr uint32_t kCaptureDepth = 8;
 constexpr uint64_t kCopyHeader = 3;     // header beats 1 to 3 ahead of the primitives
-constexpr uint64_t kCopyLossMost = 28;  // lost cycles of one copy
 constexpr uint64_t kNoCap = ~uint64_t{0};
 
 struct Bounds {
@@ -179,27 +180,37 @@ struct Bounds {
   uint64_t high;
 };
 
+// Primitives a copy requests from each source, in record order
+using CopyParts = std::vector<std::pair<int, uint32_t>>;
+
 class CaptureQueue {
  public:
   enum Answer { kFits, kFull, kEither };
+  // Latest last request of a copy of the given parts that starts anywhere between the two cycles
+  using EndBound = std::function<uint64_t(const CopyParts& parts, uint64_t start_low, uint64_t start_high)>;
 
+  explicit CaptureQueue(EndBound end_bound) : end_bound_(std::move(end_bound)) {}
   void clear();
   // The queue as an admission between the two cycles finds it. An entry whose copy starts in the cycle of
   // the admission still counts.
   Answer check(uint64_t admit_low, uint64_t admit_high) const;
   // Entries an admission between the two cycles certainly finds and may find
   void count(uint64_t admit_low, uint64_t admit_high, uint32_t* certain, uint32_t* possible) const;
-  // A record of prims primitives admitted between the two cycles, certain false when the candidate may
-  // also have died at admission, and end_cap the latest last request that other evidence allows. A certain
-  // admission found fewer than kCaptureDepth entries, so the copy kCaptureDepth certain entries back had
-  // started. Returns the bounds of the last request E of the new copy.
-  Bounds admit(uint32_t prims, uint64_t admit_low, uint64_t admit_high, bool certain, uint64_t end_cap = kNoCap);
+  // A record admitted between the two cycles, certain false when the candidate may also have died at
+  // admission, and end_cap the latest last request that other evidence allows. A certain admission found
+  // fewer than kCaptureDepth entries, so the copy kCaptureDepth certain entries back had started. Returns
+  // the bounds of the last request E of the new copy.
+  Bounds admit(const CopyParts& parts, uint64_t admit_low, uint64_t admit_high, bool certain,
+               uint64_t end_cap = kNoCap);
   // Number of the copy admitted last, and the present bounds of a copy's E by its number
   uint64_t last_copy() const { return next_copy_ - 1; }
   Bounds end_of(uint64_t copy) const;
+  // Most lost cycles the end bound has allowed one copy so far
+  uint64_t loss_most() const { return loss_most_; }
 
  private:
   struct Copy {
+    CopyParts parts;
     uint32_t prims;
     uint64_t admit_high;
     bool certain;
@@ -207,12 +218,18 @@ class CaptureQueue {
     uint64_t end_cap;
     Bounds start;
     Bounds end;
+    Bounds bound_for;  // start bounds the end bound below was taken for
+    uint64_t bound_end;
   };
+  uint64_t end_high(Copy& copy);
   // Upper bounds of every copy, after a cap. A copy ends before a later certain copy starts.
   void settle_high();
+  EndBound end_bound_;
   std::deque<Copy> copies_;
   uint64_t next_copy_ = 0;
-  uint64_t end_low_ = 0;  // last request of the latest certain copy
+  uint64_t end_low_ = 0;     // last request of the latest certain copy
+  uint64_t end_before_ = 0;  // latest last request of the copy before those kept
+  uint64_t loss_most_ = 0;
 };
 
 // Pins of the merge, with the start and release of every reference as two bounds. References start and

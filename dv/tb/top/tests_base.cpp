@@ -153,6 +153,7 @@ void test_bursts_apart(Bench& bench) { bursts_run(bench, 192, false, 1.0, true);
 // Bursts apart under one accept-all condition with wide windows. The large record of a burst's first
 // reference holds the head pin while the rest of the burst starts, so all 32 pins fill.
 void bursts_accept_all_run(Bench& bench, uint32_t latency) {
+  bench.follow_copies_ = true;
   TrafficOptions options;
   options.latency = latency;
   options.cycles = 20000;
@@ -176,6 +177,8 @@ void bursts_accept_all_run(Bench& bench, uint32_t latency) {
                "as the model");
   bench.figure("references whose latest start the pin stalls raised", static_cast<double>(bench.pin_raised_high_),
                "as the model");
+  bench.figure("most lost cycles the bench allowed one copy", static_cast<double>(bench.copy_loss_most_),
+               "as derived");
   bench.pass();
 }
 

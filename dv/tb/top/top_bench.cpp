@@ -197,6 +197,7 @@ void Bench::update_models(const std::array<PhyWord, kSources>& words, bool run_s
   for (auto& entry : current.decision_from) decisions.push_back(&entry.second);
   for (int s = 0; s < kSources; ++s) {
     FrontendModel& model = *front_[s];
+    if (words[s].valid && words[s].ctrl && (words[s].data >> 28) == 0x1) header_cycle_[s] = cycle;
     FrontInputs inputs;
     inputs.run_start = run_start_model;
     inputs.now = now;
@@ -220,7 +221,7 @@ void Bench::update_models(const std::array<PhyWord, kSources>& words, bool run_s
       rejoin_check_[s] = true;
     for (size_t k = commits_before; k < model.commits.size(); ++k)
       current.frames[s].push_back({cycle, current.decision.watermark(s), model.commits[k].prims > 0,
-                                   current.committed[s].size()});
+                                   current.committed[s].size(), header_cycle_[s]});
     for (size_t g = gaps_before; g < current.decision.gaps(s).size(); ++g) current.gap_cycle[s].push_back(cycle);
   }
   if (started) {
@@ -582,8 +583,150 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
   uint64_t last_admitted_slot = 0;
   sched::RecordSpace space;
 
+  // Latest start of every reference reached so far, and per source the latest window edge of those
+  // references, so that the entries up to it had left the FIFO for the merge by that start
+  std::vector<uint64_t> start_high_of;
+  std::array<std::vector<uint64_t>, kSources> edge_upto;
+
+  // Earliest start of each reference from the frames, raised to that of the reference before it, and per
+  // source the latest window edge up to each reference
+  std::vector<uint64_t> start_low_upto(run.admit_ranges.size());
+  std::array<std::vector<uint64_t>, kSources> edge_reach;
+  for (size_t k = 0; k < run.admit_ranges.size(); ++k) {
+    const uint64_t low = run.admit_ranges[k].low - kStartToAdmit;
+    start_low_upto[k] = k == 0 ? low : std::max(low, start_low_upto[k - 1]);
+    const DecisionSettings& deciding = deciding_settings(run, results[k].ref_time);
+    for (int s = 0; s < kSources; ++s) {
+      const uint64_t edge = sgt_model::decision_time_add(results[k].ref_time, deciding.half_width[s]);
+      edge_reach[s].push_back(k == 0 ? edge : std::max(edge, edge_reach[s].back()));
+    }
+  }
+  auto entries_upto = [&](int s, uint64_t time) {
+    const auto& prims = run.committed[s];
+    return static_cast<uint64_t>(
+        std::upper_bound(prims.begin(), prims.end(), time,
+                         [](uint64_t at, const record::Prim& prim) { return at < prim.time; }) -
+        prims.begin());
+  };
+  auto frame_after = [&](int s, uint64_t at) {
+    const auto& frames = run.frames[s];
+    return std::lower_bound(frames.begin(), frames.end(), at,
+                            [](const FrameCommit& frame, uint64_t cycle) { return frame.cycle < cycle; });
+  };
+  auto frame_prims = [&](int s, std::vector<FrameCommit>::const_iterator frame) {
+    return frame->total - (frame == run.frames[s].begin() ? 0 : std::prev(frame)->total);
+  };
+
+  // Row writes of a source in span cycles from a cycle a, at most, for the a that gives the most between the
+  // two bounds. A frame writes its primitives in rows of two anywhere from its header to kRowWriteLag cycles
+  // after its commit, and an aborted frame kFrameRows rows up to kRowWriteLead cycles before its error. The
+  // count grows only where a frame enters the span, so only those a are tried, unless the bounds lie more
+  // than kStartsTried cycles apart and the whole range is counted as one span.
+  auto writes_most = [&](int s, uint64_t a_low, uint64_t a_high, uint64_t span) {
+    auto writes_in = [&](uint64_t a, uint64_t length) {
+      uint64_t rows = 0;
+      for (auto frame = frame_after(s, a > kRowWriteLag ? a - kRowWriteLag : 0);
+           frame != run.frames[s].end() && frame->header < a + length; ++frame)
+        rows += (frame_prims(s, frame) + 1) / 2;
+      return rows;
+    };
+    uint64_t most = 0;
+    if (a_high - a_low > kStartsTried) {
+      most = writes_in(a_low, a_high - a_low + span);
+    } else {
+      most = std::max(writes_in(a_low, span), writes_in(a_high, span));
+      for (auto frame = frame_after(s, a_low); frame != run.frames[s].end() && frame->header < a_high + span; ++frame)
+        if (frame->header + 1 >= a_low + span) most = std::max(most, writes_in(frame->header + 1 - span, span));
+    }
+    const uint64_t first = a_low > kRowWriteLag ? a_low - kRowWriteLag : 0;
+    for (const auto& error : front_[s]->errors)
+      if (error.cycle >= first && error.cycle < a_high + span + kRowWriteLead) most += kFrameRows;
+    return most;
+  };
+
+  // Merge reads of a source in span cycles from a cycle a, at most, for the a that gives the most between
+  // the two bounds. Every entry committed by the end of the span may be read in it unless the merge had
+  // passed it before a, because a reference whose window reaches it had started. Past the windows of the
+  // references that may have started, a source loads at most kWindowAhead entries. The entries are read
+  // in rows of two, with one more row for the alignment, and those of the reference source twice, because
+  // they are also read as references.
+  auto readable_by = [&](int s, uint64_t at) {
+    const auto& frames = run.frames[s];
+    auto end = std::upper_bound(frames.begin(), frames.end(), at,
+                                [](uint64_t cycle, const FrameCommit& frame) { return cycle < frame.cycle; });
+    uint64_t readable = end == frames.begin() ? 0 : std::prev(end)->total;
+    const size_t may_start = static_cast<size_t>(
+        std::upper_bound(start_low_upto.begin(), start_low_upto.end(), at) - start_low_upto.begin());
+    if (may_start < start_low_upto.size())
+      readable =
+          std::min(readable, (may_start == 0 ? 0 : entries_upto(s, edge_reach[s][may_start - 1])) + kWindowAhead);
+    return readable;
+  };
+  auto passed_before = [&](int s, uint64_t at) {
+    const size_t started = static_cast<size_t>(
+        std::lower_bound(start_high_of.begin(), start_high_of.end(), at) - start_high_of.begin());
+    return started == 0 ? uint64_t{0} : entries_upto(s, edge_upto[s][started - 1]);
+  };
+  auto reads_most = [&](int s, uint64_t a_low, uint64_t a_high, uint64_t span) {
+    auto reads_at = [&](uint64_t a) {
+      const uint64_t readable = readable_by(s, a + span - 1);
+      const uint64_t passed = passed_before(s, a);
+      return readable > passed ? readable - passed : 0;
+    };
+    uint64_t most = 0;
+    if (a_high - a_low > kStartsTried) {
+      const uint64_t readable = readable_by(s, a_high + span - 1);
+      const uint64_t passed = passed_before(s, a_low);
+      most = readable > passed ? readable - passed : 0;
+    } else {
+      most = std::max(reads_at(a_low), reads_at(a_high));
+      for (auto frame = frame_after(s, a_low + span - 1);
+           frame != run.frames[s].end() && frame->cycle < a_high + span; ++frame)
+        most = std::max(most, reads_at(frame->cycle + 1 - span));
+      for (auto it = std::lower_bound(start_low_upto.begin(), start_low_upto.end(), a_low + span - 1);
+           it != start_low_upto.end() && *it < a_high + span; ++it)
+        most = std::max(most, reads_at(*it + 1 - span));
+    }
+    const uint64_t rows = most == 0 ? 0 : most / 2 + 1;
+    return s == ref ? 2 * rows : rows;
+  };
+
+  // Beats the output stage may read from the buffer between two cycles: those sent in them and those it
+  // holds read but not yet sent
+  auto output_reads = [&](uint64_t from, uint64_t to) {
+    auto sent_before = [&](uint64_t at) {
+      if (sent_beats_.empty()) return uint64_t{0};
+      return sent_beats_[std::min<uint64_t>(at, sent_beats_.size() - 1)];
+    };
+    return sent_before(to + 1) - std::min(sent_before(to + 1), sent_before(from)) + kOutputHeld;
+  };
+
+  // Latest last request of a copy that starts between two cycles. The sources are read in record order, and
+  // while one is read its requests may be refused in every cycle of a row write or merge read of that
+  // source. Every beat may also wait once for a read of the output stage. The bound holds for every start in
+  // the range, so a copy that starts earlier ends no later than the bound.
+  auto copy_end_bound = [&](const sched::CopyParts& parts, uint64_t start_low, uint64_t start_high) {
+    uint64_t from_low = start_low + sched::kCopyHeader + 1;
+    uint64_t from_high = start_high + sched::kCopyHeader + 1;
+    uint64_t beats = sched::kCopyHeader;
+    for (const auto& part : parts) {
+      uint64_t span = part.second;
+      for (int step = 0; step < 64 && span < kCopySpanMost; ++step) {
+        const uint64_t next = part.second + writes_most(part.first, from_low, from_high, span) +
+                              reads_most(part.first, from_low, from_high, span);
+        if (next <= span) break;
+        span = next;
+      }
+      from_low += part.second;
+      from_high += span;
+      beats += part.second;
+    }
+    const uint64_t end = from_high - 1;
+    return end + std::min(beats, output_reads(start_low, end + beats));
+  };
+
   // Capture queue, record copies and pins, each cycle as two bounds
-  sched::CaptureQueue capture;
+  sched::CaptureQueue capture(copy_end_bound);
   sched::PinQueue pins;
   sched::Bounds pin_hold{0, 0};  // q of the reference started last
   bool pin_pending = false;
@@ -600,9 +743,14 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
   uint64_t report_high = 0;  // last report of a possible one
   for (uint64_t p : special_slots) release_cycles.insert(p - 1);
   for (uint64_t c : claimed_slots) release_cycles.insert(c - 1);
+  // Outside the tests that follow the copies, only a capture queue that is certainly full decides
+  auto queue_at = [&](uint64_t admit_low, uint64_t admit_high) {
+    const sched::CaptureQueue::Answer queue = capture.check(admit_low, admit_high);
+    return !follow_copies_ && queue == sched::CaptureQueue::kEither ? sched::CaptureQueue::kFits : queue;
+  };
   auto room_at = [&](uint32_t beats, uint64_t admit_low, uint64_t admit_high) {
     const sched::RecordSpace::Answer buffer = space.check(beats, admit_low, admit_high);
-    const sched::CaptureQueue::Answer queue = capture.check(admit_low, admit_high);
+    const sched::CaptureQueue::Answer queue = queue_at(admit_low, admit_high);
     if (buffer == sched::RecordSpace::kFull || queue == sched::CaptureQueue::kFull) return sched::RecordSpace::kFull;
     if (buffer == sched::RecordSpace::kEither || queue == sched::CaptureQueue::kEither) return sched::RecordSpace::kEither;
     return sched::RecordSpace::kFits;
@@ -613,7 +761,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
     capture.count(admit_low, admit_high, &certain, &possible);
     return "capture queue holding " + std::to_string(certain) + " to " + std::to_string(possible) + " of " +
            std::to_string(sched::kCaptureDepth) + " entries, with copies losing at most " +
-           std::to_string(sched::kCopyLossMost) + " cycles and pins released by E + " +
+           std::to_string(capture.loss_most()) + " cycles so far and pins released by E + " +
            std::to_string(kPinAfterCopyMost) + " in the model";
   };
   // Pin hold of a death at admission. Deaths are reported one per cycle in order, never in S - 1 of a
@@ -639,7 +787,13 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
     const uint64_t release = release_cap(index);
     uint64_t end_cap = release != sched::kNoCap && release >= after ? release - after : sched::kNoCap;
     end_cap = std::min(end_cap, end_seen[index]);
-    const sched::Bounds end = capture.admit(prims, admit_low, admit_high, certain, end_cap);
+    const DecisionResult& result = results[index];
+    sched::CopyParts parts;
+    for (int s = 0; s < kSources; ++s)
+      if (set.enable[s] && !((result.late >> s) & 1u) && result.range_count[s] != 0)
+        parts.push_back({s, result.range_count[s]});
+    const sched::Bounds end = capture.admit(parts, admit_low, admit_high, certain, end_cap);
+    copy_loss_most_ = std::max(copy_loss_most_, capture.loss_most());
     pin_source.copy = capture.last_copy();
     return sched::Bounds{end.low + (prims == 0 ? kPinAfterHeader : kPinAfterCopy), end.high + kPinAfterCopyMost};
   };
@@ -722,11 +876,13 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       AdmitRange& range = run.admit_ranges[i];
       const sched::Bounds allowed = pins.next_start();
       uint64_t low = std::max(range.low - kStartToAdmit, allowed.low);
-      uint64_t latest = std::max(range.high - kStartToAdmit, allowed.high);
+      uint64_t latest = range.high - kStartToAdmit;
+      if (follow_copies_) latest = std::max(latest, allowed.high);
       if (i > 0) {
         low = std::max(low, start_low + 1);
-        latest = std::max(latest, start_latest + 1);
+        if (follow_copies_) latest = std::max(latest, start_latest + 1);
       }
+      latest = std::max(latest, low);
       latest = std::min(latest, start_cap[i]);
       if (latest < low) {
         if (start_cap[i] >= range.low - kStartToAdmit)
@@ -740,6 +896,14 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       if (latest > range.high - kStartToAdmit) ++pin_raised_high_;
       start_low = low;
       start_latest = latest;
+      start_high_of.push_back(latest);
+      const DecisionSettings& deciding = deciding_settings(run, results[i].ref_time);
+      for (int s = 0; s < kSources; ++s) {
+        uint64_t edge = edge_upto[s].empty() ? 0 : edge_upto[s].back();
+        if (set.enable[s] && !((results[i].late >> s) & 1u))
+          edge = std::max(edge, sgt_model::decision_time_add(results[i].ref_time, deciding.half_width[s]));
+        edge_upto[s].push_back(edge);
+      }
       range.low = low + kStartToAdmit;
       range.high = latest + kStartToAdmit;
       eight_in_range(run, results[i], i);
@@ -954,7 +1118,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       std::string projection_text;  // bounds of F_proj - S at the admission, for a failure report
       if (admission.admitted) {
         const sched::RecordSpace::Answer answer = room;
-        const sched::CaptureQueue::Answer queue = capture.check(admit_low, admit_high);
+        const sched::CaptureQueue::Answer queue = queue_at(admit_low, admit_high);
         if (queue == sched::CaptureQueue::kFull) ++capture_full_;
         if (queue == sched::CaptureQueue::kEither) ++capture_either_;
         // Evidence at the slot: a strobe whose record carries this reference time

@@ -69,6 +69,13 @@ constexpr uint64_t kPinAfterCopy = 7;       // from the last request of a copy t
 constexpr uint64_t kPinAfterHeader = 4;     // the same, at the earliest, for a record without primitives
 constexpr uint64_t kPinAfterCopyMost = 12;  // the latest measured, which the bench takes as a bound
 constexpr uint64_t kCopyToBuffer = 5;       // from the last request of a copy to its last beat in the buffer
+constexpr uint64_t kRowWriteLead = 36;      // an aborted frame's row writes before its error, at the most
+constexpr uint64_t kRowWriteLag = 3;        // a row write after its frame's commit or error, at the most
+constexpr uint64_t kFrameRows = 7;          // FIFO rows of a frame's primitives, at the most
+constexpr uint64_t kOutputHeld = 8;         // beats the output stage may hold read but not yet sent, assumed
+constexpr uint64_t kWindowAhead = 8;        // entries a source may load past the windows of started references, assumed
+constexpr uint64_t kCopySpanMost = 4096;    // cycles of one source's requests in a copy, beyond which the bound stops
+constexpr uint64_t kStartsTried = 64;       // widest start range of a copy whose starts are tried one by one
 constexpr uint64_t kSpillSeen = 3;         // cycles from a spill input edge to the spill change inside the block
 
 inline std::string hex(uint64_t value) {
@@ -187,6 +194,7 @@ struct FrameCommit {
   uint64_t watermark;  // the source's watermark after the commit
   bool prims;
   size_t total;  // primitives of the source committed in the run up to and including this frame
+  uint64_t header;  // cycle of the frame's header on the link
 };
 
 // Admission cycles a reference allows: from its earliest merge start to its latest, plus the fixed path
@@ -742,6 +750,11 @@ class Bench {
   uint64_t released_beats_ = 0;
   uint64_t most_outstanding_at_strobe_ = 0;
   uint64_t full_either_ = 0;  // admissions the record space bounds left open, decided by the strobe
+  // The latest starts and the full checks follow the upper bounds of the copies and pins. Without it the
+  // bench takes the capture queue as full only when it certainly is and leaves pin stalls out of the latest
+  // start.
+  bool follow_copies_ = false;
+  uint64_t copy_loss_most_ = 0;  // most lost cycles the copy bound allowed one copy
   uint64_t capture_full_ = 0;    // admissions that certainly find the capture queue full
   uint64_t capture_either_ = 0;  // admissions the capture queue bounds left open
   uint64_t pin_raised_low_ = 0;   // references whose earliest start the pins raised
@@ -804,6 +817,7 @@ class Bench {
   std::array<uint64_t, kSources> first_after_late_{};
   std::array<bool, kSources> seen_after_late_{};
   std::array<bool, kSources> rejoin_check_{};
+  std::array<uint64_t, kSources> header_cycle_{};  // last header on each link
   uint64_t spill_start_until_ = 0;  // cycle in which a spill pulse of the harness ends
   uint64_t spill_stop_until_ = 0;
   bool swallow(int s, const PhyWord& word);
