@@ -207,34 +207,21 @@ runs the Murphi model of the watermark protocol (rumur).
   from the drops, or the admission cycle at the ports, would decide most of the rest. The
   alternatives rely on the admission range's latest cycle and on a death being counted within 4
   cycles of its range.
-- Bursts under one accept-all condition fill all 32 pins. An admitted reference holds its pin until
-  the record builder has copied its record, at most one beat per cycle, and the pins are released
-  in start order. In a burst a candidate is admitted about every 8 cycles with a record of 5 to 29
-  beats, so the records wait in the 8-entry capture queue and the merge stalls while every pin is
-  in use (1,396 cycles of the run with seed 1 at L = 192). With seed 1 the reference 0x9f2dd74685
-  starts within the bench's admission range and dies with cause full at cycle 1158, because the
-  capture queue is full. The bench's full check follows only the record buffer, so it expects the
-  strobe at cycle 1302 (10,710 at L = 9,600). The design counts the death in the dead full counter
-  and in the record of the strobe at cycle 1178, and its counters reconcile in both runs. At
-  L = 192 a further 96 of 3,502 references die late, because the pin stalls delay their starts
-  past the late guard, and the bench's admission range leaves these stalls out. The first of them
-  met 85 stall cycles between its coarse time and its start (`top bursts_accept_all`). At
-  L = 9,600 no reference dies late (`top bursts_accept_all_9600`). With seed 2 at L = 192 the bench
-  expects the strobe of the reference 0xd7d58198b at cycle 1513, and the record of the next strobe
-  counts 6 lost candidates with causes spacing and full. Only 9 released records then wait to be
-  sent, far below the record buffer's marks, so the full death is taken to come from the capture
-  queue as with seed 1. The design counts 303 of its 3,823 references dead late in that run. Both
-  tests are the only ones known to reach the cover point `cover_pins_full`. The merge checker's
-  truncated rule holds in both, on 242 (seed 1) and 283 (seed 2) references with exactly eight
-  primitives of a source in range, all decided after the covering frame and with the bit clear.
-- The interface does not give what the bench would need to follow the capture queue and the pins.
-  It names the capture queue's depth and the stall while all 32 pins are in use, but not when a
-  candidate enters and leaves that queue, when a pin is freed (which record copy ends it, and that
-  pins are released in start order), or how fast a record is copied. The copy is not bounded at the
-  ports at all, because each primitive beat waits for a capture grant that its source FIFO refuses
-  while it writes a row or fetches for the merge. Neither the queue nor the pins show at the ports,
-  and the dead full counter does not tell the capture queue from the record buffer or the pending
-  queue. The bench therefore leaves these deaths and stalls out, and the two tests stay known issues.
+- Bursts under one accept-all condition fill all 32 pins and the 8-entry capture queue. The
+  interface now gives when a candidate enters and leaves the capture queue, when a pin is released
+  and how a record is copied, and the top bench follows both (`doc/verification.rst`). The copy of
+  a record can lose cycles to its source FIFO and to the output stage, which the ports do not show,
+  so the bench carries each copy's end as a range. Its upper bound is derived from the link traffic
+  and rests on five timing facts that the interface does not state (the cycle a FIFO row is written,
+  rows following frame boundaries, one merge read per entry, the window's lead of 8 entries, 8 beats
+  held by the output stage), so these are assumptions of the bench. The bound is loose: it allowed
+  one copy up to 1,637 lost cycles with seed 1 at L = 192 and 29,013 at L = 9,600. `top
+  bursts_accept_all` (seeds 1 and 2) and `top bursts_accept_all_9600` pass, but leave 779, 812 and
+  1,358 admissions' full checks to the strobes, and no admission is certain to find the queue full.
+  Only these three tests follow the copies. Every other test counts the capture queue as full only
+  where it certainly is and leaves pin stalls out of the latest start, as before, because the loose
+  bound would leave thousands of their decided checks open. The pin release at E + 12 is a
+  measured figure of the interface, not a derived bound.
 - The start order of the whole `sgt_merge` is proved with two sources, the reference on source 0
   and times below 2^16 fine steps, with the pin room and window readiness as free inputs. The
   reference on source 1 is not run. The pin-tag hold bound holds only relative to an assumed resolve
