@@ -820,6 +820,8 @@ three drop cases.
 Two equivalence proofs of area changes are left out of the table and described in the unit notes:
 ``coinc_compare`` (four tasks, ``doc/design/coinc.rst``) and ``merge_window_compare`` (two tasks,
 ``doc/design/merge.rst``).
+The equivalence of the retimed spill boundary of the merge runs outside ``make formal`` with
+``dv/formal/equiv/run_boundary_equiv.sh`` and is described in ``doc/design/merge.rst``.
 
 The whole run of 58 tasks took 736 s on two cores with ``dv/formal/run_formal.sh``, on a machine
 shared with other builds (load average about 10), and every task passed. The slowest were

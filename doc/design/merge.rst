@@ -281,6 +281,28 @@ discard, the pops and the start.
 in a short path. The frontier register is fed by one compare of the registered candidate against the
 frontier and a mux, and loaded references take it without a compare.
 
+The boundary compares also start at flops. While no boundary is open, ``sgt_ctrl`` sends the time of
+the next cycle, so the merge registers the boundary time and compares it a cycle ahead against the
+next reference and the next frontier. The results are held in ``boundary_ref_after_q`` and
+``boundary_frontier_after_q``. The minimum of the reference watermark and the horizon is taken from
+registered copies of both.
+
+We proved this retiming equivalent to the previous merge with
+``dv/formal/equiv/run_boundary_equiv.sh``, which takes the previous ``sgt_merge`` and ``sgt_ctrl``
+from git. In ``merge_boundary.sby`` both merges sit behind one model of the boundary outputs of the
+control block, the previous merge fed with the held boundary time and the retimed one with the
+next-cycle time. Every input is free, reset included, both start in the reset state, and no
+assumption is made. Every output and every register of the same name in both designs is asserted
+equal, and k-induction at depth 4 proves this with one source (100 s) and with two (297 s), on a
+machine shared with two layouts (load average 10 to 12). Sixteen sources were not run.
+``ctrl_boundary.sby`` binds the same model into the real ``sgt_ctrl`` (two sources), driven by its
+boundary start, decision switch and next time, and proves at depth 4 that the model's state and the
+boundary outputs match those of the block, for the previous and for the retimed output. Three tasks
+are expected to fail and do: the retimed merge behind the previous control timing, the retimed merge
+with the reference flag not reloaded on a queue take, and the retimed control block against the
+previous output. The proofs stay out of ``make formal`` because they hold only against that one
+previous version.
+
 Area
 ----
 

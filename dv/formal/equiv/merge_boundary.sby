@@ -1,0 +1,55 @@
+# The retimed merge against the previous one, both behind the control block model, with every output
+# and every register of the same name asserted equal from reset. The last two tasks change the
+# design and must fail.
+[tasks]
+sources1
+sources2
+late_time
+ref_take
+
+[options]
+mode prove
+depth 4
+late_time: expect fail
+ref_take: expect fail
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+~sources2: read_slang -G NUM_SOURCES=1 --top merge_boundary_env sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge_old.sv merge_boundary_old.sv
+sources2: read_slang -G NUM_SOURCES=2 --top merge_boundary_env sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge_old.sv merge_boundary_old.sv
+prep -top merge_boundary_env -flatten
+memory_map
+opt_clean
+rename merge_boundary_env old
+design -stash old_design
+
+sources1: read_slang -G NUM_SOURCES=1 --top merge_boundary_env sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_boundary_new.sv
+sources2: read_slang -G NUM_SOURCES=2 --top merge_boundary_env sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_boundary_new.sv
+late_time: read_slang -G NUM_SOURCES=1 --top merge_boundary_env sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_boundary_old.sv
+ref_take: read_slang -G NUM_SOURCES=1 --top merge_boundary_env sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge_ref_take.sv merge_boundary_new.sv
+prep -top merge_boundary_env -flatten
+memory_map
+opt_clean
+rename merge_boundary_env new
+design -stash new_design
+
+design -copy-from old_design -as old old
+design -copy-from new_design -as new new
+expose -dff -shared old new
+miter -equiv -flatten -make_assert -make_outputs old new miter
+hierarchy -top miter
+async2sync
+sim -clock in_clk_i -resetn in_rst_ni -rstlen 1 -n 1 -w miter
+opt_clean
+
+[files]
+../../rtl/sgt_pkg.sv
+../../rtl/sgt_merge_window.sv
+../../rtl/sgt_merge_pins.sv
+../../rtl/sgt_merge.sv
+sgt_merge_old.sv
+sgt_merge_ref_take.sv
+merge_boundary_old.sv
+merge_boundary_new.sv
