@@ -169,6 +169,7 @@ sgt_stats_sources     25,468  830.9 x 827.8    yes     0           0.662 / 4.027
 sgt_sched             25,025  1606.6 x 1602.7  yes     0           0.851 / 4.008    0.604 / 0.137    43 min
 sgt_stats             28,959  874.1 x 869.4    yes     0           0.472 / 4.808    0.674 / 0.161    41 min
 sgt_ctrl              38,696  1118.4 x 1115.1  yes     0           0.592 / 5.096    0.708 / 0.163    83 min
+sgt_throttle          28,159  970.6 x 967.7    yes     0           0.866 / 4.651    0.529 / 0.150    75 min
 ====================  ======  ===============  ======  ==========  ===============  ===============  ======
 
 Every row of the table passes. ``sgt_ctrl_rt`` passed at its second attempt. Its first (4,161

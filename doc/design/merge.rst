@@ -325,6 +325,22 @@ after figures were reported from and to these ports with ``report_checks`` on th
 constraints of that run. The merge at 16 sources has not been timed since the registered cutoffs
 and boundary compares.
 
+We proved the registered boundary compares and the registered low watermark equivalent to the
+previous merge with ``dv/formal/equiv/run_boundary_equiv.sh``, which takes the previous ``sgt_merge`` and ``sgt_ctrl``
+from git. In ``merge_boundary.sby`` both merges sit behind one model of the boundary outputs of the
+control block, the previous merge fed with the held boundary time and the retimed one with the
+next-cycle time. Every input is free, reset included, both start in the reset state, and no
+assumption is made. Every output and every register of the same name in both designs is asserted
+equal, and k-induction at depth 4 proves this with one source (100 s) and with two (297 s), on a
+machine shared with two layouts (load average 10 to 12). Sixteen sources were not run.
+``ctrl_boundary.sby`` binds the same model into the real ``sgt_ctrl`` (two sources), driven by its
+boundary start, decision switch and next time, and proves at depth 4 that the model's state and the
+boundary outputs match those of the block, for the previous and for the retimed output. Three tasks
+are expected to fail and do: the retimed merge behind the previous control timing, the retimed merge
+with the reference flag not reloaded on a queue take, and the retimed control block against the
+previous output. The proofs stay out of ``make formal`` because they hold only against that one
+previous version.
+
 Area
 ----
 
@@ -362,8 +378,7 @@ reference select, no reported path of ``sgt_merge`` at 16 sources started at ``c
 
 A SymbiYosys miter of ``sgt_merge`` at two sources, before and after the registered entry cutoff,
 was proved equal at every port by k-induction. Its configuration is not kept in the repository.
-``eqy`` could not prove the change, because the registers move by a cycle. No equivalence proof
-covers the registered boundary compares.
+``eqy`` could not prove the change, because the registers move by a cycle.
 
 The newest-stamp compare is proved in two tasks of ``merge_window_compare.sby`` by ``make formal``.
 The task ``newest`` proves by induction that the newest-stamp register equals
