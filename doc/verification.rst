@@ -260,9 +260,9 @@ not kept.
 At the end of a test the start checker prints how many starts it checked and the largest lateness
 outside stalls among them, with that start's reference time. This is a report only, and
 ``a_start_excess`` keeps its bound of 32 cycles. With the shared record and the report, every
-decision, top and chain test of ``dv/tests.list`` was run at its listed seed. All pass except the
-five listed known issues (``top bursts``, ``bursts_equal``, ``bursts_accept_all`` at seeds 1 and 2
-and ``bursts_accept_all_9600``), which fail as ``dv/known_issues.list`` describes. The largest
+decision, top and chain test of ``dv/tests.list`` was run at its listed seed. All passed except the
+five known issues listed then (``top bursts``, ``bursts_equal``, ``bursts_accept_all`` at seeds 1 and
+2 and ``bursts_accept_all_9600``), before the bench followed the capture queue and the pins. The largest
 lateness was 20 cycles in the decision tests, 17 in the top tests and 12 in the chain tests. The
 other benches and the proofs do not use these checkers and were not run for this change.
 

@@ -28,10 +28,10 @@ sim -clock clk_i -resetn rst_ni -rstlen 1 -n 1 -w sgt_ctrl
 opt_clean
 
 [files]
-../../rtl/sgt_pkg.sv
-../../rtl/sgt_ctrl_pkg.sv
-../../rtl/sgt_ctrl_decision.sv
-../../rtl/sgt_ctrl_rt.sv
-../../rtl/sgt_ctrl.sv
+rtl/sgt_pkg.sv
+rtl/sgt_ctrl_pkg.sv
+rtl/sgt_ctrl_decision.sv
+rtl/sgt_ctrl_rt.sv
+rtl/sgt_ctrl.sv
 sgt_ctrl_old.sv
 ctrl_boundary_props.sv

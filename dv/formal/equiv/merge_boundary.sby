@@ -17,18 +17,18 @@ ref_take: expect fail
 smtbmc bitwuzla
 
 [script]
-~sources2: read_slang -G NUM_SOURCES=1 --top merge_boundary_env sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge_old.sv merge_boundary_old.sv
-sources2: read_slang -G NUM_SOURCES=2 --top merge_boundary_env sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge_old.sv merge_boundary_old.sv
+~sources2: read_slang -G NUM_SOURCES=1 -G NEXT_TIME=0 --top merge_boundary_env sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge_old.sv merge_boundary_env.sv
+sources2: read_slang -G NUM_SOURCES=2 -G NEXT_TIME=0 --top merge_boundary_env sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge_old.sv merge_boundary_env.sv
 prep -top merge_boundary_env -flatten
 memory_map
 opt_clean
 rename merge_boundary_env old
 design -stash old_design
 
-sources1: read_slang -G NUM_SOURCES=1 --top merge_boundary_env sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_boundary_new.sv
-sources2: read_slang -G NUM_SOURCES=2 --top merge_boundary_env sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_boundary_new.sv
-late_time: read_slang -G NUM_SOURCES=1 --top merge_boundary_env sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_boundary_old.sv
-ref_take: read_slang -G NUM_SOURCES=1 --top merge_boundary_env sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge_ref_take.sv merge_boundary_new.sv
+sources1: read_slang -G NUM_SOURCES=1 --top merge_boundary_env sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_boundary_env.sv
+sources2: read_slang -G NUM_SOURCES=2 --top merge_boundary_env sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_boundary_env.sv
+late_time: read_slang -G NUM_SOURCES=1 -G NEXT_TIME=0 --top merge_boundary_env sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_boundary_env.sv
+ref_take: read_slang -G NUM_SOURCES=1 --top merge_boundary_env sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge_ref_take.sv merge_boundary_env.sv
 prep -top merge_boundary_env -flatten
 memory_map
 opt_clean
@@ -45,11 +45,10 @@ sim -clock in_clk_i -resetn in_rst_ni -rstlen 1 -n 1 -w miter
 opt_clean
 
 [files]
-../../rtl/sgt_pkg.sv
-../../rtl/sgt_merge_window.sv
-../../rtl/sgt_merge_pins.sv
-../../rtl/sgt_merge.sv
+rtl/sgt_pkg.sv
+rtl/sgt_merge_window.sv
+rtl/sgt_merge_pins.sv
+rtl/sgt_merge.sv
 sgt_merge_old.sv
 sgt_merge_ref_take.sv
-merge_boundary_old.sv
-merge_boundary_new.sv
+merge_boundary_env.sv

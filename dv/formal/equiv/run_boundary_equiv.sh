@@ -2,10 +2,13 @@
 set -u
 cd "$(dirname "$0")/../../.."
 
-# The previous merge and control block are taken from the parent of the retiming change.
+# The proof compares the merge and control block of the retiming change with those of its parent.
+# Both are taken from git, so that later changes of the RTL do not enter it.
 base=816658b1df3f7453abf304926631c33ed7b16842
+change=ed3eb16
 build=build/boundary_equiv
-mkdir -p "$build"
+rm -rf "$build"
+mkdir -p "$build/rtl"
 
 for unit in sgt_merge sgt_ctrl; do
   if ! git show "$base:rtl/$unit.sv" >"$build/${unit}_old.sv"; then
@@ -13,15 +16,21 @@ for unit in sgt_merge sgt_ctrl; do
     exit 1
   fi
 done
+for unit in sgt_pkg sgt_ctrl_pkg sgt_ctrl_decision sgt_ctrl_rt sgt_ctrl sgt_merge_window sgt_merge_pins \
+  sgt_merge; do
+  if ! git show "$change:rtl/$unit.sv" >"$build/rtl/$unit.sv"; then
+    echo "FAIL boundary_equiv: $unit.sv not found at $change"
+    exit 1
+  fi
+done
 cp dv/formal/equiv/merge_boundary.sby dv/formal/equiv/ctrl_boundary.sby "$build/"
-cp dv/formal/equiv/merge_boundary_old.sv dv/formal/equiv/merge_boundary_new.sv \
-  dv/formal/equiv/ctrl_boundary_props.sv "$build/"
+cp dv/formal/equiv/merge_boundary_env.sv dv/formal/equiv/ctrl_boundary_props.sv "$build/"
 
 # MUTANT
 reload='s/boundary_ref_after_q <= ref_take ? next_queue_after : next_ref_after;'
 reload+='/boundary_ref_after_q <= next_ref_after;/'
-sed "$reload" rtl/sgt_merge.sv >"$build/sgt_merge_ref_take.sv"
-if cmp -s rtl/sgt_merge.sv "$build/sgt_merge_ref_take.sv"; then
+sed "$reload" "$build/rtl/sgt_merge.sv" >"$build/sgt_merge_ref_take.sv"
+if cmp -s "$build/rtl/sgt_merge.sv" "$build/sgt_merge_ref_take.sv"; then
   echo "FAIL boundary_equiv: the ref_take mutant left the merge unchanged"
   exit 1
 fi

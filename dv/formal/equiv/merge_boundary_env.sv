@@ -1,8 +1,9 @@
-// Previous merge behind the model of the boundary outputs of the control block.
+// A merge behind the model of the boundary outputs of the control block.
 module merge_boundary_env
   import sgt_pkg::*;
 #(
-    parameter int unsigned NUM_SOURCES = 2
+    parameter int unsigned NUM_SOURCES = 2,
+    parameter bit          NEXT_TIME   = 1'b1  // send the next cycle's time while no boundary is open
 ) (
     input  logic                           start_i,
     input  logic                           close_i,
@@ -87,7 +88,7 @@ module merge_boundary_env
       .NUM_SOURCES(NUM_SOURCES)
   ) u_merge (
       .ctrl_merge_boundary_valid_i(model_valid_q),
-      .ctrl_merge_boundary_time_i (coarse_to_time(model_time_q)),
+      .ctrl_merge_boundary_time_i (coarse_to_time(NEXT_TIME ? model_next_time : model_time_q)),
       .*
   );
 endmodule
