@@ -450,10 +450,9 @@ cycles after its commit and pauses for its own SRAM writes, a full window evicts
 and the reference source skips one reference below the frontier per cycle. These depend on the count
 and times of the entries and on the cycles of the SRAM writes, which a model at the ports does not
 follow. The checkers require the start to come at most 32 cycles after its earliest cycle, not counting
-stall cycles. Over the decision, top and chain tests of ``dv/tests.list`` it came at most 20 cycles
-late, in ``decision hw_pending`` and ``decision random_all`` (seed 1), and at most 17 in the top tests.
-The bound is checked in every test and not derived for all traffic, and a backlog of skipped
-references or of entries below the discard cutoff can exceed it.
+stall cycles, and the verification notes give the largest lateness measured in the tests. The bound
+is checked in every test and not derived for all traffic, and a backlog of skipped references or of
+entries below the discard cutoff can exceed it.
 
 Every stall cycle delays the start by one more cycle. The merge stalls
 

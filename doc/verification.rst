@@ -243,7 +243,8 @@ be set when the entry popped just before the oldest one lies in range, or when t
 complete (its watermark not past T + hw, or an entry up to T + hw still in its FIFO), and clear
 otherwise. In ``decision eight_in_range`` the three such references have the bit set and in
 ``eight_in_range_covered`` clear. In ``top bursts_accept_all`` the 242 (seed 1) and 283 (seed 2) such
-references all have it clear, with none left open.
+references all had it clear, with none left open. These counts were taken before the bench followed
+the pins, which widen the start ranges, and were not taken again.
 
 The merge checker and the start checker (``sgt_merge_checker``, ``sgt_merge_start_checker``) take
 the popped heads from one record per source (``sgt_merge_popped_record``), indexed by FIFO sequence
@@ -262,9 +263,11 @@ outside stalls among them, with that start's reference time. This is a report on
 ``a_start_excess`` keeps its bound of 32 cycles. With the shared record and the report, every
 decision, top and chain test of ``dv/tests.list`` was run at its listed seed. All passed except the
 five known issues listed then (``top bursts``, ``bursts_equal``, ``bursts_accept_all`` at seeds 1 and
-2 and ``bursts_accept_all_9600``), before the bench followed the capture queue and the pins. The largest
-lateness was 20 cycles in the decision tests, 17 in the top tests and 12 in the chain tests. The
-other benches and the proofs do not use these checkers and were not run for this change.
+2 and ``bursts_accept_all_9600``). The run came before the bench followed the capture queue and the
+pins and before the registered window cutoffs and boundary compares of the merge. The largest
+lateness was 20 cycles in the decision tests (``hw_pending`` and ``random_all``), 17 in the top tests
+and 12 in the chain tests. The other benches and the proofs do not use these checkers and were not
+run for this change.
 
 The top bench follows the emulator projection as a set of alternatives, one for each admission history
 that the ports allow. An alternative holds F_proj and F_res of every emulator, the reservations still
@@ -427,8 +430,10 @@ pipeline, 8-beat FIFO) run at full size. The release log runs at
 (32 in the design). The pin queue of the merge runs at its 32 slots with one source, since more
 sources only widen the stored ranges. One merge window runs at its 8 entries with times below 2^16 fine steps,
 so its time compares stay within the plain order of time and the proof finishes in time. The
-window proof reads two internal registers of ``sgt_merge_window`` (``count_q`` and ``next_seq_q``)
-as auxiliary invariants, and everything else through the ports.
+window proof reads these internal registers of ``sgt_merge_window`` in its auxiliary invariants:
+``count_q`` and ``next_seq_q``, the late-period cutoffs ``highest_q`` and ``catch_cutoff_q``, and the
+cutoff copy ``cutoff_q`` and entry cutoff ``window_cutoff_q`` with the catch-up flag ``catch_q``.
+Everything else goes through the ports.
 
 The whole merge runs with two sources (the ``NUM_SOURCES`` parameter, 16 in the design), with the
 reference on source 0, its eight-entry windows and its 32 pin slots, which have no size parameter,
@@ -619,7 +624,8 @@ The assumptions are those of the interface:
 - Merge window: the FIFO shows its oldest unpopped entries as a prefix, numbered in pop order from
   0 at run start, in time order. The reference select is held during a run, and a window other
   than the reference source's gets one cutoff for its heads and its entries, as ``sgt_merge``
-  drives it.
+  drives it. The head cutoff equals a register of the wrapper loaded through ``cutoff_load_i`` and
+  ``cutoff_next_i``, as the merge's own cutoff register is.
 - Release log: while ``record_sched_log_full_o`` is high the scheduler releases only dropped
   physics triggers, as ``sgt_sched`` does (the calibration and placed specials wait for log space).
 - Capture: the scheduler captures only while ready, never at run start, at the allocation address
@@ -918,6 +924,11 @@ Two equivalence proofs of area changes are left out of the table and described i
 The equivalence of the retimed spill boundary of the merge runs outside ``make formal`` with
 ``dv/formal/equiv/run_boundary_equiv.sh`` and is described in ``doc/design/merge.rst``.
 
+The registered window cutoffs added invariants to ``merge_props.sv`` (group 4) and
+``merge_window_props.sv`` and changed the window ports in ``merge_window_compare_props.sv``. The
+results and times of the merge and window rows above come from runs before that change, and no run
+of these proofs on the present RTL is recorded here.
+
 The whole run of 58 tasks took 736 s on two cores with ``dv/formal/run_formal.sh``, on a machine
 shared with other builds (load average about 10), and every task passed. The slowest were
 ``link_tx_token`` (162 s) and ``horizon_never_ahead`` (85 s), and the slowest scheduler timeline
@@ -1100,8 +1111,8 @@ only by instance or loop index, is therefore not kept:
   cycles (``a_capture_latency``).
 
 ``cover_pins_full`` needs the head record to hold its pin while a burst starts behind it. It is reached
-by ``top bursts_accept_all`` and ``top bursts_accept_all_9600``, which fail on the stalls it causes and
-are known issues. In ``top bursts_apart`` and ``top record_close`` at most 23 pins were in use.
+by ``top bursts_accept_all`` and ``top bursts_accept_all_9600``, whose bench follows the stalls it
+causes. In ``top bursts_apart`` and ``top record_close`` at most 23 pins were in use.
 
 .. list-table::
    :header-rows: 1

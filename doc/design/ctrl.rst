@@ -34,8 +34,7 @@ open. In the spill-start cycle that opens it, the output carries the present tim
 In every other cycle it carries the time of the next cycle (the preset in the cycle of run start),
 which would be B if the spill started then. The merge registers the output and forms its boundary
 compares a cycle ahead of use, so it needs B two cycles before the boundary opens and a steady value
-while the boundary is open. The merge checker asserts that its registered copy is stable while the
-boundary is open.
+while the boundary is open.
 
 The maximum half-width per source (the larger of the shadow and active HALF_WIDTH) is a register.
 It is loaded from the next values of both copies, so it equals the maximum of the two registers in

@@ -12,10 +12,12 @@ and the cutoff ``T - hwmax``. The bounds are added in the cycle the register is 
 compare in the window logic is a single 48-bit compare against a register.
 
 Each window (``sgt_merge_window``) stores its entries in order, oldest at index 0. In one cycle a
-window drops every entry older than the cutoff, optionally evicts its oldest entry, and appends up
-to two FIFO heads. Heads older than the cutoff are popped without loading (discarded). Other heads are loaded while the window has room, also beyond ``T + hw``, so that the
-next references are already loaded when a backlog drains. The threshold flags are computed when an
-entry is loaded and recomputed for the whole window when the source's thresholds change.
+window drops every entry older than the cutoff and appends up to two FIFO heads, or evicts its
+oldest entry from a full window with nothing to drop and appends one head. Heads older than the
+cutoff are popped without loading (discarded). Other heads are loaded while the window has room,
+also beyond ``T + hw``, so that the next references are already loaded when a backlog drains. The
+threshold flags are computed when an entry is loaded and recomputed for the whole window when the
+source's thresholds change.
 
 Window entries are in time order, because the receiver checks the order of every committed
 primitive against the previous one and the committed watermark (a source keeps that promise while its
@@ -153,8 +155,8 @@ a take. The frontier flag has one compare for each value the frontier can take n
 reference, the queue head, the registered candidate and the cleared frontier of run start), and the
 frontier update only selects among the results. A jump sets the flag without a compare. The hold,
 the report and the jump condition therefore start at flops, and the boundary time input feeds only
-its register. The merge checker asserts in every test that the registered B is stable while the
-boundary is open and that both flags equal the direct compares with the next reference and the
+its register. The merge checker asserts in every test that, while the boundary is open, the
+registered B is stable and both flags equal the direct compares with the next reference and the
 frontier.
 
 The frontier also moves up to B when no reference before B can still arrive. That is the case in a
@@ -326,20 +328,22 @@ constraints of that run. The merge at 16 sources has not been timed since the re
 and boundary compares.
 
 We proved the registered boundary compares and the registered low watermark equivalent to the
-previous merge with ``dv/formal/equiv/run_boundary_equiv.sh``, which takes the previous ``sgt_merge`` and ``sgt_ctrl``
-from git. In ``merge_boundary.sby`` both merges sit behind one model of the boundary outputs of the
-control block, the previous merge fed with the held boundary time and the retimed one with the
-next-cycle time. Every input is free, reset included, both start in the reset state, and no
-assumption is made. Every output and every register of the same name in both designs is asserted
-equal, and k-induction at depth 4 proves this with one source (100 s) and with two (297 s), on a
-machine shared with two layouts (load average 10 to 12). Sixteen sources were not run.
-``ctrl_boundary.sby`` binds the same model into the real ``sgt_ctrl`` (two sources), driven by its
-boundary start, decision switch and next time, and proves at depth 4 that the model's state and the
-boundary outputs match those of the block, for the previous and for the retimed output. Three tasks
-are expected to fail and do: the retimed merge behind the previous control timing, the retimed merge
-with the reference flag not reloaded on a queue take, and the retimed control block against the
-previous output. The proofs stay out of ``make formal`` because they hold only against that one
-previous version.
+previous merge with ``dv/formal/equiv/run_boundary_equiv.sh``. The script takes both versions of
+``sgt_merge`` and ``sgt_ctrl`` from fixed commits of git, and the retimed merge there still has the
+window before its registered entry cutoff. The present merge, which has both changes, is therefore
+not itself compared, and each change was proved against its own parent. In ``merge_boundary.sby``
+both merges sit behind one model of the boundary outputs of the control block, the previous merge
+fed with the held boundary time and the retimed one with the next-cycle time. Every input is free,
+reset included, both start in the reset state, and no assumption is made. Every output and every
+register of the same name in both designs is asserted equal, and k-induction at depth 4 proves this
+with one source (100 s) and with two (297 s), on a machine shared with two layouts (load average 10
+to 12). Sixteen sources were not run. ``ctrl_boundary.sby`` binds the same model into the real
+``sgt_ctrl`` (two sources), driven by its boundary start, decision switch and next time, and proves
+at depth 4 that the model's state and the boundary outputs match those of the block, for the
+previous and for the retimed output. Three tasks are expected to fail and do: the retimed merge
+behind the previous control timing, the retimed merge with the reference flag not reloaded on a
+queue take, and the retimed control block against the previous output. The proofs stay out of ``make
+formal`` because they hold only against that one previous version.
 
 Area
 ----

@@ -100,11 +100,15 @@ ccache and lcov.
 Outside the check, `make long` runs `dv/tests_long.list` (the efficiency test with two late sources
 at hw = 768 and the long random-rate run, with shorter runs of both in the check), `make synth` (or
 `make synth SYNTH_BUILD=local`) synthesizes a build with the IHP macros in the OpenROAD flow and times
-the netlist as mapped, before placement, at the slow and fast corners, `make unit_sta UNIT=<module>` maps and times one unit alone (`UNIT_PARAMS=NAME=VALUE,...` sets its parameters), `make pnr` lays
+the netlist as mapped, before placement, at the slow and fast corners,
+`make unit_sta UNIT=<module>` maps and times one unit alone (`UNIT_PARAMS=NAME=VALUE,...` sets its
+parameters, and each parameter set has its own folder under `build/unit_sta/`), `make pnr` lays
 the design out unit by unit, `make gate_top` synthesizes the Central build at two sources and replays
 a latency test of the top bench on its netlist in Icarus (`doc/design/layout.rst`),
 `bash syn/gate_sim.sh <unit>` runs the gate-level reset check of a unit's netlist, and `make model`
-runs the Murphi model of the watermark protocol (rumur).
+runs the Murphi model of the watermark protocol (rumur). `bash dv/formal/equiv/run_boundary_equiv.sh`
+proves the registered spill-boundary compares of the merge equivalent to the merge before them
+(`doc/design/merge.rst`).
 
 ## Measured results
 
@@ -186,8 +190,9 @@ runs the Murphi model of the watermark protocol (rumur).
   `sgt_ctrl` at two sources passes at its first attempt.
   `sgt_merge_window` fails at its first attempt and has no routed result. After the clock tree its
   worst setup slack before repair is -1.840 ns (on `fifo_pop_o[1]`), repair leaves -1.557 ns on 816 endpoints after
-  the global route, and the incremental global route then overflows. Its port paths need a change
-  of the unit before a second attempt. `sgt_record_assembler` was started but had not left detailed
+  the global route, and the incremental global route then overflows. The unit has since been
+  changed so that its cutoff port feeds only registers, and it has not been laid out again.
+  `sgt_record_assembler` was started but had not left detailed
   routing (41,898 open violations after the first iteration) when the work stopped, so it has no
   result. `sgt_merge_pins`, `sgt_link_tx`, `sgt_record_log`, `sgt_stats_specials`, `sgt_throttle`, `sgt_merge` have not been run. The three rows taken as their parts (`sgt_record`,
   `sgt_central`, `sgt_local`) pass only when every part passes in the same run, and they leave out
@@ -196,8 +201,9 @@ runs the Murphi model of the watermark protocol (rumur).
   the earliest admission cycle of a reference exactly, from the link frames, but its latest start
   (32 cycles after the earliest, plus stall cycles) is a bound that the checkers assert in every
   test, not one derived for all traffic. A backlog of skipped references or of entries below the
-  discard cutoff can exceed it, and stalls while all 32 pins are in use or while the merge holds a
-  reference at a spill boundary do not show at the ports. The reconciliation bench places each
+  discard cutoff can exceed it. The stall while the merge holds a reference at a spill boundary does
+  not show at the ports, and the stalls while all 32 pins are in use are followed only in the
+  accept-all burst tests. The reconciliation bench places each
   admission in that range and follows the emulator projection as a set of alternatives, one per
   admission history the ports allow, pruned by each candidate's strobe and the lost causes of the
   records. With seed 1 it still leaves 640 (L = 192) and 117 (L = 9,600) emulator checks to the
@@ -218,7 +224,7 @@ runs the Murphi model of the watermark protocol (rumur).
   one copy up to 1,637 lost cycles with seed 1 at L = 192 and 29,013 at L = 9,600. `top
   bursts_accept_all` (seeds 1 and 2) and `top bursts_accept_all_9600` pass, but leave 779, 812 and
   1,358 admissions' full checks to the strobes, and no admission is certain to find the queue full.
-  Only these three tests follow the copies. Every other test counts the capture queue as full only
+  Only these three runs follow the copies. Every other test counts the capture queue as full only
   where it certainly is and leaves pin stalls out of the latest start, as before, because the loose
   bound would leave thousands of their decided checks open. The pin release at E + 12 is a
   measured figure of the interface, not a derived bound.
