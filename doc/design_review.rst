@@ -257,8 +257,7 @@ and the burst tests, and case 29 by a decision test with exactly eight primitive
        start checker finds that primitive among the entries the merge has popped, the window's
        evicted ones included, and the top bench among the committed primitives. The start is then 8
        cycles after its earliest.
-     - top bench: ``bursts_accept_all`` with seed 2 (the start passes, and the test fails on a death
-       with cause full, see the README)
+     - top bench: ``bursts_accept_all`` with seed 2, which passes
    * - 29
      - The interface's truncated rule was inconsistent for exactly eight primitives in the window. It
        set the bit only for more than eight, but let a window that holds eight in range decide its
@@ -274,4 +273,4 @@ and the burst tests, and case 29 by a decision test with exactly eight primitive
        complete source) follow it. The design was not changed.
      - decision bench: ``eight_in_range`` (bit set) and ``eight_in_range_covered`` (bit clear), both
        pass. The merge checker holds in the top bench's ``bursts_accept_all`` (seeds 1 and 2) and
-       ``bursts_accept_all_9600``, which fail later for the capture queue (see the README).
+       ``bursts_accept_all_9600``, which pass.
