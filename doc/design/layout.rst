@@ -542,7 +542,7 @@ Synthesized size
 The table gives the cells of each module in the Central build (``make synth``, the per-module
 statistics of ``synth_stat.txt``, cells with the buffers that ABC inserts), summed over its
 instances. The before column is the build before the area work. This run is
-the sixth synthesis, of the present RTL, with 42 SRAM macros (ten 1024x64, 32 512x64) in the area of
+the sixth synthesis, of the RTL before the registered window cutoff and boundary compares, with 42 SRAM macros (ten 1024x64, 32 512x64) in the area of
 ``sgt_sram_1p``. ``sgt_stats_counter`` was a module of its own before and is now below the size that
 the flow keeps, so its cells are counted in the statistics groups. The Local build of the same run
 has 638,241 cells (58,170 buffers) and 10.36 mm2 with 16 SRAM macros (512x64).
@@ -738,8 +738,9 @@ Local, third                    1.096               6.382               -0.927 (
 Local, fourth                   1.096               6.382               -0.927 (1,168)      -0.472 (32,738)
 ==============================  ==================  ==================  ==================  ==================
 
-The sixth Central run and the fourth Local run are of the present RTL. The sixth Central run
-follows the scheduler's shorter ``now`` paths. The Local build has no scheduler, so its fourth run
+The sixth Central run and the fourth Local run follow the scheduler's shorter ``now`` paths and
+come before the merge window's registered entry cutoff and the merge's registered boundary
+compares (``merge.rst``), which have not been synthesized in the whole builds. The Local build has no scheduler, so its fourth run
 gives the same netlist and figures as the third. The Central netlist has 1,375,004 cells (139,267 of
 them buffers) and 24.65 mm2. Its synthesis took 25 minutes with four threads, beside the Local
 synthesis with four (11 minutes), and the timing took 7.3 minutes and 6.7 GB. The Local netlist has

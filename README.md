@@ -70,7 +70,8 @@ notes in `doc/verification.rst`, and software sees the block through `sw/sgt_reg
 ## Release status
 
 This is not yet release 1.0. Both builds meet setup at both corners in `make synth`, with hold
-left to the repair after the clock tree of the layout. `make pnr` does not pass. Of its 26 unit rows, 18 pass, one fails
+left to the repair after the clock tree of the layout, in runs made before the merge window's
+registered entry cutoff and the merge's registered boundary compares. `make pnr` does not pass. Of its 26 unit rows, 18 pass, one fails
 (`sgt_merge_window`) and 7 have no result yet, so the three rows taken as their parts
 (`sgt_record`, `sgt_central`, `sgt_local`) do not pass (Known issues). The known issues below
 include missed targets and open verification work, and none of them is a known data corruption or
@@ -137,8 +138,8 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Line coverage of `rtl/*.sv` | >= 90% | 99.6% (3,117 of 3,128) | `make coverage` |
 | Branch coverage of `rtl/*.sv` | >= 90% | 97.4% (2,265 of 2,326) | `make coverage` |
 | Test-plan cover points, every cover property of the checkers | all hit | 59 of 59 | `make coverage` |
-| Central build size after synthesis, before the area work and now (sixth synthesis) | | 2,242,438 cells, 32.18 mm2 before; 1,375,004 cells (139,267 buffers), 24.65 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
-| Central build timed as mapped before placement, ideal clock, no wire load, sixth attempt | setup and hold >= 0 ns at both corners | setup +0.353 ns slow, +6.060 fast; hold -0.927 slow (3,084 endpoints), -0.472 fast (67,858) before the clock tree (known issue); the fourth attempt gave setup -0.751 ns on 7,014 endpoints | `make synth` |
+| Central build size after synthesis, before the area work and now (sixth synthesis, before the registered window cutoff and boundary compares) | | 2,242,438 cells, 32.18 mm2 before; 1,375,004 cells (139,267 buffers), 24.65 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
+| Central build timed as mapped before placement, ideal clock, no wire load, sixth attempt, before the registered window cutoff and boundary compares | setup and hold >= 0 ns at both corners | setup +0.353 ns slow, +6.060 fast; hold -0.927 slow (3,084 endpoints), -0.472 fast (67,858) before the clock tree (known issue); the fourth attempt gave setup -0.751 ns on 7,014 endpoints | `make synth` |
 | Local build timed the same way, fourth attempt | setup and hold >= 0 ns at both corners | setup +1.096 slow, +6.382 fast; hold -0.927 slow, -0.472 fast before the clock tree (known issue) | `make synth SYNTH_BUILD=local` |
 | Unit sizes of this RTL, mapped alone, before and after the area work (cells with ABC's buffers) | | `sgt_coinc` at 16 sources 203,583 (one source 17,151 before, 7,096 after), `sgt_horizon` 114,431 before, 44,170 after, `sgt_merge_window` 22,236 before, 20,993 after, 15,016 with the registered entry cutoff, `sgt_skew_fifo` 16,909, `sgt_stats` 560,772 before, 438,316 after (before the bank increment), `sgt_stats_counter` 479 before, 546 after, `sgt_stats_conditions` 37,845 before, 44,054 after with four conditions, 19,590 as a group of two, `sgt_stats` with eight groups of two 516,872 | `make unit_sta UNIT=<module>` |
 | Local build size after synthesis, fourth synthesis | | 638,241 cells (58,170 buffers), 10.36 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
@@ -165,7 +166,10 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   watermark lag measured). A source that can have two bursts in flight needs a larger timeout.
 - Whole-build hold is not met as a figure of `make synth`, which times the netlist as mapped before
   placement with an ideal clock and no wire capacitance. Setup passes at both corners in both builds
-  (the sixth Central and fourth Local synthesis, +0.353 and +1.096 ns slow). Hold
+  (the sixth Central and fourth Local synthesis, +0.353 and +1.096 ns slow). These runs come
+  before the merge window's registered entry cutoff and the merge's registered boundary compares,
+  which were proved equivalent to the merge before them at its ports (`doc/design/merge.rst`) and
+  have not been synthesized in the whole builds. Hold
   fails before the clock tree in both builds (-0.927 ns at the slow corner on SRAM macro inputs,
   -0.472 ns at the fast corner on short flop-to-flop paths under the 0.2 ns uncertainty), so
   `make synth` ends with a failure. The flow's hold repair after the clock tree fixes these in
