@@ -118,25 +118,26 @@ results of the reduced build apart from those of the full build.
 - ``syn/gate_sim.sh`` runs the reset check on the same netlist.
 
 Records are not compared on the netlist. The test runs outside ``make check``, since it takes
-about 14 minutes. Icarus needs 4 GB of memory or more for this netlist, and the kernel stopped it
+14 to 18 minutes. Icarus needs 4 GB of memory or more for this netlist, and the kernel stopped it
 when less was free.
 
 The figures below come from ``make gate_top`` with seed 1 on the present RTL, with two layout flows
-of four threads each sharing the 8-core machine. A run on the RTL before the scheduler's shorter
-``now`` paths gave the same strobes, 479,681 cells and the same reset check.
+of four threads each sharing the 8-core machine. Runs on the RTL before the merge's registered
+window cutoff and boundary compares (479,639 cells) and before the scheduler's shorter ``now`` paths
+(479,681 cells) gave the same strobes and the same reset check.
 
 ==================================  =============================================================
 Figure                              Measured
 ==================================  =============================================================
-Cells of the reduced build          479,639 with 14 SRAM macros (ten 1024x64, four 512x64)
-Cell and macro area                 9.67 mm2
-Synthesis wall time                 6 min (361 s)
+Cells of the reduced build          473,032 with 14 SRAM macros (ten 1024x64, four 512x64)
+Cell and macro area                 9.65 mm2
+Synthesis wall time                 8 min (466 s)
 Cycles replayed                     5,680 (reset, configuration, 4,000 cycles of traffic, drain)
 References and strobes              410 references, 230 strobes, 180 dead with cause spacing
 Strobes and lane frames checked     230 of 230 at T + L as the model, no other strobe
 Control outputs                     known from the second reset cycle on, and in the reset check
                                     (7 control outputs on each of 64 cycles)
-Replay and reset check wall time    5 min (311 s) and 1 min (56 s)
+Replay and reset check wall time    6 min (362 s) and 1 min (63 s)
 ==================================  =============================================================
 
 Results

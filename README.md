@@ -145,7 +145,7 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Local build size after synthesis, fourth synthesis | | 638,241 cells (58,170 buffers), 10.36 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
 | Worst setup slack of each changed unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | `sgt_merge` +1.239 (16 sources, with the window copy of the reference select, before the registered entry cutoff and boundary compares) and +3.111 (one source, with both), `sgt_merge_window` +3.393 (+0.887 before the registered entry cutoff), `sgt_stats` +2.612 (eight condition groups), `sgt_stats_conditions` +4.503 (two conditions), `sgt_throttle_emu` +3.992, `sgt_coinc` +4.841, `sgt_horizon` +4.964, `sgt_link_rx` +5.181 | `make unit_sta UNIT=<module>` |
 | Layout of the 26 unit rows of `syn/pnr_units.txt` (three more rows are taken as their parts): every net routed, router DRC, setup and hold slack at the slow and fast corners | every row passes | 18 rows pass with every net routed, no router DRC and no negative slack, `sgt_merge_window` fails and 7 rows have no result; the cells, slacks and wall time of each are in `doc/design/layout.rst` | `make pnr PNR_UNITS=<unit>` |
-| Two-source Central netlist of the present RTL (`sgt_central` with NUM_SOURCES = 2, 479,639 cells, 14 SRAM macros): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
+| Two-source Central netlist of the present RTL (`sgt_central` with NUM_SOURCES = 2, 473,032 cells, 14 SRAM macros): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
 | Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the two-source Central build | `bash syn/gate_sim.sh <unit>` |
 | Planted faults in the check (57 rows) | every row killed, at most 2 waived | 55 killed, 2 waived (m07, m38) in the clean-clone check of this tree | `make check` (`make mutants`) |
 | Check time in a clean clone on an idle machine with 8 cores and an empty HOME, lint, elab and test, and the whole check | about 10 and 30 minutes | lint 37 s, elab 48 s, test 473 s (benches built in 195 s), formal 700 s, planted faults 966 s, whole check 975 s; the check of this tree beside two layout flows of four threads each took 1,585 s (lint 51 s, elab 60 s, test 901 s, formal 727 s, planted faults 1,585 s) and gave 342 passed, 0 failed | `make check` (`build/check.log`) |
