@@ -171,6 +171,7 @@ sgt_sched             25,025  1606.6 x 1602.7  yes     0           0.851 / 4.008
 sgt_stats             28,959  874.1 x 869.4    yes     0           0.472 / 4.808    0.674 / 0.161    41 min
 sgt_ctrl              38,696  1118.4 x 1115.1  yes     0           0.592 / 5.096    0.708 / 0.163    83 min
 sgt_throttle          28,159  970.6 x 967.7    yes     0           0.866 / 4.651    0.529 / 0.150    75 min
+sgt_merge_window      18,064  671.0 x 665.3    yes     0           0.268 / 4.000    0.465 / 0.123    69 min
 ====================  ======  ===============  ======  ==========  ===============  ===============  ======
 
 Every row of the table passes. ``sgt_ctrl_rt`` passed at its second attempt. Its first (4,161
@@ -196,23 +197,34 @@ of ``sgt_link_rx``, which removed its path from ``cfg_link_timeout_i`` to ``rx_f
 at two sources passes at its first, with a hold slack of 0.198 ns at both corners, on the flop
 inputs that the 0.2 ns uncertainty leaves closest.
 
-``sgt_merge_window`` fails at its first attempt and has no routed result. Its clock tree step found
-753 endpoints below the hold margin and inserted 977 hold buffers. Timed on ``4_cts.odb`` with
-placement parasitics (a scratch OpenROAD script), the worst setup path ran from the cutoff port of
-that RTL (``cutoff_i[3]``) through two chains of about 20 single buffers into ``next_seq_q[5]``
-(-1.28 ns). The window now loads its cutoff registers from ``cutoff_next_i``, which feeds no other
-logic. The global route repair took the worst setup slack from -2.209 ns to -1.557 ns, with 816
-endpoints still failing (the worst at ``fifo_pop_o[0]``), and the incremental global route after it
-overflowed (GRT-0116). The run took 18 minutes.
+``sgt_merge_window`` passes at its second attempt. The first failed and has no routed result. Its
+clock tree step found 753 endpoints below the hold margin and inserted 977 hold buffers. Timed on
+``4_cts.odb`` with placement parasitics (a scratch OpenROAD script), the worst setup path ran from
+the cutoff port of that RTL (``cutoff_i[3]``) through two chains of about 20 single buffers into
+``next_seq_q[5]`` (-1.28 ns). The global route repair took the worst setup slack from -2.209 ns to
+-1.557 ns, with 816 endpoints still failing (the worst at ``fifo_pop_o[0]``), and the incremental
+global route after it overflowed (GRT-0116). The run took 18 minutes. The window then got its own
+copy of the cutoff register, a registered entry cutoff and a shorter pop path (``merge.rst``), which
+took it from +0.887 to +3.393 ns in ``make unit_sta``. In the second attempt the global route repair
+left -0.018 ns on ``fifo_pop_o[1]``, and the routed unit met setup with 0.268 ns at the slow corner.
 
 ``sgt_ctrl`` at two sources passes at its first attempt, with 38,696 placed cells against 23,636
 after synthesis. Its clock tree step found 6,664 endpoints below the hold margin, most of them the
 register-file loops of the table above, and inserted 8,656 hold buffers under the raised limit of
 Method. Its detailed router needed 50 minutes for the first pass and ran a second pass after it.
-``sgt_record_assembler`` was started last and had 41,898 open violations after the first iteration
-of the detailed router when the work stopped, so it has no result. ``sgt_merge_pins``,
-``sgt_link_tx``, ``sgt_record_log``, ``sgt_stats_specials``, ``sgt_throttle`` and ``sgt_merge``
-have not been run.
+``sgt_throttle`` passes at its first attempt.
+
+``sgt_record_assembler`` has no result. A run started at the end of the work before stopped in the
+detailed router. Its first full run reached the detailed router after 20 minutes and had 41,898,
+29,774 and 27,829 open violations after the first three iterations, about 25 minutes each, nearly
+all Metal2 shorts and spacing violations (14,225 and 12,321 after the third). The global route had
+shown no overflow (Metal2 36.7% and Metal3 42.4% used). At that rate the router could not end
+within the session, so the run was stopped after 100 minutes. The unit has 1,825 port bits, which
+the pin placer puts on Metal2 and Metal3 at the edges. ``sgt_merge`` at one source was started
+after the window's second attempt. Its clock tree step inserted hold buffers for 14.3% of the area,
+and after the global route repair its worst setup slack was -0.262 ns (on ``merge_fifo_pop_o[0]``),
+and it had not ended when the work stopped, nor had ``sgt_record_log``.
+``sgt_merge_pins``, ``sgt_link_tx`` and ``sgt_stats_specials`` have not been run.
 
 Every setting flop of ``sgt_ctrl_rt`` keeps its value through a gate from its own output back to
 its input. With an ideal clock at the fast corner that loop has a hold slack of -0.024 ns, because
@@ -340,23 +352,23 @@ sgt_record_output      7,182               part of ``sgt_record``               
 sgt_coinc              13,689  13,996      the module at two sources, with two compares             passes
 sgt_cond               15,286              the whole module at 25% utilization (3,292 ports)        passes
 sgt_record_capture     15,799              part of ``sgt_record``                                   passes
+sgt_merge_window       16,123              one of the sixteen windows of ``sgt_merge``              passes
 sgt_skew_fifo          17,139              one of the sixteen source FIFOs, two 512x64 macros       passes
 sgt_sched              17,292              the whole module, two 1024x64 macros                     passes
 sgt_horizon            18,953              the module at eight sources                              passes
 sgt_stats_sources      19,679              a counter group of ``sgt_stats``                         passes
 sgt_stats_conditions   19,798              one of the eight condition groups of ``sgt_stats``,      passes
                                            two conditions
-sgt_merge_window       21,192              one of the sixteen windows of ``sgt_merge``              fails
 sgt_stats              23,537  23,537      the module at two sources, one sources group and no      passes
                                            condition or special counters
 sgt_ctrl               23,636              the module at two sources, with ``sgt_ctrl_rt``          passes
 sgt_merge_pins         25,432              part of ``sgt_merge``                                    not run
 sgt_record_assembler   26,125              part of ``sgt_record``                                   no result
 sgt_link_tx            26,556              the whole module, from the Local build                   not run
-sgt_record_log         26,845              part of ``sgt_record``                                   not run
+sgt_record_log         26,845              part of ``sgt_record``                                   no result
+sgt_merge              27,587              the module at one source, with its window and the pins   no result
 sgt_stats_specials     27,710              a counter group of ``sgt_stats``                         not run
-sgt_throttle           32,794              the whole module                                         not run
-sgt_merge              37,994              the module at one source, with its window and the pins   not run
+sgt_throttle           32,794              the whole module                                         passes
 =====================  ======  ==========  =======================================================  ==========
 
 The last three rows of ``syn/pnr_units.txt`` are taken as their parts. ``sgt_record`` names its
@@ -464,8 +476,10 @@ select bit, the AND of the window ready flags, the all-late test of the boundary
 the reference take and recompute to the bounds and cutoffs of every source. The selection path
 that the whole-build timing found critical, from the reference queue into the FIFO heads through
 the window load decision, is therefore laid out only in its one-source form. With
-``UNIT_PARAMS=NUM_SOURCES=<n> bash syn/unit_sta.sh sgt_merge``, one source maps to 37,954 cells
-(8,482 buffers removed for timing, +1.540 ns) and two to 107,345 (55,826 removed, +1.392 ns).
+``UNIT_PARAMS=NUM_SOURCES=<n> bash syn/unit_sta.sh sgt_merge``, one source mapped to 37,954 cells
+(8,482 buffers removed for timing, +1.540 ns) and two to 107,345 (55,826 removed, +1.392 ns)
+before the registered window cutoff and boundary compares, and one source maps to 27,661 cells
+(+3.111 ns) with them. Two sources were not mapped again.
 
 We then took ``sgt_sched``, ``sgt_skew_fifo``, ``sgt_link_tx`` and ``sgt_cond`` through the flow to
 global routing only. Each ran with the flow's own make target ``grt`` (the flow's Makefile called as ``syn/pnr.sh``

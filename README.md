@@ -71,9 +71,9 @@ notes in `doc/verification.rst`, and software sees the block through `sw/sgt_reg
 
 This is not yet release 1.0. Both builds meet setup at both corners in `make synth`, with hold
 left to the repair after the clock tree of the layout, in runs made before the merge window's
-registered entry cutoff and the merge's registered boundary compares. `make pnr` does not pass. Of its 26 unit rows, 18 pass, one fails
-(`sgt_merge_window`) and 7 have no result yet, so the three rows taken as their parts
-(`sgt_record`, `sgt_central`, `sgt_local`) do not pass (Known issues). The known issues below
+registered entry cutoff and the merge's registered boundary compares. `make pnr` does not pass. Of its 26 unit rows, 20 pass
+and 6 have no result yet, so the three rows taken as their parts (`sgt_record`, `sgt_central`,
+`sgt_local`) do not pass (Known issues). The known issues below
 include missed targets and open verification work, and none of them is a known data corruption or
 hang.
 
@@ -144,7 +144,7 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Unit sizes of this RTL, mapped alone, before and after the area work (cells with ABC's buffers) | | `sgt_coinc` at 16 sources 203,583 (one source 17,151 before, 7,096 after), `sgt_horizon` 114,431 before, 44,170 after, `sgt_merge_window` 22,236 before, 20,993 after, 15,016 with the registered entry cutoff, `sgt_skew_fifo` 16,909, `sgt_stats` 560,772 before, 438,316 after (before the bank increment), `sgt_stats_counter` 479 before, 546 after, `sgt_stats_conditions` 37,845 before, 44,054 after with four conditions, 19,590 as a group of two, `sgt_stats` with eight groups of two 516,872 | `make unit_sta UNIT=<module>` |
 | Local build size after synthesis, fourth synthesis | | 638,241 cells (58,170 buffers), 10.36 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
 | Worst setup slack of each changed unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | `sgt_merge` +1.239 (16 sources, with the window copy of the reference select, before the registered entry cutoff and boundary compares) and +3.111 (one source, with both), `sgt_merge_window` +3.393 (+0.887 before the registered entry cutoff), `sgt_stats` +2.612 (eight condition groups), `sgt_stats_conditions` +4.503 (two conditions), `sgt_throttle_emu` +3.992, `sgt_coinc` +4.841, `sgt_horizon` +4.964, `sgt_link_rx` +5.181 | `make unit_sta UNIT=<module>` |
-| Layout of the 26 unit rows of `syn/pnr_units.txt` (three more rows are taken as their parts): every net routed, router DRC, setup and hold slack at the slow and fast corners | every row passes | 18 rows pass with every net routed, no router DRC and no negative slack, `sgt_merge_window` fails and 7 rows have no result; the cells, slacks and wall time of each are in `doc/design/layout.rst` | `make pnr PNR_UNITS=<unit>` |
+| Layout of the 26 unit rows of `syn/pnr_units.txt` (three more rows are taken as their parts): every net routed, router DRC, setup and hold slack at the slow and fast corners | every row passes | 20 rows pass with every net routed, no router DRC and no negative slack, and 6 rows have no result; the cells, slacks and wall time of each are in `doc/design/layout.rst` | `make pnr PNR_UNITS=<unit>` |
 | Two-source Central netlist of the present RTL (`sgt_central` with NUM_SOURCES = 2, 473,032 cells, 14 SRAM macros): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
 | Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the two-source Central build | `bash syn/gate_sim.sh <unit>` |
 | Planted faults in the check (57 rows) | every row killed, at most 2 waived | 55 killed, 2 waived (m07, m38) in the clean-clone check of this tree | `make check` (`make mutants`) |
@@ -184,23 +184,24 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   of run start and spill end out of the carry chain. The condition counters now sit in eight groups
   of two conditions, 19,590 cells each (`make unit_sta UNIT=sgt_stats_conditions`), so that each
   group can be laid out alone.
-- `make pnr` does not pass. 18 of the 26 unit rows of `syn/pnr_units.txt` pass at both corners
+- `make pnr` does not pass. 20 of the 26 unit rows of `syn/pnr_units.txt` pass at both corners
   with every net routed and no router DRC (`doc/design/layout.rst`, Results). The macro units pass
   since repair keeps a 0.4 ns hold reserve at the SRAM clock pins through the clock tree and global
   route steps (`syn/pnr_hold.tcl`). `sgt_skew_fifo` passes at its third attempt, after two routed
   runs that missed hold at the macro data pins by 0.252 and 0.262 ns. `sgt_sched` passes at its
   third, after a first run that missed hold there by 0.336 ns and setup by 0.563 ns from `now_i`,
   and a second that overflowed in global routing with 561 ports on the edges behind its macros.
-  `sgt_ctrl` at two sources passes at its first attempt.
-  `sgt_merge_window` fails at its first attempt and has no routed result. After the clock tree its
-  worst setup slack before repair is -1.840 ns (on `fifo_pop_o[1]`), repair leaves -1.557 ns on 816 endpoints after
-  the global route, and the incremental global route then overflows. The unit has since been
-  changed so that its cutoff port feeds only registers, and it has not been laid out again.
-  `sgt_record_assembler` was started but had not left detailed
-  routing (41,898 open violations after the first iteration) when the work stopped, so it has no
-  result. `sgt_merge_pins`, `sgt_link_tx`, `sgt_record_log`, `sgt_stats_specials`, `sgt_throttle`, `sgt_merge` have not been run. The three rows taken as their parts (`sgt_record`,
-  `sgt_central`, `sgt_local`) pass only when every part passes in the same run, and they leave out
-  the reset synchronizer and the glue logic of `sgt_core` (`doc/design/layout.rst`, Units).
+  `sgt_ctrl` at two sources and `sgt_throttle` pass at their first attempt. `sgt_merge_window`
+  passes at its second, after the window got a registered entry cutoff and a shorter pop path. Its
+  first failed with -1.557 ns on 816 endpoints after the global route repair and then overflowed
+  in the incremental global route. Six rows have no result. `sgt_record_assembler` was stopped in
+  the detailed router after three iterations that left 41,898, 29,774 and 27,829 violations, nearly
+  all Metal2 shorts and spacing, at about 25 minutes each. `sgt_merge` at one source (worst setup
+  slack -0.262 ns after the global route repair) and `sgt_record_log` had not ended when the work
+  stopped. `sgt_merge_pins`, `sgt_link_tx` and `sgt_stats_specials` have not been run. The three
+  rows taken as their parts (`sgt_record`, `sgt_central`, `sgt_local`) pass only when every part
+  passes in the same run, and they leave out the reset synchronizer and the glue logic of
+  `sgt_core` (`doc/design/layout.rst`, Units).
 - The admission target (none left to the strobes) is missed after two attempts. The interface gives
   the earliest admission cycle of a reference exactly, from the link frames, but its latest start
   (32 cycles after the earliest, plus stall cycles) is a bound that the checkers assert in every
