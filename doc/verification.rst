@@ -926,8 +926,9 @@ The equivalence of the retimed spill boundary of the merge runs outside ``make f
 
 The registered window cutoffs added invariants to ``merge_props.sv`` (group 4) and
 ``merge_window_props.sv`` and changed the window ports in ``merge_window_compare_props.sv``. The
-results and times of the merge and window rows above come from runs before that change, and no run
-of these proofs on the present RTL is recorded here.
+times of the merge and window rows above come from runs before that change. On the present RTL
+every merge and window task passed in the clean-clone check of ``make check`` (the whole formal
+phase in 739 s on two cores beside two layouts).
 
 The whole run of 58 tasks took 736 s on two cores with ``dv/formal/run_formal.sh``, on a machine
 shared with other builds (load average about 10), and every task passed. The slowest were

@@ -134,9 +134,9 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Admissions left to the strobes in the reconciliation tests, by check (full, emulator, spacing, late), seed 1, second attempt | none | 0, 640, 0, 0 at L = 192 and 0, 117, 0, 0 at L = 9,600, against 4,115 and 3,480 emulator checks in the first attempt (known issue) | `make test` (`top reconcile_192`, `top reconcile_9600`) |
 | Discard counter of late periods: both sides of the cutoff, ended by run start and by disable, a second rejoin during a catch-up, a HALF_WIDTH raise during a catch-up, a third declaration during a catch-up, a read while a period waits | equal to the model | equal in all seven | `make test` (`top late_discard_*`) |
 | Decision switch of a COMMIT at a spill start while every enabled source is late | STATUS[1] clear at the specified cycle | as specified, references before the boundary skipped | `make test` (`top commit_all_late`, `decision boundary_late*`) |
-| Formal proofs | all pass | 100 of 100 tasks and the 3 invariant group checks pass in 700 s on two cores in the idle clean-clone check (slowest `link_tx_token` and `horizon_never_ahead` 46 s) | `make formal` |
-| Line coverage of `rtl/*.sv` | >= 90% | 99.6% (3,117 of 3,128) | `make coverage` |
-| Branch coverage of `rtl/*.sv` | >= 90% | 97.4% (2,265 of 2,326) | `make coverage` |
+| Formal proofs | all pass | 100 of 100 tasks and the 3 invariant group checks pass in 739 s on two cores in the clean-clone check beside two layouts (slowest `horizon_never_ahead` 61 s and `link_tx_token` 50 s) | `make formal` |
+| Line coverage of `rtl/*.sv` | >= 90% | 99.7% (3,175 of 3,186) | `make coverage` |
+| Branch coverage of `rtl/*.sv` | >= 90% | 97.4% (2,302 of 2,363) | `make coverage` |
 | Test-plan cover points, every cover property of the checkers | all hit | 59 of 59 | `make coverage` |
 | Central build size after synthesis, before the area work and now (sixth synthesis, before the registered window cutoff and boundary compares) | | 2,242,438 cells, 32.18 mm2 before; 1,375,004 cells (139,267 buffers), 24.65 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
 | Central build timed as mapped before placement, ideal clock, no wire load, sixth attempt, before the registered window cutoff and boundary compares | setup and hold >= 0 ns at both corners | setup +0.353 ns slow, +6.060 fast; hold -0.927 slow (3,084 endpoints), -0.472 fast (67,858) before the clock tree (known issue); the fourth attempt gave setup -0.751 ns on 7,014 endpoints | `make synth` |
@@ -148,7 +148,7 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Two-source Central netlist of the present RTL (`sgt_central` with NUM_SOURCES = 2, 473,032 cells, 14 SRAM macros): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
 | Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the two-source Central build | `bash syn/gate_sim.sh <unit>` |
 | Planted faults in the check (57 rows) | every row killed, at most 2 waived | 55 killed, 2 waived (m07, m38) in the clean-clone check of this tree | `make check` (`make mutants`) |
-| Check time in a clean clone on an idle machine with 8 cores and an empty HOME, lint, elab and test, and the whole check | about 10 and 30 minutes | lint 37 s, elab 48 s, test 473 s (benches built in 195 s), formal 700 s, planted faults 966 s, whole check 975 s; the check of this tree beside two layout flows of four threads each took 1,585 s (lint 51 s, elab 60 s, test 901 s, formal 727 s, planted faults 1,585 s) and gave 342 passed, 0 failed | `make check` (`build/check.log`) |
+| Check time in a clean clone on an idle machine with 8 cores and an empty HOME, lint, elab and test, and the whole check | about 10 and 30 minutes | lint 37 s, elab 48 s, test 473 s (benches built in 195 s), formal 700 s, planted faults 966 s, whole check 975 s; the check of this tree beside two layout flows of four threads each took 1,751 s (lint 63 s, elab 76 s, test 977 s, formal 739 s, planted faults 1,749 s) and gave 345 passed, 0 failed | `make check` (`build/check.log`) |
 
 ## Known issues
 
