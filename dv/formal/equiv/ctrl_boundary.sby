@@ -17,10 +17,10 @@ swapped: expect fail
 smtbmc bitwuzla
 
 [script]
-new: read_slang -G NUM_SOURCES=2 -D NEXT_TIME=1 sgt_pkg.sv sgt_ctrl_pkg.sv sgt_ctrl_decision.sv sgt_ctrl_rt.sv sgt_ctrl.sv ctrl_boundary_props.sv --top sgt_ctrl
-cover: read_slang -G NUM_SOURCES=2 -D NEXT_TIME=1 sgt_pkg.sv sgt_ctrl_pkg.sv sgt_ctrl_decision.sv sgt_ctrl_rt.sv sgt_ctrl.sv ctrl_boundary_props.sv --top sgt_ctrl
-old: read_slang -G NUM_SOURCES=2 -D NEXT_TIME=0 sgt_pkg.sv sgt_ctrl_pkg.sv sgt_ctrl_decision.sv sgt_ctrl_rt.sv sgt_ctrl_old.sv ctrl_boundary_props.sv --top sgt_ctrl
-swapped: read_slang -G NUM_SOURCES=2 -D NEXT_TIME=0 sgt_pkg.sv sgt_ctrl_pkg.sv sgt_ctrl_decision.sv sgt_ctrl_rt.sv sgt_ctrl.sv ctrl_boundary_props.sv --top sgt_ctrl
+new: read_slang -G NUM_SOURCES=2 -D NEXT_TIME=1 sgt_pkg.sv sgt_ctrl_pkg.sv sgt_ctrl_decision.sv sgt_ctrl_rt.sv sgt_ctrl.sv ctrl_boundary_model.sv ctrl_boundary_props.sv --top sgt_ctrl
+cover: read_slang -G NUM_SOURCES=2 -D NEXT_TIME=1 sgt_pkg.sv sgt_ctrl_pkg.sv sgt_ctrl_decision.sv sgt_ctrl_rt.sv sgt_ctrl.sv ctrl_boundary_model.sv ctrl_boundary_props.sv --top sgt_ctrl
+old: read_slang -G NUM_SOURCES=2 -D NEXT_TIME=0 sgt_pkg.sv sgt_ctrl_pkg.sv sgt_ctrl_decision.sv sgt_ctrl_rt.sv sgt_ctrl_old.sv ctrl_boundary_model.sv ctrl_boundary_props.sv --top sgt_ctrl
+swapped: read_slang -G NUM_SOURCES=2 -D NEXT_TIME=0 sgt_pkg.sv sgt_ctrl_pkg.sv sgt_ctrl_decision.sv sgt_ctrl_rt.sv sgt_ctrl.sv ctrl_boundary_model.sv ctrl_boundary_props.sv --top sgt_ctrl
 prep -top sgt_ctrl -flatten
 memory_map
 async2sync
@@ -34,4 +34,5 @@ rtl/sgt_ctrl_decision.sv
 rtl/sgt_ctrl_rt.sv
 rtl/sgt_ctrl.sv
 sgt_ctrl_old.sv
+ctrl_boundary_model.sv
 ctrl_boundary_props.sv

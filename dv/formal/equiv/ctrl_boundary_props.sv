@@ -24,23 +24,19 @@ module ctrl_boundary_props
   logic model_start;
   coarse_t model_next_time;
 
-  assign model_start = boundary_start && !model_valid_q && !model_closed_q;
-  assign model_next_time = model_valid_q ? model_time_q : (model_start ? model_now_q : now_next);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      model_now_q <= '0;
-      model_time_q <= '0;
-      model_valid_q <= 1'b0;
-      model_closed_q <= 1'b0;
-    end else begin
-      model_now_q <= now_next;
-      model_closed_q <= decision_apply;
-      if (decision_apply) model_valid_q <= 1'b0;
-      else if (model_start) model_valid_q <= 1'b1;
-      if (model_start) model_time_q <= model_now_q;
-    end
-  end
+  ctrl_boundary_model u_model (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (boundary_start),
+      .close_i    (decision_apply),
+      .now_next_i (now_next),
+      .now_q      (model_now_q),
+      .time_q     (model_time_q),
+      .valid_q    (model_valid_q),
+      .closed_q   (model_closed_q),
+      .start_o    (model_start),
+      .next_time_o(model_next_time)
+  );
 
   // MODEL MATCHES THE CONTROL BLOCK
   always_comb begin

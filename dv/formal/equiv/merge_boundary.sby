@@ -17,18 +17,18 @@ ref_take: expect fail
 smtbmc bitwuzla
 
 [script]
-~sources2: read_slang -G NUM_SOURCES=1 -G NEXT_TIME=0 --top merge_boundary_env sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge_old.sv merge_boundary_env.sv
-sources2: read_slang -G NUM_SOURCES=2 -G NEXT_TIME=0 --top merge_boundary_env sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge_old.sv merge_boundary_env.sv
+~sources2: read_slang -G NUM_SOURCES=1 -G NEXT_TIME=0 --top merge_boundary_env sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge_old.sv ctrl_boundary_model.sv merge_boundary_env.sv
+sources2: read_slang -G NUM_SOURCES=2 -G NEXT_TIME=0 --top merge_boundary_env sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge_old.sv ctrl_boundary_model.sv merge_boundary_env.sv
 prep -top merge_boundary_env -flatten
 memory_map
 opt_clean
 rename merge_boundary_env old
 design -stash old_design
 
-sources1: read_slang -G NUM_SOURCES=1 --top merge_boundary_env sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_boundary_env.sv
-sources2: read_slang -G NUM_SOURCES=2 --top merge_boundary_env sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_boundary_env.sv
-late_time: read_slang -G NUM_SOURCES=1 -G NEXT_TIME=0 --top merge_boundary_env sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv merge_boundary_env.sv
-ref_take: read_slang -G NUM_SOURCES=1 --top merge_boundary_env sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge_ref_take.sv merge_boundary_env.sv
+sources1: read_slang -G NUM_SOURCES=1 --top merge_boundary_env sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv ctrl_boundary_model.sv merge_boundary_env.sv
+sources2: read_slang -G NUM_SOURCES=2 --top merge_boundary_env sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv ctrl_boundary_model.sv merge_boundary_env.sv
+late_time: read_slang -G NUM_SOURCES=1 -G NEXT_TIME=0 --top merge_boundary_env sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge.sv ctrl_boundary_model.sv merge_boundary_env.sv
+ref_take: read_slang -G NUM_SOURCES=1 --top merge_boundary_env sgt_pkg.sv sgt_merge_window.sv sgt_merge_pins.sv sgt_merge_ref_take.sv ctrl_boundary_model.sv merge_boundary_env.sv
 prep -top merge_boundary_env -flatten
 memory_map
 opt_clean
@@ -51,4 +51,5 @@ rtl/sgt_merge_pins.sv
 rtl/sgt_merge.sv
 sgt_merge_old.sv
 sgt_merge_ref_take.sv
+ctrl_boundary_model.sv
 merge_boundary_env.sv

@@ -56,32 +56,24 @@ module merge_boundary_env
     output logic                           merge_ctrl_boundary_reached_o
 );
   // CONTROL BLOCK MODEL
-  // A boundary opens on start unless one is open or closed in the cycle before, and keeps the time
-  // of the cycle of the start until it closes. The time of the next cycle (now_i) is unconstrained.
-  coarse_t model_now_q;
+  // The time of the next cycle (now_i) is unconstrained.
   coarse_t model_time_q;
   logic model_valid_q;
-  logic model_closed_q;
-  logic model_start;
   coarse_t model_next_time;
 
-  assign model_start = start_i && !model_valid_q && !model_closed_q;
-  assign model_next_time = model_valid_q ? model_time_q : (model_start ? model_now_q : now_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      model_now_q <= '0;
-      model_time_q <= '0;
-      model_valid_q <= 1'b0;
-      model_closed_q <= 1'b0;
-    end else begin
-      model_now_q <= now_i;
-      model_closed_q <= close_i;
-      if (close_i) model_valid_q <= 1'b0;
-      else if (model_start) model_valid_q <= 1'b1;
-      if (model_start) model_time_q <= model_now_q;
-    end
-  end
+  ctrl_boundary_model u_model (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (start_i),
+      .close_i    (close_i),
+      .now_next_i (now_i),
+      .now_q      (),
+      .time_q     (model_time_q),
+      .valid_q    (model_valid_q),
+      .closed_q   (),
+      .start_o    (),
+      .next_time_o(model_next_time)
+  );
 
   // MERGE
   sgt_merge #(

@@ -24,7 +24,8 @@ for unit in sgt_pkg sgt_ctrl_pkg sgt_ctrl_decision sgt_ctrl_rt sgt_ctrl sgt_merg
   fi
 done
 cp dv/formal/equiv/merge_boundary.sby dv/formal/equiv/ctrl_boundary.sby "$build/"
-cp dv/formal/equiv/merge_boundary_env.sv dv/formal/equiv/ctrl_boundary_props.sv "$build/"
+cp dv/formal/equiv/ctrl_boundary_model.sv dv/formal/equiv/merge_boundary_env.sv \
+  dv/formal/equiv/ctrl_boundary_props.sv "$build/"
 
 # MUTANT
 reload='s/boundary_ref_after_q <= ref_take ? next_queue_after : next_ref_after;'
