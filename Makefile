@@ -17,7 +17,7 @@ VFLAGS_SIM  := --cc --exe --build --assert --timing -O2 --output-split-cfuncs 20
 COVERAGE    ?= 1
 VFLAGS_COV  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 
-.PHONY: all check lint test coverage long elab model formal bench bench_sources bench_build mutants synth unit_sta pnr gate_top clean
+.PHONY: all check lint test coverage long elab model formal bench bench_sources bench_build mutants synth unit_sta pnr pnr_mapped gate_top clean
 
 all: check
 
@@ -85,6 +85,11 @@ unit_sta:
 # make pnr [PNR_UNITS="sgt_dist sgt_cond"]: units of syn/pnr_units.txt through the OpenROAD flow
 pnr:
 	bash syn/pnr.sh $(PNR_UNITS)
+
+# make pnr_mapped [PNR_UNITS=...]: layout rows synthesized as make pnr does and timed as make synth does
+PNR_ROWS := $(shell awk '!/^\#/ && NF && $$2 != "parts" { print $$1 }' syn/pnr_units.txt)
+pnr_mapped:
+	printf '%s\n' $(or $(PNR_UNITS),$(PNR_ROWS)) | xargs -r -P 2 -I{} bash syn/pnr.sh --mapped {}
 
 # make gate_top: the Central build at two sources synthesized, then its netlist run through a short
 # latency test of the top bench and the reset check in Icarus

@@ -1101,7 +1101,7 @@ Cover points
 ~~~~~~~~~~~~
 
 The cover points name what the test plan must reach. Each is a ``cover property`` in the bound checker
-of its unit, listed in ``dv/coverage/cover_points.txt`` (59 points). The check fails when a listed point
+of its unit, listed in ``dv/coverage/cover_points.txt`` (60 points). The check fails when a listed point
 is never hit by any instance in the test run, and when the merged data hold a cover property that is not
 listed, so every cover property of a checker is a listed point. The counts of all instances and of all
 iterations of a generate loop are summed. A cover property that repeats another, or differs from it
@@ -1208,7 +1208,7 @@ causes. In ``top bursts_apart`` and ``top record_close`` at most 23 pins were in
      - ``cover_death_emulator``
      - An emulator projection refuses an admission
    * - ``sgt_sched``
-     - ``cover_death_full``
+     - ``cover_death_full_capture`` and ``cover_death_full_buffer``
      - The pending queue or record buffer refuses an admission
    * - ``sgt_sched``
      - ``cover_drop_choke``

@@ -9,10 +9,15 @@ jobs=${PNR_JOBS:-2}
 top=$PWD
 
 # ONE UNIT
-if [ "${1:-}" = --one ]; then
+# --mapped stops after synthesis and times the netlist as make synth does, for the margin table of
+# the layout notes.
+if [ "${1:-}" = --one ] || [ "${1:-}" = --mapped ]; then
+  mode=$1
   unit=$2
   read -r _ build floorplan density macros params _ < <(awk -v unit="$unit" '$1 == unit' "$list")
+  [ -n "${build:-}" ] && [ "$build" != parts ] || { echo "FAIL pnr $unit: not a layout row of $list"; exit 1; }
   work=$top/build/pnr/$unit
+  [ "$mode" = --mapped ] && work=$top/build/pnr_mapped/$unit
   mkdir -p "$work"
   case "$floorplan" in
     util:*) area=(CORE_UTILIZATION="${floorplan#util:}") ;;
@@ -24,13 +29,36 @@ if [ "${1:-}" = --one ]; then
   esac
   top_params=()
   [ "${params:--}" != - ] && top_params=(VERILOG_TOP_PARAMS="$(echo "$params" | tr ',=' '  ')")
+  settings=(DESIGN_CONFIG="$top/syn/config_pnr.mk" WORK_HOME="$work" NUM_CORES="${NUM_CORES:-2}"
+    PNR_UNIT="$unit" PNR_BUILD="$build" PNR_MACROS="$macros" PLACE_DENSITY="$density" "${area[@]}"
+    "${top_params[@]}")
+
+  # SYNTHESIS ONLY
+  if [ "$mode" = --mapped ]; then
+    nice -n 10 make -f "$FLOW_HOME/Makefile" "${settings[@]}" synth >"$work/flow.log" 2>&1 ||
+      { echo "FAIL mapped $unit: flow stopped, see $work/flow.log"; exit 1; }
+    odb=$work/results/ihp-sg13g2/$unit/base/1_synth.odb
+    nice -n 10 bash syn/sta.sh "$odb" "$work/sta.log" >"$work/sta.out"
+    # The margin verdict of syn/sta.sh is for the whole build, so only its figures are taken here.
+    if grep -q "^FAIL sta" "$work/sta.out"; then
+      grep "^FAIL sta" "$work/sta.out"
+      exit 1
+    fi
+    figures=$(awk '/^cells / { cells = $2 } /^total slow setup / { slow = $5 }
+      /^register slow setup / { register = $4 == "none" ? "none" : $5 } /^total fast setup / { fast = $5 }
+      END { if (cells != "" && slow != "" && register != "" && fast != "")
+        print "cells", cells, "setup slow", slow, "register", register, "fast", fast }' "$work/sta.log")
+    [ -n "$figures" ] || { echo "FAIL mapped $unit: no slack figures in $work/sta.log"; exit 1; }
+    echo "mapped $unit: $figures, see $work/sta.log"
+    exit 0
+  fi
+
+  # LAYOUT
   final=$work/results/ihp-sg13g2/$unit/base/6_final.odb
   # The wall time is kept from the run that last wrote the final database.
   before=$(stat -c %Y "$final" 2>/dev/null || echo none)
   start=$(date +%s)
-  nice -n 10 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$top/syn/config_pnr.mk" \
-    WORK_HOME="$work" NUM_CORES="${NUM_CORES:-2}" PNR_UNIT="$unit" PNR_BUILD="$build" \
-    PNR_MACROS="$macros" PLACE_DENSITY="$density" "${area[@]}" "${top_params[@]}" >"$work/flow.log" 2>&1
+  nice -n 10 make -f "$FLOW_HOME/Makefile" "${settings[@]}" >"$work/flow.log" 2>&1
   status=$?
   [ "$(stat -c %Y "$final" 2>/dev/null || echo none)" != "$before" ] &&
     echo $(($(date +%s) - start)) >"$work/wall_seconds"

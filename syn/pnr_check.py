@@ -47,6 +47,12 @@ for corner in ("slow", "fast"):
         elif slack[(corner, kind)] < 0:
             problems.append(f"{kind} slack {slack[(corner, kind)]:.3f} ns at the {corner} corner")
 
+register = {}
+for line in lines:
+    match = re.match(r"register slack (\S+) setup (-?\d+\.\d+) ", line)
+    if match:
+        register[match.group(1)] = float(match.group(2))
+
 # The router writes its metric once per run; the last value is the final count.
 with open(route_path) as route:
     metrics = json.load(route)
@@ -72,6 +78,8 @@ summary = ", ".join(
         + "/".join(f"{slack.get((c, 'setup'), float('nan')):.3f}" for c in ("slow", "fast")),
         "hold slow/fast "
         + "/".join(f"{slack.get((c, 'hold'), float('nan')):.3f}" for c in ("slow", "fast")),
+        "register setup slow/fast "
+        + "/".join(f"{register.get(c, float('nan')):.3f}" for c in ("slow", "fast")),
         minutes,
     ]
 )

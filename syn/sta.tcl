@@ -174,6 +174,27 @@ foreach corner $corners {
   }
 }
 
+# REGISTER TO REGISTER
+# The margin of syn/sta.sh is the largest loss of this figure from the netlist as mapped to the
+# routed unit, so it is printed beside the worst slack on all paths.
+# A unit without registers (sgt_coinc_compare) has no such path.
+set worst ""
+if {[llength [all_registers -cells]] > 0} {
+  foreach path [find_timing_paths -corner slow -path_delay max -group_path_count 1 \
+      -from [all_registers -clock_pins] -to [all_registers -data_pins]] {
+    if {$worst eq "" || [get_property $path slack] < [get_property $worst slack]} {
+      set worst $path
+    }
+  }
+}
+if {$worst eq ""} {
+  puts "register slow setup none"
+} else {
+  puts [format "register slow setup slack %.3f from %s to %s" [get_property $worst slack] \
+    {*}[endpoints $worst]]
+}
+stamp register
+
 # WORST PATH FAMILIES
 # The worst 2,000 endpoints of each group are searched, and each family is given by its worst path
 # and the number of those endpoints it holds.

@@ -684,7 +684,11 @@ The run fails when:
 - a port other than ``clk_i`` lacks a minimum or a maximum delay on either edge,
 - ``check_setup`` finds an unclocked register, a combinational loop or a port without a delay,
 - OpenROAD stops with an error, or any line of the report below is missing,
-- the worst setup or hold slack is negative at either corner.
+- the worst setup slack at the slow corner is below the wire margin (Wire margin), or the worst
+  setup slack at the fast corner is negative.
+
+Hold is printed at both corners and does not fail the run, since the netlist has no clock tree and
+the flow repairs hold after it is built.
 
 ==================  ===========================================================================
 Line                Content
@@ -694,6 +698,7 @@ Line                Content
 ``ports``           ports with minimum and maximum delays
 ``unit``            per corner, check and group: worst slack, TNS, failing endpoints, worst path
 ``total``           per corner and check: the same over every group
+``register``        worst slow setup slack from register to register, with its path
 ``family``          the 12 worst path families of slow setup and of fast hold
 ``wireload total``  worst slow setup and fast hold slack with the ``1k`` wire load
 ==================  ===========================================================================
@@ -806,4 +811,60 @@ input, whose hold time is long. At the fast corner the 0.2 ns clock uncertainty
 exceeds the delay of short flop-to-flop paths (synchronizer stages, register copies) with an ideal
 clock. The flow pads these paths after the clock tree is built, as the unit layouts above show, so
 the netlist is not changed for them.
+
+Wire margin
+-----------
+
+Every routed unit lost setup slack from its netlist as mapped to its layout, so ``make synth``
+requires a margin for wires at the slow corner. ``make pnr_mapped`` (``bash syn/pnr.sh --mapped
+<unit>``) synthesizes a row of ``syn/pnr_units.txt`` as ``make pnr`` does, with
+``syn/config_pnr.mk`` and the row's settings, stops after synthesis and times ``1_synth.odb`` with
+``syn/sta.sh`` under ``build/pnr_mapped/<unit>``. It runs two rows at a time with ``NUM_CORES=2``
+at ``nice -n 10``, and each row took under two minutes. The mapped netlists come from the present
+RTL. Of the layouts, only that of ``sgt_link_rx`` is known to predate a change of its unit, the
+registered link-down compare, which is not on its worst path.
+
+The table gives, for each routed row of Results, the slow setup slack as mapped on all paths and
+from register to register, the routed slow setup slack of Results and the loss on all paths. Slacks
+are in ns. The routed register-to-register slack was not recorded for these layouts. It is known
+only where the notes above name the routed worst path and that path runs from register to register,
+which is the case in ``sgt_link_rx`` alone (the registered link word into the CRC register), so
+that is the only row with a register-to-register loss. As mapped, its worst register path is the
+same (``link_data_s0`` into ``parse_crc_q``). The other rows have only the loss on all paths.
+``sgt_coinc_compare`` has no registers. New layouts print the routed figure as the ``register
+slack`` lines of ``6_pnr_check.rpt``.
+
+====================  =====  ========  ======  =====  =========================  =============
+Unit                  All    Register  Routed  Loss   Routed worst path          Register loss
+====================  =====  ========  ======  =====  =========================  =============
+sgt_dist              7.115  9.594     7.157   -0.04  not named
+sgt_special           3.209  4.660     1.176   2.03   from a port
+sgt_link_rx           4.625  5.954     3.242   1.38   register to register       2.71
+sgt_record_output     4.386  6.858     2.439   1.95   not named
+sgt_ctrl_rt           4.633  9.586     2.263   2.37   from a port
+sgt_record_buffer     2.741  2.741     0.406   2.34   not named
+sgt_link_tx_track     6.976  8.694     4.991   1.99   not named
+sgt_coinc_compare     3.651  none      1.090   2.56   no registers
+sgt_record_capture    5.701  7.316     1.919   3.78   not named
+sgt_horizon           4.981  7.321     0.965   4.02   from a port
+sgt_stats_conditions  4.501  6.339     0.179   4.32   from a port
+sgt_cond              5.041  7.195     1.920   3.12   not named
+sgt_coinc             4.952  7.081     1.334   3.62   not named
+sgt_skew_fifo         3.594  3.594     0.141   3.45   from a port
+sgt_stats_sources     4.461  7.249     0.662   3.80   not named
+sgt_sched             1.913  2.741     0.851   1.06   from a port
+sgt_stats             3.394  5.042     0.472   2.92   from a port
+sgt_ctrl              4.143  5.576     0.592   3.55   not named
+sgt_throttle          1.756  2.999     0.866   0.89   not named
+sgt_merge_window      2.738  4.208     0.268   2.47   not named
+====================  =====  ========  ======  =====  =========================  =============
+
+The margin is the largest register-to-register loss of the table, rounded up to 0.1 ns, which is
+2.8 ns from ``sgt_link_rx``. It is the value ``wire_margin`` of ``syn/sta.sh``, which prints it with
+the verdict. ``make synth`` passes when the worst slow setup slack as mapped is at least the margin
+and the worst fast setup slack is at least 0. The losses on all paths are larger in most rows (up to
+4.32 ns), but every routed worst path that the notes name, except that of ``sgt_link_rx``, starts
+at a port, with its 2 ns input delay and its wire from the die edge, which the build does not have
+inside. The Central build as mapped, with +1.049 ns at the slow corner
+in the last ``make synth`` before this rule, is below the margin.
 

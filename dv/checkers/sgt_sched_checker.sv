@@ -641,6 +641,15 @@ module sgt_sched_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) waiting_q <= QUEUE_DEPTH)
   else $error("pending queue holds %0d reservations", waiting_q);
 
+  // A reference time is at most 64 cycles ahead of now at its range check, 13 cycles or more before
+  // its admission, so a reservation lies at most LATENCY_MAX + 50 cycles ahead of now once admitted.
+  // Pending slots lie between now + 1 and that, at least SPACING_MIN apart, so the queue never fills.
+  localparam int unsigned REFERENCE_AHEAD_MAX = 64 - 13;
+  localparam int unsigned PENDING_BOUND = (LATENCY_MAX + REFERENCE_AHEAD_MAX - 2) / SPACING_MIN + 1;
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) waiting_q <= PENDING_BOUND)
+  else $error("pending queue holds %0d reservations, above its bound %0d", waiting_q, PENDING_BOUND);
+
   // PROOF HELPERS
   // The invariants that close the timeline proof, on the same ghost state. A gap below 255 places
   // the last strobe of the run at now + 1 - gap_run_q.
@@ -757,8 +766,14 @@ module sgt_sched_checker
   cover_death_emulator :
   cover property (@(posedge clk_i) disable iff (!rst_ni) death && death_cause == OUT_EMULATOR);
 
-  cover_death_full :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) death && death_cause == OUT_FULL);
+  cover_death_full_capture :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      death && death_cause == OUT_FULL && !record_sched_capture_ready_i);
+
+  cover_death_full_buffer :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      death && death_cause == OUT_FULL &&
+      record_sched_free_beats_i < (RECORD_ADDR_W + 1)'(sched_record_capture_len_o));
 
   cover_drop_choke :
   cover property (@(posedge clk_i) disable iff (!rst_ni) release_active && sched_record_release_dropped_o && sched_ctrl_outcome_o == OUT_CHOKE);

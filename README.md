@@ -137,7 +137,7 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Formal proofs | all pass | 100 of 100 tasks and the 3 invariant group checks pass in 739 s on two cores in the clean-clone check beside two layouts (slowest `horizon_never_ahead` 61 s and `link_tx_token` 50 s) | `make formal` |
 | Line coverage of `rtl/*.sv` | >= 90% | 99.7% (3,175 of 3,186) | `make coverage` |
 | Branch coverage of `rtl/*.sv` | >= 90% | 97.4% (2,302 of 2,363) | `make coverage` |
-| Test-plan cover points, every cover property of the checkers | all hit | 59 of 59 | `make coverage` |
+| Test-plan cover points, every cover property of the checkers | all hit | 59 of 59 before the full-death cover was split by resource (60 points now, both new points hit in `top bursts_accept_all`, `top bursts_accept_all_9600` and `top emu_over_full`, `make coverage` not run on this tree) | `make coverage` |
 | Central build size after synthesis, before the area work and now (sixth synthesis, before the registered window cutoff and boundary compares) | | 2,242,438 cells, 32.18 mm2 before; 1,375,004 cells (139,267 buffers), 24.65 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
 | Central build timed as mapped before placement, ideal clock, no wire load, sixth attempt, before the registered window cutoff and boundary compares | setup and hold >= 0 ns at both corners | setup +0.353 ns slow, +6.060 fast; hold -0.927 slow (3,084 endpoints), -0.472 fast (67,858) before the clock tree (known issue); the fourth attempt gave setup -0.751 ns on 7,014 endpoints | `make synth` |
 | Local build timed the same way, fourth attempt | setup and hold >= 0 ns at both corners | setup +1.096 slow, +6.382 fast; hold -0.927 slow, -0.472 fast before the clock tree (known issue) | `make synth SYNTH_BUILD=local` |
@@ -151,6 +151,25 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Check time in a clean clone on an idle machine with 8 cores and an empty HOME, lint, elab and test, and the whole check | about 10 and 30 minutes | lint 37 s, elab 48 s, test 473 s (benches built in 195 s), formal 700 s, planted faults 966 s, whole check 975 s; the check of this tree beside two layout flows of four threads each took 1,751 s (lint 63 s, elab 76 s, test 977 s, formal 739 s, planted faults 1,749 s) and gave 345 passed, 0 failed | `make check` (`build/check.log`) |
 
 ## Known issues
+
+- Whole-build timing of the present RTL (seventh Central and fifth Local synthesis, `make synth`):
+  Central 1,299,888 cells, 24.08 mm2, setup +1.049 ns slow and +6.389 ns fast; Local 600,167
+  cells, 10.07 mm2, setup +3.040 ns slow and +7.198 ns fast. Hold before the clock tree is
+  -0.927 ns slow and -0.472 ns fast in both, a printed figure only, since that netlist has no clock
+  tree and the flow's hold repair after the clock tree closes hold in every routed row. `make synth`
+  now requires the slow setup slack as mapped to reach a wire margin of 2.8 ns, the largest
+  register-to-register loss between a routed row and its netlist as mapped (`make pnr_mapped`,
+  `doc/design/layout.rst`, Wire margin). Only `sgt_link_rx` gives such a loss, so the margin rests
+  on one row. The Central build misses it: the emulator release backlog into the scheduler's last
+  spaced slot (1.049 ns), into the record capture (1.622 to 2.087 ns) and the throttle (2.058 ns),
+  run start into the statistics banks (2.242 ns), the merge's reference queue write slot into the
+  queue stamp (2.691 ns) and into the source FIFO head queues (2.823 ns). No RTL fix of these has
+  been made yet.
+- `sgt_stats_specials` passes `make pnr` (35,128 cells, setup +0.009 / +3.732 ns, hold +0.659 /
+  +0.165 ns, register-to-register +3.720 ns slow, 60 min). `sgt_record_assembler` is now taken at
+  eight sources and its layout had not ended at the time of this tree. The pending queue bound of
+  1,609 reservations against 2,048 places is asserted in the scheduler checker but not yet stated in
+  `doc/interface.rst` or proved.
 
 - The burst target is missed at L = 192 for two burst shapes after a second design attempt. A burst
   at the link's own rate, and a burst of one primitive per cycle while no second burst is in flight on
