@@ -69,10 +69,9 @@ notes in `doc/verification.rst`, and software sees the block through `sw/sgt_reg
 
 ## Release status
 
-This is not yet release 1.0. Both builds meet setup at both corners in `make synth`, with hold
-left to the repair after the clock tree of the layout, in runs made before the merge window's
-registered entry cutoff and the merge's registered boundary compares. `make pnr` does not pass. Of its 26 unit rows, 20 pass
-and 6 have no result yet, so the three rows taken as their parts (`sgt_record`, `sgt_central`,
+This is not yet release 1.0. The Central build misses the 2.8 ns wire margin of `make synth`
+(+1.049 ns slow setup as mapped), and the Local build meets it (+3.040 ns). `make pnr` does not
+pass. Of its 26 unit rows, 21 pass and 5 have no result yet, so the three rows taken as their parts (`sgt_record`, `sgt_central`,
 `sgt_local`) do not pass (Known issues). The known issues below
 include missed targets and open verification work, and none of them is a known data corruption or
 hang.
