@@ -71,7 +71,7 @@ notes in `doc/verification.rst`, and software sees the block through `sw/sgt_reg
 
 This is not yet release 1.0. The Central build misses the 2.8 ns wire margin of `make synth`
 (+1.049 ns slow setup as mapped), and the Local build meets it (+3.040 ns). `make pnr` does not
-pass. Of its 26 unit rows, 21 pass and 5 have no result yet, so the three rows taken as their parts (`sgt_record`, `sgt_central`,
+pass. Of its 26 unit rows, 22 pass and 4 have no result yet, so the three rows taken as their parts (`sgt_record`, `sgt_central`,
 `sgt_local`) do not pass (Known issues). The known issues below
 include missed targets and open verification work, and none of them is a known data corruption or
 hang.
@@ -165,8 +165,8 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   queue stamp (2.691 ns) and into the source FIFO head queues (2.823 ns). No RTL fix of these has
   been made yet.
 - `sgt_stats_specials` passes `make pnr` (35,128 cells, setup +0.009 / +3.732 ns, hold +0.659 /
-  +0.165 ns, register-to-register +3.720 ns slow, 60 min). `sgt_record_assembler` is now taken at
-  eight sources and its layout had not ended at the time of this tree. The pending queue bound of
+  +0.165 ns, register-to-register +3.720 ns slow, 60 min). `sgt_record_assembler`, now taken at
+  eight sources, passes (22,068 cells, setup +0.403 / +4.972 ns, hold +0.298 / +0.152 ns, 71 min). The pending queue bound of
   1,609 reservations against 2,048 places is asserted in the scheduler checker but not yet stated in
   `doc/interface.rst` or proved.
 
