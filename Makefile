@@ -87,9 +87,9 @@ pnr:
 	bash syn/pnr.sh $(PNR_UNITS)
 
 # make pnr_mapped [PNR_UNITS=...]: layout rows synthesized as make pnr does and timed as make synth does
-PNR_ROWS := $(shell awk '!/^\#/ && NF && $$2 != "parts" { print $$1 }' syn/pnr_units.txt)
 pnr_mapped:
-	printf '%s\n' $(or $(PNR_UNITS),$(PNR_ROWS)) | xargs -r -P 2 -I{} bash syn/pnr.sh --mapped {}
+	$(if $(PNR_UNITS),printf '%s\n' $(PNR_UNITS),awk '!/^#/ && NF && $$2 != "parts" { print $$1 }' syn/pnr_units.txt) | \
+	  xargs -r -P 2 -I{} bash syn/pnr.sh --mapped {}
 
 # make gate_top: the Central build at two sources synthesized, then its netlist run through a short
 # latency test of the top bench and the reset check in Icarus

@@ -64,18 +64,13 @@ foreach corner $::env(CORNERS) {
 
 # REGISTER TO REGISTER
 # The margin table of the layout notes compares this with the same figure of the netlist as mapped.
+source [file join [file dirname [file normalize [info script]]] register_paths.tcl]
 foreach corner $::env(CORNERS) {
-  if {[llength [all_registers]] == 0} {
+  set path [worst_register_path $corner]
+  if {$path eq ""} {
     puts $report "register slack $corner setup none"
     continue
   }
-  set paths [find_timing_paths -corner $corner -path_delay max -group_path_count 1 \
-    -from [all_registers -clock_pins] -to [all_registers -data_pins]]
-  if {[llength $paths] == 0} {
-    puts $report "register slack $corner setup none"
-    continue
-  }
-  set path [lindex $paths 0]
   puts $report [format "register slack %s setup %.3f from %s to %s" $corner \
     [get_property $path slack] [get_full_name [get_property $path startpoint]] \
     [get_full_name [get_property $path endpoint]]]

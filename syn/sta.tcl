@@ -176,17 +176,10 @@ foreach corner $corners {
 
 # REGISTER TO REGISTER
 # The margin of syn/sta.sh is the largest loss of this figure from the netlist as mapped to the
-# routed unit, so it is printed beside the worst slack on all paths.
-# A unit without registers (sgt_coinc_compare) has no such path.
-set worst ""
-if {[llength [all_registers -cells]] > 0} {
-  foreach path [find_timing_paths -corner slow -path_delay max -group_path_count 1 \
-      -from [all_registers -clock_pins] -to [all_registers -data_pins]] {
-    if {$worst eq "" || [get_property $path slack] < [get_property $worst slack]} {
-      set worst $path
-    }
-  }
-}
+# routed unit, so it is printed beside the worst slack on all paths. A unit without registers
+# (sgt_coinc_compare) has no such path.
+source $script_dir/register_paths.tcl
+set worst [worst_register_path slow]
 if {$worst eq ""} {
   puts "register slow setup none"
 } else {
