@@ -40,7 +40,7 @@ and the burst tests, and case 29 by a decision test with exactly eight primitive
      - high
      - Windows drop entries freely, the assembler uses spare FIFO cycles and a full capture queue kills
        the candidate with cause full.
-     - decision bench: ``backlog`` (1.000 references per cycle)
+     - decision bench: ``backlog`` (1.000 references per cycle), top bench: ``capture_full``
    * - 4
      - At L = 9600 and 5.5 MHz of accepted triggers the reserved record space stays above the high mark
        and every release is dropped as backpressure while the stream idles.

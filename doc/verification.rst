@@ -98,7 +98,7 @@ Tests
        ``spill_toggle_fast``, ``calib_race``, ``calib_spacing``, ``calib_drop_spacing``,
        ``special_reserved_gap``,
        ``lock_specials``, ``autochoke_leak``, ``autochoke_tick``, ``lock_disable``,
-       ``bursts_accept_all``, ``bursts_accept_all_9600``, ``gate_latency_192``,
+       ``bursts_accept_all``, ``bursts_accept_all_9600``, ``capture_full``, ``gate_latency_192``,
        ``late_discard_both_sides``, ``late_discard_run_start``, ``late_discard_disable``,
        ``late_discard_second_rejoin``, ``late_discard_raise``, ``late_discard_waiting``,
        ``late_discard_third_declaration``, and in ``make long`` ``efficiency_late_768`` and
@@ -211,7 +211,8 @@ The ports give only an upper bound of a copy's end, so the bench cannot show tha
 than 28 cycles, and the measured figure is no longer used.
 
 The derived bound is followed only by the accept-all burst tests (``bursts_accept_all`` and
-``bursts_accept_all_9600``), where the queue and the pins decide the outcome. Elsewhere the chain of
+``bursts_accept_all_9600``) and ``capture_full``, where the queue and the pins decide the outcome.
+Elsewhere the chain of
 copy upper bounds falls behind the admissions even at 10 MHz, because each copy is allowed many times
 its own length, and checks that the bench decides without the capture queue would be left open. In a
 scratch build that followed the bound in every test, ``gate_latency_192`` left 147 admissions to the
@@ -232,6 +233,22 @@ waits let both seeds pass, so these runs do not show that the reads are needed.
 In ``top bursts_accept_all`` seed 1 the pins raise the earliest start of 137 references and the
 latest start of 1,558. No admission is certainly full, and the capture queue leaves 779 full checks
 to the strobe.
+
+``top capture_full`` makes the capture queue decide deaths of cause full while the record buffer has
+room. Fifteen sources send 20 bursts of 120 primitives, one per cycle and 2,500 cycles apart, at
+hw = 768 under one accept-all condition, with L = 640 and SPACING 6. Reference source 14 sends 14
+references 7 cycles apart in each burst, held back and sent in one frame 250 cycles after the first.
+They start about one per cycle, and each copy of about a hundred primitives takes about a hundred
+cycles, so the tenth admission of a burst finds 8 entries. The test follows the copies and the pins. It
+fails when fewer than 20 admissions certainly find the queue full with the record buffer certainly not
+full, and when the design's full-death counter differs from the model's. Each decided candidate must
+also die with cause full, as every decided check must match the design. At seeds 1 and 2 the model
+decided 100 admissions as full, all 5 deaths of each burst, and left 20 checks to the strobe, which
+showed them admitted. Model and design counted 100 full deaths, and ``cover_death_full_capture`` was
+hit 100 times and ``cover_death_full_buffer`` never. The test fails with the required count raised to
+10,000. With a capture queue of 7 entries in a scratch copy of the model it failed at cycle 52,128, at
+a strobe of a candidate that the changed model killed, and with 9 entries no admission was certainly
+full and it failed on the count.
 
 The same range decides the truncated bit of a source with exactly eight primitives in the window. The
 bench expects the bit set when the whole start range lies before the earliest start of the source's

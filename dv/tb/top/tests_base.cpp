@@ -185,6 +185,88 @@ void bursts_accept_all_run(Bench& bench, uint32_t latency) {
 void test_bursts_accept_all(Bench& bench) { bursts_accept_all_run(bench, 192); }
 void test_bursts_accept_all_9600(Bench& bench) { bursts_accept_all_run(bench, 9600); }
 
+// Deaths of cause full from the capture queue alone. The references of a burst arrive in one frame, so they
+// start and are admitted about one per cycle, while each copy of about a hundred primitives takes about a
+// hundred cycles. The record buffer keeps room for dozens of such records.
+void test_capture_full(Bench& bench) {
+  constexpr uint32_t kLatency = 640;
+  constexpr uint32_t kSpacing = 6;
+  constexpr int kReference = 14;
+  constexpr unsigned kBurstLength = 120;
+  constexpr int kBursts = 20;
+  constexpr uint64_t kBurstPeriod = 2500;
+  constexpr uint64_t kReferences = 14;
+  constexpr uint64_t kReferenceStep = 7;
+  constexpr uint64_t kFirstReference = 10;  // coarse cycles after the burst start
+  constexpr uint64_t kArrival = 250;        // cycles the reference frame waits
+  constexpr uint64_t kDecidedLeast = 20;
+
+  bench.follow_copies_ = true;
+  Settings set;
+  set.preset = (draw(bench.rng, 1u << 20) << 12) | 0x5A0;
+  set.latency = kLatency;
+  set.spacing = kSpacing;
+  set.ref_source = kReference;
+  set.link_timeout = 16000;
+  for (int s = 0; s < kSources; ++s) {
+    set.enable[s] = true;
+    set.half_width[s] = 768;
+  }
+  set.cond[0].enable = true;
+  set.cond[0].prescale = 1;
+  bench.reset();
+  bench.configure(set);
+  bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+  for (int s = 0; s < kSources; ++s) {
+    if (s == kReference) continue;
+    PhyConfig config = phy_config(s, set, 0, 0.0);
+    config.burst_length = kBurstLength;
+    config.burst_spread = true;
+    bench.make_phy(s, config);
+  }
+  bench.make_script(kReference);
+  bench.run_start(set.preset);
+  bench.start_sources();
+  bench.script[kReference]->start_now();
+  bench.stimulus = "16 sources, hw 768, L 640, SPACING 6, one accept-all condition, preset " + hex(set.preset) +
+                   ", 20 bursts 2,500 cycles apart, each 120 primitives one per cycle on the 15 sources other than "
+                   "reference source 14 and 14 references 7 cycles apart from 10 cycles after the burst start, sent "
+                   "in one frame 250 cycles after the first";
+
+  // BURSTS
+  for (int b = 0; b < kBursts; ++b) {
+    const uint64_t first = bench.now + kFirstReference;
+    for (int s = 0; s < kSources; ++s)
+      if (bench.phy[s]) bench.phy[s]->start_burst();
+    for (uint64_t k = 0; k < kReferences; ++k)
+      bench.script[kReference]->add(((first + kReferenceStep * k) & kCoarseMask) << 8, 0x100);
+    bench.script[kReference]->hold(first, first + kArrival);
+    bench.run(kBurstPeriod);
+  }
+  traffic_check(bench, true);
+
+  // CHECKS
+  const uint32_t full_design = bench.read(SGT_DEAD(sched::kFull));
+  const uint64_t full_model = bench.dead_[sched::kFull];
+  bench.figure("admissions that certainly find the capture queue full with room in the record buffer",
+               static_cast<double>(bench.capture_full_room_), ">= " + std::to_string(kDecidedLeast));
+  bench.figure("admissions that certainly find the capture queue full", static_cast<double>(bench.capture_full_),
+               "as the model");
+  bench.figure("admissions the capture queue bounds left to the strobe", static_cast<double>(bench.capture_either_),
+               "decided by the strobe");
+  bench.figure("full deaths, design", full_design, "model " + std::to_string(full_model));
+  bench.figure("strobes reserved by the model", static_cast<double>(bench.admitted_.size()), "> 0");
+  if (bench.capture_full_room_ < kDecidedLeast)
+    bench.fail(bench.stimulus,
+               "at least " + std::to_string(kDecidedLeast) +
+                   " admissions that certainly find the capture queue full with room in the record buffer",
+               std::to_string(bench.capture_full_room_));
+  if (full_design != full_model)
+    bench.fail(bench.stimulus, "full deaths " + std::to_string(full_model) + " as the model",
+               std::to_string(full_design));
+  bench.pass();
+}
+
 // References decided under load with every source delayed by d cycles; the largest d without a late outcome
 // gives the smallest L at zero arrival skew as 192 - d.
 void test_min_latency(Bench& bench) {
@@ -817,6 +899,7 @@ const TestRegistrar kBaseTests({
     {"bursts_apart", test_bursts_apart},
     {"bursts_accept_all", test_bursts_accept_all},
     {"bursts_accept_all_9600", test_bursts_accept_all_9600},
+    {"capture_full", test_capture_full},
     {"inhibit", test_inhibit},
     {"min_latency", test_min_latency},
     {"record_close", test_record_close},

@@ -1119,7 +1119,10 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       if (admission.admitted) {
         const sched::RecordSpace::Answer answer = room;
         const sched::CaptureQueue::Answer queue = queue_at(admit_low, admit_high);
-        if (queue == sched::CaptureQueue::kFull) ++capture_full_;
+        if (queue == sched::CaptureQueue::kFull) {
+          ++capture_full_;
+          if (space.check(beats, admit_low, admit_high) == sched::RecordSpace::kFits) ++capture_full_room_;
+        }
         if (queue == sched::CaptureQueue::kEither) ++capture_either_;
         // Evidence at the slot: a strobe whose record carries this reference time
         bool seen = false;

@@ -756,6 +756,7 @@ class Bench {
   bool follow_copies_ = false;
   uint64_t copy_loss_most_ = 0;  // most lost cycles the copy bound allowed one copy
   uint64_t capture_full_ = 0;    // admissions that certainly find the capture queue full
+  uint64_t capture_full_room_ = 0;  // of those, with room certainly left in the record buffer
   uint64_t capture_either_ = 0;  // admissions the capture queue bounds left open
   uint64_t pin_raised_low_ = 0;   // references whose earliest start the pins raised
   uint64_t pin_raised_high_ = 0;  // references whose latest start the pin stalls raised

@@ -247,9 +247,11 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   one copy up to 1,637 lost cycles with seed 1 at L = 192 and 29,013 at L = 9,600. `top
   bursts_accept_all` (seeds 1 and 2) and `top bursts_accept_all_9600` pass, but leave 779, 812 and
   1,358 admissions' full checks to the strobes, and no admission is certain to find the queue full.
-  Only these three runs follow the copies. Every other test counts the capture queue as full only
-  where it certainly is and leaves pin stalls out of the latest start, as before, because the loose
-  bound would leave thousands of their decided checks open. The pin release at E + 12 is a
+  `top capture_full` (seeds 1 and 2) follows the copies too. Its references arrive in one frame
+  and are admitted about one per cycle, and there the model decides all 100 full deaths from the
+  capture queue and leaves 20 checks to the strobes. Every other test counts the capture queue as
+  full only where it certainly is and leaves pin stalls out of the latest start, as before, because
+  the loose bound would leave thousands of their decided checks open. The pin release at E + 12 is a
   measured figure of the interface, not a derived bound.
 - The start order of the whole `sgt_merge` is proved with two sources, the reference on source 0
   and times below 2^16 fine steps, with the pin room and window readiness as free inputs. The
