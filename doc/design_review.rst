@@ -8,7 +8,8 @@ the row says so.
 Cases 1 to 15 were worked through the specification before design work, and case 16 came from the
 Murphi model of the watermark protocol. Cases 17 to 28 were found later in the throttle and the Local
 build, the rules of the spill boundary, the complete block, the top bench, the checkers, the proofs
-and the burst tests, and case 29 by a decision test with exactly eight primitives in a window.
+and the burst tests, case 29 by a decision test with exactly eight primitives in a window, and cases
+30 and 31 by a reading of the scheduler's full cause against its limits and cover points.
 
 .. list-table::
    :header-rows: 1
@@ -274,3 +275,25 @@ and the burst tests, and case 29 by a decision test with exactly eight primitive
      - decision bench: ``eight_in_range`` (bit set) and ``eight_in_range_covered`` (bit clear), both
        pass. The merge checker holds in the top bench's ``bursts_accept_all`` (seeds 1 and 2) and
        ``bursts_accept_all_9600``, which pass.
+   * - 30
+     - The interface and the scheduler note gave a full pending queue as a cause of death, but the
+       queue can never fill. Admitted slots lie at least SPACING apart, after now and at most L + 50
+       cycles ahead at admission, so at most 1,609 reservations are pending against 2,048 places,
+       and no test or proof could ever show that death.
+     - low
+     - The interface gives cause full for the capture queue and the record buffer only and states the
+       bound with its derivation, and the scheduler note derives it again. The RTL keeps the full
+       check of the pending queue as a guard against a corrupted count or a later change of the
+       limits, and its term of the full cause cannot be true. The checker's reference lead was one
+       cycle larger than the interface allows (51), which gave the same bound, and is now 50.
+     - ``sgt_sched_checker`` assertion ``waiting_q <= PENDING_BOUND`` (1,609) in every top test, and
+       the proof ``sched_bound_timeline`` (k-induction, k = 1, eight entries with the limits reduced
+       so that the bound is 7, never more than 7 held and the full flag never set), with
+       ``sched_bound_timeline_cover`` reaching 7
+   * - 31
+     - The cover point of a death with cause full did not say which resource was full, and no test
+       decided a death by a full capture queue, so that cause was never compared with the model.
+     - medium
+     - The cover point is split by resource, and a directed top test fills the capture queue.
+     - ``sgt_sched_checker``: ``cover_death_full_capture`` and ``cover_death_full_buffer`` in the
+       cover point list; top bench: ``top capture_full``

@@ -355,7 +355,7 @@ inhibit         run not active or triggers disabled (CONTROL)                con
 late            slot S <= now + 8 at admission                               admission
 spacing         S - last < SPACING, or too near a calibration or a special   admission
 emulator        an emulator would overflow at S                              admission, release
-full            pending queue, capture queue or record buffer full           admission
+full            capture queue or record buffer full (see Records)            admission
 lock            event-builder lock set at S - 1                              release
 error           an enabled detector error input seen at S - 1                release
 choke           an enabled detector choke input seen at S - 1                release
@@ -463,8 +463,8 @@ Every stall cycle delays the start by one more cycle. The merge stalls
 - in the cycle of a run start.
 
 Within these bounds an admission check whose inputs change between the earliest and the latest
-admission cycle stays undecided for the model. This is the case for full (pending queue, capture queue
-and record buffer), for the emulator projection, for spacing against a special placed or a calibration
+admission cycle stays undecided for the model. This is the case for full (capture queue and record
+buffer), for the emulator projection, for spacing against a special placed or a calibration
 claimed in that range, and for late when the slot is more than 8 cycles after the earliest admission
 and at most 8 cycles after the latest. Spacing against the last reservation does not depend on the
 cycle.
@@ -725,7 +725,16 @@ below the low mark. The buffer is a ring of 8,192 beats. A physics record takes 
 primitive at admission, and its space returns when the output stage has sent its last beat or, for a
 dropped record, has skipped it. The output stage takes records in strobe order, so the space of a dropped
 record waits behind the records released before it. A candidate dies with cause full when its record
-does not fit, when the 8-entry capture queue is full, or when the 2,048-entry pending queue is full.
+does not fit or when the 8-entry capture queue is full.
+
+The 2,048-entry pending queue never fills, so it never decides a death. A reference time is at most 64
+cycles ahead of ``now`` at the range check of its primitive. The candidate is admitted at least 15
+cycles after the trailer of its frame, which comes at least one cycle after the primitive's last word,
+so ``now`` has advanced by at least 14 since the value that the check used, and the slot lies at most
+L + 50 cycles ahead of ``now`` at admission. A reservation leaves in cycle S - 1 and admitted slots lie
+at least SPACING apart, so the queue holds at most floor((L + 48) / SPACING) + 1 reservations with the
+largest L and the smallest SPACING, which is 1,609. The design still checks the queue for full at
+admission, as a guard only.
 
 Every release, physics or special, dropped or not, also takes an entry of the 32-entry release log. The
 output stage takes the entries in order, each when it starts that record or skips it, and the entry

@@ -570,6 +570,16 @@ Group  Name          Task
 18     ``stored``    ``sched_timeline_stored``
 =====  ============  ===========================
 
+The pending queue bound has a wrapper of its own, ``dv/formal/sched_bound_props.sv``, bound into the
+scheduler wrapper, with two groups asserted together in ``sched_bound_timeline``: the leads of the
+admission stage and the last admitted slot at the reduced limits (101, ``bound_lead``), and the rank
+of every held entry with the count bound and the full flag (102, ``bound_rank``). An entry with n
+entries behind it lies at least n x SPACING_MIN before the last admitted slot. The rank is kept per
+entry because a release leaves every remaining rank as it was, while a span from the head to the tail
+would have to add up the whole queue at each release. The task assumes the 18 groups above one cycle
+before, so it rests on the tasks of ``sched.sby`` as they rest on each other. Its limits only narrow
+their environment, so their proofs hold under it.
+
 Besides the lead bounds of the admission stage and the last slot, the order, lead and position of
 every held entry by location (prefetch entry, read stage, SRAM row, push register) and the tie of
 the last slot to the queue tail, we assert:
@@ -784,6 +794,21 @@ tracked case is reached within the bound.
      - smtbmc bitwuzla
      - pass, 14 s to 66 s
      - ``sched_timeline_<group>``
+   * - With L at most 32 and a reference at most 11 cycles ahead of now at admission, the pending
+       queue never holds more than 7 reservations, the bound that the interface's formula gives at
+       these limits, and its full flag never rises. The timeline groups of ``sched.sby`` are assumed
+       one cycle before.
+     - ``sgt_sched``
+     - unbounded, k-induction (k = 1)
+     - smtbmc bitwuzla
+     - pass, 54 s
+     - ``sched_bound_timeline``
+   * - The same limits reach 7 held reservations.
+     - ``sgt_sched``
+     - cover, 16 cycles
+     - smtbmc yices
+     - reached at step 10, 2 s
+     - ``sched_bound_timeline_cover``
    * - A strobe that the exact state passes finds fewer than D events in a reference derandomizer
        that reads one event out every R cycles, and the exact backlog equals that derandomizer's
        last finish time minus ``now``.

@@ -37,8 +37,8 @@ spacing    S - last < ``cfg_spacing_i``, with a last slot on the timeline, or S 
            special placed at P = now + 1 in this cycle, or abs(S - C) < spacing with a claimed
            calibration slot C
 emulator   ``throttle_sched_admit_ok_i`` is low (an emulator projection refuses S)
-full       pending queue holds 2048 entries, or ``record_sched_capture_ready_i`` is low, or
-           ``record_sched_free_beats_i`` is below the record length
+full       ``record_sched_capture_ready_i`` is low, ``record_sched_free_beats_i`` is below the record
+           length, or the pending queue holds 2048 entries (a guard only, see Queue bound)
 =========  ================================================================================
 
 The pre-stage also sends the lead S - now - 1 to the throttle on 16 bits, so the emulators register
@@ -78,8 +78,40 @@ and the formal proof runs it at 8.
 
 An entry admitted into an empty queue with S = now + 9 is in the prefetch two cycles after admission,
 five cycles before its due compare. Consecutive slots are at least 6 cycles apart, which leaves time for
-an SRAM refill (at most four cycles) between two releases. The full check uses the total entry count, so
-the SRAM never holds more than its 2048 entries.
+an SRAM refill (at most four cycles) between two releases.
+
+Queue bound
+~~~~~~~~~~~
+
+The queue never fills. A reference time is at most 64 cycles ahead of now at the range check of its
+primitive (``AHEAD_MARGIN_CYCLES``), which uses now of two cycles after the primitive's last word on
+the link. The candidate reaches admission at least 15 cycles after the trailer of its frame, so at least
+14 cycles after that now, and S - now <= L + 50 at admission. From the next cycle on the reservation
+lies at most L + 49 ahead, and it leaves in cycle S - 1, so every pending slot lies between now + 1 and
+now + L + 49. Admitted slots are at least ``SPACING_MIN`` (6) apart, so with ``LATENCY_MAX`` (9,600)
+at most
+
+    floor((LATENCY_MAX + 48) / SPACING_MIN) + 1 = floor(9648 / 6) + 1 = 1,609
+
+reservations are pending, against 2048 places. A lowered L or a raised spacing only brings the slots
+closer to now or further apart.
+
+We keep the full check all the same. It is one compare on the entry count, and it keeps the SRAM from
+being overwritten if the count or the pointers are ever corrupted, or if a later change of the latency
+or spacing limits, the range margin or ``QUEUE_DEPTH`` breaks the bound. Its term of the full cause
+cannot be true, so a death with cause full always comes from the capture queue or the record buffer.
+The full flag and the term are continuous assignments with no line or branch of their own in the
+coverage data, so they need no coverage exclusion.
+
+The checker asserts the bound on its reservation count in every top test. The proof ``sched_bound_timeline``
+(``dv/formal/sched_bound.sby``) shows it at the proof's sizes: eight entries, L at most 32 and the
+reference at most 11 cycles ahead of now at admission, where the same formula gives
+floor((32 + 11 - 2) / 6) + 1 = 7. It asserts that the queue never holds more than 7 reservations and that
+the full flag never rises. Its helpers bound the lead of the admission stage and of the last admitted
+slot, and give every held entry a rank: an entry with n entries behind it lies at least 6n cycles
+before the last admitted slot. It is a one-step induction (k = 1) that assumes the timeline groups of
+``sched.sby`` from the cycle before, and it passes in about 55 s on one core. ``sched_bound_timeline_cover`` reaches 7
+held reservations after 10 cycles, so the bound is met at those sizes.
 
 Release
 -------
@@ -186,8 +218,8 @@ Checker
   the cycle before its slot, and no admitted slot lies within the spacing of it.
 - At run start the flush counts equal the reservations, the candidates without an outcome and the
   arrival of that cycle, per condition and in all.
-- The pending queue never exceeds 2048 entries, the death queue never overflows, and a release never
-  pops an empty prefetch.
+- The pending queue never holds more reservations than the queue bound, the death queue never
+  overflows, and a release never pops an empty prefetch.
 - Every candidate leaves exactly once, by admission or by a death report with its tag, and every
   admission gets exactly one release outcome.
 - Event numbers count strobes from 0 after run start, and the dead count and causes match the deaths and

@@ -641,10 +641,10 @@ module sgt_sched_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) waiting_q <= QUEUE_DEPTH)
   else $error("pending queue holds %0d reservations", waiting_q);
 
-  // A reference time is at most 64 cycles ahead of now at its range check, 13 cycles or more before
-  // its admission, so a reservation lies at most LATENCY_MAX + 50 cycles ahead of now once admitted.
+  // A reference time is at most 64 cycles ahead of now at its range check, 14 cycles or more before
+  // its admission, so a reservation lies at most LATENCY_MAX + 49 cycles ahead of now once admitted.
   // Pending slots lie between now + 1 and that, at least SPACING_MIN apart, so the queue never fills.
-  localparam int unsigned REFERENCE_AHEAD_MAX = 64 - 13;
+  localparam int unsigned REFERENCE_AHEAD_MAX = 64 - 14;
   localparam int unsigned PENDING_BOUND = (LATENCY_MAX + REFERENCE_AHEAD_MAX - 2) / SPACING_MIN + 1;
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) waiting_q <= PENDING_BOUND)

@@ -166,9 +166,7 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   been made yet.
 - `sgt_stats_specials` passes `make pnr` (35,128 cells, setup +0.009 / +3.732 ns, hold +0.659 /
   +0.165 ns, register-to-register +3.720 ns slow, 60 min). `sgt_record_assembler`, now taken at
-  eight sources, passes (22,068 cells, setup +0.403 / +4.972 ns, hold +0.298 / +0.152 ns, 71 min). The pending queue bound of
-  1,609 reservations against 2,048 places is asserted in the scheduler checker but not yet stated in
-  `doc/interface.rst` or proved.
+  eight sources, passes (22,068 cells, setup +0.403 / +4.972 ns, hold +0.298 / +0.152 ns, 71 min).
 
 - The burst target is missed at L = 192 for two burst shapes after a second design attempt. A burst
   at the link's own rate, and a burst of one primitive per cycle while no second burst is in flight on
