@@ -837,13 +837,15 @@ tracked case is reached within the bound.
    * - A live or bank count never wraps and stays at 2^32 - 1 once there. Below the maximum a step
        adds exactly, and past it the count stops at the maximum. A latch restarts the live count
        from the step of its cycle and moves the live count of that cycle, plus the bank step, into
-       the bank. A counter without bank steps copies the live count and ignores its bank step.
+       the bank. With a flush in the latch cycle the flush count takes the place of the bank step,
+       and a flush outside a latch is ignored. A counter without bank steps copies the live count
+       and ignores its bank step.
      - ``sgt_stats_counter``
      - unbounded, k-induction (k = 2)
      - smtbmc yices
      - pass, 7 to 9 s each
      - ``stats_counter_saturation`` (live and bank steps of 13 bits), ``stats_counter_saturation_single``
-       (1 and 1), ``stats_counter_saturation_flush`` (1 and 12), ``stats_counter_saturation_copy``
+       (1 and 1), ``stats_counter_saturation_flush`` (1 and 1, flush count of 12), ``stats_counter_saturation_copy``
        (live step of 4 bits, no bank steps), ``stats_counter_saturation_copy_single`` (1) and
        ``stats_counter_saturation_copy_discard`` (2)
    * - An allocation takes a tag that is not held. A release frees the head tag, only after it was

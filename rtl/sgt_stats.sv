@@ -80,7 +80,6 @@ module sgt_stats
   localparam int unsigned SPECIAL_SUPPRESSED = 2;
   localparam int unsigned SPECIAL_DROPPED = 3;
   localparam int unsigned PENDING_COUNT_W = PENDING_ADDR_W + 2;
-  localparam int unsigned STEP_W = FLUSH_COUNT_W;
   localparam int unsigned DRAIN_CYCLES = 8;  // frontier past spill end to the last old outcome at the condition stage
   localparam int unsigned LINK_EVENT_DELAY = 4;  // word on the link to its commit or error at the receiver
   localparam logic [15:0] SOURCE_BASE = 16'h1000;
@@ -102,7 +101,6 @@ module sgt_stats
   localparam logic [MISC_COUNTERS-1:0] MISC_MAPPED = LOCAL_BUILD ? 3'b001 : 3'b111;
 
   typedef logic [31:0] counter_t;
-  typedef logic [STEP_W-1:0] step_t;
 
   // LATCH ALIGNMENT
   // Counters of events counted by cycle latch when their events reach the boundary cycle, which is
@@ -345,46 +343,40 @@ module sgt_stats
   counter_t global_live     [GLOBAL_COUNTERS];
   counter_t global_bank     [GLOBAL_COUNTERS];
   logic     global_live_step[GLOBAL_COUNTERS];
-  step_t    global_bank_step[GLOBAL_COUNTERS];
+  logic     global_bank_step[GLOBAL_COUNTERS];
 
   always_comb begin
     global_live_step[GLOBAL_REFERENCES] = epoch_live_step(cond_stats_valid_i, cond_current, latch);
-    global_bank_step[GLOBAL_REFERENCES] =
-        step_t'(epoch_bank_step(cond_stats_valid_i, cond_current, latch));
+    global_bank_step[GLOBAL_REFERENCES] = epoch_bank_step(cond_stats_valid_i, cond_current, latch);
     global_live_step[GLOBAL_NOMATCH] = epoch_live_step(cond_nomatch, cond_current, latch);
-    global_bank_step[GLOBAL_NOMATCH] = step_t'(epoch_bank_step(cond_nomatch, cond_current, latch));
+    global_bank_step[GLOBAL_NOMATCH] = epoch_bank_step(cond_nomatch, cond_current, latch);
     global_live_step[GLOBAL_PRESCALED] = epoch_live_step(cond_prescaled, cond_current, latch);
-    global_bank_step[GLOBAL_PRESCALED] =
-        step_t'(epoch_bank_step(cond_prescaled, cond_current, latch));
+    global_bank_step[GLOBAL_PRESCALED] = epoch_bank_step(cond_prescaled, cond_current, latch);
     global_live_step[GLOBAL_ACCEPTED] = epoch_live_step(sched_accepted, sched_current, latch);
-    global_bank_step[GLOBAL_ACCEPTED] =
-        step_t'(epoch_bank_step(sched_accepted, sched_current, latch));
+    global_bank_step[GLOBAL_ACCEPTED] = epoch_bank_step(sched_accepted, sched_current, latch);
     for (int k = 0; k < NUM_CAUSES; k++) begin
       global_live_step[GLOBAL_DEAD_BASE+k] = epoch_live_step(cond_dead[k], cond_current, latch) |
           epoch_live_step(sched_dead[k], sched_current, latch);
-      global_bank_step[GLOBAL_DEAD_BASE+k] =
-          step_t'(epoch_bank_step(cond_dead[k], cond_current, latch)) |
-          step_t'(epoch_bank_step(sched_dead[k], sched_current, latch));
-    end
-    if (sched_stats_flush_i) begin
-      global_bank_step[GLOBAL_DEAD_BASE+CAUSE_FLUSH] = step_t'(sched_stats_flush_total_i);
+      global_bank_step[GLOBAL_DEAD_BASE+k] = epoch_bank_step(cond_dead[k], cond_current, latch) |
+          epoch_bank_step(sched_dead[k], sched_current, latch);
     end
   end
 
   for (genvar k = 0; k < GLOBAL_COUNTERS; k++) begin : g_global
     if (GLOBAL_MAPPED[k]) begin : g_counter
-      localparam int unsigned BANK_STEP_W = k == GLOBAL_DEAD_BASE + CAUSE_FLUSH ? STEP_W : 1;
-
       sgt_stats_counter #(
-          .BANK_STEP_W(BANK_STEP_W)
+          .FLUSH_STEPS (k == GLOBAL_DEAD_BASE + CAUSE_FLUSH),
+          .FLUSH_STEP_W(FLUSH_COUNT_W)
       ) u_counter (
-          .clk_i      (clk_i),
-          .rst_ni     (rst_ni),
-          .latch_i    (latch),
-          .live_step_i(global_live_step[k]),
-          .bank_step_i(global_bank_step[k][BANK_STEP_W-1:0]),
-          .live_o     (global_live[k]),
-          .bank_o     (global_bank[k])
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .latch_i     (latch),
+          .live_step_i (global_live_step[k]),
+          .bank_step_i (global_bank_step[k]),
+          .flush_i     (sched_stats_flush_i),
+          .flush_step_i(sched_stats_flush_total_i),
+          .live_o      (global_live[k]),
+          .bank_o      (global_bank[k])
       );
     end else begin : g_unmapped
       assign global_live[k] = '0;
@@ -410,13 +402,15 @@ module sgt_stats
       sgt_stats_counter #(
           .BANK_STEPS(1'b0)
       ) u_counter (
-          .clk_i      (clk_i),
-          .rst_ni     (rst_ni),
-          .latch_i    (misc_latch[k]),
-          .live_step_i(misc_step[k]),
-          .bank_step_i(1'b0),
-          .live_o     (misc_live[k]),
-          .bank_o     (misc_bank[k])
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .latch_i     (misc_latch[k]),
+          .live_step_i (misc_step[k]),
+          .bank_step_i (1'b0),
+          .flush_i     (1'b0),
+          .flush_step_i(1'b0),
+          .live_o      (misc_live[k]),
+          .bank_o      (misc_bank[k])
       );
     end else begin : g_unmapped
       assign misc_live[k] = '0;

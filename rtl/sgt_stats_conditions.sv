@@ -39,7 +39,6 @@ module sgt_stats_conditions
   localparam int unsigned CAUSE_FLUSH = int'(OUT_FLUSH) - CAUSE_BASE;
 
   typedef logic [31:0] counter_t;
-  typedef logic [FLUSH_COUNT_W-1:0] step_t;
 
   counter_t cond_live[GROUP_CONDITIONS][COND_COUNTERS];
   counter_t cond_bank[GROUP_CONDITIONS][COND_COUNTERS];
@@ -52,7 +51,7 @@ module sgt_stats_conditions
     logic [NUM_CAUSES-1:0] cond_dead;
     logic [NUM_CAUSES-1:0] sched_dead;
     logic cond_live_step[COND_COUNTERS];
-    step_t cond_bank_step[COND_COUNTERS];
+    logic cond_bank_step[COND_COUNTERS];
 
     assign raw = cond_stats_valid_i && cond_stats_matched_i[c];
     assign prescaled = raw && !cond_stats_accepted_i[c];
@@ -62,37 +61,34 @@ module sgt_stats_conditions
 
     always_comb begin
       cond_live_step[COND_RAW] = epoch_live_step(raw, cond_current_i, latch_i);
-      cond_bank_step[COND_RAW] = step_t'(epoch_bank_step(raw, cond_current_i, latch_i));
+      cond_bank_step[COND_RAW] = epoch_bank_step(raw, cond_current_i, latch_i);
       cond_live_step[COND_PRESCALED] = epoch_live_step(prescaled, cond_current_i, latch_i);
-      cond_bank_step[COND_PRESCALED] = step_t'(epoch_bank_step(prescaled, cond_current_i, latch_i));
+      cond_bank_step[COND_PRESCALED] = epoch_bank_step(prescaled, cond_current_i, latch_i);
       cond_live_step[COND_ACCEPTED] = epoch_live_step(accepted, sched_current_i, latch_i);
-      cond_bank_step[COND_ACCEPTED] = step_t'(epoch_bank_step(accepted, sched_current_i, latch_i));
+      cond_bank_step[COND_ACCEPTED] = epoch_bank_step(accepted, sched_current_i, latch_i);
       for (int k = 0; k < NUM_CAUSES; k++) begin
         cond_live_step[COND_DEAD_BASE+k] = epoch_live_step(cond_dead[k], cond_current_i, latch_i) |
             epoch_live_step(sched_dead[k], sched_current_i, latch_i);
-        cond_bank_step[COND_DEAD_BASE+k] =
-            step_t'(epoch_bank_step(cond_dead[k], cond_current_i, latch_i)) |
-            step_t'(epoch_bank_step(sched_dead[k], sched_current_i, latch_i));
-      end
-      if (sched_stats_flush_i) begin
-        cond_bank_step[COND_DEAD_BASE+CAUSE_FLUSH] = sched_stats_flush_count_i[c];
+        cond_bank_step[COND_DEAD_BASE+k] = epoch_bank_step(cond_dead[k], cond_current_i, latch_i) |
+            epoch_bank_step(sched_dead[k], sched_current_i, latch_i);
       end
     end
 
     for (genvar k = 0; k < COND_COUNTERS; k++) begin : g_counter
       if (COND_MAPPED[k]) begin : g_mapped
-        localparam int unsigned BANK_STEP_W = k == COND_DEAD_BASE + CAUSE_FLUSH ? FLUSH_COUNT_W : 1;
-
         sgt_stats_counter #(
-            .BANK_STEP_W(BANK_STEP_W)
+            .FLUSH_STEPS (k == COND_DEAD_BASE + CAUSE_FLUSH),
+            .FLUSH_STEP_W(FLUSH_COUNT_W)
         ) u_counter (
-            .clk_i      (clk_i),
-            .rst_ni     (rst_ni),
-            .latch_i    (latch_i),
-            .live_step_i(cond_live_step[k]),
-            .bank_step_i(cond_bank_step[k][BANK_STEP_W-1:0]),
-            .live_o     (cond_live[c][k]),
-            .bank_o     (cond_bank[c][k])
+            .clk_i       (clk_i),
+            .rst_ni      (rst_ni),
+            .latch_i     (latch_i),
+            .live_step_i (cond_live_step[k]),
+            .bank_step_i (cond_bank_step[k]),
+            .flush_i     (sched_stats_flush_i),
+            .flush_step_i(sched_stats_flush_count_i[c]),
+            .live_o      (cond_live[c][k]),
+            .bank_o      (cond_bank[c][k])
         );
       end else begin : g_unmapped
         assign cond_live[c][k] = '0;

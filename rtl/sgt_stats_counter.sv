@@ -1,16 +1,20 @@
 // Saturating live counter with its latched bank copy.
 module sgt_stats_counter #(
-    parameter int unsigned LIVE_STEP_W = 1,
-    parameter int unsigned BANK_STEP_W = 1,
-    parameter logic        BANK_STEPS  = 1'b1
+    parameter int unsigned LIVE_STEP_W  = 1,
+    parameter int unsigned BANK_STEP_W  = 1,
+    parameter logic        BANK_STEPS   = 1'b1,
+    parameter logic        FLUSH_STEPS  = 1'b0,
+    parameter int unsigned FLUSH_STEP_W = 1
 ) (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    input  logic                   latch_i,
-    input  logic [LIVE_STEP_W-1:0] live_step_i,
-    input  logic [BANK_STEP_W-1:0] bank_step_i,
-    output logic [           31:0] live_o,
-    output logic [           31:0] bank_o
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    latch_i,
+    input  logic [ LIVE_STEP_W-1:0] live_step_i,
+    input  logic [ BANK_STEP_W-1:0] bank_step_i,
+    input  logic                    flush_i,
+    input  logic [FLUSH_STEP_W-1:0] flush_step_i,
+    output logic [            31:0] live_o,
+    output logic [            31:0] bank_o
 );
 
   localparam int unsigned COUNTER_W = 32;
@@ -78,9 +82,23 @@ module sgt_stats_counter #(
     end
   end
 
+  // FLUSH
+  if (FLUSH_STEPS && !BANK_STEPS) begin : g_flush_check
+    $error("FLUSH_STEPS needs BANK_STEPS");
+  end
+
+  if (!FLUSH_STEPS) begin : g_flush_unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [FLUSH_STEP_W:0] flush_unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign flush_unused = {flush_i, flush_step_i};
+  end
+
   // BANK
   if (BANK_STEPS) begin : g_bank_adder
     counter_t bank_sum;
+    counter_t bank_next;
 
     if (BANK_STEP_W == 1 && LIVE_STEP_W == 1) begin : g_bank_increment
       counter_t bank_increment;
@@ -95,13 +113,24 @@ module sgt_stats_counter #(
       assign bank_sum = saturating_add(bank_base, COUNTER_W'(bank_step_i), BANK_STEP_W);
     end
 
+    // A flush in a latch cycle adds its count to the live count in place of the bank step. The
+    // flush flag is the run start, so it gets an adder of its own and selects after the carries.
+    if (FLUSH_STEPS) begin : g_flush
+      counter_t flush_sum;
+
+      assign flush_sum = saturating_add(live_q, COUNTER_W'(flush_step_i), FLUSH_STEP_W);
+      assign bank_next = latch_i && flush_i ? flush_sum : bank_sum;
+    end else begin : g_no_flush
+      assign bank_next = bank_sum;
+    end
+
     assign bank_enable = latch_i || (bank_step_i != '0);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         bank_q <= '0;
       end else if (bank_enable) begin
-        bank_q <= bank_sum;
+        bank_q <= bank_next;
       end
     end
   end else begin : g_bank_copy

@@ -65,13 +65,15 @@ module sgt_stats_sources
           .LIVE_STEP_W(SOURCE_STEP_W),
           .BANK_STEPS (1'b0)
       ) u_counter (
-          .clk_i      (clk_i),
-          .rst_ni     (rst_ni),
-          .latch_i    (source_latch[k]),
-          .live_step_i(source_step[k][SOURCE_STEP_W-1:0]),
-          .bank_step_i(1'b0),
-          .live_o     (source_live[s][k]),
-          .bank_o     (source_bank[s][k])
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .latch_i     (source_latch[k]),
+          .live_step_i (source_step[k][SOURCE_STEP_W-1:0]),
+          .bank_step_i (1'b0),
+          .flush_i     (1'b0),
+          .flush_step_i(1'b0),
+          .live_o      (source_live[s][k]),
+          .bank_o      (source_bank[s][k])
       );
     end
   end

@@ -27,13 +27,15 @@ module sgt_stats_specials
       sgt_stats_counter #(
           .BANK_STEPS(1'b0)
       ) u_counter (
-          .clk_i      (clk_i),
-          .rst_ni     (rst_ni),
-          .latch_i    (latch_decided_i),
-          .live_step_i(special_event_i[k][t]),
-          .bank_step_i(1'b0),
-          .live_o     (special_live[k][t]),
-          .bank_o     (special_bank[k][t])
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .latch_i     (latch_decided_i),
+          .live_step_i (special_event_i[k][t]),
+          .bank_step_i (1'b0),
+          .flush_i     (1'b0),
+          .flush_step_i(1'b0),
+          .live_o      (special_live[k][t]),
+          .bank_o      (special_bank[k][t])
       );
     end
   end

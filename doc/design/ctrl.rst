@@ -66,6 +66,20 @@ counters give each register its own saturating adder, so one outcome per cycle, 
 the flush counts are all taken in the same cycle. Both sets are flops (about 480 pairs of 32-bit
 registers). A latch copies live to bank in one cycle, which a single-port RAM could not do.
 
+The flush counters (the global one and one per condition) take the flush count on a port of their
+own (``FLUSH_STEPS`` of ``sgt_stats_counter``). A third adder sums the live count and the flush count,
+and in a latch cycle with a flush the bank takes that sum in place of the live count plus the bank
+step. The flush flag equals run start in the Central build (the checker of ``sgt_stats`` asserts
+it), so run start and the latch only select among sums whose carries have settled. The flush count
+used to replace the bank step ahead of a single adder on the latch-selected base, which put run
+start in front of the carry chain.
+
+With ``make unit_sta``, ``sgt_stats_conditions`` went from 19,590 to 20,149 cells and from +4.503 to
++4.980 ns of slow setup slack, and ``sgt_stats`` at the parameters of its layout row from 23,608 to
+24,199 cells and from +3.135 to +3.930 ns. Timed again with a scratch OpenROAD script that is not
+in the repository, the worst path from ``run_start_i`` into a bank register of ``sgt_stats`` went
+from +4.646 to +6.557 ns. The whole build has not been synthesized with this change.
+
 The statistics epoch is one bit that turns over at every spill end. The condition stage output takes
 the epoch by comparing T with the spill-end time, and the candidate carries it through the scheduler.
 An outcome of the current epoch adds to the live counter, and one of the previous epoch to the bank.

@@ -1,10 +1,13 @@
 // Bound assertions for the statistics epochs and the bank ready flag.
 module sgt_stats_checker
   import sgt_pkg::*;
-(
+#(
+    parameter logic LOCAL_BUILD = 1'b0
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic run_start_i,
+    input logic sched_stats_flush_i,
     input logic latch,
     input logic epoch_q,
     input logic cond_epoch,
@@ -52,6 +55,13 @@ module sgt_stats_checker
     else $error("outcome of epoch %0d with no candidate of it open", e);
   end
 
+  // FLUSH
+  // A flush counter takes its flush count only in a latch cycle, so the flag must be the run start.
+  // The Local build has no scheduler and never flushes.
+  assert_flush_is_run_start :
+  assert property (sched_stats_flush_i == (run_start_i && !LOCAL_BUILD))
+  else $error("flush flag %0b with run start %0b", sched_stats_flush_i, run_start_i);
+
   // BANK READY
   assert_ready_with_closed_epoch :
   assert property ($rose(bank_ready_q) && !$past(run_start_i) |-> open_q[!epoch_q] == '0)
@@ -90,10 +100,13 @@ module sgt_stats_checker
 
 endmodule
 
-bind sgt_stats sgt_stats_checker u_stats_checker (
+bind sgt_stats sgt_stats_checker #(
+    .LOCAL_BUILD(LOCAL_BUILD)
+) u_stats_checker (
     .clk_i                 (clk_i),
     .rst_ni                (rst_ni),
     .run_start_i           (run_start_i),
+    .sched_stats_flush_i   (sched_stats_flush_i),
     .latch                 (latch),
     .epoch_q               (epoch_q),
     .cond_epoch            (cond_epoch),

@@ -1,16 +1,20 @@
 // Bound assertions for one saturating live counter and its bank copy.
 module sgt_stats_counter_checker #(
-    parameter int unsigned LIVE_STEP_W = 1,
-    parameter int unsigned BANK_STEP_W = 1,
-    parameter logic        BANK_STEPS  = 1'b1
+    parameter int unsigned LIVE_STEP_W  = 1,
+    parameter int unsigned BANK_STEP_W  = 1,
+    parameter logic        BANK_STEPS   = 1'b1,
+    parameter logic        FLUSH_STEPS  = 1'b0,
+    parameter int unsigned FLUSH_STEP_W = 1
 ) (
-    input logic                   clk_i,
-    input logic                   rst_ni,
-    input logic                   latch_i,
-    input logic [LIVE_STEP_W-1:0] live_step_i,
-    input logic [BANK_STEP_W-1:0] bank_step_i,
-    input logic [           31:0] live_o,
-    input logic [           31:0] bank_o
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic                    latch_i,
+    input logic [ LIVE_STEP_W-1:0] live_step_i,
+    input logic [ BANK_STEP_W-1:0] bank_step_i,
+    input logic                    flush_i,
+    input logic [FLUSH_STEP_W-1:0] flush_step_i,
+    input logic [            31:0] live_o,
+    input logic [            31:0] bank_o
 );
 
   localparam logic [31:0] COUNTER_MAX = '1;
@@ -29,14 +33,22 @@ module sgt_stats_counter_checker #(
   endfunction
 
   // BANK STEPS
-  // A counter without bank steps has its bank step input tied to 0.
+  // A counter without bank steps has its bank step input tied to 0. In a latch cycle with a flush
+  // the flush count takes the place of the bank step, and a counter without a flush port ignores
+  // its flush inputs.
   logic [31:0] bank_step;
+  logic [31:0] latch_step;
 
-  assign bank_step = BANK_STEPS ? 32'(bank_step_i) : '0;
+  assign bank_step  = BANK_STEPS ? 32'(bank_step_i) : '0;
+  assign latch_step = FLUSH_STEPS && flush_i ? 32'(flush_step_i) : bank_step;
 
   assert_no_bank_step_without_adder :
   assert property (BANK_STEPS || bank_step_i == '0)
   else $error("bank step %0d on a counter without bank steps", bank_step_i);
+
+  assert_flush_at_latch :
+  assert property (flush_i |-> latch_i)
+  else $error("flush outside a latch cycle");
 
   // MONOTONIC BETWEEN LATCHES
   assert_live_never_decreases :
@@ -104,12 +116,12 @@ module sgt_stats_counter_checker #(
   else $error("bank counter below the maximum did not add its step exactly");
 
   assert_bank_copy_at_latch :
-  assert property (latch_i && bank_step == '0 |=> bank_o == $past(live_o))
+  assert property (latch_i && latch_step == '0 |=> bank_o == $past(live_o))
   else $error("bank %0d is not the live count %0d of the latch cycle", bank_o, $past(live_o));
 
   assert_latch_moves_live :
   assert property (latch_i |=> bank_o == saturated(
-      $past(live_o), $past(bank_step)
+      $past(live_o), $past(latch_step)
   ) && live_o == saturated(
       '0, 32'($past(live_step_i))
   ))
@@ -118,15 +130,19 @@ module sgt_stats_counter_checker #(
 endmodule
 
 bind sgt_stats_counter sgt_stats_counter_checker #(
-    .LIVE_STEP_W(LIVE_STEP_W),
-    .BANK_STEP_W(BANK_STEP_W),
-    .BANK_STEPS (BANK_STEPS)
+    .LIVE_STEP_W (LIVE_STEP_W),
+    .BANK_STEP_W (BANK_STEP_W),
+    .BANK_STEPS  (BANK_STEPS),
+    .FLUSH_STEPS (FLUSH_STEPS),
+    .FLUSH_STEP_W(FLUSH_STEP_W)
 ) u_stats_counter_checker (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .latch_i    (latch_i),
-    .live_step_i(live_step_i),
-    .bank_step_i(bank_step_i),
-    .live_o     (live_o),
-    .bank_o     (bank_o)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .latch_i     (latch_i),
+    .live_step_i (live_step_i),
+    .bank_step_i (bank_step_i),
+    .flush_i     (flush_i),
+    .flush_step_i(flush_step_i),
+    .live_o      (live_o),
+    .bank_o      (bank_o)
 );

@@ -1,14 +1,18 @@
 // Proof wrapper of one saturating statistics counter with its bank copy.
 module stats_counter_props #(
-    parameter int unsigned LIVE_STEP_W = 13,
-    parameter int unsigned BANK_STEP_W = 13,
-    parameter logic        BANK_STEPS  = 1'b1
+    parameter int unsigned LIVE_STEP_W  = 13,
+    parameter int unsigned BANK_STEP_W  = 13,
+    parameter logic        BANK_STEPS   = 1'b1,
+    parameter logic        FLUSH_STEPS  = 1'b0,
+    parameter int unsigned FLUSH_STEP_W = 12
 ) (
-    input logic                   clk_i,
-    input logic                   rst_ni,
-    input logic                   latch_i,
-    input logic [LIVE_STEP_W-1:0] live_step_i,
-    input logic [BANK_STEP_W-1:0] bank_step_i
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic                    latch_i,
+    input logic [ LIVE_STEP_W-1:0] live_step_i,
+    input logic [ BANK_STEP_W-1:0] bank_step_i,
+    input logic                    flush_i,
+    input logic [FLUSH_STEP_W-1:0] flush_step_i
 );
 
   localparam logic [31:0] COUNTER_MAX = '1;
@@ -17,18 +21,28 @@ module stats_counter_props #(
   logic [31:0] bank;
 
   sgt_stats_counter #(
-      .LIVE_STEP_W(LIVE_STEP_W),
-      .BANK_STEP_W(BANK_STEP_W),
-      .BANK_STEPS (BANK_STEPS)
+      .LIVE_STEP_W (LIVE_STEP_W),
+      .BANK_STEP_W (BANK_STEP_W),
+      .BANK_STEPS  (BANK_STEPS),
+      .FLUSH_STEPS (FLUSH_STEPS),
+      .FLUSH_STEP_W(FLUSH_STEP_W)
   ) u_counter (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .latch_i    (latch_i),
-      .live_step_i(live_step_i),
-      .bank_step_i(bank_step_i),
-      .live_o     (live),
-      .bank_o     (bank)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .latch_i     (latch_i),
+      .live_step_i (live_step_i),
+      .bank_step_i (bank_step_i),
+      .flush_i     (flush_i),
+      .flush_step_i(flush_step_i),
+      .live_o      (live),
+      .bank_o      (bank)
   );
+
+  // STEP TAKEN AT A LATCH
+  logic [31:0] latch_step;
+
+  assign latch_step = FLUSH_STEPS && flush_i ? 32'(flush_step_i) :
+      BANK_STEPS ? 32'(bank_step_i) : '0;
 
   // RESET AND HISTORY
   logic                   init_q = 1'b1;
@@ -36,6 +50,7 @@ module stats_counter_props #(
   logic                   latch_q;
   logic [LIVE_STEP_W-1:0] live_step_q;
   logic [BANK_STEP_W-1:0] bank_step_q;
+  logic [           31:0] latch_step_q;
   logic [           31:0] live_q;
   logic [           31:0] bank_q;
 
@@ -49,6 +64,7 @@ module stats_counter_props #(
       latch_q      <= 1'b0;
       live_step_q  <= '0;
       bank_step_q  <= '0;
+      latch_step_q <= '0;
       live_q       <= '0;
       bank_q       <= '0;
     end else begin
@@ -56,6 +72,7 @@ module stats_counter_props #(
       latch_q      <= latch_i;
       live_step_q  <= live_step_i;
       bank_step_q  <= BANK_STEPS ? bank_step_i : '0;
+      latch_step_q <= latch_step;
       live_q       <= live;
       bank_q       <= bank;
     end
@@ -63,7 +80,9 @@ module stats_counter_props #(
 
   // ENVIRONMENT
   // Reset is low in the first cycle only. Every other input is free. A counter without bank steps
-  // ignores its bank step input, so its expected bank step is 0.
+  // ignores its bank step input, so its expected bank step is 0. A counter with a flush port takes
+  // the flush count in place of the bank step in a latch cycle with a flush, and every other counter
+  // ignores the flush inputs.
   assume property (@(posedge clk_i) rst_ni == !init_q);
 
   // EXPECTED VALUES
@@ -74,7 +93,7 @@ module stats_counter_props #(
 
   assign live_sum = {1'b0, live_q} + 33'(live_step_q);
   assign bank_sum = {1'b0, bank_q} + 33'(bank_step_q);
-  assign latch_bank_sum = {1'b0, live_q} + 33'(bank_step_q);
+  assign latch_bank_sum = {1'b0, live_q} + 33'(latch_step_q);
   assign checked = rst_ni && past_valid_q;
 
   // NEVER WRAPS
@@ -93,12 +112,12 @@ module stats_counter_props #(
 
   // LATCH
   // The live count restarts from the step of the latch cycle, and the bank takes the live count
-  // of that cycle plus its own step.
+  // of that cycle plus its own step or the flush count.
   assert property (@(posedge clk_i) !checked || !latch_q || live == 32'(live_step_q));
   assert property (@(posedge clk_i) !checked || !latch_q || latch_bank_sum[32]
       || bank == latch_bank_sum[31:0]);
   assert property (@(posedge clk_i) !checked || !latch_q || !latch_bank_sum[32]
       || bank == COUNTER_MAX);
-  assert property (@(posedge clk_i) !checked || !latch_q || bank_step_q != '0 || bank == live_q);
+  assert property (@(posedge clk_i) !checked || !latch_q || latch_step_q != '0 || bank == live_q);
 
 endmodule
