@@ -71,6 +71,7 @@ module sgt_merge
   logic [ NUM_SOURCES-1:0] thresh_change;
   logic [ NUM_SOURCES-1:0] width_change;
   logic [ NUM_SOURCES-1:0] thresh_update_q;
+  logic                    settings_change_d;
   logic                    settings_change_q;
   logic                    recompute_q;
 
@@ -81,6 +82,8 @@ module sgt_merge
           (cfg_half_width_max_i[s] != half_width_max_q[s]);
     end
   end
+
+  assign settings_change_d = (|thresh_change) || (|width_change);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -103,7 +106,7 @@ module sgt_merge
         thresh1_q[s] <= cfg_thresh1_i[s];
       end
       thresh_update_q <= thresh_change;
-      settings_change_q <= (|thresh_change) || (|width_change);
+      settings_change_q <= settings_change_d;
       recompute_q <= settings_change_q;
     end
   end
@@ -129,8 +132,9 @@ module sgt_merge
   ref_pointer_t queue_read_q;
   logic [WINDOW_DEPTH-1:0] queue_head_q;  // one-hot copy of the read slot
   ref_pointer_t queue_write_q;
-  ref_pointer_t queue_count;
-  logic queue_empty;
+  logic queue_empty_q;
+  logic queue_empty_d;
+  logic queue_single;
   sgt_time_t queue_head_stamp;
   logic [REF_PTR_W-2:0] queue_slot[2];
   fifo_seq_t queue_head_seq;
@@ -148,7 +152,8 @@ module sgt_merge
   logic [NUM_SOURCES-1:0] window_reference_n_q;  // active-low copy of the select
   logic [NUM_SOURCES-1:0] window_need_head;
   logic window_next_valid;
-  logic window_cutoff_valid;
+  logic window_cutoff_valid_q;
+  logic window_cutoff_valid_d;
   sgt_time_t window_cutoff_q[NUM_SOURCES];  // T - hwmax, or frontier - hwmax without a reference
   sgt_time_t window_cutoff_next[NUM_SOURCES];
   logic window_cutoff_load;
@@ -177,7 +182,6 @@ module sgt_merge
   sgt_time_t horizon_q;
   sgt_time_t low_water;  // min(reference watermark, horizon) of the cycle before
   logic low_water_valid_q;
-  logic frontier_cutoff_valid_q;
 
   logic [1:0] discard_q[NUM_SOURCES];
   logic skipped_q;
@@ -244,10 +248,15 @@ module sgt_merge
   // REFERENCE QUEUE
   // Every loaded entry of the reference source is a reference. They wait here until the
   // next-reference register takes them, and their window entries stay loaded until then.
-  assign queue_count   = queue_write_q - queue_read_q;
   assign queue_slot[0] = queue_write_q[REF_PTR_W-2:0];
   assign queue_slot[1] = queue_write_q[REF_PTR_W-2:0] + 1'b1;
-  assign queue_empty   = (queue_count == '0);
+
+  // The empty flag is a register, so that the pointer difference stays off the take and the
+  // window control. A load always leaves an entry behind, because a take needs one that was
+  // there before.
+  assign queue_single = ((queue_write_q - queue_read_q) == REF_PTR_W'(1));
+  assign queue_empty_d = run_start_i ||
+      ((ref_load == 2'd0) && (queue_empty_q || (queue_single && ref_take)));
 
   // The head is selected by a one-hot copy of the read slot, because the binary pointer drove the
   // select of every stamp and sequence bit through a long buffer tree.
@@ -277,6 +286,14 @@ module sgt_merge
       if (ref_load != 2'd0) begin
         queue_write_q <= queue_write_q + REF_PTR_W'(ref_load);
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_empty_q <= 1'b1;
+    end else begin
+      queue_empty_q <= queue_empty_d;
     end
   end
 
@@ -328,13 +345,13 @@ module sgt_merge
   // the boundary, so that later heads below it are skipped and the switch follows.
   assign boundary_all_late = ((enable_q & ~horizon_merge_late_i) == '0);
   assign boundary_jump = ctrl_merge_boundary_valid_i && boundary_all_late && !ref_valid_q &&
-      queue_empty && !ref_head_valid && !(frontier_valid_q && boundary_frontier_after_q);
+      queue_empty_q && !ref_head_valid && !(frontier_valid_q && boundary_frontier_after_q);
 
   // NEXT REFERENCE
   assign pin_room = (32'(pin_count) + 32'(start_valid_q)) < PIN_DEPTH;
   assign ref_advance = ref_valid_q && (&window_ready) && pin_room && !settings_change_q &&
       !recompute_q && !run_start_i && !boundary_hold;
-  assign ref_take = !queue_empty && !recompute_q && !run_start_i && (!ref_valid_q || ref_advance);
+  assign ref_take = !queue_empty_q && !recompute_q && !run_start_i && (!ref_valid_q || ref_advance);
   assign ref_base = recompute_q ? ref_stamp_q : queue_head_stamp;
 
   always_comb begin
@@ -461,13 +478,13 @@ module sgt_merge
   // compare. A valid reference-source head holds the frontier in the cycle it is loaded or
   // skipped, so that the candidate cannot overtake a reference loaded in that cycle.
   assign candidate_ahead = !frontier_valid_q || time_after(candidate_q, frontier_q);
-  assign frontier_update = ref_valid_q || !queue_empty || boundary_jump ||
+  assign frontier_update = ref_valid_q || !queue_empty_q || boundary_jump ||
       (!ref_head_valid && candidate_valid_q && candidate_ahead);
 
   always_comb begin
     if (ref_valid_q) begin
       frontier_d = ref_stamp_q;
-    end else if (!queue_empty) begin
+    end else if (!queue_empty_q) begin
       frontier_d = queue_head_stamp;
     end else if (boundary_jump) begin
       frontier_d = boundary_time_q;
@@ -515,7 +532,7 @@ module sgt_merge
       frontier_after_d = next_frontier_after;
     end else if (ref_valid_q) begin
       frontier_after_d = next_ref_after;
-    end else if (!queue_empty) begin
+    end else if (!queue_empty_q) begin
       frontier_after_d = next_queue_after;
     end else if (boundary_jump) begin
       frontier_after_d = 1'b1;
@@ -539,17 +556,6 @@ module sgt_merge
       retire_q <= '0;
     end else begin
       retire_q <= frontier_q - RETIRE_MARGIN;
-    end
-  end
-
-  // DISCARD CUTOFF WITHOUT A LOADED REFERENCE
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      frontier_cutoff_valid_q <= 1'b0;
-    end else if (run_start_i) begin
-      frontier_cutoff_valid_q <= 1'b0;
-    end else begin
-      frontier_cutoff_valid_q <= frontier_valid_q;
     end
   end
 
@@ -579,19 +585,32 @@ module sgt_merge
     end
   end
 
+  // WINDOW CUTOFF VALID
+  // The flag is registered from the next values of its terms, so that the window pops start at a
+  // flop. Without a reference the cutoff is valid from the cycle after the frontier, because the
+  // cutoff register follows the frontier one cycle late.
+  assign window_cutoff_valid_d = !settings_change_d && !settings_change_q &&
+      (ref_valid_d || (!run_start_i && frontier_valid_q && queue_empty_d));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_cutoff_valid_q <= 1'b0;
+    end else begin
+      window_cutoff_valid_q <= window_cutoff_valid_d;
+    end
+  end
+
   // WINDOWS
   assign window_next_valid = ref_valid_q && !recompute_q;
-  assign window_cutoff_valid = !settings_change_q && !recompute_q &&
-      (ref_valid_q || (frontier_cutoff_valid_q && queue_empty));
 
   // The reference source skips every head below the frontier, because other sources may already
   // have discarded entries in its window. Its loaded entries keep the cutoff of the others.
   always_comb begin
     for (int s = 0; s < NUM_SOURCES; s++) begin
       window_reference[s] = !window_reference_n_q[s];
-      window_need_head[s] = window_reference[s] && !ref_valid_q && queue_empty;
+      window_need_head[s] = window_reference[s] && !ref_valid_q && queue_empty_q;
       window_head_cutoff[s] = window_reference[s] ? frontier_q : window_cutoff_q[s];
-      window_head_cutoff_valid[s] = window_reference[s] ? frontier_valid_q : window_cutoff_valid;
+      window_head_cutoff_valid[s] = window_reference[s] ? frontier_valid_q : window_cutoff_valid_q;
     end
   end
 
@@ -621,7 +640,7 @@ module sgt_merge
         .next_high_i           (ref_high_q[s]),
         .next_low_i            (ref_low_q[s]),
         .need_head_i           (window_need_head[s]),
-        .cutoff_valid_i        (window_cutoff_valid),
+        .cutoff_valid_i        (window_cutoff_valid_q),
         .cutoff_load_i         (window_cutoff_load),
         .cutoff_next_i         (window_cutoff_next[s]),
         .head_cutoff_valid_i   (window_head_cutoff_valid[s]),

@@ -299,6 +299,26 @@ makes exactly one place. The cutoff compare of the first head is therefore the l
 discard, the load and ``merge_fifo_pop_o``, and the eviction picks between the two shifted windows
 at the end of the update. The FIFO should still use the pop count in a short path.
 
+The reference queue keeps its empty flag in a register (``queue_empty_q``) next to the two pointers.
+A load always leaves an entry behind, because a take needs an entry that was already there, so the
+queue becomes empty only in a cycle without a load that found it empty or took its single entry. The
+pointer difference now feeds only that single-entry term, and the queue pointers no longer reach the
+take, the frontier, the window control, the pops or the queue writes behind them. The cutoff valid
+flag of the windows is a register too (``window_cutoff_valid_q``), loaded from the next values of
+its terms: the settings change, the next reference valid flag and, without a reference, the
+frontier flag and the next empty flag. It replaces the registered frontier flag of the previous
+form. Every control input of a window that feeds the discard and the pop is then a flop or one gate
+after flops. The merge checker asserts in every test that the empty flag equals a zero pointer
+difference and that the cutoff valid flag equals its terms of the present cycle. Group 3 of
+``merge_props.sv`` holds the same two invariants for the induction of ``merge.sby``.
+
+We first also gave the queue writes a one-hot copy of the write slot. It removed no further path,
+because the registered empty flag already takes the write pointer out of the load cone, and its
+stamp and sequence writes added about 3,000 square micrometres to the logic that ABC maps. At two
+sources that moved the mapped area over 317,520, the step of the Liberty wire-load table from the
+50k to the 100k model, and ABC then buffered the whole unit (86,481 cells against 52,740), so the
+binary write slot was kept.
+
 The settings inputs only feed the copies and the change flags, so they stay off the paths to the
 discard, the pops and the start. The boundary flags start at flops (Spill boundary). The minimum of
 the reference watermark and the horizon is taken from registered copies of both, so its compare
@@ -307,10 +327,25 @@ is fed by one compare of the registered candidate against the frontier and a mux
 references take it without a compare.
 
 With ``make unit_sta UNIT=sgt_merge UNIT_PARAMS=NUM_SOURCES=1`` the worst path of the merge at one
-source runs from ``fifo_merge_watermark_i`` through the window's ready flag, the advance of the next
-reference and the cutoff select into the entry cutoff register of the window, at +3.111 ns. The
-registered boundary compares and the registered copies of the watermark and the horizon moved these
-port paths:
+source runs from the frontier register through the subtraction of the retire margin into
+``retire_q``, at +3.299 ns, and at two sources from ``fifo_merge_head_i`` into the entry cutoff
+register of a window, at +3.289 ns. The registered empty flag and cutoff valid flag moved these paths
+(reported with ``find_timing_paths`` on the netlist and constraints of each run, at two sources and
+one source):
+
+==========================================================  ===================  ===================
+Worst path, two sources / one source                        Before               After
+==========================================================  ===================  ===================
+queue write pointer into the queue stamps                   +5.666 / +5.622 ns   +8.455 / +8.314 ns
+queue pointers into ``merge_fifo_pop_o``                    +4.934 / +4.851 ns   no path
+any start into ``merge_fifo_pop_o``                         +3.393 / +3.357 ns   +3.428 / +3.549 ns
+==========================================================  ===================  ===================
+
+The pop now starts at the entry cutoff register of the window (through the drop count and the room)
+or at ``fifo_merge_head_i`` (through the head compare).
+
+The registered boundary compares and the registered copies of the watermark and the horizon moved
+these port paths:
 
 =================================================  ==========  ==========
 Worst path at one source                           Before      After
@@ -373,15 +408,25 @@ registered entry cutoff and shortened pop path           15,016 (174,223)       
 =======================================================  =====================  ===========
 16 sources, before the window copy of the select         711,847 (6,919,870)    +1.094 ns
 16 sources, with that copy and the late discard count    not recorded           +1.239 ns
-one source (``UNIT_PARAMS=NUM_SOURCES=1``), present      27,661 (341,242)       +3.111 ns
+two sources, before the registered empty flag            52,740 (657,992)       +3.151 ns
+one source, before the registered empty flag             27,661 (341,242)       +3.111 ns
+two sources (``UNIT_PARAMS=NUM_SOURCES=2``), present     52,490 (647,342)       +3.289 ns
+one source (``UNIT_PARAMS=NUM_SOURCES=1``), present      27,534 (345,043)       +3.299 ns
 =======================================================  =====================  ===========
 
-The last row of each table is the present RTL. Area is in square micrometres at the slow corner.
+The rows marked present, and the last row of the window table, are the present RTL. Area is in
+square micrometres at the slow corner.
 Every path of the present window from an input port has +3.58 ns or more. With the one-hot
 reference select, no reported path of ``sgt_merge`` at 16 sources started at ``cfg_ref_source_i``.
 
 A SymbiYosys miter of ``sgt_merge`` at two sources, before and after the registered entry cutoff,
 was proved equal at every port by k-induction. Its configuration is not kept in the repository.
+The registered empty flag and cutoff valid flag were proved the same way at one and at two sources,
+by k-induction at depth 4 against the merge before the change. Every output, every register of the
+same name and the two flags against the terms they replace are asserted equal. The miter assumes
+that the reference queue holds at most eight references, which ``merge.sby`` proves (group 6) and
+the merge checker asserts, because a wrapped pointer difference is a state the flag does not follow.
+Its configuration is not kept in the repository either.
 ``eqy`` could not prove the change, because the registers move by a cycle.
 
 The newest-stamp compare is proved in two tasks of ``merge_window_compare.sby`` by ``make formal``.

@@ -50,9 +50,11 @@ module sgt_merge_checker
     input fifo_entry_t [1:0] window_load_entry[NUM_SOURCES],
     input logic [1:0] window_discard[NUM_SOURCES],
     input logic [1:0] ref_load,
-    input logic [$clog2(WINDOW_DEPTH):0] queue_count,
+    input logic [$clog2(WINDOW_DEPTH):0] queue_write,
     input logic [$clog2(WINDOW_DEPTH):0] queue_read,
     input logic [WINDOW_DEPTH-1:0] queue_head,
+    input logic queue_empty,
+    input logic window_cutoff_valid,
     input logic [NUM_SOURCES-1:0] ref_select,
     input logic [NUM_SOURCES-1:0] window_reference_n,
     input logic boundary_open,
@@ -66,6 +68,10 @@ module sgt_merge_checker
   localparam int unsigned POPPED_DEPTH = 2 * WINDOW_DEPTH;
 
   typedef logic [$clog2(POPPED_DEPTH)-1:0] popped_t;
+
+  logic [$clog2(WINDOW_DEPTH):0] queue_count;
+
+  assign queue_count = queue_write - queue_read;
 
   default clocking cb @(posedge clk_i);
   endclocking
@@ -423,6 +429,26 @@ module sgt_merge_checker
   a_reference_queue_head :
   assert property (queue_head == WINDOW_DEPTH'(1) << queue_read[$clog2(WINDOW_DEPTH)-1:0]);
 
+  a_reference_queue_empty :
+  assert property (queue_empty == (queue_count == '0));
+
+  // REGISTERED WINDOW CONTROL
+  // Without a reference the cutoff is valid from the cycle after the frontier, and a run start
+  // clears that cycle.
+  logic frontier_valid_prior_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frontier_valid_prior_q <= 1'b0;
+    end else begin
+      frontier_valid_prior_q <= frontier_valid && !run_start_i;
+    end
+  end
+
+  a_window_cutoff_valid :
+  assert property (window_cutoff_valid == (!settings_change && !recompute &&
+                   (ref_valid || (frontier_valid_prior_q && queue_empty))));
+
   a_window_reference_copy :
   assert property (window_reference_n == ~ref_select);
 
@@ -516,9 +542,11 @@ bind sgt_merge sgt_merge_checker #(
     .window_load_entry           (window_load_entry),
     .window_discard              (window_discard),
     .ref_load                    (ref_load),
-    .queue_count                 (queue_count),
+    .queue_write                 (queue_write_q),
     .queue_read                  (queue_read_q),
     .queue_head                  (queue_head_q),
+    .queue_empty                 (queue_empty_q),
+    .window_cutoff_valid         (window_cutoff_valid_q),
     .ref_select                  (ref_select_q),
     .window_reference_n          (window_reference_n_q),
     .boundary_open               (boundary_open),

@@ -126,7 +126,7 @@ module merge_props
 
   assign ref_load = u_merge.ref_load;
   assign ref_load_entry = u_merge.ref_load_entry;
-  assign queue_count = u_merge.queue_count;
+  assign queue_count = u_merge.queue_write_q - u_merge.queue_read_q;
   assign queue_read = u_merge.queue_read_q[SLOT_W-1:0];
 
   // The FIFO model of each source numbers its entries from 0 at a run start and remembers the
@@ -273,6 +273,23 @@ module merge_props
   end
 
   `INVARIANT(3, g_head_slot, !rst_ni || u_merge.queue_head_q == WINDOW_DEPTH'(1) << queue_read)
+  `INVARIANT(3, g_queue_empty, !rst_ni || u_merge.queue_empty_q == (queue_count == '0))
+
+  // The registered cutoff valid flag equals its terms in the present cycle. The frontier term is
+  // the frontier flag of the cycle before, cleared by a run start.
+  logic frontier_valid_prior_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frontier_valid_prior_q <= 1'b0;
+    end else begin
+      frontier_valid_prior_q <= u_merge.frontier_valid_q && !run_start_i;
+    end
+  end
+
+  `INVARIANT(3, g_cutoff_valid, !rst_ni || u_merge.window_cutoff_valid_q
+      == (!u_merge.settings_change_q && !u_merge.recompute_q && (u_merge.ref_valid_q
+      || (frontier_valid_prior_q && u_merge.queue_empty_q))))
   `INVARIANT(4, g_ref_top, !rst_ni || u_merge.ref_stamp_q[TIME_W-1-:TOP_W] == '0)
   `INVARIANT(4, g_start_top, !rst_ni || u_merge.start_stamp_q[TIME_W-1-:TOP_W] == '0)
   `INVARIANT(4, g_loaded_top, !rst_ni || loaded_stamp_q[TIME_W-1-:TOP_W] == '0)
