@@ -811,7 +811,8 @@ tracked case is reached within the bound.
      - ``sched_bound_timeline_cover``
    * - A strobe that the exact state passes finds fewer than D events in a reference derandomizer
        that reads one event out every R cycles, and the exact backlog equals that derandomizer's
-       last finish time minus ``now``.
+       last finish time minus ``now``. In this task and the two below, the registered release check
+       equals the compare of the exact backlog with the limit plus one of the cycle before.
      - ``sgt_throttle_emu``
      - unbounded, k-induction (k = 4)
      - smtbmc yices

@@ -444,6 +444,7 @@ module sgt_core
     logic          [   EMU_LEAD_W-1:0] sched_throttle_lead;
     logic                              sched_throttle_admit;
     logic                              throttle_sched_admit_ok;
+    logic                              throttle_sched_admit_special_ok;
     logic                              sched_throttle_special;
     logic                              sched_throttle_strobe;
     logic                              sched_throttle_physics;
@@ -488,6 +489,7 @@ module sgt_core
         .sched_throttle_lead_o             (sched_throttle_lead),
         .sched_throttle_admit_o            (sched_throttle_admit),
         .throttle_sched_admit_ok_i         (throttle_sched_admit_ok),
+        .throttle_sched_admit_special_ok_i (throttle_sched_admit_special_ok),
         .sched_throttle_special_o          (sched_throttle_special),
         .sched_throttle_strobe_o           (sched_throttle_strobe),
         .sched_throttle_physics_o          (sched_throttle_physics),
@@ -535,34 +537,35 @@ module sgt_core
     // THROTTLE
 
     sgt_throttle u_throttle (
-        .clk_i                      (clk_i),
-        .rst_ni                     (rst_n),
-        .run_start_i                (run_start),
-        .choke_i                    (choke_i),
-        .error_i                    (error_i),
-        .eb_release_i               (eb_release_i),
-        .cfg_choke_enable_i         (cfg_choke_enable),
-        .cfg_error_enable_i         (cfg_error_enable),
-        .cfg_autochoke_period_i     (cfg_autochoke_period),
-        .cfg_autochoke_high_i       (cfg_autochoke_high),
-        .cfg_autochoke_low_i        (cfg_autochoke_low),
-        .cfg_lock_enable_i          (cfg_lock_enable),
-        .cfg_emu_depth_i            (cfg_emu_depth),
-        .cfg_emu_readout_i          (cfg_emu_readout),
-        .ctrl_lock_release_i        (ctrl_lock_release),
-        .sched_throttle_lead_i      (sched_throttle_lead),
-        .sched_throttle_admit_i     (sched_throttle_admit),
-        .throttle_sched_admit_ok_o  (throttle_sched_admit_ok),
-        .sched_throttle_special_i   (sched_throttle_special),
-        .sched_throttle_strobe_i    (sched_throttle_strobe),
-        .sched_throttle_physics_i   (sched_throttle_physics),
-        .sched_throttle_drop_i      (sched_throttle_drop),
-        .sched_throttle_drop_later_i(sched_throttle_drop_later),
-        .throttle_sched_special_ok_o(throttle_sched_special_ok),
-        .throttle_sched_drop_o      (throttle_sched_drop),
-        .throttle_sched_cause_o     (throttle_sched_cause),
-        .throttle_special_choke_o   (throttle_special_choke),
-        .throttle_special_error_o   (throttle_special_error)
+        .clk_i                            (clk_i),
+        .rst_ni                           (rst_n),
+        .run_start_i                      (run_start),
+        .choke_i                          (choke_i),
+        .error_i                          (error_i),
+        .eb_release_i                     (eb_release_i),
+        .cfg_choke_enable_i               (cfg_choke_enable),
+        .cfg_error_enable_i               (cfg_error_enable),
+        .cfg_autochoke_period_i           (cfg_autochoke_period),
+        .cfg_autochoke_high_i             (cfg_autochoke_high),
+        .cfg_autochoke_low_i              (cfg_autochoke_low),
+        .cfg_lock_enable_i                (cfg_lock_enable),
+        .cfg_emu_depth_i                  (cfg_emu_depth),
+        .cfg_emu_readout_i                (cfg_emu_readout),
+        .ctrl_lock_release_i              (ctrl_lock_release),
+        .sched_throttle_lead_i            (sched_throttle_lead),
+        .sched_throttle_admit_i           (sched_throttle_admit),
+        .throttle_sched_admit_ok_o        (throttle_sched_admit_ok),
+        .throttle_sched_admit_special_ok_o(throttle_sched_admit_special_ok),
+        .sched_throttle_special_i         (sched_throttle_special),
+        .sched_throttle_strobe_i          (sched_throttle_strobe),
+        .sched_throttle_physics_i         (sched_throttle_physics),
+        .sched_throttle_drop_i            (sched_throttle_drop),
+        .sched_throttle_drop_later_i      (sched_throttle_drop_later),
+        .throttle_sched_special_ok_o      (throttle_sched_special_ok),
+        .throttle_sched_drop_o            (throttle_sched_drop),
+        .throttle_sched_cause_o           (throttle_sched_cause),
+        .throttle_special_choke_o         (throttle_special_choke),
+        .throttle_special_error_o         (throttle_special_error)
     );
 
     // DISTRIBUTION

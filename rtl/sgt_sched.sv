@@ -28,6 +28,7 @@ module sgt_sched
     output logic          [    EMU_LEAD_W-1:0] sched_throttle_lead_o,
     output logic                               sched_throttle_admit_o,
     input  logic                               throttle_sched_admit_ok_i,
+    input  logic                               throttle_sched_admit_special_ok_i,
     output logic                               sched_throttle_special_o,
     output logic                               sched_throttle_strobe_o,
     output logic                               sched_throttle_physics_o,
@@ -194,7 +195,10 @@ module sgt_sched
   // A special placed in this cycle takes slot now + 1 ahead of the candidate.
   assign admit_spacing = (!last_far && spacing_diff[COARSE_W-1]) || (place && near_special_s1) ||
       admit_calib_near;
-  assign admit_emulator = !throttle_sched_admit_ok_i;
+  // The throttle answers for both projections, with and without a special of this cycle, so the
+  // late special decision only selects.
+  assign admit_emulator = place || calib_fire ? !throttle_sched_admit_special_ok_i :
+      !throttle_sched_admit_ok_i;
   assign admit_full = pending_full || !record_sched_capture_ready_i ||
       record_sched_free_beats_i < (RECORD_ADDR_W + 1)'(len_s1);
 
@@ -227,38 +231,66 @@ module sgt_sched
   // becomes the last slot only on an empty queue and when no candidate is admitted behind it. A
   // calibration that fires is a special too. Its claim keeps every reservation at least the
   // spacing away, so a queue that is not empty already holds a later slot.
-  // The spaced copy for the calibration claim follows a SPACING switch one cycle late.
-  coarse_t last_spaced_q;
+  // A calibration fires only with its claim held, so its slot is taken from the claim register
+  // rather than through the claim mux, which waits for the admission.
+  coarse_t calib_held_slot;
+  logic    take_admit;
+  logic    take_place;
+  logic    take_calib;
+
+  assign take_admit = admit;
+  assign take_place = !admit && place && pending_empty;
+  assign take_calib = !admit && !place && calib_fire && pending_empty;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_valid_q  <= 1'b0;
-      last_slot_q   <= '0;
-      last_spaced_q <= '0;
-      last_age_q    <= '0;
+      last_valid_q <= 1'b0;
+      last_slot_q  <= '0;
+      last_age_q   <= '0;
     end else if (run_start_i) begin
       last_valid_q <= 1'b0;
       last_age_q   <= '0;
-    end else if (admit) begin
-      last_valid_q  <= 1'b1;
-      last_slot_q   <= slot_s1;
-      last_spaced_q <= slot_s1 + coarse_t'(cfg_spacing_i);
-      last_age_q    <= '0;
-    end else if (place && pending_empty) begin
-      last_valid_q  <= 1'b1;
-      last_slot_q   <= now_i + coarse_t'(1);
-      last_spaced_q <= now_i + coarse_t'(1) + coarse_t'(cfg_spacing_i);
-      last_age_q    <= '0;
-    end else if (calib_fire && pending_empty) begin
-      last_valid_q  <= 1'b1;
-      last_slot_q   <= sched_special_calib_slot_o;
-      last_spaced_q <= sched_special_calib_slot_o + coarse_t'(cfg_spacing_i);
-      last_age_q    <= '0;
-    end else begin
-      last_spaced_q <= last_slot_q + coarse_t'(cfg_spacing_i);
-      if (last_age_q != '1) begin
-        last_age_q <= last_age_q + 1'b1;
-      end
+    end else if (take_admit) begin
+      last_valid_q <= 1'b1;
+      last_slot_q  <= slot_s1;
+      last_age_q   <= '0;
+    end else if (take_place) begin
+      last_valid_q <= 1'b1;
+      last_slot_q  <= now_i + coarse_t'(1);
+      last_age_q   <= '0;
+    end else if (take_calib) begin
+      last_valid_q <= 1'b1;
+      last_slot_q  <= calib_held_slot;
+      last_age_q   <= '0;
+    end else if (last_age_q != '1) begin
+      last_age_q <= last_age_q + 1'b1;
+    end
+  end
+
+  // SPACED LAST SLOT
+  // The copy for the calibration claim follows a SPACING switch one cycle late. Its four sums come
+  // from registers and are joined by an AND-OR select, because synthesis merges sums that share the
+  // spacing and feed one mux into a single adder behind the late admission.
+  coarse_t last_spaced_q;
+  coarse_t spaced_admit;
+  coarse_t spaced_place;
+  coarse_t spaced_calib;
+  coarse_t spaced_last;
+  coarse_t last_spaced_d;
+
+  assign spaced_admit = slot_s1 + coarse_t'(cfg_spacing_i);
+  assign spaced_place = now_i + coarse_t'(1) + coarse_t'(cfg_spacing_i);
+  assign spaced_calib = calib_held_slot + coarse_t'(cfg_spacing_i);
+  assign spaced_last = last_slot_q + coarse_t'(cfg_spacing_i);
+  assign last_spaced_d = ({COARSE_W{take_admit}} & spaced_admit) |
+      ({COARSE_W{take_place}} & spaced_place) | ({COARSE_W{take_calib}} & spaced_calib) |
+      ({COARSE_W{!take_admit && !take_place && !take_calib}} & spaced_last);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_spaced_q <= '0;
+    end else if (!run_start_i) begin
+      last_spaced_q <= last_spaced_d;
     end
   end
 
@@ -334,6 +366,7 @@ module sgt_sched
       .place_o                    (place),
       .calib_claim_o              (sched_special_calib_claim_o),
       .calib_slot_o               (sched_special_calib_slot_o),
+      .calib_held_slot_o          (calib_held_slot),
       .calib_busy_o               (sched_special_calib_busy_o),
       .calib_due_o                (calib_due),
       .admit_calib_near_o         (admit_calib_near)
@@ -463,8 +496,15 @@ module sgt_sched
     end
   end
 
+  // The entry at the write pointer is free unless the queue is full, so it takes the death entry
+  // of every cycle and the push only moves the pointer. The late admission then drives no write
+  // enable of the queue.
+  logic death_slot_free;
+
+  assign death_slot_free = death_count_q != death_count_t'(DEATH_DEPTH) || death_pop;
+
   always_ff @(posedge clk_i) begin
-    if (death_push) begin
+    if (death_slot_free) begin
       death_queue_q[death_write_q] <= death_entry;
     end
   end

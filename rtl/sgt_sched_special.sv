@@ -31,6 +31,7 @@ module sgt_sched_special
     output logic                         place_o,
     output logic                         calib_claim_o,
     output coarse_t                      calib_slot_o,
+    output coarse_t                      calib_held_slot_o,
     output logic                         calib_busy_o,
     output logic                         calib_due_o,
     output logic                         admit_calib_near_o
@@ -158,6 +159,7 @@ module sgt_sched_special
 
   assign calib_claim_o = claim;
   assign calib_slot_o = claim ? claim_slot : calib_slot_q;
+  assign calib_held_slot_o = calib_slot_q;
   assign calib_busy_o = calib_busy_q;
   assign calib_due_o = calib_due_q;
 

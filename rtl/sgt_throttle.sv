@@ -17,13 +17,14 @@ module sgt_throttle
     input  logic     [       MARK_W-1:0] cfg_autochoke_high_i,
     input  logic     [       MARK_W-1:0] cfg_autochoke_low_i,
     input  logic                         cfg_lock_enable_i,
-    input  logic     [  EMU_DEPTH_W-1:0] cfg_emu_depth_i            [NUM_EMULATORS],
-    input  logic     [EMU_READOUT_W-1:0] cfg_emu_readout_i          [NUM_EMULATORS],
+    input  logic     [  EMU_DEPTH_W-1:0] cfg_emu_depth_i                  [NUM_EMULATORS],
+    input  logic     [EMU_READOUT_W-1:0] cfg_emu_readout_i                [NUM_EMULATORS],
     input  logic                         ctrl_lock_release_i,
     // scheduler
     input  logic     [   EMU_LEAD_W-1:0] sched_throttle_lead_i,
     input  logic                         sched_throttle_admit_i,
     output logic                         throttle_sched_admit_ok_o,
+    output logic                         throttle_sched_admit_special_ok_o,
     input  logic                         sched_throttle_special_i,
     input  logic                         sched_throttle_strobe_i,
     input  logic                         sched_throttle_physics_i,
@@ -148,6 +149,7 @@ module sgt_throttle
 
   // EMULATORS
   logic [NUM_EMULATORS-1:0] emu_admit_ok;
+  logic [NUM_EMULATORS-1:0] emu_admit_special_ok;
   logic [NUM_EMULATORS-1:0] emu_release_ok;
 
   for (genvar k = 0; k < NUM_EMULATORS; k++) begin : g_emulator
@@ -157,21 +159,22 @@ module sgt_throttle
     /* verilator lint_on UNUSEDSIGNAL */
 
     sgt_throttle_emu u_emu (
-        .clk_i                 (clk_i),
-        .rst_ni                (rst_ni),
-        .run_start_i           (run_start_i),
-        .cfg_depth_i           (cfg_emu_depth_i[k]),
-        .cfg_readout_i         (cfg_emu_readout_i[k]),
-        .sched_emu_lead_i      (sched_throttle_lead_i),
-        .sched_emu_admit_i     (sched_throttle_admit_i),
-        .emu_sched_admit_ok_o  (emu_admit_ok[k]),
-        .sched_emu_special_i   (sched_throttle_special_i),
-        .sched_emu_strobe_i    (sched_throttle_strobe_i),
-        .sched_emu_drop_i      (sched_throttle_drop_i),
-        .sched_emu_drop_later_i(sched_throttle_drop_later_i),
-        .emu_sched_release_ok_o(emu_release_ok[k]),
-        .emu_proj_backlog_o    (proj_backlog),
-        .emu_rel_backlog_o     (rel_backlog)
+        .clk_i                       (clk_i),
+        .rst_ni                      (rst_ni),
+        .run_start_i                 (run_start_i),
+        .cfg_depth_i                 (cfg_emu_depth_i[k]),
+        .cfg_readout_i               (cfg_emu_readout_i[k]),
+        .sched_emu_lead_i            (sched_throttle_lead_i),
+        .sched_emu_admit_i           (sched_throttle_admit_i),
+        .emu_sched_admit_ok_o        (emu_admit_ok[k]),
+        .emu_sched_admit_special_ok_o(emu_admit_special_ok[k]),
+        .sched_emu_special_i         (sched_throttle_special_i),
+        .sched_emu_strobe_i          (sched_throttle_strobe_i),
+        .sched_emu_drop_i            (sched_throttle_drop_i),
+        .sched_emu_drop_later_i      (sched_throttle_drop_later_i),
+        .emu_sched_release_ok_o      (emu_release_ok[k]),
+        .emu_proj_backlog_o          (proj_backlog),
+        .emu_rel_backlog_o           (rel_backlog)
     );
   end
 
@@ -199,6 +202,7 @@ module sgt_throttle
   end
 
   assign throttle_sched_admit_ok_o = &emu_admit_ok;
+  assign throttle_sched_admit_special_ok_o = &emu_admit_special_ok;
   assign throttle_sched_special_ok_o = !lock && !emulator_full;
 
   assign throttle_special_choke_o = choke;

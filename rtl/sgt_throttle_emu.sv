@@ -12,6 +12,7 @@ module sgt_throttle_emu
     input  logic [   EMU_LEAD_W-1:0] sched_emu_lead_i,
     input  logic                     sched_emu_admit_i,
     output logic                     emu_sched_admit_ok_o,
+    output logic                     emu_sched_admit_special_ok_o,
     // strobes, specials and drops
     input  logic                     sched_emu_special_i,
     input  logic                     sched_emu_strobe_i,
@@ -39,7 +40,6 @@ module sgt_throttle_emu
   logic                   enabled_first_q;
   logic                   enabled_q;
   logic     [LIMIT_W-1:0] limit_q;
-  backlog_t               limit_next_q;
   backlog_t               readout_first_q;
   backlog_t               readout_less_q;
   backlog_t               readout_more_q;
@@ -51,7 +51,6 @@ module sgt_throttle_emu
       enabled_first_q      <= 1'b0;
       enabled_q            <= 1'b0;
       limit_q              <= '0;
-      limit_next_q         <= backlog_t'(1);
       readout_first_q      <= backlog_t'(1);
       readout_less_q       <= '0;
       readout_more_q       <= backlog_t'(2);
@@ -60,7 +59,6 @@ module sgt_throttle_emu
       enabled_first_q      <= cfg_depth_i != '0;
       enabled_q            <= enabled_first_q;
       limit_q              <= LIMIT_W'(cfg_depth_i - 1'b1) * LIMIT_W'(bound_readout);
-      limit_next_q         <= backlog_t'(limit_q) + backlog_t'(1);
       readout_first_q      <= backlog_t'(cfg_readout_i);
       readout_less_q       <= readout_first_q - backlog_t'(1);
       readout_more_q       <= readout_first_q + backlog_t'(1);
@@ -110,6 +108,7 @@ module sgt_throttle_emu
   backlog_t rel_floor;
   backlog_t proj_decay;
   backlog_t rel_decay;
+  backlog_t rel_strobe;
   backlog_t res_decay;
   backlog_t proj_special;
   backlog_t proj_special_admit;
@@ -150,8 +149,10 @@ module sgt_throttle_emu
   assign proj_over_res = proj_less >= wide_t'(res_grown);
   assign proj_later_admit = proj_over_lead && proj_over_res ? backlog_t'(proj_less) : res_admit;
 
+  assign rel_strobe = rel_floor + readout_less_q;
+
   always_comb begin
-    rel_d = sched_emu_strobe_i ? rel_floor + readout_less_q : rel_decay;
+    rel_d = sched_emu_strobe_i ? rel_strobe : rel_decay;
 
     // special, then the drop, then the admission
     if (sched_emu_special_i) begin
@@ -225,15 +226,39 @@ module sgt_throttle_emu
   end
 
   // CHECKS
-  logic admit_fits;
-  logic admit_fits_special;
+  // The release check is registered from both next exact states against the next limit, so the
+  // strobe only selects and the scheduler reads the check from a flop.
+  backlog_t limit_next;
+  logic     admit_fits;
+  logic     admit_fits_special;
+  logic     release_fits_strobe;
+  logic     release_fits_decay;
+  logic     release_ok_q;  // the exact state admits a strobe at now + 1
+
+  assign limit_next = backlog_t'(limit_q) + backlog_t'(1);
+  assign release_fits_strobe = rel_strobe <= limit_next;
+  assign release_fits_decay = rel_decay <= limit_next;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_ok_q <= 1'b1;
+    end else if (run_start_i) begin
+      release_ok_q <= 1'b1;
+    end else begin
+      release_ok_q <= !enabled_first_q ||
+          (sched_emu_strobe_i ? release_fits_strobe : release_fits_decay);
+    end
+  end
 
   assign admit_fits = proj_q <= admit_bound_q;
-  assign admit_fits_special = wide_t'(proj_floor) <= admit_bound_special_q;
+  // The floor of an empty projection is taken after the compare, so the zero test does not delay it.
+  assign admit_fits_special = !admit_bound_special_q[WIDE_W-1] && (proj_q == '0 ?
+      admit_bound_special_q != '0 :
+      proj_q <= backlog_t'(admit_bound_special_q));
 
-  assign emu_sched_admit_ok_o = !enabled_q ||
-      (sched_emu_special_i ? admit_fits_special : admit_fits);
-  assign emu_sched_release_ok_o = !enabled_q || rel_q <= limit_next_q;
+  assign emu_sched_admit_ok_o = !enabled_q || admit_fits;
+  assign emu_sched_admit_special_ok_o = !enabled_q || admit_fits_special;
+  assign emu_sched_release_ok_o = release_ok_q;
 
   assign emu_proj_backlog_o = proj_q;
   assign emu_rel_backlog_o = rel_q;

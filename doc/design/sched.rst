@@ -36,7 +36,9 @@ late       S - now <= 8 (the release margin)
 spacing    S - last < ``cfg_spacing_i``, with a last slot on the timeline, or S - P <= spacing with a
            special placed at P = now + 1 in this cycle, or abs(S - C) < spacing with a claimed
            calibration slot C
-emulator   ``throttle_sched_admit_ok_i`` is low (an emulator projection refuses S)
+emulator   ``throttle_sched_admit_ok_i`` is low (an emulator projection refuses S), or
+           ``throttle_sched_admit_special_ok_i`` is low with a special placed or a calibration released
+           in this cycle
 full       ``record_sched_capture_ready_i`` is low, ``record_sched_free_beats_i`` is below the record
            length, or the pending queue holds 2048 entries (a guard only, see Queue bound)
 =========  ================================================================================
@@ -44,7 +46,8 @@ full       ``record_sched_capture_ready_i`` is low, ``record_sched_free_beats_i`
 The pre-stage also sends the lead S - now - 1 to the throttle on 16 bits, so the emulators register
 their thresholds a cycle ahead, and registers S + spacing for the calibration claim. The proximity to a
 placed special is a registered compare of the lead with the spacing, so the late placement decision only
-selects it.
+selects it. The throttle answers for the emulators with and without a special of the cycle, and that
+decision selects between the two answers in the same way.
 
 Last is the slot of the latest reservation or placed special. A special is placed ahead of every pending
 reservation, so it becomes the last slot only while the queue is empty. Run start and reset clear it, so

@@ -20,7 +20,8 @@ release check reads flops only.
 ``throttle_sched_drop_o`` and ``throttle_sched_cause_o`` give the first failing check for a strobe at
 now + 1 in the order emulator, lock, error, choke, autochoke. ``throttle_sched_special_ok_o`` is the lock
 clear and every exact emulator state admitting a strobe at now + 1. ``throttle_sched_admit_ok_o`` is the
-AND of the four projections.
+AND of the four projections, and ``throttle_sched_admit_special_ok_o`` the AND of the four projections
+after a special at now + 1. The scheduler picks one with its own special of the cycle.
 
 ``sgt_throttle_checker`` keeps its own lock, synchronizer delay and bucket and checks the cause order.
 ``sgt_throttle_emu_checker`` keeps the finish times of the strobes of its emulator as a derandomizer and
@@ -55,8 +56,8 @@ Port                              Dir    Width             Meaning
                                                            admission in the next cycle
 ``sched_emu_admit_i``             in     1                 the candidate at admission is admitted
 ``emu_sched_admit_ok_o``          out    1                 the projection admits the candidate at
-                                                           admission (combinational in
-                                                           ``sched_emu_special_i``)
+                                                           admission
+``emu_sched_admit_special_ok_o``  out    1                 the same after a special at now + 1
 ``sched_emu_special_i``           in     1                 a special strobe with slot now + 1 is
                                                            placed or a calibration is released
 ``sched_emu_strobe_i``            in     1                 a strobe with slot now + 1 goes out
@@ -66,6 +67,7 @@ Port                              Dir    Width             Meaning
                                                            is still pending (one admitted in the same
                                                            cycle is not counted here)
 ``emu_sched_release_ok_o``        out    1                 the exact state admits a strobe at now + 1
+                                                           (a flop)
 ``emu_proj_backlog_o``            out    26                max(F_proj, now) - now
 ``emu_rel_backlog_o``             out    26                max(F_rel, now) - now
 ================================  =====  ================  =============================================
@@ -152,8 +154,9 @@ those events. The limit is (D - 1) x B, with B as above.
 - ``emu_sched_release_ok_o`` is F_rel - (now + 1) <= limit.
 - ``sched_emu_strobe_i`` sets F_rel = max(F_rel, now + 1) + R.
 - ``sched_emu_special_i`` sets F_proj = max(F_proj, now + 1) + R before the admission of the cycle.
-- ``emu_sched_admit_ok_o`` is F_proj - S <= limit, with F_proj after a special of the same cycle and
-  before a drop of the same cycle.
+- ``emu_sched_admit_ok_o`` is F_proj - S <= limit, with F_proj before a drop of the same cycle.
+  ``emu_sched_admit_special_ok_o`` is the same with F_proj after a special at now + 1. The scheduler
+  uses the second in a cycle with ``sched_emu_special_i``.
 - ``sched_emu_drop_i`` comes after the admission check and before the update of an admitted candidate.
   With ``sched_emu_drop_later_i`` it sets F_proj = max(F_proj - R, F_res). Without it it sets
   F_proj = F_rel and F_res = now, so the reservation backlog reads 0 in the next cycle.
@@ -173,3 +176,18 @@ in parallel with one compare, and the checks and events only select among them. 
 admission in the same cycle with a later reservation pending takes max(F_proj, F_res + R, S + R) from
 three compares in parallel (F_proj against S + R, F_proj against F_res + R, F_res against S), so no
 compare waits for another.
+
+Both admission answers depend on registers only, and the scheduler selects between them with its
+placement and calibration release. The release check is a register as well. It is loaded with the
+compares of both next exact states (after a strobe and without) against the next limit, and the strobe
+selects one. Run start and reset load it high, as the cleared exact state would give. Before this, the
+26-bit release compare on F_rel fed the emulator cause, the drop and special checks, the special
+placement and, through the admission select in the emulators, the admission of the scheduler in the
+same cycle.
+
+Mapped alone with ``make unit_sta UNIT=sgt_throttle``, the throttle grew from 31,941 to 32,370 cells
+(354,340 to 361,318 um2). Its worst slack, on an autochoke setting input both times, went from
++3.679 ns to +3.877 ns. In the same netlists, the latest arrival from a register at
+``throttle_sched_drop_o`` went from 2.19 ns to 1.15 ns and at ``throttle_sched_special_ok_o`` from
+2.30 ns to 0.78 ns. The admission answer took 4.07 ns before, and now takes 2.12 ns without a special
+and 3.17 ns with one.

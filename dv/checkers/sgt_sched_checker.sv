@@ -24,6 +24,7 @@ module sgt_sched_checker
     input logic          [  RECORD_ADDR_W-1:0] sched_record_capture_addr_o,
     input logic          [   RECORD_LEN_W-1:0] sched_record_capture_len_o,
     input logic                                throttle_sched_admit_ok_i,
+    input logic                                throttle_sched_admit_special_ok_i,
     input logic                                throttle_sched_special_ok_i,
     input logic                                throttle_sched_drop_i,
     input outcome_e                            throttle_sched_cause_i,
@@ -72,6 +73,7 @@ module sgt_sched_checker
     input logic                                calib_active,
     input logic                                calib_fire,
     input logic                                calib_drop,
+    input coarse_t                             calib_held_slot,
     input logic                                pending_empty,
     input coarse_t                             last_slot_q,
     input logic                                last_valid_q,
@@ -161,6 +163,11 @@ module sgt_sched_checker
   else $error("calibration strobe with a wrong type");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
+      calib_active |-> sched_special_calib_busy_o && !sched_special_calib_claim_o &&
+      sched_special_calib_slot_o == calib_held_slot)
+  else $error("calibration released without its claim held");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       sched_record_release_o && sched_record_release_dropped_o |-> release_active &&
       sched_ctrl_outcome_o == (throttle_sched_drop_i ? throttle_sched_cause_i : OUT_BACKPRESSURE))
   else $error("dropped release with a wrong cause");
@@ -171,7 +178,8 @@ module sgt_sched_checker
   else $error("release passed a failing check");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sched_record_capture_o |-> throttle_sched_admit_ok_i)
+      sched_record_capture_o |->
+      (place || calib_fire ? throttle_sched_admit_special_ok_i : throttle_sched_admit_ok_i))
   else $error("admission past an emulator projection that refuses it");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

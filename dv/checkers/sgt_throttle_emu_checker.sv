@@ -10,6 +10,7 @@ module sgt_throttle_emu_checker
     input logic [EMU_READOUT_W-1:0] cfg_readout_i,
     input logic                     sched_emu_admit_i,
     input logic                     emu_sched_admit_ok_o,
+    input logic                     emu_sched_admit_special_ok_o,
     input logic                     sched_emu_special_i,
     input logic                     sched_emu_strobe_i,
     input logic                     sched_emu_drop_i,
@@ -24,7 +25,8 @@ module sgt_throttle_emu_checker
 
   // PORT RULES
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sched_emu_admit_i |-> emu_sched_admit_ok_o)
+      sched_emu_admit_i |-> (sched_emu_special_i ? emu_sched_admit_special_ok_o :
+      emu_sched_admit_ok_o))
   else $error("admission against the projection of the emulator");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -30,6 +30,8 @@ module throttle_emu_props
 
   logic     rst_ni;
   logic     admit_ok;
+  logic     admit_plain_ok;
+  logic     admit_special_ok;
   logic     release_ok;
   backlog_t proj_backlog;
   backlog_t rel_backlog;
@@ -42,7 +44,8 @@ module throttle_emu_props
       .cfg_readout_i         (cfg_readout_i),
       .sched_emu_lead_i      (sched_emu_lead_i),
       .sched_emu_admit_i     (sched_emu_admit_i),
-      .emu_sched_admit_ok_o  (admit_ok),
+      .emu_sched_admit_ok_o  (admit_plain_ok),
+      .emu_sched_admit_special_ok_o(admit_special_ok),
       .sched_emu_special_i   (sched_emu_special_i),
       .sched_emu_strobe_i    (sched_emu_strobe_i),
       .sched_emu_drop_i      (sched_emu_drop_i),
@@ -51,6 +54,9 @@ module throttle_emu_props
       .emu_proj_backlog_o    (proj_backlog),
       .emu_rel_backlog_o     (rel_backlog)
   );
+
+  // The scheduler selects the projection after a special of the same cycle.
+  assign admit_ok = sched_emu_special_i ? admit_special_ok : admit_plain_ok;
 
   // RESET AND HISTORY
   logic init_q = 1'b1;
@@ -144,6 +150,28 @@ module throttle_emu_props
   assign limit = backlog_t'(depth - 1'b1) * backlog_t'(readout);
   assign lead = backlog_t'(lead_q);
 
+  // EARLIER FORMS OF THE CHECKS
+  // In every state the registered release check must equal the compare of the exact backlog with the
+  // limit plus one of the cycle before, and the answer after a special the compare of the floored
+  // projection.
+  backlog_t limit_next_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_next_q <= backlog_t'(1);
+    end else begin
+      limit_next_q <= backlog_t'(u_emu.limit_q) + backlog_t'(1);
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assert (release_ok == (!u_emu.enabled_q || rel_backlog <= limit_next_q));
+      assert (admit_special_ok == (!u_emu.enabled_q ||
+                                   wide_t'(u_emu.proj_floor) <= u_emu.admit_bound_special_q));
+    end
+  end
+
   always_comb begin
     if (rst_ni) begin
       assert (settle_q <= 3'(SETTLE));
@@ -158,7 +186,7 @@ module throttle_emu_props
     end
     if (rst_ni && settled) begin
       assert (u_emu.enabled_q && u_emu.enabled_first_q);
-      assert (backlog_t'(u_emu.limit_q) == limit && u_emu.limit_next_q == limit + 1'b1);
+      assert (backlog_t'(u_emu.limit_q) == limit && limit_next_q == limit + 1'b1);
       assert (u_emu.readout_first_q == backlog_t'(readout));
       assert (u_emu.bound_readout_q == cfg_readout_i);
       assert (u_emu.readout_less_q == backlog_t'(readout) - 1'b1);

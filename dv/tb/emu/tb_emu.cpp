@@ -299,7 +299,9 @@ class Bench {
                   " admit %d special %d strobe %d drop %d later %d | design rel %u proj %u admit_ok %d release_ok %d\n",
                   cycle, reset_low, in.run_start, in.depth, in.readout, in.lead, candidate, candidate_slot - now,
                   in.admit, in.special, in.strobe, in.drop, in.drop_later, top->emu_rel_backlog_o,
-                  top->emu_proj_backlog_o, top->emu_sched_admit_ok_o, top->emu_sched_release_ok_o);
+                  top->emu_proj_backlog_o,
+                  in.special ? top->emu_sched_admit_special_ok_o : top->emu_sched_admit_ok_o,
+                  top->emu_sched_release_ok_o);
     if (!reset_low && !in.run_start) check_and_apply(in);
     if (!reset_low && in.run_start) ref.advance(active(), now);
 
@@ -391,6 +393,15 @@ class Bench {
              "exact check fails");
     }
 
+    // The design answers for the projection with and without the special of this cycle.
+    if (candidate) {
+      const bool plain_ok = r.emulator.projection_admits(candidate_slot);
+      if (top->emu_sched_admit_ok_o != plain_ok)
+        fail(std::string("admit ok ") + (plain_ok ? "1" : "0") + " for slot now + " +
+                 std::to_string(candidate_slot - now) + " without a special (" + state + ")",
+             std::to_string(top->emu_sched_admit_ok_o));
+    }
+
     // special, admission check, drop, then the admitted candidate
     if (in.special) {
       r.emulator.reserve(now + 1);
@@ -401,11 +412,12 @@ class Bench {
     bool admit = false;
     if (candidate) {
       const bool admit_ok = r.emulator.projection_admits(candidate_slot);
-      last_admit_ok = top->emu_sched_admit_ok_o;
-      if (top->emu_sched_admit_ok_o != admit_ok)
+      const bool design_ok = in.special ? top->emu_sched_admit_special_ok_o : top->emu_sched_admit_ok_o;
+      last_admit_ok = design_ok;
+      if (design_ok != admit_ok)
         fail(std::string("admit ok ") + (admit_ok ? "1" : "0") + " for slot now + " +
                  std::to_string(candidate_slot - now) + (in.special ? " after a special" : "") + " (" + state + ")",
-             std::to_string(top->emu_sched_admit_ok_o));
+             std::to_string(design_ok));
       admit = in.admit && admit_ok;
       top->sched_emu_admit_i = admit;
       top->eval();
