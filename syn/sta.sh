@@ -5,7 +5,7 @@ cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
 # Setup margin for wires (ns): the largest register-to-register loss from the netlist as mapped to
 # the routed unit, rounded up, in the margin table of doc/design/layout.rst.
-wire_margin=2.8
+wire_margin=5.8
 odb=${1:?usage: syn/sta.sh <1_synth.odb> [log]}
 log=${2:-$(dirname "$odb")/sta.log}
 [ -f "$odb" ] || { echo "FAIL sta: no database $odb"; exit 1; }

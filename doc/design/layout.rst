@@ -172,6 +172,10 @@ sgt_stats             28,959  874.1 x 869.4    yes     0           0.472 / 4.808
 sgt_ctrl              38,696  1118.4 x 1115.1  yes     0           0.592 / 5.096    0.708 / 0.163    83 min
 sgt_throttle          28,159  970.6 x 967.7    yes     0           0.866 / 4.651    0.529 / 0.150    75 min
 sgt_merge_window      18,064  671.0 x 665.3    yes     0           0.268 / 4.000    0.465 / 0.123    69 min
+sgt_stats_specials    35,128  1009.0 x 1005.5  yes     0           0.009 / 3.732    0.659 / 0.165    60 min
+sgt_record_assembler  22,068  721.0 x 718.2    yes     0           0.403 / 4.972    0.298 / 0.152    71 min
+sgt_record_log        39,248  1051.7 x 1047.1  yes     0           0.403 / 3.975    0.531 / 0.124    77 min
+sgt_link_tx           38,063  1014.2 x 1009.3  yes     0           1.641 / 5.649    0.494 / 0.135    80 min
 ====================  ======  ===============  ======  ==========  ===============  ===============  ======
 
 Every row of the table passes. ``sgt_ctrl_rt`` passed at its second attempt. Its first (4,161
@@ -214,17 +218,30 @@ register-file loops of the table above, and inserted 8,656 hold buffers under th
 Method. Its detailed router needed 50 minutes for the first pass and ran a second pass after it.
 ``sgt_throttle`` passes at its first attempt.
 
-``sgt_record_assembler`` has no result. A run started at the end of the work before stopped in the
-detailed router. Its first full run reached the detailed router after 20 minutes and had 41,898,
-29,774 and 27,829 open violations after the first three iterations, about 25 minutes each, nearly
-all Metal2 shorts and spacing violations (14,225 and 12,321 after the third). The global route had
-shown no overflow (Metal2 36.7% and Metal3 42.4% used). At that rate the router could not end
-within the session, so the run was stopped after 100 minutes. The unit has 1,825 port bits, which
-the pin placer puts on Metal2 and Metal3 at the edges. ``sgt_merge`` at one source was started
-after the window's second attempt. Its clock tree step inserted hold buffers for 14.3% of the area,
-and after the global route repair its worst setup slack was -0.262 ns (on ``merge_fifo_pop_o[0]``),
-and it had not ended when the work stopped, nor had ``sgt_record_log``.
-``sgt_merge_pins``, ``sgt_link_tx`` and ``sgt_stats_specials`` have not been run.
+``sgt_record_assembler`` is taken at eight sources (Units). At sixteen sources its first full run
+reached the detailed router after 20 minutes and had 41,898, 29,774 and 27,829 open violations after
+the first three iterations, about 25 minutes each, nearly all Metal2 shorts and spacing violations
+(14,225 and 12,321 after the third). The global route had shown no overflow (Metal2 36.7% and Metal3
+42.4% used). The unit has 1,825 port bits at sixteen sources, which the pin placer puts on Metal2
+and Metal3 at the edges, and the run was stopped after 100 minutes. At eight sources it passes at its
+first run. Its routed worst path runs from register to register, at 0.403 ns at the slow corner,
+and the report that named its ends was not kept.
+
+``sgt_stats_specials`` passes at its first run, with 9 ps of slow setup slack on a port path.
+``sgt_record_log`` and ``sgt_link_tx`` pass at their first complete runs, with their worst paths
+from ``sched_record_release_type_i`` into the release log and from ``merge_tx_frontier_i`` into
+the bound decision stage. Their detailed routers began with about 22,000 and 24,000 violations and
+ended with none after 65 and 68 minutes. These two ran with four threads each beside other builds.
+
+``sgt_merge`` at one source was started after the window's second attempt. Its clock tree step
+inserted hold buffers for 14.3% of the area, and after the global route repair its worst setup
+slack was -0.262 ns (on ``merge_fifo_pop_o[0]``), and it had not ended when that work stopped.
+
+Six rows are of RTL that changed after their layout. The statistics counters took the flush count
+on a port of its own (``ctrl.rst``), which changes ``sgt_stats``, ``sgt_stats_sources``,
+``sgt_stats_conditions`` and ``sgt_stats_specials``, and the emulators' registered release check
+and split admission answer (``throttle.rst``) change ``sgt_throttle`` and ``sgt_sched``. Their
+figures above are of the earlier RTL, and these rows must be laid out again.
 
 Every setting flop of ``sgt_ctrl_rt`` keeps its value through a gate from its own output back to
 its input. With an ideal clock at the fast corner that loop has a hold slack of -0.024 ns, because
@@ -355,6 +372,7 @@ sgt_record_capture     15,799              part of ``sgt_record``               
 sgt_merge_window       16,123              one of the sixteen windows of ``sgt_merge``              passes
 sgt_skew_fifo          17,139              one of the sixteen source FIFOs, two 512x64 macros       passes
 sgt_sched              17,292              the whole module, two 1024x64 macros                     passes
+sgt_record_assembler   17,499              part of ``sgt_record`` at eight sources                  passes
 sgt_horizon            18,953              the module at eight sources                              passes
 sgt_stats_sources      19,679              a counter group of ``sgt_stats``                         passes
 sgt_stats_conditions   19,798              one of the eight condition groups of ``sgt_stats``,      passes
@@ -363,11 +381,10 @@ sgt_stats              23,537  23,537      the module at two sources, one source
                                            condition or special counters
 sgt_ctrl               23,636              the module at two sources, with ``sgt_ctrl_rt``          passes
 sgt_merge_pins         25,432              part of ``sgt_merge``                                    not run
-sgt_record_assembler   26,125              part of ``sgt_record``                                   no result
-sgt_link_tx            26,556              the whole module, from the Local build                   not run
-sgt_record_log         26,845              part of ``sgt_record``                                   no result
+sgt_link_tx            26,556              the whole module, from the Local build                   passes
+sgt_record_log         26,845              part of ``sgt_record``                                   passes
 sgt_merge              27,587              the module at one source, with its window and the pins   no result
-sgt_stats_specials     27,710              a counter group of ``sgt_stats``                         not run
+sgt_stats_specials     27,710              a counter group of ``sgt_stats``                         passes
 sgt_throttle           32,794              the whole module                                         passes
 =====================  ======  ==========  =======================================================  ==========
 
@@ -407,9 +424,9 @@ its floorplan is taken at 25% utilization instead of 40%. Its first run stopped 
 40%, and a run at 25% and a density of 0.60 was stopped in the detailed router with 19,544 open
 violations after its second iteration. The row now has a density of 0.40 (see the global route table below) and passes.
 
-``sgt_link_tx`` (28,674 placed instances) was taken to detailed routing once and stopped in its
-second iteration with about 20,000 open violations on a machine short of memory, so it has no
-result yet.
+``sgt_link_tx`` (28,674 placed instances) was first taken to detailed routing on a machine short of
+memory and stopped in its second iteration with about 20,000 open violations. Its next run passed
+(Results).
 
 ``sgt_coinc`` is taken at two sources. Its compares are laid out alone as ``sgt_coinc_compare``.
 The rest of the module (about 19,000 cells at sixteen sources) is the reference stage and, for each
@@ -820,19 +837,18 @@ requires a margin for wires at the slow corner. ``make pnr_mapped`` (``bash syn/
 <unit>``) synthesizes a row of ``syn/pnr_units.txt`` as ``make pnr`` does, with
 ``syn/config_pnr.mk`` and the row's settings, stops after synthesis and times ``1_synth.odb`` with
 ``syn/sta.sh`` under ``build/pnr_mapped/<unit>``. It runs two rows at a time with ``NUM_CORES=2``
-at ``nice -n 10``, and each row took under two minutes. The mapped netlists come from the present
-RTL. Of the layouts, only that of ``sgt_link_rx`` is known to predate a change of its unit, the
-registered link-down compare, which is not on its worst path.
+at ``nice -n 10``, and each row took under five minutes. Each mapped netlist comes from the RTL of
+its layout. Of the layouts, only that of ``sgt_link_rx`` is known to predate a change of its unit,
+the registered link-down compare, which is not on its worst path.
 
 The table gives, for each routed row of Results, the slow setup slack as mapped on all paths and
 from register to register, the routed slow setup slack of Results and the loss on all paths. Slacks
-are in ns. The routed register-to-register slack was not recorded for these layouts. It is known
-only where the notes above name the routed worst path and that path runs from register to register,
-which is the case in ``sgt_link_rx`` alone (the registered link word into the CRC register), so
-that is the only row with a register-to-register loss. As mapped, its worst register path is the
-same (``link_data_s0`` into ``parse_crc_q``). The other rows have only the loss on all paths.
-``sgt_coinc_compare`` has no registers. New layouts print the routed figure as the ``register
-slack`` lines of ``6_pnr_check.rpt``.
+are in ns. The first twenty layouts did not record their routed register-to-register slack. Of
+those, the figure is known only where the notes above name the routed worst path and that path runs
+from register to register, which is the case in ``sgt_link_rx`` alone (the registered link word
+into the CRC register, also its worst register path as mapped). The last four rows were laid out
+with the ``register slack`` lines of ``6_pnr_check.rpt``, which give the routed figure, so they
+have a register loss of their own. ``sgt_coinc_compare`` has no registers.
 
 ====================  =====  ========  ======  =====  =========================  =============
 Unit                  All    Register  Routed  Loss   Routed worst path          Register loss
@@ -857,14 +873,20 @@ sgt_stats             3.394  5.042     0.472   2.92   from a port
 sgt_ctrl              4.143  5.576     0.592   3.55   not named
 sgt_throttle          1.756  2.999     0.866   0.89   not named
 sgt_merge_window      2.738  4.208     0.268   2.47   not named
+sgt_stats_specials    4.620  7.569     0.009   4.61   a port path                3.85
+sgt_record_assembler  4.313  6.153     0.403   3.91   register to register       5.75
+sgt_record_log        4.360  7.757     0.403   3.96   from a port                5.10
+sgt_link_tx           3.987  5.115     1.641   2.35   from a port                3.26
 ====================  =====  ========  ======  =====  =========================  =============
 
 The margin is the largest register-to-register loss of the table, rounded up to 0.1 ns, which is
-2.8 ns from ``sgt_link_rx``. It is the value ``wire_margin`` of ``syn/sta.sh``, which prints it with
-the verdict. ``make synth`` passes when the worst slow setup slack as mapped is at least the margin
-and the worst fast setup slack is at least 0. The losses on all paths are larger in most rows (up to
-4.32 ns), but every routed worst path that the notes name, except that of ``sgt_link_rx``, starts
-at a port, with its 2 ns input delay and its wire from the die edge, which the build does not have
-inside. The Central build as mapped, with +1.049 ns at the slow corner
-in the last ``make synth`` before this rule, is below the margin.
+5.8 ns from ``sgt_record_assembler``. It is the value ``wire_margin`` of ``syn/sta.sh``, which prints
+it with the verdict. ``make synth`` passes when the worst slow setup slack as mapped is at least the
+margin and the worst fast setup slack is at least 0. The margin was 2.8 ns while ``sgt_link_rx`` was
+the only row with a register loss. Each of the four rows that recorded the routed figure lost more
+(3.26 to 5.75 ns), so paths between registers lose about as much as port paths, and the margin
+can rise again when the first twenty rows are laid out with the figure. In ``sgt_record_log`` the routed worst register path runs from the entry count into an
+entry of the release log (``count_q`` to ``log_q[29]``), a select of every log entry that as mapped
+has more than 7 ns of slack. The Central and Local builds as mapped are both below the margin
+(Whole-build timing).
 
