@@ -3,7 +3,7 @@ Planted faults
 
 The tests are checked by planting deliberate bugs in the RTL and showing that a test fails. Each bug
 is a one-line change to a logic line of a unit, and it is made in a copy of the tree under
-``build/mutants/``, never in the product. The 56 faults of ``dv/mutants/mutants.tsv`` (29 on control
+``build/mutants/``, never in the product. The 55 faults of ``dv/mutants/mutants.tsv`` (28 on control
 lines and 27 on data lines) each name the test that should catch it.
 
 Drawing the lines
@@ -55,7 +55,9 @@ Fifteen lines of each class are drawn across all units with ``shuf``, whose rand
 a fixed seed string in counter mode, so the draw does not depend on the host.
 
 The draw is made once. ``draw.py`` refuses to overwrite an existing table, and later draws only add
-rows. A row leaves the table only when its fault does not build or its line is gone. Row m54 left it when the emulator's compare after a special was rewritten.
+rows. A row leaves the table only when its fault does not build or its line is gone. Rows m54 and
+m60 left it when the emulators' compare after a special and the flush step of the condition
+counters were rewritten.
 
 A new unit adds its share with ``--add CLASS COUNT``, once per class. With ``--files`` followed by the
 unit's file names (``sgt_throttle.sv``) the rows are drawn from those files only, so the share lands on

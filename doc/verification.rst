@@ -795,9 +795,9 @@ tracked case is reached within the bound.
      - pass, 14 s to 66 s
      - ``sched_timeline_<group>``
    * - With L at most 32 and a reference at most 11 cycles ahead of now at admission, the pending
-       queue never holds more than 7 reservations, the bound that the interface's formula gives at
-       these limits, and its full flag never rises. The timeline groups of ``sched.sby`` are assumed
-       one cycle before.
+       queue never holds more than 7 reservations, the bound floor((L + A - 2) / SPACING) + 1 with a
+       reference lead A of 11 in place of 50, and its full flag never rises. The timeline groups of
+       ``sched.sby`` are assumed one cycle before.
      - ``sgt_sched``
      - unbounded, k-induction (k = 1)
      - smtbmc bitwuzla
@@ -812,7 +812,8 @@ tracked case is reached within the bound.
    * - A strobe that the exact state passes finds fewer than D events in a reference derandomizer
        that reads one event out every R cycles, and the exact backlog equals that derandomizer's
        last finish time minus ``now``. In this task and the two below, the registered release check
-       equals the compare of the exact backlog with the limit plus one of the cycle before.
+       equals the compare of the exact backlog with the limit plus one of the cycle before, and the
+       answer after a special equals the compare of the floored projection.
      - ``sgt_throttle_emu``
      - unbounded, k-induction (k = 4)
      - smtbmc yices
@@ -845,10 +846,11 @@ tracked case is reached within the bound.
      - unbounded, k-induction (k = 2)
      - smtbmc yices
      - pass, 7 to 9 s each
-     - ``stats_counter_saturation`` (live and bank steps of 13 bits), ``stats_counter_saturation_single``
-       (1 and 1), ``stats_counter_saturation_flush`` (1 and 1, flush count of 12), ``stats_counter_saturation_copy``
-       (live step of 4 bits, no bank steps), ``stats_counter_saturation_copy_single`` (1) and
-       ``stats_counter_saturation_copy_discard`` (2)
+     - ``stats_counter_saturation`` (live and bank steps of 13 bits),
+       ``stats_counter_saturation_single`` (1 and 1), ``stats_counter_saturation_flush`` (1 and 1,
+       flush count of 12), ``stats_counter_saturation_copy`` (live step of 4 bits, no bank steps),
+       ``stats_counter_saturation_copy_single`` (1) and ``stats_counter_saturation_copy_discard``
+       (2)
    * - An allocation takes a tag that is not held. A release frees the head tag, only after it was
        resolved and at most one per cycle, so each held tag is released once. The head range is the
        range given at allocation. A held tag is released within RESOLVE_LIMIT + 1 cycles of its
@@ -1254,7 +1256,7 @@ causes. In ``top bursts_apart`` and ``top record_close`` at most 23 pins were in
      - An emulator projection refuses an admission
    * - ``sgt_sched``
      - ``cover_death_full_capture`` and ``cover_death_full_buffer``
-     - The pending queue or record buffer refuses an admission
+     - The capture queue (one point) or the record buffer (the other) refuses an admission
    * - ``sgt_sched``
      - ``cover_drop_choke``
      - A release is dropped for choke at its slot

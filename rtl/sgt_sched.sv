@@ -497,11 +497,12 @@ module sgt_sched
   end
 
   // The entry at the write pointer is free unless the queue is full, so it takes the death entry
-  // of every cycle and the push only moves the pointer. The late admission then drives no write
+  // of every candidate and the push only moves the pointer. The late admission then drives no write
   // enable of the queue.
   logic death_slot_free;
 
-  assign death_slot_free = death_count_q != death_count_t'(DEATH_DEPTH) || death_pop;
+  assign death_slot_free = cand_valid_s1 &&
+      (death_count_q != death_count_t'(DEATH_DEPTH) || death_pop);
 
   always_ff @(posedge clk_i) begin
     if (death_slot_free) begin

@@ -240,8 +240,10 @@ slack was -0.262 ns (on ``merge_fifo_pop_o[0]``), and it had not ended when that
 Six rows are of RTL that changed after their layout. The statistics counters took the flush count
 on a port of its own (``ctrl.rst``), which changes ``sgt_stats``, ``sgt_stats_sources``,
 ``sgt_stats_conditions`` and ``sgt_stats_specials``, and the emulators' registered release check
-and split admission answer (``throttle.rst``) change ``sgt_throttle`` and ``sgt_sched``. Their
-figures above are of the earlier RTL, and these rows must be laid out again.
+and split admission answer (``throttle.rst``) change ``sgt_throttle`` and ``sgt_sched``, which also
+writes its death queue without the admission and selects its spaced last slot with an AND-OR
+(``sched.rst``). ``sgt_stats_sources`` and ``sgt_stats_specials`` only tie the new flush inputs to 0.
+Their figures above are of the earlier RTL, and these rows must be laid out again.
 
 Every setting flop of ``sgt_ctrl_rt`` keeps its value through a gate from its own output back to
 its input. With an ideal clock at the fast corner that loop has a hold slack of -0.024 ns, because
@@ -838,8 +840,8 @@ requires a margin for wires at the slow corner. ``make pnr_mapped`` (``bash syn/
 ``syn/config_pnr.mk`` and the row's settings, stops after synthesis and times ``1_synth.odb`` with
 ``syn/sta.sh`` under ``build/pnr_mapped/<unit>``. It runs two rows at a time with ``NUM_CORES=2``
 at ``nice -n 10``, and each row took under five minutes. Each mapped netlist comes from the RTL of
-its layout. Of the layouts, only that of ``sgt_link_rx`` is known to predate a change of its unit,
-the registered link-down compare, which is not on its worst path.
+its layout. The layout of ``sgt_link_rx`` predates its registered link-down compare, which is not on
+its worst path, and six more predate the changes listed at the end of Results.
 
 The table gives, for each routed row of Results, the slow setup slack as mapped on all paths and
 from register to register, the routed slow setup slack of Results and the loss on all paths. Slacks
@@ -879,14 +881,14 @@ sgt_record_log        4.360  7.757     0.403   3.96   from a port               
 sgt_link_tx           3.987  5.115     1.641   2.35   from a port                3.26
 ====================  =====  ========  ======  =====  =========================  =============
 
-The margin is the largest register-to-register loss of the table, rounded up to 0.1 ns, which is
-5.8 ns from ``sgt_record_assembler``. It is the value ``wire_margin`` of ``syn/sta.sh``, which prints
-it with the verdict. ``make synth`` passes when the worst slow setup slack as mapped is at least the
+The margin is the largest register-to-register loss of the table, rounded up to 0.1 ns, which is 5.8
+ns from ``sgt_record_assembler``. It is the value ``wire_margin`` of ``syn/sta.sh``, which prints it
+with the verdict. ``make synth`` passes when the worst slow setup slack as mapped is at least the
 margin and the worst fast setup slack is at least 0. The margin was 2.8 ns while ``sgt_link_rx`` was
 the only row with a register loss. Each of the four rows that recorded the routed figure lost more
-(3.26 to 5.75 ns), so paths between registers lose about as much as port paths, and the margin
-can rise again when the first twenty rows are laid out with the figure. In ``sgt_record_log`` the routed worst register path runs from the entry count into an
-entry of the release log (``count_q`` to ``log_q[29]``), a select of every log entry that as mapped
-has more than 7 ns of slack. The Central and Local builds as mapped are both below the margin
-(Whole-build timing).
+(3.26 to 5.75 ns), so paths between registers lose about as much as port paths, and the margin can
+rise again when the first twenty rows are laid out with the figure. In ``sgt_record_log`` the routed
+worst register path runs from the entry count into an entry of the release log (``count_q`` to
+``log_q[29]``), a select of every log entry that as mapped has more than 7 ns of slack. The Central
+and Local builds as mapped are both below the margin (Whole-build timing).
 

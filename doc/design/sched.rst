@@ -57,6 +57,14 @@ spacing passes and a long quiet period never lets the modular difference wrap. B
 one-sided, admitted slots strictly increase. When L is lowered, candidates whose new slot falls at or
 before the last reservation die with cause spacing, and the queue stays in slot order.
 
+Last plus the spacing is kept in a register of its own for the calibration claim. Its four candidate
+sums (the admitted slot, the placed special, the released calibration and the held last slot) are
+each formed from registers and joined by an AND-OR select on the update flags. Written as one mux in
+front of a shared adder, synthesis put the adder behind the late admission. A released calibration
+takes its slot from the claim register, since it fires only while the claim is held, and the checker
+asserts that. The death queue writes the entry at its write pointer in every cycle with a candidate
+while it is not full, so a push only moves the pointer and the admission drives no write enable.
+
 An admitted candidate is pushed onto the pending queue and, in the same cycle, ``sched_record_capture_o``
 carries the candidate, ``record_sched_alloc_addr_i`` as its record address, and its length. The record
 builder advances its allocation pointer on that pulse. ``record_sched_capture_ready_i``,
@@ -106,15 +114,19 @@ cannot be true, so a death with cause full always comes from the capture queue o
 The full flag and the term are continuous assignments with no line or branch of their own in the
 coverage data, so they need no coverage exclusion.
 
-The checker asserts the bound on its reservation count in every top test. The proof ``sched_bound_timeline``
-(``dv/formal/sched_bound.sby``) shows it at the proof's sizes: eight entries, L at most 32 and the
-reference at most 11 cycles ahead of now at admission, where the same formula gives
-floor((32 + 11 - 2) / 6) + 1 = 7. It asserts that the queue never holds more than 7 reservations and that
-the full flag never rises. Its helpers bound the lead of the admission stage and of the last admitted
-slot, and give every held entry a rank: an entry with n entries behind it lies at least 6n cycles
-before the last admitted slot. It is a one-step induction (k = 1) that assumes the timeline groups of
-``sched.sby`` from the cycle before, and it passes in about 55 s on one core. ``sched_bound_timeline_cover`` reaches 7
-held reservations after 10 cycles, so the bound is met at those sizes.
+The checker asserts the bound on its reservation count in every top test, and that every admitted
+reference is at most 50 cycles ahead of now, the premise of the derivation. The proof
+``sched_bound_timeline`` (``dv/formal/sched_bound.sby``) shows the bound at the proof's sizes: eight
+entries, L at most 32 and the reference at most 11 cycles ahead of now at admission, where the same
+formula gives floor((32 + 11 - 2) / 6) + 1 = 7. It asserts that the queue never holds more than 7
+reservations and that the full flag never rises. Its helpers bound the lead of the admission stage
+and of the last admitted slot, and give every held entry a rank: an entry with n entries behind it
+lies at least 6n cycles before the last admitted slot. It is a one-step induction (k = 1) that
+assumes the timeline groups of ``sched.sby`` from the cycle before, and it passes in about 55 s on
+one core. ``sched_bound_timeline_cover`` reaches 7 held reservations after 10 cycles, so the bound
+is met at those sizes. An L of 32 is below the smallest legal L of 192, so the proof checks the
+argument at scaled sizes rather than at a legal setting, and the bound at the real limits rests on
+the derivation and the checker.
 
 Release
 -------

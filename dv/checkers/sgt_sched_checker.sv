@@ -652,8 +652,16 @@ module sgt_sched_checker
   // A reference time is at most 64 cycles ahead of now at its range check, 14 cycles or more before
   // its admission, so a reservation lies at most LATENCY_MAX + 49 cycles ahead of now once admitted.
   // Pending slots lie between now + 1 and that, at least SPACING_MIN apart, so the queue never fills.
-  localparam int unsigned REFERENCE_AHEAD_MAX = 64 - 14;
+  localparam int unsigned REFERENCE_AHEAD_MAX = AHEAD_MARGIN_CYCLES - 14;
   localparam int unsigned PENDING_BOUND = (LATENCY_MAX + REFERENCE_AHEAD_MAX - 2) / SPACING_MIN + 1;
+
+  logic signed [COARSE_W-1:0] capture_ahead;
+
+  assign capture_ahead = sched_record_capture_cand_o.ref_time[TIME_W-1:FINE_W] - now_i;
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_record_capture_o |-> capture_ahead <= $signed(COARSE_W'(REFERENCE_AHEAD_MAX)))
+  else $error("reference %0d cycles ahead of now at admission", capture_ahead);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) waiting_q <= PENDING_BOUND)
   else $error("pending queue holds %0d reservations, above its bound %0d", waiting_q, PENDING_BOUND);

@@ -37,22 +37,22 @@ module throttle_emu_props
   backlog_t rel_backlog;
 
   sgt_throttle_emu u_emu (
-      .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
-      .run_start_i           (run_start_i),
-      .cfg_depth_i           (cfg_depth_i),
-      .cfg_readout_i         (cfg_readout_i),
-      .sched_emu_lead_i      (sched_emu_lead_i),
-      .sched_emu_admit_i     (sched_emu_admit_i),
-      .emu_sched_admit_ok_o  (admit_plain_ok),
+      .clk_i                       (clk_i),
+      .rst_ni                      (rst_ni),
+      .run_start_i                 (run_start_i),
+      .cfg_depth_i                 (cfg_depth_i),
+      .cfg_readout_i               (cfg_readout_i),
+      .sched_emu_lead_i            (sched_emu_lead_i),
+      .sched_emu_admit_i           (sched_emu_admit_i),
+      .emu_sched_admit_ok_o        (admit_plain_ok),
       .emu_sched_admit_special_ok_o(admit_special_ok),
-      .sched_emu_special_i   (sched_emu_special_i),
-      .sched_emu_strobe_i    (sched_emu_strobe_i),
-      .sched_emu_drop_i      (sched_emu_drop_i),
-      .sched_emu_drop_later_i(sched_emu_drop_later_i),
-      .emu_sched_release_ok_o(release_ok),
-      .emu_proj_backlog_o    (proj_backlog),
-      .emu_rel_backlog_o     (rel_backlog)
+      .sched_emu_special_i         (sched_emu_special_i),
+      .sched_emu_strobe_i          (sched_emu_strobe_i),
+      .sched_emu_drop_i            (sched_emu_drop_i),
+      .sched_emu_drop_later_i      (sched_emu_drop_later_i),
+      .emu_sched_release_ok_o      (release_ok),
+      .emu_proj_backlog_o          (proj_backlog),
+      .emu_rel_backlog_o           (rel_backlog)
   );
 
   // The scheduler selects the projection after a special of the same cycle.
