@@ -756,8 +756,8 @@ run failed and named its reason.
 Whole-build timing
 ------------------
 
-The Central build has been synthesized and timed six times with this method (``make synth``) and
-the Local build four times (``make synth SYNTH_BUILD=local``), each run after the RTL fixes of the
+The Central build has been synthesized and timed eight times with this method (``make synth``) and
+the Local build six times (``make synth SYNTH_BUILD=local``), each run after the RTL fixes of the
 one before. Slacks are in ns, as mapped, with no wire capacitance, an ideal clock and recovery and
 removal left to the layout, with the number of failing endpoints in parentheses. The third Central
 run is kept only as its worst setup slack.
@@ -771,10 +771,14 @@ Central, third                  -0.455 (1,099)
 Central, fourth                 -0.751 (7,014)      5.628               -0.927              -0.472
 Central, fifth                  0.353               6.060               -0.927 (3,084)      -0.472 (67,844)
 Central, sixth                  0.353               6.060               -0.927 (3,084)      -0.472 (67,858)
+Central, seventh                1.049               6.389               -0.927 (3,084)      -0.472 (67,635)
+Central, eighth                 2.704               7.004               -0.927 (3,084)      -0.472 (68,265)
 Local, first                    0.341               6.046               -0.927 (1,168)      -0.472 (34,956)
 Local, second                   0.448               6.104               -0.927 (1,168)      -0.472 (34,870)
 Local, third                    1.096               6.382               -0.927 (1,168)      -0.472 (32,738)
 Local, fourth                   1.096               6.382               -0.927 (1,168)      -0.472 (32,738)
+Local, fifth                    3.040               7.198               -0.927 (1,168)      -0.472 (32,994)
+Local, sixth                    3.000               7.189               -0.927 (1,168)      -0.472 (33,165)
 ==============================  ==================  ==================  ==================  ==================
 
 The sixth Central run and the fourth Local run follow the scheduler's shorter ``now`` paths and
@@ -795,6 +799,35 @@ merge reference queue write slot into the source FIFO head queue       1.252   2
 merge reference queue write slot into the queue stamp and sequence     1.393   472
 merge window entries into the reference range registers                1.647   563
 =====================================================================  ======  =========
+
+The seventh Central and fifth Local runs are of the RTL with the registered window cutoff and
+boundary compares, and the eighth and sixth of the RTL with the emulators' registered release check
+and the scheduler's choice between their two admission answers (``throttle.rst``), the statistics
+flush port (``ctrl.rst``) and the merge's registered queue empty and cutoff valid flags
+(``merge.rst``). The death queue's write gate (``sched.rst``) came after them. The eighth Central
+netlist has 1,313,504 cells (154,831 buffers) and 24.15 mm2, its synthesis took 21 minutes beside
+two layout flows and its timing 7.3 minutes and 6.7 GB. The sixth Local netlist has 600,507 cells
+(65,148 buffers) and 10.06 mm2, its synthesis took 8 minutes and its timing 3 minutes, and its worst
+families are the same merge window families (3.000 to 3.042 ns). The Central build's worst families
+at the slow corner, all below the margin of Wire margin, are:
+
+====================================================================  ======  =========
+Family                                                                Slack   Endpoints
+====================================================================  ======  =========
+merge window entry cutoff into the reference queue stamp              2.704   384
+record buffer and pending queue macro outputs into their read data    2.741   640
+merge window entry cutoff into the reference queue sequence           2.742   88
+merge window entry cutoff into the source FIFO head queue             2.835   1,805
+merge window entry cutoff into the source FIFO head output            2.942   195
+source FIFO commit sequence into the record assembler beat address    3.018   13
+run start into the condition counter banks                            3.151   512
+====================================================================  ======  =========
+
+In the seventh run the emulator release backlog into the scheduler's last spaced slot had 1.049 ns
+(40 endpoints), into the record capture 1.622 to 2.087 ns and into the emulator projections 2.058
+ns, and run start into the statistics banks 2.242 ns. None of these families is among the worst
+of the eighth run. The macro read paths are the access time of the SRAM macros into the flop beside
+them, which no RTL change shortens, so the margin of 5.8 ns cannot be met by them at 96 MHz.
 
 The first run failed setup at the slow corner in three families:
 

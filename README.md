@@ -69,12 +69,11 @@ notes in `doc/verification.rst`, and software sees the block through `sw/sgt_reg
 
 ## Release status
 
-This is not yet release 1.0. The Central build misses the 2.8 ns wire margin of `make synth`
-(+1.049 ns slow setup as mapped), and the Local build meets it (+3.040 ns). `make pnr` does not
-pass. Of its 26 unit rows, 22 pass and 4 have no result yet, so the three rows taken as their parts (`sgt_record`, `sgt_central`,
-`sgt_local`) do not pass (Known issues). The known issues below
-include missed targets and open verification work, and none of them is a known data corruption or
-hang.
+This is not yet release 1.0. Both builds miss the 5.8 ns wire margin of `make synth` (Central
++2.704 ns and Local +3.000 ns of slow setup slack as mapped). `make pnr` does not pass. Of its 26 unit rows, 24 pass and two (`sgt_merge`, `sgt_merge_pins`)
+have no result yet, and six of the passing rows are of RTL that changed after their layout.
+The known issues below include missed targets and open verification work, and none of them is a known
+data corruption or hang.
 
 ## Running the checks
 
@@ -137,13 +136,13 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Line coverage of `rtl/*.sv` | >= 90% | 99.7% (3,175 of 3,186) | `make coverage` |
 | Branch coverage of `rtl/*.sv` | >= 90% | 97.4% (2,302 of 2,363) | `make coverage` |
 | Test-plan cover points, every cover property of the checkers | all hit | 59 of 59 before the full-death cover was split by resource (60 points now, both new points hit in `top bursts_accept_all`, `top bursts_accept_all_9600` and `top emu_over_full`, `make coverage` not run on this tree) | `make coverage` |
-| Central build size after synthesis, before the area work and now (sixth synthesis, before the registered window cutoff and boundary compares) | | 2,242,438 cells, 32.18 mm2 before; 1,375,004 cells (139,267 buffers), 24.65 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
-| Central build timed as mapped before placement, ideal clock, no wire load, sixth attempt, before the registered window cutoff and boundary compares | setup and hold >= 0 ns at both corners | setup +0.353 ns slow, +6.060 fast; hold -0.927 slow (3,084 endpoints), -0.472 fast (67,858) before the clock tree (known issue); the fourth attempt gave setup -0.751 ns on 7,014 endpoints | `make synth` |
-| Local build timed the same way, fourth attempt | setup and hold >= 0 ns at both corners | setup +1.096 slow, +6.382 fast; hold -0.927 slow, -0.472 fast before the clock tree (known issue) | `make synth SYNTH_BUILD=local` |
-| Unit sizes of this RTL, mapped alone, before and after the area work (cells with ABC's buffers) | | `sgt_coinc` at 16 sources 203,583 (one source 17,151 before, 7,096 after), `sgt_horizon` 114,431 before, 44,170 after, `sgt_merge_window` 22,236 before, 20,993 after, 15,016 with the registered entry cutoff, `sgt_skew_fifo` 16,909, `sgt_stats` 560,772 before, 438,316 after (before the bank increment), `sgt_stats_counter` 479 before, 546 after, `sgt_stats_conditions` 37,845 before, 44,054 after with four conditions, 19,590 as a group of two, `sgt_stats` with eight groups of two 516,872 | `make unit_sta UNIT=<module>` |
-| Local build size after synthesis, fourth synthesis | | 638,241 cells (58,170 buffers), 10.36 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
-| Worst setup slack of each changed unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | `sgt_merge` +1.239 (16 sources, with the window copy of the reference select, before the registered entry cutoff and boundary compares) and +3.111 (one source, with both), `sgt_merge_window` +3.393 (+0.887 before the registered entry cutoff), `sgt_stats` +2.612 (eight condition groups), `sgt_stats_conditions` +4.503 (two conditions), `sgt_throttle_emu` +3.992, `sgt_coinc` +4.841, `sgt_horizon` +4.964, `sgt_link_rx` +5.181 | `make unit_sta UNIT=<module>` |
-| Layout of the 26 unit rows of `syn/pnr_units.txt` (three more rows are taken as their parts): every net routed, router DRC, setup and hold slack at the slow and fast corners | every row passes | 20 rows pass with every net routed, no router DRC and no negative slack, and 6 rows have no result; the cells, slacks and wall time of each are in `doc/design/layout.rst` | `make pnr PNR_UNITS=<unit>` |
+| Central build size after synthesis, before the area work and now (eighth synthesis, of the present RTL before the death queue's write gate) | | 2,242,438 cells, 32.18 mm2 before; 1,313,504 cells (154,831 buffers), 24.15 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
+| Central build timed as mapped before placement, ideal clock, no wire load, eighth synthesis | slow setup at least the 5.8 ns wire margin, fast setup at least 0; hold printed | setup +2.704 ns slow (known issue), +7.004 fast; hold -0.927 slow (3,084 endpoints) and -0.472 fast (68,265) before the clock tree; the seventh synthesis, before the registered release check, the flush port and the queue empty flag, gave +1.049 slow | `make synth` |
+| Local build timed the same way, sixth synthesis | slow setup at least the 5.8 ns wire margin, fast setup at least 0; hold printed | setup +3.000 ns slow (known issue), +7.189 fast; hold -0.927 slow (1,168 endpoints) and -0.472 fast (33,165) before the clock tree; the fifth synthesis gave +3.040 slow | `make synth SYNTH_BUILD=local` |
+| Unit sizes, mapped alone, before and after the area work (cells with ABC's buffers) | | `sgt_coinc` at 16 sources 203,583 (one source 17,151 before, 7,096 after), `sgt_horizon` 114,431 before, 44,170 after, `sgt_merge_window` 22,236 before, 20,993 after, 15,016 with the registered entry cutoff, `sgt_skew_fifo` 16,909, `sgt_stats` 560,772 before, 438,316 after (before the bank increment), `sgt_stats_counter` 479 before, 546 after (767 with the flush port), `sgt_stats_conditions` 37,845 before, 44,054 after with four conditions, 20,149 as a group of two (19,590 before the flush port), `sgt_stats` with eight groups of two 516,872 (before the flush port) | `make unit_sta UNIT=<module>` |
+| Local build size after synthesis, sixth synthesis | | 600,507 cells (65,148 buffers), 10.06 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
+| Worst setup slack of each changed unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | `sgt_merge` +1.239 (16 sources, before the registered entry cutoff and boundary compares), +3.289 (two sources) and +3.299 (one source), `sgt_merge_window` +3.393, `sgt_stats` +2.612 (eight condition groups, before the flush port) and +3.930 (two sources without condition and special groups), `sgt_stats_conditions` +4.980 (two conditions), `sgt_throttle` +3.877, `sgt_throttle_emu` +3.992 (before the registered release check), `sgt_coinc` +4.841, `sgt_horizon` +4.964, `sgt_link_rx` +5.181 | `make unit_sta UNIT=<module>` |
+| Layout of the 26 unit rows of `syn/pnr_units.txt` (three more rows are taken as their parts): every net routed, router DRC, setup and hold slack at the slow and fast corners | every row passes on the released RTL | 24 rows pass with every net routed, no router DRC and no negative slack, 2 have no result, and 6 passing rows are of earlier RTL; the cells, slacks and wall time of each are in `doc/design/layout.rst` | `make pnr PNR_UNITS=<unit>` |
 | Two-source Central netlist of the present RTL (`sgt_central` with NUM_SOURCES = 2, 473,032 cells, 14 SRAM macros): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
 | Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the two-source Central build | `bash syn/gate_sim.sh <unit>` |
 | Planted faults in the check (57 rows) | every row killed, at most 2 waived | 55 killed, 2 waived (m07, m38) in the clean-clone check of this tree | `make check` (`make mutants`) |
@@ -151,23 +150,25 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 
 ## Known issues
 
-- Whole-build timing of the present RTL (seventh Central and fifth Local synthesis, `make synth`):
-  Central 1,299,888 cells, 24.08 mm2, setup +1.049 ns slow and +6.389 ns fast; Local 600,167
-  cells, 10.07 mm2, setup +3.040 ns slow and +7.198 ns fast. Hold before the clock tree is
-  -0.927 ns slow and -0.472 ns fast in both, a printed figure only, since that netlist has no clock
-  tree and the flow's hold repair after the clock tree closes hold in every routed row. `make synth`
-  now requires the slow setup slack as mapped to reach a wire margin of 2.8 ns, the largest
+- Whole-build timing (`make synth`, eighth Central and sixth Local synthesis) misses the wire
+  margin. `make synth` requires the slow setup slack as mapped to reach 5.8 ns, the largest
   register-to-register loss between a routed row and its netlist as mapped (`make pnr_mapped`,
-  `doc/design/layout.rst`, Wire margin). Only `sgt_link_rx` gives such a loss, so the margin rests
-  on one row. The Central build misses it: the emulator release backlog into the scheduler's last
-  spaced slot (1.049 ns), into the record capture (1.622 to 2.087 ns) and the throttle (2.058 ns),
-  run start into the statistics banks (2.242 ns), the merge's reference queue write slot into the
-  queue stamp (2.691 ns) and into the source FIFO head queues (2.823 ns). No RTL fix of these has
-  been made yet.
-- `sgt_stats_specials` passes `make pnr` (35,128 cells, setup +0.009 / +3.732 ns, hold +0.659 /
-  +0.165 ns, register-to-register +3.720 ns slow, 60 min). `sgt_record_assembler`, now taken at
-  eight sources, passes (22,068 cells, setup +0.403 / +4.972 ns, hold +0.298 / +0.152 ns, 71 min).
-
+  `doc/design/layout.rst`, Wire margin). The margin was 2.8 ns while `sgt_link_rx` was the only row
+  with that figure, and the four rows laid out since lost 3.26 to 5.75 ns, so it can rise again as
+  more rows record it. Central: 1,313,504 cells, 24.15 mm2, setup +2.704 ns slow and +7.004 ns fast.
+  Local: 600,507 cells, 10.06 mm2, setup +3.000 ns slow and +7.189 ns fast. The registered release check of the emulators, the
+  scheduler's choice between the two admission answers, the statistics flush port and the merge's
+  registered queue empty flag took the Central figure from +1.049 ns (seventh synthesis) to
+  +2.704 ns, and the emulator family no longer appears among the worst. The worst Central families
+  are now the merge windows' entry cutoff into the reference queue stamp and sequence (2.704 and
+  2.742 ns) and into the source FIFO head queues (2.835 ns), the SRAM macro outputs of the record
+  buffer and the pending queue into their read registers (2.741 ns, the macros' own access time),
+  and run start into the statistics banks (3.151 ns). The Local build's worst are the same merge
+  families (3.000 to 3.042 ns). The macro read paths cannot reach 5.8 ns at
+  96 MHz with these macros. Hold before the clock tree is -0.927 ns slow and -0.472 ns fast in both
+  builds, a printed figure only, since that netlist has no clock tree and the flow's hold repair
+  after the clock tree closes hold in every routed row. These runs are the first synthesis after
+  the timing fixes, and the death queue's write gate came after them.
 - The burst target is missed at L = 192 for two burst shapes after a second design attempt. A burst
   at the link's own rate, and a burst of one primitive per cycle while no second burst is in flight on
   the same link, pass with no late outcome (`top bursts_link_rate`, `top bursts_apart`). With two
@@ -180,44 +181,27 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   `doc/design/link_rx.rst`.
 - The LATE_TIMEOUT floor of 192 cycles covers one 64-primitive burst in flight (at most 166 cycles of
   watermark lag measured). A source that can have two bursts in flight needs a larger timeout.
-- Whole-build hold is not met as a figure of `make synth`, which times the netlist as mapped before
-  placement with an ideal clock and no wire capacitance. Setup passes at both corners in both builds
-  (the sixth Central and fourth Local synthesis, +0.353 and +1.096 ns slow). These runs come
-  before the merge window's registered entry cutoff and the merge's registered boundary compares,
-  which were proved equivalent to the merge before them at its ports (`doc/design/merge.rst`) and
-  have not been synthesized in the whole builds. Hold
-  fails before the clock tree in both builds (-0.927 ns at the slow corner on SRAM macro inputs,
-  -0.472 ns at the fast corner on short flop-to-flop paths under the 0.2 ns uncertainty), so
-  `make synth` ends with a failure. The flow's hold repair after the clock tree fixes these in
-  every laid-out unit, and the whole builds are not laid out. The method leaves out wires, the
-  clock tree and recovery and removal of the unbuffered reset net (`doc/design/layout.rst`). With
-  the library's 1k wire load the worst slow setup slack is -2.117 ns (Central), a rough margin that
-  is not checked.
 - The statistics area is not reduced. They are about 275,000 cells of the Central build (sixth synthesis). A
   statistics counter holds 64 flops. It maps to 546 cells alone (469 before the bank counter got its
   own increment, 479 before the area work), and a group of four conditions mapped to 44,054 cells
   against 40,125 with one increment on the selected base. The second increment keeps the latch
-  of run start and spill end out of the carry chain. The condition counters now sit in eight groups
-  of two conditions, 19,590 cells each (`make unit_sta UNIT=sgt_stats_conditions`), so that each
-  group can be laid out alone.
-- `make pnr` does not pass. 20 of the 26 unit rows of `syn/pnr_units.txt` pass at both corners
-  with every net routed and no router DRC (`doc/design/layout.rst`, Results). The macro units pass
+  of run start and spill end out of the carry chain. The flush counters, whose bank takes the
+  flushed triggers at run start, add that count on a port of their own (767 cells alone, about 310
+  more each). The condition counters sit in eight groups of two conditions, 20,149 cells each
+  (`make unit_sta UNIT=sgt_stats_conditions`), so that each group can be laid out alone.
+- `make pnr` does not pass. 24 of the 26 unit rows of `syn/pnr_units.txt` pass at both corners
+  with every net routed and no router DRC (`doc/design/layout.rst`, Results). `sgt_merge` at one
+  source and `sgt_merge_pins` are laid out on the present RTL and have no result yet. The first run
+  of `sgt_merge` had -0.262 ns on `merge_fifo_pop_o` after the global route repair. The macro units pass
   since repair keeps a 0.4 ns hold reserve at the SRAM clock pins through the clock tree and global
-  route steps (`syn/pnr_hold.tcl`). `sgt_skew_fifo` passes at its third attempt, after two routed
-  runs that missed hold at the macro data pins by 0.252 and 0.262 ns. `sgt_sched` passes at its
-  third, after a first run that missed hold there by 0.336 ns and setup by 0.563 ns from `now_i`,
-  and a second that overflowed in global routing with 561 ports on the edges behind its macros.
-  `sgt_ctrl` at two sources and `sgt_throttle` pass at their first attempt. `sgt_merge_window`
-  passes at its second, after the window got a registered entry cutoff and a shorter pop path. Its
-  first failed with -1.557 ns on 816 endpoints after the global route repair and then overflowed
-  in the incremental global route. Six rows have no result. `sgt_record_assembler` was stopped in
-  the detailed router after three iterations that left 41,898, 29,774 and 27,829 violations, nearly
-  all Metal2 shorts and spacing, at about 25 minutes each. `sgt_merge` at one source (worst setup
-  slack -0.262 ns after the global route repair) and `sgt_record_log` had not ended when the work
-  stopped. `sgt_merge_pins`, `sgt_link_tx` and `sgt_stats_specials` have not been run. The three
-  rows taken as their parts (`sgt_record`, `sgt_central`, `sgt_local`) pass only when every part
-  passes in the same run, and they leave out the reset synchronizer and the glue logic of
-  `sgt_core` (`doc/design/layout.rst`, Units).
+  route steps (`syn/pnr_hold.tcl`). `sgt_skew_fifo` and `sgt_sched` pass at their third attempts,
+  `sgt_merge_window` at its second and `sgt_record_assembler` at eight sources, after a run at
+  sixteen that the detailed router could not finish (about 28,000 Metal2 shorts and spacing
+  violations after three iterations). Six passing rows are of RTL that changed after their layout
+  (`sgt_stats`, `sgt_stats_sources`, `sgt_stats_conditions`, `sgt_stats_specials`, `sgt_throttle`,
+  `sgt_sched`) and must be laid out again. The three rows taken as their parts (`sgt_record`,
+  `sgt_central`, `sgt_local`) pass only when every part passes in the same run, and they leave out
+  the reset synchronizer and the glue logic of `sgt_core` (`doc/design/layout.rst`, Units).
 - The admission target (none left to the strobes) is missed after two attempts. The interface gives
   the earliest admission cycle of a reference exactly, from the link frames, but its latest start
   (32 cycles after the earliest, plus stall cycles) is a bound that the checkers assert in every
