@@ -998,7 +998,8 @@ each took 1,429 s in all and the 33 assembler tasks 541 s. The 24 merge tasks an
 that replace them took 1,204 s and 546 s, 876 s of wall time for the pair of runs with
 ``run_formal.sh merge_order record_assembler_order``, and every task passed. The merge saves 16%
 of its task time, the assembler nothing that the load would not hide. The other proof files were
-not changed and not run again. The 18 files of ``dv/formal/`` now hold 100 tasks.
+not changed and not run again. The 18 files of ``dv/formal/`` then held 100 tasks, and ``sched_bound.sby`` later
+brought them to 19 files and 102 tasks.
 
 In a later clean-clone check ``link_tx_token`` reached its 240 s limit, beside the test pool and two
 layout flows, and failed. It had asserted the framing invariants as well as the token properties.

@@ -69,11 +69,11 @@ notes in `doc/verification.rst`, and software sees the block through `sw/sgt_reg
 
 ## Release status
 
-This is not yet release 1.0. Both builds miss the 5.8 ns wire margin of `make synth` (Central
-+2.704 ns and Local +3.000 ns of slow setup slack as mapped). `make pnr` does not pass. Of its 26 unit rows, 24 pass and two (`sgt_merge`, `sgt_merge_pins`)
-have no result yet, and six of the passing rows are of RTL that changed after their layout.
-The known issues below include missed targets and open verification work, and none of them is a known
-data corruption or hang.
+This is not yet release 1.0. Both builds miss the 5.8 ns wire margin of `make synth` (Central +2.704
+ns and Local +3.000 ns of slow setup slack as mapped). `make pnr` does not pass. Of its 26 unit
+rows, 25 pass and `sgt_merge` has no result yet, and six of the passing rows are of RTL that changed
+after their layout. The known issues below include missed targets and open verification work, and
+none of them is a known data corruption or hang.
 
 ## Running the checks
 
@@ -132,21 +132,21 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Admissions left to the strobes in the reconciliation tests, by check (full, emulator, spacing, late), seed 1, second attempt | none | 0, 640, 0, 0 at L = 192 and 0, 117, 0, 0 at L = 9,600, against 4,115 and 3,480 emulator checks in the first attempt (known issue) | `make test` (`top reconcile_192`, `top reconcile_9600`) |
 | Discard counter of late periods: both sides of the cutoff, ended by run start and by disable, a second rejoin during a catch-up, a HALF_WIDTH raise during a catch-up, a third declaration during a catch-up, a read while a period waits | equal to the model | equal in all seven | `make test` (`top late_discard_*`) |
 | Decision switch of a COMMIT at a spill start while every enabled source is late | STATUS[1] clear at the specified cycle | as specified, references before the boundary skipped | `make test` (`top commit_all_late`, `decision boundary_late*`) |
-| Formal proofs | all pass | 100 of 100 tasks and the 3 invariant group checks pass in 739 s on two cores in the clean-clone check beside two layouts (slowest `horizon_never_ahead` 61 s and `link_tx_token` 50 s) | `make formal` |
+| Formal proofs | all pass | 102 of 102 tasks and the 4 invariant group checks pass in 734 s on two cores in the clean-clone check of this tree beside two layouts (slowest `horizon_never_ahead` 76 s and `link_tx_token` 64 s) | `make formal` |
 | Line coverage of `rtl/*.sv` | >= 90% | 99.7% (3,175 of 3,186) | `make coverage` |
-| Branch coverage of `rtl/*.sv` | >= 90% | 97.4% (2,302 of 2,363) | `make coverage` |
-| Test-plan cover points, every cover property of the checkers | all hit | 59 of 59 before the full-death cover was split by resource (60 points now, both new points hit in `top bursts_accept_all`, `top bursts_accept_all_9600` and `top emu_over_full`, `make coverage` not run on this tree) | `make coverage` |
+| Branch coverage of `rtl/*.sv` | >= 90% | 97.2% (2,294 of 2,359) | `make coverage` |
+| Test-plan cover points, every cover property of the checkers | all hit | 60 of 60 | `make coverage` |
 | Central build size after synthesis, before the area work and now (eighth synthesis, of the present RTL before the death queue's write gate) | | 2,242,438 cells, 32.18 mm2 before; 1,313,504 cells (154,831 buffers), 24.15 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
 | Central build timed as mapped before placement, ideal clock, no wire load, eighth synthesis | slow setup at least the 5.8 ns wire margin, fast setup at least 0; hold printed | setup +2.704 ns slow (known issue), +7.004 fast; hold -0.927 slow (3,084 endpoints) and -0.472 fast (68,265) before the clock tree; the seventh synthesis, before the registered release check, the flush port and the queue empty flag, gave +1.049 slow | `make synth` |
 | Local build timed the same way, sixth synthesis | slow setup at least the 5.8 ns wire margin, fast setup at least 0; hold printed | setup +3.000 ns slow (known issue), +7.189 fast; hold -0.927 slow (1,168 endpoints) and -0.472 fast (33,165) before the clock tree; the fifth synthesis gave +3.040 slow | `make synth SYNTH_BUILD=local` |
 | Unit sizes, mapped alone, before and after the area work (cells with ABC's buffers) | | `sgt_coinc` at 16 sources 203,583 (one source 17,151 before, 7,096 after), `sgt_horizon` 114,431 before, 44,170 after, `sgt_merge_window` 22,236 before, 20,993 after, 15,016 with the registered entry cutoff, `sgt_skew_fifo` 16,909, `sgt_stats` 560,772 before, 438,316 after (before the bank increment), `sgt_stats_counter` 479 before, 546 after (767 with the flush port), `sgt_stats_conditions` 37,845 before, 44,054 after with four conditions, 20,149 as a group of two (19,590 before the flush port), `sgt_stats` with eight groups of two 516,872 (before the flush port) | `make unit_sta UNIT=<module>` |
 | Local build size after synthesis, sixth synthesis | | 600,507 cells (65,148 buffers), 10.06 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
 | Worst setup slack of each changed unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | `sgt_merge` +1.239 (16 sources, before the registered entry cutoff and boundary compares), +3.289 (two sources) and +3.299 (one source), `sgt_merge_window` +3.393, `sgt_stats` +2.612 (eight condition groups, before the flush port) and +3.930 (two sources without condition and special groups), `sgt_stats_conditions` +4.980 (two conditions), `sgt_throttle` +3.877, `sgt_throttle_emu` +3.992 (before the registered release check), `sgt_coinc` +4.841, `sgt_horizon` +4.964, `sgt_link_rx` +5.181 | `make unit_sta UNIT=<module>` |
-| Layout of the 26 unit rows of `syn/pnr_units.txt` (three more rows are taken as their parts): every net routed, router DRC, setup and hold slack at the slow and fast corners | every row passes on the released RTL | 24 rows pass with every net routed, no router DRC and no negative slack, 2 have no result, and 6 passing rows are of earlier RTL; the cells, slacks and wall time of each are in `doc/design/layout.rst` | `make pnr PNR_UNITS=<unit>` |
+| Layout of the 26 unit rows of `syn/pnr_units.txt` (three more rows are taken as their parts): every net routed, router DRC, setup and hold slack at the slow and fast corners | every row passes on the released RTL | 25 rows pass with every net routed, no router DRC and no negative slack, 1 has no result, and 6 passing rows are of earlier RTL; the cells, slacks and wall time of each are in `doc/design/layout.rst` | `make pnr PNR_UNITS=<unit>` |
 | Two-source Central netlist of the present RTL (`sgt_central` with NUM_SOURCES = 2, 473,032 cells, 14 SRAM macros): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
 | Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the two-source Central build | `bash syn/gate_sim.sh <unit>` |
-| Planted faults in the check (57 rows) | every row killed, at most 2 waived | 55 killed, 2 waived (m07, m38) in the clean-clone check of this tree | `make check` (`make mutants`) |
-| Check time in a clean clone on an idle machine with 8 cores and an empty HOME, lint, elab and test, and the whole check | about 10 and 30 minutes | lint 37 s, elab 48 s, test 473 s (benches built in 195 s), formal 700 s, planted faults 966 s, whole check 975 s; the check of this tree beside two layout flows of four threads each took 1,751 s (lint 63 s, elab 76 s, test 977 s, formal 739 s, planted faults 1,749 s) and gave 345 passed, 0 failed | `make check` (`build/check.log`) |
+| Planted faults in the check (55 rows) | every row killed, at most 2 waived | 53 killed, 2 waived (m07, m38) in the clean-clone check of this tree | `make check` (`make mutants`) |
+| Check time in a clean clone on an idle machine with 8 cores and an empty HOME, lint, elab and test, and the whole check | about 10 and 30 minutes | lint 37 s, elab 48 s, test 473 s (benches built in 195 s), formal 700 s, planted faults 966 s, whole check 975 s on an earlier tree on an idle machine; the check of this tree beside two layout flows of four threads each took 1,540 s (lint 70 s, elab 95 s, test 921 s, formal 734 s, planted faults 1,524 s) and gave 348 passed, 0 failed | `make check` (`build/check.log`) |
 
 ## Known issues
 
@@ -154,7 +154,7 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   margin. `make synth` requires the slow setup slack as mapped to reach 5.8 ns, the largest
   register-to-register loss between a routed row and its netlist as mapped (`make pnr_mapped`,
   `doc/design/layout.rst`, Wire margin). The margin was 2.8 ns while `sgt_link_rx` was the only row
-  with that figure, and the four rows laid out since lost 3.26 to 5.75 ns, so it can rise again as
+  with that figure, and the five rows laid out since lost 3.26 to 5.75 ns, so it can rise again as
   more rows record it. Central: 1,313,504 cells, 24.15 mm2, setup +2.704 ns slow and +7.004 ns fast.
   Local: 600,507 cells, 10.06 mm2, setup +3.000 ns slow and +7.189 ns fast. The registered release check of the emulators, the
   scheduler's choice between the two admission answers, the statistics flush port and the merge's
@@ -189,12 +189,12 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   flushed triggers at run start, add that count on a port of their own (767 cells alone, about 310
   more each). The condition counters sit in eight groups of two conditions, 20,149 cells each
   (`make unit_sta UNIT=sgt_stats_conditions`), so that each group can be laid out alone.
-- `make pnr` does not pass. 24 of the 26 unit rows of `syn/pnr_units.txt` pass at both corners
-  with every net routed and no router DRC (`doc/design/layout.rst`, Results). `sgt_merge` at one
-  source and `sgt_merge_pins` are laid out on the present RTL and have no result yet. The first run
-  of `sgt_merge` had -0.262 ns on `merge_fifo_pop_o` after the global route repair. The macro units pass
-  since repair keeps a 0.4 ns hold reserve at the SRAM clock pins through the clock tree and global
-  route steps (`syn/pnr_hold.tcl`). `sgt_skew_fifo` and `sgt_sched` pass at their third attempts,
+- `make pnr` does not pass. 25 of the 26 unit rows of `syn/pnr_units.txt` pass at both corners with
+  every net routed and no router DRC (`doc/design/layout.rst`, Results). `sgt_merge` at one source
+  is laid out on the present RTL and has no result yet. The first run of `sgt_merge` had -0.262 ns
+  on `merge_fifo_pop_o` after the global route repair. The macro units pass since repair keeps a 0.4
+  ns hold reserve at the SRAM clock pins through the clock tree and global route steps
+  (`syn/pnr_hold.tcl`). `sgt_skew_fifo` and `sgt_sched` pass at their third attempts,
   `sgt_merge_window` at its second and `sgt_record_assembler` at eight sources, after a run at
   sixteen that the detailed router could not finish (about 28,000 Metal2 shorts and spacing
   violations after three iterations). Six passing rows are of RTL that changed after their layout
