@@ -177,6 +177,7 @@ sgt_record_assembler  22,068  721.0 x 718.2    yes     0           0.403 / 4.972
 sgt_record_log        39,248  1051.7 x 1047.1  yes     0           0.403 / 3.975    0.531 / 0.124    77 min
 sgt_link_tx           38,063  1014.2 x 1009.3  yes     0           1.641 / 5.649    0.494 / 0.135    80 min
 sgt_merge_pins        34,744  1066.6 x 1062.2  yes     0           1.448 / 5.445    0.705 / 0.194    49 min
+sgt_merge             31,511  916.3 x 911.0    yes     0           0.198 / 3.875    0.571 / 0.150    74 min
 ====================  ======  ===============  ======  ==========  ===============  ===============  ======
 
 Every row of the table passes. ``sgt_ctrl_rt`` passed at its second attempt. Its first (4,161
@@ -235,10 +236,13 @@ the bound decision stage. Their detailed routers began with about 22,000 and 24,
 ended with none after 65 and 68 minutes. These two ran with four threads each beside other builds.
 
 ``sgt_merge_pins`` passes at its first run, on the present RTL, with its worst path from the head
-pointer to ``head_range_o``. ``sgt_merge`` at one source was started after the window's second
+pointer to ``head_range_o``. ``sgt_merge`` at one source was first started after the window's second
 attempt. Its clock tree step inserted hold buffers for 14.3% of the area, and after the global route
 repair its worst setup slack was -0.262 ns (on ``merge_fifo_pop_o[0]``), and it had not ended when
-that work stopped. It is laid out again on the present RTL.
+that work stopped. The second run, on the RTL with the registered queue empty flag (``merge.rst``),
+had -0.02 ns after the global route repair and passes once routed, with 0.198 ns at the slow corner
+from ``fifo_merge_head_i`` into a window entry. Its worst register path runs from the window's entry
+cutoff into a window entry (0.373 ns).
 
 Six rows are of RTL that changed after their layout. The statistics counters took the flush count
 on a port of its own (``ctrl.rst``), which changes ``sgt_stats``, ``sgt_stats_sources``,
@@ -388,7 +392,7 @@ sgt_ctrl               23,636              the module at two sources, with ``sgt
 sgt_merge_pins         25,432              part of ``sgt_merge``                                    passes
 sgt_link_tx            26,556              the whole module, from the Local build                   passes
 sgt_record_log         26,845              part of ``sgt_record``                                   passes
-sgt_merge              27,587              the module at one source, with its window and the pins   no result
+sgt_merge              27,587              the module at one source, with its window and the pins   passes
 sgt_stats_specials     27,710              a counter group of ``sgt_stats``                         passes
 sgt_throttle           32,794              the whole module                                         passes
 =====================  ======  ==========  =======================================================  ==========
@@ -884,7 +888,7 @@ from register to register, the routed slow setup slack of Results and the loss o
 are in ns. The first twenty layouts did not record their routed register-to-register slack. Of
 those, the figure is known only where the notes above name the routed worst path and that path runs
 from register to register, which is the case in ``sgt_link_rx`` alone (the registered link word
-into the CRC register, also its worst register path as mapped). The last five rows were laid out
+into the CRC register, also its worst register path as mapped). The last six rows were laid out
 with the ``register slack`` lines of ``6_pnr_check.rpt``, which give the routed figure, so they
 have a register loss of their own. ``sgt_coinc_compare`` has no registers.
 
@@ -916,13 +920,14 @@ sgt_record_assembler  4.313  6.153     0.403   3.91   register to register      
 sgt_record_log        4.360  7.757     0.403   3.96   from a port                5.10
 sgt_link_tx           3.987  5.115     1.641   2.35   from a port                3.26
 sgt_merge_pins        6.407  7.961     1.448   4.96   to a port                  4.25
+sgt_merge             2.888  3.936     0.198   2.69   from a port                3.56
 ====================  =====  ========  ======  =====  =========================  =============
 
 The margin is the largest register-to-register loss of the table, rounded up to 0.1 ns, which is 5.8
 ns from ``sgt_record_assembler``. It is the value ``wire_margin`` of ``syn/sta.sh``, which prints it
 with the verdict. ``make synth`` passes when the worst slow setup slack as mapped is at least the
 margin and the worst fast setup slack is at least 0. The margin was 2.8 ns while ``sgt_link_rx`` was
-the only row with a register loss. Each of the five rows that recorded the routed figure lost more
+the only row with a register loss. Each of the six rows that recorded the routed figure lost more
 (3.26 to 5.75 ns), so paths between registers lose about as much as port paths, and the margin can
 rise again when the first twenty rows are laid out with the figure. In ``sgt_record_log`` the routed
 worst register path runs from the entry count into an entry of the release log (``count_q`` to
