@@ -167,8 +167,8 @@ sgt_cond              19,374  808.8 x 805.1    yes     0           1.920 / 5.811
 sgt_coinc             16,190  599.5 x 593.5    yes     0           1.334 / 5.531    0.198 / 0.198    54 min
 sgt_skew_fifo         23,172  1304.6 x 1300.3  yes     0           0.141 / 4.072    0.445 / 0.097    35 min
 sgt_stats_sources     25,468  830.9 x 827.8    yes     0           0.662 / 4.027    0.490 / 0.133    35 min
-sgt_sched             25,025  1606.6 x 1602.7  yes     0           0.851 / 4.008    0.604 / 0.137    43 min
-sgt_stats             28,959  874.1 x 869.4    yes     0           0.472 / 4.808    0.674 / 0.161    41 min
+sgt_sched             25,210  1609.0 x 1606.5  yes     0           0.530 / 4.104    0.684 / 0.159    42 min
+sgt_stats             28,951  882.7 x 877.0    yes     0           1.004 / 4.837    0.616 / 0.149    41 min
 sgt_ctrl              38,696  1118.4 x 1115.1  yes     0           0.592 / 5.096    0.708 / 0.163    83 min
 sgt_throttle          28,159  970.6 x 967.7    yes     0           0.866 / 4.651    0.529 / 0.150    75 min
 sgt_merge_window      18,064  671.0 x 665.3    yes     0           0.268 / 4.000    0.465 / 0.123    69 min
@@ -194,8 +194,8 @@ The worst setup paths are port paths in most units. In ``sgt_special`` it runs f
 from ``rt_addr_i`` to ``rt_rdata_o``, in ``sgt_horizon`` from ``now_i`` into the committed watermark
 register, in ``sgt_stats_conditions`` from ``read_condition_i`` through the read multiplexer to
 ``read_bank_o``, in ``sgt_skew_fifo`` from ``now_i`` into the gap window start of
-``sgt_skew_fifo_gaps``, and in ``sgt_stats`` from ``run_start_i`` into a bank register of the global
-counters (0.472 ns). In ``sgt_link_rx`` it runs from the registered link word into the CRC
+``sgt_skew_fifo_gaps``, and in the first layout of ``sgt_stats`` from ``run_start_i`` into a bank
+register of the global counters (0.472 ns). In ``sgt_link_rx`` it runs from the registered link word into the CRC
 register. The layouts of ``sgt_special`` and ``sgt_link_rx`` predate the registered link-down compare
 of ``sgt_link_rx``, which removed its path from ``cfg_link_timeout_i`` to ``rx_fifo_link_down_o``.
 
@@ -244,13 +244,17 @@ had -0.02 ns after the global route repair and passes once routed, with 0.198 ns
 from ``fifo_merge_head_i`` into a window entry. Its worst register path runs from the window's entry
 cutoff into a window entry (0.373 ns).
 
-Six rows are of RTL that changed after their layout. The statistics counters took the flush count
-on a port of its own (``ctrl.rst``), which changes ``sgt_stats``, ``sgt_stats_sources``,
-``sgt_stats_conditions`` and ``sgt_stats_specials``, and the emulators' registered release check
-and split admission answer (``throttle.rst``) change ``sgt_throttle`` and ``sgt_sched``, which also
-writes its death queue without the admission and selects its spaced last slot with an AND-OR
-(``sched.rst``). ``sgt_stats_sources`` and ``sgt_stats_specials`` only tie the new flush inputs to 0.
-Their figures above are of the earlier RTL, and these rows must be laid out again.
+The statistics counters then took the flush count on a port of their own (``ctrl.rst``), which
+changes ``sgt_stats``, ``sgt_stats_sources``, ``sgt_stats_conditions`` and ``sgt_stats_specials``,
+and the emulators' registered release check and split admission answer (``throttle.rst``) changed
+``sgt_throttle`` and ``sgt_sched``, which also writes its death queue without the admission and
+selects its spaced last slot with an AND-OR (``sched.rst``). ``sgt_stats_sources`` and
+``sgt_stats_specials`` only tie the new flush inputs to 0. ``sgt_sched`` and ``sgt_stats`` were laid
+out again on that RTL and pass at the first run, the scheduler with its worst path from
+``cond_sched_cand_i`` into ``slot_spaced_s1`` (0.530 ns, against 0.851 ns before) and the statistics
+unit from ``rx_stats_commit_prims_i`` into a source counter (1.004 ns, against 0.472 ns from
+``run_start_i`` into a bank before). The figures of the other four rows are of the earlier RTL, and
+these rows must be laid out again.
 
 Every setting flop of ``sgt_ctrl_rt`` keeps its value through a gate from its own output back to
 its input. With an ideal clock at the fast corner that loop has a hold slack of -0.024 ns, because
@@ -881,16 +885,17 @@ requires a margin for wires at the slow corner. ``make pnr_mapped`` (``bash syn/
 ``syn/sta.sh`` under ``build/pnr_mapped/<unit>``. It runs two rows at a time with ``NUM_CORES=2``
 at ``nice -n 10``, and each row took under five minutes. Each mapped netlist comes from the RTL of
 its layout. The layout of ``sgt_link_rx`` predates its registered link-down compare, which is not on
-its worst path, and six more predate the changes listed at the end of Results.
+its worst path, and four more predate the changes listed at the end of Results.
 
 The table gives, for each routed row of Results, the slow setup slack as mapped on all paths and
 from register to register, the routed slow setup slack of Results and the loss on all paths. Slacks
-are in ns. The first twenty layouts did not record their routed register-to-register slack. Of
-those, the figure is known only where the notes above name the routed worst path and that path runs
-from register to register, which is the case in ``sgt_link_rx`` alone (the registered link word
-into the CRC register, also its worst register path as mapped). The last six rows were laid out
-with the ``register slack`` lines of ``6_pnr_check.rpt``, which give the routed figure, so they
-have a register loss of their own. ``sgt_coinc_compare`` has no registers.
+are in ns. Eighteen of the layouts did not record their routed register-to-register slack. Of those,
+the figure is known only where the notes above name the routed worst path and that path runs from
+register to register, which is the case in ``sgt_link_rx`` alone (the registered link word into the
+CRC register, also its worst register path as mapped). The last six rows and the second layouts of
+``sgt_sched`` and ``sgt_stats`` were laid out with the ``register slack`` lines of
+``6_pnr_check.rpt``, which give the routed figure, so they have a register loss of their own.
+``sgt_coinc_compare`` has no registers.
 
 ====================  =====  ========  ======  =====  =========================  =============
 Unit                  All    Register  Routed  Loss   Routed worst path          Register loss
@@ -910,8 +915,8 @@ sgt_cond              5.041  7.195     1.920   3.12   not named
 sgt_coinc             4.952  7.081     1.334   3.62   not named
 sgt_skew_fifo         3.594  3.594     0.141   3.45   from a port
 sgt_stats_sources     4.461  7.249     0.662   3.80   not named
-sgt_sched             1.913  2.741     0.851   1.06   from a port
-sgt_stats             3.394  5.042     0.472   2.92   from a port
+sgt_sched             2.536  2.741     0.530   2.01   from a port                1.06
+sgt_stats             4.205  6.248     1.004   3.20   from a port                3.46
 sgt_ctrl              4.143  5.576     0.592   3.55   not named
 sgt_throttle          1.756  2.999     0.866   0.89   not named
 sgt_merge_window      2.738  4.208     0.268   2.47   not named
@@ -927,10 +932,11 @@ The margin is the largest register-to-register loss of the table, rounded up to 
 ns from ``sgt_record_assembler``. It is the value ``wire_margin`` of ``syn/sta.sh``, which prints it
 with the verdict. ``make synth`` passes when the worst slow setup slack as mapped is at least the
 margin and the worst fast setup slack is at least 0. The margin was 2.8 ns while ``sgt_link_rx`` was
-the only row with a register loss. Each of the six rows that recorded the routed figure lost more
-(3.26 to 5.75 ns), so paths between registers lose about as much as port paths, and the margin can
-rise again when the first twenty rows are laid out with the figure. In ``sgt_record_log`` the routed
-worst register path runs from the entry count into an entry of the release log (``count_q`` to
-``log_q[29]``), a select of every log entry that as mapped has more than 7 ns of slack. The Central
-and Local builds as mapped are both below the margin (Whole-build timing).
+the only row with a register loss. Of the eight rows that recorded the routed figure, all but
+``sgt_sched`` (1.06 ns) lost more (3.26 to 5.75 ns), so paths between registers lose about as much
+as port paths, and the margin can rise again when the other rows are laid out with the figure. In
+``sgt_record_log`` the routed worst register path runs from the entry count into an entry of the
+release log (``count_q`` to ``log_q[29]``), a select of every log entry that as mapped has more than
+7 ns of slack. The Central and Local builds as mapped are both below the margin (Whole-build
+timing).
 

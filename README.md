@@ -71,10 +71,10 @@ notes in `doc/verification.rst`, and software sees the block through `sw/sgt_reg
 
 This is not yet release 1.0. Both builds miss the 5.8 ns wire margin of `make synth` (Central +2.704
 ns and Local +3.000 ns of slow setup slack as mapped). `make pnr` does not pass on the present RTL.
-Each of its 26 unit rows has passed, but six of them (`sgt_stats`, `sgt_stats_sources`,
-`sgt_stats_conditions`, `sgt_stats_specials`, `sgt_throttle`, `sgt_sched`) were laid out before RTL
-changes of this tree and must be laid out again. The known issues below include missed targets and
-open verification work, and none of them is a known data corruption or hang.
+Each of its 26 unit rows has passed, but four of them (`sgt_stats_sources`, `sgt_stats_conditions`,
+`sgt_stats_specials`, `sgt_throttle`) were laid out before RTL changes of this tree and must be laid
+out again. The known issues below include missed targets and open verification work, and none of
+them is a known data corruption or hang.
 
 ## Running the checks
 
@@ -143,7 +143,7 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Unit sizes, mapped alone, before and after the area work (cells with ABC's buffers) | | `sgt_coinc` at 16 sources 203,583 (one source 17,151 before, 7,096 after), `sgt_horizon` 114,431 before, 44,170 after, `sgt_merge_window` 22,236 before, 20,993 after, 15,016 with the registered entry cutoff, `sgt_skew_fifo` 16,909, `sgt_stats` 560,772 before, 438,316 after (before the bank increment), `sgt_stats_counter` 479 before, 546 after (767 with the flush port), `sgt_stats_conditions` 37,845 before, 44,054 after with four conditions, 20,149 as a group of two (19,590 before the flush port), `sgt_stats` with eight groups of two 516,872 (before the flush port) | `make unit_sta UNIT=<module>` |
 | Local build size after synthesis, sixth synthesis | | 600,507 cells (65,148 buffers), 10.06 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
 | Worst setup slack of each changed unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | `sgt_merge` +1.239 (16 sources, before the registered entry cutoff and boundary compares), +3.289 (two sources) and +3.299 (one source), `sgt_merge_window` +3.393, `sgt_stats` +2.612 (eight condition groups, before the flush port) and +3.930 (two sources without condition and special groups), `sgt_stats_conditions` +4.980 (two conditions), `sgt_throttle` +3.877, `sgt_throttle_emu` +3.992 (before the registered release check), `sgt_coinc` +4.841, `sgt_horizon` +4.964, `sgt_link_rx` +5.181 | `make unit_sta UNIT=<module>` |
-| Layout of the 26 unit rows of `syn/pnr_units.txt` (three more rows are taken as their parts): every net routed, router DRC, setup and hold slack at the slow and fast corners | every row passes on the released RTL | all 26 rows have passed with every net routed, no router DRC and no negative slack, 6 of them on RTL before this tree's changes; the cells, slacks and wall time of each are in `doc/design/layout.rst` | `make pnr PNR_UNITS=<unit>` |
+| Layout of the 26 unit rows of `syn/pnr_units.txt` (three more rows are taken as their parts): every net routed, router DRC, setup and hold slack at the slow and fast corners | every row passes on the released RTL | all 26 rows have passed with every net routed, no router DRC and no negative slack, 4 of them on RTL before this tree's changes; the cells, slacks and wall time of each are in `doc/design/layout.rst` | `make pnr PNR_UNITS=<unit>` |
 | Two-source Central netlist of the present RTL (`sgt_central` with NUM_SOURCES = 2, 473,032 cells, 14 SRAM macros): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
 | Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the two-source Central build | `bash syn/gate_sim.sh <unit>` |
 | Planted faults in the check (55 rows) | every row killed, at most 2 waived | 53 killed, 2 waived (m07, m38) in the clean-clone check of this tree | `make check` (`make mutants`) |
@@ -155,21 +155,21 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   margin. `make synth` requires the slow setup slack as mapped to reach 5.8 ns, the largest
   register-to-register loss between a routed row and its netlist as mapped (`make pnr_mapped`,
   `doc/design/layout.rst`, Wire margin). The margin was 2.8 ns while `sgt_link_rx` was the only row
-  with that figure, and the six rows laid out since lost 3.26 to 5.75 ns, so it can rise again as
-  more rows record it. Central: 1,313,504 cells, 24.15 mm2, setup +2.704 ns slow and +7.004 ns fast.
-  Local: 600,507 cells, 10.06 mm2, setup +3.000 ns slow and +7.189 ns fast. The registered release check of the emulators, the
-  scheduler's choice between the two admission answers, the statistics flush port and the merge's
-  registered queue empty flag took the Central figure from +1.049 ns (seventh synthesis) to
-  +2.704 ns, and the emulator family no longer appears among the worst. The worst Central families
-  are now the merge windows' entry cutoff into the reference queue stamp and sequence (2.704 and
-  2.742 ns) and into the source FIFO head queues (2.835 ns), the SRAM macro outputs of the record
-  buffer and the pending queue into their read registers (2.741 ns, the macros' own access time),
-  and run start into the statistics banks (3.151 ns). The Local build's worst are the same merge
-  families (3.000 to 3.042 ns). The macro read paths cannot reach 5.8 ns at
+  with that figure, and seven of the eight rows laid out since lost 3.26 to 5.75 ns, so it can rise
+  again as more rows record it. Central: 1,313,504 cells, 24.15 mm2, setup +2.704 ns slow and +7.004
+  ns fast. Local: 600,507 cells, 10.06 mm2, setup +3.000 ns slow and +7.189 ns fast. The registered
+  release check of the emulators, the scheduler's choice between the two admission answers, the
+  statistics flush port and the merge's registered queue empty flag took the Central figure from
+  +1.049 ns (seventh synthesis) to +2.704 ns, and the emulator family no longer appears among the
+  worst. The worst Central families are now the merge windows' entry cutoff into the reference queue
+  stamp and sequence (2.704 and 2.742 ns) and into the source FIFO head queues (2.835 ns), the SRAM
+  macro outputs of the record buffer and the pending queue into their read registers (2.741 ns, the
+  macros' own access time), and run start into the statistics banks (3.151 ns). The Local build's
+  worst are the same merge families (3.000 to 3.042 ns). The macro read paths cannot reach 5.8 ns at
   96 MHz with these macros. Hold before the clock tree is -0.927 ns slow and -0.472 ns fast in both
   builds, a printed figure only, since that netlist has no clock tree and the flow's hold repair
-  after the clock tree closes hold in every routed row. These runs are the first synthesis after
-  the timing fixes, and the death queue's write gate came after them.
+  after the clock tree closes hold in every routed row. These runs are the first synthesis after the
+  timing fixes, and the death queue's write gate came after them.
 - The burst target is missed at L = 192 for two burst shapes after a second design attempt. A burst
   at the link's own rate, and a burst of one primitive per cycle while no second burst is in flight on
   the same link, pass with no late outcome (`top bursts_link_rate`, `top bursts_apart`). With two
@@ -198,12 +198,12 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   clock pins through the clock tree and global route steps (`syn/pnr_hold.tcl`). `sgt_skew_fifo` and
   `sgt_sched` pass at their third attempts, `sgt_merge_window` at its second and
   `sgt_record_assembler` at eight sources, after a run at sixteen that the detailed router could not
-  finish (about 28,000 Metal2 shorts and spacing violations after three iterations). Six passing
-  rows are of RTL that changed after their layout (`sgt_stats`, `sgt_stats_sources`,
-  `sgt_stats_conditions`, `sgt_stats_specials`, `sgt_throttle`, `sgt_sched`) and must be laid out
-  again. The three rows taken as their parts (`sgt_record`, `sgt_central`, `sgt_local`) pass only
-  when every part passes in the same run, and they leave out the reset synchronizer and the glue
-  logic of `sgt_core` (`doc/design/layout.rst`, Units).
+  finish (about 28,000 Metal2 shorts and spacing violations after three iterations). `sgt_sched` and
+  `sgt_stats` pass again on the present RTL. Four passing rows are of RTL that changed after their
+  layout (`sgt_stats_sources`, `sgt_stats_conditions`, `sgt_stats_specials`, `sgt_throttle`) and
+  must be laid out again. The three rows taken as their parts (`sgt_record`, `sgt_central`,
+  `sgt_local`) pass only when every part passes in the same run, and they leave out the reset
+  synchronizer and the glue logic of `sgt_core` (`doc/design/layout.rst`, Units).
 - The admission target (none left to the strobes) is missed after two attempts. The interface gives
   the earliest admission cycle of a reference exactly, from the link frames, but its latest start
   (32 cycles after the earliest, plus stall cycles) is a bound that the checkers assert in every
