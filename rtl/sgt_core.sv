@@ -406,8 +406,12 @@ module sgt_core
   logic                               sched_stats_special_drop;
   trigger_type_e                      sched_stats_special_type;
   logic                               sched_stats_flush;
-  logic          [ FLUSH_COUNT_W-1:0] sched_stats_flush_count   [NUM_CONDITIONS];
-  logic          [ FLUSH_COUNT_W-1:0] sched_stats_flush_total;
+  logic          [ FLUSH_COUNT_W-1:0] sched_stats_flush_open     [NUM_CONDITIONS];
+  logic          [NUM_CONDITIONS-1:0] sched_stats_flush_up;
+  logic          [NUM_CONDITIONS-1:0] sched_stats_flush_down;
+  logic          [ FLUSH_COUNT_W-1:0] sched_stats_flush_open_all;
+  logic                               sched_stats_flush_up_all;
+  logic                               sched_stats_flush_down_all;
   logic                               special_sched_req;
   trigger_type_e                      special_sched_type;
   logic                               special_sched_calib_req;
@@ -530,8 +534,12 @@ module sgt_core
         .sched_stats_special_drop_o        (sched_stats_special_drop),
         .sched_stats_special_type_o        (sched_stats_special_type),
         .sched_stats_flush_o               (sched_stats_flush),
-        .sched_stats_flush_count_o         (sched_stats_flush_count),
-        .sched_stats_flush_total_o         (sched_stats_flush_total)
+        .sched_stats_flush_open_o          (sched_stats_flush_open),
+        .sched_stats_flush_up_o            (sched_stats_flush_up),
+        .sched_stats_flush_down_o          (sched_stats_flush_down),
+        .sched_stats_flush_open_all_o      (sched_stats_flush_open_all),
+        .sched_stats_flush_up_all_o        (sched_stats_flush_up_all),
+        .sched_stats_flush_down_all_o      (sched_stats_flush_down_all)
     );
 
     // THROTTLE
@@ -685,9 +693,13 @@ module sgt_core
     assign sched_special_calib_busy = 1'b0;
     assign throttle_special_choke = 1'b0;
     assign throttle_special_error = 1'b0;
-    assign sched_stats_flush_total = '0;
+    assign sched_stats_flush_up = '0;
+    assign sched_stats_flush_down = '0;
+    assign sched_stats_flush_open_all = '0;
+    assign sched_stats_flush_up_all = 1'b0;
+    assign sched_stats_flush_down_all = 1'b0;
     for (genvar c = 0; c < NUM_CONDITIONS; c++) begin : g_flush
-      assign sched_stats_flush_count[c] = '0;
+      assign sched_stats_flush_open[c] = '0;
     end
 
     assign m_axis_tvalid_o = 1'b0;
@@ -838,8 +850,12 @@ module sgt_core
       .special_stats_merged_i       (special_stats_merged),
       .special_stats_suppressed_i   (special_stats_suppressed),
       .sched_stats_flush_i          (sched_stats_flush),
-      .sched_stats_flush_count_i    (sched_stats_flush_count),
-      .sched_stats_flush_total_i    (sched_stats_flush_total),
+      .sched_stats_flush_open_i     (sched_stats_flush_open),
+      .sched_stats_flush_up_i       (sched_stats_flush_up),
+      .sched_stats_flush_down_i     (sched_stats_flush_down),
+      .sched_stats_flush_open_all_i (sched_stats_flush_open_all),
+      .sched_stats_flush_up_all_i   (sched_stats_flush_up_all),
+      .sched_stats_flush_down_all_i (sched_stats_flush_down_all),
       .ctrl_stats_addr_i            (ctrl_stats_addr),
       .ctrl_stats_read_i            (ctrl_stats_read),
       .stats_ctrl_data_o            (stats_ctrl_data),

@@ -74,8 +74,12 @@ module sgt_sched
     output logic                               sched_stats_special_drop_o,
     output trigger_type_e                      sched_stats_special_type_o,
     output logic                               sched_stats_flush_o,
-    output logic          [ FLUSH_COUNT_W-1:0] sched_stats_flush_count_o         [NUM_CONDITIONS],
-    output logic          [ FLUSH_COUNT_W-1:0] sched_stats_flush_total_o
+    output logic          [ FLUSH_COUNT_W-1:0] sched_stats_flush_open_o          [NUM_CONDITIONS],
+    output logic          [NUM_CONDITIONS-1:0] sched_stats_flush_up_o,
+    output logic          [NUM_CONDITIONS-1:0] sched_stats_flush_down_o,
+    output logic          [ FLUSH_COUNT_W-1:0] sched_stats_flush_open_all_o,
+    output logic                               sched_stats_flush_up_all_o,
+    output logic                               sched_stats_flush_down_all_o
 );
 
   localparam int unsigned RELEASE_MARGIN = 8;
@@ -579,16 +583,20 @@ module sgt_sched
 
   // FLUSH COUNTS
   sgt_sched_flush u_flush (
-      .clk_i                    (clk_i),
-      .rst_ni                   (rst_ni),
-      .run_start_i              (run_start_i),
-      .cond_sched_valid_i       (cond_sched_valid_i),
-      .cond_sched_accepted_i    (cond_sched_cand_i.accepted),
-      .outcome_valid_i          (sched_ctrl_outcome_valid_o),
-      .outcome_accepted_i       (sched_ctrl_accepted_o),
-      .sched_stats_flush_o      (sched_stats_flush_o),
-      .sched_stats_flush_count_o(sched_stats_flush_count_o),
-      .sched_stats_flush_total_o(sched_stats_flush_total_o)
+      .clk_i                       (clk_i),
+      .rst_ni                      (rst_ni),
+      .run_start_i                 (run_start_i),
+      .cond_sched_valid_i          (cond_sched_valid_i),
+      .cond_sched_accepted_i       (cond_sched_cand_i.accepted),
+      .outcome_valid_i             (sched_ctrl_outcome_valid_o),
+      .outcome_accepted_i          (sched_ctrl_accepted_o),
+      .sched_stats_flush_o         (sched_stats_flush_o),
+      .sched_stats_flush_open_o    (sched_stats_flush_open_o),
+      .sched_stats_flush_up_o      (sched_stats_flush_up_o),
+      .sched_stats_flush_down_o    (sched_stats_flush_down_o),
+      .sched_stats_flush_open_all_o(sched_stats_flush_open_all_o),
+      .sched_stats_flush_up_all_o  (sched_stats_flush_up_all_o),
+      .sched_stats_flush_down_all_o(sched_stats_flush_down_all_o)
   );
 
 endmodule

@@ -12,10 +12,14 @@ module sgt_sched_flush
     // outcome events of the scheduler
     input  logic                      outcome_valid_i,
     input  logic [NUM_CONDITIONS-1:0] outcome_accepted_i,
-    // flush counts of the run that ends
+    // open counts and the arrivals and outcomes of the cycle, of the run that ends
     output logic                      sched_stats_flush_o,
-    output logic [ FLUSH_COUNT_W-1:0] sched_stats_flush_count_o[NUM_CONDITIONS],
-    output logic [ FLUSH_COUNT_W-1:0] sched_stats_flush_total_o
+    output logic [ FLUSH_COUNT_W-1:0] sched_stats_flush_open_o    [NUM_CONDITIONS],
+    output logic [NUM_CONDITIONS-1:0] sched_stats_flush_up_o,
+    output logic [NUM_CONDITIONS-1:0] sched_stats_flush_down_o,
+    output logic [ FLUSH_COUNT_W-1:0] sched_stats_flush_open_all_o,
+    output logic                      sched_stats_flush_up_all_o,
+    output logic                      sched_stats_flush_down_all_o
 );
 
   typedef logic [FLUSH_COUNT_W-1:0] count_t;
@@ -24,36 +28,29 @@ module sgt_sched_flush
   // A candidate is open from the cycle it leaves the condition stage until its outcome event, so the
   // counts at run start hold the admitted reservations, the candidate at admission and the deaths
   // still waiting for the outcome port.
-  count_t open_q      [NUM_CONDITIONS];
-  count_t total_q;
-  count_t flush_count [NUM_CONDITIONS];
-  count_t flush_total;
-  logic   arrive;
-  logic   leave;
+  count_t                      open_q  [NUM_CONDITIONS];
+  count_t                      total_q;
+  logic   [NUM_CONDITIONS-1:0] up;
+  logic   [NUM_CONDITIONS-1:0] down;
+  logic                        arrive;
+  logic                        leave;
 
   assign arrive = cond_sched_valid_i;
   assign leave  = outcome_valid_i;
+  assign up     = arrive ? cond_sched_accepted_i : '0;
+  assign down   = leave ? outcome_accepted_i : '0;
 
   for (genvar c = 0; c < NUM_CONDITIONS; c++) begin : g_condition
-    logic up;
-    logic down;
-
-    assign up = arrive && cond_sched_accepted_i[c];
-    assign down = leave && outcome_accepted_i[c];
-    assign flush_count[c] = open_q[c] + count_t'(up) - count_t'(down);
-
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         open_q[c] <= '0;
       end else if (run_start_i) begin
         open_q[c] <= '0;
-      end else if (up != down) begin
-        open_q[c] <= up ? open_q[c] + 1'b1 : open_q[c] - 1'b1;
+      end else if (up[c] != down[c]) begin
+        open_q[c] <= up[c] ? open_q[c] + 1'b1 : open_q[c] - 1'b1;
       end
     end
   end
-
-  assign flush_total = total_q + count_t'(arrive) - count_t'(leave);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -67,9 +64,15 @@ module sgt_sched_flush
 
   // RUN START REPORT
   // A candidate leaving the condition stage in the run-start cycle is dropped by the scheduler, so
-  // it is counted here, and an outcome reported in that cycle is not.
+  // it is counted, and an outcome reported in that cycle is not. The flush count of the run is
+  // open + arrive - leave, modulo 2^FLUSH_COUNT_W. The statistics add it themselves, because the
+  // arrival and outcome bits come late and must not feed their carry chains.
   assign sched_stats_flush_o = run_start_i;
-  assign sched_stats_flush_count_o = flush_count;
-  assign sched_stats_flush_total_o = flush_total;
+  assign sched_stats_flush_open_o = open_q;
+  assign sched_stats_flush_up_o = up;
+  assign sched_stats_flush_down_o = down;
+  assign sched_stats_flush_open_all_o = total_q;
+  assign sched_stats_flush_up_all_o = arrive;
+  assign sched_stats_flush_down_all_o = leave;
 
 endmodule

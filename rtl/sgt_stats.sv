@@ -47,8 +47,12 @@ module sgt_stats
     input  logic          [NUM_TYPE_CODES-1:0] special_stats_suppressed_i,
     // flushed at run start
     input  logic                               sched_stats_flush_i,
-    input  logic          [ FLUSH_COUNT_W-1:0] sched_stats_flush_count_i    [NUM_CONDITIONS],
-    input  logic          [ FLUSH_COUNT_W-1:0] sched_stats_flush_total_i,
+    input  logic          [ FLUSH_COUNT_W-1:0] sched_stats_flush_open_i     [NUM_CONDITIONS],
+    input  logic          [NUM_CONDITIONS-1:0] sched_stats_flush_up_i,
+    input  logic          [NUM_CONDITIONS-1:0] sched_stats_flush_down_i,
+    input  logic          [ FLUSH_COUNT_W-1:0] sched_stats_flush_open_all_i,
+    input  logic                               sched_stats_flush_up_all_i,
+    input  logic                               sched_stats_flush_down_all_i,
     // read port, data one cycle after the address
     input  logic          [              15:0] ctrl_stats_addr_i,
     input  logic                               ctrl_stats_read_i,
@@ -362,11 +366,18 @@ module sgt_stats
     end
   end
 
+  // The flush counter takes the open count with the arrival and outcome of the run-start cycle.
+  logic [FLUSH_COUNT_W+1:0] global_flush_step;
+
+  assign global_flush_step = {
+    sched_stats_flush_open_all_i, sched_stats_flush_up_all_i, sched_stats_flush_down_all_i
+  };
+
   for (genvar k = 0; k < GLOBAL_COUNTERS; k++) begin : g_global
     if (GLOBAL_MAPPED[k]) begin : g_counter
       sgt_stats_counter #(
           .FLUSH_STEPS (k == GLOBAL_DEAD_BASE + CAUSE_FLUSH),
-          .FLUSH_STEP_W(FLUSH_COUNT_W)
+          .FLUSH_STEP_W(FLUSH_COUNT_W + 2)
       ) u_counter (
           .clk_i       (clk_i),
           .rst_ni      (rst_ni),
@@ -374,7 +385,7 @@ module sgt_stats
           .live_step_i (global_live_step[k]),
           .bank_step_i (global_bank_step[k]),
           .flush_i     (sched_stats_flush_i),
-          .flush_step_i(sched_stats_flush_total_i),
+          .flush_step_i(global_flush_step),
           .live_o      (global_live[k]),
           .bank_o      (global_bank[k])
       );
@@ -445,24 +456,26 @@ module sgt_stats
         .GROUP_CONDITIONS(COND_GROUP),
         .COND_MAPPED     (COND_MAPPED)
     ) u_conditions (
-        .clk_i                    (clk_i),
-        .rst_ni                   (rst_ni),
-        .latch_i                  (latch),
-        .cond_stats_valid_i       (cond_stats_valid_i),
-        .cond_current_i           (cond_current),
-        .cond_stats_matched_i     (cond_stats_matched_i[g*COND_GROUP+:COND_GROUP]),
-        .cond_stats_accepted_i    (cond_stats_accepted_i[g*COND_GROUP+:COND_GROUP]),
-        .cond_dead_i              (cond_dead),
-        .sched_current_i          (sched_current),
-        .sched_accepted_i         (sched_accepted),
-        .sched_stats_accepted_i   (sched_stats_accepted_i[g*COND_GROUP+:COND_GROUP]),
-        .sched_dead_i             (sched_dead),
-        .sched_stats_flush_i      (sched_stats_flush_i),
-        .sched_stats_flush_count_i(sched_stats_flush_count_i[g*COND_GROUP+:COND_GROUP]),
-        .read_condition_i         (cond_read_index),
-        .read_counter_i           (cond_read_counter),
-        .read_live_o              (cond_read_live[g]),
-        .read_bank_o              (cond_read_bank[g])
+        .clk_i                   (clk_i),
+        .rst_ni                  (rst_ni),
+        .latch_i                 (latch),
+        .cond_stats_valid_i      (cond_stats_valid_i),
+        .cond_current_i          (cond_current),
+        .cond_stats_matched_i    (cond_stats_matched_i[g*COND_GROUP+:COND_GROUP]),
+        .cond_stats_accepted_i   (cond_stats_accepted_i[g*COND_GROUP+:COND_GROUP]),
+        .cond_dead_i             (cond_dead),
+        .sched_current_i         (sched_current),
+        .sched_accepted_i        (sched_accepted),
+        .sched_stats_accepted_i  (sched_stats_accepted_i[g*COND_GROUP+:COND_GROUP]),
+        .sched_dead_i            (sched_dead),
+        .sched_stats_flush_i     (sched_stats_flush_i),
+        .sched_stats_flush_open_i(sched_stats_flush_open_i[g*COND_GROUP+:COND_GROUP]),
+        .sched_stats_flush_up_i  (sched_stats_flush_up_i[g*COND_GROUP+:COND_GROUP]),
+        .sched_stats_flush_down_i(sched_stats_flush_down_i[g*COND_GROUP+:COND_GROUP]),
+        .read_condition_i        (cond_read_index),
+        .read_counter_i          (cond_read_counter),
+        .read_live_o             (cond_read_live[g]),
+        .read_bank_o             (cond_read_bank[g])
     );
   end
 

@@ -24,7 +24,9 @@ module sgt_stats_conditions
     input  logic [      NUM_CAUSES-1:0] sched_dead_i,
     // flushed at run start
     input  logic                        sched_stats_flush_i,
-    input  logic [   FLUSH_COUNT_W-1:0] sched_stats_flush_count_i[GROUP_CONDITIONS],
+    input  logic [   FLUSH_COUNT_W-1:0] sched_stats_flush_open_i[GROUP_CONDITIONS],
+    input  logic [GROUP_CONDITIONS-1:0] sched_stats_flush_up_i,
+    input  logic [GROUP_CONDITIONS-1:0] sched_stats_flush_down_i,
     // read select, counter index below COND_COUNTERS
     input  logic [   GROUP_INDEX_W-1:0] read_condition_i,
     input  logic [                 3:0] read_counter_i,
@@ -52,12 +54,16 @@ module sgt_stats_conditions
     logic [NUM_CAUSES-1:0] sched_dead;
     logic cond_live_step[COND_COUNTERS];
     logic cond_bank_step[COND_COUNTERS];
+    logic [FLUSH_COUNT_W+1:0] flush_step;
 
     assign raw = cond_stats_valid_i && cond_stats_matched_i[c];
     assign prescaled = raw && !cond_stats_accepted_i[c];
     assign accepted = sched_accepted_i && sched_stats_accepted_i[c];
     assign cond_dead = cond_stats_accepted_i[c] ? cond_dead_i : '0;
     assign sched_dead = sched_stats_accepted_i[c] ? sched_dead_i : '0;
+    assign flush_step = {
+      sched_stats_flush_open_i[c], sched_stats_flush_up_i[c], sched_stats_flush_down_i[c]
+    };
 
     always_comb begin
       cond_live_step[COND_RAW] = epoch_live_step(raw, cond_current_i, latch_i);
@@ -78,7 +84,7 @@ module sgt_stats_conditions
       if (COND_MAPPED[k]) begin : g_mapped
         sgt_stats_counter #(
             .FLUSH_STEPS (k == COND_DEAD_BASE + CAUSE_FLUSH),
-            .FLUSH_STEP_W(FLUSH_COUNT_W)
+            .FLUSH_STEP_W(FLUSH_COUNT_W + 2)
         ) u_counter (
             .clk_i       (clk_i),
             .rst_ni      (rst_ni),
@@ -86,7 +92,7 @@ module sgt_stats_conditions
             .live_step_i (cond_live_step[k]),
             .bank_step_i (cond_bank_step[k]),
             .flush_i     (sched_stats_flush_i),
-            .flush_step_i(sched_stats_flush_count_i[c]),
+            .flush_step_i(flush_step),
             .live_o      (cond_live[c][k]),
             .bank_o      (cond_bank[c][k])
         );

@@ -87,6 +87,10 @@ module sgt_stats_counter #(
     $error("FLUSH_STEPS needs BANK_STEPS");
   end
 
+  if (FLUSH_STEPS && FLUSH_STEP_W < 3) begin : g_flush_width_check
+    $error("FLUSH_STEP_W must hold an open count and its arrival and outcome bits");
+  end
+
   if (!FLUSH_STEPS) begin : g_flush_unused
     /* verilator lint_off UNUSEDSIGNAL */
     logic [FLUSH_STEP_W:0] flush_unused;
@@ -114,11 +118,31 @@ module sgt_stats_counter #(
     end
 
     // A flush in a latch cycle adds its count to the live count in place of the bank step. The
-    // flush flag is the run start, so it gets an adder of its own and selects after the carries.
+    // flush step packs {open count, arrival, outcome}, and the count is open + arrival - outcome
+    // modulo 2^OPEN_W, as in the flush unit. The flag and both bits come from the run start and the
+    // outcome port, so three sums start from the live and open counts, both registers, and the late
+    // bits only select.
     if (FLUSH_STEPS) begin : g_flush
-      counter_t flush_sum;
+      localparam int unsigned OPEN_W = FLUSH_STEP_W - 2;
 
-      assign flush_sum = saturating_add(live_q, COUNTER_W'(flush_step_i), FLUSH_STEP_W);
+      logic     [OPEN_W-1:0] open_count;
+      logic     [OPEN_W-1:0] open_more;
+      logic     [OPEN_W-1:0] open_less;
+      logic                  arrive;
+      logic                  leave;
+      counter_t              flush_hold;
+      counter_t              flush_more;
+      counter_t              flush_less;
+      counter_t              flush_sum;
+
+      assign {open_count, arrive, leave} = flush_step_i;
+      assign open_more = open_count + 1'b1;
+      assign open_less = open_count - 1'b1;
+
+      assign flush_hold = saturating_add(live_q, COUNTER_W'(open_count), OPEN_W);
+      assign flush_more = saturating_add(live_q, COUNTER_W'(open_more), OPEN_W);
+      assign flush_less = saturating_add(live_q, COUNTER_W'(open_less), OPEN_W);
+      assign flush_sum = arrive == leave ? flush_hold : arrive ? flush_more : flush_less;
       assign bank_next = latch_i && flush_i ? flush_sum : bank_sum;
     end else begin : g_no_flush
       assign bank_next = bank_sum;

@@ -66,19 +66,50 @@ counters give each register its own saturating adder, so one outcome per cycle, 
 the flush counts are all taken in the same cycle. Both sets are flops (about 480 pairs of 32-bit
 registers). A latch copies live to bank in one cycle, which a single-port RAM could not do.
 
-The flush counters (the global one and one per condition) take the flush count on a port of their
-own (``FLUSH_STEPS`` of ``sgt_stats_counter``). A third adder sums the live count and the flush count,
-and in a latch cycle with a flush the bank takes that sum in place of the live count plus the bank
-step. The flush flag equals run start in the Central build (the checker of ``sgt_stats`` asserts
-it), so run start and the latch only select among sums whose carries have settled. The flush count
-used to replace the bank step ahead of a single adder on the latch-selected base, which put run
-start in front of the carry chain.
+The flush counters (the global one and one per condition) take their flush step on a port of their
+own (``FLUSH_STEPS`` of ``sgt_stats_counter``). The step is not the flush count itself but the open
+count of ``sgt_sched_flush`` (a register) with the arrival and outcome bits of the cycle:
 
-With ``make unit_sta``, ``sgt_stats_conditions`` went from 19,590 to 20,149 cells and from +4.503 to
-+4.980 ns of slow setup slack, and ``sgt_stats`` at the parameters of its layout row from 23,608 to
-24,199 cells and from +3.135 to +3.930 ns. Timed again with a scratch OpenROAD script that is not
-in the repository, the worst path from ``run_start_i`` into a bank register of ``sgt_stats`` went
-from +4.646 to +6.557 ns. The whole build has not been synthesized with this change.
+=====================================  =================================================================
+Port of ``sgt_stats``                  Meaning
+=====================================  =================================================================
+``sched_stats_flush_i``                run start in the Central build, 0 in the Local build
+``sched_stats_flush_open_i[c]``        candidates of condition c without an outcome (12 bits, register)
+``sched_stats_flush_up_i[c]``          a candidate accepted by c leaves the condition stage
+``sched_stats_flush_down_i[c]``        an outcome event of a candidate accepted by c
+``sched_stats_flush_open_all_i``       candidates without an outcome, in all (12 bits, register)
+``sched_stats_flush_up_all_i``         a candidate leaves the condition stage
+``sched_stats_flush_down_all_i``       an outcome event
+=====================================  =================================================================
+
+The flush count is open + up - down, modulo 2^12. The counter forms the open count plus one and
+minus one (12 bits, wrapping as the register of the flush unit does) and three saturated sums of the
+live count with the open count and with each of them. All of them start from registers. The up and
+down bits and the flush flag then only select among settled sums, and in a latch cycle with a flush
+the bank takes the selected sum in place of the live count plus the bank step. The result is the
+saturated sum of the live count and the flush count in every case, which the
+``stats_counter_saturation_flush`` proof checks against a plain 33-bit reference. A first version
+added the -1 through a carry-save stage into a 33-bit ripple, which was slower than the 12-bit
+increments ahead of the existing saturating adder (+1.905 against +4.493 ns of slow slack in
+``make unit_sta UNIT=sgt_stats_conditions``, both from the open count port with its 2 ns delay). The present form maps to 20,475 cells.
+
+Before this, the flush unit added up and down itself. Down depends on run start inside the
+scheduler, so run start (93 loads at the control flop) and the 12-bit add sat in front of every flush
+carry chain (3.151 ns of slow slack in the whole-build report, 3.208 ns for the global counter).
+An earlier version had the flush count replace the bank step ahead of a single adder on the
+latch-selected base, which put run start in front of the carry chain as well.
+
+With ``make unit_sta``, that earlier change took ``sgt_stats_conditions`` from 19,590 to 20,149 cells
+and from +4.503 to +4.980 ns of slow setup slack, and ``sgt_stats`` at the parameters of its layout
+row from 23,608 to 24,199 cells and from +3.135 to +3.930 ns. Timed again with a scratch OpenROAD
+script that is not in the repository, the worst path from ``run_start_i`` into a bank register of
+``sgt_stats`` went from +4.646 to +6.557 ns.
+
+The open-count port was timed once with ``make unit_sta`` in a first form that built open + 1 and
+open - 1 with 12-bit adders ahead of two plain ripples. ``sgt_stats_conditions`` then had 20,475
+cells and +4.493 ns, with its worst path from ``sched_stats_flush_open_i`` through that adder
+(about 1.5 ns) into a bank register. The form in the tree, with the carry-save constant, has not
+been timed, and the whole build has not been synthesized with either form.
 
 The statistics epoch is one bit that turns over at every spill end. The condition stage output takes
 the epoch by comparing T with the spill-end time, and the candidate carries it through the scheduler.

@@ -323,8 +323,8 @@ spans behind the two macros, as in the first source FIFO layout. The third run f
 where the placer put them and keeps the ports off those spans (``syn/pnr_sched.tcl``).
 Global routing then ends without overflow, and the layout passes. Its clock tree step found 2,221
 endpoints below the hold margin and inserted 56 hold buffers, and the global route repair 7 more.
-Its worst setup path now runs from ``run_start_i`` to ``sched_stats_flush_count_o``, and its worst
-hold paths do not end at a macro.
+Its worst setup path ran from ``run_start_i`` to the flush count output that the flush unit had
+then, and its worst hold paths do not end at a macro.
 
 The gate-level reset check passes on the synthesized netlists of ``sgt_dist``, ``sgt_special`` and
 ``sgt_link_rx`` and on the routed netlists (``6_final.v``) of ``sgt_special`` and ``sgt_link_rx``.

@@ -211,9 +211,26 @@ Flush counts
 ------------
 
 ``sgt_sched_flush`` keeps, per condition and in all, the number of candidates that have left the
-condition stage and have had no outcome event yet (12 bits each). In the run-start cycle it reports those
-counts, plus a candidate leaving the condition stage in that cycle and minus an outcome reported in it,
-on ``sched_stats_flush_*``.
+condition stage and have had no outcome event yet (12 bits each, cleared at run start). The flush
+count of a run start is that open count, plus a candidate leaving the condition stage in that cycle
+and minus an outcome reported in it, modulo 2^12.
+
+The unit does not add the two bits itself. The outcome bit depends on ``run_start_i`` through
+``release_active``, so the sum would put run start in front of the statistics carry chains. It
+reports the parts on ``sched_stats_flush_*`` instead, and each flush counter selects among sums it
+has formed from the open count (``ctrl.rst``).
+
+==================================  ==========================================================
+Port                                Meaning
+==================================  ==========================================================
+``sched_stats_flush_o``             ``run_start_i``
+``sched_stats_flush_open_o[c]``     open count of condition c (register)
+``sched_stats_flush_up_o[c]``       ``cond_sched_valid_i`` and accepted by c
+``sched_stats_flush_down_o[c]``     outcome event and accepted by c
+``sched_stats_flush_open_all_o``    open count in all (register)
+``sched_stats_flush_up_all_o``      ``cond_sched_valid_i``
+``sched_stats_flush_down_all_o``    outcome event
+==================================  ==========================================================
 
 Checker
 -------

@@ -59,8 +59,12 @@ module sgt_sched_checker
     input logic                                sched_stats_special_drop_o,
     input trigger_type_e                       sched_stats_special_type_o,
     input logic                                sched_stats_flush_o,
-    input logic          [  FLUSH_COUNT_W-1:0] sched_stats_flush_count_o         [NUM_CONDITIONS],
-    input logic          [  FLUSH_COUNT_W-1:0] sched_stats_flush_total_o,
+    input logic          [  FLUSH_COUNT_W-1:0] sched_stats_flush_open_o          [NUM_CONDITIONS],
+    input logic          [ NUM_CONDITIONS-1:0] sched_stats_flush_up_o,
+    input logic          [ NUM_CONDITIONS-1:0] sched_stats_flush_down_o,
+    input logic          [  FLUSH_COUNT_W-1:0] sched_stats_flush_open_all_o,
+    input logic                                sched_stats_flush_up_all_o,
+    input logic                                sched_stats_flush_down_all_o,
     // internal
     input logic                                death,
     input outcome_e                            death_cause,
@@ -303,6 +307,19 @@ module sgt_sched_checker
     end
   end
 
+  // FLUSH COUNTS
+  // The statistics add the arrival and outcome bits of the run-start cycle to the open counts.
+  logic [FLUSH_COUNT_W-1:0] flush_count [NUM_CONDITIONS];
+  logic [FLUSH_COUNT_W-1:0] flush_total;
+
+  for (genvar c = 0; c < NUM_CONDITIONS; c++) begin : g_flush_count
+    assign flush_count[c] = sched_stats_flush_open_o[c] + FLUSH_COUNT_W'(sched_stats_flush_up_o[c])
+        - FLUSH_COUNT_W'(sched_stats_flush_down_o[c]);
+  end
+
+  assign flush_total = sched_stats_flush_open_all_o + FLUSH_COUNT_W'(sched_stats_flush_up_all_o)
+      - FLUSH_COUNT_W'(sched_stats_flush_down_all_o);
+
   // SHADOW TIMELINE
   // Admitted slots are rebuilt from the captured candidate and the latency of its input cycle.
   reservation_t                      shadow_q            [        $];
@@ -382,17 +399,12 @@ module sgt_sched_checker
           end
           count += int'(cond_sched_valid_i && cond_sched_cand_i.accepted[c]);
           count -= int'(sched_merge_resolve_o && sched_ctrl_accepted_o[c]);
-          assert (sched_stats_flush_count_o[c] == FLUSH_COUNT_W'(count))
+          assert (flush_count[c] == FLUSH_COUNT_W'(count))
           else
-            $error(
-                "flush count of condition %0d is %0d, expected %0d",
-                c,
-                sched_stats_flush_count_o[c],
-                count
-            );
+            $error("flush count of condition %0d is %0d, expected %0d", c, flush_count[c], count);
         end
-        assert (sched_stats_flush_total_o == FLUSH_COUNT_W'(total))
-        else $error("flush total %0d, expected %0d", sched_stats_flush_total_o, total);
+        assert (flush_total == FLUSH_COUNT_W'(total))
+        else $error("flush total %0d, expected %0d", flush_total, total);
         shadow_q.delete();
         outstanding_q <= '0;
         shadow_last_valid_q <= 1'b0;
@@ -819,7 +831,7 @@ module sgt_sched_checker
   cover property (@(posedge clk_i) disable iff (!rst_ni) calib_drop);
 
   cover_flush_at_run_start :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) sched_stats_flush_o && sched_stats_flush_total_o != '0);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) sched_stats_flush_o && flush_total != '0);
 
 endmodule
 

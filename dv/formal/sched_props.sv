@@ -82,8 +82,12 @@ module sched_props
   logic sched_stats_special_drop;
   trigger_type_e sched_stats_special_type;
   logic sched_stats_flush;
-  logic [FLUSH_COUNT_W-1:0] sched_stats_flush_count[NUM_CONDITIONS];
-  logic [FLUSH_COUNT_W-1:0] sched_stats_flush_total;
+  logic [FLUSH_COUNT_W-1:0] sched_stats_flush_open[NUM_CONDITIONS];
+  logic [NUM_CONDITIONS-1:0] sched_stats_flush_up;
+  logic [NUM_CONDITIONS-1:0] sched_stats_flush_down;
+  logic [FLUSH_COUNT_W-1:0] sched_stats_flush_open_all;
+  logic sched_stats_flush_up_all;
+  logic sched_stats_flush_down_all;
 
   sgt_sched #(
       .QUEUE_DEPTH(DEPTH)
@@ -149,8 +153,12 @@ module sched_props
       .sched_stats_special_drop_o        (sched_stats_special_drop),
       .sched_stats_special_type_o        (sched_stats_special_type),
       .sched_stats_flush_o               (sched_stats_flush),
-      .sched_stats_flush_count_o         (sched_stats_flush_count),
-      .sched_stats_flush_total_o         (sched_stats_flush_total)
+      .sched_stats_flush_open_o          (sched_stats_flush_open),
+      .sched_stats_flush_up_o            (sched_stats_flush_up),
+      .sched_stats_flush_down_o          (sched_stats_flush_down),
+      .sched_stats_flush_open_all_o      (sched_stats_flush_open_all),
+      .sched_stats_flush_up_all_o        (sched_stats_flush_up_all),
+      .sched_stats_flush_down_all_o      (sched_stats_flush_down_all)
   );
 
   // RESET AND HISTORY

@@ -4,7 +4,7 @@ module stats_counter_props #(
     parameter int unsigned BANK_STEP_W  = 13,
     parameter logic        BANK_STEPS   = 1'b1,
     parameter logic        FLUSH_STEPS  = 1'b0,
-    parameter int unsigned FLUSH_STEP_W = 12
+    parameter int unsigned FLUSH_STEP_W = 14
 ) (
     input logic                    clk_i,
     input logic                    rst_ni,
@@ -39,10 +39,26 @@ module stats_counter_props #(
   );
 
   // STEP TAKEN AT A LATCH
+  // The flush step packs {open count, arrival, outcome}. The reference is the count that the flush
+  // unit used to report, open + arrival - outcome modulo 2^(FLUSH_STEP_W - 2), added to the live
+  // count below as one 33-bit sum.
+  logic [31:0] flush_count;
   logic [31:0] latch_step;
 
-  assign latch_step = FLUSH_STEPS && flush_i ? 32'(flush_step_i) :
-      BANK_STEPS ? 32'(bank_step_i) : '0;
+  if (FLUSH_STEPS) begin : g_flush_count
+    localparam int unsigned OPEN_W = FLUSH_STEP_W - 2;
+
+    logic [OPEN_W-1:0] open_count;
+    logic              arrive;
+    logic              leave;
+
+    assign {open_count, arrive, leave} = flush_step_i;
+    assign flush_count = 32'(OPEN_W'(open_count + OPEN_W'(arrive) - OPEN_W'(leave)));
+  end else begin : g_no_flush_count
+    assign flush_count = '0;
+  end
+
+  assign latch_step = FLUSH_STEPS && flush_i ? flush_count : BANK_STEPS ? 32'(bank_step_i) : '0;
 
   // RESET AND HISTORY
   logic                   init_q = 1'b1;
