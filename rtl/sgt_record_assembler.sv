@@ -97,7 +97,7 @@ module sgt_record_assembler
   logic           [      QUIET_W-1:0]       quiet_q;
 
   // RING AND WRITE COMBINING
-  slot_t                                    slot_q          [RING_DEPTH];
+  slot_t                                    slot_q            [RING_DEPTH];
   logic           [   RING_DEPTH-1:0]       slot_valid_q;
   logic           [   RING_PTR_W-1:0]       head_q;
   logic           [   RING_PTR_W-1:0]       tail_q;
@@ -123,10 +123,14 @@ module sgt_record_assembler
   logic                                     allocate;
   logic                                     finish;
   logic                                     load;
+  logic                                     load_idle;
+  logic                                     load_granted;
+  logic           [RECORD_ADDR_W-1:0]       beat_addr_idle;
+  logic           [RECORD_ADDR_W-1:0]       beat_addr_granted;
   slot_t                                    new_slot;
   logic           [             63:0]       beat3;
   logic           [   RING_DEPTH-1:0]       fill;
-  logic           [             63:0]       fill_data       [RING_DEPTH];
+  logic           [             63:0]       fill_data         [RING_DEPTH];
   /* verilator lint_off UNUSEDSIGNAL */  // the source only steers capture returns
   slot_t                                    head_slot;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -153,9 +157,12 @@ module sgt_record_assembler
   assign header_issue = active_q && (phase_q != PHASE_PRIMS) && ring_space && !run_start_i;
   assign prim_request = active_q && (phase_q == PHASE_PRIMS) && ring_space && (quiet_q == '0) &&
       !run_start_i;
-  assign prim_grant = prim_request && fifo_record_gnt_i[source_q];
+  assign prim_grant = |(fifo_record_gnt_i & record_fifo_req_o);
   assign allocate = header_issue || prim_grant;
 
+  // LOAD AND BEAT ADDRESS
+  // The FIFO grant arrives late, so the load and the next beat address are formed for both of its
+  // values from registers, and the grant only selects between them.
   always_comb begin
     finish = 1'b0;
     if (header_issue && (phase_q == PHASE_BEAT3) && (sources_nonzero == '0)) begin
@@ -166,8 +173,27 @@ module sgt_record_assembler
     end
   end
 
-  assign load = (!active_q || finish) && capture_assembler_valid_i && !run_start_i;
+  assign load_idle = (!active_q || (header_issue && (phase_q == PHASE_BEAT3) &&
+      (sources_nonzero == '0))) && capture_assembler_valid_i && !run_start_i;
+  assign load_granted = load_idle || (prim_request && (left_q == COUNT_W'(1)) &&
+      (sources_left_q == '0) && capture_assembler_valid_i);
+  assign load = prim_grant ? load_granted : load_idle;
   assign assembler_capture_pop_o = load;
+
+  always_comb begin
+    if (load_idle) begin
+      beat_addr_idle = capture_assembler_entry_i.addr + 1'b1;
+    end else if (header_issue) begin
+      beat_addr_idle = beat_addr_q + 1'b1;
+    end else begin
+      beat_addr_idle = beat_addr_q;
+    end
+    if (load_granted) begin
+      beat_addr_granted = capture_assembler_entry_i.addr + 1'b1;
+    end else begin
+      beat_addr_granted = beat_addr_q + 1'b1;
+    end
+  end
 
   always_comb begin
     for (int s = 0; s < NUM_SOURCES; s++) begin
@@ -195,9 +221,7 @@ module sgt_record_assembler
         quiet_q <= quiet_q - 1'b1;
       end
 
-      if (allocate) begin
-        beat_addr_q <= beat_addr_q + 1'b1;
-      end
+      beat_addr_q <= prim_grant ? beat_addr_granted : beat_addr_idle;
 
       if (header_issue) begin
         case (phase_q)
@@ -228,9 +252,6 @@ module sgt_record_assembler
       if (finish || !active_q) begin
         active_q <= load;
         phase_q  <= PHASE_BEAT1;
-      end
-      if (load) begin
-        beat_addr_q <= capture_assembler_entry_i.addr + 1'b1;
       end
     end
   end
@@ -316,9 +337,11 @@ module sgt_record_assembler
     end
   end
 
+  // The free tail slot takes the new slot in every cycle, so that the late grant does not reach
+  // the enables of the whole slot. A slot that is not valid is never read.
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < RING_DEPTH; i++) begin
-      if (allocate && (tail_q == RING_PTR_W'(i))) begin
+      if (!slot_valid_q[i] && (tail_q == RING_PTR_W'(i))) begin
         slot_q[i] <= new_slot;
       end else if (fill[i]) begin
         slot_q[i].data <= fill_data[i];

@@ -35,6 +35,8 @@ module sgt_record_capture
   logic           [CAPTURE_PTR_W-1:0] read_ptr_q;
   logic           [  CAPTURE_PTR_W:0] count_q;
   logic           [  CAPTURE_PTR_W:0] count_d;
+  logic           [  CAPTURE_PTR_W:0] count_kept;
+  logic           [  CAPTURE_PTR_W:0] count_popped;
   record_number_t                     number_q;
   logic           [  RECORD_ADDR_W:0] alloc_ptr_q;
   logic           [  RECORD_ADDR_W:0] alloc_ptr_d;
@@ -69,14 +71,19 @@ module sgt_record_capture
     end
   end
 
+  // The pop comes late from the assembler grant, so it only selects between two counts formed
+  // without it, and the ready flag is compared on each of them.
   always_comb begin
-    count_d = count_q;
     if (run_start_i) begin
-      count_d = '0;
+      count_kept   = '0;
+      count_popped = '0;
     end else begin
-      count_d = count_q + (CAPTURE_PTR_W + 1)'(push) - (CAPTURE_PTR_W + 1)'(pop);
+      count_kept   = count_q + (CAPTURE_PTR_W + 1)'(push);
+      count_popped = count_q + (CAPTURE_PTR_W + 1)'(push) - (CAPTURE_PTR_W + 1)'(1);
     end
   end
+
+  assign count_d = pop ? count_popped : count_kept;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -97,7 +104,7 @@ module sgt_record_capture
         end
       end
       count_q <= count_d;
-      ready_q <= count_d != QUEUE_FULL;
+      ready_q <= pop ? (count_popped != QUEUE_FULL) : (count_kept != QUEUE_FULL);
     end
   end
 

@@ -63,6 +63,13 @@ single-port macros in the order row write, fetch for the merge heads, capture re
 refused in a cycle in which the FIFO writes a row from its link or fetches a row for the merge. A
 granted request returns its data 3 cycles later.
 
+The grant comes late in the cycle from the source FIFO. The load of the next entry, the pop of the
+capture queue and the next beat address are formed for both values of the grant from registers, and
+the grant only selects between them. The capture queue forms its next count and ready flag for both
+values of the pop in the same way. The free slot at the ring tail takes the new slot in every cycle,
+so the grant reaches only the valid and waiting bits of the ring. A slot that is not valid is never
+read.
+
 A record is copied when the row holding its last beat has been written. Then
 ``record_merge_resolve_o`` pulses one cycle later with the record's pin tag, and the copy-done record
 number advances. For a last request granted in cycle E, the data returns in E + 3, enters the
