@@ -85,7 +85,8 @@ Tests
        ``boundary_late_wait``, ``boundary_none``, ``eight_in_range``, ``eight_in_range_covered``
    * - ``top``
      - ``latency_192``, ``latency_9600``, ``latency_9600_arrival``, ``bursts``, ``min_latency``,
-       ``reset``, ``run_start``, ``accept_all_free``, ``accept_all_choke``, ``latency_change``,
+       ``reset``, ``run_start``, ``run_start_open``, ``accept_all_free``, ``accept_all_choke``,
+       ``latency_change``,
        ``record_close``, ``apb``, ``counters``, ``efficiency``, ``bursts_9600``, ``bursts_equal``,
        ``inhibit``, ``apb_limits``, ``bursts_link_rate``, ``bursts_apart``, ``ctrl_registers``,
        ``ctrl_commit``, ``ctrl_bank``, ``linkfail_192``, ``linkfail_9600``, ``efficiency_late``,
@@ -402,6 +403,33 @@ the six of the second period dropped). With the drop left out of the model the t
 fails, and with the old count ranges the waiting test expects 847 at the read and fails. The 473 counts
 in the 252 cycles from the earliest possible first count show a catch-up pace below two a cycle in the
 design.
+
+``run_start_open`` checks the flush counts. It starts four new runs in traffic at L of 2,400 to 4,000,
+while the slots of the old run are still pending, and raises the reference source to 0.3 primitives a
+cycle for the 300 cycles before each run start, so that candidates are in the decision path when it
+comes. The bank of each ended run is read right after its run start, before the next one latches it
+again. The model bounds the total flush count and that of each condition from below by the candidates
+certainly admitted with their slot after the run start, and from above by every candidate covered before
+it. A flushed candidate counts under each condition that matched and passed its prescaler. The flush
+count plus the admission deaths beyond the judged ones must also lie between the candidates whose latest
+admission came before the run start and the same upper bound. At seeds 1 and 2 the eight totals (160 to
+178) lie 1 to 5 above their lower bounds, and the sums with the admission deaths fall inside ranges 9 to
+24 wide. A total one too high or too low stays inside these bounds. We ran seed 1 with two errors put in
+for the run and taken out again, and it failed with each: with the lower bound of each condition raised by
+one in the model (condition 1 at the first run start, 19 against 20 to 40), and with the total of the
+previous run start added to the bank's total, as a count that does not restart would give (335 against at
+most 328 at the second run start).
+
+A candidate that the model leaves open at admission may hold its slot, so it raises the upper emulator
+projection, takes its record space and keeps the slots less than SPACING after it open, as a judged one
+does. A later candidate counts as certainly flushed only when it is admitted under these bounds as well.
+Without this, ``reconcile_9600`` seed 1 failed at the first run start with a flush count of 5 for condition
+0 against a lower bound of 7. An open candidate 24 cycles ahead of a candidate counted as certain, if
+admitted, leaves emulator 1 (depth 1, readout 25) refusing the later slot, and the bank shows that every
+one of the 34 candidates of condition 0 was flushed or died at admission. Because emulator 0 (depth 4,
+readout 90) keeps such an open candidate in reach of the next ones, the lower bounds of that run start
+are now 0, and the upper bound of 688 and the sum with the admission deaths (684 to 688) still apply. The
+bounds of ``run_start_open``, which has no emulator, stay as given above.
 
 A line may end with plusargs for the test. ``+shard=K/N`` runs part K of a sweep cut into N parts of
 nearly equal size, and the efficiency sweep runs as six such lines. Each part measures the step before
@@ -848,7 +876,8 @@ tracked case is reached within the bound.
      - pass, 7 to 9 s each
      - ``stats_counter_saturation`` (live and bank steps of 13 bits),
        ``stats_counter_saturation_single`` (1 and 1), ``stats_counter_saturation_flush`` (1 and 1,
-       flush count of 12), ``stats_counter_saturation_copy`` (live step of 4 bits, no bank steps),
+       flush step of a 12-bit open count with its up and down bits),
+       ``stats_counter_saturation_copy`` (live step of 4 bits, no bank steps),
        ``stats_counter_saturation_copy_single`` (1) and ``stats_counter_saturation_copy_discard``
        (2)
    * - An allocation takes a tag that is not held. A release frees the head tag, only after it was

@@ -47,6 +47,24 @@ void CounterImage::dead_range(int cause, uint64_t tally, uint16_t conditions, ui
   *high = std::min(tally + up, kCounterMax);
 }
 
+void FlushBounds::possible(uint16_t conditions) {
+  ++high_;
+  for (int c = 0; c < kConditions; ++c)
+    if ((conditions >> c) & 1u) ++condition_high_[c];
+}
+
+void FlushBounds::certain(uint16_t conditions) {
+  ++low_;
+  for (int c = 0; c < kConditions; ++c)
+    if ((conditions >> c) & 1u) ++condition_low_[c];
+}
+
+void FlushBounds::reached(uint16_t conditions) {
+  ++reached_;
+  for (int c = 0; c < kConditions; ++c)
+    if ((conditions >> c) & 1u) ++condition_reached_[c];
+}
+
 void Epochs::run_start(uint64_t cycle) {
   start_cycle_ = cycle;
   ends_.clear();

@@ -42,6 +42,33 @@ class CounterImage {
   std::vector<OpenCause> open_;
 };
 
+// Flush counts of a run start as bounds, in all and per condition. A flushed candidate counts under every
+// condition that matched and passed its prescaler, as any other outcome does.
+class FlushBounds {
+ public:
+  static constexpr int kConditions = 16;
+  // A candidate that may be flushed, one of those that certainly is (admitted with its slot after the run
+  // start), and one that certainly left the condition stage before the run start, so that it was flushed or
+  // died at admission
+  void possible(uint16_t conditions);
+  void certain(uint16_t conditions);
+  void reached(uint16_t conditions);
+  uint64_t low() const { return low_; }
+  uint64_t high() const { return high_; }
+  uint64_t reached() const { return reached_; }
+  uint64_t low(int condition) const { return condition_low_[condition]; }
+  uint64_t high(int condition) const { return condition_high_[condition]; }
+  uint64_t reached(int condition) const { return condition_reached_[condition]; }
+
+ private:
+  uint64_t low_ = 0;
+  uint64_t high_ = 0;
+  uint64_t reached_ = 0;
+  uint64_t condition_low_[kConditions] = {};
+  uint64_t condition_high_[kConditions] = {};
+  uint64_t condition_reached_[kConditions] = {};
+};
+
 // Statistics epochs of one run. Epoch 0 starts at the run start, and each spill end closes one: events
 // counted by cycle belong to the epoch of their cycle, and reference outcomes to the epoch of the reference
 // time.

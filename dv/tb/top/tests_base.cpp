@@ -509,6 +509,79 @@ void test_run_start(Bench& bench) {
   bench.pass();
 }
 
+// Run starts while the old run still has reservations pending and candidates in the decision path. Each
+// ended run's bank is read right after its run start, before the next one latches it again.
+void test_run_start_open(Bench& bench) {
+  constexpr int kEndedRuns = 4;
+  constexpr double kDenseRate = 0.3;
+  constexpr uint64_t kDenseCycles = 300;
+  TrafficOptions options;
+  options.latency = 2400 + static_cast<uint32_t>(draw(bench.rng, 1601));
+  options.tweak = [](Settings& set) {
+    set.cond[8].enable = true;
+    set.cond[8].prescale = 1;
+    set.cond[9].enable = true;
+    set.cond[9].prescale = 3;
+  };
+  Settings set = traffic_start(bench, options);
+  bench.stimulus += ", accept-all conditions 8 and 9 (prescale 1 and 3), " + std::to_string(kEndedRuns) +
+                    " run starts in traffic with the slots of L still pending, each 0 to 31 cycles after CONTROL "
+                    "is written back to RUN, the reference source at " + std::to_string(kDenseRate).substr(0, 3) +
+                    " primitives a cycle for the " + std::to_string(kDenseCycles) + " cycles before the preset write";
+  const int ref = set.ref_source;
+  for (int k = 0; k < kEndedRuns; ++k) {
+    bench.run(9000 + draw(bench.rng, 4001));
+
+    // Denser references just before the run start keep the decision path busy in its cycle
+    bench.phy[ref]->config().rate = kDenseRate;
+    bench.run(kDenseCycles);
+    set.preset = (set.preset + (uint64_t{1} << 28) + (draw(bench.rng, 1u << 16) << 4)) & kCoarseMask;
+    bench.set_preset(set.preset);
+    bench.run(draw(bench.rng, 32));
+    bench.run_start(set.preset);
+    for (int s = 0; s < kSources; ++s) {
+      bench.phy_now[s] = bench.now;
+      bench.phy[s]->resync();
+    }
+    bench.phy[ref]->config().rate = kRate10MHz;
+    bench.capture_bank(bench.runs_.size() - 2);
+  }
+  bench.run(12000);
+  traffic_check(bench, true);
+
+  // FLUSH BANKS
+  uint64_t near_end = 0;
+  for (int r = 0; r < kEndedRuns; ++r) {
+    bench.check_flush_bank(r);
+    const Bench::RunTally& tally = bench.tallies_[r];
+    const auto& image = bench.bank_images_[r];
+    uint64_t beyond = image.at(SGT_DEAD(sched::kFlush));
+    for (int k = 0; k < sched::kFlush; ++k) beyond += image.at(SGT_DEAD(k)) - tally.dead[k];
+    std::printf("run %d flush bank: total %u (model %" PRIu64 " to %" PRIu64 "), with the admission deaths of "
+                "the flush candidates %" PRIu64 " (model %" PRIu64 " to %" PRIu64 "), %" PRIu64
+                " candidates covered in the last %" PRIu64 " cycles, per condition",
+                r, image.at(SGT_DEAD(sched::kFlush)), tally.flush.low(), tally.flush.high(), beyond,
+                tally.flush.reached(), tally.flush.high(), tally.covered_near_end, Bench::kNearEnd);
+    for (int c = 0; c < kConditions; ++c)
+      if (set.cond[c].enable)
+        std::printf(" %d:%u(%" PRIu64 "-%" PRIu64 ")", c, image.at(SGT_COND_DEAD(c, sched::kFlush)),
+                    tally.flush.low(c), tally.flush.high(c));
+    std::printf("\n");
+    near_end += tally.covered_near_end;
+    if (tally.flush.low() == 0)
+      bench.fail(bench.stimulus + ", run start that ended run " + std::to_string(r),
+                 "reservations pending at the run start", "none certainly admitted in the model");
+  }
+  uint64_t certain = 0;
+  for (int r = 0; r < kEndedRuns; ++r) certain += bench.tallies_[r].flush.low();
+  bench.figure("reservations certainly flushed, all run starts", static_cast<double>(certain), "> 0 at each");
+  bench.figure("candidates covered in the last " + std::to_string(Bench::kNearEnd) + " cycles before a run start",
+               static_cast<double>(near_end), "> 0");
+  if (near_end == 0)
+    bench.fail(bench.stimulus, "candidates reaching the decision path just before a run start", "none");
+  bench.pass();
+}
+
 // Reset in traffic; the first cycle after reset carries an APB read, a link header and TREADY.
 void test_reset(Bench& bench) {
   TrafficOptions options;
@@ -908,6 +981,7 @@ const TestRegistrar kBaseTests({
     {"accept_all_choke", test_accept_all_choke},
     {"latency_change", test_latency_change},
     {"run_start", test_run_start},
+    {"run_start_open", test_run_start_open},
     {"reset", test_reset},
     {"apb", test_apb},
     {"apb_limits", test_apb_limits},

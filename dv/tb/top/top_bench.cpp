@@ -930,8 +930,12 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       const bool candidate = result.outcome != DecisionOutcome::kNoMatch &&
                              result.outcome != DecisionOutcome::kPrescaled && !run.inhibited(t);
       if (tracker) tracker->invalidate();
+      for (int c = 0; c < kConditions; ++c) tally.tail_matched[c] += (result.matched >> c) & 1u;
       if (!candidate) continue;
-      ++tally.flush_possible;
+      const uint16_t sharing = static_cast<uint16_t>(result.matched & result.accepted);
+      tally.flush.possible(sharing);
+      if (i < run.admit_ranges.size() && run.admit_ranges[i].high < run.end_cycle) tally.flush.reached(sharing);
+      if (run.horizon_cycle[i] + kNearEnd >= run.end_cycle) ++tally.covered_near_end;
       // One not certainly admitted may have died at admission before the run ended, counted in a record of
       // this run, or been flushed
       Loss open_loss{run.horizon_cycle[i], run.end_cycle, sched::kSpacing};
@@ -940,12 +944,26 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       timeline.configure(spacing);
       auto special_after = special_slots.lower_bound(slot_cycle > spacing ? slot_cycle - spacing + 1 : 0);
       const uint32_t beats = record_beats(result);
-      if ((special_after != special_slots.end() && *special_after < slot_cycle) ||
-          claim_near(slot_cycle, spacing, run.horizon_cycle[i], slot_cycle) != 0) {
+      const uint64_t admit_low = run.admit_ranges[i].low;
+      const uint64_t admit_high = std::min(run.admit_ranges[i].high, slot_cycle - sched::kLateGuard - 1);
+
+      // An open candidate that the timeline and the record space leave room for may hold its slot, so it
+      // raises the upper projection, takes its record space and keeps later slots within SPACING open, as
+      // a judged one does. Otherwise a later candidate could count as certain while this one took its
+      // emulator room.
+      auto open_reservation = [&]() {
         losses_.push_back(open_loss);
         pin_hold = open_hold(i, slot_cycle, beats);
-        continue;
-      }
+        if (slot_cycle <= admit_low + sched::kLateGuard) return;
+        if (room_at(beats, admit_low, admit_high) == sched::RecordSpace::kFull) return;
+        if (throttle_checks) {
+          settle_events(admit_low, false);
+          reserve_high(slot_cycle, admit_low, admit_high, false);
+        }
+        space.admit(beats, slot_cycle, false);
+        space.set_return(slot_cycle, slot_cycle + kDropSlack, kSkipCycles);
+        maybe_spacing = {slot_cycle, spacing};
+      };
       const bool had_last = timeline.have_last();
       const uint64_t previous_last = timeline.last_slot();
       if (!timeline.admit(t, latency).admitted) {
@@ -953,8 +971,14 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
         pin_hold = open_hold(i, slot_cycle, beats);
         continue;
       }
-      const uint64_t admit_low = run.admit_ranges[i].low;
-      const uint64_t admit_high = std::min(run.admit_ranges[i].high, slot_cycle - sched::kLateGuard - 1);
+      const bool maybe_near = maybe_spacing.first != 0 && static_cast<int64_t>(slot_cycle - maybe_spacing.first) <
+                                                             static_cast<int64_t>(maybe_spacing.second);
+      if (maybe_near || (special_after != special_slots.end() && *special_after < slot_cycle) ||
+          claim_near(slot_cycle, spacing, run.horizon_cycle[i], slot_cycle) != 0) {
+        timeline.restore(had_last, previous_last);
+        open_reservation();
+        continue;
+      }
       bool fits = room_at(beats, admit_low, admit_high) == sched::RecordSpace::kFits;
       if (throttle_checks) {
         settle_events(admit_low, false);
@@ -966,8 +990,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       }
       if (!fits || admit_high + 2 >= run.end_cycle) {
         timeline.restore(had_last, previous_last);
-        losses_.push_back(open_loss);
-        pin_hold = open_hold(i, slot_cycle, beats);
+        open_reservation();
         continue;
       }
       projection.reserve(static_cast<int64_t>(slot_cycle));
@@ -977,7 +1000,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       space.admit(beats, slot_cycle);
       space.set_return(slot_cycle, slot_cycle + kDropSlack, kSkipCycles);
       pin_hold = copy_hold(i, beats, admit_low, admit_high, true);
-      ++tally.flush_certain;
+      tally.flush.certain(sharing);
       continue;
     }
     if (final && !decided) {
@@ -1514,6 +1537,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
   tally.references = references_;
   tally.accepted = accepted_;
   tally.dead = dead_;
+  tally.conditions = cond_counts_;
   for (const OpenCause& open : open_causes_)
     for (int k = 0; k < sched::kNumCauses; ++k) {
       if (open.tallied == k) ++tally.open_down[k];
@@ -2438,19 +2462,41 @@ std::vector<uint64_t> Bench::spill_ends(size_t index) const {
   return ends;
 }
 
+void Bench::capture_bank(size_t index) {
+  if (bank_images_.size() <= index) bank_images_.resize(index + 1);
+  std::map<uint32_t, uint32_t>& image = bank_images_[index];
+  image.clear();
+  image[SGT_ACCEPTED] = read(SGT_BANK(SGT_ACCEPTED));
+  for (int k = 0; k < sched::kNumCauses; ++k) image[SGT_DEAD(k)] = read(SGT_BANK(SGT_DEAD(k)));
+  for (int c = 0; c < kConditions; ++c) {
+    for (uint32_t addr : {SGT_COND_RAW(c), SGT_COND_PRESCALED(c), SGT_COND_ACCEPTED(c)})
+      image[addr] = read(SGT_BANK(addr));
+    for (int k = 0; k < sched::kNumCauses; ++k) image[SGT_COND_DEAD(c, k)] = read(SGT_BANK(SGT_COND_DEAD(c, k)));
+  }
+}
+
 void Bench::check_flush_bank(size_t index) {
   const RunTally& tally = tallies_[index];
+  const sgt_model::stats::FlushBounds& bounds = tally.flush;
   const std::string where = stimulus + ", statistics bank latched at the run start that ended run " +
                             std::to_string(index);
-  auto bank = [&](uint32_t addr) { return read(SGT_BANK(addr)); };
+  const std::map<uint32_t, uint32_t>* image = index < bank_images_.size() && !bank_images_[index].empty()
+                                                  ? &bank_images_[index]
+                                                  : nullptr;
+  auto bank = [&](uint32_t addr) {
+    if (!image) return read(SGT_BANK(addr));
+    auto found = image->find(addr);
+    if (found == image->end()) fail(where, "counter " + hex(addr) + " in the captured bank", "not captured");
+    return found->second;
+  };
   const uint32_t flush = bank(SGT_DEAD(sched::kFlush));
   const uint32_t accepted = bank(SGT_ACCEPTED);
   if (accepted != tally.accepted)
     fail(where, "accepted " + std::to_string(tally.accepted) + " (strobes of the run)", std::to_string(accepted));
-  if (flush < tally.flush_certain || flush > tally.flush_possible)
+  if (flush < bounds.low() || flush > bounds.high())
     fail(where,
-         "flush between " + std::to_string(tally.flush_certain) + " (candidates admitted well before the run start "
-         "with their slot after it) and " + std::to_string(tally.flush_possible) +
+         "flush between " + std::to_string(bounds.low()) + " (candidates admitted well before the run start "
+         "with their slot after it) and " + std::to_string(bounds.high()) +
              " (candidates covered before the run start with their slot after it)",
          std::to_string(flush));
   // Release causes are final before the run start; admission causes may add candidates decided near it. A
@@ -2473,16 +2519,54 @@ void Bench::check_flush_bank(size_t index) {
     fail(where, "dead counts summing to at least " + std::to_string(judged) + " (the judged deaths)",
          std::to_string(counted));
   const uint64_t extra = flush + counted - judged;
-  if (extra > tally.flush_possible)
-    fail(where, "flush plus admission deaths beyond the judged ones at most " + std::to_string(tally.flush_possible),
+  if (extra > bounds.high() || extra < bounds.reached())
+    fail(where,
+         "flush plus admission deaths beyond the judged ones between " + std::to_string(bounds.reached()) +
+             " (candidates whose latest admission came before the run start) and " + std::to_string(bounds.high()),
          std::to_string(extra));
+
+  // Per condition the same bounds hold over the candidates that share the condition's outcome. Open causes
+  // only move deaths between causes, so the sum of the judged deaths is exact.
   for (int c = 0; c < kConditions; ++c) {
+    const std::string name = "condition " + std::to_string(c) + " ";
+    const auto& want = tally.conditions[c];
     uint64_t sum = uint64_t{bank(SGT_COND_PRESCALED(c))} + bank(SGT_COND_ACCEPTED(c));
-    for (int k = 0; k < sched::kNumCauses; ++k) sum += bank(SGT_COND_DEAD(c, k));
+    uint64_t condition_counted = 0;
+    uint64_t condition_judged = 0;
+    for (int k = 0; k < sched::kNumCauses; ++k) {
+      const uint32_t dead = bank(SGT_COND_DEAD(c, k));
+      sum += dead;
+      if (k == sched::kFlush) continue;
+      condition_counted += dead;
+      condition_judged += want[3 + k];
+    }
     const uint32_t raw = bank(SGT_COND_RAW(c));
     if (sum != raw)
-      fail(where, "condition " + std::to_string(c) + " raw = prescaled + accepted + dead",
+      fail(where, name + "raw = prescaled + accepted + dead",
            "raw " + std::to_string(raw) + ", sum " + std::to_string(sum));
+    const uint32_t condition_flush = bank(SGT_COND_DEAD(c, sched::kFlush));
+    if (condition_flush < bounds.low(c) || condition_flush > bounds.high(c))
+      fail(where,
+           name + "flush between " + std::to_string(bounds.low(c)) + " and " + std::to_string(bounds.high(c)) +
+               " (the candidates of the total's bounds that share its outcome)",
+           std::to_string(condition_flush));
+    if (bank(SGT_COND_ACCEPTED(c)) != want[2])
+      fail(where, name + "accepted " + std::to_string(want[2]), std::to_string(bank(SGT_COND_ACCEPTED(c))));
+    if (raw < want[0] + bounds.low(c) || raw > want[0] + tally.tail_matched[c])
+      fail(where,
+           name + "raw between " + std::to_string(want[0] + bounds.low(c)) + " and " +
+               std::to_string(want[0] + tally.tail_matched[c]) + " (judged matches plus the certain flushes, or plus "
+               "every match covered before the run start)",
+           std::to_string(raw));
+    if (condition_counted < condition_judged)
+      fail(where, name + "dead counts summing to at least " + std::to_string(condition_judged),
+           std::to_string(condition_counted));
+    const uint64_t condition_extra = condition_flush + condition_counted - condition_judged;
+    if (condition_extra > bounds.high(c) || condition_extra < bounds.reached(c))
+      fail(where,
+           name + "flush plus deaths beyond the judged ones between " + std::to_string(bounds.reached(c)) + " and " +
+               std::to_string(bounds.high(c)),
+           std::to_string(condition_extra));
   }
 }
 

@@ -689,11 +689,19 @@ class Bench {
     std::array<uint64_t, sched::kNumCauses> dead{};
     std::array<uint64_t, sched::kNumCauses> open_down{};  // open deaths tallied under the cause
     std::array<uint64_t, sched::kNumCauses> open_up{};    // open deaths that may belong to the cause
-    uint64_t flush_certain = 0;
-    uint64_t flush_possible = 0;
+    sgt_model::stats::FlushBounds flush;
+    std::array<std::array<uint64_t, sched::kNumCauses + 3>, kConditions> conditions{};  // judged, as cond_counts_
+    std::array<uint64_t, kConditions> tail_matched{};  // covered before the run start with the slot after it
+    uint64_t covered_near_end = 0;  // candidates of the flush bound covered in the last kNearEnd cycles of the run
   };
+  static constexpr uint64_t kNearEnd = 16;
   std::vector<RunTally> tallies_;
-  // The bank latched at the run start that ended a run against that run's outcomes
+  // Bank counters read after the run start that ended a run, by address, so that a later run start may latch
+  // the bank again before the run is checked
+  std::vector<std::map<uint32_t, uint32_t>> bank_images_;
+  void capture_bank(size_t index);
+  // The bank latched at the run start that ended a run against that run's outcomes, from its captured image
+  // when there is one
   void check_flush_bank(size_t index);
   std::vector<Run> runs_;
   std::vector<StrobeSeen> strobes_;
