@@ -165,14 +165,14 @@ sgt_horizon           20,668  728.2 x 725.8    yes     0           0.965 / 5.270
 sgt_stats_conditions  22,513  785.3 x 782.5    yes     0           0.179 / 3.820    0.540 / 0.167    62 min
 sgt_cond              19,374  808.8 x 805.1    yes     0           1.920 / 5.811    0.547 / 0.173    47 min
 sgt_coinc             16,190  599.5 x 593.5    yes     0           1.334 / 5.531    0.198 / 0.198    54 min
-sgt_skew_fifo         23,172  1304.6 x 1300.3  yes     0           0.141 / 4.072    0.445 / 0.097    35 min
-sgt_stats_sources     25,468  830.9 x 827.8    yes     0           0.662 / 4.027    0.490 / 0.133    35 min
-sgt_sched             25,210  1609.0 x 1606.5  yes     0           0.530 / 4.104    0.684 / 0.159    42 min
-sgt_stats             28,951  882.7 x 877.0    yes     0           1.004 / 4.837    0.616 / 0.149    41 min
+sgt_skew_fifo         23,287  1306.1 x 1300.3  yes     0           0.613 / 4.118    0.569 / 0.108    36 min
+sgt_stats_sources     25,468  830.9 x 827.8    yes     0           0.662 / 4.027    0.490 / 0.133    40 min
+sgt_sched             24,440  1595.0 x 1591.4  yes     0           0.801 / 4.118    0.407 / 0.133    48 min
+sgt_stats             29,170  880.3 x 877.0    yes     0           0.557 / 4.787    0.602 / 0.149    58 min
 sgt_ctrl              38,696  1118.4 x 1115.1  yes     0           0.592 / 5.096    0.708 / 0.163    83 min
-sgt_throttle          28,159  970.6 x 967.7    yes     0           0.866 / 4.651    0.529 / 0.150    75 min
+sgt_throttle          28,464  969.6 x 963.9    yes     0           0.727 / 5.285    0.469 / 0.156    70 min
 sgt_merge_window      18,064  671.0 x 665.3    yes     0           0.268 / 4.000    0.465 / 0.123    69 min
-sgt_stats_specials    35,128  1009.0 x 1005.5  yes     0           0.009 / 3.732    0.659 / 0.165    60 min
+sgt_stats_specials    35,128  1009.0 x 1005.5  yes     0           0.009 / 3.732    0.659 / 0.165    76 min
 sgt_record_assembler  22,068  721.0 x 718.2    yes     0           0.403 / 4.972    0.298 / 0.152    71 min
 sgt_record_log        39,248  1051.7 x 1047.1  yes     0           0.403 / 3.975    0.531 / 0.124    77 min
 sgt_link_tx           38,063  1014.2 x 1009.3  yes     0           1.641 / 5.649    0.494 / 0.135    80 min
@@ -193,7 +193,7 @@ The worst setup paths are port paths in most units. In ``sgt_special`` it runs f
 ``cfg_spill_period_i`` into the spill position counter of ``sgt_special_spill``, in ``sgt_ctrl_rt``
 from ``rt_addr_i`` to ``rt_rdata_o``, in ``sgt_horizon`` from ``now_i`` into the committed watermark
 register, in ``sgt_stats_conditions`` from ``read_condition_i`` through the read multiplexer to
-``read_bank_o``, in ``sgt_skew_fifo`` from ``now_i`` into the gap window start of
+``read_bank_o``, in the earlier layouts of ``sgt_skew_fifo`` from ``now_i`` into the gap window start of
 ``sgt_skew_fifo_gaps``, and in the first layout of ``sgt_stats`` from ``run_start_i`` into a bank
 register of the global counters (0.472 ns). In ``sgt_link_rx`` it runs from the registered link word into the CRC
 register. The layouts of ``sgt_special`` and ``sgt_link_rx`` predate the registered link-down compare
@@ -250,11 +250,31 @@ and the emulators' registered release check and split admission answer (``thrott
 ``sgt_throttle`` and ``sgt_sched``, which also writes its death queue without the admission and
 selects its spaced last slot with an AND-OR (``sched.rst``). ``sgt_stats_sources`` and
 ``sgt_stats_specials`` only tie the new flush inputs to 0. ``sgt_sched`` and ``sgt_stats`` were laid
-out again on that RTL and pass at the first run, the scheduler with its worst path from
+out again on that RTL and passed at the first run, the scheduler with its worst path from
 ``cond_sched_cand_i`` into ``slot_spaced_s1`` (0.530 ns, against 0.851 ns before) and the statistics
 unit from ``rx_stats_commit_prims_i`` into a source counter (1.004 ns, against 0.472 ns from
-``run_start_i`` into a bank before). The figures of the other four rows are of the earlier RTL, and
-these rows must be laid out again.
+``run_start_i`` into a bank before). ``sgt_throttle`` passes again on that RTL, with its worst path
+from ``cfg_emu_readout_i`` into an emulator's limit register and its worst register path from
+``readout_change_q`` into the same register (1.397 ns). The netlist of ``sgt_stats_specials`` from
+the present RTL equals the one of its layout apart from the source line attributes (``1_2_yosys.v``
+of ``make pnr_mapped`` against that of the layout), and its second layout gives the figures of the
+first.
+
+The second attempt at the margin (Whole-build timing) changed the flush step of the statistics
+counters, which the scheduler's flush unit now gives as open counts with arrival and outcome bits,
+and the capture port of the source FIFO, the record assembler and the record capture queue
+(``record.rst``). ``sgt_sched``, ``sgt_skew_fifo`` and ``sgt_stats`` were laid out on that RTL and
+pass at the first run. The scheduler's worst path still runs from ``cond_sched_cand_i`` into ``slot_spaced_s1``
+(0.801 ns) and its worst register path from the calibration claim into the last spaced slot (1.453
+ns). The source FIFO's worst path now runs from ``rx_fifo_commit_watermark_i`` into the watermark
+output (0.613 ns, against 0.141 ns from ``now_i`` before), and its worst register path from the last
+stamp into the same output (1.975 ns). The statistics unit's worst path runs from
+``rx_stats_commit_prims_i`` into a source counter (0.557 ns) and its worst register path from the
+spill end time into a global counter (2.586 ns). ``sgt_stats_sources`` passes again with the
+figures of its earlier layout, and its worst register path runs into a source counter (3.435 ns).
+``sgt_stats_conditions``, ``sgt_record_assembler`` and
+``sgt_record_capture`` have not been laid out on that RTL, and their figures above are of the
+earlier RTL.
 
 Every setting flop of ``sgt_ctrl_rt`` keeps its value through a gate from its own output back to
 its input. With an ideal clock at the fast corner that loop has a hold slack of -0.024 ns, because
@@ -767,8 +787,8 @@ run failed and named its reason.
 Whole-build timing
 ------------------
 
-The Central build has been synthesized and timed eight times with this method (``make synth``) and
-the Local build six times (``make synth SYNTH_BUILD=local``), each run after the RTL fixes of the
+The Central build has been synthesized and timed ten times with this method (``make synth``) and
+the Local build seven times (``make synth SYNTH_BUILD=local``), each run after the RTL fixes of the
 one before. Slacks are in ns, as mapped, with no wire capacitance, an ideal clock and recovery and
 removal left to the layout, with the number of failing endpoints in parentheses. The third Central
 run is kept only as its worst setup slack.
@@ -784,12 +804,15 @@ Central, fifth                  0.353               6.060               -0.927 (
 Central, sixth                  0.353               6.060               -0.927 (3,084)      -0.472 (67,858)
 Central, seventh                1.049               6.389               -0.927 (3,084)      -0.472 (67,635)
 Central, eighth                 2.704               7.004               -0.927 (3,084)      -0.472 (68,265)
+Central, ninth                  2.704               7.004               -0.927 (3,084)      -0.472 (68,271)
+Central, tenth                  2.741               7.004               -0.927 (3,084)      -0.472 (67,472)
 Local, first                    0.341               6.046               -0.927 (1,168)      -0.472 (34,956)
 Local, second                   0.448               6.104               -0.927 (1,168)      -0.472 (34,870)
 Local, third                    1.096               6.382               -0.927 (1,168)      -0.472 (32,738)
 Local, fourth                   1.096               6.382               -0.927 (1,168)      -0.472 (32,738)
 Local, fifth                    3.040               7.198               -0.927 (1,168)      -0.472 (32,994)
 Local, sixth                    3.000               7.189               -0.927 (1,168)      -0.472 (33,165)
+Local, seventh                  3.292               7.307               -0.927 (1,168)      -0.472 (32,332)
 ==============================  ==================  ==================  ==================  ==================
 
 The sixth Central run and the fourth Local run follow the scheduler's shorter ``now`` paths and
@@ -840,6 +863,46 @@ ns, and run start into the statistics banks 2.242 ns. None of these families is 
 of the eighth run. The macro read paths are the access time of the SRAM macros into the flop beside
 them, which no RTL change shortens, so the margin of 5.8 ns cannot be met by them at 96 MHz.
 
+The ninth Central run is of the RTL with the death queue's write gate, and its figures and families
+are those of the eighth, apart from run start into the condition counter banks (2.937 ns). The
+Local build has no scheduler, and its timing of that RTL gave the sixth run's figures again. The
+tenth Central and seventh Local runs are the second attempt at the margin. They are of the RTL in
+which the flush unit gives the statistics its open counts with the arrival and outcome bits
+(``ctrl.rst``), and the source FIFO keeps its capture fetch terms in registers while the record
+assembler and capture queue form their next states for both grant values (``record.rst``). A
+registered stale flag for each window entry was tried for the merge families and not kept, since
+``make unit_sta UNIT=sgt_merge`` at two sources went from +3.289 to +1.388 ns with it (the next
+cutoff then feeds ten 48-bit compares). The tenth Central netlist has 1,316,687 cells (154,613
+buffers) and 24.20 mm2, and the seventh Local netlist 598,769 cells (64,370 buffers) and 10.07 mm2.
+The worst setup slack of each path group of the tenth Central run at the slow corner is:
+
+==========  ======  =============================================================================
+Group       Slack   Worst path
+==========  ======  =============================================================================
+record      2.741   record buffer macro output into its read data register
+sched       2.741   pending queue macro output into its read data register
+merge       2.991   window entry cutoff into the reference queue stamp
+skew_fifo   3.073   window entry cutoff into the source FIFO head queue
+stats       3.398   run start, through its fanout buffers, into a condition flush counter bank
+throttle    4.288   scheduler's ``now`` into an emulator's reservation state (``res_q``)
+coinc       4.325   reference time into a source's stage register
+ctrl        4.439   statistics read address into the decision's half-width registers
+horizon     4.545   ``ctrl_now_o`` into the committed watermark
+special     4.594   random stream state into itself
+link_rx     5.099   link word into the CRC register
+core        5.321   ``ctrl_now_o`` into the scheduler's copy of ``now``
+cond        5.867   run start into the outcome valid flag
+dist        6.065   scheduler's ``now`` into the lane register
+==========  ======  =============================================================================
+
+The source FIFO commit sequence no longer reaches the record assembler's beat address or the capture
+queue among the worst families, and run start into the condition counter banks went from 2.937 to
+3.398 ns. That path now runs through the fanout of run start alone, a serial chain of single
+buffers (2.8 ns) before the bank mux, and no adder. The merge families went from 2.704 to 2.991 ns
+with no change to the merge. In the Local build they are the worst at 3.292 to 3.431 ns, followed by
+the 512x64 macro outputs of the source FIFOs at 3.594 ns. Both builds remain below the margin of 5.8
+ns in the groups above it, and this was the second of the two attempts that the method allows.
+
 The first run failed setup at the slow corner in three families:
 
 - ``ctrl_now_o`` into the scheduler's special placement, the emulators' special check and the
@@ -885,15 +948,17 @@ requires a margin for wires at the slow corner. ``make pnr_mapped`` (``bash syn/
 ``syn/sta.sh`` under ``build/pnr_mapped/<unit>``. It runs two rows at a time with ``NUM_CORES=2``
 at ``nice -n 10``, and each row took under five minutes. Each mapped netlist comes from the RTL of
 its layout. The layout of ``sgt_link_rx`` predates its registered link-down compare, which is not on
-its worst path, and four more predate the changes listed at the end of Results.
+its worst path, and three more (``sgt_stats_conditions``, ``sgt_record_assembler`` and
+``sgt_record_capture``) predate the changes listed at the end of Results.
 
 The table gives, for each routed row of Results, the slow setup slack as mapped on all paths and
 from register to register, the routed slow setup slack of Results and the loss on all paths. Slacks
-are in ns. Eighteen of the layouts did not record their routed register-to-register slack. Of those,
+are in ns. Fifteen of the layouts did not record their routed register-to-register slack. Of those,
 the figure is known only where the notes above name the routed worst path and that path runs from
 register to register, which is the case in ``sgt_link_rx`` alone (the registered link word into the
-CRC register, also its worst register path as mapped). The last six rows and the second layouts of
-``sgt_sched`` and ``sgt_stats`` were laid out with the ``register slack`` lines of
+CRC register, also its worst register path as mapped). The last six rows, the second layouts of
+``sgt_sched`` and ``sgt_stats`` and the layouts of ``sgt_throttle``, ``sgt_skew_fifo`` and
+``sgt_stats_sources`` on the present RTL were laid out with the ``register slack`` lines of
 ``6_pnr_check.rpt``, which give the routed figure, so they have a register loss of their own.
 ``sgt_coinc_compare`` has no registers.
 
@@ -913,14 +978,14 @@ sgt_horizon           4.981  7.321     0.965   4.02   from a port
 sgt_stats_conditions  4.501  6.339     0.179   4.32   from a port
 sgt_cond              5.041  7.195     1.920   3.12   not named
 sgt_coinc             4.952  7.081     1.334   3.62   not named
-sgt_skew_fifo         3.594  3.594     0.141   3.45   from a port
-sgt_stats_sources     4.461  7.249     0.662   3.80   not named
-sgt_sched             2.536  2.741     0.530   2.01   from a port                1.06
-sgt_stats             4.205  6.248     1.004   3.20   from a port                3.46
+sgt_skew_fifo         3.594  3.594     0.613   2.98   from a port                1.62
+sgt_stats_sources     4.461  7.249     0.662   3.80   from a port                3.81
+sgt_sched             2.741  2.741     0.801   1.94   from a port                1.29
+sgt_stats             4.169  5.837     0.557   3.61   from a port                3.25
 sgt_ctrl              4.143  5.576     0.592   3.55   not named
-sgt_throttle          1.756  2.999     0.866   0.89   not named
+sgt_throttle          1.509  3.108     0.727   0.78   from a port                1.71
 sgt_merge_window      2.738  4.208     0.268   2.47   not named
-sgt_stats_specials    4.620  7.569     0.009   4.61   a port path                3.85
+sgt_stats_specials    4.620  7.569     0.009   4.61   from a port                3.85
 sgt_record_assembler  4.313  6.153     0.403   3.91   register to register       5.75
 sgt_record_log        4.360  7.757     0.403   3.96   from a port                5.10
 sgt_link_tx           3.987  5.115     1.641   2.35   from a port                3.26
@@ -932,9 +997,9 @@ The margin is the largest register-to-register loss of the table, rounded up to 
 ns from ``sgt_record_assembler``. It is the value ``wire_margin`` of ``syn/sta.sh``, which prints it
 with the verdict. ``make synth`` passes when the worst slow setup slack as mapped is at least the
 margin and the worst fast setup slack is at least 0. The margin was 2.8 ns while ``sgt_link_rx`` was
-the only row with a register loss. Of the eight rows that recorded the routed figure, all but
-``sgt_sched`` (1.06 ns) lost more (3.26 to 5.75 ns), so paths between registers lose about as much
-as port paths, and the margin can rise again when the other rows are laid out with the figure. In
+the only row with a register loss. Of the eleven rows that recorded the routed figure, all but
+``sgt_sched``, ``sgt_skew_fifo`` and ``sgt_throttle`` (1.29 to 1.71 ns) lost more (3.25 to 5.75
+ns), so paths between registers lose about as much as port paths, and the margin can rise again when the other rows are laid out with the figure. In
 ``sgt_record_log`` the routed worst register path runs from the entry count into an entry of the
 release log (``count_q`` to ``log_q[29]``), a select of every log entry that as mapped has more than
 7 ns of slack. The Central and Local builds as mapped are both below the margin (Whole-build
