@@ -122,6 +122,8 @@ module sgt_record_assembler
   logic                                     prim_grant;
   logic                                     allocate;
   logic                                     finish;
+  logic                                     finish_header;
+  logic                                     finish_prims;
   logic                                     load;
   logic                                     load_idle;
   logic                                     load_granted;
@@ -163,20 +165,12 @@ module sgt_record_assembler
   // LOAD AND BEAT ADDRESS
   // The FIFO grant arrives late, so the load and the next beat address are formed for both of its
   // values from registers, and the grant only selects between them.
-  always_comb begin
-    finish = 1'b0;
-    if (header_issue && (phase_q == PHASE_BEAT3) && (sources_nonzero == '0)) begin
-      finish = 1'b1;
-    end
-    if (prim_grant && (left_q == COUNT_W'(1)) && (sources_left_q == '0)) begin
-      finish = 1'b1;
-    end
-  end
+  assign finish_header = header_issue && (phase_q == PHASE_BEAT3) && (sources_nonzero == '0);
+  assign finish_prims = prim_request && (left_q == COUNT_W'(1)) && (sources_left_q == '0);
+  assign finish = finish_header || (prim_grant && finish_prims);
 
-  assign load_idle = (!active_q || (header_issue && (phase_q == PHASE_BEAT3) &&
-      (sources_nonzero == '0))) && capture_assembler_valid_i && !run_start_i;
-  assign load_granted = load_idle || (prim_request && (left_q == COUNT_W'(1)) &&
-      (sources_left_q == '0) && capture_assembler_valid_i);
+  assign load_idle = (!active_q || finish_header) && capture_assembler_valid_i && !run_start_i;
+  assign load_granted = load_idle || (finish_prims && capture_assembler_valid_i);
   assign load = prim_grant ? load_granted : load_idle;
   assign assembler_capture_pop_o = load;
 
