@@ -75,10 +75,13 @@ module sgt_skew_fifo
   logic keep_last;
 
   // FETCH AND HEAD QUEUE
-  fifo_seq_t fetch_avail;
-  logic fetch_pending;
-  logic fetch_bypass;
-  logic fetch_pair;
+  fifo_seq_t commit_seq_next;
+  fifo_seq_t fetch_avail_kept;
+  fifo_seq_t fetch_avail_issued;
+  logic fetch_odd_issued;
+  logic fetch_pending_q;
+  logic fetch_bypass_q;
+  logic fetch_pair_q;
   queue_count_t fetch_count;
   logic fetch_want;
   logic fetch_sram;
@@ -103,16 +106,6 @@ module sgt_skew_fifo
   prim_t [QUEUE_DEPTH-1:0] queue_shift[3];  // after a pop of 0, 1 or 2
 
   // CAPTURE PORT
-  fifo_seq_t capture_commit_next;
-  fifo_seq_t capture_avail_kept;
-  fifo_seq_t capture_avail_issued;
-  logic capture_odd_issued;
-  logic capture_fetch_pending_q;  // registered fetch_pending
-  logic capture_fetch_bypass_q;  // registered fetch_bypass
-  logic capture_fetch_pair_q;  // registered fetch_pair
-  logic capture_room_one;
-  logic capture_room_two;
-  logic capture_fetch_sram;
   logic capture_bypass;
   logic capture_grant;
   logic capture_sram;
@@ -242,15 +235,44 @@ module sgt_skew_fifo
   // Rows are fetched into the head queue against credits that count queued and in-flight entries
   // from registers only, so the merge pop does not reach the macro request.
   // The committed partial row is served from its register without a macro access.
-  assign fetch_avail = commit_seq_q - fetch_seq_q;
-  assign fetch_pending = fetch_avail != '0;
-  assign fetch_bypass = !fetch_seq_q[0] && (fetch_avail == fifo_seq_t'(1));
-  assign fetch_pair = !fetch_seq_q[0] && (fetch_avail > fifo_seq_t'(1));
-  assign fetch_count = fetch_pair ? queue_count_t'(2) : queue_count_t'(1);
-  assign fetch_want    = fetch_pending
+  assign fetch_count = fetch_pair_q ? queue_count_t'(2) : queue_count_t'(1);
+  assign fetch_want    = fetch_pending_q
                          && (queue_count_q + inflight_q + fetch_count <= queue_count_t'(QUEUE_DEPTH));
-  assign fetch_sram = fetch_want && !fetch_bypass && !row_write;
-  assign fetch_issue = fetch_want && (fetch_bypass || !row_write);
+  assign fetch_sram = fetch_want && !fetch_bypass_q && !row_write;
+  assign fetch_issue = fetch_want && (fetch_bypass_q || !row_write);
+
+  // The terms of the next cycle are formed for a held and an advanced fetch pointer, and the issue
+  // only selects, so neither the fetch nor the capture grant waits for the pointer subtraction.
+  always_comb begin
+    commit_seq_next = commit_seq_q;
+    if (rx_fifo_commit_i) begin
+      commit_seq_next = write_seq_q;
+    end
+  end
+
+  assign fetch_avail_kept   = commit_seq_next - fetch_seq_q;
+  assign fetch_avail_issued = fetch_avail_kept - fifo_seq_t'(fetch_count);
+  assign fetch_odd_issued   = fetch_seq_q[0] ^ fetch_count[0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_pending_q <= 1'b0;
+      fetch_bypass_q  <= 1'b0;
+      fetch_pair_q    <= 1'b0;
+    end else if (run_start_i) begin
+      fetch_pending_q <= 1'b0;
+      fetch_bypass_q  <= 1'b0;
+      fetch_pair_q    <= 1'b0;
+    end else if (fetch_issue) begin
+      fetch_pending_q <= fetch_avail_issued != '0;
+      fetch_bypass_q  <= !fetch_odd_issued && (fetch_avail_issued == fifo_seq_t'(1));
+      fetch_pair_q    <= !fetch_odd_issued && (fetch_avail_issued > fifo_seq_t'(1));
+    end else begin
+      fetch_pending_q <= fetch_avail_kept != '0;
+      fetch_bypass_q  <= !fetch_seq_q[0] && (fetch_avail_kept == fifo_seq_t'(1));
+      fetch_pair_q    <= !fetch_seq_q[0] && (fetch_avail_kept > fifo_seq_t'(1));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -267,9 +289,9 @@ module sgt_skew_fifo
 
   always_ff @(posedge clk_i) begin
     if (fetch_issue) begin
-      fetch_pair_s1        <= fetch_pair;
+      fetch_pair_s1        <= fetch_pair_q;
       fetch_odd_s1         <= fetch_seq_q[0];
-      fetch_bypass_s1      <= fetch_bypass;
+      fetch_bypass_s1      <= fetch_bypass_q;
       fetch_bypass_prim_s1 <= commit_combine_q;
     end
     if (fetch_valid_s1) begin
@@ -366,51 +388,10 @@ module sgt_skew_fifo
   assign fifo_merge_commit_seq_o = commit_seq_q;
 
   // CAPTURE PORT
-  // The grant takes the fetch terms of the committed pointer from registers, so that it does not
-  // wait for the fetch subtraction. They are formed for a held and an advanced fetch pointer, and
-  // the late fetch issue only selects, so they equal fetch_pending, fetch_bypass and fetch_pair.
-  always_comb begin
-    capture_commit_next = commit_seq_q;
-    if (rx_fifo_commit_i) begin
-      capture_commit_next = write_seq_q;
-    end
-  end
-
-  assign capture_avail_kept   = capture_commit_next - fetch_seq_q;
-  assign capture_avail_issued = capture_avail_kept - fifo_seq_t'(fetch_count);
-  assign capture_odd_issued   = fetch_seq_q[0] ^ fetch_count[0];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      capture_fetch_pending_q <= 1'b0;
-      capture_fetch_bypass_q  <= 1'b0;
-      capture_fetch_pair_q    <= 1'b0;
-    end else if (run_start_i) begin
-      capture_fetch_pending_q <= 1'b0;
-      capture_fetch_bypass_q  <= 1'b0;
-      capture_fetch_pair_q    <= 1'b0;
-    end else if (fetch_issue) begin
-      capture_fetch_pending_q <= capture_avail_issued != '0;
-      capture_fetch_bypass_q  <= !capture_odd_issued && (capture_avail_issued == fifo_seq_t'(1));
-      capture_fetch_pair_q    <= !capture_odd_issued && (capture_avail_issued > fifo_seq_t'(1));
-    end else begin
-      capture_fetch_pending_q <= capture_avail_kept != '0;
-      capture_fetch_bypass_q  <= !fetch_seq_q[0] && (capture_avail_kept == fifo_seq_t'(1));
-      capture_fetch_pair_q    <= !fetch_seq_q[0] && (capture_avail_kept > fifo_seq_t'(1));
-    end
-  end
-
-  assign capture_room_one = queue_count_q + inflight_q + queue_count_t'(1)
-                            <= queue_count_t'(QUEUE_DEPTH);
-  assign capture_room_two = queue_count_q + inflight_q + queue_count_t'(2)
-                            <= queue_count_t'(QUEUE_DEPTH);
-  assign capture_fetch_sram = capture_fetch_pending_q && !capture_fetch_bypass_q && !row_write
-                              && (capture_fetch_pair_q ? capture_room_two : capture_room_one);
-
   assign capture_bypass = commit_seq_q[0]
                           && record_fifo_seq_i[FIFO_SEQ_W-1:1] == commit_seq_q[FIFO_SEQ_W-1:1];
   assign capture_grant = record_fifo_req_i && !run_start_i
-                         && (capture_bypass || (!row_write && !capture_fetch_sram));
+                         && (capture_bypass || (!row_write && !fetch_sram));
   assign capture_sram = capture_grant && !capture_bypass;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -85,12 +85,12 @@ the same cycle when neither a row write nor a fetch needs the macros, or at once
 committed partial row. ``fifo_record_valid_o`` and ``fifo_record_prim_o`` follow exactly three cycles
 after the grant, in grant order. Run start drops requests in flight.
 
-The grant must reach the record builder early in the cycle. The fetch terms it needs (entries
-pending, committed partial row, pair) are therefore kept as registers. They are computed from the
-next commit pointer for a held and for an advanced fetch pointer, and the fetch issue selects between
-the two. The grant then waits only for the partial-row compare of the requested sequence number and
-the room in the head queue. The formal wrapper asserts that the registers equal the terms
-of the fetch logic in every cycle.
+The grant must reach the record builder early in the cycle, and so must the fetch request. The
+fetch terms (entries pending, committed partial row, pair) are therefore kept as registers, and the
+fetch and the grant both read them. They are computed from the next commit pointer for a
+held and for an advanced fetch pointer, and the fetch issue selects between the two. The grant then
+waits only for the partial-row compare of the requested sequence number and the room in the head
+queue.
 
 Committed watermark
 -------------------

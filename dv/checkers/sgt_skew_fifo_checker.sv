@@ -29,9 +29,7 @@ module sgt_skew_fifo_checker
     input fifo_seq_t                  write_seq_q,
     input fifo_seq_t                  commit_seq_q,
     input fifo_seq_t                  read_seq_q,
-    input fifo_seq_t                  hold_seq,
-    input logic                       fetch_sram,
-    input logic                       capture_fetch_sram
+    input fifo_seq_t                  hold_seq
 );
 
   localparam int unsigned CAPTURE_LATENCY = 3;
@@ -195,9 +193,6 @@ module sgt_skew_fifo_checker
   assert property (settled && record_fifo_req_i |->
                    fifo_seq_t'(record_fifo_seq_i - hold_seq) < fifo_seq_t'(read_seq_q - hold_seq));
 
-  a_capture_fetch_terms :
-  assert property (capture_fetch_sram == fetch_sram);
-
   a_capture_latency :
   assert property (settled |-> fifo_record_valid_o == $past(
       fifo_record_gnt_o && !run_start_i, CAPTURE_LATENCY
@@ -251,7 +246,5 @@ bind sgt_skew_fifo sgt_skew_fifo_checker u_skew_fifo_checker (
     .write_seq_q              (write_seq_q),
     .commit_seq_q             (commit_seq_q),
     .read_seq_q               (read_seq_q),
-    .hold_seq                 (hold_seq),
-    .fetch_sram               (fetch_sram),
-    .capture_fetch_sram       (capture_fetch_sram)
+    .hold_seq                 (hold_seq)
 );

@@ -204,17 +204,6 @@ module skew_fifo_props
   assume property (@(posedge clk_i) !record_fifo_req_i
       || fifo_seq_t'(record_fifo_seq_i - hold_q) < fifo_seq_t'(shadow_read_q - hold_q));
 
-  // CAPTURE FETCH TERMS
-  // The registered fetch terms of the capture grant equal the live ones.
-  assert property (@(posedge clk_i) !rst_ni
-      || u_fifo.capture_fetch_pending_q == u_fifo.fetch_pending);
-  assert property (@(posedge clk_i) !rst_ni
-      || u_fifo.capture_fetch_bypass_q == u_fifo.fetch_bypass);
-  assert property (@(posedge clk_i) !rst_ni
-      || u_fifo.capture_fetch_pair_q == u_fifo.fetch_pair);
-  assert property (@(posedge clk_i) !rst_ni
-      || u_fifo.capture_fetch_sram == u_fifo.fetch_sram);
-
 `ifdef PROOF_WATERMARK
   // WATERMARK EXPIRY
   time_diff_t age;
