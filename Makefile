@@ -17,7 +17,7 @@ VFLAGS_SIM  := --cc --exe --build --assert --timing -O2 --output-split-cfuncs 20
 COVERAGE    ?= 1
 VFLAGS_COV  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 
-.PHONY: all check lint test coverage long elab model formal bench bench_sources bench_build mutants synth unit_sta pnr pnr_mapped gate_top clean
+.PHONY: all check lint test coverage long elab model formal bench bench_sources bench_build mutants synth place_top unit_sta pnr pnr_mapped gate_top clean
 
 all: check
 
@@ -77,6 +77,11 @@ mutants:
 SYNTH_BUILD ?= central
 synth:
 	bash syn/synth.sh $(SYNTH_BUILD)
+
+# make place_top [SYNTH_BUILD=central|local]: the build of make synth placed by the flow and timed with
+# placement parasitics
+place_top:
+	bash syn/place_top.sh $(SYNTH_BUILD)
 
 # make unit_sta UNIT=sgt_merge: one unit mapped and timed alone, for comparing a change
 unit_sta:

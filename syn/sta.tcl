@@ -62,6 +62,18 @@ proc family_of {name} {
   return $name
 }
 
+# Units of the cells a path passes, in path order
+proc path_units {path} {
+  set units {}
+  foreach point [get_property $path points] {
+    set unit [unit_of [get_full_name [get_property $point pin]]]
+    if {[lindex $units end] ne $unit} {
+      lappend units $unit
+    }
+  }
+  return $units
+}
+
 proc endpoints {path} {
   list [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]
 }
@@ -96,6 +108,17 @@ read_sdc $sdc
 # buffers, so recovery and removal are left to the timing of the layout.
 set sta_recovery_removal_checks_enabled 0
 stamp read_sdc
+# PARASITICS=placement times a placed database with the wires that placement estimates, and without
+# it the netlist has no wires at all.
+set placed [expr {[info exists env(PARASITICS)] && $env(PARASITICS) eq "placement"}]
+if {$placed} {
+  source $platform/setRC.tcl
+  estimate_parasitics -placement
+  puts "parasitics placement"
+  stamp parasitics
+} else {
+  puts "parasitics none"
+}
 design_figures
 stamp figures
 
@@ -193,6 +216,7 @@ stamp register
 # and the number of those endpoints it holds.
 foreach {corner check delay} {slow setup max fast hold min} {
   set family_slack [dict create]
+  set family_units [dict create]
   set count [dict create]
   foreach path [find_timing_paths -corner $corner -path_delay $delay -group_path_count 2000 \
       -endpoint_path_count 1 -sort_by_slack] {
@@ -200,13 +224,15 @@ foreach {corner check delay} {slow setup max fast hold min} {
     set key [list [family_of $from] [family_of $to]]
     if {![dict exists $family_slack $key]} {
       dict set family_slack $key [get_property $path slack]
+      dict set family_units $key [path_units $path]
     }
     dict incr count $key
   }
   set rank 0
   foreach key [lrange [dict keys $family_slack] 0 [expr {$families - 1}]] {
-    puts [format "family %s %s %2d slack %9.3f endpoints %6d from %s to %s" $corner $check \
-      [incr rank] [dict get $family_slack $key] [dict get $count $key] {*}$key]
+    puts [format "family %s %s %2d slack %9.3f endpoints %6d from %s to %s units %s" $corner \
+      $check [incr rank] [dict get $family_slack $key] [dict get $count $key] {*}$key \
+      [join [dict get $family_units $key] ,]]
   }
 }
 stamp families
@@ -248,8 +274,12 @@ foreach name $run_start {
 stamp run_start
 
 # LIBRARY WIRE LOAD
-# A rough second figure with the library's default wire load model (1k) on every net. Nets of a
-# 2.2 million cell design are longer than this model assumes, so the figure is not a pass or fail.
+# A rough second figure for the netlist as mapped with the library's default wire load model (1k) on
+# every net. Nets of a million cells are longer than this model assumes, so the figure is not a pass
+# or fail.
+if {$placed} {
+  exit 0
+}
 set_wire_load_model -name 1k
 foreach {corner check delay} {slow setup max fast hold min} {
   set worst ""
