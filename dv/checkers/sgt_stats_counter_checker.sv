@@ -1,4 +1,6 @@
 // Bound assertions for one saturating live counter and its bank copy.
+`include "dv/checkers/sgt_flush_count.svh"
+
 module sgt_stats_counter_checker #(
     parameter int unsigned LIVE_STEP_W  = 1,
     parameter int unsigned BANK_STEP_W  = 1,
@@ -35,21 +37,13 @@ module sgt_stats_counter_checker #(
   // BANK STEPS
   // A counter without bank steps has its bank step input tied to 0. In a latch cycle with a flush
   // the flush count takes the place of the bank step, and a counter without a flush port ignores
-  // its flush inputs. The flush step packs {open count, arrival, outcome}, and the flush count is
-  // open + arrival - outcome, modulo the width of the open count.
+  // its flush inputs.
   logic [31:0] bank_step;
   logic [31:0] flush_count;
   logic [31:0] latch_step;
 
   if (FLUSH_STEPS) begin : g_flush_count
-    localparam int unsigned OPEN_W = FLUSH_STEP_W - 2;
-
-    logic [OPEN_W-1:0] open_count;
-    logic              arrive;
-    logic              leave;
-
-    assign {open_count, arrive, leave} = flush_step_i;
-    assign flush_count = 32'(OPEN_W'(open_count + OPEN_W'(arrive) - OPEN_W'(leave)));
+    assign flush_count = sgt_flush_count(34'(flush_step_i), FLUSH_STEP_W - 2);
   end else begin : g_no_flush_count
     assign flush_count = '0;
   end

@@ -25,3 +25,4 @@ prep -top stats_counter_props
 [files]
 ../../rtl/sgt_stats_counter.sv
 stats_counter_props.sv
+dv/checkers/sgt_flush_count.svh ../checkers/sgt_flush_count.svh

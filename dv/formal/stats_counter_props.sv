@@ -1,4 +1,6 @@
 // Proof wrapper of one saturating statistics counter with its bank copy.
+`include "dv/checkers/sgt_flush_count.svh"
+
 module stats_counter_props #(
     parameter int unsigned LIVE_STEP_W  = 13,
     parameter int unsigned BANK_STEP_W  = 13,
@@ -39,21 +41,12 @@ module stats_counter_props #(
   );
 
   // STEP TAKEN AT A LATCH
-  // The flush step packs {open count, arrival, outcome}. The reference is the count that the flush
-  // unit used to report, open + arrival - outcome modulo 2^(FLUSH_STEP_W - 2), added to the live
-  // count below as one 33-bit sum.
+  // The flush count is added to the live count below as one 33-bit sum.
   logic [31:0] flush_count;
   logic [31:0] latch_step;
 
   if (FLUSH_STEPS) begin : g_flush_count
-    localparam int unsigned OPEN_W = FLUSH_STEP_W - 2;
-
-    logic [OPEN_W-1:0] open_count;
-    logic              arrive;
-    logic              leave;
-
-    assign {open_count, arrive, leave} = flush_step_i;
-    assign flush_count = 32'(OPEN_W'(open_count + OPEN_W'(arrive) - OPEN_W'(leave)));
+    assign flush_count = sgt_flush_count(34'(flush_step_i), FLUSH_STEP_W - 2);
   end else begin : g_no_flush_count
     assign flush_count = '0;
   end
