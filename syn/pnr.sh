@@ -2,11 +2,52 @@
 # Lays out each unit of syn/pnr_units.txt (or the units named) through the OpenROAD flow to the
 # final report and checks routing, router DRC and setup and hold slack at both corners.
 set -u
+origin=$PWD
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
 list=syn/pnr_units.txt
 jobs=${PNR_JOBS:-2}
 top=$PWD
+
+# ROW HASH
+# Paths are taken relative to the tree and to the PDK, so that two clones of one commit give one
+# hash. slang runs with the defines and compatibility mode of the flow's frontend and lists the
+# files it elaborates.
+synthesis_variables=(DESIGN_NAME VERILOG_DEFINES SYNTH_HDL_FRONTEND SYNTH_ARGS SYNTH_MEMORY_MAX_BITS
+  SYNTH_HIERARCHICAL SYNTH_MINIMUM_KEEP_SIZE ABC_AREA ADDITIONAL_LIBS)
+row_hash() (
+  set -o pipefail
+  unit=$1
+  cd "$2" || exit 1
+  tree=$PWD
+  row=$(awk -v unit="$unit" '$1 == unit { print $2, $3, $4, $5, ($6 == "" ? "-" : $6) }' "$list")
+  read -r build _ _ macros params <<<"$row"
+  [ -n "${build:-}" ] && [ "$build" != parts ] || exit 1
+  config=$(make -s -f syn/config_pnr.mk PNR_UNIT="$unit" PNR_BUILD="$build" PNR_MACROS="$macros" \
+    --eval "hash_settings: ; \$(foreach name,${synthesis_variables[*]} VERILOG_FILES,\$(info \$(name)=\$(\$(name))))@:" \
+    hash_settings) || exit 1
+  config=${config//"$tree/"/}
+  [ -n "${PDK_ROOT:-}" ] && config=${config//"$PDK_ROOT"/PDK_ROOT}
+  read -ra defines <<<"$(sed -n 's/^VERILOG_DEFINES=//p' <<<"$config")"
+  read -ra files <<<"$(sed -n 's/^VERILOG_FILES=//p' <<<"$config")"
+  top_params=()
+  [ "$params" != - ] && for param in ${params//,/ }; do top_params+=(-G "$param"); done
+  deps=$(mktemp)
+  trap 'rm -f "$deps"' EXIT
+  slang --top "$unit" "${top_params[@]}" -D SYNTHESIS --compat=vcs "${defines[@]}" "${files[@]}" \
+    --Mall "$deps" --depfile-trim -q >&2 || exit 1
+  mapfile -t sources < <(sed "s|^$tree/||" "$deps" | sort -u)
+  { echo "$row"; grep -v '^VERILOG_FILES=' <<<"$config"; sha256sum syn/constraint.sdc "${sources[@]}"; } |
+    sha256sum | cut -c1-12
+)
+
+# HASH OF ONE ROW
+if [ "${1:-}" = --hash ]; then
+  tree=$(cd "$origin" && cd "${3:-$top}" && pwd) || exit 1
+  hash=$(row_hash "${2:-}" "$tree") || { echo "no hash of ${2:-} in $tree" >&2; exit 1; }
+  echo "hash $2 $hash"
+  exit 0
+fi
 
 # ONE UNIT
 # --mapped stops after synthesis and times the netlist as make synth does, for the margin table of
@@ -19,13 +60,31 @@ if [ "${1:-}" = --one ] || [ "${1:-}" = --mapped ]; then
   work=$top/build/pnr/$unit
   [ "$mode" = --mapped ] && work=$top/build/pnr_mapped/$unit
   mkdir -p "$work"
+  if [ "$mode" = --one ]; then
+    hash=$(row_hash "$unit" "$top") ||
+      { rm -f "$work/result"; echo "FAIL pnr $unit: no hash, since the unit does not elaborate"; exit 1; }
+    # The flow decides what to run again by file dates alone, so a change of settings, parameters or
+    # configuration would reuse its stages. Stages left by a layout of another hash are removed.
+    [ "$(cut -d ' ' -f 2 "$work/result" 2>/dev/null)" = "$hash" ] ||
+      rm -rf "$work/objects" "$work/logs" "$work/reports" "$work/results"
+    rm -f "$work/result"
+  fi
+
+  # A layout verdict gives the row's hash, and the row's result file keeps both.
+  verdict() {
+    echo "$2${hash:+, hash $hash}"
+    [ "$mode" = --one ] && echo "$1 $hash" >"$work/result"
+    [ "$1" = PASS ]
+    exit
+  }
+
   case "$floorplan" in
     util:*) area=(CORE_UTILIZATION="${floorplan#util:}") ;;
     core:*)
       side=${floorplan#core:}
       area=(CORE_UTILIZATION= DIE_AREA="0 0 $((side + 40)) $((side + 40))"
         CORE_AREA="20 20 $((side + 20)) $((side + 20))") ;;
-    *) echo "FAIL pnr $unit: floorplan '$floorplan' is neither util:N nor core:N"; exit 1 ;;
+    *) verdict FAIL "FAIL pnr $unit: floorplan '$floorplan' is neither util:N nor core:N" ;;
   esac
   top_params=()
   [ "${params:--}" != - ] && top_params=(VERILOG_TOP_PARAMS="$(echo "$params" | tr ',=' '  ')")
@@ -65,13 +124,12 @@ if [ "${1:-}" = --one ] || [ "${1:-}" = --mapped ]; then
   reports=$work/reports/ihp-sg13g2/$unit/base
   check=$reports/6_pnr_check.rpt
   route=$work/logs/ihp-sg13g2/$unit/base/5_2_route.json
-  if [ $status -ne 0 ]; then
-    echo "FAIL pnr $unit: flow stopped, see $work/flow.log"
-    exit 1
-  fi
-  [ -f "$check" ] || { echo "FAIL pnr $unit: no $check"; exit 1; }
-  [ -f "$route" ] || { echo "FAIL pnr $unit: no $route"; exit 1; }
-  exec python3 "$top/syn/pnr_check.py" "$unit" "$check" "$route" "$work/wall_seconds"
+  [ $status -eq 0 ] || verdict FAIL "FAIL pnr $unit: flow stopped, see $work/flow.log"
+  [ -f "$check" ] || verdict FAIL "FAIL pnr $unit: no $check"
+  [ -f "$route" ] || verdict FAIL "FAIL pnr $unit: no $route"
+  line=$(python3 "$top/syn/pnr_check.py" "$unit" "$check" "$route" "$work/wall_seconds") &&
+    verdict PASS "$line"
+  verdict FAIL "${line:-FAIL pnr $unit: no verdict from syn/pnr_check.py}"
 fi
 
 # ALL UNITS
@@ -86,6 +144,7 @@ fi
 
 # ROWS
 declare -A build_of parts_of
+rows=()
 while read -r unit build third _; do
   if [ -n "${build_of[$unit]:-}" ]; then
     echo "FAIL pnr $unit: listed twice in $list"
@@ -99,6 +158,7 @@ while read -r unit build third _; do
     exit 1
   fi
   build_of[$unit]=$build
+  rows+=("$unit")
 done < <(awk '!/^#/ && NF' "$list")
 
 # Every part must be a row of the list, and no row may be a part of itself.
@@ -114,26 +174,63 @@ check_parts() {
   done
 }
 
-run=()
+declare -A named
 for unit in "${units[@]}"; do
   [ -n "${build_of[$unit]:-}" ] || { echo "FAIL pnr $unit: not in $list"; exit 1; }
   check_parts "$unit"
-  [ "${build_of[$unit]}" = parts ] || run+=("$unit")
+  named[$unit]=1
+done
+
+# HASHES AND KEPT RESULTS
+# A result counts only at the hash it was laid out at. Without named rows, a row that passed at its
+# present hash is not laid out again. Parts that are not named keep their results.
+declare -A wanted hash_of result_of
+rows_below() {
+  local part
+  wanted[$1]=1
+  for part in ${parts_of[$1]:-}; do rows_below "$part"; done
+}
+for unit in "${units[@]}"; do rows_below "$unit"; done
+stored_result() {
+  case $(cat "build/pnr/$1/result" 2>/dev/null) in
+    "PASS ${hash_of[$1]}") echo pass ;;
+    "FAIL ${hash_of[$1]}") echo fail ;;
+    *) echo none ;;
+  esac
+}
+run=()
+for unit in "${rows[@]}"; do
+  [ -n "${wanted[$unit]:-}" ] && [ "${build_of[$unit]}" != parts ] || continue
+  if ! hash_of[$unit]=$(row_hash "$unit" "$top"); then
+    result_of[$unit]=fail
+    echo "FAIL pnr $unit: no hash, since the unit does not elaborate"
+  elif [ -z "${named[$unit]:-}" ]; then
+    result_of[$unit]=$(stored_result "$unit")
+  elif [ $# -eq 0 ] && [ "$(stored_result "$unit")" = pass ]; then
+    result_of[$unit]=pass
+    echo "PASS pnr $unit: kept from an earlier run of hash ${hash_of[$unit]}"
+  else
+    run+=("$unit")
+  fi
 done
 
 # LAYOUTS
 mkdir -p build/pnr
-summary=$(mktemp)
-printf '%s\n' "${run[@]}" | xargs -r -P "$jobs" -I{} bash syn/pnr.sh --one {} | tee "$summary"
-declare -A result_of
+printf '%s\n' "${run[@]}" | xargs -r -P "$jobs" -I{} bash syn/pnr.sh --one {}
 for unit in "${run[@]}"; do
-  result_of[$unit]=fail
-  grep -q "^PASS pnr $unit:" "$summary" && result_of[$unit]=pass
+  result_of[$unit]=$(stored_result "$unit")
+  [ "${result_of[$unit]}" = none ] || continue
+  if [ -f "build/pnr/$unit/result" ]; then
+    echo "NOT RUN pnr $unit: its result is of another hash than ${hash_of[$unit]}"
+  else
+    result_of[$unit]=fail
+    echo "FAIL pnr $unit: the layout left no result, hash ${hash_of[$unit]}"
+  fi
 done
-rm -f "$summary"
 
 # PARTS
-# A parts row fails when any part fails, and is not run while a part was not run.
+# A parts row fails when any part fails, and is not run while a part was not run at its present
+# hash.
 row_result() {
   local part result=pass
   [ "${build_of[$1]}" = parts ] || { echo "${result_of[$1]:-none}"; return; }
@@ -153,10 +250,10 @@ for unit in "${units[@]}"; do
   if [ "${build_of[$unit]}" = parts ]; then
     reasons=()
     for part in ${parts_of[$unit]}; do
-      [ "$(row_result "$part")" = "$result" ] && reasons+=("$part")
+      [ "$(row_result "$part")" = "$result" ] && reasons+=("$part${hash_of[$part]:+ at ${hash_of[$part]}}")
     done
     case $result in
-      pass) echo "PASS pnr $unit: all parts pass" ;;
+      pass) echo "PASS pnr $unit: all parts pass at their present hashes" ;;
       fail) echo "FAIL pnr $unit: ${reasons[*]} failed" ;;
       none) echo "NOT RUN pnr $unit: ${reasons[*]} not run" ;;
     esac
