@@ -22,7 +22,8 @@ mkdir -p "$work"
 # reports, which time the design again after every step, are left to the timing below.
 settings=(DESIGN_CONFIG="$config" WORK_HOME="$work" NUM_CORES="${NUM_CORES:-8}"
   CORE_MARGIN=20 PDN_TCL="$PWD/syn/pnr_pdn.tcl" MACRO_PLACE_HALO="20 20"
-  GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0 SKIP_REPORT_METRICS=1)
+  GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0 SKIP_REPORT_METRICS=1
+  PRE_FLOORPLAN_TCL="$PWD/syn/place_floorplan.tcl")
 make -f "$FLOW_HOME/Makefile" "${settings[@]}" place >"$work/place.log" 2>&1
 status=$?
 

@@ -104,20 +104,19 @@ if {[info exists env(SDC)]} {
 }
 puts "sdc $sdc"
 read_sdc $sdc
-# The reset synchronizer drives every flop's asynchronous reset through one net that only placement
-# buffers, so recovery and removal are left to the timing of the layout.
-set sta_recovery_removal_checks_enabled 0
 stamp read_sdc
 # PARASITICS=placement times a placed database with the wires that placement estimates, and without
-# it the netlist has no wires at all.
+# it the netlist has no wires at all. The reset synchronizer drives every flop's asynchronous reset
+# through one net that only placement buffers, so recovery and removal are timed only when placed.
 set placed [expr {[info exists env(PARASITICS)] && $env(PARASITICS) eq "placement"}]
 if {$placed} {
   source $platform/setRC.tcl
   estimate_parasitics -placement
-  puts "parasitics placement"
+  puts "parasitics placement, recovery and removal timed"
   stamp parasitics
 } else {
-  puts "parasitics none"
+  set sta_recovery_removal_checks_enabled 0
+  puts "parasitics none, recovery and removal left to placement"
 }
 design_figures
 stamp figures
