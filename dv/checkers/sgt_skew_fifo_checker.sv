@@ -1,4 +1,6 @@
 // Bound assertions for the source FIFO.
+`include "dv/checkers/sgt_skew_fifo_pointers.svh"
+
 module sgt_skew_fifo_checker
   import sgt_pkg::*;
 (
@@ -59,9 +61,7 @@ module sgt_skew_fifo_checker
   // SHADOW OF THE FIFO
   // Kept from the interface alone, so that entries are checked against what the receiver wrote.
   prim_t shadow_q[FIFO_DEPTH];
-  fifo_seq_t shadow_write_q;
-  fifo_seq_t shadow_commit_q;
-  fifo_seq_t shadow_read_q;
+  sgt_skew_fifo_pointers_t pointer_q;
   prim_t capture_expected;
   logic [1:0] head_count;
 
@@ -70,25 +70,16 @@ module sgt_skew_fifo_checker
 
   always_ff @(posedge clk_i) begin
     if (rx_fifo_write_i) begin
-      shadow_q[shadow_write_q[FIFO_ADDR_W-1:0]] <= rx_fifo_prim_i;
+      shadow_q[pointer_q.write[FIFO_ADDR_W-1:0]] <= rx_fifo_prim_i;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni || run_start_i) begin
-      shadow_write_q  <= '0;
-      shadow_commit_q <= '0;
-      shadow_read_q   <= '0;
+      pointer_q <= '0;
     end else begin
-      if (rx_fifo_abort_i) begin
-        shadow_write_q <= shadow_commit_q;
-      end else if (rx_fifo_write_i) begin
-        shadow_write_q <= shadow_write_q + fifo_seq_t'(1);
-      end
-      if (rx_fifo_commit_i) begin
-        shadow_commit_q <= shadow_write_q;
-      end
-      shadow_read_q <= shadow_read_q + fifo_seq_t'(merge_fifo_pop_i);
+      pointer_q <= sgt_skew_fifo_pointers_next(pointer_q, rx_fifo_write_i, rx_fifo_commit_i,
+                                               rx_fifo_abort_i, merge_fifo_pop_i);
     end
   end
 
@@ -96,13 +87,13 @@ module sgt_skew_fifo_checker
   for (genvar k = 0; k < 2; k++) begin : g_pop
     a_pop_in_order :
     assert property (merge_fifo_pop_i > 2'(k) |->
-                     fifo_merge_head_o[k].seq == shadow_read_q + fifo_seq_t'(k)
-                     && fifo_seq_t'(shadow_commit_q - shadow_read_q) > fifo_seq_t'(k)
+                     fifo_merge_head_o[k].seq == pointer_q.read + fifo_seq_t'(k)
+                     && fifo_seq_t'(pointer_q.commit - pointer_q.read) > fifo_seq_t'(k)
                      && fifo_merge_head_o[k].prim == shadow_q[fifo_merge_head_o[k].seq[FIFO_ADDR_W-1:0]]);
   end
 
   a_empty_exact :
-  assert property (fifo_merge_empty_o == (shadow_read_q == shadow_commit_q));
+  assert property (fifo_merge_empty_o == (pointer_q.read == pointer_q.commit));
 
   a_pop_within_heads :
   assert property (merge_fifo_pop_i <= head_count);
@@ -118,15 +109,15 @@ module sgt_skew_fifo_checker
                    && fifo_seq_t'(write_seq_q - hold_seq) <= fifo_seq_t'(FIFO_DEPTH));
 
   a_shadow_pointers :
-  assert property (write_seq_q == shadow_write_q && commit_seq_q == shadow_commit_q
-                   && read_seq_q == shadow_read_q);
+  assert property (write_seq_q == pointer_q.write && commit_seq_q == pointer_q.commit
+                   && read_seq_q == pointer_q.read);
 
   // FULL
   a_full_respected :
   assert property (rx_fifo_write_i |-> !fifo_rx_full_o);
 
   a_no_overwrite :
-  assert property (fifo_seq_t'(shadow_write_q - shadow_read_q) <= fifo_seq_t'(FIFO_DEPTH));
+  assert property (fifo_seq_t'(pointer_q.write - pointer_q.read) <= fifo_seq_t'(FIFO_DEPTH));
 
   // RECEIVER CONTRACT
   a_commit_abort_apart :

@@ -29,3 +29,4 @@ prep -top skew_fifo_props
 ../../rtl/sgt_skew_fifo_gaps.sv
 ../../rtl/sgt_skew_fifo.sv
 skew_fifo_props.sv
+dv/checkers/sgt_skew_fifo_pointers.svh ../checkers/sgt_skew_fifo_pointers.svh

@@ -1,4 +1,6 @@
 // Proof wrapper of the source FIFO at full size.
+`include "dv/checkers/sgt_skew_fifo_pointers.svh"
+
 module skew_fifo_props
   import sgt_pkg::*;
 (
@@ -108,36 +110,24 @@ module skew_fifo_props
   end
 
   // SHADOW POINTERS
-  fifo_seq_t shadow_write_q;
-  fifo_seq_t shadow_commit_q;
-  fifo_seq_t shadow_read_q;
+  sgt_skew_fifo_pointers_t pointer_q;
   sgt_time_t last_stamp_q;  // last primitive of the open frame
   logic last_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shadow_write_q  <= '0;
-      shadow_commit_q <= '0;
-      shadow_read_q   <= '0;
-      hold_q          <= '0;
-      last_stamp_q    <= '0;
-      last_valid_q    <= 1'b0;
+      pointer_q    <= '0;
+      hold_q       <= '0;
+      last_stamp_q <= '0;
+      last_valid_q <= 1'b0;
     end else if (run_start_i) begin
-      shadow_write_q  <= '0;
-      shadow_commit_q <= '0;
-      shadow_read_q   <= '0;
-      hold_q          <= '0;
-      last_valid_q    <= 1'b0;
+      pointer_q    <= '0;
+      hold_q       <= '0;
+      last_valid_q <= 1'b0;
     end else begin
-      if (rx_fifo_abort_i) begin
-        shadow_write_q <= shadow_commit_q;
-      end else if (rx_fifo_write_i) begin
-        shadow_write_q <= shadow_write_q + fifo_seq_t'(1);
-      end
-      if (rx_fifo_commit_i) begin
-        shadow_commit_q <= shadow_write_q;
-      end
-      shadow_read_q <= shadow_read_q + fifo_seq_t'(merge_fifo_pop_i);
+      pointer_q <= sgt_skew_fifo_pointers_next(
+          pointer_q, rx_fifo_write_i, rx_fifo_commit_i, rx_fifo_abort_i, merge_fifo_pop_i
+      );
       hold_q <= hold_q + hold_step_i;
       if (rx_fifo_commit_i || rx_fifo_abort_i) begin
         last_valid_q <= 1'b0;
@@ -200,9 +190,9 @@ module skew_fifo_props
   // The merge pops only valid heads, and its hold follows the read pointer.
   assume property (@(posedge clk_i) merge_fifo_pop_i <= 2'(head_valid[0]) + 2'(head_valid[1]));
   assume property (@(posedge clk_i)
-      fifo_seq_t'(hold_q + hold_step_i) - hold_q <= fifo_seq_t'(shadow_read_q - hold_q));
+      fifo_seq_t'(hold_q + hold_step_i) - hold_q <= fifo_seq_t'(pointer_q.read - hold_q));
   assume property (@(posedge clk_i) !record_fifo_req_i
-      || fifo_seq_t'(record_fifo_seq_i - hold_q) < fifo_seq_t'(shadow_read_q - hold_q));
+      || fifo_seq_t'(record_fifo_seq_i - hold_q) < fifo_seq_t'(pointer_q.read - hold_q));
 
 `ifdef PROOF_WATERMARK
   // WATERMARK EXPIRY
@@ -268,7 +258,7 @@ module skew_fifo_props
         TRACK_NONE: begin
           if (track_write) begin
             track_q     <= TRACK_WRITTEN;
-            track_seq_q <= shadow_write_q;
+            track_seq_q <= pointer_q.write;
           end
         end
         TRACK_WRITTEN: begin
@@ -293,12 +283,12 @@ module skew_fifo_props
   for (genvar k = 0; k < 2; k++) begin : g_pop
     assign token_pop[k] = merge_fifo_pop_i > 2'(k) && head[k].prim == token;
     assign track_due[k] = merge_fifo_pop_i > 2'(k) && track_q == TRACK_COMMITTED
-        && fifo_seq_t'(shadow_read_q + fifo_seq_t'(k)) == track_seq_q;
+        && fifo_seq_t'(pointer_q.read + fifo_seq_t'(k)) == track_seq_q;
 
     // Popped in order and only once committed
     assert property (@(posedge clk_i) !rst_ni || merge_fifo_pop_i <= 2'(k)
-        || (head[k].seq == fifo_seq_t'(shadow_read_q + fifo_seq_t'(k))
-            && fifo_seq_t'(shadow_commit_q - shadow_read_q) > fifo_seq_t'(k)));
+        || (head[k].seq == fifo_seq_t'(pointer_q.read + fifo_seq_t'(k))
+            && fifo_seq_t'(pointer_q.commit - pointer_q.read) > fifo_seq_t'(k)));
 
     // The token leaves once, from its own place, and never after a rollback
     assert property (@(posedge clk_i) !rst_ni || !token_pop[k] || track_due[k]);
@@ -307,8 +297,8 @@ module skew_fifo_props
     assert property (@(posedge clk_i) !rst_ni || !track_due[k] || head[k].prim == token);
   end
 
-  assert property (@(posedge clk_i) !rst_ni || empty == (shadow_read_q == shadow_commit_q));
-  assert property (@(posedge clk_i) !rst_ni || commit_seq == shadow_commit_q);
+  assert property (@(posedge clk_i) !rst_ni || empty == (pointer_q.read == pointer_q.commit));
+  assert property (@(posedge clk_i) !rst_ni || commit_seq == pointer_q.commit);
 
   // Capture reads of the token return it unchanged, and no other capture read returns it
   localparam int unsigned CAPTURE_LATENCY = 3;
