@@ -20,3 +20,4 @@ prep -top horizon_props
 ../../rtl/sgt_pkg.sv
 ../../rtl/sgt_horizon.sv
 horizon_props.sv
+dv/formal/horizon_environment.svh horizon_environment.svh

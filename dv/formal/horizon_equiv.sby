@@ -17,3 +17,4 @@ prep -top horizon_equiv_props
 ../../rtl/sgt_horizon.sv
 horizon_reference.sv
 horizon_equiv_props.sv
+dv/formal/horizon_environment.svh horizon_environment.svh

@@ -1,4 +1,6 @@
 // Equivalence of the saturated horizon against the full-width age tree.
+`include "dv/formal/horizon_environment.svh"
+
 module horizon_equiv_props
   import sgt_pkg::*;
 #(
@@ -15,12 +17,6 @@ module horizon_equiv_props
     input logic      [ SOURCES-1:0] commit_i,
     input sgt_time_t                frontier_i
 );
-
-  // Bounds of a valid watermark's age from the source FIFO proof (watermark age)
-  localparam int unsigned SLACK = 64;
-  localparam time_diff_t WINDOW_MAX = time_diff_t'({CYCLES_W{1'b1}});
-  localparam time_diff_t AGE_LIMIT = (WINDOW_MAX + WINDOW_MAX + time_diff_t'(SLACK)) <<< FINE_W;
-  localparam time_diff_t AHEAD_LIMIT = time_diff_t'((AHEAD_MARGIN_CYCLES + SLACK) * 256);
 
   sgt_time_t time_new;
   sgt_time_t time_old;
@@ -73,38 +69,26 @@ module horizon_equiv_props
       .horizon_ctrl_rejoined_o       (rejoined_old)
   );
 
-  // RESET AND HISTORY
-  logic init_q = 1'b1;
+  // ENVIRONMENT
+  // The frontier is free.
   logic run_start_q;
   coarse_t now_q;
 
-  always_ff @(posedge clk_i) begin
-    init_q <= 1'b0;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      run_start_q <= 1'b0;
-      now_q       <= '0;
-    end else begin
-      run_start_q <= run_start_i;
-      now_q       <= now_i;
-    end
-  end
-
-  // ENVIRONMENT
-  // The coarse counter counts every cycle and loads the preset at a run start, and a valid
-  // watermark lies within the age bounds of the source FIFO. The frontier is free.
-  assume property (@(posedge clk_i) rst_ni == !init_q);
-  assume property (@(posedge clk_i) init_q || run_start_q || now_i == now_q + coarse_t'(1));
-
-  for (genvar s = 0; s < SOURCES; s++) begin : g_environment
-    assume property (@(posedge clk_i) !watermark_valid_i[s] || (time_diff(
-        coarse_to_time(now_i), watermark_i[s]
-    ) <= AGE_LIMIT && time_diff(
-        coarse_to_time(now_i), watermark_i[s]
-    ) >= -AHEAD_LIMIT));
-  end
+  /* verilator lint_off PINCONNECTEMPTY */  // the equivalence has no use for the first cycle
+  horizon_environment #(
+      .SOURCES(SOURCES)
+  ) u_environment (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .run_start_i      (run_start_i),
+      .now_i            (now_i),
+      .watermark_i      (watermark_i),
+      .watermark_valid_i(watermark_valid_i),
+      .init_o           (),
+      .run_start_last_o (run_start_q),
+      .now_last_o       (now_q)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // PORTS EQUAL
   assert property (@(posedge clk_i) !rst_ni || time_new == time_old);

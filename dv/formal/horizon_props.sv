@@ -1,4 +1,6 @@
 // Proof wrapper of the decision horizon with two sources.
+`include "dv/formal/horizon_environment.svh"
+
 module horizon_props
   import sgt_pkg::*;
 #(
@@ -17,10 +19,6 @@ module horizon_props
 );
 
   localparam int unsigned LAG = 3;  // tree latency
-  localparam int unsigned SLACK = 64;  // cycles from the range check to the commit
-  localparam time_diff_t WINDOW_MAX = time_diff_t'({CYCLES_W{1'b1}});
-  localparam time_diff_t AGE_LIMIT = (WINDOW_MAX + WINDOW_MAX + time_diff_t'(SLACK)) <<< FINE_W;
-  localparam time_diff_t AHEAD_LIMIT = time_diff_t'((AHEAD_MARGIN_CYCLES + SLACK) * 256);
 
   sgt_time_t horizon_time;
   logic horizon_valid;
@@ -49,7 +47,7 @@ module horizon_props
   );
 
   // RESET AND HISTORY
-  logic init_q = 1'b1;
+  logic init_q;
   logic run_start_q;
   coarse_t now_q;
   sgt_time_t frontier_q;
@@ -62,9 +60,19 @@ module horizon_props
   logic [SOURCES-1:0] committed_q;  // a commit since the declaration
   logic [CYCLES_W-1:0] timeout_q[SOURCES];
 
-  always_ff @(posedge clk_i) begin
-    init_q <= 1'b0;
-  end
+  horizon_environment #(
+      .SOURCES(SOURCES)
+  ) u_environment (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .run_start_i      (run_start_i),
+      .now_i            (now_i),
+      .watermark_i      (watermark_i),
+      .watermark_valid_i(watermark_valid_i),
+      .init_o           (init_q),
+      .run_start_last_o (run_start_q),
+      .now_last_o       (now_q)
+  );
 
   // A late source may feed the tree only once it meets the rejoin rule.
   logic [SOURCES-1:0] eligible;
@@ -84,8 +92,6 @@ module horizon_props
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_start_q <= 1'b0;
-      now_q       <= '0;
       frontier_q  <= '0;
       enable_q    <= '0;
       late_q      <= '0;
@@ -102,8 +108,6 @@ module horizon_props
         eligible_q[d] <= '0;
       end
     end else begin
-      run_start_q   <= run_start_i;
-      now_q         <= now_i;
       frontier_q    <= frontier_i;
       enable_q      <= cfg_enable_i;
       late_q        <= late;
@@ -129,17 +133,9 @@ module horizon_props
   end
 
   // ENVIRONMENT
-  // The coarse counter counts every cycle and loads the preset at a run start. A valid watermark
-  // never moves back and its age lies within the bounds that the source FIFO proof shows.
-  assume property (@(posedge clk_i) rst_ni == !init_q);
-  assume property (@(posedge clk_i) init_q || run_start_q || now_i == now_q + coarse_t'(1));
-
+  // Beyond the horizon environment, a valid watermark never moves back and a late timeout holds
+  // still within a run.
   for (genvar s = 0; s < SOURCES; s++) begin : g_environment
-    assume property (@(posedge clk_i) !watermark_valid_i[s] || (time_diff(
-        coarse_to_time(now_i), watermark_i[s]
-    ) <= AGE_LIMIT && time_diff(
-        coarse_to_time(now_i), watermark_i[s]
-    ) >= -AHEAD_LIMIT));
     assume property (@(posedge clk_i) init_q || run_start_q || !valid_q[s] || !watermark_valid_i[s]
         || !time_after(
         watermark_q[s], watermark_i[s]
