@@ -296,4 +296,4 @@ and the burst tests, case 29 by a decision test with exactly eight primitives in
      - medium
      - The cover point is split by resource, and a directed top test fills the capture queue.
      - ``sgt_sched_checker``: ``cover_death_full_capture`` and ``cover_death_full_buffer`` in the
-       cover point list; top bench: ``top capture_full``
+       cover point list; top bench: ``capture_full``
