@@ -97,6 +97,7 @@ Tests
        ``lock_slot``, ``reset_choke``, ``special_each``, ``random_rate``, ``calib_limits``,
        ``specials_load_192``, ``specials_load_9600``, ``special_cycles``, ``periodic_spill_edges``,
        ``spill_toggle_fast``, ``calib_race``, ``calib_spacing``, ``calib_drop_spacing``,
+       ``calib_drop_choke``, ``calib_drop_error``, ``calib_drop_emulator``,
        ``special_reserved_gap``,
        ``lock_specials``, ``autochoke_leak``, ``autochoke_tick``, ``lock_disable``,
        ``bursts_accept_all``, ``bursts_accept_all_9600``, ``capture_full``, ``gate_latency_192``,
@@ -374,6 +375,23 @@ models, with the claim kept after the drop and with its end one cycle earlier or
 failed. The trials drop the calibration under the lock, not with a choke input. A choke input also
 raises choke on and off announcements, which the placement rules put in the first free slot after C,
 where they would keep the candidates out themselves.
+
+``calib_drop_choke``, ``calib_drop_error`` and ``calib_drop_emulator`` drop the claim at C with an
+enabled choke input, an enabled error input and the exact state of emulator 0 at release. Each trial
+has two candidates admitted before C and one admitted from C on, all inside the claim's spacing, and
+the test replays the trial cycle by cycle with the model's timeline, emulator bank and special
+arbiter. Every candidate's outcome is computed at both ends of its admission range, and the two must
+agree. The choke and error trials place the input early, from C - 2, from C - 1 and from C, so that
+the announcements that follow are placed at C + 1 or after the late candidate, and the last trial
+lets the calibration pass. The emulator trials put the finish time 320, 300 and 301 cycles past C
+(depth 2, readout 300), the last with a SCALER pending. The tests check the pre-pulses, the strobes
+with their types, lane frames and first record beats, each candidate's outcome and slot, the special
+counters of every type and every dead-cause counter. We ran them against seven changed models (the
+claim kept after the drop, its end a cycle early or late, the check at C instead of C - 1, the drop
+counted as a dead candidate, the claim guard one cycle short, the emulator compare made strict and
+placement blind to pending reservations), and every change failed at least one of the three tests.
+The interface counts a dropped calibration only in its special counter, with no cause, so the cause
+of the drop is not seen at the ports.
 
 The top bench compares the discard counter of every source (0x28 of its counters) for equality, live
 and banked. The model lists the primitives of each late period that lie below the highest cutoff C of

@@ -709,6 +709,512 @@ void test_calib_drop_spacing(Bench& bench) {
   bench.pass();
 }
 
+// CALIBRATION DROPPED BY A RELEASE CHECK
+
+// A directed run replayed cycle by cycle in the order of the interface: the release checks of S - 1 and of
+// a claimed calibration in C - 1, special placement, admission, the correction of a drop, the update of an
+// admitted candidate and last the claim. Each candidate is admitted in the one cycle given for it. The lock,
+// the autochoke and the record marks are left out, so the plan's throttle settings must not use them.
+struct DirectedPlan {
+  uint32_t latency = 192;
+  uint32_t spacing = 8;
+  ThrottleSettings throttle;
+  const Pulses* inputs = nullptr;
+  std::vector<uint64_t> calibrate;  // cycles in which a CALIBRATE command acts
+  std::vector<uint64_t> scaler;     // cycles in which a SCALER command acts
+  std::vector<uint64_t> slots;      // candidates in reference order
+  std::vector<uint64_t> admission;  // their admission cycles
+  uint64_t start = 0;               // first cycle of the run
+  uint64_t end = 0;
+};
+
+struct PlannedStrobe {
+  uint64_t cycle;
+  unsigned type;
+  uint64_t lost = 0;
+  uint16_t causes = 0;
+  bool operator==(const PlannedStrobe& other) const {
+    return cycle == other.cycle && type == other.type && lost == other.lost && causes == other.causes;
+  }
+};
+
+struct DirectedOutcome {
+  std::vector<PlannedStrobe> strobes;
+  std::vector<uint64_t> pulses;
+  std::vector<uint64_t> claims;
+  std::vector<bool> dropped;  // per claim
+  std::vector<int> fate;      // per candidate: -1 for its strobe, else the cause of its loss
+  std::array<uint64_t, sched::kNumCauses> dead{};
+  std::array<uint64_t, special::kTypes> sent{};
+  std::array<uint64_t, special::kTypes> merged{};
+  std::array<uint64_t, special::kTypes> suppressed{};
+  uint64_t accepted = 0;
+  uint64_t calib_dropped = 0;
+  uint64_t near_strobe = 0;  // losses within kBoundarySlack of a strobe, whose record the ports leave open
+  uint64_t claim_raised = 0;  // claims whose slot depends on whether last counts the placed specials
+  bool operator==(const DirectedOutcome& other) const {
+    return strobes == other.strobes && pulses == other.pulses && claims == other.claims &&
+           dropped == other.dropped && fate == other.fate && dead == other.dead && sent == other.sent &&
+           merged == other.merged && suppressed == other.suppressed && accepted == other.accepted &&
+           calib_dropped == other.calib_dropped;
+  }
+};
+
+DirectedOutcome play_directed(const DirectedPlan& plan) {
+  DirectedOutcome out;
+  out.fate.assign(plan.slots.size(), -2);
+  const ThrottleSettings& set = plan.throttle;
+  const uint32_t offset = set.special.calib_offset;
+  const int64_t spacing = plan.spacing;
+  auto seen = [](const std::vector<std::pair<uint64_t, uint64_t>>& windows, uint16_t bits, uint16_t enable,
+                 uint64_t at) {
+    return at >= throttle::kSyncCycles && within(windows, at - throttle::kSyncCycles) &&
+           throttle::any_enabled(bits, enable);
+  };
+  auto choke = [&](uint64_t at) { return seen(plan.inputs->choke, plan.inputs->choke_bits, set.choke_enable, at); };
+  auto error = [&](uint64_t at) { return seen(plan.inputs->error, plan.inputs->error_bits, set.error_enable, at); };
+
+  sched::Timeline timeline;
+  timeline.configure(plan.spacing);
+  timeline.run_start();
+  throttle::EmulatorBank bank;
+  configure_bank(bank, set);
+  bank.clear(static_cast<int64_t>(plan.start));
+  special::Arbiter arbiter;
+  arbiter.clear();
+  std::map<uint64_t, std::pair<size_t, uint64_t>> pending;  // slot, candidate and admission cycle
+  std::vector<std::pair<uint64_t, int>> losses;
+  bool have_strobe = false;
+  uint64_t last_strobe = 0;
+  bool have_reserved = false;
+  uint64_t last_reserved = 0;
+  bool choke_actual = false;
+  bool error_actual = false;
+  bool requested = false;
+  bool claimed = false;
+  bool claim_dropped = false;
+  uint64_t claim = 0;
+  size_t next = 0;
+
+  auto strobe = [&](uint64_t at, unsigned type) {
+    out.strobes.push_back({at, type});
+    have_strobe = true;
+    last_strobe = at;
+    bank.strobe(static_cast<int64_t>(at));
+    if (type == sched::kTypePhysics) return;
+    ++out.sent[type];
+    for (throttle::Emulator& e : bank.emulator) e.special(static_cast<int64_t>(at));
+    timeline.place(at);
+  };
+
+  for (uint64_t x = plan.start; x < plan.end; ++x) {
+    bank.follow(static_cast<int64_t>(x));
+
+    // Choke and error states as the generator has them, one cycle after they are seen; an announcement
+    // withdrawn before it went out is merged under its type
+    const bool choke_now = choke(x - 1);
+    const bool error_now = error(x - 1);
+    if (choke_actual != arbiter.choke_announced() && choke_now == arbiter.choke_announced())
+      ++out.merged[choke_actual ? special::kChokeOn : special::kChokeOff];
+    if (error_actual != arbiter.error_announced() && error_now == arbiter.error_announced())
+      ++out.merged[error_actual ? special::kErrorOn : special::kErrorOff];
+    choke_actual = choke_now;
+    error_actual = error_now;
+    arbiter.set_actual(choke_actual, error_actual);
+
+    // Release checks of a strobe at x + 1
+    throttle::ReleaseView view;
+    view.emulator_full = !bank.exact_admits(static_cast<int64_t>(x) + 1);
+    view.error = error(x);
+    view.choke = choke(x);
+    const int cause = throttle::release_cause(view);
+    bool placed = false;
+    bool drop = false;
+    bool drop_later = false;
+    auto due = pending.find(x + 1);
+    if (due != pending.end()) {
+      const size_t k = due->second.first;
+      pending.erase(due);
+      if (cause < 0) {
+        strobe(x + 1, sched::kTypePhysics);
+        out.fate[k] = -1;
+        ++out.accepted;
+      } else {
+        out.fate[k] = cause;
+        ++out.dead[cause];
+        losses.push_back({x + 1, cause});
+        drop = true;
+        drop_later = !pending.empty();
+      }
+    }
+    if (claimed && claim == x + 1) {
+      out.dropped.push_back(cause >= 0);
+      if (cause < 0) {
+        strobe(x + 1, special::kCalibration);
+        placed = true;
+        claimed = false;
+      } else {
+        ++out.calib_dropped;
+        claim_dropped = true;
+      }
+    }
+    const bool claim_counts = claimed && sched::claim_seen(claim, claim_dropped, x);
+
+    // Placement in a free slot P = x + 1
+    const uint64_t p = x + 1;
+    const unsigned wanted = arbiter.next();
+    if (!placed && wanted != 0) {
+      bool free = !have_strobe || static_cast<int64_t>(p - last_strobe) >= spacing;
+      if (!pending.empty()) {
+        const auto& earliest = *pending.begin();
+        if (earliest.second.second + 2 >= x) free = false;  // no reservation visible yet
+        if (static_cast<int64_t>(earliest.first) - static_cast<int64_t>(p) < spacing) free = false;
+      }
+      if (claim_counts && static_cast<int64_t>(claim) - static_cast<int64_t>(p) < spacing) free = false;
+      if (!bank.exact_admits(static_cast<int64_t>(p))) free = false;
+      if (free) {
+        strobe(p, wanted);
+        arbiter.placed(wanted);
+        placed = true;
+      }
+    }
+
+    // Admission: late, spacing against the last slot and the claim, then the projection
+    bool admitted = false;
+    uint64_t admitted_slot = 0;
+    size_t admitted_index = 0;
+    if (next < plan.slots.size() && plan.admission[next] <= x) {
+      const uint64_t slot = plan.slots[next];
+      if (claim_counts)
+        timeline.claim(claim);
+      else
+        timeline.claim_done();
+      const bool had_last = timeline.have_last();
+      const uint64_t last = timeline.last_slot();
+      const uint64_t now = x;
+      sched::Admission admission = timeline.admit((slot - plan.latency) << 8, plan.latency, &now);
+      if (admission.admitted && !bank.projection_admits(static_cast<int64_t>(slot))) {
+        timeline.restore(had_last, last);
+        admission.admitted = false;
+        admission.cause = sched::kEmulator;
+      }
+      if (admission.admitted) {
+        admitted = true;
+        admitted_slot = slot;
+        admitted_index = next;
+      } else {
+        out.fate[next] = admission.cause;
+        ++out.dead[admission.cause];
+        losses.push_back({x, admission.cause});
+      }
+      ++next;
+    }
+    if (drop) bank.drop(drop_later, static_cast<int64_t>(x));
+    if (admitted) {
+      bank.reserve(static_cast<int64_t>(admitted_slot));
+      pending[admitted_slot] = {admitted_index, x};
+      have_reserved = true;
+      last_reserved = admitted_slot;
+    }
+    // A dropped claim ends when the next cycle's admission no longer sees it
+    if (claimed && claim_dropped && !sched::claim_seen(claim, true, x + 1)) claimed = false;
+
+    // Claim, counting a candidate admitted in this cycle
+    if (requested && !placed && !claimed) {
+      const int64_t on_timeline = special::calib_claim(static_cast<int64_t>(x), offset, timeline.have_last(),
+                                                       static_cast<int64_t>(timeline.last_slot()), plan.spacing);
+      const int64_t on_reserved = special::calib_claim(static_cast<int64_t>(x), offset, have_reserved,
+                                                       static_cast<int64_t>(last_reserved), plan.spacing);
+      if (on_timeline != on_reserved) ++out.claim_raised;
+      claim = static_cast<uint64_t>(on_timeline);
+      claimed = true;
+      claim_dropped = false;
+      requested = false;
+      out.claims.push_back(claim);
+      out.pulses.push_back(claim - offset);
+    }
+    // A command acting in cycle x is a request from x + 1
+    if (std::find(plan.scaler.begin(), plan.scaler.end(), x) != plan.scaler.end())
+      arbiter.request(special::kScaler, choke_actual || error_actual);
+    if (std::find(plan.calibrate.begin(), plan.calibrate.end(), x) != plan.calibrate.end()) {
+      if (choke_actual || error_actual)
+        ++out.suppressed[special::kCalibration];
+      else if (requested || claimed)
+        ++out.merged[special::kCalibration];
+      else
+        requested = true;
+    }
+  }
+
+  for (unsigned type = 0; type < special::kTypes; ++type) {
+    out.merged[type] += arbiter.merged(type);
+    out.suppressed[type] += arbiter.suppressed(type);
+  }
+
+  // Each loss goes into the record of the first strobe after it
+  for (const auto& loss : losses) {
+    for (const PlannedStrobe& s : out.strobes)
+      if (s.cycle + kBoundarySlack >= loss.first && s.cycle <= loss.first + kBoundarySlack) ++out.near_strobe;
+    auto after = std::find_if(out.strobes.begin(), out.strobes.end(),
+                              [&](const PlannedStrobe& s) { return s.cycle > loss.first; });
+    if (after == out.strobes.end()) continue;
+    ++after->lost;
+    after->causes |= static_cast<uint16_t>(1u << loss.second);
+  }
+  return out;
+}
+
+enum class DropCheck { kChoke, kError, kEmulator };
+
+// Calibration trials with candidates inside the claim's SPACING on both sides of C: B1 at C - 60 and B2 at
+// C + 10, admitted before C, and A at C + 70, admitted after C. With the drop by a choke or error input, the
+// early trial raises the input long before C and keeps it until A is reserved, so that the off announcement
+// waits behind A. Two late trials raise it to be seen first in C - 2 and C - 1, so that the on announcement
+// waits for the dropped claim up to C - 1, goes out at C + 1 and keeps A out, and the passing trial raises it
+// one cycle later. With the drop by emulator 0 (D 2, R 300), two strobes E1 and E2 = E1 + 100 leave F_rel at
+// C + 300 + m, and the trials take m = 20, 0 and 1. The last trial takes m = 1 again with a SCALER request
+// pending from C - 2, which the dropped claim and the emulator hold until it goes out at C + 1.
+void calib_drop_check(Bench& bench, DropCheck check) {
+  constexpr uint32_t kLatency = 192;
+  constexpr uint32_t kSpacing = 100;
+  constexpr uint32_t kCalibOffset = 400;
+  constexpr uint64_t kLag = 116;
+  constexpr uint64_t kTrialCycles = 1200;
+  constexpr uint64_t kCommandLead = 20;
+  constexpr uint16_t kDetector = 0x0020;
+  constexpr uint32_t kReadout = 300;
+  const char* by = check == DropCheck::kChoke ? "choke" : check == DropCheck::kError ? "error" : "emulator";
+  ThrottleSettings t;
+  t.special.calib_offset = kCalibOffset;
+  if (check == DropCheck::kChoke) t.choke_enable = kDetector;
+  if (check == DropCheck::kError) t.error_enable = kDetector;
+  if (check == DropCheck::kEmulator) t.emu[0] = {2, kReadout};
+  lagged_start(bench, kLatency, kSpacing, t, kLag);
+  auto pulses = std::make_shared<Pulses>();
+  pulses->choke_bits = kDetector;
+  pulses->error_bits = kDetector;
+  drive(bench, pulses);
+  auto& windows = check == DropCheck::kChoke ? pulses->choke : pulses->error;
+  if (check == DropCheck::kEmulator)
+    bench.stimulus = "reference source alone, L 192, SPACING 100, CALIB_OFFSET 400, emulator 0 D 2 R 300, source "
+                     "OFFSET -116 cycles; per trial a CALIBRATE command claiming C, strobes E1 = C - 300 + m and "
+                     "E2 = E1 + 100 (m = 20, 0, 1, and 1 with a SCALER command acting in C - 3), and candidates "
+                     "B1 = C - 60, B2 = C + 10 and A = C + 70";
+  else
+    bench.stimulus = std::string("reference source alone, L 192, SPACING 100, CALIB_OFFSET 400, ") + by +
+                     " 5 enabled, source OFFSET -116 cycles; per trial a CALIBRATE command claiming C, candidates "
+                     "B1 = C - 60, B2 = C + 10 and A = C + 70, and " + by +
+                     " 5 high from 10 cycles after the command to C + 53, from C - 4 to C + 53, from C - 3 to "
+                     "C + 53, and from C - 2 to C + 150";
+
+  struct Trial {
+    std::string name;
+    uint64_t claim;
+    bool drop;       // the calibration fails its release checks in C - 1
+    bool a_strobes;  // candidate A is reserved and sends its strobe
+    std::vector<uint64_t> slots;
+  };
+  std::vector<Trial> trials;
+  std::vector<uint64_t> commands;
+  std::vector<uint64_t> scalers;
+  bench.run(200);
+  for (int variant = 0; variant < 4; ++variant) {
+    const uint64_t base = bench.cycle;
+    const uint64_t acts = base + kCommandLead;
+    Trial trial;
+    trial.claim =
+        static_cast<uint64_t>(special::calib_claim(static_cast<int64_t>(acts + 1), kCalibOffset, false, 0, kSpacing));
+    const uint64_t c = trial.claim;
+    if (check == DropCheck::kEmulator) {
+      const uint64_t margin = variant == 0 ? 20 : variant == 1 ? 0 : 1;
+      const uint64_t e1 = c - kReadout + margin;
+      trial.slots = {e1, e1 + kSpacing};
+      trial.drop = margin > 0;
+      trial.a_strobes = trial.drop && variant != 3;
+      trial.name = "E1 = C - " + std::to_string(c - e1) + ", F_rel - C = " + std::to_string(kReadout + margin);
+      if (variant == 3) trial.name += ", SCALER acting in C - 3";
+    } else {
+      const uint64_t from = variant == 0 ? acts + 10 : c - 5 + static_cast<uint64_t>(variant);
+      const uint64_t until = variant == 3 ? c + 150 : c + 53;
+      windows.push_back({from, until});
+      trial.drop = variant != 3;
+      trial.a_strobes = variant == 0;
+      trial.name = std::string(by) + " 5 high in cycles C - " + std::to_string(c - from) + " to C + " +
+                   std::to_string(until - c);
+    }
+    trial.name += ", C = " + std::to_string(c);
+    for (uint64_t slot : {c - 60, c + 10, c + 70}) trial.slots.push_back(slot);
+    for (uint64_t slot : trial.slots) lagged_reference(bench, slot, kLatency, kLag);
+    commands.push_back(command_at(bench, acts, SGT_COMMAND_CALIBRATE));
+    if (check == DropCheck::kEmulator && variant == 3)
+      scalers.push_back(command_at(bench, c - 3, SGT_COMMAND_SCALER));
+    trials.push_back(trial);
+    bench.run(base + kTrialCycles - bench.cycle);
+  }
+  bench.driver = nullptr;
+  bench.drain();
+
+  // Admission range of every candidate from the link frames
+  Run& run = bench.runs_.back();
+  sgt_model::DecisionCounts counts;
+  const std::vector<DecisionResult> results = bench.decide_run(run, &counts);
+  const std::vector<AdmitRange> ranges = bench.admission_range(run, results);
+  std::vector<uint64_t> planned;
+  for (const Trial& trial : trials) planned.insert(planned.end(), trial.slots.begin(), trial.slots.end());
+  DirectedPlan plan;
+  plan.latency = kLatency;
+  plan.spacing = kSpacing;
+  plan.throttle = t;
+  plan.inputs = pulses.get();
+  plan.calibrate = commands;
+  plan.scaler = scalers;
+  plan.start = run.start_cycle;
+  plan.end = bench.cycle;
+  std::vector<uint64_t> low;
+  std::vector<uint64_t> high;
+  for (size_t i = 0; i < results.size() && i < ranges.size(); ++i) {
+    if (results[i].outcome != DecisionOutcome::kCandidate) continue;
+    plan.slots.push_back(run.cycle_of(sched::slot_of(results[i].ref_time, kLatency)));
+    low.push_back(ranges[i].low);
+    high.push_back(ranges[i].high);
+  }
+  if (plan.slots != planned)
+    bench.fail(bench.stimulus, "candidates with slots in cycles " + list(planned), "cycles " + list(plan.slots));
+
+  // Expected outcomes, the same at both ends of every admission range
+  plan.admission = low;
+  const DirectedOutcome want = play_directed(plan);
+  plan.admission = high;
+  const DirectedOutcome latest = play_directed(plan);
+  std::string ranges_text;
+  for (size_t i = 0; i < low.size(); ++i)
+    ranges_text += " " + std::to_string(plan.slots[i]) + ": " + std::to_string(low[i]) + " to " +
+                   std::to_string(high[i]);
+  if (!(want == latest) || want.near_strobe != 0 || want.claim_raised != 0)
+    bench.fail(bench.stimulus,
+               "outcomes that do not depend on the admission cycle within its range, no loss within " +
+                   std::to_string(kBoundarySlack) + " cycles of a strobe and claims that placed specials do not move",
+               "admission ranges by slot cycle" + ranges_text);
+
+  auto index_of = [&](uint64_t slot) {
+    return static_cast<size_t>(std::find(plan.slots.begin(), plan.slots.end(), slot) - plan.slots.begin());
+  };
+  auto from_claim = [](uint64_t slot, uint64_t claim) {
+    return slot < claim ? "C - " + std::to_string(claim - slot) : "C + " + std::to_string(slot - claim);
+  };
+  auto fate_name = [](int fate) { return fate < 0 ? std::string("strobe") : sched::cause_name(fate); };
+
+  // The model carries out each trial as described: B1 and B2 die with cause spacing, and A strobes only after a
+  // drop that leaves its admission free
+  for (size_t k = 0; k < trials.size(); ++k) {
+    const Trial& trial = trials[k];
+    const std::string label = "model, trial " + std::to_string(k) + " (" + trial.name + ")";
+    if (k >= want.claims.size() || want.claims[k] != trial.claim || want.dropped[k] != trial.drop)
+      bench.fail(label, "the calibration claimed at C and " + std::string(trial.drop ? "dropped" : "sent"),
+                 k >= want.claims.size() ? "no claim"
+                                         : "claimed at " + std::to_string(want.claims[k]) +
+                                               (want.dropped[k] ? ", dropped" : ", sent"));
+    for (size_t j = 0; j < trial.slots.size(); ++j) {
+      const bool near = j + 3 >= trial.slots.size();
+      const bool a = j + 1 == trial.slots.size();
+      const int fate = !near || (a && trial.a_strobes) ? -1 : sched::kSpacing;
+      const int got = want.fate[index_of(trial.slots[j])];
+      if (got != fate)
+        bench.fail(label, "candidate at " + from_claim(trial.slots[j], trial.claim) + ": " + fate_name(fate),
+                   fate_name(got));
+    }
+  }
+
+  // Margins of the admission ranges to C: B2 before it, A from it on
+  int64_t before = std::numeric_limits<int64_t>::max();
+  int64_t after = std::numeric_limits<int64_t>::max();
+  for (const Trial& trial : trials) {
+    const size_t b2 = index_of(trial.claim + 10);
+    before = std::min(before, static_cast<int64_t>(trial.claim) - static_cast<int64_t>(high[b2]));
+    after = std::min(after, static_cast<int64_t>(low[b2 + 1]) - static_cast<int64_t>(trial.claim));
+  }
+  bench.figure("cycles from the latest admission of C + 10 to C, fewest", static_cast<double>(before), ">= 1");
+  bench.figure("cycles from C to the earliest admission of C + 70, fewest", static_cast<double>(after), ">= 0");
+
+  // Pre-pulses at C - CALIB_OFFSET, and no strobe at a dropped C
+  if (bench.calib_pulses != want.pulses)
+    bench.fail(bench.stimulus, "calib_pulse_o in cycles " + list(want.pulses) + " (C - CALIB_OFFSET of each claim)",
+               "cycles " + list(bench.calib_pulses));
+  std::set<uint64_t> strobe_cycles;
+  for (const StrobeSeen& strobe : bench.strobes_) strobe_cycles.insert(strobe.cycle);
+  for (size_t k = 0; k < trials.size(); ++k)
+    if (trials[k].drop && strobe_cycles.count(trials[k].claim))
+      bench.fail(bench.stimulus + ", trial " + std::to_string(k) + " (" + trials[k].name + ")",
+                 std::string("no strobe at C, the calibration dropped by ") + by + " in C - 1", "a strobe at C");
+
+  // The candidates within SPACING of each C
+  for (size_t k = 0; k < trials.size(); ++k) {
+    const Trial& trial = trials[k];
+    for (size_t j = trial.slots.size() - 3; j < trial.slots.size(); ++j) {
+      const uint64_t slot = trial.slots[j];
+      const size_t i = index_of(slot);
+      const bool strobed = strobe_cycles.count(slot) != 0;
+      if (strobed != (want.fate[i] < 0))
+        bench.fail(bench.stimulus + ", trial " + std::to_string(k) + " (" + trial.name + ")",
+                   "candidate at " + from_claim(slot, trial.claim) + " (cycle " + std::to_string(slot) +
+                       ", admission " + std::to_string(low[i]) + " to " + std::to_string(high[i]) + "): " +
+                       (want.fate[i] < 0 ? "reserved and sent" : "lost with cause " + fate_name(want.fate[i])),
+                   strobed ? "strobe at its slot" : "no strobe at its slot");
+    }
+  }
+
+  // Every strobe with its type, lane frame and record header
+  std::string want_text;
+  std::string got_text;
+  for (const PlannedStrobe& s : want.strobes)
+    want_text += " " + std::to_string(s.cycle) + ":" + special::type_name(s.type);
+  for (const StrobeSeen& s : bench.strobes_)
+    got_text += " " + std::to_string(s.cycle) + ":" + special::type_name(s.type);
+  if (want_text != got_text) bench.fail(bench.stimulus, "strobes" + want_text, "strobes" + got_text);
+  const std::vector<uint32_t>& frames = bench.lane_frames();
+  for (size_t k = 0; k < want.strobes.size(); ++k) {
+    const PlannedStrobe& s = want.strobes[k];
+    const std::string label =
+        bench.stimulus + ", " + special::type_name(s.type) + " strobe in cycle " + std::to_string(s.cycle);
+    const uint32_t frame = sched::lane_frame(s.type, static_cast<uint32_t>(k));
+    if (k >= frames.size() || frames[k] != frame)
+      bench.fail(label, "lane frame " + hex(frame) + " (event " + std::to_string(k) + ")",
+                 k < frames.size() ? "lane frame " + hex(frames[k]) : "none");
+    if (k >= bench.records_.size() || bench.records_[k].empty())
+      bench.fail(label, "a record", "none");
+    const uint64_t header = bench.records_[k][0];
+    const uint64_t want_header = (uint64_t{k} << 32) | (uint64_t{s.type} << 28) | (uint64_t{s.causes} << 16) | s.lost;
+    if (header != want_header)
+      bench.fail(label,
+                 "record beat 0 " + hex(want_header) + " (event " + std::to_string(k) + ", " + std::to_string(s.lost) +
+                     " lost, causes " + hex(s.causes) + ")",
+                 hex(header));
+  }
+
+  // Counters: the drop counts only as a dropped calibration, never as a dead candidate
+  for (unsigned type = 0; type < special::kTypes; ++type) {
+    const std::string name = special::type_name(type);
+    expect_counter(bench, name + " specials dropped at release", SGT_SPECIAL_DROPPED(type),
+                   type == special::kCalibration ? want.calib_dropped : 0);
+    if (!special::is_special(type)) continue;
+    expect_counter(bench, name + " specials sent", SGT_SPECIAL_SENT(type), want.sent[type]);
+    expect_counter(bench, name + " requests merged", SGT_SPECIAL_MERGED(type), want.merged[type]);
+    expect_counter(bench, name + " requests suppressed", SGT_SPECIAL_SUPPRESSED(type), want.suppressed[type]);
+  }
+  for (int k = 0; k < sched::kNumCauses; ++k)
+    expect_counter(bench, std::string("dead ") + sched::cause_name(k), SGT_DEAD(k), want.dead[k]);
+  expect_counter(bench, "accepted", SGT_ACCEPTED, want.accepted);
+  expect_counter(bench, "strobes", SGT_STROBES, want.strobes.size());
+
+  // Lane frames, records and every counter against the bench's run model as well
+  traffic_verify(bench, false);
+  bench.pass();
+}
+
+void test_calib_drop_choke(Bench& bench) { calib_drop_check(bench, DropCheck::kChoke); }
+void test_calib_drop_error(Bench& bench) { calib_drop_check(bench, DropCheck::kError); }
+void test_calib_drop_emulator(Bench& bench) { calib_drop_check(bench, DropCheck::kEmulator); }
+
 // A special wanted inside SPACING before a reservation, between two reservations closer than twice SPACING,
 // between two reservations with a free slot, and in a reserved slot
 void test_special_reserved_gap(Bench& bench) {
@@ -786,6 +1292,9 @@ const TestRegistrar kSpecialTests({
     {"calib_race", test_calib_race},
     {"calib_spacing", test_calib_spacing},
     {"calib_drop_spacing", test_calib_drop_spacing},
+    {"calib_drop_choke", test_calib_drop_choke},
+    {"calib_drop_error", test_calib_drop_error},
+    {"calib_drop_emulator", test_calib_drop_emulator},
     {"special_reserved_gap", test_special_reserved_gap},
     {"lock_specials", test_lock_specials},
 });
