@@ -78,10 +78,10 @@ SYNTH_BUILD ?= central
 synth:
 	bash syn/synth.sh $(SYNTH_BUILD)
 
-# make place_top [SYNTH_BUILD=central|local]: the build of make synth placed by the flow and timed with
-# placement parasitics
+# make place_top [SYNTH_BUILD=central|local] [PLACE_REPAIR=1]: the build of make synth placed by the
+# flow, with its setup repair after placement if asked, and timed with placement parasitics
 place_top:
-	bash syn/place_top.sh $(SYNTH_BUILD)
+	PLACE_REPAIR=$(PLACE_REPAIR) bash syn/place_top.sh $(SYNTH_BUILD)
 
 # make unit_sta UNIT=sgt_merge: one unit mapped and timed alone, for comparing a change
 unit_sta:

@@ -26,6 +26,20 @@ settings=(DESIGN_CONFIG="$config" WORK_HOME="$work" NUM_CORES="${NUM_CORES:-8}"
   PRE_FLOORPLAN_TCL="$PWD/syn/place_floorplan.tcl")
 make -f "$FLOW_HOME/Makefile" "${settings[@]}" place >"$work/place.log" 2>&1
 status=$?
+results=$work/results/ihp-sg13g2/$design/base
+odb=$results/3_place.odb
+
+# SETUP REPAIR
+# PLACE_REPAIR=1 runs the flow's setup repair on the placed build and times its result instead.
+if [ $status -eq 0 ] && [ "${PLACE_REPAIR:-0}" = 1 ]; then
+  odb=$results/3_6_place_repair_setup.odb
+  [ "$odb" -nt "$results/3_place.odb" ] ||
+    /usr/bin/time -f "Elapsed time: %E[h:]min:sec. CPU time: user %U sys %S (%P). Peak memory: %MKB." \
+      make -f "$FLOW_HOME/Makefile" "${settings[@]}" RUN_SCRIPT="$PWD/syn/place_repair.tcl" \
+      RUN_LOG_NAME_STEM=3_6_place_repair_setup run >"$work/place_repair.log" 2>&1
+  status=$?
+  grep "^Elapsed time:" "$work/place_repair.log" >>"$work/logs/ihp-sg13g2/$design/base/3_6_place_repair_setup.log"
+fi
 
 # STAGES
 # Wall time and peak memory of each flow step, from the step logs in the order they were written
@@ -40,10 +54,11 @@ for log in $(ls -tr "$logs"/*.log 2>/dev/null); do
     printf "stage %-24s %7d s  peak %7d MB\n", step, seconds, memory / 1024 }'
 done
 if [ $status -ne 0 ]; then
-  echo "FAIL place_top: flow stopped, see $work/place.log"
+  echo "FAIL place_top: flow stopped, see $work/place.log and $work/place_repair.log"
   tail -n 20 "$work/place.log"
   exit 1
 fi
-odb=$work/results/ihp-sg13g2/$design/base/3_place.odb
 [ -f "$odb" ] || { echo "FAIL place_top: no $odb"; exit 1; }
-PARASITICS=placement bash syn/sta.sh "$odb" "$work/place_sta.log"
+log=$work/place_sta.log
+[ "${PLACE_REPAIR:-0}" = 1 ] && log=$work/place_sta_repair.log
+PARASITICS=placement bash syn/sta.sh "$odb" "$log"
