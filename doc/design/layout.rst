@@ -15,19 +15,32 @@ module), the build whose file list it comes from, its floorplan and its placemen
 whether it holds SRAM macros. A sixth column may give top parameters, such as ``NUM_SOURCES=2``
 (several joined by commas, ``-`` for none), which ``syn/pnr.sh`` passes to the flow as
 ``VERILOG_TOP_PARAMS``. A module too large for one layout is thus synthesized at fewer sources with
-the same configuration and constraints. The rest of the line says how the unit is taken. The flow
-does not synthesize a unit again when only its parameters change, so remove its folder under
-``build/pnr`` after such a change. ``make pnr PNR_UNITS="sgt_dist sgt_cond"`` lays out only the units
-named. Two flows run at a time with two threads each, at ``nice -n 10``, and
-``NUM_CORES=4 bash syn/pnr.sh --one <unit>`` runs one row alone with four threads.
+the same configuration and constraints. The rest of the line says how the unit is taken. Two flows
+run at a time with two threads each, at ``nice -n 10``, and ``NUM_CORES=4 bash syn/pnr.sh --one
+<unit>`` runs one row alone with four threads.
 
-A row whose build is ``parts`` is not laid out itself. Its third column names the rows it is made
-of, joined by commas, and a part may be a parts row too. Such a row passes when every part passes in
-the same run and fails when any part fails. Otherwise it is printed as ``NOT RUN`` with the parts
-that were not run, so naming it in ``PNR_UNITS`` without its parts gives no result. The run ends
-with a count of rows passed, failed and not run, and it fails while any row fails or is not run. A
-row without a known build or a list of parts, a part that is not a row of the file, and a row that
-contains itself stop the script before any layout.
+Each row has a hash of what the flow synthesizes for it, which ``bash syn/pnr.sh --hash <unit>``
+prints. It covers the row's build, floorplan, density, macro flag and parameters, every source file
+that slang elaborates for the unit with those parameters (path and content), the text of
+``syn/constraint.sdc``, and the values that the project's configuration gives the flow's synthesis
+variables (``DESIGN_NAME``, ``VERILOG_DEFINES``, ``SYNTH_HDL_FRONTEND``, ``SYNTH_ARGS``,
+``SYNTH_MEMORY_MAX_BITS``, ``SYNTH_HIERARCHICAL``, ``SYNTH_MINIMUM_KEEP_SIZE``, ``ABC_AREA`` and
+``ADDITIONAL_LIBS``). Paths are taken relative to the tree and to the PDK, so two clones of one
+commit give one hash. Layout-stage settings (the hold and power grid scripts, pin placement and the
+setup reserve) are not in the hash. A layout writes ``build/pnr/<unit>/result`` with its verdict and
+hash, and removes the flow's stages of a layout of another hash first, since the flow decides what to
+run again by file dates alone.
+
+``make pnr`` lays out every row without a passing result at its present hash, and counts a row that
+has one as passed without laying it out again. ``make pnr PNR_UNITS="sgt_dist sgt_cond"`` lays out
+the rows named. Every row line gives the row's present hash, and a result of another hash counts as
+not run. A row whose build is ``parts`` is not laid out itself. Its third column names the rows it is
+made of, joined by commas, and a part may be a parts row too. Such a row passes when every part has
+passed at its present hash, in this run or an earlier one, and fails when any part fails. Otherwise
+it is printed as ``NOT RUN`` with the parts that were not run. The run ends with a count of rows
+passed, failed and not run, and it fails while any row fails or is not run. A row without a known
+build or a list of parts, a part that is not a row of the file, and a row that contains itself stop
+the script before any layout.
 
 ``syn/config_pnr.mk`` includes ``syn/config.mk`` and sets the unit as ``DESIGN_NAME``. A unit is
 synthesized flat. The floorplan is either a core utilization (``util:40``) or, for a unit too
@@ -121,23 +134,24 @@ Records are not compared on the netlist. The test runs outside ``make check``, s
 14 to 18 minutes. Icarus needs 4 GB of memory or more for this netlist, and the kernel stopped it
 when less was free.
 
-The figures below come from ``make gate_top`` with seed 1 on the present RTL, with two layout flows
-of four threads each sharing the 8-core machine. Runs on the RTL before the merge's registered
-window cutoff and boundary compares (479,639 cells) and before the scheduler's shorter ``now`` paths
-(479,681 cells) gave the same strobes and the same reset check.
+The figures below come from ``make gate_top`` with seed 1 on the present RTL, beside six layout
+flows and the placement of both builds on the 8-core machine. Runs on earlier RTL (473,032 cells
+before the source FIFO's registered fetch terms, 479,639 before the merge's registered window cutoff
+and boundary compares, 479,681 before the scheduler's shorter ``now`` paths) gave the same strobes
+and the same reset check.
 
 ==================================  =============================================================
 Figure                              Measured
 ==================================  =============================================================
-Cells of the reduced build          473,032 with 14 SRAM macros (ten 1024x64, four 512x64)
-Cell and macro area                 9.65 mm2
-Synthesis wall time                 8 min (466 s)
+Cells of the reduced build          487,577 with 14 SRAM macros (ten 1024x64, four 512x64)
+Cell and macro area                 9.75 mm2
+Synthesis wall time                 7 min (421 s)
 Cycles replayed                     5,680 (reset, configuration, 4,000 cycles of traffic, drain)
 References and strobes              410 references, 230 strobes, 180 dead with cause spacing
 Strobes and lane frames checked     230 of 230 at T + L as the model, no other strobe
 Control outputs                     known from the second reset cycle on, and in the reset check
                                     (7 control outputs on each of 64 cycles)
-Replay and reset check wall time    6 min (362 s) and 1 min (63 s)
+Replay and reset check wall time    5 min (323 s) and 1 min (69 s)
 ==================================  =============================================================
 
 Results
@@ -149,36 +163,36 @@ and extraction. The first nine rows ran with two flows of two threads on a machi
 at about 25 on 8 cores, so their wall times are long. The rows from ``sgt_horizon`` on ran with
 ``NUM_CORES=4 bash syn/pnr.sh --one <unit>``, two flows at a time, with a load of about 10.
 
-====================  ======  ===============  ======  ==========  ===============  ===============  ======
-Unit                  Cells   Core (um)        Routed  Router DRC  Setup slow/fast  Hold slow/fast   Wall
-====================  ======  ===============  ======  ==========  ===============  ===============  ======
-sgt_dist              144     99.8 x 94.5      yes     0           7.157 / 7.807    0.253 / 0.232    12 min
-sgt_special           5,106   354.7 x 351.5    yes     0           1.176 / 5.479    0.257 / 0.165    85 min
-sgt_link_rx           7,821   449.3 x 446.0    yes     0           3.242 / 5.327    0.266 / 0.148    83 min
-sgt_record_output     10,650  529.0 x 525.4    yes     0           2.439 / 5.261    0.374 / 0.136    59 min
-sgt_ctrl_rt           6,382   447.4 x 442.3    yes     0           2.263 / 4.665    0.329 / 0.241    84 min
-sgt_record_buffer     5,781   1699.7 x 1697.2  yes     0           0.406 / 4.412    0.833 / 0.245    47 min
-sgt_link_tx_track     3,184   295.7 x 291.1    yes     0           4.991 / 6.928    0.245 / 0.202    20 min
-sgt_coinc_compare     5,842   352.8 x 347.8    yes     0           1.090 / 4.178    1.076 / 0.919    75 min
-sgt_record_capture    25,383  816.0 x 812.7    yes     0           1.919 / 5.675    0.651 / 0.174    96 min
-sgt_horizon           20,668  728.2 x 725.8    yes     0           0.965 / 5.270    0.452 / 0.151    59 min
-sgt_stats_conditions  22,513  785.3 x 782.5    yes     0           0.179 / 3.820    0.540 / 0.167    62 min
-sgt_cond              19,374  808.8 x 805.1    yes     0           1.920 / 5.811    0.547 / 0.173    47 min
-sgt_coinc             16,190  599.5 x 593.5    yes     0           1.334 / 5.531    0.198 / 0.198    54 min
-sgt_skew_fifo         23,287  1306.1 x 1300.3  yes     0           0.613 / 4.118    0.569 / 0.108    36 min
-sgt_stats_sources     25,468  830.9 x 827.8    yes     0           0.662 / 4.027    0.490 / 0.133    40 min
-sgt_sched             24,440  1595.0 x 1591.4  yes     0           0.801 / 4.118    0.407 / 0.133    48 min
-sgt_stats             29,170  880.3 x 877.0    yes     0           0.557 / 4.787    0.602 / 0.149    58 min
-sgt_ctrl              38,696  1118.4 x 1115.1  yes     0           0.592 / 5.096    0.708 / 0.163    83 min
-sgt_throttle          28,464  969.6 x 963.9    yes     0           0.727 / 5.285    0.469 / 0.156    70 min
-sgt_merge_window      18,064  671.0 x 665.3    yes     0           0.268 / 4.000    0.465 / 0.123    69 min
-sgt_stats_specials    35,128  1009.0 x 1005.5  yes     0           0.009 / 3.732    0.659 / 0.165    76 min
-sgt_record_assembler  22,068  721.0 x 718.2    yes     0           0.403 / 4.972    0.298 / 0.152    71 min
-sgt_record_log        39,248  1051.7 x 1047.1  yes     0           0.403 / 3.975    0.531 / 0.124    77 min
-sgt_link_tx           38,063  1014.2 x 1009.3  yes     0           1.641 / 5.649    0.494 / 0.135    80 min
-sgt_merge_pins        34,744  1066.6 x 1062.2  yes     0           1.448 / 5.445    0.705 / 0.194    49 min
-sgt_merge             31,511  916.3 x 911.0    yes     0           0.198 / 3.875    0.571 / 0.150    74 min
-====================  ======  ===============  ======  ==========  ===============  ===============  ======
+====================  ======  ===============  ======  ==========  ===============  ===============  =======  ============
+Unit                  Cells   Core (um)        Routed  Router DRC  Setup slow/fast  Hold slow/fast   Wall     Hash
+====================  ======  ===============  ======  ==========  ===============  ===============  =======  ============
+sgt_dist              144     99.8 x 94.5      yes     0           7.157 / 7.807    0.253 / 0.232    12 min   0d99fdcb384e
+sgt_special           5,106   354.7 x 351.5    yes     0           1.176 / 5.479    0.257 / 0.165    40 min   341d931cf225
+sgt_link_rx           7,929   453.1 x 449.8    yes     0           2.726 / 5.500    0.268 / 0.155    65 min   d309300607d0
+sgt_record_output     10,650  529.0 x 525.4    yes     0           2.439 / 5.261    0.374 / 0.136    59 min   88bf4ed6359d
+sgt_ctrl_rt           6,382   447.4 x 442.3    yes     0           2.263 / 4.665    0.329 / 0.241    84 min   729a8cc41470
+sgt_record_buffer     5,781   1699.7 x 1697.2  yes     0           0.406 / 4.412    0.833 / 0.245    47 min   021936eeb04f
+sgt_link_tx_track     3,184   295.7 x 291.1    yes     0           4.991 / 6.928    0.245 / 0.202    20 min   e3f9e8e1feb3
+sgt_coinc_compare     5,842   352.8 x 347.8    yes     0           1.090 / 4.178    1.076 / 0.919    75 min   0b5f39348a7d
+sgt_record_capture    25,542  816.5 x 812.7    yes     0           1.432 / 5.496    0.653 / 0.170    95 min   cb790a8feb2c
+sgt_horizon           20,668  728.2 x 725.8    yes     0           0.965 / 5.270    0.452 / 0.151    59 min   9ac7e38d41bc
+sgt_stats_conditions  23,454  806.4 x 801.4    yes     0           0.949 / 4.138    0.453 / 0.173    167 min  e82da9baca95
+sgt_cond              19,374  808.8 x 805.1    yes     0           1.920 / 5.811    0.547 / 0.173    47 min   5ae92795a5d3
+sgt_coinc             16,190  599.5 x 593.5    yes     0           1.334 / 5.531    0.198 / 0.198    54 min   554a576672c8
+sgt_skew_fifo         24,221  1319.5 x 1315.4  yes     0           0.817 / 4.541    0.405 / 0.073    139 min  97d4c8590d9d
+sgt_stats_sources     25,468  830.9 x 827.8    yes     0           0.662 / 4.027    0.490 / 0.133    40 min   1f62fdefca0b
+sgt_sched             24,440  1595.0 x 1591.4  yes     0           0.801 / 4.118    0.407 / 0.133    48 min   672ccdde2482
+sgt_stats             29,170  880.3 x 877.0    yes     0           0.557 / 4.787    0.602 / 0.149    58 min   921044c1a2e0
+sgt_ctrl              38,696  1118.4 x 1115.1  yes     0           0.592 / 5.096    0.708 / 0.163    83 min   36d2d3a73bda
+sgt_throttle          28,464  969.6 x 963.9    yes     0           0.727 / 5.285    0.469 / 0.156    70 min   a3a4a43f81fa
+sgt_merge_window      18,064  671.0 x 665.3    yes     0           0.268 / 4.000    0.465 / 0.123    69 min   ca1216cbd7bc
+sgt_stats_specials    35,128  1009.0 x 1005.5  yes     0           0.009 / 3.732    0.659 / 0.165    76 min   0073e202898e
+sgt_record_assembler  21,609  706.1 x 703.1    yes     0           0.463 / 4.815    0.490 / 0.165    155 min  4cf0577c2f6e
+sgt_record_log        39,248  1051.7 x 1047.1  yes     0           0.403 / 3.975    0.531 / 0.124    77 min   0877aeec874f
+sgt_link_tx           38,063  1014.2 x 1009.3  yes     0           1.641 / 5.649    0.494 / 0.135    80 min   65150b3005fc
+sgt_merge_pins        34,744  1066.6 x 1062.2  yes     0           1.448 / 5.445    0.705 / 0.194    49 min   f958ce5eb41a
+sgt_merge             31,511  916.3 x 911.0    yes     0           0.198 / 3.875    0.571 / 0.150    74 min   b4001b9d14a2
+====================  ======  ===============  ======  ==========  ===============  ===============  =======  ============
 
 Every row of the table passes. ``sgt_ctrl_rt`` passed at its second attempt. Its first (4,161
 cells) stopped in the clock tree step, where 1,004 endpoints, nearly all of them active settings
@@ -272,9 +286,24 @@ stamp into the same output (1.975 ns). The statistics unit's worst path runs fro
 ``rx_stats_commit_prims_i`` into a source counter (0.557 ns) and its worst register path from the
 spill end time into a global counter (2.586 ns). ``sgt_stats_sources`` passes again with the
 figures of its earlier layout, and its worst register path runs into a source counter (3.435 ns).
-``sgt_stats_conditions``, ``sgt_record_assembler`` and
-``sgt_record_capture`` have not been laid out on that RTL, and their figures above are of the
-earlier RTL.
+
+The Hash column gives the row's hash (Method) in the tree it was laid out from. We computed it for
+every earlier layout in the tree of the commit that wrote its figures, and for 19 rows it equals the
+hash of the present tree. Seven rows differed and were laid out again on the present tree, four at a
+time with three threads each and then three more with two, beside the synthesis and placement of
+both builds, with the load at 15 to 28 on 8 cores, so their wall times are long:
+
+- ``sgt_skew_fifo`` after its fetch took the registered fetch terms (``skew_fifo.rst``),
+- ``sgt_record_capture``, ``sgt_record_assembler`` and ``sgt_stats_conditions`` after the capture
+  port and flush step changes above,
+- ``sgt_link_rx`` after its registered link-down compare,
+- ``sgt_special`` after the statistics epoch functions moved into the control package,
+- ``sgt_ctrl`` after it began to send the spill boundary time a cycle early (``merge.rst``).
+
+``sgt_special`` gives the figures of its first layout. ``sgt_link_rx`` now has its worst path from
+the registered link word into the CRC register (2.726 ns). ``sgt_record_capture`` has 1.432 ns and
+``sgt_skew_fifo`` 0.817 ns of slow setup slack, against 1.919 and 0.613 ns before, and their worst
+register paths have 3.902 and 2.981 ns.
 
 Every setting flop of ``sgt_ctrl_rt`` keeps its value through a gate from its own output back to
 its input. With an ideal clock at the fast corner that loop has a hold slack of -0.024 ns, because
@@ -734,8 +763,7 @@ The run fails when:
 - a port other than ``clk_i`` lacks a minimum or a maximum delay on either edge,
 - ``check_setup`` finds an unclocked register, a combinational loop or a port without a delay,
 - OpenROAD stops with an error, or any line of the report below is missing,
-- the worst setup slack at the slow corner is below the wire margin (Wire margin), or the worst
-  setup slack at the fast corner is negative.
+- the worst setup slack at the slow or the fast corner is negative.
 
 Hold is printed at both corners and does not fail the run, since the netlist has no clock tree and
 the flow repairs hold after it is built.
@@ -749,7 +777,8 @@ Line                Content
 ``unit``            per corner, check and group: worst slack, TNS, failing endpoints, worst path
 ``total``           per corner and check: the same over every group
 ``register``        worst slow setup slack from register to register, with its path
-``family``          the 12 worst path families of slow setup and of fast hold
+``family``          the 12 worst path families of slow setup and of fast hold, with the units
+                    that the worst path of each passes
 ``wireload total``  worst slow setup and fast hold slack with the ``1k`` wire load
 ==================  ===========================================================================
 
@@ -787,9 +816,9 @@ run failed and named its reason.
 Whole-build timing
 ------------------
 
-The Central build has been synthesized and timed ten times with this method (``make synth``) and
-the Local build seven times (``make synth SYNTH_BUILD=local``), each run after the RTL fixes of the
-one before. Slacks are in ns, as mapped, with no wire capacitance, an ideal clock and recovery and
+The Central build has been synthesized and timed eleven times with this method (``make synth``)
+and the Local build eight times (``make synth SYNTH_BUILD=local``), each run after the RTL fixes of
+the one before. Slacks are in ns, as mapped, with no wire capacitance, an ideal clock and recovery and
 removal left to the layout, with the number of failing endpoints in parentheses. The third Central
 run is kept only as its worst setup slack.
 
@@ -806,6 +835,7 @@ Central, seventh                1.049               6.389               -0.927 (
 Central, eighth                 2.704               7.004               -0.927 (3,084)      -0.472 (68,265)
 Central, ninth                  2.704               7.004               -0.927 (3,084)      -0.472 (68,271)
 Central, tenth                  2.741               7.004               -0.927 (3,084)      -0.472 (67,472)
+Central, eleventh               2.741               7.074               -0.927 (3,084)      -0.472 (68,066)
 Local, first                    0.341               6.046               -0.927 (1,168)      -0.472 (34,956)
 Local, second                   0.448               6.104               -0.927 (1,168)      -0.472 (34,870)
 Local, third                    1.096               6.382               -0.927 (1,168)      -0.472 (32,738)
@@ -813,6 +843,7 @@ Local, fourth                   1.096               6.382               -0.927 (
 Local, fifth                    3.040               7.198               -0.927 (1,168)      -0.472 (32,994)
 Local, sixth                    3.000               7.189               -0.927 (1,168)      -0.472 (33,165)
 Local, seventh                  3.292               7.307               -0.927 (1,168)      -0.472 (32,332)
+Local, eighth                   3.072               7.219               -0.927 (1,168)      -0.472 (32,884)
 ==============================  ==================  ==================  ==================  ==================
 
 The sixth Central run and the fourth Local run follow the scheduler's shorter ``now`` paths and
@@ -843,7 +874,7 @@ netlist has 1,313,504 cells (154,831 buffers) and 24.15 mm2, its synthesis took 
 two layout flows and its timing 7.3 minutes and 6.7 GB. The sixth Local netlist has 600,507 cells
 (65,148 buffers) and 10.06 mm2, its synthesis took 8 minutes and its timing 3 minutes, and its worst
 families are the same merge window families (3.000 to 3.042 ns). The Central build's worst families
-at the slow corner, all below the margin of Wire margin, are:
+at the slow corner, all below the margin that ``make synth`` then required, are:
 
 ====================================================================  ======  =========
 Family                                                                Slack   Endpoints
@@ -861,7 +892,8 @@ In the seventh run the emulator release backlog into the scheduler's last spaced
 (40 endpoints), into the record capture 1.622 to 2.087 ns and into the emulator projections 2.058
 ns, and run start into the statistics banks 2.242 ns. None of these families is among the worst
 of the eighth run. The macro read paths are the access time of the SRAM macros into the flop beside
-them, which no RTL change shortens, so the margin of 5.8 ns cannot be met by them at 96 MHz.
+them, which no RTL change shortens, so the margin of 5.8 ns that ``make synth`` then required
+cannot be met by them at 96 MHz.
 
 The ninth Central run is of the RTL with the death queue's write gate, and its figures and families
 are those of the eighth, apart from run start into the condition counter banks (2.937 ns). The
@@ -902,6 +934,20 @@ buffers (2.8 ns) before the bank mux, and no adder. The merge families went from
 with no change to the merge. In the Local build they are the worst at 3.292 to 3.431 ns, followed by
 the 512x64 macro outputs of the source FIFOs at 3.594 ns. Both builds remain below the margin of 5.8
 ns in the groups above it, and this was the second of the two attempts that the method allows.
+The margin was then withdrawn, because a row's loss measures its own floorplan and not the paths
+between units (Slack as mapped and routed). ``make synth`` now passes when setup is at least 0 at
+both corners, and the paths between units are timed on the placed whole build.
+
+The eleventh Central and eighth Local runs are of the RTL in which the source FIFO's fetch takes its
+registered fetch terms (``skew_fifo.rst``), and both pass ``make synth``. The Central netlist has
+1,326,659 cells (156,332 buffers) and 24.34 mm2, and the Local netlist 602,787 cells (65,516
+buffers) and 10.14 mm2. The Central synthesis took 23 minutes (3.2 GB) with six threads beside six
+layout flows, and its timing 13.5 minutes (6.7 GB). The Local timing took 4 minutes (3.1 GB). The
+Central build's worst families at the slow corner are the record buffer and pending queue macro
+outputs into their read registers (2.741 ns), the merge windows' entry cutoff into the reference
+queue stamp and sequence (2.784 and 2.821 ns), the merge's reference time into the coincidence
+stage registers (2.889 ns) and the entry cutoff into the source FIFO head queues (3.001 ns). The
+Local build's worst are the same merge families (3.072 to 3.236 ns).
 
 The first run failed setup at the slow corner in three families:
 
@@ -938,70 +984,142 @@ exceeds the delay of short flop-to-flop paths (synchronizer stages, register cop
 clock. The flow pads these paths after the clock tree is built, as the unit layouts above show, so
 the netlist is not changed for them.
 
-Wire margin
------------
+Placed whole build
+------------------
 
-Every routed unit lost setup slack from its netlist as mapped to its layout, so ``make synth``
-requires a margin for wires at the slow corner. ``make pnr_mapped`` (``bash syn/pnr.sh --mapped
-<unit>``) synthesizes a row of ``syn/pnr_units.txt`` as ``make pnr`` does, with
-``syn/config_pnr.mk`` and the row's settings, stops after synthesis and times ``1_synth.odb`` with
-``syn/sta.sh`` under ``build/pnr_mapped/<unit>``. It runs two rows at a time with ``NUM_CORES=2``
-at ``nice -n 10``, and each row took under five minutes. Each mapped netlist comes from the RTL of
-its layout. The layout of ``sgt_link_rx`` predates its registered link-down compare, which is not on
-its worst path, and three more (``sgt_stats_conditions``, ``sgt_record_assembler`` and
-``sgt_record_capture``) predate the changes listed at the end of Results.
+``make place_top`` (``syn/place_top.sh``) takes the build of ``make synth`` on through the stock
+flow with ``syn/config.mk`` (or ``syn/config_local.mk``) and ``syn/constraint.sdc``: floorplan at
+40% utilization with 20 um for the power ring, placement of every SRAM macro by the macro placer
+with a 20 um halo and the macro grid of ``syn/pnr_pdn.tcl``, tap cells and the power grid, global
+placement, pin placement, placement repair (``repair_design``) and detailed placement. It stops
+before the clock tree. Global placement runs with ``GPL_TIMING_DRIVEN=0`` and
+``GPL_ROUTABILITY_DRIVEN=0`` and the flow's metric reports are skipped, since each would time the
+million-cell design again. The floorplan step's setup repair leaves recovery and removal out
+(``syn/place_floorplan.tcl``), because until placement repair buffers the reset net its recovery
+paths fail by about a microsecond and the repair spent its time on them. ``PLACE_REPAIR=1`` then
+runs the flow's setup repair (``repair_timing -setup``) and a new detailed placement
+(``syn/place_repair.tcl``), without hold repair, which is left to the clock tree step. The result is
+timed by ``syn/sta.sh`` with ``PARASITICS=placement``: placement parasitics from the platform's RC
+values, an ideal clock, both corners and recovery and removal included. It passes when setup is at
+least 0 at both corners, and hold is printed. The stages' wall time and peak memory come from the
+flow's step logs.
+
+The Central build did not end within the time we had. It passed floorplan, macro placement, the
+power grid and global placement, and its placement repair was still running after 66 minutes at
+8.3 GB, in its second pass over the nets, when the work stopped. It fits in 24 GB so far, but a run
+must be given about three hours on this machine. We therefore took the Local build for the
+figures below. The Local build was placed and timed once with setup failing at both corners. The second run, the
+setup repair after placement, was stopped after 38 minutes in its first repair pass over 30,688
+failing endpoints, with no result. The Central build ran with six threads and the Local build with
+four, beside the layout flows, so the wall times below are long.
+
+=====================  ==============  ==============  ==============  ==============
+Stage                  Central wall    Central peak    Local wall      Local peak
+=====================  ==============  ==============  ==============  ==============
+synthesis (Yosys)      23 min          3.2 GB          15 min          1.5 GB
+floorplan              10 min          6.1 GB          3 min           2.6 GB
+macro placement        1 min           2.4 GB          1 min           1.0 GB
+tap cells, power grid  1 min           3.1 GB          0.5 min         1.3 GB
+global placement       48 min          6.4 GB          18 min          2.7 GB
+placement repair       not ended       8.3 GB so far   29 min          3.4 GB
+detailed placement     not run                         5 min           3.3 GB
+timing                 not run                         3 min           4.1 GB
+=====================  ==============  ==============  ==============  ==============
+
+The Central die is 7,838 um square (60.8 mm2 of core at 40% utilization) with 1,324,046 instances
+after the floorplan, and the Local die holds 611,543 cells after placement repair (102,172
+buffers).
+
+The placed Local build has -14.657 ns of setup slack at the slow corner (30,688 endpoints, TNS
+-118,271 ns) and -0.442 ns at the fast corner (12 endpoints), with hold at -0.847 and -0.441 ns
+before the clock tree. Recovery and removal pass (2.689 ns into the spill state). The worst setup
+slack by group at the slow corner is merge -14.657, skew_fifo -9.434, stats -9.365, cond -5.532,
+ctrl -5.143, coinc -4.356, link_tx -3.012, link_rx -2.291 and horizon -0.908 ns. The worst families,
+with the units each worst path passes (``core`` is the buffers that placement repair put at the top
+of the core), are:
+
+===================================================================================  =======  =========  =======================
+Family                                                                               Slack    Endpoints  Units
+===================================================================================  =======  =========  =======================
+source FIFO head count into the merge windows' entry cutoff                          -14.657  384        skew_fifo, core, merge
+source FIFO head count into the window cutoff of each window                         -14.142  384        skew_fifo, core, merge
+source FIFO head count into the merge's own window cutoff                            -13.832  384        skew_fifo, core, merge
+merge frontier into the reference queue stamp and sequence                           -11.414  472        merge, core
+merge frontier into the source FIFO head outputs and head queues                     -9.434   1,998      merge, core, skew_fifo
+registered run start into the condition counter banks                                -9.365   1,651      ctrl, core, stats
+merge reference queue head into the reference range low bound                        -8.579   16         merge
+===================================================================================  =======  =========  =======================
+
+Every one of these crosses the die between a source FIFO, placed beside its macros at the edge,
+and the merge, or fans out from one register to every counter bank. Along the worst coincidence
+path the cells are of drive 1 and 2 with slews of 1.2 to 1.9 ns on their long nets, which only the
+setup repair would size and buffer. A second run with setup repair, and RTL stages where the
+interface leaves the latency free (the window cutoff from registered FIFO counts, a registered copy
+of the frontier near each FIFO, a run start register per counter group), remain to be done.
+
+Slack as mapped and routed
+--------------------------
+
+``make pnr_mapped`` (``bash syn/pnr.sh --mapped <unit>``) synthesizes a row of ``syn/pnr_units.txt``
+as ``make pnr`` does, with ``syn/config_pnr.mk`` and the row's settings, stops after synthesis and
+times ``1_synth.odb`` with ``syn/sta.sh`` under ``build/pnr_mapped/<unit>``. It runs two rows at a
+time with ``NUM_CORES=2`` at ``nice -n 10``, and each row took under five minutes. Each mapped
+netlist comes from the RTL of its layout. The layout of ``sgt_link_rx`` predates its registered
+link-down compare, which is not on its worst path, and three more (``sgt_stats_conditions``,
+``sgt_record_assembler`` and ``sgt_record_capture``) predate the changes listed at the end of
+Results.
 
 The table gives, for each routed row of Results, the slow setup slack as mapped on all paths and
 from register to register, the routed slow setup slack of Results and the loss on all paths. Slacks
 are in ns. Fifteen of the layouts did not record their routed register-to-register slack. Of those,
 the figure is known only where the notes above name the routed worst path and that path runs from
 register to register, which is the case in ``sgt_link_rx`` alone (the registered link word into the
-CRC register, also its worst register path as mapped). The last six rows, the second layouts of
-``sgt_sched`` and ``sgt_stats`` and the layouts of ``sgt_throttle``, ``sgt_skew_fifo`` and
-``sgt_stats_sources`` on the present RTL were laid out with the ``register slack`` lines of
-``6_pnr_check.rpt``, which give the routed figure, so they have a register loss of their own.
-``sgt_coinc_compare`` has no registers.
+CRC register, also its worst register path as mapped). The rows laid out with the ``register
+slack`` lines of ``6_pnr_check.rpt`` have a register loss of their own. ``sgt_coinc_compare`` has no
+registers. Ports is the row's count of port bits, and Edge is the share of the die edge those ports
+take at the flow's pin spacing (0.96 um a port, from the 3,292 ports of ``sgt_cond``, which need
+3,160 um). The die is set by the ports where they take more than half of its edge, by the power
+ring's smallest core in ``sgt_dist``, by the macros in ``sgt_record_buffer``, and by the cells
+elsewhere.
 
-====================  =====  ========  ======  =====  =========================  =============
-Unit                  All    Register  Routed  Loss   Routed worst path          Register loss
-====================  =====  ========  ======  =====  =========================  =============
-sgt_dist              7.115  9.594     7.157   -0.04  not named
-sgt_special           3.209  4.660     1.176   2.03   from a port
-sgt_link_rx           4.625  5.954     3.242   1.38   register to register       2.71
-sgt_record_output     4.386  6.858     2.439   1.95   not named
-sgt_ctrl_rt           4.633  9.586     2.263   2.37   from a port
-sgt_record_buffer     2.741  2.741     0.406   2.34   not named
-sgt_link_tx_track     6.976  8.694     4.991   1.99   not named
-sgt_coinc_compare     3.651  none      1.090   2.56   no registers
-sgt_record_capture    5.701  7.316     1.919   3.78   not named
-sgt_horizon           4.981  7.321     0.965   4.02   from a port
-sgt_stats_conditions  4.501  6.339     0.179   4.32   from a port
-sgt_cond              5.041  7.195     1.920   3.12   not named
-sgt_coinc             4.952  7.081     1.334   3.62   not named
-sgt_skew_fifo         3.594  3.594     0.613   2.98   from a port                1.62
-sgt_stats_sources     4.461  7.249     0.662   3.80   from a port                3.81
-sgt_sched             2.741  2.741     0.801   1.94   from a port                1.29
-sgt_stats             4.169  5.837     0.557   3.61   from a port                3.25
-sgt_ctrl              4.143  5.576     0.592   3.55   not named
-sgt_throttle          1.509  3.108     0.727   0.78   from a port                1.71
-sgt_merge_window      2.738  4.208     0.268   2.47   not named
-sgt_stats_specials    4.620  7.569     0.009   4.61   from a port                3.85
-sgt_record_assembler  4.313  6.153     0.403   3.91   register to register       5.75
-sgt_record_log        4.360  7.757     0.403   3.96   from a port                5.10
-sgt_link_tx           3.987  5.115     1.641   2.35   from a port                3.26
-sgt_merge_pins        6.407  7.961     1.448   4.96   to a port                  4.25
-sgt_merge             2.888  3.936     0.198   2.69   from a port                3.56
-====================  =====  ========  ======  =====  =========================  =============
+====================  =====  ========  ======  =====  =========================  =============  =====  =====  =======
+Unit                  All    Register  Routed  Loss   Routed worst path          Register loss  Ports  Edge   Die set
+====================  =====  ========  ======  =====  =========================  =============  =====  =====  =======
+sgt_dist              7.115  9.594     7.157   -0.04  not named                                 44     8%     ring
+sgt_special           3.209  4.660     1.176   2.03   from a port                               471    29%    cells
+sgt_link_rx           4.625  5.954     3.242   1.38   register to register       2.71           377    19%    cells
+sgt_record_output     4.386  6.858     2.439   1.95   not named                                 441    19%    cells
+sgt_ctrl_rt           4.633  9.586     2.263   2.37   from a port                               588    29%    cells
+sgt_record_buffer     2.741  2.741     0.406   2.34   not named                                 288    4%     macros
+sgt_link_tx_track     6.976  8.694     4.991   1.99   not named                                 102    7%     cells
+sgt_coinc_compare     3.651  none      1.090   2.56   no registers                              928    57%    ports
+sgt_record_capture    5.701  7.316     1.919   3.78   not named                                 867    24%    cells
+sgt_horizon           4.981  7.321     0.965   4.02   from a port                               764    24%    cells
+sgt_stats_conditions  4.501  6.339     0.179   4.32   from a port                               133    4%     cells
+sgt_cond              5.041  7.195     1.920   3.12   not named                                 3292   93%    ports
+sgt_coinc             4.952  7.081     1.334   3.62   not named                                 2528   95%    ports
+sgt_skew_fifo         3.594  3.594     0.613   2.98   from a port                1.62           1029   18%    cells
+sgt_stats_sources     4.461  7.249     0.662   3.80   from a port                3.81           138    4%     cells
+sgt_sched             2.741  2.741     0.801   1.94   from a port                1.29           1399   21%    cells
+sgt_stats             4.169  5.837     0.557   3.61   from a port                3.25           565    15%    cells
+sgt_ctrl              4.143  5.576     0.592   3.55   not named                                 3640   76%    ports
+sgt_throttle          1.509  3.108     0.727   0.78   from a port                1.71           234    6%     cells
+sgt_merge_window      2.738  4.208     0.268   2.47   not named                                 1259   43%    cells
+sgt_stats_specials    4.620  7.569     0.009   4.61   from a port                3.85           137    3%     cells
+sgt_record_assembler  4.313  6.153     0.403   3.91   register to register       5.75           1201   38%    cells
+sgt_record_log        4.360  7.757     0.403   3.96   from a port                5.10           327    7%     cells
+sgt_link_tx           3.987  5.115     1.641   2.35   from a port                3.26           268    6%     cells
+sgt_merge_pins        6.407  7.961     1.448   4.96   to a port                  4.25           386    8%     cells
+sgt_merge             2.888  3.936     0.198   2.69   from a port                3.56           1185   30%    cells
+====================  =====  ========  ======  =====  =========================  =============  =====  =====  =======
 
-The margin is the largest register-to-register loss of the table, rounded up to 0.1 ns, which is 5.8
-ns from ``sgt_record_assembler``. It is the value ``wire_margin`` of ``syn/sta.sh``, which prints it
-with the verdict. ``make synth`` passes when the worst slow setup slack as mapped is at least the
-margin and the worst fast setup slack is at least 0. The margin was 2.8 ns while ``sgt_link_rx`` was
-the only row with a register loss. Of the eleven rows that recorded the routed figure, all but
-``sgt_sched``, ``sgt_skew_fifo`` and ``sgt_throttle`` (1.29 to 1.71 ns) lost more (3.25 to 5.75
-ns), so paths between registers lose about as much as port paths, and the margin can rise again when the other rows are laid out with the figure. In
-``sgt_record_log`` the routed worst register path runs from the entry count into an entry of the
-release log (``count_q`` to ``log_q[29]``), a select of every log entry that as mapped has more than
-7 ns of slack. The Central and Local builds as mapped are both below the margin (Whole-build
-timing).
-
+The table is a record and gates nothing. A row is laid out alone on a die sized for it, with its
+port registers along the die edge and 2 ns of port delay, so its routed paths cross a floorplan that
+the whole build never puts around that logic, and the paths between units do not appear in any
+row. The paths between units are timed on the whole build placed by the stock flow instead
+(Placed whole build). Note that the largest register losses do not follow the port share.
+``sgt_record_assembler`` (5.75 ns) has 38% of its edge in ports, while ``sgt_record_log`` (5.10 ns)
+and ``sgt_merge_pins`` (4.25 ns) have 7% and 8%, and the three rows with losses of 1.29 to 1.71 ns
+(``sgt_sched``, ``sgt_skew_fifo`` and ``sgt_throttle``) have 6 to 21%. In ``sgt_record_log`` the
+routed worst register path runs from the entry count into an entry of the release log (``count_q``
+to ``log_q[29]``), a select of every log entry that as mapped has more than 7 ns of slack.

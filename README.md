@@ -69,13 +69,17 @@ notes in `doc/verification.rst`, and software sees the block through `sw/sgt_reg
 
 ## Release status
 
-This is not yet release 1.0. Both builds miss the 5.8 ns wire margin of `make synth` (Central +2.741
-ns, set by the SRAM macros' read paths, and Local +3.292 ns of slow setup slack as mapped), after the
-two attempts at it that the method allows. `make pnr` does not pass on the present RTL. Each of its
-26 unit rows has passed, but three of them (`sgt_stats_conditions`, `sgt_record_assembler`,
-`sgt_record_capture`) were laid out before RTL changes of this tree and must be laid out again. The
-known issues below include missed targets and open verification work, and none of them is a known
-data corruption or hang.
+This is not yet release 1.0. Both builds pass `make synth`, the two-source gate-level top test
+and the reset check from X pass on the present RTL (`make gate_top`), and 25 of the 26 layout rows
+of `make pnr` have passed at the hash of the present tree. Still open:
+
+- The placed whole build fails setup (`make place_top SYNTH_BUILD=local`, -14.657 ns at the slow
+  corner, first of the two runs that the method allows), and the Central placement did not end
+  and was stopped in placement repair.
+- `sgt_ctrl` has no layout at its present hash, so `make pnr` does not pass.
+
+The known issues below include missed targets and open verification work, and none of them is a
+known data corruption or hang.
 
 ## Running the checks
 
@@ -101,10 +105,15 @@ ccache and lcov.
 Outside the check, `make long` runs `dv/tests_long.list` (the efficiency test with two late sources
 at hw = 768 and the long random-rate run, with shorter runs of both in the check), `make synth` (or
 `make synth SYNTH_BUILD=local`) synthesizes a build with the IHP macros in the OpenROAD flow and times
-the netlist as mapped, before placement, at the slow and fast corners,
+the netlist as mapped, before placement, at the slow and fast corners (it passes when setup is at
+least 0 at both), `make place_top` (or `make place_top SYNTH_BUILD=local`) takes that build on
+through floorplan, macro placement with the macro power grid, global placement, placement repair and
+detailed placement, and times it with placement parasitics and an ideal clock at both corners (it
+passes when setup is at least 0 at both),
 `make unit_sta UNIT=<module>` maps and times one unit alone (`UNIT_PARAMS=NAME=VALUE,...` sets its
 parameters, and each parameter set has its own folder under `build/unit_sta/`), `make pnr` lays
-the design out unit by unit, `make gate_top` synthesizes the Central build at two sources and replays
+the design out unit by unit and prints each row's hash of the RTL, parameters, synthesis settings
+and constraints it synthesizes, `make gate_top` synthesizes the Central build at two sources and replays
 a latency test of the top bench on its netlist in Icarus (`doc/design/layout.rst`),
 `bash syn/gate_sim.sh <unit>` runs the gate-level reset check of a unit's netlist, and `make model`
 runs the Murphi model of the watermark protocol (rumur). `bash dv/formal/equiv/run_boundary_equiv.sh`
@@ -134,48 +143,26 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Admissions left to the strobes in the reconciliation tests, by check (full, emulator, spacing, late), seed 1, second attempt | none | 0, 640, 0, 0 at L = 192 and 0, 117, 0, 0 at L = 9,600, against 4,115 and 3,480 emulator checks in the first attempt (known issue) | `make test` (`top reconcile_192`, `top reconcile_9600`) |
 | Discard counter of late periods: both sides of the cutoff, ended by run start and by disable, a second rejoin during a catch-up, a HALF_WIDTH raise during a catch-up, a third declaration during a catch-up, a read while a period waits | equal to the model | equal in all seven | `make test` (`top late_discard_*`) |
 | Decision switch of a COMMIT at a spill start while every enabled source is late | STATUS[1] clear at the specified cycle | as specified, references before the boundary skipped | `make test` (`top commit_all_late`, `decision boundary_late*`) |
-| Formal proofs | all pass | 102 of 102 tasks and the 4 invariant group checks pass in 905 s in the clean-clone check of this tree beside two layouts | `make formal` |
-| Line coverage of `rtl/*.sv` | >= 90% | 99.7% (3,210 of 3,221) | `make coverage` |
-| Branch coverage of `rtl/*.sv` | >= 90% | 97.3% (2,320 of 2,385) | `make coverage` |
+| Formal proofs | all pass | 102 of 102 tasks and the 4 invariant group checks pass in 1,235 s in the clean-clone check of this tree beside the layout and placement flows | `make formal` |
+| Line coverage of `rtl/*.sv` | >= 90% | 99.7% (3,205 of 3,215) | `make coverage` |
+| Branch coverage of `rtl/*.sv` | >= 90% | 97.3% (2,317 of 2,381) | `make coverage` |
 | Test-plan cover points, every cover property of the checkers | all hit | 60 of 60 | `make coverage` |
-| Central build size after synthesis, before the area work and now (tenth synthesis, of the present RTL) | | 2,242,438 cells, 32.18 mm2 before; 1,316,687 cells (154,613 buffers), 24.20 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
-| Central build timed as mapped before placement, ideal clock, no wire load, tenth synthesis | slow setup at least the 5.8 ns wire margin, fast setup at least 0; hold printed | setup +2.741 ns slow (known issue, the SRAM read paths; +2.991 ns on logic paths), +7.004 fast; hold -0.927 slow (3,084 endpoints) and -0.472 fast (67,472) before the clock tree; the ninth synthesis, before the flush step and capture port changes, gave +2.704 slow and the seventh +1.049 | `make synth` |
-| Local build timed the same way, seventh synthesis | slow setup at least the 5.8 ns wire margin, fast setup at least 0; hold printed | setup +3.292 ns slow (known issue), +7.307 fast; hold -0.927 slow (1,168 endpoints) and -0.472 fast (32,332) before the clock tree; the sixth synthesis gave +3.000 slow | `make synth SYNTH_BUILD=local` |
+| Central build size after synthesis, before the area work and now (eleventh synthesis, of the present RTL) | | 2,242,438 cells, 32.18 mm2 before; 1,326,659 cells (156,332 buffers), 24.34 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
+| Central build timed as mapped before placement, ideal clock, no wire load, eleventh synthesis | slow and fast setup at least 0; hold printed | setup +2.741 ns slow (the SRAM read paths; +2.784 ns on logic paths), +7.074 fast; hold -0.927 slow (3,084 endpoints) and -0.472 fast (68,066) before the clock tree | `make synth` |
+| Local build timed the same way, eighth synthesis | slow and fast setup at least 0; hold printed | setup +3.072 ns slow, +7.219 fast; hold -0.927 slow (1,168 endpoints) and -0.472 fast (32,884) before the clock tree | `make synth SYNTH_BUILD=local` |
 | Unit sizes, mapped alone, before and after the area work (cells with ABC's buffers) | | `sgt_coinc` at 16 sources 203,583 (one source 17,151 before, 7,096 after), `sgt_horizon` 114,431 before, 44,170 after, `sgt_merge_window` 22,236 before, 20,993 after, 15,016 with the registered entry cutoff, `sgt_skew_fifo` 16,909, `sgt_stats` 560,772 before, 438,316 after (before the bank increment), `sgt_stats_counter` 479 before, 546 after (767 with the flush port), `sgt_stats_conditions` 37,845 before, 44,054 after with four conditions, 20,475 as a group of two (20,149 before the flush step of open counts, 19,590 before the flush port), `sgt_stats` with eight groups of two 516,872 (before the flush port) | `make unit_sta UNIT=<module>` |
-| Local build size after synthesis, seventh synthesis | | 598,769 cells (64,370 buffers), 10.07 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
+| Local build size after synthesis, eighth synthesis | | 602,787 cells (65,516 buffers), 10.14 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
+| Local build placed by the flow (floorplan, macros and power grid, global placement, placement repair, detailed placement), timed with placement parasitics and an ideal clock, first run | slow and fast setup at least 0; hold printed | setup -14.657 ns slow (30,688 endpoints) and -0.442 ns fast (12), known issue; hold -0.847 slow and -0.441 fast before the clock tree; 611,543 cells | `make place_top SYNTH_BUILD=local` |
+| Central build placed and timed the same way | slow and fast setup at least 0; hold printed | not ended: floorplan, macro placement and global placement passed, placement repair still running after 66 minutes at 8.3 GB when stopped (known issue) | `make place_top` |
 | Worst setup slack of each changed unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | `sgt_merge` +1.239 (16 sources, before the registered entry cutoff and boundary compares), +3.289 (two sources) and +3.299 (one source), `sgt_merge_window` +3.393, `sgt_stats` +2.612 (eight condition groups, before the flush port) and +3.930 (two sources without condition and special groups), `sgt_stats_conditions` +4.493 (two conditions, from the open count port; +4.980 before the flush step of open counts), `sgt_record_assembler` +4.836 (eight sources, from `run_start_i`; +4.919 before the capture port change), `sgt_throttle` +3.877, `sgt_throttle_emu` +3.992 (before the registered release check), `sgt_coinc` +4.841, `sgt_horizon` +4.964, `sgt_link_rx` +5.181 | `make unit_sta UNIT=<module>` |
-| Layout of the 26 unit rows of `syn/pnr_units.txt` (three more rows are taken as their parts): every net routed, router DRC, setup and hold slack at the slow and fast corners | every row passes on the released RTL | all 26 rows have passed with every net routed, no router DRC and no negative slack, 3 of them on RTL before this tree's changes; the cells, slacks and wall time of each are in `doc/design/layout.rst` | `make pnr PNR_UNITS=<unit>` |
-| Two-source Central netlist of the present RTL (`sgt_central` with NUM_SOURCES = 2, 473,032 cells, 14 SRAM macros): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
+| Layout of the 26 unit rows of `syn/pnr_units.txt` (three more rows are taken as their parts): every net routed, router DRC, setup and hold slack at the slow and fast corners | every row passes at the hash of the released RTL | 25 rows passed at the hash of the present tree, with every net routed, no router DRC and no negative slack; `sgt_ctrl` has passed only at an earlier hash (known issue); the cells, slacks, wall time and hash of each are in `doc/design/layout.rst` | `make pnr PNR_UNITS=<unit>` |
+| Two-source Central netlist of the present RTL (`sgt_central` with NUM_SOURCES = 2, 487,577 cells, 14 SRAM macros): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
 | Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the two-source Central build | `bash syn/gate_sim.sh <unit>` |
 | Planted faults in the check (55 rows) | every row killed, at most 2 waived | 53 killed, 2 waived (m07, m38) in the clean-clone check of this tree | `make check` (`make mutants`) |
 | Check time in a clean clone on an idle machine with 8 cores and an empty HOME, lint, elab and test, and the whole check | about 10 and 30 minutes | lint 37 s, elab 48 s, test 473 s (benches built in 195 s), formal 700 s, planted faults 966 s, whole check 975 s on an earlier tree on an idle machine; the clean-clone check of this tree beside two layout flows of four threads each took 2,142 s (lint 66 s, elab 92 s, test 1,188 s, formal 905 s, planted faults 2,142 s) and gave 350 passed, 0 failed | `make check` (`build/check.log`) |
 
 ## Known issues
 
-- Whole-build timing (`make synth`, tenth Central and seventh Local synthesis) misses the wire
-  margin after the two attempts that the method allows. `make synth` requires the slow setup slack
-  as mapped to reach 5.8 ns, the largest register-to-register loss between a routed row and its
-  netlist as mapped (`make pnr_mapped`, `doc/design/layout.rst`, Wire margin). Central: 1,316,687
-  cells, 24.20 mm2, setup +2.741 ns slow and +7.004 ns fast. Local: 598,769 cells, 10.07 mm2, setup
-  +3.292 ns slow and +7.307 ns fast. The first attempt (the emulators' registered release check, the
-  scheduler's choice between two admission answers, the statistics flush port and the merge's
-  registered flags) took the Central figure from +1.049 to +2.704 ns. The second gave the
-  statistics their flush step as open counts and arrival and outcome bits, and the source FIFO's
-  capture port and the record builder their next states for both grant values. Run start into the
-  condition counter banks went from 2.937 to 3.398 ns and the source FIFO into the record assembler
-  left the worst families. A registered stale flag for each merge window entry was tried and not
-  kept, because it made `sgt_merge` slower (+1.388 against +3.289 ns in `make unit_sta` at two
-  sources). Still below 5.8 ns in the tenth Central run, by path group: the record buffer and
-  pending queue macro outputs into their read registers (2.741 ns, the macros' own access time,
-  which no RTL change shortens at 96 MHz), the merge windows' entry cutoff into the reference queue
-  and the source FIFO head queues (2.991 and 3.073 ns), run start into the statistics banks through
-  its fanout (3.398 ns), the emulators' reservation state (4.288 ns), the coincidence stage (4.325
-  ns), the control unit's decision registers (4.439 ns), the horizon (4.545 ns), the special
-  streams (4.594 ns), the link receivers (5.099 ns) and the scheduler's copy of `now` (5.321 ns).
-  The Local build's worst are the same merge families (3.292 to 3.431 ns) and the source FIFO
-  macro outputs (3.594 ns). Hold before the clock tree is -0.927 ns slow and -0.472 ns fast in both
-  builds, a printed figure only, since that netlist has no clock tree and the flow's hold repair
-  after the clock tree closes hold in every routed row.
 - The burst target is missed at L = 192 for two burst shapes after a second design attempt. A burst
   at the link's own rate, and a burst of one primitive per cycle while no second burst is in flight on
   the same link, pass with no late outcome (`top bursts_link_rate`, `top bursts_apart`). With two
@@ -196,22 +183,30 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   flushed triggers at run start, add that count on a port of their own (767 cells alone, about 310
   more each). The condition counters sit in eight groups of two conditions, 20,149 cells each
   (`make unit_sta UNIT=sgt_stats_conditions`), so that each group can be laid out alone.
-- `make pnr` does not pass on the present RTL. Each of the 26 unit rows of `syn/pnr_units.txt` has
-  passed at both corners with every net routed and no router DRC (`doc/design/layout.rst`, Results).
-  `sgt_merge` at one source passes at its second run, on the present RTL, with 0.198 ns of slow
-  setup slack, after a first run that had -0.262 ns on `merge_fifo_pop_o` after the global route
-  repair and did not end. The macro units pass since repair keeps a 0.4 ns hold reserve at the SRAM
-  clock pins through the clock tree and global route steps (`syn/pnr_hold.tcl`). `sgt_skew_fifo` and
-  `sgt_sched` pass at their third attempts, `sgt_merge_window` at its second and
-  `sgt_record_assembler` at eight sources, after a run at sixteen that the detailed router could not
-  finish (about 28,000 Metal2 shorts and spacing violations after three iterations). `sgt_sched` and
-  `sgt_stats` pass again on the RTL of the first margin attempt, and `sgt_throttle` and
-  `sgt_stats_specials` (whose netlist is unchanged) on the present RTL. After the second margin
-  attempt `sgt_sched`, `sgt_skew_fifo`, `sgt_stats` and `sgt_stats_sources` pass on the present RTL.
-  Three passing rows are of RTL that changed after their layout (`sgt_stats_conditions`,
-  `sgt_record_assembler`, `sgt_record_capture`) and must be laid out again. The three rows taken as their parts (`sgt_record`, `sgt_central`,
-  `sgt_local`) pass only when every part passes in the same run, and they leave out the reset
-  synchronizer and the glue logic of `sgt_core` (`doc/design/layout.rst`, Units).
+- The placed whole build misses timing in its first run. `make place_top SYNTH_BUILD=local` gives
+  -14.657 ns of setup slack at the slow corner on 30,688 endpoints and -0.442 ns at the fast corner,
+  on paths from the source FIFOs' head counts into the merge windows' entry cutoff, from the merge
+  frontier into the reference queue and the FIFO heads, and from the registered run start into the
+  condition counter banks (`doc/design/layout.rst`, Placed whole build). Placement ran without timing-
+  driven mode and without setup repair. The second run, with the flow's setup repair after placement
+  (`PLACE_REPAIR=1`), was stopped in its first repair pass after 38 minutes. The Central build has
+  no placed figure: its placement repair was still running after 66 minutes when the work stopped,
+  after 23 minutes of synthesis, 10 of floorplan and 48 of global placement beside other flows.
+  The RTL stages that these families need (the window cutoff from registered FIFO counts, a copy of
+  the frontier near each FIFO, a run start register per counter group) are not yet made.
+- `make pnr` does not pass on the present RTL, because `sgt_ctrl` has no layout at its present hash.
+  Each row now carries a hash of the sources, parameters, synthesis settings and constraints it is
+  synthesized from (`doc/design/layout.rst`, Method). 25 of the 26 unit rows have passed at the hash
+  of the present tree, 19 of them in earlier layouts and six laid out again here, with every net
+  routed, no router DRC and no negative slack at either corner (Results). The layout of `sgt_ctrl`
+  on the present RTL was still in the detailed router, at its third iteration with about 25,000
+  open violations, when this work stopped. The macro units pass since repair keeps a 0.4 ns hold
+  reserve at the SRAM clock pins through the clock tree and global route steps
+  (`syn/pnr_hold.tcl`). `sgt_record_assembler` is laid out at eight sources, after a run at sixteen
+  that the detailed router could not finish. The three rows taken as their parts (`sgt_record`,
+  `sgt_central`, `sgt_local`) pass when each part has passed at its present hash, and they leave out
+  the reset synchronizer and the glue logic of `sgt_core`, whose paths between units are timed on
+  the placed whole build instead.
 - The admission target (none left to the strobes) is missed after two attempts. The interface gives
   the earliest admission cycle of a reference exactly, from the link frames, but its latest start
   (32 cycles after the earliest, plus stall cycles) is a bound that the checkers assert in every
@@ -262,8 +257,6 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   cannot be decided and fails the test, and a fourth declaration within one catch-up after a dropped
   period is left undecided by the model. The model assumes a rejoin is decided within 16 cycles of
   the commit the bench sees.
-- The top bench decides a dropped calibration claim only with a lock drop (`top calib_drop_spacing`);
-  drops by choke, error or an emulator near a candidate inside the claim's spacing are not tested.
 - The benches start the reset synchronizers released before the first evaluation, so that the first
   fall of `rst_ni` is an edge for every flop. A simulation start from a synchronizer already in reset
   leaves the flops behind it at their random start values until the first clock edge.
