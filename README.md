@@ -159,7 +159,7 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Two-source Central netlist of the present RTL (`sgt_central` with NUM_SOURCES = 2, 487,577 cells, 14 SRAM macros): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
 | Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the two-source Central build | `bash syn/gate_sim.sh <unit>` |
 | Planted faults in the check (55 rows) | every row killed, at most 2 waived | 53 killed, 2 waived (m07, m38) in the clean-clone check of this tree | `make check` (`make mutants`) |
-| Check time in a clean clone on an idle machine with 8 cores and an empty HOME, lint, elab and test, and the whole check | about 10 and 30 minutes | lint 37 s, elab 48 s, test 473 s (benches built in 195 s), formal 700 s, planted faults 966 s, whole check 975 s on an earlier tree on an idle machine; the clean-clone check of this tree beside two layout flows of four threads each took 2,142 s (lint 66 s, elab 92 s, test 1,188 s, formal 905 s, planted faults 2,142 s) and gave 350 passed, 0 failed | `make check` (`build/check.log`) |
+| Check time in a clean clone on an idle machine with 8 cores and an empty HOME, lint, elab and test, and the whole check | about 10 and 30 minutes | lint 37 s, elab 48 s, test 473 s (benches built in 195 s), formal 700 s, planted faults 966 s, whole check 975 s on an earlier tree on an idle machine; the clean-clone check of this tree with `JOBS=3 MUTANT_JOBS=2`, beside the layout and placement flows, took 3,123 s (lint 132 s, elab 160 s, test 2,019 s, formal 1,235 s, planted faults 3,123 s) and gave 353 passed, 0 failed | `make check` (`build/check.log`) |
 
 ## Known issues
 
