@@ -109,7 +109,8 @@ the netlist as mapped, before placement, at the slow and fast corners (it passes
 least 0 at both), `make place_top` (or `make place_top SYNTH_BUILD=local`) takes that build on
 through floorplan, macro placement with the macro power grid, global placement, placement repair and
 detailed placement, and times it with placement parasitics and an ideal clock at both corners (it
-passes when setup is at least 0 at both),
+passes when setup is at least 0 at both, and `PLACE_REPAIR=1` adds the flow's setup repair after
+placement),
 `make unit_sta UNIT=<module>` maps and times one unit alone (`UNIT_PARAMS=NAME=VALUE,...` sets its
 parameters, and each parameter set has its own folder under `build/unit_sta/`), `make pnr` lays
 the design out unit by unit and prints each row's hash of the RTL, parameters, synthesis settings
