@@ -48,8 +48,8 @@ for log in $(ls -tr "$logs"/*.log 2>/dev/null); do
   line=$(grep -h "^Elapsed time:" "$log" | tail -n 1)
   [ -n "$line" ] || continue
   echo "$line" | awk -v step="$(basename "$log" .log)" '{
-    split($3, t, /[:.]/); n = length(t)
-    seconds = (n == 4) ? t[1] * 3600 + t[2] * 60 + t[3] : t[1] * 60 + t[2]
+    elapsed = $3; sub(/\[.*/, "", elapsed); n = split(elapsed, t, ":")
+    seconds = (n == 3) ? t[1] * 3600 + t[2] * 60 + t[3] : t[1] * 60 + t[2]
     memory = $NF; sub(/KB\.$/, "", memory)
     printf "stage %-24s %7d s  peak %7d MB\n", step, seconds, memory / 1024 }'
 done
