@@ -539,16 +539,17 @@ in a cycle is seen by the admission of that cycle. Each type has one pending req
 request of a pending type is merged and counted. When several are pending the order is choke and error
 on/off, spill start/stop, scaler, calibration, periodic A, periodic B, random. Choke and error
 announcements follow the state: when the announced state differs from the actual one, the next free
-slot carries the actual state, so fast toggling collapses. Periodic, random and calibration requests are
-suppressed and counted while choke or error is set.
+slot carries the actual state, so fast toggling collapses.
 
 A request of a type that is already pending, or a calibration request while one is pending or in flight,
 is merged and counted under its type. A choke or error announcement that is withdrawn before it goes out,
-because the state returned to the announced one, is counted as merged under the withdrawn type. While
-choke or error is set, a new periodic, random or calibration request is suppressed and counted instead,
-and one that was already pending waits until both clear. A SCALER or CALIBRATE command and the period
-tick of the same type in one cycle make one request. The generator does not look at RUN or
-TRIGGER_ENABLE.
+because the state returned to the announced one, is counted as merged under the withdrawn type. A
+periodic, random or calibration request is suppressed and counted instead when choke or error, as the
+release checks see it, is set in the cycle of its firing, tick or command. One that is already pending
+waits while either is set, and it can go out in the first cycle whose release checks see both clear,
+which is the cycle before the off announcement is pending. A SCALER or CALIBRATE command and the period
+tick of the same type in the cycle before it make one request, and a calibration made of both is
+suppressed only when both are. The generator does not look at RUN or TRIGGER_ENABLE.
 
 The spill is active between a spill start and the next spill stop. With SPILL_MODE 0 the spill follows
 rising edges of ``spill_start_i`` and ``spill_stop_i``, which need at least two cycles low between

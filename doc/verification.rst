@@ -111,7 +111,7 @@ Tests
    * - ``special``
      - ``each_type``, ``periodic_inputs``, ``periodic_internal``, ``spill_toggle``, ``random_rate``,
        ``merge_suppress``, ``priority_all``, ``calib_offset``, ``calib_merge``, ``announce_collapse``,
-       ``reset_mid``, ``run_start_mid``
+       ``reset_mid``, ``run_start_mid``, ``blocked_same_cycle``
    * - ``link_tx``
      - ``worked_example``, ``random``, ``full``, ``watermark_inflight``, ``reset_midframe``,
        ``run_start``

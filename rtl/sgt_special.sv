@@ -93,22 +93,31 @@ module sgt_special
   );
 
   // NEW REQUESTS
-  // A command and a period tick of one type in the same cycle make a single request.
+  // A command and a period tick of one type that arrive together make a single request, which is
+  // suppressed only when both are.
   localparam type_mask_t SUPPRESSIBLE = type_mask_t'(
       (1 << TYPE_PERIODIC_A) | (1 << TYPE_PERIODIC_B) | (1 << TYPE_RANDOM) |
       (1 << TYPE_CALIBRATION));
 
+  type_mask_t request_stream;
+  type_mask_t request_command;
   type_mask_t request_new;
 
   always_comb begin
-    request_new = '0;
-    request_new[TYPE_PERIODIC_A] = periodic_fire[0];
-    request_new[TYPE_PERIODIC_B] = periodic_fire[1];
-    request_new[TYPE_RANDOM] = random_fire;
-    request_new[TYPE_CALIBRATION] = calib_period_fire || ctrl_calibrate_i;
+    request_stream = '0;
+    request_stream[TYPE_PERIODIC_A] = periodic_fire[0];
+    request_stream[TYPE_PERIODIC_B] = periodic_fire[1];
+    request_stream[TYPE_RANDOM] = random_fire;
+    request_stream[TYPE_CALIBRATION] = calib_period_fire;
+    request_stream[TYPE_SCALER] = scaler_period_fire;
+
+    request_command = '0;
+    request_command[TYPE_CALIBRATION] = ctrl_calibrate_i;
+    request_command[TYPE_SCALER] = ctrl_scaler_i;
+
+    request_new = request_stream | request_command;
     request_new[TYPE_SPILL_START] = spill_start;
     request_new[TYPE_SPILL_STOP] = spill_stop;
-    request_new[TYPE_SCALER] = scaler_period_fire || ctrl_scaler_i;
   end
 
   // ANNOUNCEMENT STATE
@@ -120,10 +129,15 @@ module sgt_special
   logic choke_pending;
   logic error_pending;
   logic blocked;
+  logic fire_blocked;
 
   assign choke_pending = choke_q != choke_announced_q;
   assign error_pending = error_q != error_announced_q;
-  assign blocked = choke_q || error_q;
+
+  // The wait and the commands follow the release checks of this cycle. A stream request arrives
+  // one cycle after it fired and is judged by the registered copy, which holds that cycle.
+  assign blocked = throttle_special_choke_i || throttle_special_error_i;
+  assign fire_blocked = choke_q || error_q;
 
   // PRIORITY
   // Calibration sits between the scaler and periodic A, so a requesting calibration holds the
@@ -169,6 +183,7 @@ module sgt_special
   logic       calib_flight_q;
   type_mask_t request_placed;
   type_mask_t request_busy;
+  type_mask_t request_allowed;
   type_mask_t request_suppressed;
   type_mask_t request_merged;
   type_mask_t request_pending_d;
@@ -185,7 +200,9 @@ module sgt_special
     request_busy = request_pending_q & ~request_placed;
     request_busy[TYPE_CALIBRATION] = request_pending_q[TYPE_CALIBRATION] || calib_flight_q;
 
-    request_suppressed = request_new & SUPPRESSIBLE & {NUM_TYPE_CODES{blocked}};
+    request_allowed = (request_stream & {NUM_TYPE_CODES{!fire_blocked}}) |
+        (request_command & {NUM_TYPE_CODES{!blocked}});
+    request_suppressed = request_new & SUPPRESSIBLE & ~request_allowed;
     request_merged = request_new & ~request_suppressed & request_busy;
     request_pending_d = (request_pending_q & ~request_placed) |
         (request_new & ~request_suppressed & ~request_merged);

@@ -88,6 +88,11 @@ Hazards
 - The internal spill generator reads SPILL_PERIOD - 1 from a register, so a change of SPILL_PERIOD
   takes one cycle to reach the wrap. The registers change only while stopped or at a spill start, and a
   run start clears the position.
+- The wait of periodic, random and calibration requests and the suppression of a command read
+  ``throttle_special_choke_i`` and ``throttle_special_error_i`` directly, so that they follow the release
+  checks of the same cycle. This puts three gates between these inputs and the request outputs, behind
+  the enable AND and OR tree in ``sgt_throttle``. A stream request arrives one cycle after it fired and
+  is judged by the registered copy, which holds the level of the firing cycle.
 
 Verification
 ------------
@@ -98,7 +103,7 @@ written from the specification, predicts every output in every cycle. Each test 
 own against rules written out in the test (placement times of the periodic streams, the random sequence
 and its mean rate within 5 sigma, the priority order, the pulse at C - CALIB_OFFSET). The checker
 ``sgt_special_checker`` asserts the handshakes, one pending request per type that stays until placed,
-one-cycle pulses and the claim distance.
+one-cycle pulses, the claim distance and the choke and error level that holds or suppresses each request.
 
 =====================  ==========================================================================
 Test                   Stimulus
@@ -115,4 +120,5 @@ calib_merge            calibration period and commands while one is in flight
 announce_collapse      choke and error toggling faster than the grants
 reset_mid              reset in traffic and a command and a grant in the first cycle after it
 run_start_mid          run starts in traffic, with and without choke
+blocked_same_cycle     choke and error edges against a waiting request, CALIBRATE at the edges
 =====================  ==========================================================================

@@ -9,6 +9,9 @@ module sgt_special_checker
     input logic                               run_start_i,
     input coarse_t                            now_i,
     input logic          [CALIB_OFFSET_W-1:0] cfg_calib_offset_i,
+    input logic                               ctrl_calibrate_i,
+    input logic                               throttle_special_choke_i,
+    input logic                               throttle_special_error_i,
     input logic                               special_sched_req_o,
     input trigger_type_e                      special_sched_type_o,
     input logic                               sched_special_place_i,
@@ -71,6 +74,69 @@ module sgt_special_checker
       special_sched_type_o != TYPE_CALIBRATION && 4'(special_sched_type_o) <= 4'(TYPE_ERROR_OFF))
   else $error("special request with type %0h", special_sched_type_o);
 
+  // CHOKE AND ERROR
+  // The levels are those the release checks see in the same cycle. A stream request arrives one
+  // cycle after it fired, and its count one cycle later, so the count follows blocked_fired_q.
+  localparam type_mask_t LOW_TYPES = type_mask_t'(
+      (1 << TYPE_PERIODIC_A) | (1 << TYPE_PERIODIC_B) | (1 << TYPE_RANDOM));
+
+  logic blocked;
+  logic blocked_q;
+  logic blocked_fired_q;
+  logic low_type;
+
+  assign blocked  = throttle_special_choke_i || throttle_special_error_i;
+  assign low_type = LOW_TYPES[special_sched_type_o];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blocked_q       <= 1'b0;
+      blocked_fired_q <= 1'b0;
+    end else begin
+      blocked_q       <= blocked;
+      blocked_fired_q <= blocked_q;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      special_sched_req_o && low_type |-> !blocked)
+  else $error("%0h requested while choke or error is set", special_sched_type_o);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) special_sched_calib_req_o |-> !blocked)
+  else $error("calibration requested while choke or error is set");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (request_pending_q & LOW_TYPES) != '0 && !blocked && !special_sched_calib_req_o
+      |-> special_sched_req_o)
+  else $error("periodic or random request held with choke and error clear");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      request_pending_q[TYPE_CALIBRATION] && !blocked && !special_sched_req_o
+      |-> special_sched_calib_req_o)
+  else $error("calibration request held with choke and error clear");
+
+  for (genvar t = 0; t < NUM_TYPE_CODES; t++) begin : g_stream
+    if (LOW_TYPES[t]) begin : g_low
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          request_new[t] && !run_start_i |=> special_stats_suppressed_o[t] == blocked_fired_q)
+      else $error("request of type %0d not judged by its firing cycle", t);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      request_new[TYPE_CALIBRATION] && !ctrl_calibrate_i && !run_start_i
+      |=> special_stats_suppressed_o[TYPE_CALIBRATION] == blocked_fired_q)
+  else $error("calibration tick not judged by its tick cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctrl_calibrate_i && !blocked && !run_start_i |=> !special_stats_suppressed_o[TYPE_CALIBRATION])
+  else $error("CALIBRATE suppressed with choke and error clear in its cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctrl_calibrate_i && blocked && blocked_q && !run_start_i
+      |=> special_stats_suppressed_o[TYPE_CALIBRATION])
+  else $error("CALIBRATE not suppressed with choke or error set in its cycle");
+
   // PULSES
   assert property (@(posedge clk_i) disable iff (!rst_ni) calib_pulse_o |=> !calib_pulse_o)
   else $error("calibration pulse longer than one cycle");
@@ -116,6 +182,9 @@ bind sgt_special sgt_special_checker u_special_checker (
     .run_start_i                (run_start_i),
     .now_i                      (now_i),
     .cfg_calib_offset_i         (cfg_calib_offset_i),
+    .ctrl_calibrate_i           (ctrl_calibrate_i),
+    .throttle_special_choke_i   (throttle_special_choke_i),
+    .throttle_special_error_i   (throttle_special_error_i),
     .special_sched_req_o        (special_sched_req_o),
     .special_sched_type_o       (special_sched_type_o),
     .sched_special_place_i      (sched_special_place_i),

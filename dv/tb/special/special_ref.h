@@ -102,10 +102,11 @@ class Model {
     started_ = true;
   }
 
-  // Outputs in the current cycle, from the state alone.
-  Outputs outputs() const {
+  // Outputs in the current cycle, from the state and the choke and error levels the release checks
+  // see in it, which hold pending periodic, random and calibration requests.
+  Outputs outputs(const Inputs& in) const {
     Outputs out;
-    bool blocked = choke_q_ || error_q_;
+    bool blocked = in.choke || in.error;
     struct Item {
       bool pending;
       unsigned type;
@@ -144,24 +145,32 @@ class Model {
   // are the scheduler's answers in it; run_start clears everything for the next cycle.
   void step(const Inputs& in, uint64_t now, bool place, bool claim, uint64_t slot, bool busy,
             bool run_start) {
-    Outputs out = outputs();
+    Outputs out = outputs(in);
 
-    // Arrivals of this cycle
-    uint16_t arrivals = 0;
-    if (periodic_fire_[0]) arrivals |= bit(kPeriodicA);
-    if (periodic_fire_[1]) arrivals |= bit(kPeriodicB);
-    if (random_fire_) arrivals |= bit(kRandom);
-    if (tick_fire_calib_ || in.calibrate) arrivals |= bit(kCalibration);
-    if (tick_fire_scaler_ || in.scaler) arrivals |= bit(kScaler);
+    // Arrivals of this cycle: firings and ticks of the cycle before, and commands of this one
+    uint16_t fired = 0;
+    if (periodic_fire_[0]) fired |= bit(kPeriodicA);
+    if (periodic_fire_[1]) fired |= bit(kPeriodicB);
+    if (random_fire_) fired |= bit(kRandom);
+    if (tick_fire_calib_) fired |= bit(kCalibration);
+    if (tick_fire_scaler_) fired |= bit(kScaler);
+    uint16_t commanded = 0;
+    if (in.calibrate) commanded |= bit(kCalibration);
+    if (in.scaler) commanded |= bit(kScaler);
+    uint16_t arrivals = fired | commanded;
     if (spill_start_out_) arrivals |= bit(kSpillStart);
     if (spill_stop_out_) arrivals |= bit(kSpillStop);
 
-    bool blocked = choke_q_ || error_q_;
+    // Suppression by choke or error in the cycle of the firing, tick or command; a request made of
+    // a tick and a command is suppressed only when both are
+    bool fire_blocked = choke_q_ || error_q_;
+    bool command_blocked = in.choke || in.error;
     uint16_t placed = 0;
     if (place && out.req) placed |= bit(out.type);
     if (claim) placed |= bit(kCalibration);
     const uint16_t suppressible = bit(kPeriodicA) | bit(kPeriodicB) | bit(kRandom) | bit(kCalibration);
-    uint16_t suppressed = blocked ? (arrivals & suppressible) : 0;
+    uint16_t allowed = (fire_blocked ? 0 : fired) | (command_blocked ? 0 : commanded);
+    uint16_t suppressed = arrivals & suppressible & ~allowed;
     uint16_t busy_types = pending_ & ~placed & ~bit(kCalibration);
     if (has(kCalibration) || flight_) busy_types |= bit(kCalibration);
     uint16_t merged = arrivals & ~suppressed & busy_types;

@@ -153,7 +153,7 @@ class Bench {
     top_->clk_i = 0;
     top_->eval();
 
-    Outputs expected = model_->outputs();
+    Outputs expected = model_->outputs(in);
     Outputs observed;
     observed.req = top_->special_sched_req_o;
     observed.type = top_->special_sched_type_o;
@@ -524,7 +524,8 @@ int test_priority_all(Bench& b) {
   if (!b.run(8)) return 1;
   b.in.choke = b.in.error = true;
   if (!b.run(4)) return 1;
-  // Every type is pending; grant one per cycle, then release choke and error.
+  // Every type is pending; grant one per cycle, then release choke and error. The calibration is
+  // claimed in the first cycle with both clear, one cycle before the off announcements are pending.
   hold = false;
   if (!b.run(8)) return 1;
   b.in.choke = b.in.error = false;
@@ -537,8 +538,8 @@ int test_priority_all(Bench& b) {
     while (at < b.placements.size() && b.placements[at].cycle < c.cycle) ++at;
     order.insert(order.begin() + at, kCalibration);
   }
-  const std::vector<unsigned> expected = {kChokeOn, kErrorOn,    kSpillStart, kScaler,   kChokeOff,
-                                          kErrorOff, kCalibration, kPeriodicA,  kPeriodicB, kRandom};
+  const std::vector<unsigned> expected = {kChokeOn,  kErrorOn,  kSpillStart, kScaler,    kCalibration,
+                                          kChokeOff, kErrorOff, kPeriodicA,  kPeriodicB, kRandom};
   std::string e, o;
   for (unsigned t : expected) e += type_name(t) + ", ";
   for (size_t i = 0; i < order.size() && i < expected.size() + 2; ++i) o += type_name(order[i]) + ", ";
@@ -701,6 +702,77 @@ int test_each_type(Bench& b) {
   return b.pass();
 }
 
+// Choke or error set from cycle t to u - 1 as the release checks see it. The random request waiting
+// at t is held through u - 1 and placed at u, the announcements go out at t + 1 and u + 1, and the
+// firings of t to u - 1 are suppressed. CALIBRATE in cycle t is suppressed and CALIBRATE in cycle u
+// is claimed at u + 2, after the announcement that the state cleared.
+int test_blocked_same_cycle(Bench& b) {
+  b.settings.threshold = 0xFFFF'FFFFu;  // a firing every cycle
+  if (!begin(b)) return 1;
+  if (!b.run(20)) return 1;
+  for (int round = 0; round < 4; ++round) {
+    const bool by_error = round % 2 != 0;
+    bool Inputs::*level = by_error ? &Inputs::error : &Inputs::choke;
+    const unsigned on = by_error ? kErrorOn : kChokeOn;
+    const unsigned off = by_error ? kErrorOff : kChokeOff;
+    const uint64_t t = b.cycle();
+    const uint64_t u = t + 3 + 7 * round;
+    const size_t from = b.placements.size();
+    const uint64_t suppressed = b.suppressed[kRandom];
+    b.in.*level = true;
+    if (!b.run(u - t)) return 1;
+    b.in.*level = false;
+    if (!b.run(20)) return 1;
+    std::string o;
+    bool ok = true;
+    for (size_t i = from; i < b.placements.size() && b.placements[i].cycle <= u + 1; ++i) {
+      const Placement& p = b.placements[i];
+      o += std::to_string(p.cycle - t) + " " + type_name(p.type) + ", ";
+      const unsigned want = p.cycle == t + 1 ? on : p.cycle == u ? unsigned(kRandom) : p.cycle == u + 1 ? off : 0;
+      if (p.type != want) ok = false;
+    }
+    size_t count = 0;
+    for (size_t i = from; i < b.placements.size() && b.placements[i].cycle <= u + 1; ++i) count++;
+    if (!ok || count != 3 || b.suppressed[kRandom] - suppressed != u - t)
+      return b.failure("  stimulus: random firing every cycle, grant every cycle, " +
+                       std::string(by_error ? "error" : "choke") + " from cycle t to t + " +
+                       std::to_string(u - t - 1) + "\n  expected: " + type_name(on) + " at t + 1, random at t + " +
+                       std::to_string(u - t) + ", " + type_name(off) + " at t + " + std::to_string(u - t + 1) +
+                       ", " + std::to_string(u - t) + " random suppressed\n  observed: " + o +
+                       std::to_string(b.suppressed[kRandom] - suppressed) + " random suppressed");
+  }
+
+  b.settings.threshold = 0;
+  if (!b.run(10)) return 1;
+  for (int round = 0; round < 2; ++round) {
+    bool Inputs::*level = round ? &Inputs::error : &Inputs::choke;
+    const size_t claims = b.claims.size();
+    const uint64_t suppressed = b.suppressed[kCalibration];
+    b.in.*level = true;
+    b.in.calibrate = true;
+    if (!b.step()) return 1;
+    b.in.calibrate = false;
+    if (!b.run(10)) return 1;
+    const uint64_t u = b.cycle();
+    b.in.*level = false;
+    b.in.calibrate = true;
+    if (!b.step()) return 1;
+    b.in.calibrate = false;
+    if (!b.run(20)) return 1;
+    if (b.suppressed[kCalibration] - suppressed != 1 || b.claims.size() != claims + 1 ||
+        b.claims.back().cycle != u + 2)
+      return b.failure("  stimulus: CALIBRATE in the cycle " + std::string(round ? "error" : "choke") +
+                       " rises and in cycle u, the first with it clear\n  expected: one suppressed, one claim "
+                       "at u + 2\n  observed: " +
+                       std::to_string(b.suppressed[kCalibration] - suppressed) + " suppressed, " +
+                       std::to_string(b.claims.size() - claims) + " claims" +
+                       (b.claims.size() > claims ? ", the last at u + " +
+                                                       std::to_string(int64_t(b.claims.back().cycle - u))
+                                                 : std::string()));
+  }
+  return b.pass();
+}
+
 int test_reset_mid(Bench& b) {
   b.settings.threshold = 0x0800'0000u;
   b.settings.period = {3, 4};
@@ -768,6 +840,7 @@ const std::map<std::string, std::function<int(Bench&)>> kTests = {
     {"announce_collapse", test_announce_collapse},
     {"reset_mid", test_reset_mid},
     {"run_start_mid", test_run_start_mid},
+    {"blocked_same_cycle", test_blocked_same_cycle},
 };
 
 }  // namespace
