@@ -101,12 +101,13 @@ full           64 primitives were queued in the cycle the candidate was offered
 =============  ===================================================================
 
 The condition-stage outcomes (no match, prescaled, inhibit) are those of the Central build, and the
-scheduler outcomes do not occur. Each candidate gets its outcome in the cycle it is offered, and both
-are counted in the outcome and condition counters, so nothing is lost without a count. A candidate
-that meets a run start belongs to the run that ended and gets no outcome. A run start empties the
-queue and cuts the frame in progress, and the Central build drops that frame as its receiver hunts
-after its own run start. The primitives emptied from the queue had been counted as accepted in the
-run that ended and are not sent.
+scheduler outcomes do not occur. A candidate started in cycle m is offered to the queue in cycle m + 3,
+the cycle of its condition-stage outcome and one cycle before the Central build would admit it. It gets
+its outcome in that cycle, and both are counted in the outcome and condition counters, so nothing is lost
+without a count. A candidate that meets a run start belongs to the run that ended and gets no outcome. A
+run start empties the queue and cuts the frame in progress, and the Central build drops that frame as its
+receiver hunts after its own run start. The primitives emptied from the queue had been counted as
+accepted in the run that ended and are not sent.
 
 In the Local build BUILD reads 0x108 (eight sources, bit 8 set). TX_SOURCE_ID is used as the
 header's source ID and must equal the index of the Central link the Local build drives. It is not
@@ -226,11 +227,13 @@ without a count. Between frames the receiver hunts as well, so a word after a go
 header is dropped without a count. The first frame after reset, run start or link-down sets the expected sequence number.
 
 A source is link-down when no frame has committed for more than LINK_TIMEOUT cycles. Link-down is
-declared once, counted and opens a gap. It ends with the next good frame.
+declared once, counted and opens a gap. It ends with the next good frame or a run start. The count of
+LINK_TIMEOUT cycles starts again at reset and at run start, as from a commit.
 
 A gap is the range from the committed watermark at the time of the error (or, when the watermark is
 invalid, {now, 0} - ARRIVAL_WINDOW x 256) to the first time of the next good frame (its first primitive,
-or its watermark if it has none), both inclusive. A gap stays open until that frame arrives. Each source
+or its watermark if it has none), both inclusive. For a sequence error that frame is the erroring
+frame itself, which commits. A gap stays open until that frame arrives. Each source
 keeps four gaps, and a fifth extends the last one, which can mark too much but never too little. A
 gap is removed once the merge frontier minus 768 fine steps has passed its end.
 
@@ -331,8 +334,9 @@ threshold0  4s+2   a primitive in the window has payload >= THRESHOLD0 (unsigned
 threshold1  4s+3   a primitive in the window has payload >= THRESHOLD1 (unsigned)
 ==========  =====  ===========================================================================
 
-A source that is disabled or seen as late gives four zero flags, and a late one sets its late bit. A
-source whose window [T - hw_s, T + hw_s] overlaps one of its gaps sets its incomplete bit.
+A source that is disabled or seen as late gives four zero flags and no primitives to the record, and a
+late one sets its late bit. An enabled source whose window [T - hw_s, T + hw_s] overlaps one of its gaps
+sets its incomplete bit, and the incomplete bit of a disabled source is 0.
 
 Conditions and outcomes
 -----------------------
@@ -399,7 +403,10 @@ carrying 0. A strobe that goes out before the cycle in which ``now`` first equal
 decided before the run start, so it takes the next number of the run that ended (before the first run
 start, of the count since reset), and the first strobe of the new run, which comes later, carries 0.
 Records carry all 32 bits and lanes the low 14. Every strobe's record carries the count and
-causes of the candidates lost since the previous strobe. A dropped calibration is not a candidate, so it
+causes of the candidates lost since the previous strobe. A death at admission in cycle a is counted in
+the record of the first strobe whose release or placement cycle comes after a, and a drop at release in
+the record of the next strobe. A run start clears the count, so the first record of a run carries no
+loss of the run before. A dropped calibration is not a candidate, so it
 is counted only as a dropped special.
 
 Admission cycle
@@ -521,7 +528,8 @@ A placed special takes the next event number, sends its strobe and lane frame at
 and writes a four-beat record through the release log. It counts as a strobe, sets the lock and updates
 both emulator states. Placement does not check error, choke, autochoke or backpressure.
 
-A calibration request is claimed in a cycle in which triggers are enabled and no special is placed. The
+A calibration request is claimed in a cycle in which triggers are enabled, no special is placed and no
+choke or error announcement, spill start, spill stop or scaler request is pending. The
 claim takes C = max(now + CALIB_OFFSET + 8, last + SPACING), where last includes a candidate admitted in
 the claim cycle and SPACING is the value of the cycle before the claim. The claim is seen by admission
 and placement from the next cycle. At C - 1 the calibration goes through the release checks of a physics
@@ -557,10 +565,12 @@ pulses. An edge that would not change the spill state is ignored, so a start whi
 and a stop while it is stopped do nothing, and of a start and a stop seen in one cycle the one that
 changes the state is taken. Each change is a spill start or spill stop request and switches STATUS[2].
 With SPILL_MODE 1 the inputs are ignored and an internal generator counts a position p from 0 to
-SPILL_PERIOD - 1, starting at 0 in the first cycle of the run. The spill starts at p = 0 and stops at
-p = SPILL_LENGTH, so it lasts SPILL_LENGTH cycles of every SPILL_PERIOD. SPILL_PERIOD 0 or SPILL_LENGTH 0
-gives no spill, and SPILL_LENGTH >= SPILL_PERIOD gives a spill that never stops. Spill start and stop are
-seen 3 cycles after the input edge, and 1 cycle after p reaches its value.
+SPILL_PERIOD - 1. The position is 0 in the first cycle of the run and while SPILL_MODE or SPILL_PERIOD is
+0, and it counts from the first cycle in which the generator is on, whether a run is active or not. The
+spill starts at p = 0 and stops at p = SPILL_LENGTH, so it lasts SPILL_LENGTH cycles of every
+SPILL_PERIOD. SPILL_PERIOD 0 or SPILL_LENGTH 0 gives no spill, and SPILL_LENGTH >= SPILL_PERIOD gives a
+spill that never stops. Spill start and stop are seen 3 cycles after the input edge, and 1 cycle after p
+reaches its value.
 
 Times below count from the spill start cycle s, the cycle in which STATUS[2] first reads 1 (the cycle of
 the spill start pulse inside the block). Periodic stream A (and likewise B) fires at offsets
@@ -575,12 +585,15 @@ stream fires in a cycle whose state is at most RANDOM_THRESHOLD, that is when th
 cycle is exactly RANDOM_THRESHOLD / (2^32 - 1), so the mean rate is RANDOM_THRESHOLD x 96 MHz / 2^32 to
 within 2^-32. RANDOM_THRESHOLD 0 disables the stream.
 
-CALIB_PERIOD and SCALER_PERIOD ticks come in the cycles with now = preset + k x PERIOD (k >= 1) after a
-run start, and PERIOD 0 disables them. A calibration claims slot C = max(now + CALIB_OFFSET + 8, last
-reserved slot + SPACING), fires ``calib_pulse_o`` for one cycle when ``now`` equals C - CALIB_OFFSET (so
-with CALIB_OFFSET 0 in the cycle of its strobe) and its strobe at C. It is never moved, only one is in
-flight, and the CALIB_OFFSET in force at the claim applies. A calibration dropped at release has had its
-pre-pulse.
+A CALIB_PERIOD or SCALER_PERIOD tick comes PERIOD cycles after the previous one, and the first PERIOD
+cycles after the first cycle of the run (now = preset). The count is kept across a change of PERIOD, so
+a lowered period that it has already reached ticks at once. PERIOD 0 disables the ticks, and the count
+starts again from the cycle after the last one with PERIOD 0, as from a tick. A calibration claims slot
+C = max(now + CALIB_OFFSET + 8, last reserved slot + SPACING), fires ``calib_pulse_o`` for one cycle when
+``now`` equals C - CALIB_OFFSET (so with CALIB_OFFSET 0 in the cycle of its strobe) and its strobe at C.
+It is never moved, and the CALIB_OFFSET in force at the claim applies. A calibration is in flight from
+its claim through the cycle of its strobe C, so a calibration request in that cycle is merged. A
+calibration dropped at release has had its pre-pulse.
 
 A periodic or random firing or a period tick becomes a pending request 2 cycles later. A command, a
 change of the choke or error state and a spill change (from cycle s) become one 1 cycle later. The
@@ -600,11 +613,13 @@ The special trigger generator gets the OR of the enabled choke inputs and the OR
 inputs on the same cycle.
 
 The autochoke bucket gains one token for each released physics trigger, held from its strobe's cycle S,
-and loses one for each leak tick, from the cycle after the tick. The ticks fall in the cycles B + k x
-AUTOCHOKE_PERIOD (k >= 1), where B is the last cycle before the run (the cycle before ``now`` first
-equals the preset) or the last cycle in which AUTOCHOKE_PERIOD was 0, whichever is later. A tick in the release cycle S - 1 of a physics trigger cancels its token.
-The bucket does not go below 0 and saturates at 511. Autochoke is set when the bucket is above the high
-mark and cleared when it is below the low mark, and it follows the bucket in the same cycle.
+and loses one for each leak tick, from the cycle after the tick. A tick comes AUTOCHOKE_PERIOD cycles
+after the previous one, and the first AUTOCHOKE_PERIOD cycles after B, where B is the last cycle before
+the run (the cycle before ``now`` first equals the preset) or the last cycle in which AUTOCHOKE_PERIOD
+was 0, whichever is later. The count is kept across a change of AUTOCHOKE_PERIOD, so a lowered period
+that it has already reached ticks at once. A tick in the release cycle S - 1 of a physics trigger cancels
+its token. The bucket does not go below 0 and saturates at 511. Autochoke is set when the bucket is above
+the high mark and cleared when it is below the low mark, and it follows the bucket in the same cycle.
 AUTOCHOKE_PERIOD = 0 disables the autochoke and empties the bucket.
 
 With the lock enabled, every strobe (physics or special) sets the lock from its slot on. The rising edge
@@ -765,7 +780,9 @@ These cycles depend on the FIFO and buffer accesses, which a model at the ports 
 is exact for a copy without a loss and otherwise a lower bound. We measured the losses in the top
 tests ``bursts_accept_all`` with seeds 1 and 2 and, with seed 1, ``bursts_accept_all_9600``,
 ``bursts``, ``accept_all_free`` and ``latency_192``. A copy lost at most 28 cycles there, which is a
-measured figure and not a derived bound.
+measured figure and not a derived bound. At the ports a copy may therefore end in any cycle from E on.
+A queue that is full with every copy ending at its E is full, and otherwise full is free for an
+admission while a copy admitted before it may still run past its E.
 
 Admission reads the queue as it stands in its own cycle. A candidate in cycle a finds the queue full
 when 8 candidates admitted before a have not started their copies before a, so an entry whose copy
@@ -788,7 +805,10 @@ The register port is APB4 with 32-bit registers at word addresses. Every access 
 
 An access gets PSLVERR, and a write changes nothing, when the address is unmapped or not word aligned, a
 write has a strobe other than 4'b1111, a read-only register is written, a static setting is written while
-the run is active, a decision setting is refused as above, or a value is outside its range.
+the run is active, a decision setting is refused as above, or a value is outside its range. The range of
+REF_SOURCE, LATENCY and SPACING applies to the whole written word. OFFSET, SOURCE_CFG, LATE_TIMEOUT,
+RECORD_MARKS and the other global, source and condition registers take the bits of their fields and
+ignore the rest.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -826,8 +846,8 @@ Spill boundary
 A COMMIT while the run is active waits for the next spill start B (the spill start input, or the
 internal generator). We switch the settings in two steps:
 
-- In the cycle of the spill start the real-time set switches: throttle, emulator and special settings
-  and RECORD_MARKS.
+- The real-time set (throttle, emulator and special settings and RECORD_MARKS) switches at the spill
+  start s and is in force from cycle s + 1, so a release in s still sees the old settings.
 - The merge holds the first reference with T >= {B, 0}. When the merge frontier has reached {B, 0} and
   every earlier reference has left the merge, coincidence, condition and admission stages under the old
   settings, the decision set switches (source settings, conditions, prescalers, LATENCY, SPACING), and
@@ -839,10 +859,14 @@ of B until the decision set has switched.
 The decision set also switches when no reference before the boundary can still arrive. This is the
 case in a cycle after B in which every enabled source is late, the merge holds no reference that is
 waiting to start, and the reference source has no committed primitive waiting to be loaded or
-skipped. The merge frontier then moves up to {B, 0}. A reference primitive committed later with a
-time below {B, 0} is therefore skipped, and a late source rejoins only with a watermark later than
-{B, 0}. The switch then follows as above, once every earlier reference has left the admission stage,
-so no reference with T < {B, 0} is decided under the new settings. When no source is enabled, the
+skipped. The merge frontier then moves up to {B, 0} in the first such cycle, which is max(s, D) + 1
+at the earliest (s and D as below), and holds {B, 0} from the next cycle. A reference primitive with a
+time below {B, 0} that reaches the head of the reference source's FIFO before that cycle is loaded and
+started, and one that reaches it later is skipped. The head is reached at least seven cycles after the
+trailer of the primitive's frame (commit plus the FIFO's lead). A late source rejoins only with a
+watermark later than {B, 0}. The switch then follows as above, once every earlier reference has left the
+admission stage, so no reference with T < {B, 0} is decided under the new settings. When no source is
+enabled, the
 condition on late sources is met at once, and the case holds as soon as the merge and the reference
 source have no reference waiting.
 
@@ -863,6 +887,8 @@ in which the block discards or skips them, as any others.
 The open rules are settled as follows:
 
 - Clearing RUN while a commit is pending or the boundary is open applies the rest of the commit at once.
+  Every decision setting switches in that cycle, so a reference already started may be decided with
+  settings of both sets.
 - A run start while the boundary is open switches the decision set at once, because the decision
   pipeline is empty after it. A commit still waiting for B stays pending across a run start.
 - A lower L applies to the first candidate after the switch. Candidates whose slot then falls before the
@@ -887,6 +913,8 @@ Offset   Name            Kind      Reset   Fields
 0x8      THRESHOLDS      decision  0       [15:0] THRESHOLD0, [31:16] THRESHOLD1
 0xC      LATE_TIMEOUT    decision  4096    [23:0] cycles, 192 or more
 =======  ==============  ========  ======  ============================================================
+
+A write of OFFSET takes bits [23:0] as a signed value, and a read returns it sign-extended to 32 bits.
 
 Condition registers
 ~~~~~~~~~~~~~~~~~~~
@@ -1031,7 +1059,8 @@ the same address plus 0x2000 (0x3000 to 0x3FFF). The addresses 0x2000 to 0x2FFF 
 - A spill end that comes before the previous bank is ready ends the collection of that bank, whose
   remaining outcomes are then lost, and sets STATUS[4] unless it was read.
 
-Special trigger counters are kept by trigger type code t (0 to 15, codes without a type stay 0). In the
+Special trigger counters are kept by trigger type code t (0 to 15). Code 1 (physics) is not a special
+type, and its counters stay 0 with those of the codes without a type. In the
 Local build they are mapped and read 0.
 
 =========  ======================================================
@@ -1057,11 +1086,11 @@ The outcome where two requests meet on one resource in one cycle:
 - A calibration claim and an admission: the claim comes after the admission and counts its slot. A
   calibration claim and a special placement: the special is placed and the claim waits a cycle.
 - A strobe and a lock release: the lock stays set.
-- A shadow write and a commit: a commit while stopped takes effect at the end of the COMMAND write, so no
-  other access can meet it. A write takes effect, and is judged, in the cycle before its access
-  completes (the cycle before PREADY). A shadow write taking effect in the cycle of a spill start that
-  applies a commit is refused, and one taking effect in the cycle before is accepted and belongs to the
-  applied set.
+- A shadow write and a commit: a commit while stopped is in force from the cycle in which PREADY of the
+  COMMAND write is high, so no other access can meet it. A write takes effect, and is judged, in the
+  cycle before its access completes (the cycle before PREADY). A shadow write taking effect in the cycle
+  of a spill start that applies a commit is refused, and one taking effect in the cycle before is
+  accepted and belongs to the applied set.
 - Run start and a frame on a link: the frame is dropped and the receiver hunts for the next header.
 - Run start and an APB write: the write takes effect. Run start does not change registers.
 - Run start and a record on the stream: records already released are delivered. Admitted triggers that
