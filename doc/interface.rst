@@ -1046,18 +1046,38 @@ the same address plus 0x2000 (0x3000 to 0x3FFF). The addresses 0x2000 to 0x2FFF 
   taken. A link-down declaration takes the cycle LINK_TIMEOUT + 1 cycles after that of the last
   commit. Late declarations, rejoins, discarded and skipped references and merged and suppressed
   requests take the cycle in which the block decides them.
-- Outcome and condition counters follow the statistics epoch of the reference. A reference with T before
-  the spill end belongs to the ended spill, and its outcome is added to the bank even when it comes after
-  the latch. References from the spill end on count in the live set.
+- Outcome and condition counters follow the statistics epoch of the reference, which is decided by its
+  time T against the spill ends of the run. The time of a spill end is ``now`` of its spill-end cycle as
+  a time (``now`` × 256). The reference, its condition outcome and the admission, release or flush
+  outcome of its candidate are each counted in the cycle in which they occur, and each takes the epoch
+  of the reference as seen after the spill ends of the run up to and including that cycle:
+
+  =====  ==============================================================  ===========================
+  Epoch  Reference time T                                                Counted in
+  =====  ==============================================================  ===========================
+  live   at or after the last spill end, or no spill end yet in the run  the live set
+  bank   before the last spill end and not before the one ahead of it    the bank, while it collects
+  lost   before the spill end ahead of the last                          nowhere
+  =====  ==============================================================  ===========================
+
+  So an outcome in a spill-end cycle of a reference before that spill end goes to the new bank, and
+  references from the spill end on count in the live set.
+- The bank latched at a spill end collects from its spill-end cycle until the cycle in which it is ready.
+  A spill end or a run start that comes before the bank is ready ends its collection in its own cycle, so
+  the remaining outcomes of its epoch, flushes included, are lost, and the bank holds the set of the
+  next epoch.
 - The bank is ready (STATUS[3]) when the merge frontier has passed the spill end and no candidate of the
-  ended spill is left in the decision pipeline or the pending queue. A run start makes it ready at once.
-- The flush counts of a run start (admitted triggers that were not released) are added to the bank
-  latched at that run start, so raw = prescaled + accepted + dead holds for every condition in every
-  bank.
+  bank epoch is left in the decision pipeline or the pending queue. A bank whose collection ended by
+  replacement is never the one read. A run start makes the new bank ready at once.
+- The flush counts of a run start (see Requests that meet) count only the candidates of the live epoch,
+  those of references at or after the last spill end of the ended run, or all of them if it had no
+  spill end. They are added to the bank latched at that run start, and the flushed candidates of older
+  references are lost with the bank they belong to.
+- So references = no match + prescaled + accepted + dead, and raw = prescaled + accepted + dead for every
+  condition, hold in every bank once it is ready and in the live set once the decision pipeline has
+  drained.
 - STATUS[4] is set when a latch replaces a bank that was not read, and a read of a ready bank clears it.
   The bank counts as read after any of its counters is read while STATUS[3] is set.
-- A spill end that comes before the previous bank is ready ends the collection of that bank, whose
-  remaining outcomes are then lost, and sets STATUS[4] unless it was read.
 
 Special trigger counters are kept by trigger type code t (0 to 15). Code 1 (physics) is not a special
 type, and its counters stay 0 with those of the codes without a type. In the

@@ -147,7 +147,7 @@ module sgt_cond
       cond_ctrl_outcome_o <= OUT_NOMATCH;
     end else if (cond_valid) begin
       cond_sched_cand_o.ref_time <= coinc_cond_ref_time_i;
-      cond_sched_cand_o.epoch <= 1'b0;
+      cond_sched_cand_o.spare <= 1'b0;
       cond_sched_cand_o.tag <= coinc_cond_tag_i;
       cond_sched_cand_o.matched <= cond_matched;
       cond_sched_cand_o.accepted <= cond_accepted;

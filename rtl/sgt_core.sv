@@ -386,21 +386,17 @@ module sgt_core
       .cond_ctrl_accepted_o     (cond_ctrl_accepted)
   );
 
-  // The statistics epoch of a candidate is chosen by its reference time against the spill end.
-  logic       stats_cond_epoch;
-  candidate_t cond_sched_cand_epoch;
-
-  always_comb begin
-    cond_sched_cand_epoch = cond_sched_cand;
-    cond_sched_cand_epoch.epoch = stats_cond_epoch;
-  end
+  // The statistics epoch of a candidate is chosen by its reference time against the spill ends.
+  epoch_class_t                       stats_sched_epoch;
+  logic                               stats_sched_spill_end;
 
   // DECISION OUTCOMES
   logic                               sched_ctrl_outcome_valid;
   outcome_e                           sched_ctrl_outcome;
   logic          [NUM_CONDITIONS-1:0] sched_ctrl_accepted;
   logic                               sched_ctrl_strobe;
-  logic                               sched_ctrl_epoch;
+  epoch_class_t                       sched_stats_epoch;
+  logic                               sched_stats_bank_open;
   logic                               record_ctrl_record;
   logic                               sched_stats_special;
   logic                               sched_stats_special_drop;
@@ -482,7 +478,9 @@ module sgt_core
         .cfg_calib_offset_i                (cfg_calib_offset),
         .cfg_trigger_enable_i              (cfg_trigger_enable),
         .cond_sched_valid_i                (cond_sched_valid),
-        .cond_sched_cand_i                 (cond_sched_cand_epoch),
+        .cond_sched_cand_i                 (cond_sched_cand),
+        .stats_sched_epoch_i               (stats_sched_epoch),
+        .stats_sched_spill_end_i           (stats_sched_spill_end),
         .record_sched_capture_ready_i      (record_sched_capture_ready),
         .record_sched_free_beats_i         (record_sched_free_beats),
         .record_sched_alloc_addr_i         (record_sched_alloc_addr),
@@ -528,8 +526,9 @@ module sgt_core
         .sched_ctrl_outcome_valid_o        (sched_ctrl_outcome_valid),
         .sched_ctrl_outcome_o              (sched_ctrl_outcome),
         .sched_ctrl_accepted_o             (sched_ctrl_accepted),
-        .sched_ctrl_epoch_o                (sched_ctrl_epoch),
         .sched_ctrl_strobe_o               (sched_ctrl_strobe),
+        .sched_stats_epoch_o               (sched_stats_epoch),
+        .sched_stats_bank_open_o           (sched_stats_bank_open),
         .sched_stats_special_o             (sched_stats_special),
         .sched_stats_special_drop_o        (sched_stats_special_drop),
         .sched_stats_special_type_o        (sched_stats_special_type),
@@ -681,7 +680,15 @@ module sgt_core
     end
 
     assign sched_ctrl_strobe = 1'b0;
-    assign sched_ctrl_epoch = stats_cond_epoch;
+    // The Local build decides a candidate in the cycle it leaves the condition stage, so its outcome
+    // takes the epoch of that cycle and no candidate of an ended spill stays open.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic spill_end_unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign spill_end_unused = stats_sched_spill_end;
+    assign sched_stats_epoch = stats_sched_epoch;
+    assign sched_stats_bank_open = 1'b0;
     assign record_ctrl_record = 1'b0;
     assign sched_stats_special = 1'b0;
     assign sched_stats_special_drop = 1'b0;
@@ -825,8 +832,10 @@ module sgt_core
       .ctrl_stats_spill_stop_i      (ctrl_stats_spill_stop),
       .merge_stats_frontier_i       (merge_horizon_frontier),
       .cond_stats_ref_time_i        (cond_sched_cand.ref_time),
-      .stats_cond_epoch_o           (stats_cond_epoch),
-      .sched_stats_epoch_i          (sched_ctrl_epoch),
+      .stats_sched_epoch_o          (stats_sched_epoch),
+      .stats_sched_spill_end_o      (stats_sched_spill_end),
+      .sched_stats_epoch_i          (sched_stats_epoch),
+      .sched_stats_bank_open_i      (sched_stats_bank_open),
       .rx_stats_error_i             (rx_ctrl_error),
       .rx_stats_commit_i            (rx_ctrl_commit),
       .rx_stats_commit_prims_i      (rx_ctrl_commit_prims),

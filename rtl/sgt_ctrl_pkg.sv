@@ -17,15 +17,4 @@ package sgt_ctrl_pkg;
   localparam int unsigned NUM_TYPE_CODES = 16;
   localparam int unsigned FLUSH_COUNT_W = 12;
 
-  // OUTCOME EPOCHS
-  // An outcome steps the live count in its own epoch and the bank for the old one. In the latch
-  // cycle the live count moves to the bank, so a step of the current epoch follows it.
-  function automatic logic epoch_live_step(logic event_valid, logic current, logic latch);
-    return event_valid && current && !latch;
-  endfunction
-
-  function automatic logic epoch_bank_step(logic event_valid, logic current, logic latch);
-    return event_valid && (!current || latch);
-  endfunction
-
 endpackage

@@ -147,7 +147,7 @@ package sgt_pkg;
   // CANDIDATE (condition stage to scheduler and record builder)
   typedef struct packed {
     sgt_time_t ref_time;
-    logic epoch;
+    logic spare;
     pin_tag_t tag;
     logic [NUM_CONDITIONS-1:0] matched;
     logic [NUM_CONDITIONS-1:0] accepted;
@@ -156,6 +156,21 @@ package sgt_pkg;
     logic [MAX_SOURCES-1:0] truncated;
     range_t [MAX_SOURCES-1:0] ranges;
   } candidate_t;
+
+  // STATISTICS EPOCH OF A REFERENCE
+  // Live from the last spill end on, bank before it, and lost before the spill end ahead of that or
+  // once its bank is replaced. A spill end moves every class one step older.
+  typedef struct packed {
+    logic ended;
+    logic lost;
+  } epoch_class_t;
+
+  localparam epoch_class_t EPOCH_LIVE = '{ended: 1'b0, lost: 1'b0};
+  localparam epoch_class_t EPOCH_BANK = '{ended: 1'b1, lost: 1'b0};
+
+  function automatic epoch_class_t epoch_older(epoch_class_t epoch);
+    return '{ended: 1'b1, lost: epoch.ended || epoch.lost};
+  endfunction
 
   // SCHEDULER
   localparam int unsigned LATENCY_W = 14;
@@ -191,8 +206,7 @@ package sgt_pkg;
     logic [NUM_CONDITIONS-1:0] accepted;
     logic [RECORD_ADDR_W-1:0] record_addr;
     logic [RECORD_LEN_W-1:0] record_len;
-    logic epoch;
-    logic [1:0] spare;
+    logic [2:0] spare;
   } pending_t;
 
   // TRIGGER TYPES (lane frames and records)

@@ -11,7 +11,7 @@ module sgt_record_capture
     output logic           [  RECORD_ADDR_W:0] record_sched_free_beats_o,
     output logic           [RECORD_ADDR_W-1:0] record_sched_alloc_addr_o,
     input  logic                               sched_record_capture_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // the statistics epoch is not recorded
+    /* verilator lint_off UNUSEDSIGNAL */  // the spare bit is not recorded
     input  candidate_t                         sched_record_capture_cand_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic           [RECORD_ADDR_W-1:0] sched_record_capture_addr_i,

@@ -13,9 +13,11 @@ module sgt_sched
     input  logic          [     SPACING_W-1:0] cfg_spacing_i,
     input  logic          [CALIB_OFFSET_W-1:0] cfg_calib_offset_i,
     input  logic                               cfg_trigger_enable_i,
-    // candidates from the condition evaluator
+    // candidates from the condition evaluator, with their statistics epoch
     input  logic                               cond_sched_valid_i,
     input  candidate_t                         cond_sched_cand_i,
+    input  epoch_class_t                       stats_sched_epoch_i,
+    input  logic                               stats_sched_spill_end_i,
     // record space and capture
     input  logic                               record_sched_capture_ready_i,
     input  logic          [   RECORD_ADDR_W:0] record_sched_free_beats_i,
@@ -67,9 +69,10 @@ module sgt_sched
     output logic                               sched_ctrl_outcome_valid_o,
     output outcome_e                           sched_ctrl_outcome_o,
     output logic          [NUM_CONDITIONS-1:0] sched_ctrl_accepted_o,
-    output logic                               sched_ctrl_epoch_o,
     output logic                               sched_ctrl_strobe_o,
-    // statistics of specials and of the run-start flush
+    // statistics epochs, specials and the run-start flush
+    output epoch_class_t                       sched_stats_epoch_o,
+    output logic                               sched_stats_bank_open_o,
     output logic                               sched_stats_special_o,
     output logic                               sched_stats_special_drop_o,
     output trigger_type_e                      sched_stats_special_type_o,
@@ -100,7 +103,6 @@ module sgt_sched
     pin_tag_t                  tag;
     outcome_e                  cause;
     logic [NUM_CONDITIONS-1:0] accepted;
-    logic                      epoch;
   } death_t;
 
   function automatic cause_mask_t cause_bit(outcome_e cause);
@@ -222,12 +224,7 @@ module sgt_sched
     end
   end
 
-  assign death_entry = '{
-          tag: cand_s1.tag,
-          cause: death_cause,
-          accepted: cand_s1.accepted,
-          epoch: cand_s1.epoch
-      };
+  assign death_entry = '{tag: cand_s1.tag, cause: death_cause, accepted: cand_s1.accepted};
 
   // TIMELINE
   // The last slot ages out after 2^16 cycles, so a stored time never gets old enough for the
@@ -317,7 +314,6 @@ module sgt_sched
           accepted: cand_s1.accepted,
           record_addr: record_sched_alloc_addr_i,
           record_len: len_s1,
-          epoch: cand_s1.epoch,
           spare: '0
       };
 
@@ -517,7 +513,7 @@ module sgt_sched
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       report_valid_q <= 1'b0;
-      report_q <= '{tag: '0, cause: OUT_LATE, accepted: '0, epoch: 1'b0};
+      report_q <= '{tag: '0, cause: OUT_LATE, accepted: '0};
     end else begin
       report_valid_q <= report_from_queue || report_from_admission;
       if (report_from_queue) begin
@@ -578,7 +574,6 @@ module sgt_sched
   assign sched_ctrl_outcome_o = !release_active ? report_q.cause :
       release_pass ? OUT_ACCEPTED : drop_cause;
   assign sched_ctrl_accepted_o = release_active ? head.accepted : report_q.accepted;
-  assign sched_ctrl_epoch_o = release_active ? head.epoch : report_q.epoch;
   assign sched_ctrl_strobe_o = fire;
 
   // FLUSH COUNTS
@@ -586,10 +581,18 @@ module sgt_sched
       .clk_i                       (clk_i),
       .rst_ni                      (rst_ni),
       .run_start_i                 (run_start_i),
+      .stats_sched_spill_end_i     (stats_sched_spill_end_i),
       .cond_sched_valid_i          (cond_sched_valid_i),
       .cond_sched_accepted_i       (cond_sched_cand_i.accepted),
+      .stats_sched_epoch_i         (stats_sched_epoch_i),
+      .stage_valid_i               (cand_valid_s1),
+      .admit_i                     (admit),
+      .death_i                     (death),
       .outcome_valid_i             (sched_ctrl_outcome_valid_o),
+      .outcome_release_i           (release_active),
       .outcome_accepted_i          (sched_ctrl_accepted_o),
+      .sched_stats_epoch_o         (sched_stats_epoch_o),
+      .sched_stats_bank_open_o     (sched_stats_bank_open_o),
       .sched_stats_flush_o         (sched_stats_flush_o),
       .sched_stats_flush_open_o    (sched_stats_flush_open_o),
       .sched_stats_flush_up_o      (sched_stats_flush_up_o),

@@ -17,8 +17,10 @@ module sgt_stats
     input  logic                               ctrl_stats_spill_stop_i,
     input  sgt_time_t                          merge_stats_frontier_i,
     input  sgt_time_t                          cond_stats_ref_time_i,
-    output logic                               stats_cond_epoch_o,
-    input  logic                               sched_stats_epoch_i,
+    output epoch_class_t                       stats_sched_epoch_o,
+    output logic                               stats_sched_spill_end_o,
+    input  epoch_class_t                       sched_stats_epoch_i,
+    input  logic                               sched_stats_bank_open_i,
     // source events
     input  logic          [  NUM_LINK_ERR-1:0] rx_stats_error_i             [   NUM_SOURCES],
     input  logic          [   NUM_SOURCES-1:0] rx_stats_commit_i,
@@ -83,7 +85,6 @@ module sgt_stats
   localparam int unsigned SPECIAL_MERGED = 1;
   localparam int unsigned SPECIAL_SUPPRESSED = 2;
   localparam int unsigned SPECIAL_DROPPED = 3;
-  localparam int unsigned PENDING_COUNT_W = PENDING_ADDR_W + 2;
   localparam int unsigned DRAIN_CYCLES = 8;  // frontier past spill end to the last old outcome at the condition stage
   localparam int unsigned LINK_EVENT_DELAY = 4;  // word on the link to its commit or error at the receiver
   localparam logic [15:0] SOURCE_BASE = 16'h1000;
@@ -162,63 +163,53 @@ module sgt_stats
       || run_start_history_q[LINK_EVENT_DELAY:0] != '0;
 
   // EPOCHS AND LATCH
-  // The epoch bit turns over at every spill end. References before the spill end keep the old
-  // epoch, and their outcomes go on counting into the bank until the bank is ready.
-  logic      latch;
-  logic      epoch_q;
-  logic      end_valid_q;
-  sgt_time_t end_time_q;
-  logic      waiting_q;
-  logic      frontier_passed_q;
+  // The condition stage compares a reference with the last spill end and the one ahead of it only
+  // while references older than the last end can still reach it, which keeps both modular compares
+  // within range. A spill end makes every epoch one step older, so the outcomes of a bank replaced
+  // before it was ready are lost.
   localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
-  logic [        DRAIN_W-1:0] drain_q;
-  logic [PENDING_COUNT_W-1:0] pending_q     [2];
+
+  logic                       latch;
+  sgt_time_t                  end_time_q;
+  sgt_time_t                  prev_time_q;
+  logic                       end_open_q;  // references older than the last end can still come
+  logic                       prev_open_q;  // and older than the end ahead of it
+  logic                       waiting_q;
+  logic                       frontier_passed_q;
+  logic         [DRAIN_W-1:0] drain_q;
+  logic                       drained;
   logic                       bank_valid_q;
   logic                       bank_ready_q;
   logic                       bank_read_q;
   logic                       overwritten_q;
-  logic                       cond_epoch;
-  logic                       cond_current;
-  logic                       sched_current;
+  epoch_class_t               cond_epoch;
   logic                       bank_read;
 
   assign latch = run_start_i || ctrl_stats_spill_stop_i;
-  assign cond_epoch = (end_valid_q && time_after(
-      end_time_q, cond_stats_ref_time_i
-  )) ? !epoch_q : epoch_q;
-  assign cond_current = cond_epoch == epoch_q;
-  assign sched_current = sched_stats_epoch_i == epoch_q;
+  assign cond_epoch.ended = end_open_q && time_after(end_time_q, cond_stats_ref_time_i);
+  assign cond_epoch.lost = cond_epoch.ended && prev_open_q && time_after(
+      prev_time_q, cond_stats_ref_time_i
+  );
+  assign drained = waiting_q && frontier_passed_q && drain_q == DRAIN_W'(DRAIN_CYCLES);
   assign bank_read = ctrl_stats_read_i && ctrl_stats_addr_i[13] && bank_ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      epoch_q <= 1'b0;
-      end_valid_q <= 1'b0;
-      end_time_q <= '0;
+      end_open_q  <= 1'b0;
+      prev_open_q <= 1'b0;
+      end_time_q  <= '0;
+      prev_time_q <= '0;
     end else if (run_start_i) begin
-      end_valid_q <= 1'b0;
-    end else if (ctrl_stats_spill_stop_i) begin
-      epoch_q <= !epoch_q;
-      end_valid_q <= 1'b1;
-      end_time_q <= coarse_to_time(now_i);
-    end
-  end
-
-  for (genvar e = 0; e < 2; e++) begin : g_pending
-    logic pending_up;
-    logic pending_down;
-
-    assign pending_up   = cond_stats_candidate_i && cond_epoch == 1'(e);
-    assign pending_down = sched_stats_valid_i && sched_stats_epoch_i == 1'(e);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        pending_q[e] <= '0;
-      end else if (run_start_i) begin
-        pending_q[e] <= '0;
-      end else if (pending_up != pending_down) begin
-        pending_q[e] <= pending_up ? pending_q[e] + 1'b1 : pending_q[e] - 1'b1;
-      end
+      end_open_q  <= 1'b0;
+      prev_open_q <= 1'b0;
+    end else if (spill_end) begin
+      end_open_q  <= 1'b1;
+      prev_open_q <= end_open_q;
+      end_time_q  <= coarse_to_time(now_i);
+      prev_time_q <= end_time_q;
+    end else if (drained) begin
+      end_open_q  <= 1'b0;
+      prev_open_q <= 1'b0;
     end
   end
 
@@ -244,7 +235,7 @@ module sgt_stats
           frontier_passed_q <= !time_after(end_time_q, merge_stats_frontier_i);
         end else if (drain_q != DRAIN_W'(DRAIN_CYCLES)) begin
           drain_q <= drain_q + 1'b1;
-        end else if (pending_q[!epoch_q] == '0) begin
+        end else if (!sched_stats_bank_open_i) begin
           waiting_q <= 1'b0;
           bank_ready_q <= 1'b1;
         end
@@ -258,6 +249,21 @@ module sgt_stats
       end
     end
   end
+
+  // Outcomes of the live epoch step the live count and those of the bank epoch the bank. In a latch
+  // cycle the live count moves to the bank, so a live outcome follows it, and an outcome of the
+  // replaced bank is lost. A lost epoch is always an ended one, so the live steps take only the
+  // first compare and the second one reaches only the bank steps.
+  logic cond_live;
+  logic cond_bank;
+  logic sched_live;
+  logic sched_bank;
+
+  assign cond_live = !cond_epoch.ended && !latch;
+  assign cond_bank = latch ? !cond_epoch.ended : cond_epoch.ended && !cond_epoch.lost;
+  assign sched_live = !sched_stats_epoch_i.ended && !latch;
+  assign sched_bank = latch ? !sched_stats_epoch_i.ended :
+      sched_stats_epoch_i.ended && !sched_stats_epoch_i.lost;
 
   // EVENT DECODE
   logic [NUM_CAUSES-1:0] cond_dead;
@@ -350,23 +356,22 @@ module sgt_stats
   logic     global_bank_step[GLOBAL_COUNTERS];
 
   always_comb begin
-    global_live_step[GLOBAL_REFERENCES] = epoch_live_step(cond_stats_valid_i, cond_current, latch);
-    global_bank_step[GLOBAL_REFERENCES] = epoch_bank_step(cond_stats_valid_i, cond_current, latch);
-    global_live_step[GLOBAL_NOMATCH] = epoch_live_step(cond_nomatch, cond_current, latch);
-    global_bank_step[GLOBAL_NOMATCH] = epoch_bank_step(cond_nomatch, cond_current, latch);
-    global_live_step[GLOBAL_PRESCALED] = epoch_live_step(cond_prescaled, cond_current, latch);
-    global_bank_step[GLOBAL_PRESCALED] = epoch_bank_step(cond_prescaled, cond_current, latch);
-    global_live_step[GLOBAL_ACCEPTED] = epoch_live_step(sched_accepted, sched_current, latch);
-    global_bank_step[GLOBAL_ACCEPTED] = epoch_bank_step(sched_accepted, sched_current, latch);
+    global_live_step[GLOBAL_REFERENCES] = cond_stats_valid_i && cond_live;
+    global_bank_step[GLOBAL_REFERENCES] = cond_stats_valid_i && cond_bank;
+    global_live_step[GLOBAL_NOMATCH] = cond_nomatch && cond_live;
+    global_bank_step[GLOBAL_NOMATCH] = cond_nomatch && cond_bank;
+    global_live_step[GLOBAL_PRESCALED] = cond_prescaled && cond_live;
+    global_bank_step[GLOBAL_PRESCALED] = cond_prescaled && cond_bank;
+    global_live_step[GLOBAL_ACCEPTED] = sched_accepted && sched_live;
+    global_bank_step[GLOBAL_ACCEPTED] = sched_accepted && sched_bank;
     for (int k = 0; k < NUM_CAUSES; k++) begin
-      global_live_step[GLOBAL_DEAD_BASE+k] = epoch_live_step(cond_dead[k], cond_current, latch) |
-          epoch_live_step(sched_dead[k], sched_current, latch);
-      global_bank_step[GLOBAL_DEAD_BASE+k] = epoch_bank_step(cond_dead[k], cond_current, latch) |
-          epoch_bank_step(sched_dead[k], sched_current, latch);
+      global_live_step[GLOBAL_DEAD_BASE+k] = (cond_dead[k] && cond_live) || (sched_dead[k] && sched_live);
+      global_bank_step[GLOBAL_DEAD_BASE+k] = (cond_dead[k] && cond_bank) || (sched_dead[k] && sched_bank);
     end
   end
 
-  // The flush counter takes the open count with the arrival and outcome of the run-start cycle.
+  // The flush counter takes the open count of the live epoch with the arrival and outcome of the
+  // run-start cycle, so the bank latched at run start keeps the flushes of its own references.
   logic [FLUSH_COUNT_W+1:0] global_flush_step;
 
   assign global_flush_step = {
@@ -460,11 +465,13 @@ module sgt_stats
         .rst_ni                  (rst_ni),
         .latch_i                 (latch),
         .cond_stats_valid_i      (cond_stats_valid_i),
-        .cond_current_i          (cond_current),
+        .cond_live_i             (cond_live),
+        .cond_bank_i             (cond_bank),
         .cond_stats_matched_i    (cond_stats_matched_i[g*COND_GROUP+:COND_GROUP]),
         .cond_stats_accepted_i   (cond_stats_accepted_i[g*COND_GROUP+:COND_GROUP]),
         .cond_dead_i             (cond_dead),
-        .sched_current_i         (sched_current),
+        .sched_live_i            (sched_live),
+        .sched_bank_i            (sched_bank),
         .sched_accepted_i        (sched_accepted),
         .sched_stats_accepted_i  (sched_stats_accepted_i[g*COND_GROUP+:COND_GROUP]),
         .sched_dead_i            (sched_dead),
@@ -580,7 +587,8 @@ module sgt_stats
     end
   end
 
-  assign stats_cond_epoch_o = cond_epoch;
+  assign stats_sched_epoch_o = cond_epoch;
+  assign stats_sched_spill_end_o = spill_end;
   assign stats_ctrl_bank_ready_o = bank_ready_q;
   assign stats_ctrl_bank_overwritten_o = overwritten_q;
 

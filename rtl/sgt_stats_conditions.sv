@@ -13,12 +13,14 @@ module sgt_stats_conditions
     input  logic                        latch_i,
     // outcomes at the condition stage
     input  logic                        cond_stats_valid_i,
-    input  logic                        cond_current_i,
+    input  logic                        cond_live_i,
+    input  logic                        cond_bank_i,
     input  logic [GROUP_CONDITIONS-1:0] cond_stats_matched_i,
     input  logic [GROUP_CONDITIONS-1:0] cond_stats_accepted_i,
     input  logic [      NUM_CAUSES-1:0] cond_dead_i,
     // outcomes at admission and release
-    input  logic                        sched_current_i,
+    input  logic                        sched_live_i,
+    input  logic                        sched_bank_i,
     input  logic                        sched_accepted_i,
     input  logic [GROUP_CONDITIONS-1:0] sched_stats_accepted_i,
     input  logic [      NUM_CAUSES-1:0] sched_dead_i,
@@ -66,17 +68,17 @@ module sgt_stats_conditions
     };
 
     always_comb begin
-      cond_live_step[COND_RAW] = epoch_live_step(raw, cond_current_i, latch_i);
-      cond_bank_step[COND_RAW] = epoch_bank_step(raw, cond_current_i, latch_i);
-      cond_live_step[COND_PRESCALED] = epoch_live_step(prescaled, cond_current_i, latch_i);
-      cond_bank_step[COND_PRESCALED] = epoch_bank_step(prescaled, cond_current_i, latch_i);
-      cond_live_step[COND_ACCEPTED] = epoch_live_step(accepted, sched_current_i, latch_i);
-      cond_bank_step[COND_ACCEPTED] = epoch_bank_step(accepted, sched_current_i, latch_i);
+      cond_live_step[COND_RAW] = raw && cond_live_i;
+      cond_bank_step[COND_RAW] = raw && cond_bank_i;
+      cond_live_step[COND_PRESCALED] = prescaled && cond_live_i;
+      cond_bank_step[COND_PRESCALED] = prescaled && cond_bank_i;
+      cond_live_step[COND_ACCEPTED] = accepted && sched_live_i;
+      cond_bank_step[COND_ACCEPTED] = accepted && sched_bank_i;
       for (int k = 0; k < NUM_CAUSES; k++) begin
-        cond_live_step[COND_DEAD_BASE+k] = epoch_live_step(cond_dead[k], cond_current_i, latch_i) |
-            epoch_live_step(sched_dead[k], sched_current_i, latch_i);
-        cond_bank_step[COND_DEAD_BASE+k] = epoch_bank_step(cond_dead[k], cond_current_i, latch_i) |
-            epoch_bank_step(sched_dead[k], sched_current_i, latch_i);
+        cond_live_step[COND_DEAD_BASE+k] = (cond_dead[k] && cond_live_i) ||
+            (sched_dead[k] && sched_live_i);
+        cond_bank_step[COND_DEAD_BASE+k] = (cond_dead[k] && cond_bank_i) ||
+            (sched_dead[k] && sched_bank_i);
       end
     end
 

@@ -58,7 +58,7 @@ A reference that ends here pulses ``cond_merge_resolve_o`` with its tag, which r
 merge, and ``cond_ctrl_outcome_valid_o`` with the outcome code and the matched and accepted vectors for
 the counters. A candidate pulses only ``cond_sched_valid_o``. Its ``candidate_t`` carries the reference
 time, tag, matched and accepted vectors, the late, incomplete and truncated masks and the ranges, with
-epoch 0. The scheduler reports its outcome later. ``cfg_trigger_enable_i`` is expected to be low whenever
+the spare bit 0. The scheduler reports its outcome later. ``cfg_trigger_enable_i`` is expected to be low whenever
 the run is not active, since the evaluator has no separate run input.
 
 The matched, accepted and tag outputs for the control and merge ports are taken from the candidate

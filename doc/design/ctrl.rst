@@ -68,16 +68,17 @@ registers). A latch copies live to bank in one cycle, which a single-port RAM co
 
 The flush counters (the global one and one per condition) take their flush step on a port of their
 own (``FLUSH_STEPS`` of ``sgt_stats_counter``). The step is not the flush count itself but the open
-count of ``sgt_sched_flush`` (a register) with the arrival and outcome bits of the cycle:
+count of ``sgt_sched_flush`` (a register) with the arrival and outcome bits of the cycle, all of
+candidates of the live epoch:
 
 =====================================  =================================================================
 Port of ``sgt_stats``                  Meaning
 =====================================  =================================================================
 ``sched_stats_flush_i``                run start in the Central build, 0 in the Local build
-``sched_stats_flush_open_i[c]``        candidates of condition c without an outcome (12 bits, register)
+``sched_stats_flush_open_i[c]``        open candidates accepted by c (12 bits, register)
 ``sched_stats_flush_up_i[c]``          a candidate accepted by c leaves the condition stage
 ``sched_stats_flush_down_i[c]``        an outcome event of a candidate accepted by c
-``sched_stats_flush_open_all_i``       candidates without an outcome, in all (12 bits, register)
+``sched_stats_flush_open_all_i``       open candidates, in all (12 bits, register)
 ``sched_stats_flush_up_all_i``         a candidate leaves the condition stage
 ``sched_stats_flush_down_all_i``       an outcome event
 =====================================  =================================================================
@@ -111,18 +112,35 @@ cells and +4.493 ns, with its worst path from ``sched_stats_flush_open_i`` throu
 (about 1.5 ns) into a bank register. The form in the tree, with the carry-save constant, has not
 been timed, and the whole build has not been synthesized with either form.
 
-The statistics epoch is one bit that turns over at every spill end. The condition stage output takes
-the epoch by comparing T with the spill-end time, and the candidate carries it through the scheduler.
-An outcome of the current epoch adds to the live counter, and one of the previous epoch to the bank.
-Two counters of pending candidates per epoch (condition-stage candidates in, scheduler outcomes out)
-tell when the ended epoch is empty.
+A reference is of the live epoch from the last spill end on, of the bank epoch before it, and lost
+before the spill end ahead of that (``epoch_class_t``, bits ended and lost). The condition stage
+output compares T with both spill-end times, and only while a reference older than the last end can
+still arrive, that is until the drain after the frontier has passed it. So the modular compares never
+see times further apart than the merge lag. The live steps take only the first compare, and the
+second reaches only the bank steps, so the path from ``cond_stats_ref_time_i`` keeps one compare.
 
-==================  =========================================================================
-Limit               Reason
-==================  =========================================================================
-two epochs          a spill end before the previous bank is ready ends that bank's collection
-drain of 8 cycles   frontier past the spill end to the last old reference at the condition stage
-==================  =========================================================================
+The scheduler keeps the epochs in ``sgt_sched_flush`` without carrying them in the candidate or the
+pending entry. The admission stage holds the epoch of its candidate. The release queue and the death
+queue keep their candidates in reference order, so each holds its lost candidates first, then those
+of the bank, then the live ones. Each queue keeps three counts from its head (all, ended, lost), and a
+spill end copies all into ended and ended into lost. The epoch of an outcome is then two zero tests
+of registers, and the bank is ready once no candidate of the bank epoch is left in the stage or the
+queues. This is exact for any number of spill ends in the life of a candidate, at six 12-bit counters
+and two bits, and ``sched_flush_epochs`` proves it against a ghost of every candidate's epoch. A wider tag would need an open count per value and would still run out when spill ends
+come closer together than L. The open counts of the flush unit count only the live epoch and restart
+at every spill end, so a run start adds to its bank exactly the flushes of its own references.
+
+=====================  ======================================================================
+Limit                  Reason
+=====================  ======================================================================
+reference order        the outcome queues class candidates by position (asserted by the
+                       scheduler checker)
+drain of 8 cycles      frontier past the spill end to the last old reference at the condition stage
+=====================  ======================================================================
+
+The live arrival bit of the flush unit comes from the first epoch compare and selects the flush sums
+of the 17 flush counters at run start, next to the live steps it already drove. This path has not
+been timed.
 
 Area of the bank
 ----------------

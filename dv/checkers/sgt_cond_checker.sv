@@ -154,7 +154,7 @@ module sgt_cond_checker
   assert_candidate_fields :
   assert property (cond_sched_valid_o |->
                    cond_sched_cand_o.ref_time == ref_time_q && cond_sched_cand_o.tag == tag_q &&
-                   cond_sched_cand_o.epoch == 1'b0 && cond_sched_cand_o.late == late_q &&
+                   cond_sched_cand_o.spare == 1'b0 && cond_sched_cand_o.late == late_q &&
                    cond_sched_cand_o.incomplete == incomplete_q &&
                    cond_sched_cand_o.truncated == truncated_q && cond_sched_cand_o.ranges == ranges_q);
 

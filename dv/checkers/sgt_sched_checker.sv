@@ -15,6 +15,8 @@ module sgt_sched_checker
     input logic                                cond_sched_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */  // only tags, times, vectors and counts are checked
     input candidate_t                          cond_sched_cand_i,
+    input epoch_class_t                        stats_sched_epoch_i,
+    input logic                                stats_sched_spill_end_i,
     input logic                                record_sched_capture_ready_i,
     input logic          [    RECORD_ADDR_W:0] record_sched_free_beats_i,
     input logic          [  RECORD_ADDR_W-1:0] record_sched_alloc_addr_i,
@@ -46,8 +48,9 @@ module sgt_sched_checker
     input logic                                sched_ctrl_outcome_valid_o,
     input outcome_e                            sched_ctrl_outcome_o,
     input logic          [ NUM_CONDITIONS-1:0] sched_ctrl_accepted_o,
-    input logic                                sched_ctrl_epoch_o,
     input logic                                sched_ctrl_strobe_o,
+    input epoch_class_t                        sched_stats_epoch_o,
+    input logic                                sched_stats_bank_open_o,
     input logic                                special_sched_req_i,
     input trigger_type_e                       special_sched_type_i,
     input logic                                sched_special_place_o,
@@ -98,7 +101,7 @@ module sgt_sched_checker
     logic [NUM_CONDITIONS-1:0] accepted;
     logic [RECORD_ADDR_W-1:0]  record_addr;
     logic [RECORD_LEN_W-1:0]   record_len;
-    logic                      epoch;
+    epoch_class_t              epoch;
   } reservation_t;
 
   function automatic logic is_release_cause(outcome_e cause);
@@ -336,6 +339,37 @@ module sgt_sched_checker
   logic                              calib_busy_q;
   coarse_t                           calib_slot_q;
   logic         [NUM_CONDITIONS-1:0] tag_accepted_q      [PIN_DEPTH];
+  epoch_class_t                      tag_epoch_q         [PIN_DEPTH];
+  sgt_time_t                         last_ref_q;
+  logic                              last_ref_valid_q;
+
+  // EPOCH OF EACH CANDIDATE
+  // A spill end makes every candidate one epoch older, the one arriving in its cycle included.
+  always_ff @(posedge clk_i) begin
+    for (int t = 0; t < PIN_DEPTH; t++) begin
+      if (cond_sched_valid_i && cond_sched_cand_i.tag == pin_tag_t'(t)) begin
+        tag_epoch_q[t] <= stats_sched_spill_end_i ? epoch_older(stats_sched_epoch_i) :
+            stats_sched_epoch_i;
+      end else if (stats_sched_spill_end_i) begin
+        tag_epoch_q[t] <= epoch_older(tag_epoch_q[t]);
+      end
+    end
+  end
+
+  // The outcome queues class their candidates by position, which needs arrivals in reference order.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_ref_valid_q <= 1'b0;
+      last_ref_q <= '0;
+    end else if (run_start_i) begin
+      last_ref_valid_q <= 1'b0;
+    end else if (cond_sched_valid_i) begin
+      assert (!last_ref_valid_q || !time_after(last_ref_q, cond_sched_cand_i.ref_time))
+      else $error("candidate at %h after one at %h", cond_sched_cand_i.ref_time, last_ref_q);
+      last_ref_valid_q <= 1'b1;
+      last_ref_q <= cond_sched_cand_i.ref_time;
+    end
+  end
 
   // The spacing is held to the setting once it has been stable for longer than any reservation.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -370,6 +404,15 @@ module sgt_sched_checker
       calib_slot_q <= '0;
     end else begin
       automatic logic [PIN_DEPTH-1:0] outstanding = outstanding_q;
+      automatic logic bank_open = 1'b0;
+
+      // candidates of the bank epoch in the scheduler
+      foreach (shadow_q[i]) bank_open |= shadow_q[i].epoch == EPOCH_BANK;
+      for (int t = 0; t < PIN_DEPTH; t++) begin
+        bank_open |= outstanding_q[t] && tag_epoch_q[t] == EPOCH_BANK;
+      end
+      assert (sched_stats_bank_open_o == bank_open)
+      else $error("bank open flag %0b, expected %0b", sched_stats_bank_open_o, bank_open);
 
       // strobe spacing in cycles, across run start too
       if (sched_dist_fire_o) begin
@@ -385,20 +428,25 @@ module sgt_sched_checker
       end
 
       if (run_start_i) begin
-        // flush counts: reservations, the candidate arriving now and deaths not yet reported
+        // flush counts of the live epoch: reservations, the candidate arriving now and deaths not
+        // yet reported
+        automatic logic arrive_live = cond_sched_valid_i && stats_sched_epoch_i == EPOCH_LIVE;
         automatic
-        int unsigned
-        total = shadow_q.size() + $countones(
-            outstanding_q
-        ) + int'(cond_sched_valid_i) - int'(sched_merge_resolve_o);
+        logic
+        resolve_live = sched_merge_resolve_o && tag_epoch_q[sched_merge_resolve_tag_o] == EPOCH_LIVE;
+        automatic int unsigned total = int'(arrive_live) - int'(resolve_live);
+        foreach (shadow_q[i]) total += int'(shadow_q[i].epoch == EPOCH_LIVE);
+        for (int t = 0; t < PIN_DEPTH; t++) begin
+          total += int'(outstanding_q[t] && tag_epoch_q[t] == EPOCH_LIVE);
+        end
         for (int c = 0; c < NUM_CONDITIONS; c++) begin
           automatic int unsigned count = 0;
-          foreach (shadow_q[i]) count += int'(shadow_q[i].accepted[c]);
+          foreach (shadow_q[i]) count += int'(shadow_q[i].epoch == EPOCH_LIVE && shadow_q[i].accepted[c]);
           for (int t = 0; t < PIN_DEPTH; t++) begin
-            count += int'(outstanding_q[t] && tag_accepted_q[t][c]);
+            count += int'(outstanding_q[t] && tag_epoch_q[t] == EPOCH_LIVE && tag_accepted_q[t][c]);
           end
-          count += int'(cond_sched_valid_i && cond_sched_cand_i.accepted[c]);
-          count -= int'(sched_merge_resolve_o && sched_ctrl_accepted_o[c]);
+          count += int'(arrive_live && cond_sched_cand_i.accepted[c]);
+          count -= int'(resolve_live && sched_ctrl_accepted_o[c]);
           assert (flush_count[c] == FLUSH_COUNT_W'(count))
           else
             $error("flush count of condition %0d is %0d, expected %0d", c, flush_count[c], count);
@@ -485,7 +533,7 @@ module sgt_sched_checker
             assert (shadow_q[0].record_addr == sched_record_release_addr_o &&
                     shadow_q[0].record_len == sched_record_release_len_o &&
                     shadow_q[0].accepted == sched_ctrl_accepted_o &&
-                    shadow_q[0].epoch == sched_ctrl_epoch_o)
+                    shadow_q[0].epoch == sched_stats_epoch_o)
             else $error("release entry differs from its reservation");
             void'(shadow_q.pop_front());
           end
@@ -504,6 +552,8 @@ module sgt_sched_checker
         if (sched_merge_resolve_o) begin
           assert (outstanding[sched_merge_resolve_tag_o])
           else $error("death of tag %0d that is not in the scheduler", sched_merge_resolve_tag_o);
+          assert (tag_epoch_q[sched_merge_resolve_tag_o] == sched_stats_epoch_o)
+          else $error("death of tag %0d reported in another epoch", sched_merge_resolve_tag_o);
           outstanding[sched_merge_resolve_tag_o] = 1'b0;
         end
 
@@ -548,7 +598,7 @@ module sgt_sched_checker
           shadow_q.push_back('{slot: slot, accepted: sched_record_capture_cand_o.accepted,
                              record_addr: sched_record_capture_addr_o,
                              record_len: sched_record_capture_len_o,
-                             epoch: sched_record_capture_cand_o.epoch});
+                             epoch: tag_epoch_q[sched_record_capture_cand_o.tag]});
           shadow_last_slot_q  <= slot;
           shadow_last_valid_q <= 1'b1;
         end
@@ -561,6 +611,9 @@ module sgt_sched_checker
           tag_accepted_q[cond_sched_cand_i.tag] <= cond_sched_cand_i.accepted;
         end
 
+        if (stats_sched_spill_end_i) begin
+          foreach (shadow_q[i]) shadow_q[i].epoch = epoch_older(shadow_q[i].epoch);
+        end
         outstanding_q <= outstanding;
       end
     end

@@ -8,19 +8,32 @@ module sgt_stats_checker
     input logic rst_ni,
     input logic run_start_i,
     input logic sched_stats_flush_i,
+    input coarse_t now_i,
     input logic latch,
-    input logic epoch_q,
-    input logic cond_epoch,
+    input logic spill_end,
+    input logic drained,
+    input logic waiting_q,
+    input sgt_time_t cond_stats_ref_time_i,
+    input epoch_class_t cond_epoch,
     input logic cond_stats_valid_i,
     input logic cond_stats_candidate_i,
     input logic sched_stats_valid_i,
-    input logic sched_stats_epoch_i,
+    input epoch_class_t sched_stats_epoch_i,
+    input logic sched_stats_bank_open_i,
     input logic bank_ready_q,
     input logic bank_valid_q,
     input logic overwritten_q
 );
 
-  localparam int unsigned OPEN_W = 10;
+  localparam int unsigned OPEN_W = 13;
+  localparam int unsigned CLASSES = 3;
+  localparam int unsigned CLASS_LIVE = 0;
+  localparam int unsigned CLASS_BANK = 1;
+  localparam int unsigned CLASS_LOST = 2;
+
+  function automatic int unsigned class_index(epoch_class_t epoch);
+    return epoch.lost ? CLASS_LOST : epoch.ended ? CLASS_BANK : CLASS_LIVE;
+  endfunction
 
   default clocking cb @(posedge clk_i);
   endclocking
@@ -29,31 +42,108 @@ module sgt_stats_checker
   default disable iff (!rst_ni);
   /* verilator lint_on SYNCASYNCNET */
 
-  // OPEN CANDIDATES PER EPOCH
-  // A candidate opens at its condition outcome and closes at its admission or release outcome.
-  logic [OPEN_W-1:0] open_q[2];
+  // EPOCH OF A REFERENCE
+  // The epoch is rebuilt from the reference time against every spill end of the run: live from the
+  // last one on, bank from the one before, lost before that.
+  sgt_time_t last_end_q;
+  sgt_time_t prev_end_q;
+  int unsigned ends_q;
+  logic after_drain_q;
+  epoch_class_t expected_epoch;
 
-  for (genvar e = 0; e < 2; e++) begin : g_open
-    logic open_up;
-    logic open_down;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ends_q <= 0;
+      after_drain_q <= 1'b0;
+      last_end_q <= '0;
+      prev_end_q <= '0;
+    end else if (run_start_i) begin
+      ends_q <= 0;
+      after_drain_q <= 1'b0;
+    end else if (spill_end) begin
+      ends_q <= ends_q + 1;
+      after_drain_q <= 1'b0;
+      last_end_q <= coarse_to_time(now_i);
+      prev_end_q <= last_end_q;
+    end else if (drained) begin
+      after_drain_q <= 1'b1;
+    end
+  end
 
-    assign open_up   = cond_stats_candidate_i && cond_epoch == 1'(e);
-    assign open_down = sched_stats_valid_i && sched_stats_epoch_i == 1'(e);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        open_q[e] <= '0;
-      end else if (run_start_i) begin
-        open_q[e] <= '0;
-      end else begin
-        open_q[e] <= open_q[e] + OPEN_W'(open_up) - OPEN_W'(open_down);
+  always_comb begin
+    expected_epoch = EPOCH_LIVE;
+    if (ends_q >= 1 && time_after(last_end_q, cond_stats_ref_time_i)) begin
+      expected_epoch = EPOCH_BANK;
+      if (ends_q >= 2 && time_after(prev_end_q, cond_stats_ref_time_i)) begin
+        expected_epoch.lost = 1'b1;
       end
     end
-
-    assert_close_after_open :
-    assert property (open_down && !run_start_i |-> open_q[e] != '0 || open_up)
-    else $error("outcome of epoch %0d with no candidate of it open", e);
   end
+
+  assert_condition_epoch :
+  assert property (cond_stats_valid_i |-> cond_epoch == expected_epoch)
+  else
+    $error(
+        "reference at %h of epoch %0d, expected %0d",
+        cond_stats_ref_time_i,
+        class_index(
+            cond_epoch
+        ),
+        class_index(
+            expected_epoch
+        )
+    );
+
+  assert_no_old_reference_after_drain :
+  assert property (after_drain_q && cond_stats_valid_i |-> expected_epoch == EPOCH_LIVE)
+  else $error("reference at %h older than the spill end after the drain", cond_stats_ref_time_i);
+
+  // OPEN CANDIDATES PER EPOCH
+  // A candidate opens at its condition outcome and closes at its admission or release outcome. A
+  // spill end makes every open candidate one epoch older after the events of its cycle.
+  logic [OPEN_W-1:0] open_q[CLASSES];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int k = 0; k < CLASSES; k++) begin
+        open_q[k] <= '0;
+      end
+    end else if (run_start_i) begin
+      for (int k = 0; k < CLASSES; k++) begin
+        open_q[k] <= '0;
+      end
+    end else begin
+      automatic logic [OPEN_W-1:0] open[CLASSES] = open_q;
+      if (cond_stats_candidate_i) begin
+        open[class_index(cond_epoch)] += 1'b1;
+      end
+      if (sched_stats_valid_i) begin
+        open[class_index(sched_stats_epoch_i)] -= 1'b1;
+      end
+      if (spill_end) begin
+        open[CLASS_LOST] += open[CLASS_BANK];
+        open[CLASS_BANK] = open[CLASS_LIVE];
+        open[CLASS_LIVE] = '0;
+      end
+      open_q <= open;
+    end
+  end
+
+  assert_close_after_open :
+  assert property (sched_stats_valid_i && !run_start_i |-> open_q[class_index(
+      sched_stats_epoch_i
+  )] != '0 || (cond_stats_candidate_i && cond_epoch == sched_stats_epoch_i))
+  else
+    $error("outcome of epoch %0d with no candidate of it open", class_index(sched_stats_epoch_i));
+
+  assert_bank_open :
+  assert property (!$past(run_start_i) |-> sched_stats_bank_open_i == (open_q[CLASS_BANK] != '0))
+  else
+    $error(
+        "bank open flag %0b with %0d candidates of the bank epoch open",
+        sched_stats_bank_open_i,
+        open_q[CLASS_BANK]
+    );
 
   // FLUSH
   // A flush counter takes its flush count only in a latch cycle, so the flag must be the run start.
@@ -64,16 +154,21 @@ module sgt_stats_checker
 
   // BANK READY
   assert_ready_with_closed_epoch :
-  assert property ($rose(bank_ready_q) && !$past(run_start_i) |-> open_q[!epoch_q] == '0)
-  else $error("bank ready with %0d candidates of its epoch open", open_q[!epoch_q]);
+  assert property ($rose(bank_ready_q) && !$past(run_start_i) |-> open_q[CLASS_BANK] == '0)
+  else $error("bank ready with %0d candidates of its epoch open", open_q[CLASS_BANK]);
 
   assert_no_condition_outcome_into_ready_bank :
-  assert property (bank_ready_q && !latch |-> !(cond_stats_valid_i && cond_epoch != epoch_q))
+  assert property (bank_ready_q && !latch |-> !(cond_stats_valid_i && cond_epoch == EPOCH_BANK))
   else $error("condition outcome of the bank epoch after the bank was ready");
 
   assert_no_admission_into_ready_bank :
-  assert property (bank_ready_q && !latch |-> !(sched_stats_valid_i && sched_stats_epoch_i != epoch_q))
+  assert property (bank_ready_q && !latch |->
+                   !(sched_stats_valid_i && sched_stats_epoch_i == EPOCH_BANK))
   else $error("admission or release outcome of the bank epoch after the bank was ready");
+
+  assert_bank_epoch_while_waiting :
+  assert property (cond_stats_valid_i && cond_epoch == EPOCH_BANK |-> waiting_q)
+  else $error("reference of the bank epoch with no bank collecting");
 
   assert_ready_after_latch :
   assert property (bank_ready_q |-> bank_valid_q)
@@ -103,18 +198,23 @@ endmodule
 bind sgt_stats sgt_stats_checker #(
     .LOCAL_BUILD(LOCAL_BUILD)
 ) u_stats_checker (
-    .clk_i                 (clk_i),
-    .rst_ni                (rst_ni),
-    .run_start_i           (run_start_i),
-    .sched_stats_flush_i   (sched_stats_flush_i),
-    .latch                 (latch),
-    .epoch_q               (epoch_q),
-    .cond_epoch            (cond_epoch),
-    .cond_stats_valid_i    (cond_stats_valid_i),
-    .cond_stats_candidate_i(cond_stats_candidate_i),
-    .sched_stats_valid_i   (sched_stats_valid_i),
-    .sched_stats_epoch_i   (sched_stats_epoch_i),
-    .bank_ready_q          (bank_ready_q),
-    .bank_valid_q          (bank_valid_q),
-    .overwritten_q         (overwritten_q)
+    .clk_i                  (clk_i),
+    .rst_ni                 (rst_ni),
+    .run_start_i            (run_start_i),
+    .sched_stats_flush_i    (sched_stats_flush_i),
+    .now_i                  (now_i),
+    .latch                  (latch),
+    .spill_end              (spill_end),
+    .drained                (drained),
+    .waiting_q              (waiting_q),
+    .cond_stats_ref_time_i  (cond_stats_ref_time_i),
+    .cond_epoch             (cond_epoch),
+    .cond_stats_valid_i     (cond_stats_valid_i),
+    .cond_stats_candidate_i (cond_stats_candidate_i),
+    .sched_stats_valid_i    (sched_stats_valid_i),
+    .sched_stats_epoch_i    (sched_stats_epoch_i),
+    .sched_stats_bank_open_i(sched_stats_bank_open_i),
+    .bank_ready_q           (bank_ready_q),
+    .bank_valid_q           (bank_valid_q),
+    .overwritten_q          (overwritten_q)
 );

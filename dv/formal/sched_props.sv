@@ -17,6 +17,8 @@ module sched_props
     input logic                               cfg_trigger_enable_i,
     input logic                               cond_sched_valid_i,
     input candidate_t                         cond_sched_cand_i,
+    input epoch_class_t                       stats_sched_epoch_i,
+    input logic                               stats_sched_spill_end_i,
     input logic                               record_sched_capture_ready_i,
     input logic          [   RECORD_ADDR_W:0] record_sched_free_beats_i,
     input logic          [ RECORD_ADDR_W-1:0] record_sched_alloc_addr_i,
@@ -76,8 +78,9 @@ module sched_props
   logic sched_ctrl_outcome_valid;
   outcome_e sched_ctrl_outcome;
   logic [NUM_CONDITIONS-1:0] sched_ctrl_accepted;
-  logic sched_ctrl_epoch;
   logic sched_ctrl_strobe;
+  epoch_class_t sched_stats_epoch;
+  logic sched_stats_bank_open;
   logic sched_stats_special;
   logic sched_stats_special_drop;
   trigger_type_e sched_stats_special_type;
@@ -102,6 +105,8 @@ module sched_props
       .cfg_trigger_enable_i              (cfg_trigger_enable_i),
       .cond_sched_valid_i                (cond_sched_valid_i),
       .cond_sched_cand_i                 (cond_sched_cand_i),
+      .stats_sched_epoch_i               (stats_sched_epoch_i),
+      .stats_sched_spill_end_i           (stats_sched_spill_end_i),
       .record_sched_capture_ready_i      (record_sched_capture_ready_i),
       .record_sched_free_beats_i         (record_sched_free_beats_i),
       .record_sched_alloc_addr_i         (record_sched_alloc_addr_i),
@@ -147,8 +152,9 @@ module sched_props
       .sched_ctrl_outcome_valid_o        (sched_ctrl_outcome_valid),
       .sched_ctrl_outcome_o              (sched_ctrl_outcome),
       .sched_ctrl_accepted_o             (sched_ctrl_accepted),
-      .sched_ctrl_epoch_o                (sched_ctrl_epoch),
       .sched_ctrl_strobe_o               (sched_ctrl_strobe),
+      .sched_stats_epoch_o               (sched_stats_epoch),
+      .sched_stats_bank_open_o           (sched_stats_bank_open),
       .sched_stats_special_o             (sched_stats_special),
       .sched_stats_special_drop_o        (sched_stats_special_drop),
       .sched_stats_special_type_o        (sched_stats_special_type),
