@@ -802,6 +802,14 @@ tracked case is reached within the bound.
      - smtbmc yices
      - pass, 14 s
      - ``sched_pending_queue``
+   * - The flush unit reports for every outcome the epoch its candidate has in a ghost of the stage
+       and both outcome queues, its bank open flag and live open count follow the ghost, and spill
+       ends and run starts may come in any cycle. Arrivals in reference order are assumed.
+     - ``sgt_sched_flush``
+     - unbounded, k-induction (k = 3)
+     - smtbmc yices
+     - pass, 1 s
+     - ``sched_flush_epochs``
    * - A release always takes a reservation and either strobes or drops it, the scheduler never
        admits into a full pending queue, and the queue never holds more than its depth.
      - ``sgt_sched``
