@@ -143,9 +143,9 @@ if [ ${#units[@]} -eq 0 ]; then
 fi
 
 # ROWS
-declare -A build_of parts_of
+declare -A build_of parts_of params_of
 rows=()
-while read -r unit build third _; do
+while read -r unit build third _ _ sixth _; do
   if [ -n "${build_of[$unit]:-}" ]; then
     echo "FAIL pnr $unit: listed twice in $list"
     exit 1
@@ -157,6 +157,7 @@ while read -r unit build third _; do
     echo "FAIL pnr $unit: build '$build' is neither parts nor a file list rtl/sgt_<build>.f"
     exit 1
   fi
+  [ "$build" = parts ] || params_of[$unit]=${sixth:--}
   build_of[$unit]=$build
   rows+=("$unit")
 done < <(awk '!/^#/ && NF' "$list")
@@ -242,20 +243,33 @@ row_result() {
   done
   echo $result
 }
+# Parts laid out with top parameters, which stand for their modules at reduced sizes
+reduced_parts() {
+  local part
+  for part in ${parts_of[$1]}; do
+    if [ "${build_of[$part]}" = parts ]; then
+      reduced_parts "$part"
+    elif [ "${params_of[$part]}" != - ]; then
+      echo "$part at ${params_of[$part]}"
+    fi
+  done
+}
 passed=0
 failed=0
 skipped=0
 for unit in "${units[@]}"; do
   result=$(row_result "$unit")
   if [ "${build_of[$unit]}" = parts ]; then
+    reduced=$(reduced_parts "$unit" | paste -sd ';' | sed 's/;/, /g')
+    note=${reduced:+, on parts reduced from their module defaults: $reduced}
     reasons=()
     for part in ${parts_of[$unit]}; do
       [ "$(row_result "$part")" = "$result" ] && reasons+=("$part${hash_of[$part]:+ at ${hash_of[$part]}}")
     done
     case $result in
-      pass) echo "PASS pnr $unit: all parts pass at their present hashes" ;;
-      fail) echo "FAIL pnr $unit: ${reasons[*]} failed" ;;
-      none) echo "NOT RUN pnr $unit: ${reasons[*]} not run" ;;
+      pass) echo "PASS pnr $unit: all parts pass at their present hashes$note" ;;
+      fail) echo "FAIL pnr $unit: ${reasons[*]} failed$note" ;;
+      none) echo "NOT RUN pnr $unit: ${reasons[*]} not run$note" ;;
     esac
   fi
   case $result in

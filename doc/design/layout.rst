@@ -453,7 +453,13 @@ sgt_throttle           32,794              the whole module                     
 The last three rows of ``syn/pnr_units.txt`` are taken as their parts. ``sgt_record`` names its
 five units, since the record builder has no logic beside them. ``sgt_central`` and ``sgt_local``
 name, for every module of their build, a row that lays it out whole, inside a larger unit, at fewer
-sources or as ``sgt_record``. The parts rows leave out:
+sources or as ``sgt_record``. Six rows are reduced: ``sgt_merge`` at one source, ``sgt_coinc``,
+``sgt_ctrl`` and ``sgt_stats`` at two (``sgt_stats`` without its condition and special counter
+groups), and ``sgt_horizon`` and ``sgt_record_assembler`` at eight, against sixteen sources in the
+Central build and eight in the Local build. ``sgt_central`` thus stands on all six, ``sgt_local`` on
+``sgt_merge``, ``sgt_coinc``, ``sgt_ctrl`` and ``sgt_stats``, and ``sgt_record`` on
+``sgt_record_assembler``. The verdict line of a parts row names the parts below it that carry top
+parameters. The parts rows leave out:
 
 ================  =====  ====================================================================
 Module            Cells  Left out

@@ -156,7 +156,7 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Local build placed by the flow (floorplan, macros and power grid, global placement, placement repair, detailed placement), timed with placement parasitics and an ideal clock, first run | slow and fast setup at least 0; hold printed | setup -14.657 ns slow (30,688 endpoints) and -0.442 ns fast (12), known issue; hold -0.847 slow and -0.441 fast before the clock tree; 611,543 cells | `make place_top SYNTH_BUILD=local` |
 | Central build placed and timed the same way | slow and fast setup at least 0; hold printed | not ended: floorplan, macro placement and global placement passed, placement repair still running after 66 minutes at 8.3 GB when stopped (known issue) | `make place_top` |
 | Worst setup slack of each changed unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | `sgt_merge` +1.239 (16 sources, before the registered entry cutoff and boundary compares), +3.289 (two sources) and +3.299 (one source), `sgt_merge_window` +3.393, `sgt_stats` +2.612 (eight condition groups, before the flush port) and +3.930 (two sources without condition and special groups), `sgt_stats_conditions` +4.493 (two conditions, from the open count port; +4.980 before the flush step of open counts), `sgt_record_assembler` +4.836 (eight sources, from `run_start_i`; +4.919 before the capture port change), `sgt_throttle` +3.877, `sgt_throttle_emu` +3.992 (before the registered release check), `sgt_coinc` +4.841, `sgt_horizon` +4.964, `sgt_link_rx` +5.181 | `make unit_sta UNIT=<module>` |
-| Layout of the 26 unit rows of `syn/pnr_units.txt` (three more rows are taken as their parts): every net routed, router DRC, setup and hold slack at the slow and fast corners | every row passes at the hash of the released RTL | 25 rows passed at the hash of the present tree, with every net routed, no router DRC and no negative slack; `sgt_ctrl` has passed only at an earlier hash (known issue); the cells, slacks, wall time and hash of each are in `doc/design/layout.rst` | `make pnr PNR_UNITS=<unit>` |
+| Layout of the 26 unit rows of `syn/pnr_units.txt` (three more rows are taken as their parts, and six rows are reduced, see the known issues): every net routed, router DRC, setup and hold slack at the slow and fast corners | every row passes at the hash of the released RTL | 25 rows passed at the hash of the present tree, with every net routed, no router DRC and no negative slack; `sgt_ctrl` has passed only at an earlier hash (known issue); the cells, slacks, wall time and hash of each are in `doc/design/layout.rst` | `make pnr PNR_UNITS=<unit>` |
 | Two-source Central netlist of the present RTL (`sgt_central` with NUM_SOURCES = 2, 487,577 cells, 14 SRAM macros): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
 | Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the two-source Central build | `bash syn/gate_sim.sh <unit>` |
 | Planted faults in the check (55 rows) | every row killed, at most 2 waived | 53 killed, 2 waived (m07, m38) in the clean-clone check of this tree | `make check` (`make mutants`) |
@@ -203,11 +203,25 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   on the present RTL was still in the detailed router, at its third iteration with about 25,000
   open violations, when this work stopped. The macro units pass since repair keeps a 0.4 ns hold
   reserve at the SRAM clock pins through the clock tree and global route steps
-  (`syn/pnr_hold.tcl`). `sgt_record_assembler` is laid out at eight sources, after a run at sixteen
-  that the detailed router could not finish. The three rows taken as their parts (`sgt_record`,
-  `sgt_central`, `sgt_local`) pass when each part has passed at its present hash, and they leave out
-  the reset synchronizer and the glue logic of `sgt_core`, whose paths between units are timed on
-  the placed whole build instead.
+  (`syn/pnr_hold.tcl`).
+- Six unit rows of `make pnr` lay their module out at a reduced size, against sixteen sources in the
+  Central build and eight in the Local build:
+
+  | Row | Laid out at |
+  |---|---|
+  | `sgt_merge` | one source, with its window and the pins |
+  | `sgt_coinc` | two sources, with two compares |
+  | `sgt_ctrl` | two sources, with the whole condition, throttle and special register file |
+  | `sgt_stats` | two sources, one sources group, no condition and no special counter groups |
+  | `sgt_horizon` | eight sources |
+  | `sgt_record_assembler` | eight sources, after a run at sixteen that the detailed router could not finish |
+
+  The three rows taken as their parts pass when each part has passed at its present hash, so they
+  stand on reduced parts: `sgt_central` on all six, `sgt_local` on `sgt_merge`, `sgt_coinc`,
+  `sgt_ctrl` and `sgt_stats`, and `sgt_record` on `sgt_record_assembler`. The verdict line of each
+  parts row in `make pnr` names its reduced parts. The parts rows also leave out the reset
+  synchronizer and the glue logic of `sgt_core`, whose paths between units are timed on the placed
+  whole build instead.
 - The admission target (none left to the strobes) is missed after two attempts. The interface gives
   the earliest admission cycle of a reference exactly, from the link frames, but its latest start
   (32 cycles after the earliest, plus stall cycles) is a bound that the checkers assert in every
