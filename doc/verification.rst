@@ -84,11 +84,11 @@ Tests
        ``ref_late_catchup``, ``ref_late_rejoin``, ``boundary_late``, ``boundary_late_last``,
        ``boundary_late_wait``, ``boundary_none``, ``eight_in_range``, ``eight_in_range_covered``
    * - ``top``
-     - ``latency_192``, ``latency_9600``, ``latency_9600_arrival``, ``bursts``, ``min_latency``,
+     - ``latency_192``, ``latency_9600``, ``latency_9600_arrival``, ``bursts``, ``bursts_late``, ``min_latency``,
        ``reset``, ``run_start``, ``run_start_open``, ``accept_all_free``, ``accept_all_choke``,
        ``latency_change``,
        ``record_close``, ``apb``, ``counters``, ``efficiency``, ``bursts_9600``, ``bursts_equal``,
-       ``inhibit``, ``apb_limits``, ``bursts_link_rate``, ``bursts_apart``, ``ctrl_registers``,
+       ``bursts_equal_late``, ``inhibit``, ``apb_limits``, ``bursts_link_rate``, ``bursts_apart``, ``ctrl_registers``,
        ``ctrl_commit``, ``ctrl_bank``, ``linkfail_192``, ``linkfail_9600``, ``efficiency_late``,
        ``spill_commit``, ``spill_commit_held``, ``spill_write_refused``, ``spill_edges``, ``spill_bank``,
        ``spill_reset``, ``commit_all_late``,

@@ -78,9 +78,13 @@ void test_latency_9600_arrival(Bench& bench) {
   bench.pass();
 }
 
-// Bursts of 64 on the reference source and one other, on top of the load. The figures are printed before
-// the zero overflow and zero late checks, and the end-to-end checks follow.
-void bursts_run(Bench& bench, uint32_t latency, bool equal_time, double rate = 1.0, bool apart = false) {
+// Which checks a burst run makes. A run whose late figure is a listed known issue checks it alone, and
+// the same stimulus under its own name makes every other check.
+enum class BurstChecks { kAll, kAllButLate, kLateOnly };
+
+// Bursts of 64 on the reference source and one other, on top of the load
+void bursts_run(Bench& bench, uint32_t latency, bool equal_time, double rate = 1.0, bool apart = false,
+                BurstChecks checks = BurstChecks::kAll) {
   TrafficOptions options;
   options.latency = latency;
   options.burst_probability = 1.0 / 4000;
@@ -128,23 +132,32 @@ void bursts_run(Bench& bench, uint32_t latency, bool equal_time, double rate = 1
   std::printf(" design dead late %u\n", late);
   bench.figure("candidates covered by the watermarks only within 8 cycles of their slot (model)" + at,
                static_cast<double>(covered_late), "0");
-  bench.figure("overflow errors" + at, static_cast<double>(overflow), "0");
-  bench.figure("late outcomes" + at, late, "0");
+  if (checks != BurstChecks::kLateOnly) bench.figure("overflow errors" + at, static_cast<double>(overflow), "0");
+  bench.figure("late outcomes" + at, late, checks == BurstChecks::kAllButLate ? "as the model" : "0");
   bench.figure("worst decision delay, coarse time to window coverage (cycles)" + at,
                static_cast<double>(bench.worst_coverage()), "< L - 8 less the decision pipeline");
-  if (overflow != 0 || late != 0)
-    bench.fail(bench.stimulus, "no overflow error and no late outcome",
-               std::to_string(overflow) + " overflow errors and " + std::to_string(late) + " late outcomes of " +
-                   std::to_string(references) + " references; worst model window coverage " +
-                   std::to_string(bench.worst_coverage()) + " cycles after the coarse time, " +
-                   std::to_string(covered_late) + " candidates covered by the model only within 8 cycles of the slot");
-  traffic_verify(bench, true);
+  if (checks != BurstChecks::kLateOnly) {
+    traffic_verify(bench, true);
+    if (overflow != 0)
+      bench.fail(bench.stimulus, "no overflow error",
+                 std::to_string(overflow) + " overflow errors of " + std::to_string(references) + " references");
+  }
+  if (checks != BurstChecks::kAllButLate && late != 0)
+    bench.fail(bench.stimulus, "no late outcome",
+               std::to_string(late) + " late outcomes of " + std::to_string(references) +
+                   " references; worst model window coverage " + std::to_string(bench.worst_coverage()) +
+                   " cycles after the coarse time, " + std::to_string(covered_late) +
+                   " candidates covered by the model only within 8 cycles of the slot");
   bench.pass();
 }
 
-void test_bursts(Bench& bench) { bursts_run(bench, 192, false); }
+// At L = 192 with bursts overlapping on one link or at one time stamp, the late outcomes are checked
+// against the model, and the zero late figure is a test of its own
+void test_bursts(Bench& bench) { bursts_run(bench, 192, false, 1.0, false, BurstChecks::kAllButLate); }
+void test_bursts_late(Bench& bench) { bursts_run(bench, 192, false, 1.0, false, BurstChecks::kLateOnly); }
 void test_bursts_9600(Bench& bench) { bursts_run(bench, 9600, false); }
-void test_bursts_equal(Bench& bench) { bursts_run(bench, 192, true); }
+void test_bursts_equal(Bench& bench) { bursts_run(bench, 192, true, 1.0, false, BurstChecks::kAllButLate); }
+void test_bursts_equal_late(Bench& bench) { bursts_run(bench, 192, true, 1.0, false, BurstChecks::kLateOnly); }
 // Time stamps at the rate a link carries primitives, 14 in a 32-cycle frame
 void test_bursts_link_rate(Bench& bench) { bursts_run(bench, 192, false, 14.0 / 32.0); }
 // One primitive per cycle, with no second burst on a source before the first has left its link
@@ -966,8 +979,10 @@ const TestRegistrar kBaseTests({
     {"latency_9600", test_latency_9600},
     {"latency_9600_arrival", test_latency_9600_arrival},
     {"bursts", test_bursts},
+    {"bursts_late", test_bursts_late},
     {"bursts_9600", test_bursts_9600},
     {"bursts_equal", test_bursts_equal},
+    {"bursts_equal_late", test_bursts_equal_late},
     {"bursts_link_rate", test_bursts_link_rate},
     {"bursts_apart", test_bursts_apart},
     {"bursts_accept_all", test_bursts_accept_all},

@@ -275,7 +275,9 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       strobe_global.push_back(k);
     }
   // Latest start of each reference that the strobes allow. A strobe whose record carries the reference time
-  // was admitted by S - 9, and the references before it started one per cycle at most.
+  // was admitted by S - 9, and the references before it started one per cycle at most. References at one
+  // time stamp share the record's time and any one of them may own the strobe, so the cap holds only from
+  // the first of them back.
   std::vector<uint64_t> start_cap(run.admit_ranges.size(), sched::kNoCap);
   // Latest last request of each copy that the stream allows, from the last beat of its record
   std::vector<uint64_t> end_seen(run.admit_ranges.size(), sched::kNoCap);
@@ -290,7 +292,8 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       auto found = strobe_at.find(slot_cycle);
       if (found != strobe_at.end() && found->second < records_.size() && records_[found->second].size() >= 2 &&
           (records_[found->second][1] & kTimeMask) == t && slot_cycle > sched::kLateGuard + 1 + kStartToAdmit) {
-        cap = std::min(cap, slot_cycle - sched::kLateGuard - 1 - kStartToAdmit);
+        if (k == 0 || results[k - 1].ref_time != t)
+          cap = std::min(cap, slot_cycle - sched::kLateGuard - 1 - kStartToAdmit);
         if (found->second < record_end_cycle_.size() && record_end_cycle_[found->second] > kCopyToBuffer)
           end_seen[k] = record_end_cycle_[found->second] - kCopyToBuffer;
       }

@@ -131,8 +131,8 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Bursts of 64 on top of the load, L = 9,600 | no overflow, no late outcome | 0 overflow, 0 late | `make test` (`top bursts_9600`) |
 | Bursts of 64 at the link's rate, L = 192 | no overflow, no late outcome | 0 overflow, 0 late | `make test` (`top bursts_link_rate`) |
 | Bursts of 64 one per cycle, no two in flight on one link, L = 192 | no overflow, no late outcome | 0 overflow, 0 late | `make test` (`top bursts_apart`) |
-| Bursts of 64 one per cycle, L = 192, 3 of 59 bursts overlapping on one link | no overflow, no late outcome | 0 overflow, 88 late of 14,577 references | `make test` (`top bursts`, known issue) |
-| Bursts of 64 at one time stamp, L = 192 | no overflow, no late outcome | 0 overflow, 208 late of 14,396 references | `make test` (`top bursts_equal`, known issue) |
+| Bursts of 64 one per cycle, L = 192, 3 of 59 bursts overlapping on one link | no overflow, no late outcome | 0 overflow, 88 late of 14,577 references | `make test` (`top bursts` with every other check, `top bursts_late` known issue) |
+| Bursts of 64 at one time stamp, L = 192 | no overflow, no late outcome | 0 overflow, 208 late of 14,396 references | `make test` (`top bursts_equal_late` known issue, `top bursts_equal` known issue for its lost counts) |
 | Watermark lag of a 64-primitive burst, worst (link rate, one per cycle, one time stamp) | | 81, 145, 166 cycles | `make test` (`frontend burst_lag`) |
 | Coincidence efficiency, plateau, sweep in six shards | > 0.999 | 1.000 in every shard | `make test` (`top efficiency +shard=K/6`) |
 | Coincidence efficiency, edge width | <= 1 fine step | 1 fine step at each edge | `make test` (`top efficiency +shard=K/6`) |
@@ -173,7 +173,16 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   floor) and the merge then starts one reference per cycle, so the last is admitted about 236
   cycles after its time and 208 of 14,396 references die late (`top bursts_equal`). No overflow
   occurs, and both pass at L = 9,600. The cycles the design adds beyond the link's own time are listed in
-  `doc/design/link_rx.rst`.
+  `doc/design/link_rx.rst`. The zero late figure of each shape is a listed test of its own
+  (`top bursts_late`, `top bursts_equal_late`), and `top bursts` and `top bursts_equal` make every
+  other check of the same runs, with the late outcomes checked against the model.
+- `top bursts_equal` fails on its lost counts. With 64 primitives at one time stamp the model and the
+  design disagree on prescaler outcomes (seed 3: PRESCALED 4,578 against the model's 4,570, with
+  REFERENCES and NO MATCH equal), so the model counts 8 losses that the design never had, and the
+  lost counts of the records fall below it (seed 1: record 1090, strobe at now 0x9f2e3546, carries
+  1,004 candidates lost since the run start where the model expects 1,005). The interface leaves open
+  which eight of more than eight primitives in a window are used, and the bench model takes the
+  oldest as certain. That is the suspected cause, and the model is not yet mended.
 - The LATE_TIMEOUT floor of 192 cycles covers one 64-primitive burst in flight (at most 166 cycles of
   watermark lag measured). A source that can have two bursts in flight needs a larger timeout.
 - The statistics area is not reduced. They are about 275,000 cells of the Central build (sixth synthesis). A
