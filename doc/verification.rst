@@ -453,6 +453,10 @@ A line may end with plusargs for the test. ``+shard=K/N`` runs part K of a sweep
 nearly equal size, and the efficiency sweep runs as six such lines. Each part measures the step before
 its own range as well, judges the plateau and the outside of the window on its own steps and counts the
 window edges that end on one of its steps, so the six parts together make the checks of the whole sweep.
+The reference times of the efficiency sweeps take every fine phase and, through an odd gap between
+pairs, every cycle of a compare block of 2,048 fine steps. Each sweep checks from its stimulus that
+every step has pairs that reach a neighbouring block, and that the block holds primitives inside the
+window and past its edge.
 The runner starts the tests longest first by the times of the last run in ``build/test_times.tsv``, and
 in list order where no time is known, so the list starts with the longest tests.
 

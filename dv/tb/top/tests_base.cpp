@@ -858,7 +858,8 @@ void test_apb_limits(Bench& bench) {
 // Two scripted sources; the second is moved against the first in fine steps and the coincidence rate measured.
 // With +shard=K/N the run covers the Kth of N ranges of steps and checks the plateau, the outside and the
 // edges on its own steps. It measures the step before its range too, so that every edge between two
-// neighbouring steps falls in exactly one shard.
+// neighbouring steps falls in exactly one shard. Reference times take every fine phase, and the gap of 3
+// cycles between pairs takes them through every cycle of a compare block.
 void test_efficiency(Bench& bench) {
   const uint32_t hw = 16;
   const int span = 2 * static_cast<int>(2 * hw + 1);
@@ -888,7 +889,7 @@ void test_efficiency(Bench& bench) {
   bench.make_script(1);
   const int dt_first = static_cast<int>(measured_first) - span;
   const int dt_last = static_cast<int>(last) - 1 - span;
-  bench.stimulus = "two sources, half-width 16 fine steps, 1000 pairs per step of dt, dt from " +
+  bench.stimulus = "two sources, half-width 16 fine steps, 1000 pairs per step of dt at any fine phase, dt from " +
                    std::to_string(dt_first) + " to " + std::to_string(dt_last);
   bench.run_start(set.preset);
   bench.start_sources();
@@ -897,10 +898,13 @@ void test_efficiency(Bench& bench) {
   uint32_t refs_before = 0;
   uint64_t model_before = 0;
   std::vector<std::pair<int, double>> curve;
+  std::vector<BlockCrossings> crossings;
   for (int dt = dt_first; dt <= dt_last; ++dt) {
     uint64_t base = bench.now + 40;
+    BlockCrossings crossing;
     for (unsigned k = 0; k < pairs; ++k) {
-      uint64_t t = ((base + gap * k) << 8) + 100 + draw(bench.rng, 56);
+      uint64_t t = ((base + gap * k) << 8) + draw(bench.rng, kFine);
+      crossing.add(t, dt, hw);
       bench.script[0]->add(t, static_cast<uint16_t>(k));
       bench.script[1]->add(t + static_cast<uint64_t>(static_cast<int64_t>(dt)), static_cast<uint16_t>(k));
     }
@@ -918,6 +922,7 @@ void test_efficiency(Bench& bench) {
       bench.fail(bench.stimulus + ", dt " + std::to_string(dt), std::to_string(model - model_before) + " coincidences",
                  std::to_string(step_raw));
     curve.push_back({dt, static_cast<double>(step_raw) / pairs});
+    crossings.push_back(crossing);
     raw_before = raw;
     refs_before = refs;
     model_before = model;
@@ -963,8 +968,34 @@ void test_efficiency(Bench& bench) {
     if (curve[i].first == -static_cast<int>(hw) || curve[i].first == static_cast<int>(hw) + 1) ++edges_owned;
   }
   const std::string range = shard.count == 1 ? "" : ", shard " + shard.name();
+
+  // BLOCK CROSSINGS
+  // Every step must have pairs that reach a neighbouring compare block, and the shard must find primitives
+  // there both inside the window and past its edge where it has such steps.
+  BlockCrossings crossed;
+  size_t steps_uncrossed = 0;
+  bool inside_steps = false;
+  for (size_t i = own; i < curve.size(); ++i) {
+    crossed += crossings[i];
+    steps_uncrossed += crossings[i].pairs == 0;
+    inside_steps = inside_steps || (curve[i].first != 0 && std::abs(curve[i].first) <= static_cast<int>(hw));
+  }
+  const bool beyond_steps = plateau_steps < curve.size() - own;
+  bench.figure("pairs reaching a neighbouring compare block" + range, static_cast<double>(crossed.pairs), "> 0");
+  bench.figure("steps without such a pair" + range, static_cast<double>(steps_uncrossed), "0");
+  if (inside_steps)
+    bench.figure("primitives in the window in a neighbouring block" + range, static_cast<double>(crossed.inside),
+                 "> 0");
+  if (beyond_steps)
+    bench.figure("primitives past the window edge in the neighbouring block it reaches" + range,
+                 static_cast<double>(crossed.beyond), "> 0");
+  if (steps_uncrossed != 0 || (inside_steps && crossed.inside == 0) || (beyond_steps && crossed.beyond == 0))
+    bench.fail(bench.stimulus, "pairs across a compare block in every step, inside the window and past its edge",
+               std::to_string(steps_uncrossed) + " steps without one, " + std::to_string(crossed.inside) +
+                   " inside, " + std::to_string(crossed.beyond) + " past the edge");
+
   if (plateau_steps > 0) bench.figure("plateau efficiency" + range, plateau, "> 0.999");
-  if (plateau_steps < curve.size() - own) bench.figure("efficiency outside the window" + range, outside, "< 0.001");
+  if (beyond_steps) bench.figure("efficiency outside the window" + range, outside, "< 0.001");
   bench.figure("window edges no wider than one fine step" + range, edge, std::to_string(edges_owned));
   if (plateau <= 0.999 || outside >= 0.001 || edge != edges_owned)
     bench.fail(bench.stimulus, "plateau > 0.999 and " + std::to_string(edges_owned) + " edges of one fine step",

@@ -1220,8 +1220,10 @@ void efficiency_late_run(Bench& bench, uint32_t hw) {
   constexpr int kMeasured = 13;
   constexpr unsigned kPairs = 1000;
   const int span = 2 * static_cast<int>(2 * hw + 1);
-  // cycles between pairs: beyond the window of the neighbouring pair, and within the link's 14 primitives a frame
-  const unsigned gap = std::max(3u, (static_cast<unsigned>(span) + hw + 56) / 256 + 1);
+  // Cycles between pairs: beyond the window of the neighbouring pair at any fine phase, within the link's 14
+  // primitives a frame, and odd, so that the reference times pass through every cycle of a compare block.
+  const unsigned fine = static_cast<unsigned>(kFine);
+  const unsigned gap = std::max(3u, (static_cast<unsigned>(span) + hw + fine) / fine + 1) | 1u;
   Settings set;
   set.preset = 0x40000000 + (draw(bench.rng, 1u << 16) << 12);
   set.ref_source = 0;
@@ -1242,7 +1244,7 @@ void efficiency_late_run(Bench& bench, uint32_t hw) {
   for (int s = 0; s <= kMeasured; ++s) bench.make_script(s);
   bench.stimulus = "reference source 0 and sources 1 to 13 in pairs, half-width " + std::to_string(hw) +
                    " fine steps, sources 14 and 15 enabled and silent, " + std::to_string(kPairs) +
-                   " pairs per time difference, " + std::to_string(gap) + " cycles between pairs";
+                   " pairs per time difference at any fine phase, " + std::to_string(gap) + " cycles between pairs";
   bench.run_start(set.preset);
   bench.start_sources();
   bench.run(600);
@@ -1259,6 +1261,7 @@ void efficiency_late_run(Bench& bench, uint32_t hw) {
     uint32_t references;
   };
   std::vector<Round> rounds;
+  std::map<int, BlockCrossings> crossings;
   std::array<uint32_t, kMeasured> raw_before{};
   uint32_t refs_before = bench.read(SGT_REFERENCES);
   for (size_t next = 0; next < differences.size();) {
@@ -1267,13 +1270,15 @@ void efficiency_late_run(Bench& bench, uint32_t hw) {
     for (int c = 0; c < kMeasured && next < differences.size(); ++c) round.dt[c] = differences[next++];
     const uint64_t base = bench.now + 40;
     for (unsigned k = 0; k < kPairs; ++k) {
-      const uint64_t t = (((base + gap * k) << 8) + 100 + draw(bench.rng, 56)) & kTimeMask;
+      const uint64_t t = (((base + gap * k) << 8) + draw(bench.rng, kFine)) & kTimeMask;
       if (k == 0) round.first = t;
       round.last = t;
       bench.script[0]->add(t, static_cast<uint16_t>(k));
       for (int c = 0; c < kMeasured; ++c)
-        if (round.dt[c] != INT32_MIN)
+        if (round.dt[c] != INT32_MIN) {
           bench.script[c + 1]->add(sgt_model::decision_time_add(t, round.dt[c]), static_cast<uint16_t>(k));
+          crossings[round.dt[c]].add(t, round.dt[c], hw);
+        }
     }
     bench.run(40 + gap * kPairs + 400);
     const uint32_t refs = bench.read(SGT_REFERENCES);
@@ -1339,6 +1344,24 @@ void efficiency_late_run(Bench& bench, uint32_t hw) {
     if (std::abs(std::abs(point.first) - static_cast<int>(hw)) <= 1)
       std::printf("  dt %+5d  efficiency %.4f\n", point.first, point.second);
   const std::string width = " at half-width " + std::to_string(hw) + " with two late sources";
+
+  // BLOCK CROSSINGS
+  BlockCrossings crossed;
+  size_t uncrossed = 0;
+  for (const auto& each : crossings) {
+    crossed += each.second;
+    uncrossed += each.second.pairs == 0;
+  }
+  bench.figure("pairs reaching a neighbouring compare block" + width, static_cast<double>(crossed.pairs), "> 0");
+  bench.figure("time differences without such a pair" + width, static_cast<double>(uncrossed), "0");
+  bench.figure("primitives in the window in a neighbouring block" + width, static_cast<double>(crossed.inside), "> 0");
+  bench.figure("primitives past the window edge in the neighbouring block it reaches" + width,
+               static_cast<double>(crossed.beyond), "> 0");
+  if (uncrossed != 0 || crossed.inside == 0 || crossed.beyond == 0)
+    bench.fail(bench.stimulus, "pairs across a compare block at every time difference, inside the window and past its edge",
+               std::to_string(uncrossed) + " differences without one, " + std::to_string(crossed.inside) +
+                   " inside, " + std::to_string(crossed.beyond) + " past the edge");
+
   bench.figure("plateau efficiency" + width, plateau, "> 0.999");
   bench.figure("efficiency outside the window" + width, outside, "< 0.001");
   bench.figure("window edges of one fine step" + width, edges, "2");

@@ -86,6 +86,38 @@ inline std::string hex(uint64_t value) {
 
 inline int64_t tdiff(uint64_t a, uint64_t b) { return sgt_model::decision_time_diff(a, b); }
 
+// COMPARE BLOCKS
+
+// The coincidence compare splits a time into a block of 2,048 fine steps and a position in it, and finds an
+// entry in the neighbouring block only through the carry or borrow of the window edges
+constexpr uint64_t kCompareBlock = 2048;
+
+// Reference and primitive pairs of a sweep that reach beyond the compare block of the reference
+struct BlockCrossings {
+  uint64_t pairs = 0;   // a window edge or the primitive in a neighbouring block
+  uint64_t inside = 0;  // the primitive in the window and in a neighbouring block
+  uint64_t beyond = 0;  // the primitive past the window edge, in the neighbouring block the window reaches
+
+  void add(uint64_t reference, int64_t difference, uint32_t half_width) {
+    const uint64_t position = (reference & kTimeMask) % kCompareBlock;
+    const bool carry = position + half_width >= kCompareBlock;
+    const bool borrow = position < half_width;
+    const uint64_t primitive = sgt_model::decision_time_add(reference, difference);
+    const bool neighbour = primitive / kCompareBlock != (reference & kTimeMask) / kCompareBlock;
+    const bool in_window = std::llabs(difference) <= static_cast<int64_t>(half_width);
+    pairs += carry || borrow || neighbour;
+    inside += neighbour && in_window;
+    beyond += neighbour && !in_window && ((carry && difference > 0) || (borrow && difference < 0));
+  }
+
+  BlockCrossings& operator+=(const BlockCrossings& other) {
+    pairs += other.pairs;
+    inside += other.inside;
+    beyond += other.beyond;
+    return *this;
+  }
+};
+
 // SCRIPTED SOURCE
 
 // Sends given primitives as soon as their coarse time is reached, one frame per batch, with heartbeats.

@@ -134,9 +134,9 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Bursts of 64 one per cycle, L = 192, 3 of 59 bursts overlapping on one link | no overflow, no late outcome | 0 overflow, 88 late of 14,577 references | `make test` (`top bursts` with every other check, `top bursts_late` known issue) |
 | Bursts of 64 at one time stamp, L = 192 | no overflow, no late outcome | 0 overflow, 208 late of 14,396 references | `make test` (`top bursts_equal_late` known issue, `top bursts_equal` known issue for its lost counts) |
 | Watermark lag of a 64-primitive burst, worst (link rate, one per cycle, one time stamp) | | 81, 145, 166 cycles | `make test` (`frontend burst_lag`) |
-| Coincidence efficiency, plateau, sweep in six shards | > 0.999 | 1.000 in every shard | `make test` (`top efficiency +shard=K/6`) |
-| Coincidence efficiency, edge width | <= 1 fine step | 1 fine step at each edge | `make test` (`top efficiency +shard=K/6`) |
-| The same with two late sources, hw = 64 and hw = 768 | > 0.999, <= 1 fine step | 1.000, 1 fine step | `make test` (`top efficiency_late`), `make long` (`top efficiency_late_768`) |
+| Coincidence efficiency, plateau, sweep in six shards with reference times at every fine phase and every cycle of a compare block | > 0.999 | 1.000 in the two shards that hold the window, 0.000 outside it in every shard, with 3,244 pairs reaching a neighbouring compare block (every step has some), 124 primitives in the window and 730 past its edge in that block | `make test` (`top efficiency +shard=K/6`) |
+| Coincidence efficiency, edge width | <= 1 fine step | 1 fine step at each edge (dt -17 to -16 and +16 to +17) | `make test` (`top efficiency +shard=K/6`) |
+| The same with two late sources, hw = 64 and hw = 768 | > 0.999, <= 1 fine step | hw = 64: 1.000, 0.000 outside, both edges of 1 fine step, 50,981 pairs reaching a neighbouring compare block, 2,046 primitives in the window and 12,047 past its edge in that block; hw = 768 not run at every fine phase (known issue) | `make test` (`top efficiency_late`), `make long` (`top efficiency_late_768`) |
 | Backlog drain after a horizon hold | about 1 reference per cycle | 1.000 per cycle | `make test` (`decision backlog`) |
 | Random special stream in the top build, firings in 100,000 and 400,000 cycles | 250 and 1,000, each +- 5 sigma | 258 and 1,032 | `make test` (`top random_rate`), `make long` (`top random_rate_long`) |
 | Local outbound watermark lag, worst, under load with input faults | below the Central's LATE_TIMEOUT | 356 cycles | `make test` (`chain chain_load`) |
@@ -183,6 +183,10 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   1,004 candidates lost since the run start where the model expects 1,005). The interface leaves open
   which eight of more than eight primitives in a window are used, and the bench model takes the
   oldest as certain. That is the suspected cause, and the model is not yet mended.
+- `top efficiency_late_768` (`make long`) has not been run since the efficiency sweeps take their
+  reference times at every fine phase. It simulates about 8.3 million cycles, which this bench
+  runs at about 130 cycles a second, so the hw = 768 plateau and edges are not measured on the
+  present sweep.
 - The LATE_TIMEOUT floor of 192 cycles covers one 64-primitive burst in flight (at most 166 cycles of
   watermark lag measured). A source that can have two bursts in flight needs a larger timeout.
 - The statistics area is not reduced. They are about 275,000 cells of the Central build (sixth synthesis). A
