@@ -251,8 +251,30 @@ comparison.
 
 An enabled source is declared late when its watermark is invalid or {now, 0} - W > LATE_TIMEOUT x 256.
 The state is sticky. A late source is left out of the horizon and flagged. It rejoins when a frame has
-committed after the declaration and its watermark is valid and later than the merge frontier. Its entries
-older than its discard cutoff are then discarded.
+committed after the declaration and its watermark is valid and no longer meets the late condition, that
+is {now, 0} - W <= LATE_TIMEOUT x 256. The merge frontier plays no part in the rule.
+
+The cycles of the rule are these. The committed watermark of a frame whose trailer is on the link in
+cycle c counts for the late condition and the rejoin rule from cycle c + 5, and the frame counts as
+committed after the declaration when c + 5 is later than the cycle in which the source was declared
+(the first cycle in which its late condition held). The rule holds in cycle t when such a frame has
+committed by cycle t - 1, so from cycle c + 6 on, and the watermark of cycle t is valid and within the
+timeout with the ``now`` of cycle t. For the first t from which the rule holds in the four cycles t to
+t + 3, the rejoin is decided in cycle t + 3 and the source is not late from cycle t + 4 on. A source
+whose first frame after the declaration meets the rule, with its trailer in cycle c, is therefore not
+late from cycle c + 10 on. When that frame does not meet the rule and a later one with its trailer in
+cycle c' does, the source is not late from cycle c' + 9 on. A watermark that falls out of the timeout
+in one of the four cycles (its age crosses the limit) leaves the source late until a later frame brings
+its watermark back within it.
+
+From the rejoin on the source is in the horizon again, and every reference still to be started waits
+for its watermark like that of any source that is not late. A source can rejoin with a watermark behind
+the merge frontier (when its arrival lag exceeds that of the sources that set the frontier while it was
+late). The frontier never moves back, so it then keeps its value until the horizon has passed it again,
+and the references from the frontier on wait for the source until its watermark has caught up. The
+wait is bounded by the source's LATE_TIMEOUT, because a watermark that falls further behind declares it
+late again. Entries of the source older than its discard cutoff (below) are discarded as they arrive,
+also after the rejoin, and the entries from the cutoff on are used by the later references.
 
 LATE_TIMEOUT must cover the source's arrival skew plus the worst watermark lag of a healthy source. A
 64-primitive burst on top of a 10 MHz load keeps the watermark up to 145 cycles behind with one primitive
@@ -863,12 +885,12 @@ skipped. The merge frontier then moves up to {B, 0} in the first such cycle, whi
 at the earliest (s and D as below), and holds {B, 0} from the next cycle. A reference primitive with a
 time below {B, 0} that reaches the head of the reference source's FIFO before that cycle is loaded and
 started, and one that reaches it later is skipped. The head is reached at least seven cycles after the
-trailer of the primitive's frame (commit plus the FIFO's lead). A late source rejoins only with a
-watermark later than {B, 0}. The switch then follows as above, once every earlier reference has left the
-admission stage, so no reference with T < {B, 0} is decided under the new settings. When no source is
-enabled, the
-condition on late sources is met at once, and the case holds as soon as the merge and the reference
-source have no reference waiting.
+trailer of the primitive's frame (commit plus the FIFO's lead). A late source can rejoin with a
+watermark below {B, 0}, and the references from {B, 0} on then wait for it as described under
+Watermarks and late sources. The switch then follows as above, once every earlier reference has left
+the admission stage, so no reference with T < {B, 0} is decided under the new settings. When no source
+is enabled, the condition on late sources is met at once, and the case holds as soon as the merge and
+the reference source have no reference waiting.
 
 The cycle of this switch is exact. Let s be the cycle of the spill start B, D the cycle in which the
 last enabled source is declared late (the first cycle in which its late condition holds), and P the
