@@ -243,7 +243,6 @@ module sgt_core
       .fifo_horizon_watermark_i      (fifo_watermark),
       .fifo_horizon_watermark_valid_i(fifo_watermark_valid),
       .fifo_horizon_commit_i         (fifo_commit_q),
-      .merge_horizon_frontier_i      (merge_horizon_frontier),
       .horizon_merge_time_o          (horizon_merge_time),
       .horizon_merge_valid_o         (horizon_merge_valid),
       .horizon_merge_late_o          (horizon_merge_late),

@@ -13,7 +13,6 @@ module sgt_horizon
     input  sgt_time_t                   fifo_horizon_watermark_i      [NUM_SOURCES],
     input  logic      [NUM_SOURCES-1:0] fifo_horizon_watermark_valid_i,
     input  logic      [NUM_SOURCES-1:0] fifo_horizon_commit_i,
-    input  sgt_time_t                   merge_horizon_frontier_i,
     output sgt_time_t                   horizon_merge_time_o,
     output logic                        horizon_merge_valid_o,
     output logic      [NUM_SOURCES-1:0] horizon_merge_late_o,
@@ -53,7 +52,6 @@ module sgt_horizon
   logic [NUM_SOURCES-1:0] rejoined_q;
   logic [LIMIT_W-1:0] limit_q[NUM_SOURCES];
   logic [NUM_SOURCES-1:0] over_limit;
-  logic [NUM_SOURCES-1:0] past_frontier;
   logic [NUM_SOURCES-1:0] rejoining;
   logic run_settle_q;
 
@@ -61,13 +59,11 @@ module sgt_horizon
   near_t age_near[NUM_SOURCES];
   logic [NUM_SOURCES-1:0] age_borrow;
   near_t limit_gap[NUM_SOURCES];
-  near_t frontier_gap[NUM_SOURCES];
   age_t age_saturated[NUM_SOURCES];
   logic [NUM_SOURCES-1:0] age_in_range;
   logic [NUM_SOURCES-1:0] age_too_old;
   logic [NUM_SOURCES-1:0] age_too_new;
   logic [NUM_SOURCES-1:0] limit_passed;
-  logic [NUM_SOURCES-1:0] frontier_passed;
 
   // TREE
   logic [NUM_SOURCES-1:0] tree_member;
@@ -119,27 +115,14 @@ module sgt_horizon
   // SATURATED AGES
   // The age {now, 8'h00} - W is formed on the low NEAR_W bits. Its high part, the high part of now
   // minus that of W minus the borrow, is in range when it is all zeros or all ones with the age's
-  // sign, which equality with now's high part plus -1, 0 or +1 decides. The same relation places the
-  // frontier compare on a narrow subtract and one of four shared high parts.
+  // sign, which equality with now's high part plus -1, 0 or +1 decides.
   upper_t now_upper;
   upper_t now_upper_less;
   upper_t now_upper_more;
-  upper_t frontier_upper[4];
-  logic [3:0] frontier_upper_negative;
-  logic [3:0] frontier_upper_zero;
 
   assign now_upper = now_i[COARSE_W-1-:UPPER_W];
   assign now_upper_less = now_upper - upper_t'(1);
   assign now_upper_more = now_upper + upper_t'(1);
-
-  always_comb begin
-    for (int unsigned d = 0; d < 4; d++) begin
-      frontier_upper[d] = now_upper - merge_horizon_frontier_i[TIME_W-1-:UPPER_W]
-                        + upper_t'(d) - upper_t'(2);
-      frontier_upper_negative[d] = frontier_upper[d][UPPER_W-1];
-      frontier_upper_zero[d] = frontier_upper[d] == '0;
-    end
-  end
 
   always_comb begin
     for (int unsigned s = 0; s < NUM_SOURCES; s++) begin
@@ -165,29 +148,13 @@ module sgt_horizon
     end
   end
 
-  // NARROW COMPARES
+  // LIMIT COMPARE
   always_comb begin
     for (int unsigned s = 0; s < NUM_SOURCES; s++) begin
-      logic frontier_borrow;
-      logic [1:0] frontier_pick;
       limit_gap[s] = near_t'({limit_q[s], {FINE_W{1'b0}}}) - fifo_horizon_watermark_i[s][NEAR_W-1:0];
       limit_passed[s] = !limit_gap[s][NEAR_W-1] && limit_gap[s] != '0;
-
-      frontier_gap[s] = fifo_horizon_watermark_i[s][NEAR_W-1:0]
-                      - merge_horizon_frontier_i[NEAR_W-1:0];
-      frontier_borrow = frontier_gap[s][AGE_W] ^ fifo_horizon_watermark_i[s][AGE_W]
-                      ^ merge_horizon_frontier_i[AGE_W];
-      frontier_pick = 2'(2) + 2'(age_near[s][AGE_W-1]) - 2'(age_borrow[s]) - 2'(frontier_borrow);
-      frontier_passed[s] = !frontier_upper_negative[frontier_pick]
-                         && !(frontier_upper_zero[frontier_pick] && frontier_gap[s][AGE_W-1:0] == '0);
-    end
-  end
-
-  always_comb begin
-    for (int unsigned s = 0; s < NUM_SOURCES; s++) begin
-      over_limit[s]    = age_too_old[s] || (age_in_range[s] && limit_passed[s]);
-      past_frontier[s] = age_in_range[s] && frontier_passed[s];
-      rejoining[s]     = rejoin_left_q[s] != '0;
+      over_limit[s] = age_too_old[s] || (age_in_range[s] && limit_passed[s]);
+      rejoining[s] = rejoin_left_q[s] != '0;
     end
   end
 
@@ -207,8 +174,10 @@ module sgt_horizon
     end
   end
 
-  // A source that meets the rejoin rule enters the tree first and leaves the late state only when
-  // its watermark has reached the horizon output, so the lagging tree is never above it.
+  // A source whose watermark is valid and within its timeout again after a commit enters the tree
+  // first and leaves the late state only when its watermark has reached the horizon output, so the
+  // lagging tree is never above it. The frontier is not compared, because a source that lags more
+  // than the others would never pass it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       late_q       <= '0;
@@ -248,7 +217,7 @@ module sgt_horizon
           if (fifo_horizon_commit_i[s]) begin
             committed_q[s] <= 1'b1;
           end
-          if (!fifo_horizon_watermark_valid_i[s] || !past_frontier[s]) begin
+          if (!fifo_horizon_watermark_valid_i[s] || over_limit[s]) begin
             rejoin_left_q[s] <= '0;
           end else if (rejoining[s]) begin
             rejoin_left_q[s] <= rejoin_left_q[s] - SETTLE_W'(1);

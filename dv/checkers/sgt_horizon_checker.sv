@@ -13,7 +13,6 @@ module sgt_horizon_checker
     input sgt_time_t                   fifo_horizon_watermark_i      [NUM_SOURCES],
     input logic      [NUM_SOURCES-1:0] fifo_horizon_watermark_valid_i,
     input logic      [NUM_SOURCES-1:0] fifo_horizon_commit_i,
-    input sgt_time_t                   merge_horizon_frontier_i,
     input sgt_time_t                   horizon_merge_time_o,
     input logic                        horizon_merge_valid_o,
     input logic      [NUM_SOURCES-1:0] horizon_merge_late_o,
@@ -29,6 +28,7 @@ module sgt_horizon_checker
   /* verilator lint_on SYNCASYNCNET */
 
   localparam int unsigned TREE_LAG = 3;
+  localparam int unsigned SETTLE = 4;  // cycles of the rejoin rule before the late state ends
 
   logic [NUM_SOURCES-1:0] included;
   logic [NUM_SOURCES-1:0] committed_q;  // a commit since the declaration
@@ -52,17 +52,18 @@ module sgt_horizon_checker
   end
 
   // A late source feeds the tree only once it meets the rejoin rule.
-  logic [NUM_SOURCES-1:0] past_frontier;
+  logic [NUM_SOURCES-1:0] rejoin_met;
   logic [NUM_SOURCES-1:0] rejoin_met_q;
+  logic [SETTLE-1:0] rejoin_history_q[NUM_SOURCES];  // rule of the last cycles, newest in bit 0
   logic [NUM_SOURCES-1:0] eligible_q[TREE_LAG];
   sgt_time_t stamp_q[TREE_LAG][NUM_SOURCES];
   logic [TREE_LAG-1:0] run_start_q;
 
   for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_eligible
-    assign past_frontier[s] = time_after(fifo_horizon_watermark_i[s], merge_horizon_frontier_i);
     assign over_timeout[s] = time_diff(
         coarse_to_time(now_i), fifo_horizon_watermark_i[s]
     ) > time_diff_t'({timeout_q[s], 8'h00});
+    assign rejoin_met[s] = fifo_horizon_watermark_valid_i[s] && committed_q[s] && !over_timeout[s];
     assign eligible[s] = cfg_enable_i[s] && fifo_horizon_watermark_valid_i[s]
         && (!horizon_merge_late_o[s] || rejoin_met_q[s]);
     assign from_source[s] = eligible_q[TREE_LAG-1][s]
@@ -70,7 +71,7 @@ module sgt_horizon_checker
   end
 
   always_ff @(posedge clk_i) begin
-    rejoin_met_q   <= fifo_horizon_watermark_valid_i & committed_q & past_frontier;
+    rejoin_met_q   <= rejoin_met;
     eligible_q[0]  <= eligible;
     stamp_q[0]     <= fifo_horizon_watermark_i;
     run_start_q[0] <= run_start_i;
@@ -78,6 +79,19 @@ module sgt_horizon_checker
       eligible_q[d]  <= eligible_q[d-1];
       stamp_q[d]     <= stamp_q[d-1];
       run_start_q[d] <= run_start_q[d-1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < NUM_SOURCES; s++) begin
+        rejoin_history_q[s] <= '0;
+      end
+    end else begin
+      for (int unsigned s = 0; s < NUM_SOURCES; s++) begin
+        rejoin_history_q[s] <= {rejoin_history_q[s][SETTLE-2:0],
+                                rejoin_met[s] && cfg_enable_i[s] && !run_start_i};
+      end
     end
   end
 
@@ -125,6 +139,12 @@ module sgt_horizon_checker
         horizon_merge_late_o[s] && cfg_enable_i[s] && !run_start_i
     ) && rejoin_met_q[s]);
 
+    // The rule held over the whole settle ends the late state.
+    a_rejoin_due :
+    assert property (rejoin_history_q[s] == '1 && $past(
+        horizon_merge_late_o[s]
+    ) |-> horizon_ctrl_rejoined_o[s]);
+
     a_declare_rule :
     assert property (horizon_ctrl_late_declared_o[s] |-> $past(
         cfg_enable_i[s] && !run_start_i && (!fifo_horizon_watermark_valid_i[s] || over_timeout[s])
@@ -155,7 +175,6 @@ bind sgt_horizon sgt_horizon_checker #(
     .fifo_horizon_watermark_i      (fifo_horizon_watermark_i),
     .fifo_horizon_watermark_valid_i(fifo_horizon_watermark_valid_i),
     .fifo_horizon_commit_i         (fifo_horizon_commit_i),
-    .merge_horizon_frontier_i      (merge_horizon_frontier_i),
     .horizon_merge_time_o          (horizon_merge_time_o),
     .horizon_merge_valid_o         (horizon_merge_valid_o),
     .horizon_merge_late_o          (horizon_merge_late_o),

@@ -14,8 +14,7 @@ module horizon_equiv_props
     input logic      [CYCLES_W-1:0] cfg_late_timeout_i[SOURCES],
     input sgt_time_t                watermark_i       [SOURCES],
     input logic      [ SOURCES-1:0] watermark_valid_i,
-    input logic      [ SOURCES-1:0] commit_i,
-    input sgt_time_t                frontier_i
+    input logic      [ SOURCES-1:0] commit_i
 );
 
   sgt_time_t time_new;
@@ -41,7 +40,6 @@ module horizon_equiv_props
       .fifo_horizon_watermark_i      (watermark_i),
       .fifo_horizon_watermark_valid_i(watermark_valid_i),
       .fifo_horizon_commit_i         (commit_i),
-      .merge_horizon_frontier_i      (frontier_i),
       .horizon_merge_time_o          (time_new),
       .horizon_merge_valid_o         (valid_new),
       .horizon_merge_late_o          (late_new),
@@ -61,7 +59,6 @@ module horizon_equiv_props
       .fifo_horizon_watermark_i      (watermark_i),
       .fifo_horizon_watermark_valid_i(watermark_valid_i),
       .fifo_horizon_commit_i         (commit_i),
-      .merge_horizon_frontier_i      (frontier_i),
       .horizon_merge_time_o          (time_old),
       .horizon_merge_valid_o         (valid_old),
       .horizon_merge_late_o          (late_old),
@@ -70,7 +67,6 @@ module horizon_equiv_props
   );
 
   // ENVIRONMENT
-  // The frontier is free.
   logic run_start_q;
   coarse_t now_q;
 
@@ -99,6 +95,7 @@ module horizon_equiv_props
 
   // INDUCTION HELPERS
   assert property (@(posedge clk_i) !rst_ni || u_horizon.run_settle_q == u_reference.run_settle_q);
+  assert property (@(posedge clk_i) !rst_ni || !u_horizon.run_settle_q || u_horizon.late_q == '0);
   // the commit flag matters only while late, and a disabled source keeps it
   assert property (@(posedge clk_i) !rst_ni ||
                    (u_horizon.committed_q & u_horizon.late_q) ==

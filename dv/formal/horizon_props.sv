@@ -14,11 +14,11 @@ module horizon_props
     input logic      [CYCLES_W-1:0] cfg_late_timeout_i[SOURCES],
     input sgt_time_t                watermark_i       [SOURCES],
     input logic      [ SOURCES-1:0] watermark_valid_i,
-    input logic      [ SOURCES-1:0] commit_i,
-    input sgt_time_t                frontier_i
+    input logic      [ SOURCES-1:0] commit_i
 );
 
   localparam int unsigned LAG = 3;  // tree latency
+  localparam int unsigned SETTLE = 4;  // cycles of the rejoin rule before the late state ends
 
   sgt_time_t horizon_time;
   logic horizon_valid;
@@ -38,7 +38,6 @@ module horizon_props
       .fifo_horizon_watermark_i      (watermark_i),
       .fifo_horizon_watermark_valid_i(watermark_valid_i),
       .fifo_horizon_commit_i         (commit_i),
-      .merge_horizon_frontier_i      (frontier_i),
       .horizon_merge_time_o          (horizon_time),
       .horizon_merge_valid_o         (horizon_valid),
       .horizon_merge_late_o          (late),
@@ -50,7 +49,6 @@ module horizon_props
   logic init_q;
   logic run_start_q;
   coarse_t now_q;
-  sgt_time_t frontier_q;
   logic [SOURCES-1:0] enable_q;
   logic [SOURCES-1:0] late_q;
   logic [SOURCES-1:0] valid_q;
@@ -58,7 +56,9 @@ module horizon_props
   logic [SOURCES-1:0] eligible_q[LAG];
   sgt_time_t stamp_q[SOURCES][LAG];
   logic [SOURCES-1:0] committed_q;  // a commit since the declaration
+  logic [SOURCES-1:0] committed_prior_q;  // the same a cycle before
   logic [CYCLES_W-1:0] timeout_q[SOURCES];
+  logic [SETTLE-2:0] rule_q[SOURCES];  // rejoin rule of the cycles before, newest in bit 0
 
   horizon_environment #(
       .SOURCES(SOURCES)
@@ -79,27 +79,31 @@ module horizon_props
   logic [SOURCES-1:0] rejoin_met;
   logic [SOURCES-1:0] included;
   logic [SOURCES-1:0] over_timeout;
+  logic [SOURCES-1:0] rule_held;
 
+  // Late condition and rejoin rule of the cycle before, from the registered inputs
   for (genvar s = 0; s < SOURCES; s++) begin : g_source
-    assign rejoin_met[s] = valid_q[s] && committed_q[s] && time_after(watermark_q[s], frontier_q);
-    assign eligible[s] = cfg_enable_i[s] && watermark_valid_i[s] && (!late[s] || rejoin_met[s]);
     assign over_timeout[s] = time_diff(
         coarse_to_time(now_q), watermark_q[s]
     ) > time_diff_t'({timeout_q[s], 8'h00});
+    assign rejoin_met[s] = valid_q[s] && committed_prior_q[s] && !over_timeout[s];
+    assign rule_held[s] = rejoin_met[s] && enable_q[s] && !run_start_q;
+    assign eligible[s] = cfg_enable_i[s] && watermark_valid_i[s] && (!late[s] || rejoin_met[s]);
   end
 
   assign included = cfg_enable_i & watermark_valid_i & ~late;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      frontier_q  <= '0;
       enable_q    <= '0;
       late_q      <= '0;
       valid_q     <= '0;
       committed_q <= '0;
+      committed_prior_q <= '0;
       for (int unsigned s = 0; s < SOURCES; s++) begin
         watermark_q[s] <= '0;
         timeout_q[s]   <= '0;
+        rule_q[s]      <= '0;
         for (int unsigned d = 0; d < LAG; d++) begin
           stamp_q[s][d] <= '0;
         end
@@ -108,10 +112,10 @@ module horizon_props
         eligible_q[d] <= '0;
       end
     end else begin
-      frontier_q    <= frontier_i;
       enable_q      <= cfg_enable_i;
       late_q        <= late;
       valid_q       <= watermark_valid_i;
+      committed_prior_q <= committed_q;
       eligible_q[0] <= eligible;
       for (int unsigned d = 1; d < LAG; d++) begin
         eligible_q[d] <= eligible_q[d-1];
@@ -119,6 +123,7 @@ module horizon_props
       for (int unsigned s = 0; s < SOURCES; s++) begin
         watermark_q[s] <= watermark_i[s];
         timeout_q[s]   <= cfg_late_timeout_i[s];
+        rule_q[s]      <= {rule_q[s][SETTLE-3:0], rule_held[s]};
         stamp_q[s][0]  <= watermark_i[s];
         for (int unsigned d = 1; d < LAG; d++) begin
           stamp_q[s][d] <= stamp_q[s][d-1];
@@ -166,6 +171,7 @@ module horizon_props
   logic [SOURCES-1:0] late_sticky;
   logic [SOURCES-1:0] rejoin_rule;
   logic [SOURCES-1:0] declare_rule;
+  logic [SOURCES-1:0] rejoin_due;
 
   for (genvar s = 0; s < SOURCES; s++) begin : g_late
     assign late_sticky[s] = !late_q[s] || late[s] || rejoined[s] || !enable_q[s] || run_start_q;
@@ -173,16 +179,34 @@ module horizon_props
         || (late_q[s] && rejoin_met[s] && enable_q[s] && !run_start_q);
     assign declare_rule[s] = !declared[s] || (enable_q[s] && !late_q[s] && !run_start_q
         && (!valid_q[s] || over_timeout[s]));
+    assign rejoin_due[s] = !(rule_q[s] == '1 && rule_held[s] && late_q[s]) || rejoined[s];
   end
 
 `ifdef PROOF_LATE
+  // The settle count follows the cycles in which the rule has held.
+  for (genvar s = 0; s < SOURCES; s++) begin : g_settle
+    assert property (@(posedge clk_i) !rst_ni || !(late[s] && rule_held[s])
+        || u_horizon.rejoin_left_q[s] == 2'(3) - 2'(rule_q[s][0]) - 2'(rule_q[s][0] && rule_q[s][1]));
+  end
+
   assert property (@(posedge clk_i) !rst_ni || late_sticky == '1);
   assert property (@(posedge clk_i) !rst_ni || rejoin_rule == '1);
   assert property (@(posedge clk_i) !rst_ni || declare_rule == '1);
+  assert property (@(posedge clk_i) !rst_ni || rejoin_due == '1);
 `endif
 
   // INDUCTION HELPERS
+  localparam int unsigned LIMIT_W = CYCLES_W + 4;  // the low bits of the limit that the unit keeps
+
+  assert property (@(posedge clk_i) !rst_ni || !run_start_q || u_horizon.run_settle_q);
+  assert property (@(posedge clk_i) !rst_ni || !u_horizon.run_settle_q || late == '0);
+
   for (genvar s = 0; s < SOURCES; s++) begin : g_helper
+    assert property (@(posedge clk_i) !rst_ni || late[s] || u_horizon.rejoin_left_q[s] == '0);
+    assert property (@(posedge clk_i) !rst_ni || !late[s]
+        || u_horizon.committed_q[s] == committed_q[s]);
+    assert property (@(posedge clk_i) !rst_ni || !late[s]
+        || u_horizon.limit_q[s] == LIMIT_W'(now_q + coarse_t'(1) - coarse_t'(timeout_q[s])));
     assert property (@(posedge clk_i) !rst_ni || u_horizon.rejoin_left_q[s] == '0
         || (late[s] && committed_q[s]));
     assert property (@(posedge clk_i) !rst_ni || !(u_horizon.committed_q[s] && u_horizon.late_q[s])
@@ -222,7 +246,14 @@ module horizon_props
       && !group_member && !u_horizon.horizon_member_s2 && u_horizon.cover_s0 == '0
       && u_horizon.cover_s1 == '0 && u_horizon.cover_s2 == '0));
 
+  always_comb if (rst_ni) assert (!run_start_q || u_horizon.run_settle_q);
+  always_comb if (rst_ni) assert (!u_horizon.run_settle_q || late == '0);
+
   for (genvar s = 0; s < SOURCES; s++) begin : g_tree_helper
+    always_comb if (rst_ni) assert (late[s] || u_horizon.rejoin_left_q[s] == '0);
+    always_comb if (rst_ni) assert (!late[s] || u_horizon.committed_q[s] == committed_q[s]);
+    always_comb if (rst_ni) assert (!late[s]
+        || u_horizon.limit_q[s] == LIMIT_W'(now_q + coarse_t'(1) - coarse_t'(timeout_q[s])));
     always_comb if (rst_ni) assert (!valid_q[s] || age_within(watermark_q[s], 0));
     always_comb if (rst_ni) assert (stamp_q[s][0] == watermark_q[s]);
     always_comb if (rst_ni) assert (!eligible_q[0][s] || valid_q[s]);

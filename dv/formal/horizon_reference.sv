@@ -13,7 +13,6 @@ module horizon_reference
     input  sgt_time_t                   fifo_horizon_watermark_i      [NUM_SOURCES],
     input  logic      [NUM_SOURCES-1:0] fifo_horizon_watermark_valid_i,
     input  logic      [NUM_SOURCES-1:0] fifo_horizon_commit_i,
-    input  sgt_time_t                   merge_horizon_frontier_i,
     output sgt_time_t                   horizon_merge_time_o,
     output logic                        horizon_merge_valid_o,
     output logic      [NUM_SOURCES-1:0] horizon_merge_late_o,
@@ -41,7 +40,6 @@ module horizon_reference
   logic [NUM_SOURCES-1:0] rejoined_q;
   sgt_time_t limit_q[NUM_SOURCES];
   logic [NUM_SOURCES-1:0] over_limit;
-  logic [NUM_SOURCES-1:0] past_frontier;
   logic [NUM_SOURCES-1:0] rejoining;
   logic run_settle_q;
 
@@ -114,9 +112,8 @@ module horizon_reference
 
   always_comb begin
     for (int unsigned s = 0; s < NUM_SOURCES; s++) begin
-      over_limit[s]    = time_after(limit_q[s], fifo_horizon_watermark_i[s]);
-      past_frontier[s] = time_after(fifo_horizon_watermark_i[s], merge_horizon_frontier_i);
-      rejoining[s]     = rejoin_left_q[s] != '0;
+      over_limit[s] = time_after(limit_q[s], fifo_horizon_watermark_i[s]);
+      rejoining[s]  = rejoin_left_q[s] != '0;
     end
   end
 
@@ -160,7 +157,7 @@ module horizon_reference
           if (fifo_horizon_commit_i[s]) begin
             committed_q[s] <= 1'b1;
           end
-          if (!fifo_horizon_watermark_valid_i[s] || !past_frontier[s]) begin
+          if (!fifo_horizon_watermark_valid_i[s] || over_limit[s]) begin
             rejoin_left_q[s] <= '0;
           end else if (rejoining[s]) begin
             rejoin_left_q[s] <= rejoin_left_q[s] - SETTLE_W'(1);

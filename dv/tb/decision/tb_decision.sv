@@ -204,7 +204,6 @@ module tb_decision
       .fifo_horizon_watermark_i      (fifo_watermark),
       .fifo_horizon_watermark_valid_i(fifo_watermark_valid),
       .fifo_horizon_commit_i         (rx_commit_q),
-      .merge_horizon_frontier_i      (frontier),
       .horizon_merge_time_o          (horizon_time),
       .horizon_merge_valid_o         (horizon_valid),
       .horizon_merge_late_o          (horizon_late),
