@@ -104,6 +104,11 @@ module sgt_merge_window
   logic                           entry_enable;
 
   logic                           covered;
+  fifo_seq_t                      commit_ahead;
+  logic                           fifo_drained;
+  logic                           floor_valid_q;
+  sgt_time_t                      floor_q;  // watermark of the last drained commit
+  logic                           floor_beyond;
   logic                           seen_late;
   logic                           complete;
   logic                           full_in_range;
@@ -342,8 +347,30 @@ module sgt_merge_window
   end
 
   // READINESS
+  // A frame that commits into a drained FIFO shows its first head a few cycles after the empty flag
+  // falls, and its entries lie at or after the watermark at which the FIFO drained. That watermark
+  // is kept until the first head shows, so that a source that was complete stays complete.
+  assign commit_ahead = fifo_commit_seq_i - next_seq_q;
+  assign fifo_drained = (commit_ahead[FIFO_SEQ_W-1:2] == '0) && (commit_ahead[1:0] == pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      floor_valid_q <= 1'b0;
+      floor_q <= '0;
+    end else if (clear_i) begin
+      floor_valid_q <= 1'b0;
+    end else if (fifo_drained) begin
+      floor_valid_q <= fifo_watermark_valid_i;
+      floor_q <= fifo_watermark_i;
+    end else if (fifo_head_valid_i[0]) begin
+      floor_valid_q <= 1'b0;
+    end
+  end
+
+  assign floor_beyond = floor_valid_q && stamp_after(floor_q, next_high_i);
+
   assign covered = newest_beyond || (fifo_head_valid_i[0] && head_beyond) ||
-      (!fifo_head_valid_i[0] && fifo_empty_i);
+      (!fifo_head_valid_i[0] && (fifo_empty_i || floor_beyond));
   assign seen_late = late_i && !watermark_beyond;
   assign complete = watermark_beyond && covered;
   assign full_in_range = (count_q == FULL) && oldest_in_range && !newest_beyond;

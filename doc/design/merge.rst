@@ -31,8 +31,19 @@ A source is ready for the next reference T when any of the following holds:
 - the source is disabled;
 - it is late and its watermark is invalid or ``T + hw >= W``;
 - ``W > T + hw`` and the entries up to ``T + hw`` are loaded (a loaded entry or the first FIFO head
-  lies beyond ``T + hw``, or the FIFO holds no committed entry);
+  lies beyond ``T + hw``, the FIFO holds no committed entry, or its first head has not yet shown
+  since the FIFO drained at a watermark beyond ``T + hw``);
 - the window is full and every entry lies inside ``[T - hw, T + hw]``.
+
+A frame that commits into a drained FIFO clears the empty flag at once, but its first head shows a
+few cycles later. Every entry of such a frame lies at or after the watermark at which the FIFO
+drained, so the window registers that watermark (``floor_q``) in every cycle whose pops take the
+last committed entry and keeps it until the first head shows. A source that was complete for T
+therefore stays complete while a later frame settles, and a full window in range is not marked
+truncated in those cycles. The drain test compares the commit pointer less the pop pointer, taken
+from flops, with the pop count, and the watermark compare starts at two registers. The window
+checker asserts in every test that a source stays complete for an unchanged reference while its
+watermark is valid, and the merge checker takes the drained watermark into its own rule.
 
 Readiness is combined over all sources in the cycle it is computed. When all sources are ready,
 the pin queue has room, and no setting changed, the reference moves to the start register. The

@@ -18,6 +18,7 @@ module sgt_merge_checker
     input logic [NUM_SOURCES-1:0] fifo_merge_empty_i,
     input sgt_time_t fifo_merge_watermark_i[NUM_SOURCES],
     input logic [NUM_SOURCES-1:0] fifo_merge_watermark_valid_i,
+    input fifo_seq_t fifo_merge_commit_seq_i[NUM_SOURCES],
     input logic [1:0] merge_fifo_pop_o[NUM_SOURCES],
     input fifo_seq_t merge_fifo_hold_o[NUM_SOURCES],
     input logic [NUM_SOURCES-1:0] merge_fifo_hold_valid_o,
@@ -221,9 +222,45 @@ module sgt_merge_checker
       end
     end
 
+    // DRAINED WATERMARK
+    // Every primitive committed after a cycle whose pops take every committed entry lies at or
+    // after the watermark of that cycle. The latest such watermark is kept, and its copy of the
+    // decision cycle is compared.
+    fifo_seq_t popped_count_q;
+    logic      drained_valid_q;
+    sgt_time_t drained_q;
+    logic      drained_valid_prior_q;
+    sgt_time_t drained_prior_q;
+    logic      drained_beyond;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        popped_count_q <= '0;
+        drained_valid_q <= 1'b0;
+        drained_q <= '0;
+        drained_valid_prior_q <= 1'b0;
+        drained_prior_q <= '0;
+      end else begin
+        drained_valid_prior_q <= drained_valid_q && !run_start_i;
+        drained_prior_q <= drained_q;
+        if (run_start_i) begin
+          popped_count_q  <= '0;
+          drained_valid_q <= 1'b0;
+        end else begin
+          popped_count_q <= popped_count_q + fifo_seq_t'(merge_fifo_pop_o[s]);
+          if (fifo_merge_commit_seq_i[s] == popped_count_q + fifo_seq_t'(merge_fifo_pop_o[s])) begin
+            drained_valid_q <= fifo_merge_watermark_valid_i[s];
+            drained_q <= fifo_merge_watermark_i[s];
+          end
+        end
+      end
+    end
+
+    assign drained_beyond = drained_valid_prior_q && time_after(drained_prior_q, window_high);
+
     assign head_beyond = head_valid_q ? time_after(
         head_stamp_q, window_high
-    ) : (empty_q || entry_beyond);
+    ) : (empty_q || entry_beyond || drained_beyond);
 
     a_watermark_passed :
     assert property (merge_coinc_valid_o && enable_q && !merge_coinc_late_o[s] |->
@@ -271,8 +308,9 @@ module sgt_merge_checker
         popped_stamp_q[before_slot], window_high
     );
 
-    // Complete at the decision: the watermark has passed T + hw and the head lies beyond it or the
-    // FIFO holds nothing committed.
+    // Complete at the decision: the watermark has passed T + hw and the first head lies beyond it,
+    // or with no head shown the FIFO holds nothing committed, an entry lies beyond it or the FIFO
+    // last drained at a watermark beyond it.
     assign complete = watermark_valid_q && time_after(watermark_q, window_high) && head_beyond;
 
     // A full window in range is truncated when a ninth primitive in range has left it or the source
@@ -510,6 +548,7 @@ bind sgt_merge sgt_merge_checker #(
     .fifo_merge_empty_i          (fifo_merge_empty_i),
     .fifo_merge_watermark_i      (fifo_merge_watermark_i),
     .fifo_merge_watermark_valid_i(fifo_merge_watermark_valid_i),
+    .fifo_merge_commit_seq_i     (fifo_merge_commit_seq_i),
     .merge_fifo_pop_o            (merge_fifo_pop_o),
     .merge_fifo_hold_o           (merge_fifo_hold_o),
     .merge_fifo_hold_valid_o     (merge_fifo_hold_valid_o),

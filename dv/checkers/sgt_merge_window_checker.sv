@@ -1,4 +1,4 @@
-// Bound assertions for the late discard count of one merge window.
+// Bound assertions for the readiness and the late discard count of one merge window.
 module sgt_merge_window_checker
   import sgt_pkg::*;
 (
@@ -25,7 +25,12 @@ module sgt_merge_window_checker
     input logic              cutoff_hold_i,
     input fifo_seq_t         late_ahead,
     input logic              window_cutoff_valid,
-    input logic        [1:0] discard_count_o
+    input logic        [1:0] discard_count_o,
+    input logic              complete,
+    input logic              fifo_watermark_valid_i,
+    input logic              next_valid_i,
+    input fifo_seq_t         next_seq_i,
+    input sgt_time_t         next_high_i
 );
 
   localparam int unsigned PENDING_LIMIT = 12;
@@ -36,6 +41,29 @@ module sgt_merge_window_checker
   /* verilator lint_off SYNCASYNCNET */  // assertions sample the asynchronous reset as a disable
   default disable iff (!rst_ni);
   /* verilator lint_on SYNCASYNCNET */
+
+  // COMPLETENESS
+  // Once the watermark has passed T + hw with every earlier entry loaded, every later entry lies
+  // beyond T + hw, so the source stays complete for that reference while its watermark is valid.
+  logic      complete_prior_q;
+  fifo_seq_t next_seq_prior_q;
+  sgt_time_t next_high_prior_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      complete_prior_q  <= 1'b0;
+      next_seq_prior_q  <= '0;
+      next_high_prior_q <= '0;
+    end else begin
+      complete_prior_q  <= complete && next_valid_i && !clear_i;
+      next_seq_prior_q  <= next_seq_i;
+      next_high_prior_q <= next_high_i;
+    end
+  end
+
+  a_complete_holds :
+  assert property (complete_prior_q && next_valid_i && !clear_i && fifo_watermark_valid_i &&
+      next_seq_i == next_seq_prior_q && next_high_i == next_high_prior_q |-> complete);
 
   // COUNT SOURCES
   // The reference source counts its skipped references, another source only what its late period
@@ -224,28 +252,33 @@ module sgt_merge_window_checker
 endmodule
 
 bind sgt_merge_window sgt_merge_window_checker u_merge_window_checker (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .clear_i            (clear_i),
-    .reference_i        (reference_i),
-    .late_i             (late_i),
-    .rejoin_i           (rejoin_i),
-    .fifo_head_i        (fifo_head_i),
-    .fifo_pop_o         (fifo_pop_o),
-    .fifo_commit_seq_i  (fifo_commit_seq_i),
-    .counted_q          (counted_q),
-    .evict              (evict),
-    .discard            (discard),
-    .counted            (counted),
-    .pending_q          (pending_q),
-    .catch_active       (catch_active),
-    .catch_q            (catch_q),
-    .catch_cutoff_q     (catch_cutoff_q),
-    .cutoff_valid_i     (cutoff_valid_i),
-    .cutoff_q           (cutoff_q),
-    .window_cutoff_q    (window_cutoff_q),
-    .cutoff_hold_i      (cutoff_hold_i),
-    .late_ahead         (late_ahead),
-    .window_cutoff_valid(window_cutoff_valid),
-    .discard_count_o    (discard_count_o)
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .clear_i               (clear_i),
+    .reference_i           (reference_i),
+    .late_i                (late_i),
+    .rejoin_i              (rejoin_i),
+    .fifo_head_i           (fifo_head_i),
+    .fifo_pop_o            (fifo_pop_o),
+    .fifo_commit_seq_i     (fifo_commit_seq_i),
+    .counted_q             (counted_q),
+    .evict                 (evict),
+    .discard               (discard),
+    .counted               (counted),
+    .pending_q             (pending_q),
+    .catch_active          (catch_active),
+    .catch_q               (catch_q),
+    .catch_cutoff_q        (catch_cutoff_q),
+    .cutoff_valid_i        (cutoff_valid_i),
+    .cutoff_q              (cutoff_q),
+    .window_cutoff_q       (window_cutoff_q),
+    .cutoff_hold_i         (cutoff_hold_i),
+    .late_ahead            (late_ahead),
+    .window_cutoff_valid   (window_cutoff_valid),
+    .discard_count_o       (discard_count_o),
+    .complete              (complete),
+    .fifo_watermark_valid_i(fifo_watermark_valid_i),
+    .next_valid_i          (next_valid_i),
+    .next_seq_i            (next_seq_i),
+    .next_high_i           (next_high_i)
 );
