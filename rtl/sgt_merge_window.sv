@@ -118,6 +118,8 @@ module sgt_merge_window
   fifo_seq_t                      commit_prior_q;
   fifo_seq_t                      late_ahead_q;  // entries committed before the declaration
   fifo_seq_t                      catch_ahead_q;
+  fifo_seq_t                      late_left_q;  // entries in front of the period's end
+  fifo_seq_t                      catch_left_q;
   logic                           highest_valid_q;
   sgt_time_t                      highest_q;  // highest cutoff while late
   logic                           highest_next_valid;
@@ -131,6 +133,8 @@ module sgt_merge_window
   fifo_seq_t                      front_seq;
   fifo_seq_t                      late_ahead;
   fifo_seq_t                      catch_ahead;
+  fifo_seq_t                      late_left;
+  fifo_seq_t                      catch_left;
   logic                           catch_active;
   logic                           catch_next;
   sgt_time_t                      catch_cutoff_next;
@@ -148,8 +152,17 @@ module sgt_merge_window
   removed_t                       removed;
   removed_t                       late_skip;
   removed_t                       catch_skip;
+  removed_t                       late_end_skip;
+  removed_t                       catch_end_skip;
+  removed_t                       catch_low;
+  removed_t                       catch_high;
+  removed_t                       late_low;
+  removed_t                       late_high;
+  removed_t                       catch_low_q;  // removals in front of the catch-up's entries
+  removed_t                       catch_high_q;
+  removed_t                       late_low_q;  // removals in front of the late period's entries
+  removed_t                       late_high_q;
   removed_t                       counted;
-  removed_t                       counted_q;
   total_t                         total;
   logic        [             1:0] drained;
 
@@ -384,30 +397,51 @@ module sgt_merge_window
 
   // LATE DISCARD COUNT
   // Removals leave from the front of the source's entries in sequence order, so the entries
-  // committed before the declaration are skipped by counting them off.
+  // committed before the declaration are skipped by counting them off. From the rejoin on, the
+  // entries in front of the period's end are counted off as well, and a removal past them is not
+  // counted. The catch-up and a later period each count their own entries in the same cycle.
   assign front_seq = (count_q != '0) ? entry_q[0].seq : next_seq_q;
   assign late_ahead = late_rise ? commit_prior_q - front_seq : late_ahead_q;
+  assign late_left = rejoin_i ? commit_prior_q - front_seq : late_left_q;
   assign catch_ahead = catch_ahead_q;
-  assign evict_block = !reference_i && ((catch_active && (catch_ahead == '0)) ||
-      ((late_i || rejoin_i) && (late_ahead == '0)));
+  assign catch_left = catch_left_q;
+  assign evict_block = !reference_i &&
+      ((catch_active && (catch_ahead == '0) && (catch_left != '0)) ||
+      ((late_i || rejoin_i || wait_q) && (late_ahead == '0)));
 
   assign removed = removed_t'(drop_count) + removed_t'(discard) + removed_t'(evict);
   assign late_skip = (late_ahead < fifo_seq_t'(removed)) ? removed_t'(late_ahead) : removed;
+  assign late_end_skip = (late_left < fifo_seq_t'(removed)) ? removed_t'(late_left) : removed;
   assign catch_skip = (catch_ahead < fifo_seq_t'(removed)) ? removed_t'(catch_ahead) : removed;
+  assign catch_end_skip = (catch_left < fifo_seq_t'(removed)) ? removed_t'(catch_left) : removed;
 
+  // Each part counts the removals between its low and high bounds.
   always_comb begin
-    counted = '0;
+    catch_low  = '0;
+    catch_high = '0;
+    late_low   = '0;
+    late_high  = '0;
     if (reference_i) begin
-      counted = removed_t'(discard);
-    end else if (catch_active) begin
-      counted = removed - catch_skip;
-    end else if (late_i || rejoin_i) begin
-      counted = removed - late_skip;
+      late_high = removed_t'(discard);
+    end else begin
+      if (catch_active) begin
+        catch_low  = catch_skip;
+        catch_high = catch_end_skip;
+      end
+      if (late_i) begin
+        late_low  = late_skip;
+        late_high = removed;
+      end else if (rejoin_i || wait_q) begin
+        late_low  = late_skip;
+        late_high = late_end_skip;
+      end
     end
   end
 
-  // The count is registered before it is drained, to keep the adds off the compare paths.
-  assign total   = total_t'(pending_q) + total_t'(counted_q);
+  // The bounds are registered before the count is formed and drained, to keep the adds off the
+  // compare paths.
+  assign counted = catch_high_q - catch_low_q + late_high_q - late_low_q;
+  assign total   = total_t'(pending_q) + total_t'(counted);
   assign drained = (total > total_t'(3)) ? 2'd3 : total[1:0];
 
   // Highest cutoff from the declaration to the rejoin
@@ -425,8 +459,10 @@ module sgt_merge_window
     end
   end
 
-  // The catch-up ends in a cycle with the cutoff applied and no entry below it at the heads.
-  assign catch_done = window_cutoff_valid && (fifo_head_valid_i[0] ? !head_old[0] : fifo_empty_i);
+  // The catch-up ends in a cycle with the cutoff applied and no entry below it at the heads, or
+  // once every entry of its period has left.
+  assign catch_done = (catch_left == '0) ||
+      (window_cutoff_valid && (fifo_head_valid_i[0] ? !head_old[0] : fifo_empty_i));
   assign catch_continue = catch_active && !catch_done;
 
   // A period that rejoins while the catch-up of an earlier one runs waits for it, since its
@@ -447,18 +483,28 @@ module sgt_merge_window
       commit_prior_q <= '0;
       late_ahead_q <= '0;
       catch_ahead_q <= '0;
+      late_left_q <= '0;
+      catch_left_q <= '0;
       catch_q <= 1'b0;
       wait_q <= 1'b0;
-      counted_q <= '0;
+      catch_low_q <= '0;
+      catch_high_q <= '0;
+      late_low_q <= '0;
+      late_high_q <= '0;
       pending_q <= '0;
     end else if (clear_i) begin
       late_prior_q <= 1'b0;
       commit_prior_q <= '0;
       late_ahead_q <= '0;
       catch_ahead_q <= '0;
+      late_left_q <= '0;
+      catch_left_q <= '0;
       catch_q <= 1'b0;
       wait_q <= 1'b0;
-      counted_q <= '0;
+      catch_low_q <= '0;
+      catch_high_q <= '0;
+      late_low_q <= '0;
+      late_high_q <= '0;
       pending_q <= '0;
     end else begin
       late_prior_q <= late_i;
@@ -466,8 +512,14 @@ module sgt_merge_window
       late_ahead_q <= late_ahead - fifo_seq_t'(late_skip);
       catch_ahead_q <= (catch_start || wait_done) ? late_ahead - fifo_seq_t'(late_skip) :
           catch_ahead - fifo_seq_t'(catch_skip);
+      late_left_q <= late_left - fifo_seq_t'(late_end_skip);
+      catch_left_q <= (catch_start || wait_done) ? late_left - fifo_seq_t'(late_end_skip) :
+          catch_left - fifo_seq_t'(catch_end_skip);
       catch_q <= catch_next;
-      counted_q <= counted;
+      catch_low_q <= catch_low;
+      catch_high_q <= catch_high;
+      late_low_q <= late_low;
+      late_high_q <= late_high;
       pending_q <= pending_t'(total - total_t'(drained));
       if (late_rise || wait_done) begin
         wait_q <= 1'b0;

@@ -219,7 +219,11 @@ that period (see the interface). Each window keeps this count with the following
   start by those cycles at most.
 - From the cycle after the rejoin on, the window drops and discards against the highest cutoff of
   the period in place of its own cutoff, and counts every period entry it removes, until a cycle with that
-  cutoff applied shows a head at or above it, or no committed head. With fixed half-widths the
+  cutoff applied shows a head at or above it, or no committed head, or every entry of the period has
+  left. In the rejoin cycle the window takes the number of entries in front of the end of the period
+  (the commit pointer of the cycle before minus the front sequence number) and counts removals off it
+  as well, so an entry committed after the rejoin is removed without a count even when it lies below
+  the cutoff. With fixed half-widths the
   catch-up cutoff lies at or below the merge's cutoff, so it removes nothing that a later reference
   may need. A half-width raised after the rejoin lowers the merge's cutoff but not the catch-up
   cutoff, because the count keeps the cutoff C of the period. The window checker therefore bounds
@@ -229,8 +233,10 @@ that period (see the interface). Each window keeps this count with the following
 - The reference source counts each skipped reference instead, and its loaded entries, which are
   references, are never counted.
 
-The count of a cycle can reach ten (eight drops and two discards). It is registered and then added
-to a small backlog that drains three per cycle, so each count reaches the statistics within a few
+The count of a cycle can reach ten (eight drops and two discards). The catch-up and the late period
+each register the removals in front of their entries and in front of their end, and the next cycle
+forms the count from the differences, so the removal compares end at flops and the adds start at
+them. The count is then added to a small backlog that drains three per cycle, so each count reaches the statistics within a few
 cycles. At most two entries are popped per cycle, so the backlog stays at twelve or less, which the
 window checker asserts. A run start clears the backlog and the period.
 
@@ -244,10 +250,12 @@ checker asserts in every cycle that the entry cutoff register holds the catch-up
 catch-up and the copy otherwise.
 
 If a source is declared late again while the catch-up of its previous rejoin is still running, the
-catch-up goes on with its own cutoff and entry count and the new period starts its own. When the
+catch-up goes on with its own cutoff and entry count and the new period starts its own, and a removal
+is counted by whichever of the two holds the entry. When the
 new period rejoins before that catch-up has ended, its entries lie behind those still being
 counted, so it waits. Its entry count and cutoff stay in the registers of the late period, and a
-flag starts its catch-up in the cycle after the running one ends. A third declaration before then
+flag starts its catch-up in the cycle after the running one ends. Its entries removed while it waits
+are counted against the end taken at its rejoin. A third declaration before then
 overwrites those registers, so the waiting period counts nothing, as the interface states. ``top
 late_discard_second_rejoin`` covers the wait, and ``top late_discard_third_declaration`` the third
 declaration.
@@ -338,9 +346,9 @@ is fed by one compare of the registered candidate against the frontier and a mux
 references take it without a compare.
 
 With ``make unit_sta UNIT=sgt_merge UNIT_PARAMS=NUM_SOURCES=1`` the worst path of the merge at one
-source runs from the frontier register through the subtraction of the retire margin into
-``retire_q``, at +3.299 ns, and at two sources from ``fifo_merge_head_i`` into the entry cutoff
-register of a window, at +3.289 ns. The registered empty flag and cutoff valid flag moved these paths
+source runs from the entry cutoff register of the window to ``merge_fifo_pop_o``, at +3.584 ns,
+and at two sources from ``fifo_merge_head_i`` into the entry cutoff register of a window, at
++3.362 ns. The registered empty flag and cutoff valid flag moved these paths
 (reported with ``find_timing_paths`` on the netlist and constraints of each run, at two sources and
 one source):
 
@@ -412,6 +420,7 @@ one compare per entry against ``T + hw``                 22,236 (224,192)       
 newest-stamp compare                                     19,415 (201,319)       +1.112 ns
 with the late discard count                              20,993 (219,814)       +0.887 ns
 registered entry cutoff and shortened pop path           15,016 (174,223)       +3.393 ns
+drained watermark and end of the late period             15,973 (184,214)       +3.461 ns
 =======================================================  =====================  ===========
 
 =======================================================  =====================  ===========
@@ -421,13 +430,18 @@ registered entry cutoff and shortened pop path           15,016 (174,223)       
 16 sources, with that copy and the late discard count    not recorded           +1.239 ns
 two sources, before the registered empty flag            52,740 (657,992)       +3.151 ns
 one source, before the registered empty flag             27,661 (341,242)       +3.111 ns
-two sources (``UNIT_PARAMS=NUM_SOURCES=2``), present     52,490 (647,342)       +3.289 ns
-one source (``UNIT_PARAMS=NUM_SOURCES=1``), present      27,534 (345,043)       +3.299 ns
+two sources, before the drained watermark                52,490 (647,342)       +3.289 ns
+one source, before the drained watermark                 27,534 (345,043)       +3.299 ns
+two sources (``UNIT_PARAMS=NUM_SOURCES=2``), present     89,718 (1,147,251)     +3.362 ns
+one source (``UNIT_PARAMS=NUM_SOURCES=1``), present      32,254 (400,322)       +3.584 ns
 =======================================================  =====================  ===========
 
-The rows marked present, and the last row of the window table, are the present RTL. Area is in
+The rows marked present, and the last row of the window table, are the present RTL. The drained
+watermark and the end counts add about 10,000 square micrometres per window, which moves the merge
+at two sources past the step of the wire-load table (see Timing), so its cell count and area grow
+far more than the logic does. Area is in
 square micrometres at the slow corner.
-Every path of the present window from an input port has +3.58 ns or more. With the one-hot
+Every path of the present window from an input port has +3.55 ns or more. With the one-hot
 reference select, no reported path of ``sgt_merge`` at 16 sources started at ``cfg_ref_source_i``.
 
 A SymbiYosys miter of ``sgt_merge`` at two sources, before and after the registered entry cutoff,

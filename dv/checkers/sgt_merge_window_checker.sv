@@ -11,7 +11,6 @@ module sgt_merge_window_checker
     input fifo_entry_t [1:0] fifo_head_i,
     input logic        [1:0] fifo_pop_o,
     input fifo_seq_t         fifo_commit_seq_i,
-    input logic        [4:0] counted_q,
     input logic              evict,
     input logic        [1:0] discard,
     input logic        [4:0] counted,
@@ -26,6 +25,10 @@ module sgt_merge_window_checker
     input fifo_seq_t         late_ahead,
     input logic              window_cutoff_valid,
     input logic        [1:0] discard_count_o,
+    input logic              wait_q,
+    input fifo_seq_t         late_left,
+    input fifo_seq_t         catch_ahead_q,
+    input fifo_seq_t         catch_left_q,
     input logic              complete,
     input logic              fifo_watermark_valid_i,
     input logic              next_valid_i,
@@ -67,15 +70,49 @@ module sgt_merge_window_checker
 
   // COUNT SOURCES
   // The reference source counts its skipped references, another source only what its late period
-  // and the catch-up after its rejoin remove. The rejoin cycle is the last cycle of the period.
+  // and the catch-up after its rejoin remove. The rejoin cycle is the last cycle of the period. The
+  // count of a cycle is formed in the next cycle from registered bounds.
+  logic       reference_prior_q;
+  logic [1:0] discard_prior_q;
+  logic       counting_prior_q;
+  logic       late_counting_prior_q;
+  logic       catch_prior_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reference_prior_q <= 1'b0;
+      discard_prior_q <= '0;
+      counting_prior_q <= 1'b0;
+      late_counting_prior_q <= 1'b0;
+      catch_prior_q <= 1'b0;
+    end else begin
+      reference_prior_q <= reference_i && !clear_i;
+      discard_prior_q <= discard;
+      counting_prior_q <= !reference_i && !clear_i && (late_i || rejoin_i || catch_active);
+      late_counting_prior_q <= !reference_i && !clear_i && late_i;
+      catch_prior_q <= catch_q && !clear_i;
+    end
+  end
+
   a_reference_counts_skips :
-  assert property (reference_i && !clear_i |-> counted == 5'(discard));
+  assert property (reference_prior_q |-> counted == 5'(discard_prior_q));
 
   a_count_while_late :
-  assert property (!reference_i && counted != '0 |-> late_i || rejoin_i || catch_active);
+  assert property (counted != '0 |-> reference_prior_q || counting_prior_q);
 
   a_no_late_eviction :
   assert property (!reference_i && late_i && late_ahead == '0 |-> !evict);
+
+  // A rejoined period waits only behind a running catch-up, and the entries in front of a period's
+  // start never outnumber those in front of its end.
+  a_wait_in_catch :
+  assert property (wait_q |-> catch_q);
+
+  a_catch_start_before_end :
+  assert property (catch_q |-> catch_ahead_q <= catch_left_q);
+
+  a_wait_start_before_end :
+  assert property (wait_q && !late_i |-> late_ahead <= late_left);
 
   // DRAIN
   // At most two entries are popped per cycle, so three counts per cycle keep the backlog short.
@@ -163,7 +200,7 @@ module sgt_merge_window_checker
       if (clear_i || reference_i) begin
         period_q <= PERIOD_IDLE;
       end else if (late_i && !late_prior_q) begin
-        period_q <= (catch_q || pending_q != '0 || counted_q != '0) ? PERIOD_IDLE : PERIOD_LATE;
+        period_q <= (catch_q || pending_q != '0 || counted != '0) ? PERIOD_IDLE : PERIOD_LATE;
         first_q <= commit_prior_q;
         members_q <= int'(fifo_seq_t'(fifo_commit_seq_i - commit_prior_q));
         highest_valid_q <= cutoff_valid_i;
@@ -209,7 +246,7 @@ module sgt_merge_window_checker
             else $error("catch-up cutoff %0h, period cutoff %0h", catch_cutoff_q, highest_q);
             if (late_i) begin
               period_q <= PERIOD_IDLE;
-            end else if (!catch_active && counted_q == '0 && pending_q == '0) begin
+            end else if (!catch_active && counted == '0 && pending_q == '0) begin
               int expected;
               expected = 0;
               for (int i = 0; i < RECORD; i++) begin
@@ -238,10 +275,10 @@ module sgt_merge_window_checker
 
   // COVER POINTS
   cover_late_discard_counted :
-  cover property (!reference_i && late_i && counted != '0);
+  cover property (late_counting_prior_q && counted != '0);
 
   cover_catch_up_counted :
-  cover property (catch_q && counted != '0);
+  cover property (catch_prior_q && counted != '0);
 
   cover_catch_up_several_cycles :
   cover property (catch_q [* 3]);
@@ -261,7 +298,6 @@ bind sgt_merge_window sgt_merge_window_checker u_merge_window_checker (
     .fifo_head_i           (fifo_head_i),
     .fifo_pop_o            (fifo_pop_o),
     .fifo_commit_seq_i     (fifo_commit_seq_i),
-    .counted_q             (counted_q),
     .evict                 (evict),
     .discard               (discard),
     .counted               (counted),
@@ -276,6 +312,10 @@ bind sgt_merge_window sgt_merge_window_checker u_merge_window_checker (
     .late_ahead            (late_ahead),
     .window_cutoff_valid   (window_cutoff_valid),
     .discard_count_o       (discard_count_o),
+    .wait_q                (wait_q),
+    .late_left             (late_left),
+    .catch_ahead_q         (catch_ahead_q),
+    .catch_left_q          (catch_left_q),
     .complete              (complete),
     .fifo_watermark_valid_i(fifo_watermark_valid_i),
     .next_valid_i          (next_valid_i),

@@ -252,6 +252,7 @@ module merge_window_props
   ));
   always_comb assert (!rst_ni || !loaded_valid_q || last_valid_q);
 
+  always_comb assert (!rst_ni || !u_window.wait_q || u_window.catch_q);
   always_comb assert (!rst_ni || u_window.highest_q[TIME_W-1-:TOP_W] == '0);
   always_comb assert (!rst_ni || u_window.catch_cutoff_q[TIME_W-1-:TOP_W] == '0);
   always_comb assert (!rst_ni || cutoff_q[TIME_W-1-:TOP_W] == '0);
