@@ -97,6 +97,12 @@ bool Epochs::near_end(uint64_t cycle, uint64_t margin) const {
   return false;
 }
 
+uint64_t Epochs::collection_end(size_t epoch, uint64_t run_end) const {
+  if (epoch + 1 >= count()) return ~uint64_t{0};
+  if (epoch + 1 < ends_.size()) return ends_[epoch + 1].cycle;
+  return run_end;
+}
+
 // BANK FLAGS
 
 void BankFlags::run_start_latch() {

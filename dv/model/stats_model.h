@@ -71,7 +71,8 @@ class FlushBounds {
 
 // Statistics epochs of one run. Epoch 0 starts at the run start, and each spill end closes one: events
 // counted by cycle belong to the epoch of their cycle, and reference outcomes to the epoch of the reference
-// time.
+// time. The bank of an epoch collects the outcomes of its references until the next latch replaces it, and
+// the outcomes that come later are lost. The run start latches the last epoch, whose flushes its bank takes.
 class Epochs {
  public:
   void run_start(uint64_t cycle);
@@ -84,6 +85,9 @@ class Epochs {
   uint64_t end_time(size_t epoch) const { return ends_[epoch].time; }
   // Cycles from an end within which an event counted by cycle is left undecided
   bool near_end(uint64_t cycle, uint64_t margin) const;
+  // First cycle whose outcomes the bank of an epoch no longer takes: the next spill end, or the run start that
+  // ended the run (run_end, all ones while it goes on) for the epoch before the last. All ones for the last.
+  uint64_t collection_end(size_t epoch, uint64_t run_end) const;
 
  private:
   struct End {

@@ -153,20 +153,35 @@ std::map<uint32_t, uint32_t> read_counters(Bench& bench, uint32_t offset) {
   return values;
 }
 
-// Counters of one statistics epoch of the last run, from the outcomes of its last check and the link models
-CounterImage epoch_image(Bench& bench, size_t epoch) {
-  const size_t index = bench.runs_.size() - 1;
+constexpr uint64_t kCollectionMargin = 4;  // cycles an outcome must keep from the end of its bank's collection
+
+// Counters of one statistics epoch of a run, from the outcomes of the run's check, which must be the last one,
+// and the link models. Events of an ended run count up to the first cycle of the next run.
+CounterImage epoch_image(Bench& bench, size_t epoch, size_t index) {
   const Run& run = bench.runs_[index];
   const auto& epochs = run.epochs;
+  const uint64_t run_end = index + 1 < bench.runs_.size() ? bench.runs_[index + 1].start_cycle : ~0ULL;
+  const uint64_t collection_end = epochs.collection_end(epoch, run.end_cycle);
   CounterImage image;
   const LinkErr codes[] = {LinkErr::Crc, LinkErr::Malformed, LinkErr::Order, LinkErr::Range,
                            LinkErr::Overflow, LinkErr::Sequence, LinkErr::Down};
   const unsigned counters[] = {SGT_SRC_CRC, SGT_SRC_MALFORMED, SGT_SRC_ORDER, SGT_SRC_RANGE,
                                SGT_SRC_OVERFLOW, SGT_SRC_SEQUENCE, SGT_SRC_LINK_DOWN};
 
-  // Outcomes by reference time
+  // Outcomes by reference time, up to the end of the bank's collection
   for (const Bench::OutcomeEntry& entry : bench.outcome_log_) {
     if (epochs.of_time(entry.ref_time) != epoch) continue;
+    if (entry.undecided)
+      bench.fail(bench.stimulus + ", epoch " + std::to_string(epoch) + " of run " + std::to_string(index),
+                 "a stimulus whose outcomes the model decides",
+                 "reference " + hex(entry.ref_time) + " left open at the run start");
+    if (collection_end != ~0ULL && entry.outcome_cycle > collection_end + kCollectionMargin) continue;
+    if (collection_end != ~0ULL && entry.outcome_latest + kCollectionMargin >= collection_end)
+      bench.fail(bench.stimulus + ", epoch " + std::to_string(epoch) + " of run " + std::to_string(index),
+                 "a stimulus whose outcomes lie clear of the latch at cycle " + std::to_string(collection_end) +
+                     " that ends the collection of their bank",
+                 "reference " + hex(entry.ref_time) + " with its outcome in cycles " +
+                     std::to_string(entry.outcome_cycle) + " to " + std::to_string(entry.outcome_latest));
     image.add(SGT_REFERENCES);
     const uint32_t kinds[] = {SGT_NOMATCH, SGT_PRESCALED, SGT_ACCEPTED};
     image.add(entry.kind < 3 ? kinds[entry.kind] : SGT_DEAD(entry.cause));
@@ -191,15 +206,15 @@ CounterImage epoch_image(Bench& bench, size_t epoch) {
     if (strobe.type != sched::kTypePhysics && strobe.type != 0) image.add(SGT_SPECIAL_SENT(strobe.type));
   }
   for (uint64_t end : bench.record_end_cycle_)
-    if (end >= run.start_cycle && epochs.of_cycle(end) == epoch) image.add(SGT_RECORDS);
+    if (end >= run.start_cycle && end < run_end && epochs.of_cycle(end) == epoch) image.add(SGT_RECORDS);
 
   // Link events, late declarations and rejoins by cycle
   for (int s = 0; s < kSources; ++s) {
     for (const auto& commit : bench.front_[s]->commits)
-      if (commit.cycle >= run.start_cycle && epochs.of_cycle(commit.cycle) == epoch)
+      if (commit.cycle >= run.start_cycle && commit.cycle < run_end && epochs.of_cycle(commit.cycle) == epoch)
         image.add(SGT_SRC_COUNTER(s, SGT_SRC_PRIMITIVES), commit.prims);
     for (const auto& error : bench.front_[s]->errors) {
-      if (error.cycle < run.start_cycle || epochs.of_cycle(error.cycle) != epoch) continue;
+      if (error.cycle < run.start_cycle || error.cycle >= run_end || epochs.of_cycle(error.cycle) != epoch) continue;
       for (int k = 0; k < 7; ++k)
         if (error.code == codes[k]) image.add(SGT_SRC_COUNTER(s, counters[k]));
     }
@@ -226,6 +241,8 @@ CounterImage epoch_image(Bench& bench, size_t epoch) {
   image.add(SGT_SRC_COUNTER(run.settings.ref_source, SGT_SRC_DISCARD), image.exact(SGT_REF_SKIPPED));
   return image;
 }
+
+CounterImage epoch_image(Bench& bench, size_t epoch) { return epoch_image(bench, epoch, bench.runs_.size() - 1); }
 
 // Counters against an image: exact ones equal, dead ones within the causes left open with their sum kept
 void compare_image(Bench& bench, const CounterImage& image, const std::map<uint32_t, uint32_t>& observed,

@@ -849,13 +849,12 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
 
   RunTally tally;
   live_epoch_ = false;
-  if (final) {
-    const std::vector<uint64_t> ends = spill_ends(index);
-    if (!ends.empty()) {
-      live_epoch_ = true;
-      live_from_cycle_ = ends.back();
-      live_from_time_ = ((run.preset + (ends.back() - run.start_cycle)) & kCoarseMask) << 8;
-    }
+  const std::vector<uint64_t> ends = spill_ends(index);
+  const uint64_t last_epoch_time = ends.empty() ? 0 : ((run.preset + (ends.back() - run.start_cycle)) & kCoarseMask) << 8;
+  if (final && !ends.empty()) {
+    live_epoch_ = true;
+    live_from_cycle_ = ends.back();
+    live_from_time_ = last_epoch_time;
   }
 
   for (size_t i = 0; i < results.size(); ++i) {
@@ -915,8 +914,9 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
     }
     const DecisionResult& result = results[i];
     const uint64_t t = result.ref_time;
-    // Outcomes of references before the last spill end went into the bank
-    const bool live = !live_epoch_ || tdiff(t, live_from_time_) >= 0;
+    // Outcomes of references before the last spill end went into the bank of that spill. At a run start that
+    // bank's collection ends, so a flush of such a reference is counted nowhere.
+    const bool live = ends.empty() || tdiff(t, last_epoch_time) >= 0;
     const auto saved_outcomes = outcome_counts_;
     const auto saved_dead = dead_;
     const auto saved_conditions = cond_counts_;
@@ -933,12 +933,29 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       const bool candidate = result.outcome != DecisionOutcome::kNoMatch &&
                              result.outcome != DecisionOutcome::kPrescaled && !run.inhibited(t);
       if (tracker) tracker->invalidate();
-      for (int c = 0; c < kConditions; ++c) tally.tail_matched[c] += (result.matched >> c) & 1u;
-      if (!candidate) continue;
+      // Outcomes of the bank latched at the run start, each decided when it comes well before the run start
+      const bool reached = i < run.admit_ranges.size() && run.admit_ranges[i].high + kNearEnd < run.end_cycle;
+      auto log_tail = [&](int kind, int cause, bool known) {
+        if (live)
+          outcome_log_.push_back({t, kind, cause, result.matched, result.accepted, 0, run.end_cycle, run.end_cycle, !known});
+      };
+      if (live)
+        for (int c = 0; c < kConditions; ++c) tally.tail_matched[c] += (result.matched >> c) & 1u;
+      if (!candidate) {
+        if (result.outcome == DecisionOutcome::kNoMatch)
+          log_tail(0, -1, reached);
+        else if (result.outcome == DecisionOutcome::kPrescaled)
+          log_tail(1, -1, reached);
+        else
+          log_tail(3, sched::kInhibit, reached);
+        continue;
+      }
       const uint16_t sharing = static_cast<uint16_t>(result.matched & result.accepted);
-      tally.flush.possible(sharing);
-      if (i < run.admit_ranges.size() && run.admit_ranges[i].high < run.end_cycle) tally.flush.reached(sharing);
-      if (run.horizon_cycle[i] + kNearEnd >= run.end_cycle) ++tally.covered_near_end;
+      if (live) {
+        tally.flush.possible(sharing);
+        if (i < run.admit_ranges.size() && run.admit_ranges[i].high < run.end_cycle) tally.flush.reached(sharing);
+        if (run.horizon_cycle[i] + kNearEnd >= run.end_cycle) ++tally.covered_near_end;
+      }
       // One not certainly admitted may have died at admission before the run ended, counted in a record of
       // this run, or been flushed
       Loss open_loss{run.horizon_cycle[i], run.end_cycle, sched::kSpacing};
@@ -955,6 +972,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       // a judged one does. Otherwise a later candidate could count as certain while this one took its
       // emulator room.
       auto open_reservation = [&]() {
+        log_tail(3, sched::kFlush, false);
         losses_.push_back(open_loss);
         pin_hold = open_hold(i, slot_cycle, beats);
         if (slot_cycle <= admit_low + sched::kLateGuard) return;
@@ -970,6 +988,8 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       const bool had_last = timeline.have_last();
       const uint64_t previous_last = timeline.last_slot();
       if (!timeline.admit(t, latency).admitted) {
+        // The last slot is a certain reservation, so the candidate died with cause spacing unless it was late
+        log_tail(3, sched::kSpacing, reached && slot_cycle > run.admit_ranges[i].high + sched::kLateGuard);
         losses_.push_back(open_loss);
         pin_hold = open_hold(i, slot_cycle, beats);
         continue;
@@ -1003,7 +1023,8 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       space.admit(beats, slot_cycle);
       space.set_return(slot_cycle, slot_cycle + kDropSlack, kSkipCycles);
       pin_hold = copy_hold(i, beats, admit_low, admit_high, true);
-      tally.flush.certain(sharing);
+      if (live) tally.flush.certain(sharing);
+      log_tail(3, sched::kFlush, true);
       continue;
     }
     if (final && !decided) {
@@ -1521,9 +1542,12 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
                      : result.outcome == DecisionOutcome::kPrescaled ? 1
                      : strobe                                        ? 2
                                                                      : 3;
+    const uint64_t outcome_latest =
+        strobe || admitted || !decided ? slot_cycle
+                                       : std::max(admit_bound[i], i < run.admit_ranges.size() ? run.admit_ranges[i].high : 0);
     outcome_log_.push_back({t, kind, cause, result.matched, result.accepted,
                             static_cast<uint16_t>(kind == 3 && cause >= 0 && causes & ~(1u << cause) ? causes : 0),
-                            outcome_cycle});
+                            outcome_cycle, outcome_latest});
     if (!live) {
       outcome_counts_ = saved_outcomes;
       dead_ = saved_dead;

@@ -764,7 +764,8 @@ class Bench {
     uint16_t conditions;
   };
   std::vector<OpenCause> open_causes_;
-  // Outcome of every reference of the last checked run, for the statistics epochs
+  // Outcome of every reference of the last checked run that a counter set takes, for the statistics epochs. The
+  // flushes of references before the last spill end of a run are counted nowhere and are left out.
   struct OutcomeEntry {
     uint64_t ref_time;
     int kind;  // 0 no match, 1 prescaled, 2 accepted, 3 dead
@@ -773,6 +774,8 @@ class Bench {
     uint16_t accepted;
     uint16_t open_causes;     // nonzero when the cause is left open among these
     uint64_t outcome_cycle;   // earliest cycle of the outcome: the slot of an admitted candidate, else its coverage
+    uint64_t outcome_latest;  // latest cycle of the outcome: the slot, else the latest admission
+    bool undecided = false;   // a run start may have cut it, or the stimulus leaves its outcome open
   };
   std::vector<OutcomeEntry> outcome_log_;
   bool spill_active_ = false;
