@@ -91,7 +91,7 @@ Tests
        ``bursts_equal_late``, ``inhibit``, ``apb_limits``, ``bursts_link_rate``, ``bursts_apart``, ``ctrl_registers``,
        ``ctrl_commit``, ``ctrl_bank``, ``linkfail_192``, ``linkfail_9600``, ``efficiency_late``,
        ``spill_commit``, ``spill_commit_held``, ``spill_write_refused``, ``spill_edges``, ``spill_bank``,
-       ``spill_reset``, ``commit_all_late``,
+       ``spill_reset``, ``flush_bank_epoch``, ``bank_replaced_spills``, ``commit_all_late``,
        ``reconcile_192``, ``reconcile_9600``, ``choke_edges``, ``emu_depth1``, ``emu_drop_worked``,
        ``emu_drop_after_empty``, ``settings_pending``, ``emu_over_full``,
        ``lock_slot``, ``reset_choke``, ``special_each``, ``random_rate``, ``calib_limits``,
@@ -448,6 +448,26 @@ one of the 34 candidates of condition 0 was flushed or died at admission. Becaus
 readout 90) keeps such an open candidate in reach of the next ones, the lower bounds of that run start
 are now 0, and the upper bound of 688 and the sum with the admission deaths (684 to 688) still apply. The
 bounds of ``run_start_open``, which has no emulator, stay as given above.
+
+Two tests check the statistics epochs at long L, with source 0 as reference and source 1 both at 5 %
+primitives a cycle, SPACING 6 and an accept-all condition. In ``flush_bank_epoch`` (L = 9,600) the spill
+ends while its reservations are pending, traffic goes on for 500 cycles, and the run start comes after
+300 quiet cycles. The run start replaces the bank of the spill before it is ready, so the flushes of the
+spill's candidates are lost. The bank it latches must hold the references after the spill end with their
+outcomes and flushes, and every counter of it and of the live set of the new run must equal the model.
+Two seeds in three draw the lengths and add a second accept-all condition with PRESCALE 2 or 3, seed 2
+among them. ``bank_replaced_spills`` draws L from 3,000 to 9,600 and runs six spills of 500 to 1,500
+cycles with gaps of 100 to 500, so that every spill end replaces a bank that is not ready. After L + 500
+quiet cycles the bank of the last spill must hold every outcome of its references and none of the
+earlier spills', and the live set those after its end. STATUS[3] and STATUS[4] are read at every spill
+end and after the wait. In every counter set they read, both tests also check that the references
+equal no match plus prescaled plus accepted plus dead, and the raw count of each condition its
+prescaled, accepted and dead counts together.
+
+The model leaves an outcome out of its epoch's bank when it comes after the latch that replaced the bank.
+A test fails as a stimulus the model cannot decide when an outcome of a bank it reads has a cycle range
+within 4 cycles of that latch, or when the bank latched at a run start has a candidate that the model
+cannot place as admitted, dead at admission or cut by the run start.
 
 A line may end with plusargs for the test. ``+shard=K/N`` runs part K of a sweep cut into N parts of
 nearly equal size, and the efficiency sweep runs as six such lines. Each part measures the step before

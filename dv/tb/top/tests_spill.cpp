@@ -1132,6 +1132,222 @@ void test_spill_bank(Bench& bench) {
   bench.pass();
 }
 
+// STATISTICS EPOCHS AT LONG L
+
+constexpr double kEpochRate = 0.05;  // primitives per cycle on each of the two links
+constexpr uint64_t kEpochQuiet = 300;  // cycles without primitives before a run start
+
+// The invariant of every counter set: references = no match + prescaled + accepted + dead, and for every
+// condition raw = prescaled + accepted + dead
+void expect_identity(Bench& bench, const std::map<uint32_t, uint32_t>& counters, const std::string& what) {
+  uint64_t outcomes = uint64_t{counters.at(SGT_NOMATCH)} + counters.at(SGT_PRESCALED) + counters.at(SGT_ACCEPTED);
+  for (int k = 0; k < sched::kNumCauses; ++k) outcomes += counters.at(SGT_DEAD(k));
+  if (outcomes != counters.at(SGT_REFERENCES))
+    bench.fail(bench.stimulus + ", " + what, "references = no match + prescaled + accepted + dead",
+               "references " + std::to_string(counters.at(SGT_REFERENCES)) + ", sum " + std::to_string(outcomes));
+  for (int c = 0; c < kConditions; ++c) {
+    uint64_t sum = uint64_t{counters.at(SGT_COND_PRESCALED(c))} + counters.at(SGT_COND_ACCEPTED(c));
+    for (int k = 0; k < sched::kNumCauses; ++k) sum += counters.at(SGT_COND_DEAD(c, k));
+    if (sum != counters.at(SGT_COND_RAW(c)))
+      bench.fail(bench.stimulus + ", " + what + ", condition " + std::to_string(c),
+                 "raw = prescaled + accepted + dead",
+                 "raw " + std::to_string(counters.at(SGT_COND_RAW(c))) + ", sum " + std::to_string(sum));
+  }
+}
+
+// Reference source 0 and source 1 at 5 % a cycle each, one accept-all condition and, when prescaled, a second
+// accept-all condition with PRESCALE 2 or 3. The links send heartbeats only until the rate is set.
+Settings epoch_traffic_start(Bench& bench, uint32_t latency, bool prescaled) {
+  Settings set;
+  set.preset = (draw(bench.rng, 1u << 20) << 12) | 0x5A0;
+  set.latency = latency;
+  set.spacing = 6;
+  set.ref_source = 0;
+  set.link_timeout = 4000000;  // past the watchdog, so that the idle links never go down during the reads
+  for (int s = 0; s < 2; ++s) {
+    set.enable[s] = true;
+    set.half_width[s] = 64 + static_cast<uint32_t>(draw(bench.rng, 449));
+  }
+  set.cond[0].enable = true;
+  set.cond[0].prescale = 1;
+  if (prescaled) {
+    set.cond[1].enable = true;
+    set.cond[1].prescale = 2 + static_cast<uint32_t>(draw(bench.rng, 2));
+  }
+  bench.reset();
+  bench.configure(set);
+  bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+  for (int s = 0; s < 2; ++s) bench.make_phy(s, phy_config(s, set, 0, 0.0));
+  std::ostringstream text;
+  text << "reference source 0 and source 1 at 5 % a cycle, half-widths " << set.half_width[0] << " and "
+       << set.half_width[1] << ", L " << latency << ", SPACING 6, accept-all condition 0";
+  if (prescaled) text << " and accept-all condition 1 with PRESCALE " << set.cond[1].prescale;
+  text << ", preset " << hex(set.preset);
+  bench.stimulus = text.str();
+  bench.run_start(set.preset);
+  bench.start_sources();
+  return set;
+}
+
+// The run start comes after a spill end whose bank still waits for the spill's reservations. The run start
+// replaces that bank and ends its collection, so the flushes of the spill's candidates are lost, and the
+// bank it latches takes the references after the spill end with the flushes of their candidates.
+void test_flush_bank_epoch(Bench& bench) {
+  const bool varied = draw(bench.rng, 3) != 0;  // the base stimulus on one seed in three, seed 1 among them
+  Settings set = epoch_traffic_start(bench, 9600, varied);
+  const uint64_t spill_cycles = varied ? 1500 + draw(bench.rng, 1001) : 2000;
+  const uint64_t after_cycles = varied ? 400 + draw(bench.rng, 301) : 500;
+  bench.stimulus += ", spill start, " + std::to_string(spill_cycles) + " cycles of traffic, spill stop, " +
+                    std::to_string(after_cycles) + " more cycles of traffic, " + std::to_string(kEpochQuiet) +
+                    " quiet cycles and a run start to a new preset";
+  sgt_model::stats::BankFlags flags;
+  flags.run_start_latch();
+  bench.run(200);
+
+  spill_start(bench);
+  bench.set_rate(kEpochRate);
+  bench.run(spill_cycles);
+  spill_stop(bench);
+  flags.spill_end_latch();
+  expect_status(bench, "spill end with the reservations of the spill pending",
+                SGT_STATUS_BANK_READY | SGT_STATUS_BANK_OVERWRITE, flags.overwritten() ? SGT_STATUS_BANK_OVERWRITE : 0);
+  bench.run(after_cycles);
+  bench.set_rate(0);
+  bench.run(kEpochQuiet / 2);
+  set.preset = (set.preset + (uint64_t{1} << 28)) & kCoarseMask;
+  bench.set_preset(set.preset);
+  bench.run(kEpochQuiet / 2);
+  expect_status(bench, "before the run start", SGT_STATUS_BANK_READY, 0);
+
+  bench.run_start(set.preset);
+  flags.run_start_latch();
+  expect_status(bench, "after the run start", SGT_STATUS_BANK_READY | SGT_STATUS_BANK_OVERWRITE,
+                SGT_STATUS_BANK_READY | (flags.overwritten() ? SGT_STATUS_BANK_OVERWRITE : 0));
+  const std::map<uint32_t, uint32_t> bank = read_counters(bench, kBankOffset);
+  flags.read_while_ready();
+  expect_overwrite(bench, "bank latched at the run start read", flags);
+  bench.capture_bank(0);
+  for (int s = 0; s < 2; ++s) {
+    bench.phy_now[s] = bench.now;
+    bench.phy[s]->resync();
+  }
+  bench.set_rate(kEpochRate);
+  bench.run(3000);
+
+  bench.drain();
+  bench.check_before_runs();
+  bench.check_run(0, false, true);
+  const Run& ended = bench.runs_[0];
+  const size_t last = ended.epochs.count() - 1;
+  const CounterImage image = epoch_image(bench, last, 0);
+  uint64_t lost = 0;
+  for (const record::Prim& prim : ended.committed[0])
+    lost += ended.epochs.of_time(prim.time) < last &&
+            ended.cycle_of(sched::slot_of(prim.time, ended.latency_for(prim.time))) >= ended.end_cycle;
+  bench.figure("references of the spill with their slot after the run start (model)", static_cast<double>(lost),
+               "> 0");
+  bench.figure("flushes in the bank latched at the run start (model)",
+               static_cast<double>(image.exact(SGT_DEAD(sched::kFlush))), "> 0");
+  if (lost == 0 || image.exact(SGT_DEAD(sched::kFlush)) == 0)
+    bench.fail(bench.stimulus, "references of the spill and after it with their slots after the run start",
+               std::to_string(lost) + " of the spill, " + std::to_string(image.exact(SGT_DEAD(sched::kFlush))) +
+                   " flushes after it");
+  compare_image(bench, image, bank, "bank latched at the run start");
+  expect_identity(bench, bank, "bank latched at the run start");
+  bench.check_flush_bank(0);
+
+  bench.check_run(1, true, true);
+  bench.check_records();
+  bench.check_counters();
+  bench.check_source_counters();
+  expect_identity(bench, read_counters(bench, 0), "live counters of the new run");
+  check_live_epoch(bench);
+  bench.pass();
+}
+
+// Six spills, each ending while the reservations of the one before are pending, so every spill end replaces a
+// bank that is not ready and the outcomes still to come for it are lost. The bank of the last spill keeps
+// every outcome of its references.
+void test_bank_replaced_spills(Bench& bench) {
+  constexpr int kSpills = 6;
+  const uint32_t latency = 3000 + static_cast<uint32_t>(draw(bench.rng, 6601));
+  epoch_traffic_start(bench, latency, false);
+  bench.set_rate(kEpochRate);
+  sgt_model::stats::BankFlags flags;
+  flags.run_start_latch();
+  std::ostringstream text;
+  text << bench.stimulus << ", spills (cycles of spill and gap):";
+  bench.run(300);
+  for (int k = 0; k < kSpills; ++k) {
+    const uint64_t length = 500 + draw(bench.rng, 1001);
+    const uint64_t gap = 100 + draw(bench.rng, 401);
+    text << " " << length << "/" << (k + 1 < kSpills ? std::to_string(gap) : "-");
+    spill_start(bench);
+    bench.run(length - kSpillPulse - 8);
+    spill_stop(bench);
+    flags.spill_end_latch();
+    expect_status(bench, "spill end " + std::to_string(k + 1), SGT_STATUS_BANK_READY | SGT_STATUS_BANK_OVERWRITE,
+                  flags.overwritten() ? SGT_STATUS_BANK_OVERWRITE : 0);
+    if (k + 1 < kSpills) bench.run(gap - kSpillPulse - 8);
+  }
+  text << ", traffic for 300 cycles after the last spill end, then quiet links for L + 500 cycles";
+  bench.stimulus = text.str();
+  bench.run(300);
+  bench.set_rate(0);
+
+  ReadyWatch watch;
+  watch.end_cycle = bench.runs_.back().epochs.end_cycle(kSpills - 1);
+  const uint64_t quiet_end = bench.cycle + latency + 500;
+  while (bench.cycle < quiet_end) {
+    const uint64_t before = bench.cycle;
+    if (status_of(bench) & SGT_STATUS_BANK_READY) {
+      if (watch.first_ready == 0) watch.first_ready = bench.cycle;
+    } else {
+      watch.last_not_ready = before;
+    }
+    bench.run(kReadyPoll);
+  }
+  if (watch.first_ready == 0)
+    bench.fail(bench.stimulus, "bank of the last spill ready within L + 500 cycles of the traffic end", "not ready");
+  flags.ready();
+  expect_status(bench, "bank of the last spill ready", SGT_STATUS_BANK_READY | SGT_STATUS_BANK_OVERWRITE,
+                SGT_STATUS_BANK_READY | (flags.overwritten() ? SGT_STATUS_BANK_OVERWRITE : 0));
+  const std::map<uint32_t, uint32_t> bank = read_counters(bench, kBankOffset);
+  flags.read_while_ready();
+  expect_overwrite(bench, "bank of the last spill read", flags);
+  // Link events may still come during the reads, so the live set is compared after the drain
+  const std::map<uint32_t, uint32_t> live = read_counters(bench, 0);
+
+  bench.drain();
+  bench.check_run(0, true, true);
+  bench.check_records();
+
+  // Every spill end but the first must come before the outcomes of the spill before it are complete
+  const auto& epochs = bench.runs_.back().epochs;
+  uint64_t lost = 0;
+  for (size_t epoch = 0; epoch + 2 < epochs.count(); ++epoch) {
+    const uint64_t stop = epochs.collection_end(epoch, ~0ULL);
+    uint64_t last_outcome = 0;
+    for (const Bench::OutcomeEntry& entry : bench.outcome_log_)
+      if (epochs.of_time(entry.ref_time) == epoch) {
+        last_outcome = std::max(last_outcome, entry.outcome_cycle);
+        lost += entry.outcome_cycle > stop;
+      }
+    if (last_outcome <= stop)
+      bench.fail(bench.stimulus, "spill end " + std::to_string(epoch + 2) + " before the last outcome of spill " +
+                                     std::to_string(epoch + 1),
+                 "last outcome at cycle " + std::to_string(last_outcome) + ", spill end at cycle " + std::to_string(stop));
+  }
+  bench.figure("outcomes lost with the replaced banks (model)", static_cast<double>(lost), "> 0");
+
+  compare_image(bench, epoch_image(bench, kSpills - 1), bank, "bank of the last spill");
+  expect_identity(bench, bank, "bank of the last spill");
+  expect_identity(bench, live, "live counters after the last spill");
+  check_ready(bench, watch, kSpills - 1);
+  check_live_epoch(bench);
+  bench.pass();
+}
+
 // Reset in traffic with a spill active and a commit pending; the next run counts a spill under backpressure.
 void test_spill_reset(Bench& bench) {
   TrafficOptions options;
@@ -1402,6 +1618,8 @@ const TestRegistrar kSpillTests({
     {"spill_commit", test_spill_commit},
     {"spill_edges", test_spill_edges},
     {"spill_bank", test_spill_bank},
+    {"flush_bank_epoch", test_flush_bank_epoch},
+    {"bank_replaced_spills", test_bank_replaced_spills},
     {"spill_reset", test_spill_reset},
     {"spill_commit_held", test_spill_commit_held},
     {"spill_write_refused", test_spill_write_refused},
