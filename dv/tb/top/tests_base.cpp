@@ -855,6 +855,70 @@ void test_apb_limits(Bench& bench) {
   bench.pass();
 }
 
+// References of source 0 alone in their frames, each covered only by a heartbeat frame 32 idle cycles later.
+// Source 1 sends n primitives of each window (n from 1 to 9, eight in half the references) in one frame that
+// covers it, and the frame with the next window's primitives commits before the reference can start, so
+// with exactly eight the start range lies after the covering frame and the truncated bit is clear.
+void test_truncated_eight_commit(Bench& bench) {
+  constexpr uint32_t kLatency = 500;
+  constexpr uint32_t kHalfWidth = 300;
+  constexpr uint64_t kPeriod = 48;
+  constexpr uint64_t kReferenceLead = 2;
+  constexpr uint64_t kOtherLead = 30;
+  constexpr uint64_t kOtherRelease = 28;  // cycles before the reference's coarse time
+  constexpr unsigned kHeartbeatIdle = 32;
+  constexpr int kReferences = 200;
+  constexpr uint64_t kEight = 8;
+  Settings set;
+  set.preset = 0x160000;
+  set.latency = kLatency;
+  set.link_timeout = 0xFFFFFF;
+  for (int s = 0; s < 2; ++s) {
+    set.enable[s] = true;
+    set.half_width[s] = kHalfWidth;
+  }
+  set.cond[0].enable = true;
+  bench.reset();
+  bench.configure(set);
+  bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+  bench.make_script(0);
+  bench.make_script(1);
+  bench.script[0]->set_lead(kReferenceLead);
+  bench.script[0]->set_idle_limit(kHeartbeatIdle);
+  bench.script[1]->set_lead(kOtherLead);
+  bench.stimulus = "sources 0 (reference) and 1, HALF_WIDTH 300, L 500; every 48 cycles a reference at T sent 2 "
+                   "cycles ahead alone in its frame and covered by a heartbeat frame 32 idle cycles later; source 1 "
+                   "sends n primitives at T - 250 + 50 i (n from 1 to 9) in one frame 28 cycles before T, so that its frame "
+                   "for the next reference commits before T can start";
+  bench.run_start(set.preset);
+  bench.start_sources();
+  bench.script[0]->start_now();
+  bench.script[1]->start_now();
+
+  const uint64_t first = bench.now + 100;
+  uint64_t eights = 0;
+  for (int k = 0; k < kReferences; ++k) {
+    const uint64_t coarse = first + kPeriod * static_cast<uint64_t>(k);
+    const uint64_t t = (coarse << 8) + draw(bench.rng, kFine);
+    const uint64_t n = draw(bench.rng, 2) ? kEight : 1 + draw(bench.rng, 9);
+    eights += n == kEight;
+    bench.script[0]->add(t, static_cast<uint16_t>(k));
+    bench.script[1]->hold(coarse - 1, coarse - kOtherRelease);
+    for (uint64_t i = 0; i < n; ++i) bench.script[1]->add(t - 250 + 50 * i, static_cast<uint16_t>(i));
+  }
+  bench.run(kPeriod * kReferences + 200);
+  directed_check(bench);
+
+  const Run& run = bench.runs_.back();
+  if (run.eight_in_range != eights || run.eight_either != 0 || run.eight_truncated != 0)
+    bench.fail(bench.stimulus,
+               std::to_string(eights) + " references with exactly eight of source 1 in range, each with the start "
+                                        "range after its covering frame",
+               std::to_string(run.eight_in_range) + " with eight, " + std::to_string(run.eight_either) +
+                   " left open and " + std::to_string(run.eight_truncated) + " truncated by the start range");
+  bench.pass();
+}
+
 // Two scripted sources; the second is moved against the first in fine steps and the coincidence rate measured.
 // With +shard=K/N the run covers the Kth of N ranges of steps and checks the plateau, the outside and the
 // edges on its own steps. It measures the step before its range too, so that every edge between two
@@ -1032,6 +1096,7 @@ const TestRegistrar kBaseTests({
     {"apb", test_apb},
     {"apb_limits", test_apb_limits},
     {"efficiency", test_efficiency},
+    {"truncated_eight_commit", test_truncated_eight_commit},
 });
 
 }  // namespace

@@ -126,12 +126,16 @@ class ScriptSource {
   ScriptSource(uint8_t source_id, int64_t offset) : source_id_(source_id), offset_(offset) {}
 
   void add(uint64_t time, uint16_t payload) { queue_.push_back({time & kTimeMask, payload}); }
-  void start_now() { idle_ = 16; }
+  void start_now() { idle_ = idle_limit_; }
   // Primitives with a coarse time at or after from wait until now reaches until, and the watermark stays
   // at from meanwhile
   void hold(uint64_t from, uint64_t until) { holds_.push_back({from, until}); }
   // No frame starts while now lies in [from, until), so nothing commits and the watermark stays
   void silence(uint64_t from, uint64_t until) { silences_.push_back({from, until}); }
+  // Primitives go out up to lead cycles before their coarse time
+  void set_lead(uint64_t lead) { lead_ = lead; }
+  // Idle cycles before a heartbeat frame
+  void set_idle_limit(unsigned cycles) { idle_limit_ = cycles; }
   size_t queued() const { return queue_.size(); }
 
   PhyWord tick(uint64_t now) {
@@ -143,17 +147,17 @@ class ScriptSource {
       for (const Hold& hold : holds_)
         if (now < hold.until) held_from = std::min(held_from, hold.from);
       std::vector<PhyPrim> prims;
-      while (!queue_.empty() && prims.size() < 14 && (queue_.front().time >> 8) <= now &&
+      while (!queue_.empty() && prims.size() < 14 && (queue_.front().time >> 8) <= now + lead_ &&
              (queue_.front().time >> 8) < held_from) {
         prims.push_back(queue_.front());
         queue_.pop_front();
       }
-      if (prims.empty() && idle_ < 16) {
+      if (prims.empty() && idle_ < idle_limit_) {
         ++idle_;
         return word;
       }
-      // every later primitive is at or after the next queued one and after this cycle
-      uint64_t watermark = ((now + 1) << 8) & kTimeMask;
+      // every later primitive is at or after the next queued one and after the lead
+      uint64_t watermark = ((now + lead_ + 1) << 8) & kTimeMask;
       if (!queue_.empty() && tdiff(queue_.front().time, watermark) < 0) watermark = queue_.front().time;
       if (held_from != ~0ULL && tdiff(held_from << 8, watermark) < 0) watermark = held_from << 8;
       for (PhyPrim& prim : prims) prim.time = (prim.time - static_cast<uint64_t>(offset_)) & kTimeMask;
@@ -178,6 +182,8 @@ class ScriptSource {
   int64_t offset_;
   uint16_t seq_ = 0;
   unsigned idle_ = 0;
+  uint64_t lead_ = 0;
+  unsigned idle_limit_ = 16;
   struct Hold {
     uint64_t from;
     uint64_t until;
