@@ -103,7 +103,8 @@ Tests
        ``bursts_accept_all``, ``bursts_accept_all_9600``, ``capture_full``, ``gate_latency_192``,
        ``late_discard_both_sides``, ``late_discard_run_start``, ``late_discard_disable``,
        ``late_discard_second_rejoin``, ``late_discard_raise``, ``late_discard_waiting``,
-       ``late_discard_third_declaration``, and in ``make long`` ``efficiency_late_768`` and
+       ``late_discard_third_declaration``, ``special_choke_same_cycle``, ``truncated_eight_commit``,
+       and in ``make long`` ``efficiency_late_768`` and
        ``random_rate_long``
    * - ``emu``
      - ``random``, ``depth1``, ``drop_alone``, ``settings_change``, ``reset_traffic``, ``run_start``,
@@ -263,7 +264,13 @@ complete (its watermark not past T + hw, or an entry up to T + hw still in its F
 otherwise. In ``decision eight_in_range`` the three such references have the bit set and in
 ``eight_in_range_covered`` clear. In ``top bursts_accept_all`` the 242 (seed 1) and 283 (seed 2) such
 references all had it clear, with none left open. These counts were taken before the bench followed
-the pins, which widen the start ranges, and were not taken again.
+the pins, which widen the start ranges, and were not taken again. In ``top truncated_eight_commit`` the
+reference source sends each reference 2 cycles ahead, alone in its frame, and covers it only with a
+heartbeat frame 32 idle cycles later. Source 1 (HALF_WIDTH 300 on both, L = 500) sends n primitives at
+T - 250 + 50 i fine steps (n from 1 to 9, eight in half the references) in one frame that covers T,
+and its frame for the next reference commits before T can start. Every reference with eight then has a
+start range after the covering frame of source 1, so the bit must be clear, and the test requires the
+model to decide every such reference.
 
 The merge checker and the start checker (``sgt_merge_checker``, ``sgt_merge_start_checker``) take
 the popped heads from one record per source (``sgt_merge_popped_record``), indexed by FIFO sequence
@@ -392,6 +399,18 @@ counted as a dead candidate, the claim guard one cycle short, the emulator compa
 placement blind to pending reservations), and every change failed at least one of the three tests.
 The interface counts a dropped calibration only in its special counter, with no cause, so the cause
 of the drop is not seen at the ports.
+
+``special_choke_same_cycle`` toggles choke input 0 (error input 0 with seed 2) every 3 to 22 cycles
+with SPACING 6 and RANDOM_THRESHOLD 0xFFFFFFFE, so a random request is pending in nearly every cycle.
+Seed 3 adds both periodic streams from a spill start, calibration ticks every 701 cycles and CALIBRATE
+commands between them. The input is high across the run start, so no special is placed near it, and
+at the end it stays high while the streams are switched off by a COMMIT with the run stopped, so the
+counters are read after the last request. The same replay as in the calibration trials, with the
+random generator, the periodic streams, the ticks and the spill inputs added, holds a pending
+periodic, random or calibration request in every cycle whose release checks see the input and
+suppresses a new one whose firing, tick or command falls in such a cycle. The test compares every
+strobe with its type and cycle, the lane frames, the first record beats, the pre-pulses and the sent,
+merged, suppressed and dropped counters of every type with the replay.
 
 The top bench compares the discard counter of every source (0x28 of its counters) for equality, live
 and banked. The model lists the primitives of each late period that lie below the highest cutoff C of

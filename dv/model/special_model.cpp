@@ -49,6 +49,11 @@ std::vector<SpillEdge> internal_spill(int64_t first_start, uint32_t period, uint
   return edges;
 }
 
+uint32_t random_next(uint32_t state) {
+  for (int step = 0; step < 32; ++step) state = (state >> 1) ^ ((state & 1u) ? kRandomTaps : 0u);
+  return state;
+}
+
 double random_mean(uint32_t threshold, uint64_t cycles) {
   return static_cast<double>(threshold) / 4294967295.0 * static_cast<double>(cycles);
 }
@@ -63,6 +68,7 @@ double random_sigma(uint32_t threshold, uint64_t cycles) {
 void Arbiter::clear() {
   pending_ = 0;
   calib_in_flight_ = false;
+  blocked_ = false;
   choke_announced_ = false;
   error_announced_ = false;
   merged_.fill(0);
@@ -100,8 +106,7 @@ unsigned Arbiter::next() const {
       if (error_announced_ != error_actual_) return error_actual_ ? kErrorOn : kErrorOff;
       continue;
     }
-    if (type == kCalibration) continue;
-    if (pending(type)) return type;
+    if (pending(type) && !(blocked_ && suppressible(type))) return type;
   }
   return 0;
 }

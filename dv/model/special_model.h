@@ -26,7 +26,7 @@ enum Type : unsigned {
 };
 const char* type_name(unsigned type);
 bool is_special(unsigned type);
-// Periodic, random and calibration requests are suppressed while choke or error is set
+// Periodic, random and calibration requests are suppressed and held by choke or error
 bool suppressible(unsigned type);
 
 // Highest priority first; the announcement of each kind is one entry (on or off)
@@ -81,6 +81,12 @@ struct SpillEdge {
 };
 std::vector<SpillEdge> internal_spill(int64_t first_start, uint32_t period, uint32_t length, int64_t until);
 
+// Random stream: Galois generator x^32 + x^22 + x^2 + x + 1, 32 steps a cycle, seeded in the first cycle of the run
+constexpr uint32_t kRandomSeed = 0x00000001u;
+constexpr uint32_t kRandomTaps = 0x80200003u;
+uint32_t random_next(uint32_t state);
+inline bool random_fires(uint32_t state, uint32_t threshold) { return threshold != 0 && state <= threshold; }
+
 // Mean number of random requests in a number of cycles, and its standard deviation
 double random_mean(uint32_t threshold, uint64_t cycles);
 double random_sigma(uint32_t threshold, uint64_t cycles);
@@ -90,16 +96,20 @@ class Arbiter {
  public:
   void clear();
 
-  // A request of a type in a cycle with the given choke and error state
+  // A request, suppressed when choke or error is set as the release checks see it in the cycle of its firing,
+  // tick or command
   void request(unsigned type, bool choke_or_error);
 
-  // Actual synchronized OR of the enabled chokes and of the enabled errors
+  // Choke and error state that the announcements follow, one cycle after the release checks see it
   void set_actual(bool choke, bool error) {
     choke_actual_ = choke;
     error_actual_ = error;
   }
+  // Choke or error as the release checks of the cycle see it, which holds a pending periodic, random or
+  // calibration request
+  void set_blocked(bool blocked) { blocked_ = blocked; }
 
-  // Highest-priority type wanted now, 0 for none. Calibration is left out: it claims its slot.
+  // Highest-priority type wanted now, 0 for none. A calibration is wanted for its claim.
   unsigned next() const;
   // The type went out in a free slot
   void placed(unsigned type);
@@ -120,6 +130,7 @@ class Arbiter {
   bool calib_in_flight_ = false;
   bool choke_actual_ = false;
   bool error_actual_ = false;
+  bool blocked_ = false;
   bool choke_announced_ = false;
   bool error_announced_ = false;
   std::array<uint64_t, kTypes> merged_{};

@@ -713,8 +713,9 @@ void test_calib_drop_spacing(Bench& bench) {
 
 // A directed run replayed cycle by cycle in the order of the interface: the release checks of S - 1 and of
 // a claimed calibration in C - 1, special placement, admission, the correction of a drop, the update of an
-// admitted candidate and last the claim. Each candidate is admitted in the one cycle given for it. The lock,
-// the autochoke and the record marks are left out, so the plan's throttle settings must not use them.
+// admitted candidate, the claim and last the requests that arrive. Each candidate is admitted in the one cycle
+// given for it. The lock, the autochoke, the record marks and the internal spill generator are left out, so
+// the plan's throttle settings must not use them.
 struct DirectedPlan {
   uint32_t latency = 192;
   uint32_t spacing = 8;
@@ -726,6 +727,10 @@ struct DirectedPlan {
   std::vector<uint64_t> admission;  // their admission cycles
   uint64_t start = 0;               // first cycle of the run
   uint64_t end = 0;
+  uint64_t triggers_off = ~0ULL;    // cycles [triggers_off, triggers_on) with triggers disabled
+  uint64_t triggers_on = ~0ULL;
+  uint64_t streams_off = ~0ULL;     // first cycle with the random stream, the periodic streams and the ticks off
+  uint64_t last_strobe = ~0ULL;     // strobe before the run start, none when all ones
 };
 
 struct PlannedStrobe {
@@ -773,6 +778,10 @@ DirectedOutcome play_directed(const DirectedPlan& plan) {
   };
   auto choke = [&](uint64_t at) { return seen(plan.inputs->choke, plan.inputs->choke_bits, set.choke_enable, at); };
   auto error = [&](uint64_t at) { return seen(plan.inputs->error, plan.inputs->error_bits, set.error_enable, at); };
+  auto blocked = [&](uint64_t at) { return choke(at) || error(at); };
+  auto edge = [](const std::vector<std::pair<uint64_t, uint64_t>>& windows, uint64_t at) {
+    return at >= kSpillSeen && within(windows, at - kSpillSeen) && !within(windows, at - kSpillSeen - 1);
+  };
 
   sched::Timeline timeline;
   timeline.configure(plan.spacing);
@@ -784,17 +793,21 @@ DirectedOutcome play_directed(const DirectedPlan& plan) {
   arbiter.clear();
   std::map<uint64_t, std::pair<size_t, uint64_t>> pending;  // slot, candidate and admission cycle
   std::vector<std::pair<uint64_t, int>> losses;
-  bool have_strobe = false;
-  uint64_t last_strobe = 0;
+  bool have_strobe = plan.last_strobe != ~0ULL;
+  uint64_t last_strobe = have_strobe ? plan.last_strobe : 0;
   bool have_reserved = false;
   uint64_t last_reserved = 0;
   bool choke_actual = false;
   bool error_actual = false;
-  bool requested = false;
   bool claimed = false;
   bool claim_dropped = false;
   uint64_t claim = 0;
   size_t next = 0;
+  uint32_t random_state = special::kRandomSeed;
+  bool spill = false;
+  uint64_t spill_start = 0;
+  // Requests by the cycle they arrive, each with the choke or error state of its firing or tick
+  std::multimap<uint64_t, std::pair<unsigned, bool>> arrivals;
 
   auto strobe = [&](uint64_t at, unsigned type) {
     out.strobes.push_back({at, type});
@@ -809,6 +822,8 @@ DirectedOutcome play_directed(const DirectedPlan& plan) {
 
   for (uint64_t x = plan.start; x < plan.end; ++x) {
     bank.follow(static_cast<int64_t>(x));
+    const bool enabled = x < plan.triggers_off || x >= plan.triggers_on;
+    const bool streams = x < plan.streams_off;
 
     // Choke and error states as the generator has them, one cycle after they are seen; an announcement
     // withdrawn before it went out is merged under its type
@@ -821,6 +836,7 @@ DirectedOutcome play_directed(const DirectedPlan& plan) {
     choke_actual = choke_now;
     error_actual = error_now;
     arbiter.set_actual(choke_actual, error_actual);
+    arbiter.set_blocked(blocked(x));
 
     // Release checks of a strobe at x + 1
     throttle::ReleaseView view;
@@ -853,6 +869,7 @@ DirectedOutcome play_directed(const DirectedPlan& plan) {
         strobe(x + 1, special::kCalibration);
         placed = true;
         claimed = false;
+        arbiter.calib_done();
       } else {
         ++out.calib_dropped;
         claim_dropped = true;
@@ -863,7 +880,7 @@ DirectedOutcome play_directed(const DirectedPlan& plan) {
     // Placement in a free slot P = x + 1
     const uint64_t p = x + 1;
     const unsigned wanted = arbiter.next();
-    if (!placed && wanted != 0) {
+    if (!placed && enabled && wanted != 0 && wanted != special::kCalibration) {
       bool free = !have_strobe || static_cast<int64_t>(p - last_strobe) >= spacing;
       if (!pending.empty()) {
         const auto& earliest = *pending.begin();
@@ -917,10 +934,13 @@ DirectedOutcome play_directed(const DirectedPlan& plan) {
       last_reserved = admitted_slot;
     }
     // A dropped claim ends when the next cycle's admission no longer sees it
-    if (claimed && claim_dropped && !sched::claim_seen(claim, true, x + 1)) claimed = false;
+    if (claimed && claim_dropped && !sched::claim_seen(claim, true, x + 1)) {
+      claimed = false;
+      arbiter.calib_done();
+    }
 
     // Claim, counting a candidate admitted in this cycle
-    if (requested && !placed && !claimed) {
+    if (wanted == special::kCalibration && enabled && !placed && !claimed) {
       const int64_t on_timeline = special::calib_claim(static_cast<int64_t>(x), offset, timeline.have_last(),
                                                        static_cast<int64_t>(timeline.last_slot()), plan.spacing);
       const int64_t on_reserved = special::calib_claim(static_cast<int64_t>(x), offset, have_reserved,
@@ -929,20 +949,44 @@ DirectedOutcome play_directed(const DirectedPlan& plan) {
       claim = static_cast<uint64_t>(on_timeline);
       claimed = true;
       claim_dropped = false;
-      requested = false;
+      arbiter.placed(special::kCalibration);
       out.claims.push_back(claim);
       out.pulses.push_back(claim - offset);
     }
-    // A command acting in cycle x is a request from x + 1
+
+    // A spill change in cycle x, and a command acting in x, is a request from x + 1
+    if (!spill && edge(plan.inputs->spill_start, x)) {
+      spill = true;
+      spill_start = x;
+      arbiter.request(special::kSpillStart, false);
+    } else if (spill && edge(plan.inputs->spill_stop, x)) {
+      spill = false;
+      arbiter.request(special::kSpillStop, false);
+    }
     if (std::find(plan.scaler.begin(), plan.scaler.end(), x) != plan.scaler.end())
-      arbiter.request(special::kScaler, choke_actual || error_actual);
-    if (std::find(plan.calibrate.begin(), plan.calibrate.end(), x) != plan.calibrate.end()) {
-      if (choke_actual || error_actual)
-        ++out.suppressed[special::kCalibration];
-      else if (requested || claimed)
-        ++out.merged[special::kCalibration];
-      else
-        requested = true;
+      arbiter.request(special::kScaler, blocked(x));
+    if (std::find(plan.calibrate.begin(), plan.calibrate.end(), x) != plan.calibrate.end())
+      arbiter.request(special::kCalibration, blocked(x));
+
+    // Firings and ticks of cycle x arrive in x + 1 and are pending from x + 2
+    if (streams && special::random_fires(random_state, set.special.random_threshold))
+      arrivals.insert({x + 1, {special::kRandom, blocked(x)}});
+    random_state = special::random_next(random_state);
+    const uint64_t since = x - plan.start;
+    if (streams && since != 0 && set.special.calib_period != 0 && since % set.special.calib_period == 0)
+      arrivals.insert({x + 1, {special::kCalibration, blocked(x)}});
+    if (streams && since != 0 && set.special.scaler_period != 0 && since % set.special.scaler_period == 0)
+      arrivals.insert({x + 1, {special::kScaler, blocked(x)}});
+    for (int k = 0; k < 2 && streams && spill && x > spill_start; ++k) {
+      const special::Periodic& stream = set.special.periodic[k];
+      const uint64_t offset = x - spill_start - 1;
+      if (stream.period != 0 && offset >= stream.start && offset < stream.stop &&
+          (offset - stream.start) % stream.period == 0)
+        arrivals.insert({x + 1, {k == 0 ? special::kPeriodicA : special::kPeriodicB, blocked(x)}});
+    }
+    for (auto arrival = arrivals.lower_bound(x); arrival != arrivals.end() && arrival->first == x;) {
+      arbiter.request(arrival->second.first, arrival->second.second);
+      arrival = arrivals.erase(arrival);
     }
   }
 
@@ -1215,6 +1259,191 @@ void test_calib_drop_choke(Bench& bench) { calib_drop_check(bench, DropCheck::kC
 void test_calib_drop_error(Bench& bench) { calib_drop_check(bench, DropCheck::kError); }
 void test_calib_drop_emulator(Bench& bench) { calib_drop_check(bench, DropCheck::kEmulator); }
 
+// CHOKE AND ERROR SEEN BY THE RELEASE CHECKS
+
+// Choke input 0 (error input 0 with seed 2) toggling every 3 to 22 cycles, SPACING 6 and a random request
+// pending almost every cycle; seed 3 adds both periodic streams from a spill start, calibration ticks and
+// CALIBRATE commands between them. The input is high across the run start, so that no special is placed
+// near it, and the replay starts from the run's first cycle with the last strobe before it. It holds a pending periodic, random or calibration request in
+// every cycle whose release checks see choke or error, and suppresses a new one when they see it in the
+// cycle of its firing, tick or command. At the end the input stays high while the streams are switched off
+// by a COMMIT with the run stopped, so that every later request is counted before the counters are read.
+void test_special_choke_same_cycle(Bench& bench) {
+  constexpr uint32_t kSpacing = 6;
+  constexpr uint64_t kToggleCycles = 4000;
+  constexpr uint64_t kShortest = 3;
+  constexpr uint64_t kLongest = 22;
+  constexpr uint16_t kDetector = 0x0001;
+  constexpr uint64_t kCalibPeriod = 701;
+  const std::string seed = bench.top->contextp()->commandArgsPlusMatch("seed=");
+  const unsigned variant = seed.size() > 6 ? static_cast<unsigned>(std::stoul(seed.substr(6))) : 1;
+  const bool by_error = variant == 2;
+  const bool streams = variant == 3;
+  ThrottleSettings t;
+  t.choke_enable = kDetector;
+  if (by_error) t.error_enable = kDetector;
+  t.special.random_threshold = 0xFFFFFFFEu;
+  if (streams) {
+    t.special.periodic[0] = {37, 5, 100000};
+    t.special.periodic[1] = {53, 11, 100000};
+    t.special.calib_offset = 20;
+    t.special.calib_period = kCalibPeriod;
+  }
+  const Settings set = directed_configure(bench, 192, kSpacing, t, 0);
+  bench.make_script(0);
+  const char* input = by_error ? "error" : "choke";
+  bench.stimulus = std::string("no physics, SPACING 6, RANDOM_THRESHOLD 0xFFFFFFFE, ") + input + " 0 enabled and " +
+                   "toggling every 3 to 22 cycles" +
+                   (streams ? ", a spill start, periodic A 37/5, periodic B 53/11, CALIB_PERIOD 701 with CALIB_OFFSET "
+                              "20 and CALIBRATE commands between the ticks"
+                            : "") +
+                   ", then the input high while RANDOM_THRESHOLD and the stream periods are set to 0 with the run "
+                   "stopped";
+
+  auto pulses = std::make_shared<Pulses>();
+  pulses->choke_bits = kDetector;
+  pulses->error_bits = kDetector;
+  auto& windows = by_error ? pulses->error : pulses->choke;
+  windows.push_back({bench.cycle, bench.cycle + 60});
+  drive(bench, pulses);
+  bench.run(20);
+  bench.run_start(set.preset);
+  bench.start_sources();
+  bench.script[0]->start_now();
+  const Run& run = bench.runs_.back();
+  const uint64_t from = windows.back().second + kShortest;
+  const uint64_t until = from + kToggleCycles;
+  bool high = false;
+  uint64_t at = from;
+  while (at < until) {
+    const uint64_t length = kShortest + draw(bench.rng, kLongest - kShortest + 1);
+    if (high) windows.push_back({at, at + length});
+    high = !high;
+    at += length;
+  }
+  const uint64_t held = at + (high ? 0 : kLongest);
+  if (streams) pulses->spill_start.push_back({bench.cycle + 10, bench.cycle + 12});
+
+  std::vector<uint64_t> commands;
+  for (uint64_t tick = run.start_cycle + kCalibPeriod / 2; streams && tick + 40 < held; tick += kCalibPeriod)
+    commands.push_back(command_at(bench, tick, SGT_COMMAND_CALIBRATE));
+  bench.run(held - bench.cycle);
+
+  // Input high from held on; the announcement goes out and the pending requests wait
+  windows.push_back({held, ~0ULL});
+  bench.run(40);
+  bench.write(SGT_CONTROL, 0);
+  const uint64_t triggers_off = bench.cycle - 2;
+  ThrottleSettings quiet = t;
+  quiet.special.random_threshold = 0;
+  quiet.special.periodic[0].period = 0;
+  quiet.special.periodic[1].period = 0;
+  quiet.special.calib_period = 0;
+  bench.write(SGT_RANDOM_THRESHOLD, 0);
+  bench.write(SGT_PERIODIC_A_PERIOD, 0);
+  bench.write(SGT_PERIODIC_B_PERIOD, 0);
+  bench.write(SGT_CALIB_PERIOD, 0);
+  bench.write(SGT_COMMAND, SGT_COMMAND_COMMIT);
+  const uint64_t streams_off = bench.cycle;
+  bench.runs_.back().throttle_from.push_back({streams_off, quiet});
+  bench.settings.throttle = quiet;
+  bench.run(20);
+  bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+  const uint64_t triggers_on = bench.cycle - 2;
+  bench.run(20);
+  windows.back().second = bench.cycle;
+  bench.run(200);
+  bench.driver = nullptr;
+  const uint64_t end = bench.cycle;
+  directed_check(bench);
+
+  DirectedPlan plan;
+  plan.spacing = kSpacing;
+  plan.throttle = t;
+  plan.inputs = pulses.get();
+  plan.calibrate = commands;
+  plan.start = run.start_cycle;
+  plan.end = end;
+  plan.triggers_off = triggers_off;
+  plan.triggers_on = triggers_on;
+  plan.streams_off = streams_off;
+  size_t first = 0;
+  while (first < bench.strobes_.size() && bench.strobes_[first].cycle < run.start_cycle) ++first;
+  if (first > 0) plan.last_strobe = bench.strobes_[first - 1].cycle;
+  const DirectedOutcome want = play_directed(plan);
+  const std::vector<StrobeSeen> strobes(bench.strobes_.begin() + static_cast<std::ptrdiff_t>(first), bench.strobes_.end());
+
+  // Every strobe with its type, lane frame and record header
+  size_t differs = 0;
+  while (differs < want.strobes.size() && differs < strobes.size() &&
+         want.strobes[differs].cycle == strobes[differs].cycle && want.strobes[differs].type == strobes[differs].type)
+    ++differs;
+  if (differs != want.strobes.size() || differs != strobes.size()) {
+    auto around = [&](auto get, size_t count) {
+      std::string text;
+      for (size_t k = differs > 3 ? differs - 3 : 0; k < count && k < differs + 4; ++k)
+        text += " " + get(k);
+      return text;
+    };
+    auto seen = [&](uint64_t cycle) {
+      return std::string(within(windows, cycle - throttle::kSyncCycles) ? "+" : "");
+    };
+    const std::string wanted = around([&](size_t k) {
+      return std::to_string(want.strobes[k].cycle) + seen(want.strobes[k].cycle - 1) + ":" +
+             special::type_name(want.strobes[k].type);
+    }, want.strobes.size());
+    const std::string got = around([&](size_t k) {
+      return std::to_string(strobes[k].cycle) + seen(strobes[k].cycle - 1) + ":" + special::type_name(strobes[k].type);
+    }, strobes.size());
+    size_t held_out = 0;
+    for (const StrobeSeen& strobe : strobes)
+      held_out += special::suppressible(strobe.type) && !seen(strobe.cycle - 1).empty();
+    bench.fail(bench.stimulus + " (+ marks a slot whose release checks in the cycle before see " + input + ")",
+               std::to_string(want.strobes.size()) + " strobes, from strobe " + std::to_string(differs) + ":" + wanted,
+               std::to_string(strobes.size()) + " strobes, from strobe " + std::to_string(differs) + ":" + got + "; " +
+                   std::to_string(held_out) + " periodic, random or calibration strobes in marked slots");
+  }
+  const std::vector<uint32_t>& frames = bench.lane_frames();
+  for (size_t k = 0; k < want.strobes.size(); ++k) {
+    const PlannedStrobe& s = want.strobes[k];
+    const std::string label =
+        bench.stimulus + ", " + special::type_name(s.type) + " strobe in cycle " + std::to_string(s.cycle);
+    const uint32_t frame = sched::lane_frame(s.type, static_cast<uint32_t>(k));
+    const size_t global = first + k;
+    if (global >= frames.size() || frames[global] != frame)
+      bench.fail(label, "lane frame " + hex(frame) + " (event " + std::to_string(k) + ")",
+                 global < frames.size() ? "lane frame " + hex(frames[global]) : "none");
+    if (global >= bench.records_.size() || bench.records_[global].empty()) bench.fail(label, "a record", "none");
+    const uint64_t header = bench.records_[global][0];
+    const uint64_t want_header = (uint64_t{k} << 32) | (uint64_t{s.type} << 28);
+    if (header != want_header)
+      bench.fail(label, "record beat 0 " + hex(want_header) + " (event " + std::to_string(k) + ")", hex(header));
+  }
+  std::vector<uint64_t> pulses_seen;
+  for (uint64_t pulse : bench.calib_pulses)
+    if (pulse >= run.start_cycle) pulses_seen.push_back(pulse);
+  if (pulses_seen != want.pulses)
+    bench.fail(bench.stimulus, "calib_pulse_o in cycles " + list(want.pulses), "cycles " + list(pulses_seen));
+
+  for (unsigned type = 0; type < special::kTypes; ++type) {
+    const std::string name = special::type_name(type);
+    expect_counter(bench, name + " specials dropped at release", SGT_SPECIAL_DROPPED(type),
+                   type == special::kCalibration ? want.calib_dropped : 0);
+    if (!special::is_special(type)) continue;
+    expect_counter(bench, name + " specials sent", SGT_SPECIAL_SENT(type), want.sent[type]);
+    expect_counter(bench, name + " requests merged", SGT_SPECIAL_MERGED(type), want.merged[type]);
+    expect_counter(bench, name + " requests suppressed", SGT_SPECIAL_SUPPRESSED(type), want.suppressed[type]);
+  }
+  const unsigned on = by_error ? special::kErrorOn : special::kChokeOn;
+  bench.figure(std::string(input) + " on announcements", static_cast<double>(want.sent[on]), "> 20");
+  bench.figure("random strobes", static_cast<double>(want.sent[special::kRandom]), "> 20");
+  if (want.sent[on] <= 20 || want.sent[special::kRandom] <= 20 || (streams && want.claims.empty()))
+    bench.fail(bench.stimulus, "more than 20 announcements and random strobes" +
+                                   std::string(streams ? " and a calibration claim" : ""),
+               std::to_string(want.sent[on]) + " and " + std::to_string(want.sent[special::kRandom]));
+  bench.pass();
+}
+
 // A special wanted inside SPACING before a reservation, between two reservations closer than twice SPACING,
 // between two reservations with a free slot, and in a reserved slot
 void test_special_reserved_gap(Bench& bench) {
@@ -1297,6 +1526,7 @@ const TestRegistrar kSpecialTests({
     {"calib_drop_emulator", test_calib_drop_emulator},
     {"special_reserved_gap", test_special_reserved_gap},
     {"lock_specials", test_lock_specials},
+    {"special_choke_same_cycle", test_special_choke_same_cycle},
 });
 
 }  // namespace
