@@ -1344,7 +1344,8 @@ void test_special_choke_same_cycle(Bench& bench) {
   bench.write(SGT_PERIODIC_B_PERIOD, 0);
   bench.write(SGT_CALIB_PERIOD, 0);
   bench.write(SGT_COMMAND, SGT_COMMAND_COMMIT);
-  const uint64_t streams_off = bench.cycle;
+  // The commit takes effect in the last cycle of the write, one cycle before a command bit would act
+  const uint64_t streams_off = bench.cycle - 1;
   bench.runs_.back().throttle_from.push_back({streams_off, quiet});
   bench.settings.throttle = quiet;
   bench.run(20);
