@@ -963,10 +963,20 @@ DirectedOutcome play_directed(const DirectedPlan& plan) {
       spill = false;
       arbiter.request(special::kSpillStop, false);
     }
-    if (std::find(plan.scaler.begin(), plan.scaler.end(), x) != plan.scaler.end())
-      arbiter.request(special::kScaler, blocked(x));
-    if (std::find(plan.calibrate.begin(), plan.calibrate.end(), x) != plan.calibrate.end())
-      arbiter.request(special::kCalibration, blocked(x));
+    // A command and the tick of the cycle before make one request, suppressed only when both are
+    auto command = [&](const std::vector<uint64_t>& cycles, unsigned type) {
+      if (std::find(cycles.begin(), cycles.end(), x) == cycles.end()) return;
+      bool suppress = blocked(x);
+      for (auto arrival = arrivals.lower_bound(x); arrival != arrivals.end() && arrival->first == x; ++arrival)
+        if (arrival->second.first == type) {
+          suppress = suppress && arrival->second.second;
+          arrivals.erase(arrival);
+          break;
+        }
+      arbiter.request(type, suppress);
+    };
+    command(plan.scaler, special::kScaler);
+    command(plan.calibrate, special::kCalibration);
 
     // Firings and ticks of cycle x arrive in x + 1 and are pending from x + 2
     if (streams && special::random_fires(random_state, set.special.random_threshold))
