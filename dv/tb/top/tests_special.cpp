@@ -869,7 +869,6 @@ DirectedOutcome play_directed(const DirectedPlan& plan) {
         strobe(x + 1, special::kCalibration);
         placed = true;
         claimed = false;
-        arbiter.calib_done();
       } else {
         ++out.calib_dropped;
         claim_dropped = true;
@@ -934,10 +933,7 @@ DirectedOutcome play_directed(const DirectedPlan& plan) {
       last_reserved = admitted_slot;
     }
     // A dropped claim ends when the next cycle's admission no longer sees it
-    if (claimed && claim_dropped && !sched::claim_seen(claim, true, x + 1)) {
-      claimed = false;
-      arbiter.calib_done();
-    }
+    if (claimed && claim_dropped && !sched::claim_seen(claim, true, x + 1)) claimed = false;
 
     // Claim, counting a candidate admitted in this cycle
     if (wanted == special::kCalibration && enabled && !placed && !claimed) {
@@ -998,6 +994,9 @@ DirectedOutcome play_directed(const DirectedPlan& plan) {
       arbiter.request(arrival->second.first, arrival->second.second);
       arrival = arrivals.erase(arrival);
     }
+
+    // A calibration is in flight through the cycle of its slot
+    if (arbiter.calib_in_flight() && !out.claims.empty() && x >= out.claims.back()) arbiter.calib_done();
   }
 
   for (unsigned type = 0; type < special::kTypes; ++type) {
@@ -1354,7 +1353,7 @@ void test_special_choke_same_cycle(Bench& bench) {
   bench.write(SGT_PERIODIC_B_PERIOD, 0);
   bench.write(SGT_CALIB_PERIOD, 0);
   bench.write(SGT_COMMAND, SGT_COMMAND_COMMIT);
-  // The commit takes effect in the last cycle of the write, one cycle before a command bit would act
+  // A commit while stopped is in force from the PREADY cycle of the write, the last one of the access
   const uint64_t streams_off = bench.cycle - 1;
   bench.runs_.back().throttle_from.push_back({streams_off, quiet});
   bench.settings.throttle = quiet;
