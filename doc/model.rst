@@ -39,7 +39,10 @@ A source sends a frame whose primitive and heartbeat are not below its committed
 starts the oldest committed reference T when, for every source, the source is seen as late (late, and
 its watermark invalid or T + hw >= W) or its watermark is valid and W > T + hw. Every source discards its
 oldest entry when that entry is older than the frontier minus hw. A late source rejoins when it has
-committed a frame since the declaration and its valid watermark is later than the frontier.
+committed a frame since the declaration and its valid watermark is within LATE_TIMEOUT of ``now``,
+wherever the frontier lies. A source that rejoins behind the frontier holds the references from the
+frontier on until its watermark has passed them, and its entries committed after the rejoin are
+discarded without a count when they lie below the cutoff.
 
 The frontier is the time of the oldest committed reference that has not started. Without one, it is the
 horizon when the reference source is late and min(W_ref, horizon) otherwise. When every source is late

@@ -112,7 +112,7 @@ void DecisionModel::tick(uint64_t now_coarse, uint64_t cycle) {
     int64_t age = decision_time_diff(now_coarse << 8, watermark_[s]);
     if (!valid || age > static_cast<int64_t>(settings_.late_timeout[s]) * 256) {
       late_[s] = true;
-      episodes_[s].push_back({cycle, watermark_[s], valid, false, 0, 0, 0});
+      episodes_[s].push_back({cycle, watermark_[s], valid, false, 0, 0});
     }
   }
 
@@ -168,12 +168,39 @@ void DecisionModel::run_end(uint64_t cycle) {
   for (int s = 0; s < kDecisionSources; ++s) end_period(s, cycle);
 }
 
-void DecisionModel::rejoin(int source, uint64_t boundary) {
+// The rule holds from the first cycle after a commit that counts after the declaration, or from the
+// cycle in which a later commit counts, while the watermark is valid and within the timeout. It must hold
+// for four cycles, and the watermark only ages in them, so its age in the last of them decides. A commit
+// counting near the declaration, or an age near the timeout, is not called.
+DecisionRejoin DecisionModel::rejoin_due(int source, uint64_t now_coarse, uint64_t cycle, uint64_t* rejoin_lead) const {
+  if (!late_[source] || episodes_[source].empty()) return DecisionRejoin::kNo;
+  if (!watermark_valid(source, cycle)) return DecisionRejoin::kNo;
+  const uint64_t declared = episodes_[source].back().declared_cycle;
+  const uint64_t counts = cycle + leads_.rejoin;
+  if (counts + kDecisionDeclareMargin < declared) return DecisionRejoin::kNo;
+  bool earlier = false;
+  for (const auto& entry : history_[source])
+    if (entry.first < cycle && entry.first + leads_.rejoin > declared + kDecisionDeclareMargin) earlier = true;
+  bool unclear = false;
+  if (!earlier && counts <= declared + kDecisionDeclareMargin) unclear = true;
+  const uint64_t first = earlier ? counts : counts + 1;
+  const uint64_t last = first + kDecisionRejoinHold - 1;
+  const int64_t age = decision_time_diff((now_coarse + (last - cycle)) << 8, watermark_[source]);
+  const int64_t limit = static_cast<int64_t>(settings_.late_timeout[source]) * 256;
+  const int64_t margin = static_cast<int64_t>(kDecisionDeclareMargin) * 256;
+  if (age > limit + margin) return DecisionRejoin::kNo;
+  if (age > limit - margin) unclear = true;
+  if (rejoin_lead != nullptr) *rejoin_lead = last + 1 - cycle;
+  return unclear ? DecisionRejoin::kUnclear : DecisionRejoin::kYes;
+}
+
+void DecisionModel::rejoin(int source, uint64_t boundary) { rejoin(source, boundary, last_commit_cycle_[source]); }
+
+void DecisionModel::rejoin(int source, uint64_t boundary, uint64_t commit_cycle) {
   if (!late_[source] || episodes_[source].empty()) return;
   episodes_[source].back().rejoined = true;
   episodes_[source].back().rejoin_boundary = boundary;
-  episodes_[source].back().rejoin_cycle = last_commit_cycle_[source];
-  episodes_[source].back().earliest_rejoin_cycle = earliest_rejoin(source, episodes_[source].back());
+  episodes_[source].back().rejoin_cycle = commit_cycle;
   late_[source] = false;
 }
 
@@ -191,11 +218,25 @@ bool DecisionModel::surely_late(int source, uint64_t cycle) const {
 // Lower bound of the frontier in a cycle: the bound of the margin before, or a reference whose window every
 // other source not late had passed by then, since it was started and the frontier lies at the next one. A
 // late source never holds a reference back, so the source given is left out. References committed while the
-// reference source was late are not started.
+// reference source was late are not started. When no reference committed by then is left to start, the
+// frontier is at least the smallest watermark of the sources that can take part, since a later reference
+// lies at or above the reference source's watermark.
 uint64_t DecisionModel::frontier_floor(uint64_t cycle, int except) const {
   const uint64_t before = cycle >= kDecisionFrontierMargin ? cycle - kDecisionFrontierMargin : 0;
   uint64_t floor = frontier_low(before);
   const int ref = settings_.ref_source;
+  auto watermarks = [&](uint64_t at_least) {
+    bool any = false;
+    uint64_t smallest = 0;
+    for (int s = 0; s < settings_.num_sources; ++s) {
+      if (s == except || !enabled(s) || surely_late(s, before)) continue;
+      const uint64_t mark = watermark_at(s, before);
+      if (!any || decision_time_diff(mark, smallest) < 0) smallest = mark;
+      any = true;
+    }
+    return any && decision_time_diff(smallest, at_least) > 0 ? smallest : at_least;
+  };
+  bool latest = true;
   for (size_t i = committed_[ref].size(); i-- > 0;) {
     if (commit_cycle_[ref][i] > before || commit_late_[ref][i]) continue;
     const uint64_t time = committed_[ref][i].time;
@@ -205,19 +246,10 @@ uint64_t DecisionModel::frontier_floor(uint64_t cycle, int except) const {
       if (s == except || !enabled(s) || surely_late(s, before)) continue;
       started = ready_cycle(s, decision_time_add(time, settings_.half_width[s])) <= before;
     }
-    if (started) return time;
+    if (started) return latest ? watermarks(time) : time;
+    latest = false;
   }
-  return floor;
-}
-
-// A frame committed after the declaration rejoins once its watermark passes the frontier, which is at
-// least its floor.
-uint64_t DecisionModel::earliest_rejoin(int source, const DecisionLateEpisode& episode) const {
-  for (const auto& [cycle, mark] : history_[source]) {
-    if (cycle <= episode.declared_cycle || cycle > episode.rejoin_cycle) continue;
-    if (decision_time_diff(mark, frontier_floor(cycle, source)) > 0) return cycle;
-  }
-  return episode.rejoin_cycle;
+  return latest ? watermarks(floor) : floor;
 }
 
 // A source that may be late near the cycle holds no reference back
@@ -325,10 +357,9 @@ uint64_t DecisionModel::first_cycle_above(const std::vector<uint64_t>& history, 
 }
 
 // With one half-width, C is the frontier minus the half-width in the rejoin cycle, since the frontier never
-// moves back. It lies below the rejoining watermark and at or above the frontier floor of that commit. The
-// design may rejoin at any commit from the earliest one that can pass the frontier to the model's, so a
-// primitive is certain only when every such commit gives it the same side of C. A period that a disable or
-// a run start ended keeps the cycle of its end.
+// moves back. It lies at or above the frontier floor of the rejoining commit, and the rejoining watermark
+// may lie on either side of it. A primitive is certain only when both bounds of C give it the same side.
+// A period that a disable or a run start ended keeps the cycle of its end.
 std::vector<DecisionDiscard> DecisionModel::period_discards(int source, uint64_t end_cycle) const {
   std::vector<DecisionDiscard> list;
   if (source == settings_.ref_source) return list;
@@ -349,14 +380,10 @@ std::vector<DecisionDiscard> DecisionModel::period_discards(int source, uint64_t
     };
     std::vector<Candidate> candidates;
     if (episode.rejoined) {
-      for (const auto& [cycle, mark] : history_[source]) {
-        if (cycle < episode.earliest_rejoin_cycle || cycle > episode.rejoin_cycle || cycle <= declared) continue;
-        uint64_t high = frontier_high_at(cycle);
-        if (decision_time_diff(high, mark) >= 0) high = decision_time_add(mark, -1);
-        high = frontier_ceiling(cycle, source, high);
-        candidates.push_back({cycle, period_cutoff(source, declared, cycle, frontier_floor(cycle, source), true),
-                              period_cutoff(source, declared, cycle, high, false)});
-      }
+      const uint64_t cycle = episode.rejoin_cycle;
+      const uint64_t high = frontier_ceiling(cycle, source, frontier_high_at(cycle));
+      candidates.push_back({cycle, period_cutoff(source, declared, cycle, frontier_floor(cycle, source), true),
+                            period_cutoff(source, declared, cycle, high, false)});
     } else {
       const uint64_t settled = end >= kDecisionFrontierMargin ? end - kDecisionFrontierMargin : 0;
       candidates.push_back({end, period_cutoff(source, declared, settled, frontier_floor(settled, source), true),
@@ -385,8 +412,8 @@ std::vector<DecisionDiscard> DecisionModel::period_discards(int source, uint64_t
       const uint64_t key = decision_time_add(t, hw);
       const uint64_t passed_high = first_cycle_above(frontier_high_history_, commit, key);
       const uint64_t passed_low = first_cycle_above(frontier_low_history_, commit, key);
-      // Counted after the cutoff passed it, or after whichever commit rejoins
-      const uint64_t latest_start = episode.rejoined ? episode.earliest_rejoin_cycle : end;
+      // Counted after the cutoff passed it, or after the rejoin
+      const uint64_t latest_start = episode.rejoined ? episode.rejoin_cycle : end;
       DecisionDiscard discard{source, t, std::min(std::max(commit, passed_high), latest_start),
                               end + (episode.rejoined ? kDecisionFrontierMargin : 0), everywhere, period};
       if (passed_low != UINT64_MAX) discard.last_cycle = std::min(discard.last_cycle, passed_low + kDecisionFrontierMargin);
@@ -551,23 +578,6 @@ bool DecisionModel::frontier_high_late(uint64_t rejoin, uint64_t* high) const {
   return true;
 }
 
-// A watermark no later than the one declared late cannot pass the frontier, which moves to the
-// other sources' horizon at the declaration.
-DecisionRejoin DecisionModel::ref_rejoin_due(uint64_t cycle) const {
-  const int ref = settings_.ref_source;
-  if (!late_[ref] || episodes_[ref].empty()) return DecisionRejoin::kNo;
-  const uint64_t mark = watermark_[ref];
-  if (!watermark_valid(ref, cycle)) return DecisionRejoin::kNo;
-  if (decision_time_diff(mark, episodes_[ref].back().watermark) <= 0) return DecisionRejoin::kNo;
-  uint64_t before = cycle >= kDecisionFrontierMargin ? cycle - kDecisionFrontierMargin : 0;
-  if (decision_time_diff(mark, frontier_low(before)) <= 0) return DecisionRejoin::kNo;
-  uint64_t high = 0;
-  if (frontier_high(cycle, &high) && decision_time_diff(mark, high) > 0) {
-    return DecisionRejoin::kYes;
-  }
-  return DecisionRejoin::kUnclear;
-}
-
 // A reference is skipped when the frontier passed it before the reference source took part
 // again, at its commit or while the source stayed late.
 DecisionReferenceFate DecisionModel::reference_fate(size_t index) const {
@@ -602,6 +612,18 @@ DecisionReferenceFate DecisionModel::reference_fate(size_t index) const {
   if (decision_time_diff(t, frontier_low(c >= margin ? c - margin : 0)) < 0) {
     fate.skipped = true;
     return fate;
+  }
+
+  // The reference source can rejoin behind the frontier, which then holds, so a reference below the
+  // frontier bound of a rejoin before it may still be skipped
+  for (const DecisionLateEpisode& episode : episodes_[ref]) {
+    if (episode.declared_cycle > c) break;
+    uint64_t high = 0;
+    if (!episode.rejoined || episode.rejoin_cycle > c) continue;
+    if (!frontier_high_late(episode.rejoin_cycle, &high) || decision_time_diff(t, high) < 0) {
+      fate.unclear = true;
+      return fate;
+    }
   }
 
   // Still waiting when the reference source is declared late

@@ -86,6 +86,7 @@ struct DecisionStartLeads {
   uint64_t cover = 6;          // covering frame without primitives
   uint64_t cover_entry = 9;    // covering frame with primitives, and the frame with the eighth in range
   uint64_t late = 2;           // late declaration
+  uint64_t rejoin = 5;         // commit that counts for the late condition and the rejoin rule
   uint64_t declare_slack = 4;  // cycles the design may see a late declaration before the model
   uint64_t excess = 32;        // cycles the start may come after its earliest
 };
@@ -115,8 +116,7 @@ struct DecisionLateEpisode {
   bool watermark_valid;
   bool rejoined;
   uint64_t rejoin_boundary;
-  uint64_t rejoin_cycle;
-  uint64_t earliest_rejoin_cycle;  // first commit at which the design can rejoin
+  uint64_t rejoin_cycle;  // commit of the frame that rejoined the source
   uint64_t end_cycle = UINT64_MAX;  // disable or run start that ended the period without a rejoin
 };
 
@@ -151,6 +151,7 @@ struct DecisionPeriodCount {
 };
 
 constexpr uint64_t kDecisionDeclareMargin = 4;  // cycles of a commit from a late declaration left undecided
+constexpr uint64_t kDecisionRejoinHold = 4;     // cycles the rejoin rule must hold before the source rejoins
 constexpr uint64_t kDecisionRejoinMargin = 16;  // cycles from a commit to the rejoin decision of the merge
 
 // The merge frontier is bracketed per cycle: from below by the horizon of the other sources while
@@ -185,9 +186,12 @@ class DecisionModel {
   void abort(int source, uint64_t now_coarse, uint64_t cycle);
   void link_down(int source, uint64_t now_coarse, uint64_t cycle);
 
-  // Late declarations are found from `now` every cycle; rejoins are given by the test.
+  // Late declarations are found from `now` every cycle; rejoins are given by the test. A late source's commit
+  // in the given cycle meets the rejoin rule or not, and the source then rejoins rejoin_lead cycles later.
   void tick(uint64_t now_coarse, uint64_t cycle);
+  DecisionRejoin rejoin_due(int source, uint64_t now_coarse, uint64_t cycle, uint64_t* rejoin_lead = nullptr) const;
   void rejoin(int source, uint64_t boundary);
+  void rejoin(int source, uint64_t boundary, uint64_t commit_cycle);
   bool is_late(int source) const { return late_[source]; }
 
   // A decision set that disables the source, or the run start that ends the run, ends its late period
@@ -213,11 +217,10 @@ class DecisionModel {
   // Cycle of that move, all ones while it has not happened
   uint64_t frontier_moved_cycle() const { return frontier_moved_cycle_; }
 
-  // Merge frontier bounds, and whether the reference source's last commit rejoins it
+  // Merge frontier bounds
   uint64_t frontier_low(uint64_t cycle) const;
   bool frontier_high(uint64_t cycle, uint64_t* high) const;
   bool frontier_high_late(uint64_t rejoin, uint64_t* high) const;
-  DecisionRejoin ref_rejoin_due(uint64_t cycle) const;
 
   uint64_t watermark(int source) const { return watermark_[source]; }
   bool watermark_valid(int source, uint64_t cycle) const;
@@ -254,7 +257,6 @@ class DecisionModel {
   DecisionReferenceFate reference_fate(size_t index) const;
   bool surely_late(int source, uint64_t cycle) const;
   uint64_t frontier_floor(uint64_t cycle, int except) const;
-  uint64_t earliest_rejoin(int source, const DecisionLateEpisode& episode) const;
   uint64_t discard_half_width(int source, uint64_t cycle) const;
   uint64_t period_cutoff(int source, uint64_t declared, uint64_t end, uint64_t frontier, bool low) const;
   std::vector<DecisionDiscard> period_discards(int source, uint64_t end_cycle) const;

@@ -91,7 +91,7 @@ struct Rejoin {
   uint64_t resume_cycle;
   int64_t boundary_rel;
   bool done;
-  bool on_rule;  // at the first commit whose watermark passes the frontier
+  bool on_rule;  // at the first commit that meets the rejoin rule
 };
 
 enum class Phase { kIdle, kHeader, kWordA, kWordB, kHeartbeat, kHeartbeatData, kTrailer };
@@ -430,15 +430,15 @@ void Bench::drive_sources(uint64_t cycle, uint64_t now) {
           bool was_late = model_.is_late(s);
           model_.commit(s, src.frame, src.watermark, fate == FrameFate::kSequenceGap, now, cycle);
           DecisionRejoin due = DecisionRejoin::kNo;
-          if (s == plan_.settings.ref_source && was_late) due = model_.ref_rejoin_due(cycle);
+          if (s == plan_.settings.ref_source && was_late) due = model_.rejoin_due(s, now, cycle);
           if (due == DecisionRejoin::kUnclear) {
             failure_ = "  stimulus: late reference source " + std::to_string(s) +
                        " commits watermark " + decision_hex(src.watermark, 12) + " at cycle " +
                        std::to_string(cycle) +
-                       "\n  expected (test plan): watermark clearly before or after the merge "
-                       "frontier\n  observed: within " +
-                       std::to_string(sgt_model::kDecisionFrontierMargin) +
-                       " cycles of horizon movement of it, the test cannot call the rejoin";
+                       "\n  expected (test plan): a commit clearly after the declaration with a watermark "
+                       "clearly within or past the late timeout\n  observed: within " +
+                       std::to_string(sgt_model::kDecisionDeclareMargin) +
+                       " cycles of either, the test cannot call the rejoin";
           }
           bool rejoined = false;
           for (Rejoin& rejoin : plan_.rejoins) {
@@ -1010,6 +1010,7 @@ int Bench::run() {
   leads.reference -= 4;
   leads.cover -= 4;
   leads.cover_entry -= 4;
+  leads.rejoin -= 4;
   model_.start_leads(leads);
   generate_traffic();
   std::printf("test %s seed %" PRIu64 ": reference source %d, enable %04x, conditions %04x\n",

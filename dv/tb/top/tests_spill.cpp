@@ -1396,8 +1396,8 @@ constexpr uint64_t kOldEntriesFrom = 8000;  // cycles before now of the first, w
 constexpr uint64_t kOldEntriesApart = 100;  // cycles between them
 
 // A silent late source returns with primitives far older than the frontier, in three frames of which only
-// the last passes the frontier, and its rejoin discards them. Every discard counter is compared with the
-// model.
+// the last brings its watermark within LATE_TIMEOUT, and its rejoin discards them. Every discard counter
+// is compared with the model.
 void rejoin_with_old_entries(Bench& bench, int source) {
   bench.follow_rejoins = true;
   bench.make_script(source);

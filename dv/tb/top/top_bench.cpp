@@ -227,11 +227,13 @@ void Bench::update_models(const std::array<PhyWord, kSources>& words, bool run_s
   if (started) {
     current.decision.tick(now, cycle);
     for (auto& entry : current.decision_from) entry.second.tick(now, cycle);
-    for (int s = 0; s < kSources; ++s)
+    for (int s = 0; s < kSources; ++s) {
       if (rejoin_check_[s]) {
         rejoin_check_[s] = false;
         rejoin_on_commit(s);
       }
+      rejoin_in_cycle(s);
+    }
     track_horizon();
   }
 }
@@ -1853,32 +1855,51 @@ bool Bench::swallow(int s, const PhyWord& word) {
   return true;
 }
 
-// The design rejoins at a commit whose watermark is later than the merge frontier. The model rejoins at
-// the first commit whose watermark is later than every value the frontier can have, which is the
-// reference source's watermark, or the frontier bound while the reference source is late. Tests keep
-// the reference source quiet around every rejoin, so either commit leaves the same decisions.
+// The design rejoins a late source by the rule under Watermarks and late sources, 9 or 10 cycles after the
+// trailer of the frame that meets it, and the model rejoins it in that cycle with that frame as the last of
+// its late period.
 void Bench::rejoin_on_commit(int s) {
-  Run& current = runs_.back();
-  DecisionModel& model = current.decision;
-  const int ref = current.settings.ref_source;
+  DecisionModel& model = runs_.back().decision;
   const uint64_t mark = model.watermark(s);
   if (!seen_after_late_[s]) {
     seen_after_late_[s] = true;
     first_after_late_[s] = mark;
   }
-  bool due = false;
-  if (s == ref) {
-    due = model.ref_rejoin_due(cycle) == sgt_model::DecisionRejoin::kYes;
-  } else if (model.is_late(ref)) {
-    uint64_t high = 0;
-    due = model.frontier_high(cycle, &high) && tdiff(mark, high) > 0;
-  } else {
-    due = tdiff(mark, model.watermark(ref)) > 0;
+  if (rejoin_at_[s] != 0) return;
+  uint64_t lead = 0;
+  const sgt_model::DecisionRejoin due = model.rejoin_due(s, now, cycle, &lead);
+  if (due == sgt_model::DecisionRejoin::kUnclear)
+    fail(stimulus + ", source " + std::to_string(s) + " commits watermark " + hex(mark) + " while late",
+         "a stimulus that decides each rejoin",
+         "a commit within " + std::to_string(sgt_model::kDecisionDeclareMargin) +
+             " cycles of the declaration or a watermark age within as many cycles of LATE_TIMEOUT");
+  if (due != sgt_model::DecisionRejoin::kYes) return;
+  rejoin_at_[s] = cycle + lead;
+  rejoin_commit_[s] = cycle;
+  rejoin_mark_[s] = mark;
+}
+
+// The references from the frontier of the rejoin cycle on wait for the source. That frontier lies at most at
+// the reference source's watermark, or at the frontier bound while the reference source is late, and the
+// model takes that bound as the first reference that sees the source rejoined (for the reference source its
+// own watermark). Tests keep the reference source quiet around every rejoin, so the bound decides no
+// reference.
+void Bench::rejoin_in_cycle(int s) {
+  if (rejoin_at_[s] == 0 || cycle < rejoin_at_[s]) return;
+  rejoin_at_[s] = 0;
+  Run& current = runs_.back();
+  DecisionModel& model = current.decision;
+  if (!model.is_late(s)) return;
+  const int ref = current.settings.ref_source;
+  uint64_t boundary = rejoin_mark_[s];
+  if (s != ref && model.is_late(ref)) {
+    if (!model.frontier_high(cycle, &boundary)) boundary = rejoin_mark_[s];
+  } else if (s != ref) {
+    boundary = model.watermark(ref);
   }
-  if (!due) return;
-  model.rejoin(s, mark);
-  for (auto& entry : current.decision_from) entry.second.rejoin(s, mark);
-  rejoins_seen.push_back({s, first_after_late_[s], mark});
+  model.rejoin(s, boundary, rejoin_commit_[s]);
+  for (auto& entry : current.decision_from) entry.second.rejoin(s, boundary, rejoin_commit_[s]);
+  rejoins_seen.push_back({s, first_after_late_[s], boundary});
   seen_after_late_[s] = false;
 }
 

@@ -516,6 +516,7 @@ class Bench {
     drop_state_.fill(0);
     seen_after_late_.fill(false);
     rejoin_check_.fill(false);
+    rejoin_at_.fill(0);
     spill_start_until_ = 0;
     spill_stop_until_ = 0;
     choke_in = 0;
@@ -561,6 +562,7 @@ class Bench {
       for (auto& entry : ended.decision_from) entry.second.run_end(cycle);
     }
     run_start_cycle_ = cycle;
+    rejoin_at_.fill(0);
     pending_preset_ = preset & kCoarseMask;
     start_pulse_ = true;
     step();  // cycle c
@@ -867,11 +869,15 @@ class Bench {
   std::array<uint64_t, kSources> first_after_late_{};
   std::array<bool, kSources> seen_after_late_{};
   std::array<bool, kSources> rejoin_check_{};
+  std::array<uint64_t, kSources> rejoin_at_{};      // cycle of a rejoin the rule has decided, 0 for none
+  std::array<uint64_t, kSources> rejoin_commit_{};  // and the commit that met the rule, with its watermark
+  std::array<uint64_t, kSources> rejoin_mark_{};
   std::array<uint64_t, kSources> header_cycle_{};  // last header on each link
   uint64_t spill_start_until_ = 0;  // cycle in which a spill pulse of the harness ends
   uint64_t spill_stop_until_ = 0;
   bool swallow(int s, const PhyWord& word);
   void rejoin_on_commit(int s);
+  void rejoin_in_cycle(int s);
 
   void sample_outputs(bool in_reset);
   void update_models(const std::array<PhyWord, kSources>& words, bool run_start_model);

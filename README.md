@@ -283,8 +283,9 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   model's latest cycle for each count assumes one count a cycle, which the interface does not
   promise. A declaration that falls between the model's earliest and latest end of a running count
   cannot be decided and fails the test, and a fourth declaration within one catch-up after a dropped
-  period is left undecided by the model. The model assumes a rejoin is decided within 16 cycles of
-  the commit the bench sees.
+  period is left undecided by the model. The model does not call a rejoin whose commit counts within 4
+  cycles of the declaration or whose watermark age lies within 4 cycles of LATE_TIMEOUT, which fails
+  the test.
 - The benches start the reset synchronizers released before the first evaluation, so that the first
   fall of `rst_ni` is an edge for every flop. A simulation start from a synchronizer already in reset
   leaves the flops behind it at their random start values until the first clock edge.
