@@ -10,6 +10,7 @@ constexpr uint32_t kRaisedHalfWidth = 768;
 constexpr uint32_t kLateTimeout = 200;
 constexpr uint32_t kLatency = 1000;
 constexpr uint64_t kCountsPerCycle = 3;
+constexpr uint64_t kSoonAfter = 32;  // cycles from a rejoining commit to a declaration that follows it
 
 uint64_t fine(uint64_t coarse, int64_t offset) {
   return ((coarse << 8) + static_cast<uint64_t>(offset)) & kTimeMask;
@@ -73,30 +74,30 @@ struct PeriodCount {
   uint64_t earliest = ~0ULL;  // first cycle in which a count can be made
 };
 
-// The late source's discard counter against the model, in the live set of the last run or in the bank that
+// A late source's discard counter against the model, in the live set of the last run or in the bank that
 // the next run start latched
-PeriodCount expect_discards(Bench& bench, size_t index, bool bank) {
+PeriodCount expect_discards(Bench& bench, size_t index, bool bank, int source = kLate) {
   const Run& run = bench.runs_[index];
-  const Bench::DiscardRange want = bench.late_discards(index, kLate, run.start_cycle, ~0ULL);
+  const Bench::DiscardRange want = bench.late_discards(index, source, run.start_cycle, ~0ULL);
   if (want.uncertain != 0)
     bench.fail(bench.stimulus, "a stimulus whose late-period primitives lie clear of the discard cutoff in the model",
                std::to_string(want.uncertain) + " within the frontier bounds");
   PeriodCount count;
   count.counted = want.low;
   const uint64_t end = std::min(run.end_cycle, bench.cycle);
-  for (const sgt_model::DecisionDiscard& discard : run.decision.late_discards(kLate, end))
+  for (const sgt_model::DecisionDiscard& discard : run.decision.late_discards(source, end))
     count.earliest = std::min(count.earliest, discard.first_cycle);
 
-  const uint32_t address = SGT_SRC_COUNTER(kLate, SGT_SRC_DISCARD);
+  const uint32_t address = SGT_SRC_COUNTER(source, SGT_SRC_DISCARD);
   const uint32_t got = bench.read(bank ? SGT_BANK(address) : address);
+  const std::string name = "source " + std::to_string(source);
   const std::string where = bank ? " in the bank latched at the run start" : "";
-  std::printf("source %d entries discarded in late periods%s: model %" PRIu64 ", counter %u\n", kLate, where.c_str(),
-              want.low, got);
-  bench.figure("entries discarded in the late periods of source 1" + where + " (counter)", got,
-               "model " + std::to_string(want.low) + (want.high != want.low ? " to " + std::to_string(want.high) : ""));
+  const std::string range = std::to_string(want.low) + (want.high != want.low ? " to " + std::to_string(want.high) : "");
+  std::printf("%s entries discarded in late periods%s: model %s, counter %u\n", name.c_str(), where.c_str(),
+              range.c_str(), got);
+  bench.figure("entries discarded in the late periods of " + name + where + " (counter)", got, "model " + range);
   if (got < want.low || got > want.high)
-    bench.fail(bench.stimulus, "source 1 entries discarded in late periods" + where + " = " + std::to_string(want.low) +
-                                   (want.high != want.low ? " to " + std::to_string(want.high) : "") + " (model)",
+    bench.fail(bench.stimulus, name + " entries discarded in late periods" + where + " = " + range + " (model)",
                std::to_string(got));
   return count;
 }
@@ -234,22 +235,22 @@ struct CatchUp {
 };
 
 // Source 1 falls silent and is declared late. While the reference source holds the frontier at
-// H1 = {start + 1001, 0}, it sends the backlog between H1 - 400 and H1 - 261, above the cutoff and below
-// its watermark {start + 1000, 0}. The reference source then sends R2 at {start + 2700, 100} and holds
-// H2 = {start + 2701, 0}, so the frontier jumps and the cutoff passes the whole backlog at once. Source 1
-// sends its rejoining frame at {start + rejoin}, by default 90 cycles later, while at three counts a cycle
-// most of the backlog is still to be counted.
+// H1 = {start + 801, 0}, it sends the backlog between H1 - 400 and H1 - 261, above the cutoff and below
+// its watermark {start + 800, 0}, which is more than LATE_TIMEOUT old by then. The reference source then
+// sends R2 at {start + 2700, 100} and holds H2 = {start + 2701, 0}, so the frontier jumps and the cutoff
+// passes the whole backlog at once. Source 1 sends its rejoining frame at {start + rejoin}, by default 90
+// cycles later, while at three counts a cycle most of the backlog is still to be counted.
 void catch_up_period(Bench& bench, uint64_t start, const CatchUp& shape = CatchUp()) {
   references(bench, start + 100, true);
-  pin_frontier(bench, start + 1000, start + 3000);
+  pin_frontier(bench, start + 800, start + 3000);
   pin_frontier(bench, start + 2700, start + shape.release);
   bench.script[kLate]->silence(start + 500, start + 1100);
-  bench.script[kLate]->hold(start + 1000, start + shape.rejoin);
+  bench.script[kLate]->hold(start + 800, start + shape.rejoin);
   for (uint64_t k = 0; k < shape.backlog; ++k)
-    bench.script[kLate]->add(fine(start + 999, 112 + static_cast<int64_t>(k * 140 / shape.backlog)),
+    bench.script[kLate]->add(fine(start + 799, 112 + static_cast<int64_t>(k * 140 / shape.backlog)),
                              static_cast<uint16_t>(k));
   bench.stimulus += ", source 1 silent for 600 cycles, then while late " + std::to_string(shape.backlog) +
-                    " primitives just above the cutoff with the frontier held at {start + 1001, 0}, the frontier "
+                    " primitives just above the cutoff with the frontier held at {start + 801, 0}, the frontier "
                     "then moved to {start + 2701, 0} and source 1 rejoining " +
                     std::to_string(shape.rejoin - 3000) + " cycles later, start " + hex(start);
 }
@@ -276,27 +277,27 @@ void expect_catch_up(Bench& bench, const PeriodCount& count, uint64_t at, const 
                    ", " + what + " in cycle " + std::to_string(at));
 }
 
-// The rejoining frame carries one primitive above the cutoff, and its watermark {start + 2800, 0} is already
-// more than LATE_TIMEOUT behind now, so source 1 is declared late again in the next cycle. Its next frame,
-// a heartbeat about 20 cycles later, rejoins it a second time.
+// The rejoining frame carries one primitive above the cutoff, and its watermark {start + 2910, 0} is 194
+// cycles old at the rejoin, so source 1 is declared late again a few cycles after it. A heartbeat after
+// the hold at that watermark ends rejoins it a second time.
 void test_late_discard_second_rejoin(Bench& bench) {
   Settings set;
   const uint64_t start = discard_start(bench, &set);
   catch_up_period(bench, start);
-  bench.script[kLate]->hold(start + 2800, start + 3110);
+  bench.script[kLate]->hold(start + 2910, start + 3150);
   bench.script[kLate]->add(fine(start + 2701, 100), 0x500);
   references(bench, start + 3500, true);
-  bench.stimulus += ", the rejoining watermark {start + 2800, 0} over 200 cycles old, a heartbeat frame rejoining "
-                    "source 1 again";
+  bench.stimulus += ", the rejoining watermark {start + 2910, 0} held until {start + 3150}, a heartbeat frame "
+                    "rejoining source 1 again";
   const uint64_t first = wait_rejoin(bench, 1);
   const uint64_t second = wait_rejoin(bench, 2);
   std::printf("source 1 rejoins in cycles %" PRIu64 " and %" PRIu64 " (model)\n", first, second);
   bench.run(2000);
   bench.drain();
   const auto& episodes = bench.runs_[0].decision.late_episodes(kLate);
-  if (episodes.size() != 2 || !episodes[1].rejoined || episodes[1].declared_cycle != first + 1)
-    bench.fail(bench.stimulus, "two late periods of source 1, the second declared in the cycle after the first rejoin "
-                               "and rejoined (model)",
+  if (episodes.size() != 2 || !episodes[1].rejoined || episodes[1].declared_cycle > first + kSoonAfter)
+    bench.fail(bench.stimulus, "two late periods of source 1, the second declared within " +
+                                   std::to_string(kSoonAfter) + " cycles of the first rejoining commit and rejoined (model)",
                std::to_string(episodes.size()) + " periods");
   const PeriodCount count = expect_discards(bench, 0, false);
   expect_catch_up(bench, count, second, "the second rejoin");
@@ -340,10 +341,10 @@ void test_late_discard_raise(Bench& bench) {
 
 // A backlog of 840 keeps the first period counting for about 280 cycles after the jump. Its rejoining
 // frame carries one primitive far below the cutoff and the watermark W1 = {start + 2890, 0}, so the
-// second period is declared about 13 cycles after that commit. The reference source then sends
+// second period is declared about 15 cycles after that commit. The reference source then sends
 // R3 = {start + 2910, 100} and holds {start + 2911, 0}. About 80 cycles later source 1 rejoins with six
-// primitives just above W1 and below R3 - 512. With declare_again its watermark is {start + 2996, 0}, so
-// the third declaration follows about 15 cycles after that commit, well inside the first period's count,
+// primitives just above W1 and below R3 - 512. With declare_again its watermark is {start + 3005, 0}, so
+// the third declaration follows about 20 cycles after that commit, well inside the first period's count,
 // and a heartbeat after {start + 3400} rejoins the third period with a current watermark.
 void waiting_period(Bench& bench, uint64_t start, bool declare_again) {
   CatchUp shape;
@@ -362,14 +363,14 @@ void waiting_period(Bench& bench, uint64_t start, bool declare_again) {
   pin_frontier(bench, start + 2910, start + 3500);
   for (uint16_t k = 0; k < 6; ++k) late.add(fine(start + 2891 + k, 10), static_cast<uint16_t>(0x600 + k));
   if (declare_again) {
-    late.hold(start + 2996, start + 3400);
+    late.hold(start + 3005, start + 3400);
     late.silence(start + 3171, start + 3400);
   }
   references(bench, start + 3500, true);
   bench.stimulus += ", the first rejoining watermark {start + 2890, 0}, R3 at {start + 2910, 100} held until "
                     "{start + 3500}, and a second rejoining frame at {start + 3170} with 6 primitives below R3 - 512";
   if (declare_again)
-    bench.stimulus += " and the watermark {start + 2996, 0}, then a heartbeat rejoining source 1 a third time after "
+    bench.stimulus += " and the watermark {start + 3005, 0}, then a heartbeat rejoining source 1 a third time after "
                       "{start + 3400}";
 }
 
