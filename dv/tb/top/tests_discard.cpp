@@ -462,6 +462,273 @@ void test_late_discard_third_declaration(Bench& bench) {
   bench.pass();
 }
 
+// REJOIN BEHIND THE FRONTIER
+
+constexpr uint64_t kRejoinQuiet = 150;  // cycles of reference times on either side of a rejoin boundary
+
+// The model takes the frontier bound of the rejoin cycle as the first reference that sees the source
+// rejoined, so no reference may lie near it.
+void expect_quiet_rejoins(Bench& bench) {
+  const Run& run = bench.runs_.back();
+  const auto& refs = run.committed[run.settings.ref_source];
+  for (const Bench::RejoinSeen& rejoin : bench.rejoins_seen) {
+    const int64_t guard = static_cast<int64_t>(kRejoinQuiet * kFine);
+    const uint64_t low = sgt_model::decision_time_add(rejoin.boundary, -guard);
+    const uint64_t high = sgt_model::decision_time_add(rejoin.boundary, guard);
+    for (const record::Prim& prim : refs)
+      if (tdiff(prim.time, low) >= 0 && tdiff(prim.time, high) <= 0)
+        bench.fail(bench.stimulus + ", rejoin of source " + std::to_string(rejoin.source) + " with boundary " +
+                       hex(rejoin.boundary),
+                   "a stimulus with no reference within " + std::to_string(kRejoinQuiet) + " cycles of the boundary",
+                   "reference at " + hex(prim.time));
+  }
+}
+
+// Primitives of the source committed after each of its rejoins and before its next declaration whose time
+// lies below the cutoff of the rejoin cycle. The frontier holds no reference from before the rejoin then,
+// so it lies at or above the smaller of the other sources' watermarks that the merge has seen by the
+// rejoining commit, and the cutoff at that less the source's half-width.
+uint64_t below_cutoff_after_rejoins(Bench& bench, int source) {
+  const Run& run = bench.runs_.back();
+  const auto& episodes = run.decision.late_episodes(source);
+  const auto& frames = run.frames[source];
+  uint64_t below = 0;
+  for (size_t period = 0; period < episodes.size(); ++period) {
+    const sgt_model::DecisionLateEpisode& episode = episodes[period];
+    if (!episode.rejoined) continue;
+    const uint64_t next = period + 1 < episodes.size() ? episodes[period + 1].declared_cycle : ~0ULL;
+    uint64_t floor = 0;
+    bool any = false;
+    for (int s = 0; s < kSources; ++s) {
+      if (s == source || !run.settings.enable[s]) continue;
+      const FrameCommit* seen = nullptr;
+      for (const FrameCommit& frame : run.frames[s])
+        if (frame.cycle + 5 <= episode.rejoin_cycle) seen = &frame;
+      if (seen == nullptr) continue;
+      if (!any || tdiff(seen->watermark, floor) < 0) floor = seen->watermark;
+      any = true;
+    }
+    if (!any) continue;
+    const uint64_t cutoff = sgt_model::decision_time_add(floor, -static_cast<int64_t>(run.settings.half_width[source]));
+    size_t first = 0;
+    for (const FrameCommit& frame : frames)
+      if (frame.cycle <= episode.rejoin_cycle) first = frame.total;
+    for (size_t k = 0; k < frames.size(); ++k) {
+      const FrameCommit& frame = frames[k];
+      if (frame.cycle <= episode.rejoin_cycle || frame.cycle >= next) continue;
+      const size_t from = k == 0 ? 0 : frames[k - 1].total;
+      for (size_t i = std::max(from, first); i < frame.total; ++i)
+        below += tdiff(run.committed[source][i].time, cutoff) < 0;
+    }
+  }
+  return below;
+}
+
+void expect_late_status(Bench& bench, int source, bool late, const std::string& when) {
+  if (bench.runs_.back().decision.is_late(source) != late)
+    bench.fail(bench.stimulus, "source " + std::to_string(source) + (late ? " late" : " not late") + " " + when +
+                                   " (model)",
+               late ? "not late" : "late");
+  const uint32_t status = bench.read(SGT_SOURCE_STATUS(source));
+  if (((status & SGT_SOURCE_STATUS_LATE) != 0) != late)
+    bench.fail(bench.stimulus, "SOURCE_STATUS of source " + std::to_string(source) + " with late " +
+                                   (late ? "set " : "clear ") + when,
+               hex(status));
+}
+
+constexpr uint32_t kLagTimeout = 400;
+constexpr uint32_t kLagHalfWidth = 100;
+constexpr double kLagReferenceRate = 0.04;
+constexpr double kLagRate = 0.05;
+constexpr unsigned kLagReference = 2;      // arrival delay of the reference source
+constexpr uint64_t kLagHealthy = 3000;     // cycles before the silence
+constexpr unsigned kLagSilence = 900;
+constexpr uint64_t kLagQuietBefore = 250;  // cycles without reference primitives before source 1 returns
+constexpr uint64_t kLagQuietAfter = 400;   // and after
+
+// Source 1 arrives lag cycles after its times, so while it is not late the frontier follows its watermark,
+// and the reference source arrives 2 cycles after its own. Source 1 falls silent for 900 cycles, is declared
+// late and returns as before. Its first frame rejoins it behind the frontier, which then holds until its
+// watermark has passed it, and its primitives below the cutoff of the rejoin are discarded without a count.
+void test_late_rejoin_lag(Bench& bench) {
+  const unsigned lag = 30 + static_cast<unsigned>(draw(bench.rng, 121));
+  Settings set;
+  set.preset = 0x40000000 + (draw(bench.rng, 1u << 16) << 12);
+  set.latency = 1500;
+  set.link_timeout = 5000;
+  for (int s : {0, kLate}) {
+    set.enable[s] = true;
+    set.half_width[s] = kLagHalfWidth;
+    set.late_timeout[s] = kLagTimeout;
+  }
+  set.cond[0].enable = true;
+  bench.reset();
+  bench.configure(set);
+  bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+  bench.make_phy(0, phy_config(0, set, kLagReference, kLagReferenceRate));
+  bench.make_phy(kLate, phy_config(kLate, set, lag, kLagRate));
+  bench.follow_rejoins = true;
+  bench.run_start(set.preset);
+  bench.start_sources();
+  bench.stimulus = "reference source 0 at 4% a cycle arriving " + std::to_string(kLagReference) +
+                   " cycles after its times, source 1 at 5% arriving " + std::to_string(lag) +
+                   " cycles after them, HALF_WIDTH " + std::to_string(kLagHalfWidth) + ", LATE_TIMEOUT " +
+                   std::to_string(kLagTimeout) + ", L 1500, LINK_TIMEOUT 5000, one accept-all condition, preset " +
+                   hex(set.preset);
+  bench.run(kLagHealthy);
+  const Run& run = bench.runs_.back();
+  if (!run.decision.late_episodes(kLate).empty())
+    bench.fail(bench.stimulus, "source 1 never late in the first " + std::to_string(kLagHealthy) + " cycles (model)",
+               "declared late in cycle " + std::to_string(run.decision.late_episodes(kLate).front().declared_cycle));
+  expect_late_status(bench, kLate, false, "after the healthy cycles");
+
+  const uint64_t silence = bench.cycle;
+  bench.phy[kLate]->silence(kLagSilence);
+  const uint64_t back = silence + kLagSilence + lag;
+  bench.stimulus += ", source 1 silent for " + std::to_string(kLagSilence) + " cycles from cycle " +
+                    std::to_string(silence) + ", the reference source without primitives for " +
+                    std::to_string(kLagQuietBefore + kLagQuietAfter) + " cycles around the return";
+  bench.run(back - kLagQuietBefore - bench.cycle);
+  expect_late_status(bench, kLate, true, "during the silence");
+  bench.phy[0]->config().rate = 0;
+  bench.run(kLagQuietBefore + kLagQuietAfter);
+  bench.phy[0]->config().rate = kLagReferenceRate;
+  bench.run(3000);
+  bench.drain();
+
+  const auto& episodes = run.decision.late_episodes(kLate);
+  if (episodes.size() != 1 || !episodes.front().rejoined)
+    bench.fail(bench.stimulus, "one late period of source 1, ended by a rejoin (model)",
+               std::to_string(episodes.size()) + " periods" +
+                   (episodes.empty() || episodes.back().rejoined ? "" : ", the last still late"));
+  const sgt_model::DecisionLateEpisode& period = episodes.front();
+  std::printf("source 1 declared late in cycle %" PRIu64 " (%" PRIu64 " into the silence), rejoining commit in cycle %" PRIu64
+              " (model)\n",
+              period.declared_cycle, period.declared_cycle - silence, period.rejoin_cycle);
+  expect_quiet_rejoins(bench);
+
+  uint64_t seen_late = 0;
+  uint64_t with_source = 0;
+  for (const DecisionResult& result : run.decision.decide(nullptr)) {
+    if ((result.late >> kLate) & 1u) ++seen_late;
+    if (tdiff(result.ref_time, bench.rejoins_seen.front().boundary) > 0 && result.range_count[kLate] > 0) ++with_source;
+  }
+  const uint64_t below = below_cutoff_after_rejoins(bench, kLate);
+  bench.figure("references seeing source 1 late (model)", static_cast<double>(seen_late), "> 0");
+  bench.figure("references after the rejoin with primitives of source 1 (model)", static_cast<double>(with_source), "> 0");
+  bench.figure("primitives of source 1 committed after the rejoin below its cutoff (model)", static_cast<double>(below),
+               "as the lag gives");
+  if (seen_late == 0 || with_source == 0)
+    bench.fail(bench.stimulus, "references that see source 1 late and references after its rejoin that use it (model)",
+               std::to_string(seen_late) + " late, " + std::to_string(with_source) + " using it");
+  traffic_verify(bench, true);
+  expect_late_status(bench, kLate, false, "at the end");
+  bench.pass();
+}
+
+constexpr int kReturning = 2;
+constexpr uint32_t kBehindTimeout = 300;
+constexpr uint64_t kBehindSpacing = 20;      // cycles between primitives of source 2
+constexpr uint64_t kFramePrims = 14;
+constexpr double kBehindRate = 0.04;         // of sources 0 and 1
+constexpr uint64_t kBehindApart = 1500;      // cycles from a return of source 2 to its next silence
+constexpr uint64_t kBehindQuietBefore = 200;  // reference cycles without primitives before a return
+constexpr uint64_t kBehindQuietAfter = 250;   // after the backlog has been sent
+
+// Sources 0 and 1 send throughout, and source 2 sends one primitive every 20 cycles and falls silent three
+// times. When it resumes it sends its backlog in full frames, each carrying as watermark the time of the next
+// primitive. The first frame whose watermark is within LATE_TIMEOUT rejoins it behind the frontier, and the
+// frames after it carry primitives below the cutoff of the period, which are discarded without a count.
+void test_late_discard_after_rejoin(Bench& bench) {
+  Settings set;
+  set.preset = 0x40000000 + (draw(bench.rng, 1u << 16) << 12);
+  set.latency = 1500;
+  set.link_timeout = 2000;
+  for (int s : {0, kLate, kReturning}) {
+    set.enable[s] = true;
+    set.late_timeout[s] = kBehindTimeout;
+  }
+  set.half_width[0] = 64;
+  set.half_width[kLate] = 128;
+  set.half_width[kReturning] = 128;
+  for (int c = 0; c < 3; ++c) {
+    set.cond[c].enable = true;
+    set.set_code(c, SGT_FLAG_PRESENCE(c), SGT_CODE_REQUIRE);
+  }
+  bench.reset();
+  bench.configure(set);
+  bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+  for (int s : {0, kLate, kReturning}) bench.make_script(s);
+  bench.follow_rejoins = true;
+  bench.run_start(set.preset);
+  bench.start_sources();
+  const uint64_t start = bench.now;
+
+  // Silences of 600 or 2,500 cycles in random order
+  std::vector<uint64_t> lengths = {600, 600, 2500};
+  std::shuffle(lengths.begin(), lengths.end(), bench.rng);
+  struct Span {
+    uint64_t from;
+    uint64_t until;
+  };
+  std::vector<Span> silences;
+  std::vector<Span> quiet;
+  uint64_t from = start + kBehindApart;
+  for (uint64_t length : lengths) {
+    silences.push_back({from, from + length});
+    const uint64_t frames = length / kBehindSpacing / kFramePrims + 2;
+    quiet.push_back({from + length - kBehindQuietBefore, from + length + 32 * frames + kBehindQuietAfter});
+    from += length + kBehindApart;
+  }
+  const uint64_t end = from + 500;
+
+  const uint64_t phase = draw(bench.rng, kBehindSpacing);
+  uint16_t payload = 0;
+  for (uint64_t coarse = start + 100 + phase; coarse < end; coarse += kBehindSpacing)
+    bench.script[kReturning]->add(fine(coarse, static_cast<int64_t>(draw(bench.rng, 256))), payload++);
+  for (const Span& span : silences) bench.script[kReturning]->silence(span.from, span.until);
+  for (uint64_t coarse = start + 100; coarse < end; ++coarse)
+    for (int s : {0, kLate}) {
+      if (draw(bench.rng, 1000) >= static_cast<uint64_t>(kBehindRate * 1000)) continue;
+      bool held = false;
+      for (const Span& span : quiet) held = held || (s == 0 && coarse >= span.from && coarse < span.until);
+      if (!held) bench.script[s]->add(fine(coarse, static_cast<int64_t>(draw(bench.rng, 256))), payload++);
+    }
+  std::ostringstream text;
+  text << "reference source 0 (HALF_WIDTH 64) and source 1 (128) at 4% a cycle, source 2 (128) one primitive every "
+       << kBehindSpacing << " cycles, LATE_TIMEOUT " << kBehindTimeout << ", L 1500, LINK_TIMEOUT 2000, preset "
+       << hex(set.preset) << ", source 2 silent for";
+  for (const Span& span : silences) text << " " << span.until - span.from << " cycles from {start + " << span.from - start << "}";
+  text << " with its primitives held back, the reference source without primitives from " << kBehindQuietBefore
+       << " cycles before each return until " << kBehindQuietAfter << " cycles after the backlog, start " << hex(start);
+  bench.stimulus = text.str();
+  bench.run(end - bench.now);
+  bench.drain();
+
+  const Run& run = bench.runs_.back();
+  const auto& episodes = run.decision.late_episodes(kReturning);
+  bool all_rejoined = episodes.size() == silences.size();
+  for (const sgt_model::DecisionLateEpisode& episode : episodes) all_rejoined = all_rejoined && episode.rejoined;
+  if (!all_rejoined)
+    bench.fail(bench.stimulus, "three late periods of source 2, each ended by a rejoin (model)",
+               std::to_string(episodes.size()) + " periods");
+  for (const sgt_model::DecisionLateEpisode& episode : episodes)
+    std::printf("source 2 declared late in cycle %" PRIu64 ", rejoining commit in cycle %" PRIu64 " (model)\n",
+                episode.declared_cycle, episode.rejoin_cycle);
+  expect_quiet_rejoins(bench);
+  const uint64_t below = below_cutoff_after_rejoins(bench, kReturning);
+  bench.figure("primitives of source 2 committed after a rejoin below its cutoff (model)", static_cast<double>(below),
+               "> 3");
+  if (below <= 3)
+    bench.fail(bench.stimulus, "several primitives of source 2 committed after a rejoin below the cutoff (model)",
+               std::to_string(below));
+  const PeriodCount count = expect_discards(bench, 0, false, kReturning);
+  if (count.counted == 0)
+    bench.fail(bench.stimulus, "late periods of source 2 with primitives below their cutoff (model)", "none");
+  traffic_verify(bench, true);
+  bench.pass();
+}
+
 const TestRegistrar kDiscardTests({
     {"late_discard_both_sides", test_late_discard_both_sides},
     {"late_discard_run_start", test_late_discard_run_start},
@@ -470,6 +737,8 @@ const TestRegistrar kDiscardTests({
     {"late_discard_raise", test_late_discard_raise},
     {"late_discard_waiting", test_late_discard_waiting},
     {"late_discard_third_declaration", test_late_discard_third_declaration},
+    {"late_rejoin_lag", test_late_rejoin_lag},
+    {"late_discard_after_rejoin", test_late_discard_after_rejoin},
 });
 
 }  // namespace
