@@ -223,6 +223,10 @@ void Bench::update_models(const std::array<PhyWord, kSources>& words, bool run_s
       current.frames[s].push_back({cycle, current.decision.watermark(s), model.commits[k].prims > 0,
                                    current.committed[s].size(), header_cycle_[s]});
     for (size_t g = gaps_before; g < current.decision.gaps(s).size(); ++g) current.gap_cycle[s].push_back(cycle);
+    const auto& gaps = current.decision.gaps(s);
+    current.gap_closed_cycle[s].resize(gaps.size(), ~0ULL);
+    for (size_t g = 0; g < gaps.size(); ++g)
+      if (!gaps[g].open && current.gap_closed_cycle[s][g] == ~0ULL) current.gap_closed_cycle[s][g] = cycle;
   }
   if (started) {
     current.decision.tick(now, cycle);
@@ -2150,8 +2154,9 @@ void Bench::eight_in_range(Run& run, DecisionResult& result, size_t index) const
 }
 
 // A source decided as late does not hold the reference back, so a gap it opens after the decision is not
-// in that reference's incomplete mask. The decision cycle lies between the window coverage and the
-// admission bound.
+// in that reference's incomplete mask. A gap still open at the decision reaches every time from its start,
+// so it counts although it closes below the window later. The decision cycle lies between the window
+// coverage and the admission bound.
 void Bench::late_incomplete(const Run& run, std::vector<DecisionResult>& results,
                             const std::vector<uint64_t>& admit_high) {
   for (size_t i = 0; i < results.size() && i < run.horizon_cycle.size(); ++i) {
@@ -2165,11 +2170,19 @@ void Bench::late_incomplete(const Run& run, std::vector<DecisionResult>& results
       bool before = false;
       bool near = false;
       for (size_t g = 0; g < gaps.size(); ++g) {
-        if (tdiff(gaps[g].start, high) > 0 || (!gaps[g].open && tdiff(gaps[g].stop, low) < 0)) continue;
+        if (tdiff(gaps[g].start, high) > 0) continue;
         const uint64_t opened = run.gap_cycle[s][g];
-        if (opened + kDeclareSlack < run.horizon_cycle[i])
+        if (gaps[g].open || tdiff(gaps[g].stop, low) >= 0) {
+          if (opened + kDeclareSlack < run.horizon_cycle[i])
+            before = true;
+          else if (opened <= admit_high[i])
+            near = true;
+          continue;
+        }
+        const uint64_t closed = run.gap_closed_cycle[s][g];
+        if (opened + kDeclareSlack < run.horizon_cycle[i] && closed > admit_high[i])
           before = true;
-        else if (opened <= admit_high[i])
+        else if (opened <= admit_high[i] && closed + kDeclareSlack >= run.horizon_cycle[i])
           near = true;
       }
       if (near && !before)

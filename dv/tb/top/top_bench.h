@@ -250,6 +250,7 @@ struct Run {
   std::array<std::vector<record::Prim>, kSources> committed;
   std::vector<uint64_t> horizon_cycle;  // per reference, the cycle every window was covered
   std::array<std::vector<uint64_t>, kSources> gap_cycle;  // per source, the cycle each model gap opened
+  std::array<std::vector<uint64_t>, kSources> gap_closed_cycle;  // and closed, all ones while open
   std::array<std::vector<FrameCommit>, kSources> frames;
   std::vector<uint64_t> stall_cycles;  // merge stalls after a change of HALF_WIDTH or a threshold
   std::vector<AdmitRange> admit_ranges;  // per decided reference, filled by the run's check
