@@ -634,6 +634,7 @@ constexpr double kBehindRate = 0.04;         // of sources 0 and 1
 constexpr uint64_t kBehindApart = 1500;      // cycles from a return of source 2 to its next silence
 constexpr uint64_t kBehindQuietBefore = 200;  // reference cycles without primitives before a return
 constexpr uint64_t kBehindQuietAfter = 250;   // after the backlog has been sent
+constexpr uint64_t kBehindQuietDown = 120;    // on either side of a link-down
 
 // Sources 0 and 1 send throughout, and source 2 sends one primitive every 20 cycles and falls silent three
 // times. When it resumes it sends its backlog in full frames, each carrying as watermark the time of the next
@@ -660,6 +661,7 @@ void test_late_discard_after_rejoin(Bench& bench) {
   bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
   for (int s : {0, kLate, kReturning}) bench.make_script(s);
   bench.follow_rejoins = true;
+  bench.follow_copies_ = true;
   bench.run_start(set.preset);
   bench.start_sources();
   const uint64_t start = bench.now;
@@ -678,6 +680,8 @@ void test_late_discard_after_rejoin(Bench& bench) {
     silences.push_back({from, from + length});
     const uint64_t frames = length / kBehindSpacing / kFramePrims + 2;
     quiet.push_back({from + length - kBehindQuietBefore, from + length + 32 * frames + kBehindQuietAfter});
+    if (length > set.link_timeout)
+      quiet.push_back({from + set.link_timeout - kBehindQuietDown, from + set.link_timeout + kBehindQuietDown});
     from += length + kBehindApart;
   }
   const uint64_t end = from + 500;
@@ -700,7 +704,8 @@ void test_late_discard_after_rejoin(Bench& bench) {
        << hex(set.preset) << ", source 2 silent for";
   for (const Span& span : silences) text << " " << span.until - span.from << " cycles from {start + " << span.from - start << "}";
   text << " with its primitives held back, the reference source without primitives from " << kBehindQuietBefore
-       << " cycles before each return until " << kBehindQuietAfter << " cycles after the backlog, start " << hex(start);
+       << " cycles before each return until " << kBehindQuietAfter << " cycles after the backlog and within "
+       << kBehindQuietDown << " cycles of the link-down, start " << hex(start);
   bench.stimulus = text.str();
   bench.run(end - bench.now);
   bench.drain();
