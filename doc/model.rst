@@ -39,10 +39,11 @@ A source sends a frame whose primitive and heartbeat are not below its committed
 starts the oldest committed reference T when, for every source, the source is seen as late (late, and
 its watermark invalid or T + hw >= W) or its watermark is valid and W > T + hw. Every source discards its
 oldest entry when that entry is older than the frontier minus hw. A late source rejoins when it has
-committed a frame since the declaration and its valid watermark is within LATE_TIMEOUT of ``now``,
-wherever the frontier lies. A source that rejoins behind the frontier holds the references from the
-frontier on until its watermark has passed them, and its entries committed after the rejoin are
-discarded without a count when they lie below the cutoff.
+committed a frame since the declaration and its watermark is valid and within its timeout, which
+without the clock it may be at any such time. The frontier takes no part in the rule, so a source can
+rejoin behind it. A source that meets the rule is not invalidated before it rejoins, because in
+hardware it rejoins within a few cycles of its commit. Left late and invalid, it would only be seen as
+late by more references, which the same source left valid and late already covers.
 
 The frontier is the time of the oldest committed reference that has not started. Without one, it is the
 horizon when the reference source is late and min(W_ref, horizon) otherwise. When every source is late
@@ -65,6 +66,8 @@ Horizon membership                       a source in the horizon has an invalid 
 Unexpected word                          the receiver gets a word its state does not allow
 Decided                                  a state from which no state with every committed reference
                                          started or skipped is reachable (Rumur liveness)
+Rejoin                                   a state from which no state without a late source that meets the
+                                         rejoin rule is reachable (Rumur liveness)
 =======================================  ===================================================================
 
 A source can always send a frame, so no state is without a successor, and deadlock shows up as a
@@ -75,14 +78,20 @@ that was in time, because the source then had W > T + hw and sends nothing below
 above is what keeps this true in the model.
 
 The two other sources share one record of the latest discarded time. The discard check is therefore
-stricter than the rule needs, and it holds all the same.
+stricter than the rule needs, because it also fails on a discard of a source that is seen as late for
+the reference, and it holds all the same. A source that rejoined can hold discarded entries of its
+own, and the shared record covers them as well. A record per source would be exact, and the shared
+one is kept because it keeps the state small.
 
 Results
 -------
 
-The delivered model explores about 2.7 million states in about three minutes on two threads and finds
-no error. The script also runs the model with the frontier guard removed (``FRONTIER_GUARD`` false) and
-requires the checker to find the discard error, which it does after about 250,000 states.
+The delivered model explores 2,306,942 states in about three minutes on two threads (173 s) and finds
+no error. The script also runs two variants that must fail. With the frontier guard removed
+(``FRONTIER_GUARD`` false) the checker finds the discard error after 243,408 states. With the rejoin
+rule as first written, a watermark later than the frontier (``FRONTIER_REJOIN`` true), it finds the
+rejoin liveness failure after 1,162,357 states in 218 s: a late source that has committed a watermark
+within its timeout while the frontier is already at the latest watermark never rejoins.
 
 Two counterexamples were found while the model was written.
 
@@ -127,6 +136,6 @@ What it leaves out
 Gaps and the incomplete bit, sequence errors and link-down, the eight-entry window and truncation, the
 FIFO pins and hold, per-source half-widths, disabled sources, settings changes, run start and the 48-bit
 wrap are not modelled. Range, order, CRC and overflow errors appear only as an aborted frame. Pipeline
-delays (the horizon tree, the registered frontier, the late declaration a cycle after its condition) are
-left out, as are frames with two primitives, which made the state space too large for the five-minute
-limit.
+delays (the horizon tree, the registered frontier, the late declaration a cycle after its condition,
+the settle cycles of a rejoin) are left out, as are frames with two primitives, which made the state
+space too large for the five-minute limit.

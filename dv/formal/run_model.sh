@@ -57,5 +57,7 @@ check watermark "" "s/^//" || result=1
 if [ "${MODEL_VARIANTS:-1}" = 1 ]; then
   check watermark_unguarded "reference window needs a discarded entry" \
     "s/FRONTIER_GUARD: *true/FRONTIER_GUARD: false/" || result=1
+  check watermark_frontier_rejoin "a late source in time rejoins" \
+    "s/FRONTIER_REJOIN: *false/FRONTIER_REJOIN: true/" || result=1
 fi
 exit $result

@@ -22,6 +22,11 @@ const
   -- rule as first written, which loses window entries.
   FRONTIER_GUARD: true;
 
+  -- A late source rejoins at a commit whose watermark is within its timeout. Turning this on gives
+  -- the rule as first written, a watermark later than the frontier, under which a source that lags
+  -- the others never rejoins.
+  FRONTIER_REJOIN: false;
+
 type
   source_t: 0..SOURCES-1;
   ptime_t: 0..TP;
@@ -132,6 +137,14 @@ begin
   if !src[s].late then return false; endif;
   if !src[s].valid then return true; endif;
   return t + HW >= src[s].w;
+end;
+
+-- A late source that meets the rejoin rule. Without the clock its watermark may be within its
+-- timeout at any time.
+function Pending(s: source_t): boolean;
+begin
+  return src[s].late & src[s].committed & src[s].valid &
+         (!CLOCK | now <= src[s].w + LATE_TIMEOUT);
 end;
 
 function Ready(s: source_t; t: ptime_t): boolean;
@@ -297,10 +310,12 @@ ruleset s: source_t do
     UpdateFrontier();
   end;
 
-  -- No commit for the arrival window, abstracted as an old watermark.
-  -- The late declaration that follows in hardware is taken in the same step.
+  -- No commit for the arrival window, abstracted as an old watermark. The late declaration that
+  -- follows in hardware is taken in the same step. A source that meets the rejoin rule rejoins
+  -- within a few cycles of its commit, long before its watermark can become invalid, so it is not
+  -- invalidated here. Left late, it would only be seen as late by more references.
   rule "invalidate watermark"
-    src[s].valid & (!CLOCK | now > src[s].w + LATE_TIMEOUT)
+    src[s].valid & !Pending(s) & (!CLOCK | now > src[s].w + LATE_TIMEOUT)
   ==>
   begin
     src[s].valid := false;
@@ -313,7 +328,8 @@ ruleset s: source_t do
 
   rule "rejoin"
     src[s].late & src[s].committed & src[s].valid &
-    src[s].w > front
+    (FRONTIER_REJOIN -> src[s].w > front) &
+    (!FRONTIER_REJOIN -> (!CLOCK | now <= src[s].w + LATE_TIMEOUT))
   ==>
   begin
     src[s].late := false;
@@ -369,8 +385,9 @@ begin
     endif;
   endif;
 
-  -- One time for both other sources keeps the state small. The check is stricter than needed
-  -- when only the late one discarded, which the frontier rule never lets happen.
+  -- One time for both other sources keeps the state small. The check is then stricter than
+  -- needed, because it also fails on a discard of a source that is seen as late for T, while a
+  -- source that rejoined is checked against its own discards as it must be.
   if gone != -1 & gone + HW >= t &
      exists s: source_t do s != REF & !SeenLate(s, t) endexists then
     error "reference window needs a discarded entry";
@@ -395,3 +412,6 @@ end;
 
 liveness "every reference is decided"
   NextRef() = 0;
+
+liveness "a late source in time rejoins"
+  forall s: source_t do !Pending(s) endforall;
