@@ -8,8 +8,9 @@ the row says so.
 Cases 1 to 15 were worked through the specification before design work, and case 16 came from the
 Murphi model of the watermark protocol. Cases 17 to 28 were found later in the throttle and the Local
 build, the rules of the spill boundary, the complete block, the top bench, the checkers, the proofs
-and the burst tests, case 29 by a decision test with exactly eight primitives in a window, and cases
-30 and 31 by a reading of the scheduler's full cause against its limits and cover points.
+and the burst tests, case 29 by a decision test with exactly eight primitives in a window, cases
+30 and 31 by a reading of the scheduler's full cause against its limits and cover points, and case 32
+by a run at the top ports with a source that lags the others.
 
 .. list-table::
    :header-rows: 1
@@ -297,3 +298,23 @@ and the burst tests, case 29 by a decision test with exactly eight primitives in
      - The cover point is split by resource, and a directed top test fills the capture queue.
      - ``sgt_sched_checker``: ``cover_death_full_capture`` and ``cover_death_full_buffer`` in the
        cover point list; top bench: ``capture_full``
+   * - 32
+     - Central build, sources 0 (reference) and 1 enabled with LATE_TIMEOUT 400, HALF_WIDTH 100,
+       L = 1,500. Source 0 sends 2 cycles after its times and source 1 60 cycles after, with
+       heartbeats after at most 32 idle cycles. After 3,000 cycles source 1 is silent for 900
+       cycles and is declared late, then resumes as before. The rejoin rule asked for a watermark
+       later than the merge frontier, which source 0 now sets and which runs ahead of source 1 by
+       the difference of their lags, so source 1 never rejoined and every later reference saw it
+       as late.
+     - high
+     - A late source rejoins when a frame has committed after the declaration and its watermark is
+       valid and within its timeout again. It rejoins 10 cycles after that frame's trailer, and a
+       source that rejoins behind the frontier holds the later references until its watermark has
+       caught up, which its timeout bounds. The horizon no longer reads the frontier.
+     - top bench: ``late_rejoin_lag``; decision bench: ``late``, ``late_invalid``, ``dead_ref``,
+       ``ref_late_catchup``, ``ref_late_rejoin``, ``boundary_late``, ``boundary_late_last``,
+       ``boundary_late_wait`` (seeds 1 and 2), ``boundary_none``; ``sgt_horizon_checker``
+       ``a_rejoin_rule`` and ``a_rejoin_due``; ``make formal``: ``horizon_late_state``,
+       ``horizon_never_ahead``, ``horizon_equiv_sources8``; ``make model``: the liveness check
+       ``a late source in time rejoins``, which the model with the frontier rule
+       (``watermark_frontier_rejoin``) fails

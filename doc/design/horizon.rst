@@ -56,11 +56,10 @@ the bound from the watermark validity rule, not from the late timeout:
   check to the commit), and the watermark then stays valid for ARRIVAL_WINDOW more cycles. With
   ARRIVAL_WINDOW up to 2^24 - 1, the ages of members lie in [-32,768, 8,589,950,464] fine steps.
 - The late timeout does not bound the ages in the tree. A source that is enabled at a decision
-  switch enters the tree in that cycle and is declared late only in the next, and a late source that
-  meets the rejoin rule enters the tree whatever its age, because the frontier may lie far behind
-  ``now``. Both stay in the minimum of that cycle, which reaches the output three cycles later while
-  the other sources keep the horizon valid. So the ages of two such sources must still be ordered
-  exactly.
+  switch enters the tree in that cycle and is declared late only in the next. It stays in the minimum
+  of that cycle, which reaches the output three cycles later while the other sources keep the horizon
+  valid. So the ages of two such sources must still be ordered exactly. A late source that meets the
+  rejoin rule is within its timeout and needs no more range than that.
 - The horizon uses the age only to choose the winner, and the output is the winner's watermark. A
   saturated age therefore changes the output only when two members saturate in one cycle, which needs
   an age outside the range above.
@@ -88,30 +87,33 @@ are those of the full one. A watermark older than the range is over every limit 
 one ahead of it is never declared, as the full compare gives them.
 
 A late source remembers a pulse of ``fifo_horizon_commit_i`` that comes after its declaration. Once it
-has seen one and its watermark is valid and later than ``merge_horizon_frontier_i``, it enters the tree
-in the next cycle and leaves the late state three cycles after that, when its watermark has reached the
-horizon output. ``horizon_ctrl_rejoined_o`` pulses in the cycle ``horizon_merge_late_o`` falls. If the
-rejoin condition fails during those three cycles, the source stays late and waits for it again. A late source may thus
-lower the horizon shortly before it rejoins, which is safe.
+has seen one and its watermark is valid and no longer over the limit (the same compare as the
+declaration), it enters the tree in the next cycle and leaves the late state three cycles after that,
+when its watermark has reached the horizon output. ``horizon_ctrl_rejoined_o`` pulses in the cycle
+``horizon_merge_late_o`` falls. If the rejoin condition fails during those three cycles, the source
+stays late and waits for it again. A late source may thus lower the horizon shortly before it
+rejoins, which is safe.
 
-The frontier compare cannot use a saturated frontier, because the frontier may stay far behind
-``now`` while every source is late. We split W - F at bit 35 instead. The low 35 bits come from a
-36-bit subtract per source. For a watermark whose age is in range, the high 13 bits of W equal those
-of {now, 8'h00} plus the age's sign minus the borrow of the age's low part. The high part of W - F is
-then one of four values, the high part of {now, 8'h00} - F minus 2 to plus 1, which are formed once
-for all sources. Each source picks one of them by its sign and two borrows. This is exact for any
-frontier. A watermark whose age is outside the range never counts as later than the frontier, so such
-a source does not rejoin.
+The merge frontier takes no part in the rule. The frontier is set by the other sources while a source
+is late, and it runs ahead of that source by the difference of their arrival lags, so a compare with
+it would keep out for good a source that lags more than the others. A source that rejoins behind the
+frontier lowers the horizon below the frontier. The merge keeps its frontier, which never moves back,
+and the references from the frontier on wait for the source's watermark, as for any source that is not
+late. The wait is bounded by the source's timeout, because a watermark that falls further behind is
+declared late again.
 
 ==========================================  ===============================================
 Condition in cycle t                        Result
 ==========================================  ===============================================
 enabled, not late, invalid or too old       late from t + 1, declared pulse in t + 1
-late, commit seen, valid, W > frontier      in the tree from t + 1, not late from t + 4,
+late, commit seen, valid, not too old       in the tree from t + 1, not late from t + 4,
                                             rejoined pulse in t + 4 (condition held in
                                             t + 1 .. t + 3)
 disabled                                    not late from t + 1, commit memory cleared
 ==========================================  ===============================================
+
+With the commit pulse in cycle c (five cycles after the trailer on the link), the commit memory is set
+from c + 1, so a source whose first frame after the declaration meets the rule is not late from c + 5.
 
 Run start clears the late states, the commit memories and the tree pipeline.
 
@@ -132,17 +134,17 @@ saturated ages subtracted at 36 bits            44,170        534,991       +4.9
 
 The saving comes from the tree, whose 60 compares of 48 bits became 30 compares of 36 bits, from the
 age, limit and frontier subtracts, which shrank from 48 to 36 bits, and from the buffers that the wide
-fanouts needed. The frontier compare is the largest single part: the second version above with the
-full 48-bit compare of W and the frontier put back maps to 87,985 cells.
+fanouts needed. All three versions still held the frontier compare of the earlier rejoin rule (16
+subtracts of 36 bits and their selects), which the unit no longer has, and the unit has not been
+mapped alone since, so the last row is an upper bound.
 
 An equivalence proof (``horizon_equiv_sources8``) runs the unit beside the full-width design it
-replaced, with the watermark ages of the source FIFO proof as the only bound on the inputs and the
-frontier free, and shows by k-induction that every output is equal in every cycle. It runs with eight
+replaced, with the watermark ages of the source FIFO proof as the only bound on the inputs, and shows by k-induction that every output is equal in every cycle. It runs with eight
 sources (about 33 s of CPU time), because sixteen take 147 s, too close to the 240 s limit of a proof
 on a loaded machine. The same proof with sixteen sources passed outside ``make formal``. Eight carry
 to sixteen:
 
-- The age, the saturation, the limit and frontier compares and the late state are one copy of the
+- The age, the saturation, the limit compare and the late state are one copy of the
   same logic per source, so each copy is proved.
 - The tree applies the same four-leaf reduction to the leaves and to the group winners, and the key
   of a group winner is the key of one of its leaves. With eight sources both groups are full, so the

@@ -176,7 +176,8 @@ enables), the next-reference register and the reference queue are empty, and the
 FIFO shows no head. With no source enabled the late condition holds trivially. The move loads the
 registered B. It takes priority over the candidate of the table above and is made only when B is
 after the frontier or the frontier is not yet valid. A head below B that shows up later is skipped
-against the frontier, and a late source rejoins only with a watermark after B. The frontier reaches
+against the frontier. A late source that rejoins with a watermark below B holds the references from B
+on until its watermark has passed them, and the frontier stays at B meanwhile. The frontier reaches
 B one cycle after the condition, the report follows in that cycle, and with the control block's
 four-cycle drain this gives the switch cycle max(s, D, P + 3) + 2 of the specification (spill start
 s, last late declaration D, last start P). The decision bench checks that cycle in
