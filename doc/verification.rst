@@ -784,15 +784,16 @@ tracked case is reached within the bound.
      - pass, 67 s CPU
      - ``horizon_never_ahead``
    * - Late stays set until a rejoin, disable or run start. A rejoin follows a commit since the
-       declaration with the watermark valid and past the frontier. A declaration needs an invalid
-       watermark or an age above LATE_TIMEOUT.
+       declaration with the watermark valid and its age within LATE_TIMEOUT, and it comes once that
+       rule has held for four cycles. A declaration needs an invalid watermark or an age above
+       LATE_TIMEOUT.
      - ``sgt_horizon``
      - unbounded, k-induction (k = 8)
      - smtbmc yices
      - pass, 7 s CPU
      - ``horizon_late_state``
    * - Every output of the horizon equals that of the full-width age tree it replaced, in every
-       cycle, with eight sources and the frontier free.
+       cycle, with eight sources.
      - ``sgt_horizon``
      - unbounded, k-induction (k = 2)
      - smtbmc bitwuzla
