@@ -718,6 +718,44 @@ bool DecisionModel::overlaps_gap(int source, uint64_t low, uint64_t high) const 
 
 // DECISIONS
 
+uint16_t DecisionModel::match_conditions(uint64_t flags) const {
+  uint16_t matched = 0;
+  for (int c = 0; c < kDecisionConditions; ++c) {
+    if (!((settings_.cond_enable >> c) & 1u)) continue;
+    bool match = true;
+    for (int f = 0; f < 64 && match; ++f) {
+      uint32_t code = static_cast<uint32_t>(settings_.codes[c][f / 32] >> (2 * (f % 32))) & 3u;
+      bool flag = (flags >> f) & 1u;
+      if (code == 1 && !flag) match = false;
+      if (code == 2 && flag) match = false;
+    }
+    if (match) matched |= static_cast<uint16_t>(1u << c);
+  }
+  return matched;
+}
+
+// Every combination of the threshold flag pairs that the truncated sources allow, with the flags and
+// matches that differ from the oldest eight marked open
+void DecisionModel::open_matches(const std::array<uint8_t, kDecisionSources>& pairs, DecisionResult* result) const {
+  std::vector<int> open;
+  for (int s = 0; s < kDecisionSources; ++s)
+    if (__builtin_popcount(pairs[s]) > 1) open.push_back(s);
+  if (open.empty()) return;
+  std::vector<uint64_t> variants{result->flags};
+  for (int s : open) {
+    const uint64_t field = uint64_t{0xC} << (4 * s);
+    std::vector<uint64_t> next;
+    for (uint64_t flags : variants)
+      for (unsigned pair = 0; pair < 4; ++pair)
+        if ((pairs[s] >> pair) & 1u) next.push_back((flags & ~field) | (uint64_t{pair} << (4 * s + 2)));
+    variants.swap(next);
+  }
+  for (uint64_t flags : variants) {
+    result->flags_open |= flags ^ result->flags;
+    result->matched_open |= static_cast<uint16_t>(match_conditions(flags) ^ result->matched);
+  }
+}
+
 std::vector<DecisionResult> DecisionModel::decide(
     DecisionCounts* counts, const DecisionTruncationChoice* choice,
     std::vector<DecisionReferenceFate>* fates) const {
@@ -743,6 +781,8 @@ std::vector<DecisionResult> DecisionModel::decide(
     DecisionResult result;
     const uint64_t t = refs[i].time;
     result.ref_time = t;
+    // Threshold flag pairs (bit 2*over1 + over0) that the legal choices of eight give, per source
+    std::array<uint8_t, kDecisionSources> pairs{};
 
     for (int s = 0; s < settings_.num_sources; ++s) {
       const int64_t hw = settings_.half_width[s];
@@ -792,6 +832,16 @@ std::vector<DecisionResult> DecisionModel::decide(
             }
           }
           if (!legal) result.choice_illegal |= static_cast<uint16_t>(1u << s);
+        } else {
+          for (size_t k = first_min; k <= first_max; ++k) {
+            bool any0 = false;
+            bool any1 = false;
+            for (size_t e = k; e < k + kDecisionWindowDepth; ++e) {
+              any0 = any0 || prims[e].payload >= settings_.thresh0[s];
+              any1 = any1 || prims[e].payload >= settings_.thresh1[s];
+            }
+            pairs[s] |= static_cast<uint8_t>(1u << ((any1 ? 2 : 0) + (any0 ? 1 : 0)));
+          }
         }
         count = kDecisionWindowDepth;
       }
@@ -871,18 +921,11 @@ std::vector<DecisionResult> DecisionModel::decide(
     }
 
     // Conditions and prescalers
+    result.matched = match_conditions(result.flags);
+    open_matches(pairs, &result);
     bool any_passed = false;
     for (int c = 0; c < kDecisionConditions; ++c) {
-      if (!((settings_.cond_enable >> c) & 1u)) continue;
-      bool match = true;
-      for (int f = 0; f < 64 && match; ++f) {
-        uint32_t code = static_cast<uint32_t>(settings_.codes[c][f / 32] >> (2 * (f % 32))) & 3u;
-        bool flag = (result.flags >> f) & 1u;
-        if (code == 1 && !flag) match = false;
-        if (code == 2 && flag) match = false;
-      }
-      if (!match) continue;
-      result.matched |= static_cast<uint16_t>(1u << c);
+      if (!((result.matched >> c) & 1u)) continue;
       uint32_t n = settings_.prescale[c] == 0 ? 1 : settings_.prescale[c];
       if (++prescale_count[c] >= n) {
         prescale_count[c] = 0;
