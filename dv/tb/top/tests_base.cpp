@@ -110,6 +110,9 @@ void bursts_run(Bench& bench, uint32_t latency, bool equal_time, double rate = 1
     if (results[i].outcome == DecisionOutcome::kCandidate &&
         run.horizon_cycle[i] + sched::kLateGuard >= run.cycle_of(sched::slot_of(results[i].ref_time, latency)))
       ++covered_late;
+  // A failed check of a run with such references may come from the model's own choice of eight
+  uint64_t open_matches = 0;
+  for (const DecisionResult& result : results) open_matches += result.matched_open != 0;
   std::printf("references %u, model window coverage delay %" PRIu64 " cycles at most\n", references,
               bench.worst_coverage());
   uint64_t bursts = 0, overlapping = 0;
@@ -132,6 +135,8 @@ void bursts_run(Bench& bench, uint32_t latency, bool equal_time, double rate = 1
   std::printf(" design dead late %u\n", late);
   bench.figure("candidates covered by the watermarks only within 8 cycles of their slot (model)" + at,
                static_cast<double>(covered_late), "0");
+  bench.figure("references whose matched conditions another legal choice of eight changes (model)" + at,
+               static_cast<double>(open_matches), "0 for outcomes the model decides");
   if (checks != BurstChecks::kLateOnly) bench.figure("overflow errors" + at, static_cast<double>(overflow), "0");
   bench.figure("late outcomes" + at, late, checks == BurstChecks::kAllButLate ? "as the model" : "0");
   bench.figure("worst decision delay, coarse time to window coverage (cycles)" + at,
