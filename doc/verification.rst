@@ -272,6 +272,14 @@ and its frame for the next reference commits before T can start. Every reference
 start range after the covering frame of source 1, so the bit must be clear, and the test requires the
 model to decide every such reference.
 
+A source with more than eight primitives in the window may use any eight consecutive ones, and on the
+reference source they must hold the reference. The threshold flags follow the eight used. The record
+check accepts any such eight, but the decision model decides the flags of every reference from the
+oldest eight. It marks the threshold flags and the matched conditions that another legal choice would
+change as open, and the burst runs give the number of references with an open match as a figure. The
+bench does not yet follow these references as alternatives, so in a run with such references a failed
+outcome, counter or lost count check may come from the model's choice and not from the design.
+
 The merge checker and the start checker (``sgt_merge_checker``, ``sgt_merge_start_checker``) take
 the popped heads from one record per source (``sgt_merge_popped_record``), indexed by FIFO sequence
 number, with 16 slots for the merge checker and 128 for the start checker. A run start empties the

@@ -176,13 +176,17 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   `doc/design/link_rx.rst`. The zero late figure of each shape is a listed test of its own
   (`top bursts_late`, `top bursts_equal_late`), and `top bursts` and `top bursts_equal` make every
   other check of the same runs, with the late outcomes checked against the model.
-- `top bursts_equal` fails on its lost counts. With 64 primitives at one time stamp the model and the
-  design disagree on prescaler outcomes (seed 3: PRESCALED 4,578 against the model's 4,570, with
-  REFERENCES and NO MATCH equal), so the model counts 8 losses that the design never had, and the
-  lost counts of the records fall below it (seed 1: record 1090, strobe at now 0x9f2e3546, carries
-  1,004 candidates lost since the run start where the model expects 1,005). The interface leaves open
-  which eight of more than eight primitives in a window are used, and the bench model takes the
-  oldest as certain. That is the suspected cause, and the model is not yet mended.
+- `top bursts_equal` fails on its lost counts because the model takes one choice of eight as certain.
+  The interface leaves open which eight of more than eight primitives in a window are used, and the
+  model takes the oldest, while the design's records also carry the eight from the second entry on
+  (5 of 29 truncated windows in the records of seed 3), all of them legal. In 676 references of seed 3
+  (80 of seed 1) another legal choice changes the THRESHOLD1 flag of the reference source and so the
+  match of condition 7, which has a prescale of 1. That condition alone differs from the model (seed
+  3: RAW 1,090 against 1,092 and PRESCALED 4,578 against 4,570, seed 1: RAW 6,937 against 6,940 and
+  PRESCALED 2,379 against 2,377), and the lost counts of the records fall one below the model's
+  (seed 3: record 90, strobe at now 0x87db6f3b, 71 against 72, seed 1: record 1090, strobe at now
+  0x9f2e3546, 1,004 against 1,005). The bench does not yet follow such references as alternatives
+  through admission, so the run cannot be decided.
 - `top efficiency_late_768` (`make long`) has not been run since the efficiency sweeps take their
   reference times at every fine phase. It simulates about 8.3 million cycles, which this bench
   runs at about 130 cycles a second, so the hw = 768 plateau and edges are not measured on the
