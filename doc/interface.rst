@@ -624,7 +624,9 @@ scheduler places a pending request in a free slot from then on.
 A run start clears every pending request, the calibration in flight and its pre-pulse, the spill state
 (without a spill stop request), the periodic streams, the period ticks and the internal spill position,
 reloads the random generator with 0x00000001 and sets the announced choke and error states to off, so a
-run that starts with choke or error set announces it first. Reset does the same.
+run that starts with choke or error set announces it first. Reset does the same. After a run start such an
+announcement is pending from the first cycle of the run (``now`` equal to the preset), so its strobe comes
+at preset + 1 when that slot is free.
 
 Throttle and emulators
 ~~~~~~~~~~~~~~~~~~~~~~
