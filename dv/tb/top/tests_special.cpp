@@ -1518,6 +1518,98 @@ void test_lock_specials(Bench& bench) {
   bench.pass();
 }
 
+// A choke input (seed 2: an error input) enabled and high across a run start, with no physics and no other
+// special. The run start sets the announced state to off, so the first strobe of the new run is the on
+// announcement. It is pending from the first cycle of the run r (now = preset, two cycles after run_start_i)
+// and placed there, so its strobe and the lane frame's first cycle come at r + 1.
+void test_announce_run_start(Bench& bench) {
+  constexpr uint16_t kDetector = 0x0004;
+  constexpr uint64_t kRunStartToPreset = 2;  // run_start_i in cycle c, now equals the preset in c + 2
+  constexpr uint64_t kHighBefore = 100;
+  constexpr uint64_t kHighAfter = 300;
+  const std::string seed = bench.top->contextp()->commandArgsPlusMatch("seed=");
+  const unsigned variant = seed.size() > 6 ? static_cast<unsigned>(std::stoul(seed.substr(6))) : 1;
+  const bool by_error = variant % 2 == 0;
+  const char* input = by_error ? "error" : "choke";
+  const unsigned on_type = by_error ? special::kErrorOn : special::kChokeOn;
+  ThrottleSettings t;
+  if (by_error)
+    t.error_enable = kDetector;
+  else
+    t.choke_enable = kDetector;
+  Settings set = directed_start(bench, 192, t);
+  bench.run(100);
+  set.preset = (set.preset + (uint64_t{1} << 24)) & kCoarseMask;
+  bench.set_preset(set.preset);
+  bench.stimulus = std::string("no physics, SPACING 8, ") + input + " 2 enabled and high from " +
+                   std::to_string(kHighBefore) + " cycles before a run start to preset " + hex(set.preset) + " until " +
+                   std::to_string(kHighAfter) + " cycles after it";
+
+  auto pulses = std::make_shared<Pulses>();
+  pulses->choke_bits = kDetector;
+  pulses->error_bits = kDetector;
+  auto& windows = by_error ? pulses->error : pulses->choke;
+  const uint64_t start = bench.cycle + 20 + kHighBefore;
+  windows.push_back({start - kHighBefore, start + kHighAfter});
+  drive(bench, pulses);
+  bench.run(start - bench.cycle);
+  bench.run_start(set.preset);
+  bench.make_script(0);
+  bench.start_sources();
+  bench.script[0]->start_now();
+  const uint64_t first = start + kRunStartToPreset;
+  const uint64_t want = first + 1;
+  const uint64_t want_now = (set.preset + (want - first)) & kCoarseMask;
+  bench.run(kHighAfter + 200);
+  bench.driver = nullptr;
+  directed_check(bench);
+
+  // The run that ended announced the input at least SPACING before the new run's first slot
+  const std::vector<uint64_t> on = cycles_of(bench, on_type);
+  if (on.empty() || on.front() >= start || want - on.front() < set.spacing)
+    bench.fail(bench.stimulus, std::string(input) + " on announced before the run start, SPACING before cycle " +
+                                   std::to_string(want),
+               std::string(input) + " on strobes in cycles " + list(on));
+
+  // First strobe from the run start on
+  size_t k = 0;
+  while (k < bench.strobes_.size() && bench.strobes_[k].cycle < start) ++k;
+  const std::string rule = "pending from the first cycle of the run (cycle " + std::to_string(first) +
+                           ", two after run_start_i in " + std::to_string(start) + "), placed there with P = now + 1";
+  if (k == bench.strobes_.size())
+    bench.fail(bench.stimulus, std::string(input) + " on strobe in cycle " + std::to_string(want) + " (" + rule + ")",
+               "no strobe after the run start");
+  const StrobeSeen& strobe = bench.strobes_[k];
+  if (strobe.cycle != want || strobe.now != want_now)
+    bench.fail(bench.stimulus,
+               "first strobe after the run start in cycle " + std::to_string(want) + " at now " + hex(want_now) +
+                   " (" + rule + ")",
+               "cycle " + std::to_string(strobe.cycle) + " at now " + hex(strobe.now));
+
+  // Lane frame from the strobe cycle, and the record
+  if (k >= bench.lane_frames().size())
+    bench.fail(bench.stimulus, "a lane frame from cycle " + std::to_string(want), "none");
+  const uint32_t frame = bench.lane_frames()[k];
+  unsigned type = 0;
+  uint32_t event = 0;
+  const bool good = sched::lane_decode(frame, &type, &event);
+  if (!good || type != on_type || event != 0)
+    bench.fail(bench.stimulus,
+               "lane frame from cycle " + std::to_string(want) + " with its start bit there, type " +
+                   hex(on_type) + " and event 0",
+               "frame " + hex(frame) + ", type " + hex(type) + ", event " + std::to_string(event) +
+                   (good ? "" : ", bad start bit or parity"));
+  if (k >= bench.records_.size())
+    bench.fail(bench.stimulus, "a record of the strobe in cycle " + std::to_string(want), "none");
+  record::Fields fields;
+  const std::string error = record::parse(bench.records_[k], &fields);
+  if (!error.empty() || fields.type != on_type || fields.event != 0 || fields.ref_time != (want_now << 8))
+    bench.fail(bench.stimulus,
+               "record of type " + hex(on_type) + ", event 0, time {" + hex(want_now) + ", 0}",
+               error.empty() ? record::describe(fields) : error);
+  bench.pass();
+}
+
 const TestRegistrar kSpecialTests({
     {"special_each", test_special_each},
     {"random_rate", test_random_rate},
@@ -1537,6 +1629,7 @@ const TestRegistrar kSpecialTests({
     {"special_reserved_gap", test_special_reserved_gap},
     {"lock_specials", test_lock_specials},
     {"special_choke_same_cycle", test_special_choke_same_cycle},
+    {"announce_run_start", test_announce_run_start},
 });
 
 }  // namespace
