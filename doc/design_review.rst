@@ -9,8 +9,9 @@ Cases 1 to 15 were worked through the specification before design work, and case
 Murphi model of the watermark protocol. Cases 17 to 28 were found later in the throttle and the Local
 build, the rules of the spill boundary, the complete block, the top bench, the checkers, the proofs
 and the burst tests, case 29 by a decision test with exactly eight primitives in a window, cases
-30 and 31 by a reading of the scheduler's full cause against its limits and cover points, and case 32
-by a run at the top ports with a source that lags the others.
+30 and 31 by a reading of the scheduler's full cause against its limits and cover points, case 32
+by a run at the top ports with a source that lags the others, and cases 33 to 37 by directed runs at
+the top ports of the Central build.
 
 .. list-table::
    :header-rows: 1
@@ -318,3 +319,55 @@ by a run at the top ports with a source that lags the others.
        ``horizon_never_ahead``, ``horizon_equiv_sources8``; ``make model``: the liveness check
        ``a late source in time rejoins``, which the model with the frontier rule
        (``watermark_frontier_rejoin``) fails
+   * - 33
+     - CHOKE_ENABLE = 1, RANDOM_THRESHOLD = 0xFFFFFFFE, SPACING 6, no physics, ``choke_i[0]``
+       toggling every 3 to 22 cycles. The special generator took choke and error from a register
+       copy, so 11 of 82 random specials were placed in the first cycle in which a physics release
+       is dropped for choke, and a waiting request went out a cycle later than the release checks
+       allow.
+     - medium
+     - A waiting periodic, random or calibration request and a command read the choke and error
+       levels that the release checks see in the same cycle. A stream request is judged by the
+       level of its firing cycle.
+     - top bench: ``special_choke_same_cycle`` (seeds 1 to 3); special bench:
+       ``blocked_same_cycle``; ``sgt_special_checker``
+   * - 34
+     - Sources 0 and 1 with HALF_WIDTH 300, a reference alone in its frame that waits for its own
+       heartbeat frame, and exactly eight primitives of source 1 in its window in a frame that covers
+       it. When the next frame of source 1 committed into its drained FIFO while the reference
+       waited, the window lost its completeness for a few cycles, and the record was marked
+       truncated for source 1.
+     - medium
+     - The window keeps the watermark at which its FIFO drained until the next head shows, and that
+       watermark covers the window end meanwhile.
+     - top bench: ``truncated_eight_commit`` (seeds 1 and 2); ``sgt_merge_window_checker``
+       ``a_complete_holds``. Not proved, because the window proof has no model of the FIFO commit.
+   * - 35
+     - L = 9,600, one accept-all condition, a spill whose end comes while its reservations are
+       pending, then 800 cycles and a run start. The run start added every open candidate to its
+       bank as flush, including those of the spill before, which the bank of the spill end had
+       counted, so the run-start bank read 19 references against 111 dead.
+     - high
+     - Every outcome is classed live, bank or lost by its reference time against the last two
+       spill ends. The run start ends the collection of an unready bank like a spill end, and its
+       bank takes only the flushes of references after the last spill end.
+     - top bench: ``flush_bank_epoch`` (seeds 1 and 2); ``make formal``: ``sched_flush_epochs``
+   * - 36
+     - Six spills of 500 to 1,500 cycles with gaps of 100 to 500 cycles at L from 3,000 to 9,600.
+       The one-bit statistics epoch turned over at every spill end, so outcomes of a spill whose bank
+       had been replaced counted in the live set and the new bank, and neither kept raw = prescaled
+       + accepted + dead.
+     - high
+     - As case 35. The release queue and the death queue keep counts of lost, bank and live
+       candidates from their heads, which a spill end moves one class older.
+     - top bench: ``bank_replaced_spills`` (seeds 1 to 3); ``sgt_stats_checker``,
+       ``sgt_sched_checker``; ``make formal``: ``sched_flush_epochs``
+   * - 37
+     - Sources 0, 1 and 2, LATE_TIMEOUT 300, source 2 silent three times and its primitives sent
+       when it resumes. The catch-up after a rejoin counted every entry below the period's cutoff,
+       also entries of frames committed after the rejoin (141 counts for a period of 140 entries).
+     - medium
+     - The window takes the number of entries in front of the period's end in the rejoin cycle and
+       counts removals off it, so later entries are discarded without a count.
+     - top bench: ``late_discard_after_rejoin`` (seeds 1 and 2) and ``late_discard_*``;
+       ``sgt_merge_window_checker`` ``a_period_count``
