@@ -134,24 +134,25 @@ Records are not compared on the netlist. The test runs outside ``make check``, s
 14 to 18 minutes. Icarus needs 4 GB of memory or more for this netlist, and the kernel stopped it
 when less was free.
 
-The figures below come from ``make gate_top`` with seed 1 on the present RTL, beside six layout
-flows and the placement of both builds on the 8-core machine. Runs on earlier RTL (473,032 cells
-before the source FIFO's registered fetch terms, 479,639 before the merge's registered window cutoff
+The figures below come from ``make gate_top`` with seed 1 on the present RTL, beside the synthesis
+of both builds, two layout flows and the bench builds of other work on the 8-core machine. Runs on
+earlier RTL (487,577 cells before the special, statistics, horizon and merge window repairs, 473,032
+cells before the source FIFO's registered fetch terms, 479,639 before the merge's registered window cutoff
 and boundary compares, 479,681 before the scheduler's shorter ``now`` paths) gave the same strobes
 and the same reset check.
 
 ==================================  =============================================================
 Figure                              Measured
 ==================================  =============================================================
-Cells of the reduced build          487,577 with 14 SRAM macros (ten 1024x64, four 512x64)
-Cell and macro area                 9.75 mm2
-Synthesis wall time                 7 min (421 s)
+Cells of the reduced build          491,525 with 14 SRAM macros (ten 1024x64, four 512x64)
+Cell and macro area                 9.76 mm2
+Synthesis wall time                 8 min (455 s)
 Cycles replayed                     5,680 (reset, configuration, 4,000 cycles of traffic, drain)
 References and strobes              410 references, 230 strobes, 180 dead with cause spacing
 Strobes and lane frames checked     230 of 230 at T + L as the model, no other strobe
 Control outputs                     known from the second reset cycle on, and in the reset check
                                     (7 control outputs on each of 64 cycles)
-Replay and reset check wall time    5 min (323 s) and 1 min (69 s)
+Replay and reset check wall time    5 min (287 s) and 1 min (50 s)
 ==================================  =============================================================
 
 Results
@@ -166,14 +167,14 @@ at about 25 on 8 cores, so their wall times are long. The rows from ``sgt_horizo
 ====================  ======  ===============  ======  ==========  ===============  ===============  =======  ============
 Unit                  Cells   Core (um)        Routed  Router DRC  Setup slow/fast  Hold slow/fast   Wall     Hash
 ====================  ======  ===============  ======  ==========  ===============  ===============  =======  ============
-sgt_dist              144     99.8 x 94.5      yes     0           7.157 / 7.807    0.253 / 0.232    12 min   0d99fdcb384e
-sgt_special           5,106   354.7 x 351.5    yes     0           1.176 / 5.479    0.257 / 0.165    40 min   341d931cf225
-sgt_link_rx           7,929   453.1 x 449.8    yes     0           2.726 / 5.500    0.268 / 0.155    65 min   d309300607d0
+sgt_dist              144     99.8 x 94.5      yes     0           7.157 / 7.807    0.253 / 0.232    4 min    99fc014e05a2
+sgt_special           5,095   352.3 x 347.8    yes     0           1.559 / 5.608    0.255 / 0.161    11 min   b122fb0781b4
+sgt_link_rx           7,929   453.1 x 449.8    yes     0           2.726 / 5.500    0.268 / 0.155    26 min   44716fd9aa72
 sgt_record_output     10,650  529.0 x 525.4    yes     0           2.439 / 5.261    0.374 / 0.136    59 min   88bf4ed6359d
 sgt_ctrl_rt           6,382   447.4 x 442.3    yes     0           2.263 / 4.665    0.329 / 0.241    84 min   729a8cc41470
 sgt_record_buffer     5,781   1699.7 x 1697.2  yes     0           0.406 / 4.412    0.833 / 0.245    47 min   021936eeb04f
-sgt_link_tx_track     3,184   295.7 x 291.1    yes     0           4.991 / 6.928    0.245 / 0.202    20 min   e3f9e8e1feb3
-sgt_coinc_compare     5,842   352.8 x 347.8    yes     0           1.090 / 4.178    1.076 / 0.919    75 min   0b5f39348a7d
+sgt_link_tx_track     3,184   295.7 x 291.1    yes     0           4.991 / 6.928    0.245 / 0.202    11 min   c0950f45cf56
+sgt_coinc_compare     5,842   352.8 x 347.8    yes     0           1.090 / 4.178    1.076 / 0.919    27 min   3e92bae04d21
 sgt_record_capture    25,542  816.5 x 812.7    yes     0           1.432 / 5.496    0.653 / 0.170    95 min   cb790a8feb2c
 sgt_horizon           20,668  728.2 x 725.8    yes     0           0.965 / 5.270    0.452 / 0.151    59 min   9ac7e38d41bc
 sgt_stats_conditions  23,454  806.4 x 801.4    yes     0           0.949 / 4.138    0.453 / 0.173    167 min  e82da9baca95
@@ -181,9 +182,9 @@ sgt_cond              19,374  808.8 x 805.1    yes     0           1.920 / 5.811
 sgt_coinc             16,190  599.5 x 593.5    yes     0           1.334 / 5.531    0.198 / 0.198    54 min   554a576672c8
 sgt_skew_fifo         24,221  1319.5 x 1315.4  yes     0           0.817 / 4.541    0.405 / 0.073    139 min  97d4c8590d9d
 sgt_stats_sources     25,468  830.9 x 827.8    yes     0           0.662 / 4.027    0.490 / 0.133    40 min   1f62fdefca0b
-sgt_sched             24,440  1595.0 x 1591.4  yes     0           0.801 / 4.118    0.407 / 0.133    48 min   672ccdde2482
+sgt_sched             25,168  1605.1 x 1602.7  yes     0           0.601 / 4.184    0.631 / 0.131    82 min   f0b80711c9b2
 sgt_stats             29,170  880.3 x 877.0    yes     0           0.557 / 4.787    0.602 / 0.149    58 min   921044c1a2e0
-sgt_ctrl              38,696  1118.4 x 1115.1  yes     0           0.592 / 5.096    0.708 / 0.163    83 min   36d2d3a73bda
+sgt_ctrl              38,430  1120.8 x 1115.1  yes     0           0.675 / 4.749    0.397 / 0.064    84 min   0946723bca56
 sgt_throttle          28,464  969.6 x 963.9    yes     0           0.727 / 5.285    0.469 / 0.156    70 min   a3a4a43f81fa
 sgt_merge_window      18,064  671.0 x 665.3    yes     0           0.268 / 4.000    0.465 / 0.123    69 min   ca1216cbd7bc
 sgt_stats_specials    35,128  1009.0 x 1005.5  yes     0           0.009 / 3.732    0.659 / 0.165    76 min   0073e202898e
@@ -210,8 +211,7 @@ register, in ``sgt_stats_conditions`` from ``read_condition_i`` through the read
 ``read_bank_o``, in the earlier layouts of ``sgt_skew_fifo`` from ``now_i`` into the gap window start of
 ``sgt_skew_fifo_gaps``, and in the first layout of ``sgt_stats`` from ``run_start_i`` into a bank
 register of the global counters (0.472 ns). In ``sgt_link_rx`` it runs from the registered link word into the CRC
-register. The layouts of ``sgt_special`` and ``sgt_link_rx`` predate the registered link-down compare
-of ``sgt_link_rx``, which removed its path from ``cfg_link_timeout_i`` to ``rx_fifo_link_down_o``.
+register.
 
 ``sgt_cond`` passes at its first full run, with the lower placement density of Units. ``sgt_coinc``
 at two sources passes at its first, with a hold slack of 0.198 ns at both corners, on the flop
@@ -228,8 +228,8 @@ copy of the cutoff register, a registered entry cutoff and a shorter pop path (`
 took it from +0.887 to +3.393 ns in ``make unit_sta``. In the second attempt the global route repair
 left -0.018 ns on ``fifo_pop_o[1]``, and the routed unit met setup with 0.268 ns at the slow corner.
 
-``sgt_ctrl`` at two sources passes at its first attempt, with 38,696 placed cells against 23,636
-after synthesis. Its clock tree step found 6,664 endpoints below the hold margin, most of them the
+``sgt_ctrl`` at two sources passes, with 38,430 placed cells against 23,636 after synthesis in its
+latest layout. Its clock tree step found 6,664 endpoints below the hold margin, most of them the
 register-file loops of the table above, and inserted 8,656 hold buffers under the raised limit of
 Method. Its detailed router needed 50 minutes for the first pass and ran a second pass after it.
 ``sgt_throttle`` passes at its first attempt.
@@ -287,23 +287,15 @@ stamp into the same output (1.975 ns). The statistics unit's worst path runs fro
 spill end time into a global counter (2.586 ns). ``sgt_stats_sources`` passes again with the
 figures of its earlier layout, and its worst register path runs into a source counter (3.435 ns).
 
-The Hash column gives the row's hash (Method) in the tree it was laid out from. We computed it for
-every earlier layout in the tree of the commit that wrote its figures, and for 19 rows it equals the
-hash of the present tree. Seven rows differed and were laid out again on the present tree, four at a
-time with three threads each and then three more with two, beside the synthesis and placement of
-both builds, with the load at 15 to 28 on 8 cores, so their wall times are long:
-
-- ``sgt_skew_fifo`` after its fetch took the registered fetch terms (``skew_fifo.rst``),
-- ``sgt_record_capture``, ``sgt_record_assembler`` and ``sgt_stats_conditions`` after the capture
-  port and flush step changes above,
-- ``sgt_link_rx`` after its registered link-down compare,
-- ``sgt_special`` after the statistics epoch functions moved into the control package,
-- ``sgt_ctrl`` after it began to send the spill boundary time a cycle early (``merge.rst``).
-
-``sgt_special`` gives the figures of its first layout. ``sgt_link_rx`` now has its worst path from
-the registered link word into the CRC register (2.726 ns). ``sgt_record_capture`` has 1.432 ns and
-``sgt_skew_fifo`` 0.817 ns of slow setup slack, against 1.919 and 0.613 ns before, and their worst
-register paths have 3.902 and 2.981 ns.
+The Hash column gives the row's hash (Method) in the tree it was laid out from. The repairs of the
+present RTL (the special generator's choke levels, the statistics classing, the rejoin rule and the
+merge window's completeness and discard count) changed ``sgt_pkg``, which every row reads, so no
+earlier layout has the hash of the present tree. The rows laid out on the present tree are
+``sgt_dist``, ``sgt_special``, ``sgt_link_rx``, ``sgt_link_tx_track``, ``sgt_sched`` and ``sgt_coinc_compare``. They ran with ``NUM_CORES=2`` or ``3 bash syn/pnr.sh --one <unit>`` beside the
+synthesis of both builds and the clean-clone check, with the load at 10 to 14 on 8 cores.
+``sgt_special`` now has 1.559 ns of slow setup slack against 1.176 ns before, on its path from
+``cfg_spill_period_i`` into the spill position counter. ``sgt_ctrl`` was laid out again at the hash of
+the tree before the repairs (0946723bca56) and passed with 0.675 ns of slow setup slack.
 
 Every setting flop of ``sgt_ctrl_rt`` keeps its value through a gate from its own output back to
 its input. With an ideal clock at the fast corner that loop has a hold slack of -0.024 ns, because

@@ -58,9 +58,11 @@ notes in `doc/verification.rst`, and software sees the block through `sw/sgt_reg
   pre-pulse, spill start and stop from the inputs or the internal spill generator, scaler readout and
   choke and error announcements, placed in free slots that keep the spacing on both sides.
 - APB4 register port. Decision settings are double-buffered and a COMMIT while running applies at the
-  next spill start, the real-time settings in that cycle and the decision path at the first reference
+  next spill start, the real-time settings from the cycle after it and the decision path at the first reference
   at or after it, or at once when every enabled source is late and no earlier reference is waiting. Saturating counters latch into a statistics bank at spill end and at run start, with
-  ready and overwritten flags, and flushed triggers count into the bank of the run that ended. Link,
+  ready and overwritten flags. Every outcome, a flush at run start among them, counts in the live set
+  or the bank by its reference's time against the last two spill ends, and the outcomes of a bank
+  replaced before it is ready are lost. Link,
   record, strobe and special counters fall on the side of the latch given by the cycle of the event at
   the ports.
 - Local build (`sgt_local`) with eight links and one outbound link: a 64-entry queue, the inbound
@@ -69,17 +71,20 @@ notes in `doc/verification.rst`, and software sees the block through `sw/sgt_reg
 
 ## Release status
 
-This is not yet release 1.0. Both builds pass `make synth`, the two-source gate-level top test
-and the reset check from X pass on the present RTL (`make gate_top`), and 25 of the 26 layout rows
-of `make pnr` have passed at the hash of the present tree. Still open:
+This is not yet release 1.0. Both builds pass `make synth`, and the two-source gate-level top
+test and the reset check from X pass on the present RTL (`make gate_top`). Still open:
 
+- `make pnr` does not pass. The repairs of the present RTL changed the shared package `sgt_pkg`, so
+  every layout row has a new hash, and six of the 26 unit rows have passed at the hash of the
+  present tree (known issues).
 - The placed whole build fails setup (`make place_top SYNTH_BUILD=local`, -14.657 ns at the slow
   corner, first of the two runs that the method allows), and the Central placement did not end
   and was stopped in placement repair.
-- `sgt_ctrl` has no layout at its present hash, so `make pnr` does not pass.
+- A merge stall is possible when a source's watermark lags by more than its own LATE_TIMEOUT, which
+  the interface rules out but the design does not guard (known issues).
 
 The known issues below include missed targets and open verification work, and none of them is a
-known data corruption or hang.
+known data corruption.
 
 ## Running the checks
 
@@ -142,25 +147,29 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Local outbound watermark lag, worst, under load with input faults | below the Central's LATE_TIMEOUT | 356 cycles | `make test` (`chain chain_load`) |
 | Counter reconciliation under choke, errors, autochoke, emulators near overflow, the lock, record stalls and a run start, L = 192 and 9,600 | raw = prescaled + accepted + every dead cause, per condition, as the model | equal for every condition and cause, live and banked | `make test` (`top reconcile_192`, `top reconcile_9600`) |
 | Admissions left to the strobes in the reconciliation tests, by check (full, emulator, spacing, late), seed 1, second attempt | none | 0, 640, 0, 0 at L = 192 and 0, 117, 0, 0 at L = 9,600, against 4,115 and 3,480 emulator checks in the first attempt (known issue) | `make test` (`top reconcile_192`, `top reconcile_9600`) |
-| Discard counter of late periods: both sides of the cutoff, ended by run start and by disable, a second rejoin during a catch-up, a HALF_WIDTH raise during a catch-up, a third declaration during a catch-up, a read while a period waits | equal to the model | equal in all seven | `make test` (`top late_discard_*`) |
+| Discard counter of late periods: both sides of the cutoff, ended by run start and by disable, a second rejoin during a catch-up, a HALF_WIDTH raise during a catch-up, a third declaration during a catch-up, a read while a period waits, entries committed after the rejoin below the cutoff | equal to the model | equal in all eight | `make test` (`top late_discard_*`) |
+| Rejoin of a source whose arrival lag exceeds that of the others, after 900 silent cycles | rejoins with its first good frames, later references see its primitives | rejoined in the specified cycle, every record, strobe and counter as the model | `make test` (`top late_rejoin_lag`) |
+| Periodic, random and calibration specials against a choke or error input toggling every 3 to 22 cycles | none placed in a slot whose release checks see choke or error | none, every strobe, lane frame and counter as the model | `make test` (`top special_choke_same_cycle`) |
+| Truncated bit with exactly eight primitives of a source in the window, when its next frame commits while the reference waits | clear where every possible start lies at or after the covering frame's earliest start | clear in every such record, every record field as the model | `make test` (`top truncated_eight_commit`) |
+| Statistics identity with a run start after a spill end with pending reservations, and with six spills shorter than L | raw = prescaled + accepted + every dead cause in the live set and every bank, as the model | equal for every counter | `make test` (`top flush_bank_epoch`, `top bank_replaced_spills`) |
 | Decision switch of a COMMIT at a spill start while every enabled source is late | STATUS[1] clear at the specified cycle | as specified, references before the boundary skipped | `make test` (`top commit_all_late`, `decision boundary_late*`) |
-| Formal proofs | all pass | 102 of 102 tasks and the 4 invariant group checks pass in 1,235 s in the clean-clone check of this tree beside the layout and placement flows | `make formal` |
-| Line coverage of `rtl/*.sv` | >= 90% | 99.7% (3,205 of 3,215) | `make coverage` |
-| Branch coverage of `rtl/*.sv` | >= 90% | 97.3% (2,317 of 2,381) | `make coverage` |
+| Formal proofs | all pass | 103 of 103 tasks and the 4 invariant group checks pass in 863 s in the clean-clone check of this RTL beside the synthesis and layout flows | `make formal` |
+| Line coverage of `rtl/*.sv` | >= 90% | 99.7% (3,255 of 3,265) | `make coverage` |
+| Branch coverage of `rtl/*.sv` | >= 90% | 97.5% (2,325 of 2,385) | `make coverage` |
 | Test-plan cover points, every cover property of the checkers | all hit | 60 of 60 | `make coverage` |
-| Central build size after synthesis, before the area work and now (eleventh synthesis, of the present RTL) | | 2,242,438 cells, 32.18 mm2 before; 1,326,659 cells (156,332 buffers), 24.34 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
-| Central build timed as mapped before placement, ideal clock, no wire load, eleventh synthesis | slow and fast setup at least 0; hold printed | setup +2.741 ns slow (the SRAM read paths; +2.784 ns on logic paths), +7.074 fast; hold -0.927 slow (3,084 endpoints) and -0.472 fast (68,066) before the clock tree | `make synth` |
-| Local build timed the same way, eighth synthesis | slow and fast setup at least 0; hold printed | setup +3.072 ns slow, +7.219 fast; hold -0.927 slow (1,168 endpoints) and -0.472 fast (32,884) before the clock tree | `make synth SYNTH_BUILD=local` |
+| Central build size after synthesis, before the area work and now (twelfth synthesis, of the present RTL) | | 2,242,438 cells, 32.18 mm2 before; 1,333,401 cells (154,619 buffers), 24.40 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
+| Central build timed as mapped before placement, ideal clock, no wire load, twelfth synthesis | slow and fast setup at least 0; hold printed | setup +2.741 ns slow (the SRAM read paths; +3.028 ns on logic paths, from the merge windows' cutoff into the reference queue), +7.074 fast; hold -0.927 slow (3,084 endpoints) and -0.472 fast (68,594) before the clock tree | `make synth` |
+| Local build timed the same way, ninth synthesis | slow and fast setup at least 0; hold printed | setup +3.168 ns slow, +7.249 fast; hold -0.927 slow (1,168 endpoints) and -0.472 fast (33,554) before the clock tree | `make synth SYNTH_BUILD=local` |
 | Unit sizes, mapped alone, before and after the area work (cells with ABC's buffers) | | `sgt_coinc` at 16 sources 203,583 (one source 17,151 before, 7,096 after), `sgt_horizon` 114,431 before, 44,170 after, `sgt_merge_window` 22,236 before, 20,993 after, 15,016 with the registered entry cutoff, `sgt_skew_fifo` 16,909, `sgt_stats` 560,772 before, 438,316 after (before the bank increment), `sgt_stats_counter` 479 before, 546 after (767 with the flush port), `sgt_stats_conditions` 37,845 before, 44,054 after with four conditions, 20,475 as a group of two (20,149 before the flush step of open counts, 19,590 before the flush port), `sgt_stats` with eight groups of two 516,872 (before the flush port) | `make unit_sta UNIT=<module>` |
-| Local build size after synthesis, eighth synthesis | | 602,787 cells (65,516 buffers), 10.14 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
+| Local build size after synthesis, ninth synthesis | | 609,284 cells (65,458 buffers), 10.21 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
 | Local build placed by the flow (floorplan, macros and power grid, global placement, placement repair, detailed placement), timed with placement parasitics and an ideal clock, first run | slow and fast setup at least 0; hold printed | setup -14.657 ns slow (30,688 endpoints) and -0.442 ns fast (12), known issue; hold -0.847 slow and -0.441 fast before the clock tree; 611,543 cells | `make place_top SYNTH_BUILD=local` |
 | Central build placed and timed the same way | slow and fast setup at least 0; hold printed | not ended: floorplan, macro placement and global placement passed, placement repair still running after 66 minutes at 8.3 GB when stopped (known issue) | `make place_top` |
-| Worst setup slack of each changed unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | `sgt_merge` +1.239 (16 sources, before the registered entry cutoff and boundary compares), +3.289 (two sources) and +3.299 (one source), `sgt_merge_window` +3.393, `sgt_stats` +2.612 (eight condition groups, before the flush port) and +3.930 (two sources without condition and special groups), `sgt_stats_conditions` +4.493 (two conditions, from the open count port; +4.980 before the flush step of open counts), `sgt_record_assembler` +4.836 (eight sources, from `run_start_i`; +4.919 before the capture port change), `sgt_throttle` +3.877, `sgt_throttle_emu` +3.992 (before the registered release check), `sgt_coinc` +4.841, `sgt_horizon` +4.964, `sgt_link_rx` +5.181 | `make unit_sta UNIT=<module>` |
-| Layout of the 26 unit rows of `syn/pnr_units.txt` (three more rows are taken as their parts, and six rows are reduced, see the known issues): every net routed, router DRC, setup and hold slack at the slow and fast corners | every row passes at the hash of the released RTL | 25 rows passed at the hash of the present tree, with every net routed, no router DRC and no negative slack; `sgt_ctrl` has passed only at an earlier hash (known issue); the cells, slacks, wall time and hash of each are in `doc/design/layout.rst` | `make pnr PNR_UNITS=<unit>` |
-| Two-source Central netlist of the present RTL (`sgt_central` with NUM_SOURCES = 2, 487,577 cells, 14 SRAM macros): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
+| Worst setup slack of each changed unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | `sgt_merge_window` +3.461, `sgt_merge` +3.362 (two sources, 89,718 cells) and +3.584 (one source, 32,254 cells), and `sgt_special` +2.43 (from `cfg_spill_period_i`), after the readiness, discard count and special repairs of the present RTL; earlier: `sgt_merge` +1.239 (16 sources, before the registered entry cutoff and boundary compares), +3.289 (two sources) and +3.299 (one source), `sgt_merge_window` +3.393, `sgt_stats` +2.612 (eight condition groups, before the flush port) and +3.930 (two sources without condition and special groups), `sgt_stats_conditions` +4.493 (two conditions, from the open count port; +4.980 before the flush step of open counts), `sgt_record_assembler` +4.836 (eight sources, from `run_start_i`; +4.919 before the capture port change), `sgt_throttle` +3.877, `sgt_throttle_emu` +3.992 (before the registered release check), `sgt_coinc` +4.841, `sgt_horizon` +4.964, `sgt_link_rx` +5.181 | `make unit_sta UNIT=<module>` |
+| Layout of the 26 unit rows of `syn/pnr_units.txt` (three more rows are taken as their parts, and six rows are reduced, see the known issues): every net routed, router DRC, setup and hold slack at the slow and fast corners | every row passes at the hash of the released RTL | Six rows passed at the hash of the present tree (`sgt_dist`, `sgt_special`, `sgt_link_rx`, `sgt_link_tx_track`, `sgt_sched` and `sgt_coinc_compare`), with every net routed, no router DRC and no negative slack; the other rows have passed only at earlier hashes (known issue); the cells, slacks, wall time and hash of each are in `doc/design/layout.rst` | `make pnr PNR_UNITS=<unit>` |
+| Two-source Central netlist of the present RTL (`sgt_central` with NUM_SOURCES = 2, 491,525 cells, 14 SRAM macros): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
 | Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the two-source Central build | `bash syn/gate_sim.sh <unit>` |
-| Planted faults in the check (55 rows) | every row killed, at most 2 waived | 53 killed, 2 waived (m07, m38) in the clean-clone check of this tree | `make check` (`make mutants`) |
-| Check time in a clean clone on an idle machine with 8 cores and an empty HOME, lint, elab and test, and the whole check | about 10 and 30 minutes | lint 37 s, elab 48 s, test 473 s (benches built in 195 s), formal 700 s, planted faults 966 s, whole check 975 s on an earlier tree on an idle machine; the clean-clone check of this tree with `JOBS=3 MUTANT_JOBS=2`, beside the layout and placement flows, took 3,123 s (lint 132 s, elab 160 s, test 2,019 s, formal 1,235 s, planted faults 3,123 s) and gave 353 passed, 0 failed | `make check` (`build/check.log`) |
+| Planted faults in the check (55 rows) | every row killed, at most 2 waived | 53 killed, 2 waived (m07, m38) in the clean-clone check of this RTL | `make check` (`make mutants`) |
+| Check time in a clean clone on an idle machine with 8 cores and an empty HOME, lint, elab and test, and the whole check | about 10 and 30 minutes | lint 37 s, elab 48 s, test 473 s (benches built in 195 s), formal 700 s, planted faults 966 s, whole check 975 s on an earlier tree on an idle machine; the clean-clone check of this RTL (the commit before the last bench and document changes) with `JOBS=5 MUTANT_JOBS=2`, beside the synthesis of both builds and four layout flows, took 3,004 s (lint 63 s, elab 78 s, test 1,384 s, formal 863 s, planted faults 3,004 s) and gave 370 passed, 0 failed, and the test phase of this tree alone, without coverage, 200 passed and 3 known issues in 999 s | `make check` (`build/check.log`) |
 
 ## Known issues
 
@@ -212,15 +221,26 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   after 23 minutes of synthesis, 10 of floorplan and 48 of global placement beside other flows.
   The RTL stages that these families need (the window cutoff from registered FIFO counts, a copy of
   the frontier near each FIFO, a run start register per counter group) are not yet made.
-- `make pnr` does not pass on the present RTL, because `sgt_ctrl` has no layout at its present hash.
-  Each row now carries a hash of the sources, parameters, synthesis settings and constraints it is
-  synthesized from (`doc/design/layout.rst`, Method). 25 of the 26 unit rows have passed at the hash
-  of the present tree, 19 of them in earlier layouts and six laid out again here, with every net
-  routed, no router DRC and no negative slack at either corner (Results). The layout of `sgt_ctrl`
-  on the present RTL was still in the detailed router, at its third iteration with about 25,000
-  open violations, when this work stopped. The macro units pass since repair keeps a 0.4 ns hold
-  reserve at the SRAM clock pins through the clock tree and global route steps
+- `make pnr` does not pass on the present RTL. Each row carries a hash of the sources, parameters,
+  synthesis settings and constraints it is synthesized from (`doc/design/layout.rst`, Method). The
+  repairs of the special generator, the statistics epochs, the rejoin rule and the merge window
+  changed `sgt_pkg`, which every row reads, so every hash changed. Six of the 26 unit rows
+  have passed at the hash of the present tree (`sgt_dist`, `sgt_special`, `sgt_link_rx`, `sgt_link_tx_track`, `sgt_sched` and `sgt_coinc_compare`), with every net routed, no router DRC and
+  no negative slack at either corner. The other rows have passed only at earlier hashes, whose
+  figures the Results table of the layout notes keeps, and count as not run. `sgt_ctrl` passed
+  again at the hash of the tree before the repairs. The macro units pass since repair keeps a 0.4 ns
+  hold reserve at the SRAM clock pins through the clock tree and global route steps
   (`syn/pnr_hold.tcl`).
+- A source that keeps sending frames whose watermark lags `now` by more than its own LATE_TIMEOUT
+  stays late, because the rejoin needs the watermark within that timeout. While its watermark still
+  lies past T + hw of the next reference T (another source with a larger timeout holding the
+  frontier back), the reference does not see it as late and waits for its window. If that window
+  then holds eight entries of the late period between T - hwmax and T - hw, which needs a larger
+  half-width in the shadow set than the one in force, those entries are not evicted while their
+  discard count is open, and the reference can wait until the source's lag falls within its timeout
+  or its watermark turns invalid. The case was found by reading the design and has no test. The
+  interface requires LATE_TIMEOUT to cover the source's arrival skew and watermark lag, and the
+  design does not guard a timeout below them.
 - Six unit rows of `make pnr` lay their module out at a reduced size, against sixteen sources in the
   Central build and eight in the Local build:
 
