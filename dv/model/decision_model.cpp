@@ -735,12 +735,14 @@ uint16_t DecisionModel::match_conditions(uint64_t flags) const {
 }
 
 // Every combination of the threshold flag pairs that the truncated sources allow, with the flags and
-// matches that differ from the oldest eight marked open
-void DecisionModel::open_matches(const std::array<uint8_t, kDecisionSources>& pairs, DecisionResult* result) const {
+// matches that differ from the oldest eight marked open. Returns the other matches.
+std::vector<uint16_t> DecisionModel::open_matches(const std::array<uint8_t, kDecisionSources>& pairs,
+                                                  DecisionResult* result) const {
+  std::vector<uint16_t> others;
   std::vector<int> open;
   for (int s = 0; s < kDecisionSources; ++s)
     if (__builtin_popcount(pairs[s]) > 1) open.push_back(s);
-  if (open.empty()) return;
+  if (open.empty()) return others;
   std::vector<uint64_t> variants{result->flags};
   for (int s : open) {
     const uint64_t field = uint64_t{0xC} << (4 * s);
@@ -751,9 +753,13 @@ void DecisionModel::open_matches(const std::array<uint8_t, kDecisionSources>& pa
     variants.swap(next);
   }
   for (uint64_t flags : variants) {
+    const uint16_t matched = match_conditions(flags);
     result->flags_open |= flags ^ result->flags;
-    result->matched_open |= static_cast<uint16_t>(match_conditions(flags) ^ result->matched);
+    result->matched_open |= static_cast<uint16_t>(matched ^ result->matched);
+    if (matched != result->matched && std::find(others.begin(), others.end(), matched) == others.end())
+      others.push_back(matched);
   }
+  return others;
 }
 
 std::vector<DecisionResult> DecisionModel::decide(
@@ -781,6 +787,7 @@ std::vector<DecisionResult> DecisionModel::decide(
     DecisionResult result;
     const uint64_t t = refs[i].time;
     result.ref_time = t;
+    result.ref_index = static_cast<uint32_t>(i);
     // Threshold flag pairs (bit 2*over1 + over0) that the legal choices of eight give, per source
     std::array<uint8_t, kDecisionSources> pairs{};
 
@@ -922,25 +929,41 @@ std::vector<DecisionResult> DecisionModel::decide(
 
     // Conditions and prescalers
     result.matched = match_conditions(result.flags);
-    open_matches(pairs, &result);
-    bool any_passed = false;
+    const std::vector<uint16_t> others = open_matches(pairs, &result);
+    const std::array<uint32_t, kDecisionConditions> prescale_before = prescale_count;
     for (int c = 0; c < kDecisionConditions; ++c) {
       if (!((result.matched >> c) & 1u)) continue;
       uint32_t n = settings_.prescale[c] == 0 ? 1 : settings_.prescale[c];
       if (++prescale_count[c] >= n) {
         prescale_count[c] = 0;
         result.accepted |= static_cast<uint16_t>(1u << c);
-        any_passed = true;
       }
     }
-    if (result.matched == 0) {
-      result.outcome = DecisionOutcome::kNoMatch;
-    } else if (!any_passed) {
-      result.outcome = DecisionOutcome::kPrescaled;
-    } else if (!settings_.trigger_enable) {
-      result.outcome = DecisionOutcome::kInhibit;
-    } else {
-      result.outcome = DecisionOutcome::kCandidate;
+    auto outcome_of = [&](uint16_t matched, uint16_t accepted) {
+      if (matched == 0) return DecisionOutcome::kNoMatch;
+      if (accepted == 0) return DecisionOutcome::kPrescaled;
+      if (!settings_.trigger_enable) return DecisionOutcome::kInhibit;
+      return DecisionOutcome::kCandidate;
+    };
+    result.outcome = outcome_of(result.matched, result.accepted);
+
+    // Other legal choices of eight. A condition with a prescaler whose match they change leaves the count
+    // of every later reference open.
+    for (uint16_t matched : others) {
+      DecisionAlternative alternative;
+      alternative.matched = matched;
+      for (int c = 0; c < kDecisionConditions; ++c) {
+        const uint16_t bit = static_cast<uint16_t>(1u << c);
+        if (!(matched & bit)) continue;
+        const uint32_t n = settings_.prescale[c] == 0 ? 1 : settings_.prescale[c];
+        if (prescale_before[c] + 1 >= n) alternative.accepted |= bit;
+      }
+      alternative.outcome = outcome_of(matched, alternative.accepted);
+      for (int c = 0; c < kDecisionConditions; ++c) {
+        const uint16_t bit = static_cast<uint16_t>(1u << c);
+        if (((matched ^ result.matched) & bit) && settings_.prescale[c] > 1) result.prescaler_open |= bit;
+      }
+      result.alternatives.push_back(alternative);
     }
 
     if (counts != nullptr) {

@@ -58,8 +58,16 @@ struct DecisionSettings {
   std::array<std::array<uint64_t, 2>, kDecisionConditions> codes{};
 };
 
+// Matches, passes and outcome that another legal choice of eight gives a reference
+struct DecisionAlternative {
+  uint16_t matched = 0;
+  uint16_t accepted = 0;
+  DecisionOutcome outcome = DecisionOutcome::kNoMatch;
+};
+
 struct DecisionResult {
   uint64_t ref_time = 0;
+  uint32_t ref_index = 0;  // position among the reference source's committed primitives
   uint64_t flags = 0;
   uint16_t late = 0;
   uint16_t incomplete = 0;
@@ -74,6 +82,8 @@ struct DecisionResult {
   uint16_t choice_illegal = 0;  // truncated sources whose given eight are not a legal choice
   uint64_t flags_open = 0;      // threshold flags that another legal choice of eight gives otherwise
   uint16_t matched_open = 0;    // conditions whose match another legal choice of eight changes
+  uint16_t prescaler_open = 0;  // of those, the ones with a prescaler count that the choice leaves open
+  std::vector<DecisionAlternative> alternatives;  // one per other match that a legal choice gives
   uint16_t late_ambiguous = 0;  // ready too close to a late declaration to call
 };
 
@@ -242,7 +252,8 @@ class DecisionModel {
   // range of the reference holds that cycle. Without a choice, a truncated source uses its oldest
   // eight in-window entries (the reference source slides forward to keep the reference itself).
   // With a choice, any eight consecutive in-window entries are legal, and the flags follow the
-  // eight given. Without one, the flags and matches that another legal choice changes are marked open.
+  // eight given. Without one, the flags and matches that another legal choice changes are marked open,
+  // and each other match is listed with the passes and outcome it gives.
   // References that must be skipped are left out of the results and counted.
   std::vector<DecisionResult> decide(DecisionCounts* counts,
                                      const DecisionTruncationChoice* choice = nullptr,
@@ -251,7 +262,7 @@ class DecisionModel {
  private:
   bool seen_late(int source, uint64_t ref_time, bool* ambiguous) const;
   uint16_t match_conditions(uint64_t flags) const;
-  void open_matches(const std::array<uint8_t, kDecisionSources>& pairs, DecisionResult* result) const;
+  std::vector<uint16_t> open_matches(const std::array<uint8_t, kDecisionSources>& pairs, DecisionResult* result) const;
   uint64_t ready_cycle(int source, uint64_t limit) const;
   uint64_t eighth_cycle(int source, uint64_t ref_time) const;
   uint64_t commit_start(int source, uint64_t cycle) const;
