@@ -110,7 +110,7 @@ void bursts_run(Bench& bench, uint32_t latency, bool equal_time, double rate = 1
     if (results[i].outcome == DecisionOutcome::kCandidate &&
         run.horizon_cycle[i] + sched::kLateGuard >= run.cycle_of(sched::slot_of(results[i].ref_time, latency)))
       ++covered_late;
-  // A failed check of a run with such references may come from the model's own choice of eight
+  // References whose match depends on which eight of a truncated window are used
   uint64_t open_matches = 0;
   for (const DecisionResult& result : results) open_matches += result.matched_open != 0;
   std::printf("references %u, model window coverage delay %" PRIu64 " cycles at most\n", references,
@@ -136,13 +136,17 @@ void bursts_run(Bench& bench, uint32_t latency, bool equal_time, double rate = 1
   bench.figure("candidates covered by the watermarks only within 8 cycles of their slot (model)" + at,
                static_cast<double>(covered_late), "0");
   bench.figure("references whose matched conditions another legal choice of eight changes (model)" + at,
-               static_cast<double>(open_matches), "0 for outcomes the model decides");
+               static_cast<double>(open_matches), "followed from the records or bounded");
   if (checks != BurstChecks::kLateOnly) bench.figure("overflow errors" + at, static_cast<double>(overflow), "0");
   bench.figure("late outcomes" + at, late, checks == BurstChecks::kAllButLate ? "as the model" : "0");
   bench.figure("worst decision delay, coarse time to window coverage (cycles)" + at,
                static_cast<double>(bench.worst_coverage()), "< L - 8 less the decision pipeline");
   if (checks != BurstChecks::kLateOnly) {
     traffic_verify(bench, true);
+    bench.figure("records whose eights are not the oldest legal ones" + at,
+                 static_cast<double>(bench.records_other_eights_), "as the design");
+    bench.figure("references with an open match whose eights no record shows" + at,
+                 static_cast<double>(bench.open_choices_.references), "as the model");
     if (overflow != 0)
       bench.fail(bench.stimulus, "no overflow error",
                  std::to_string(overflow) + " overflow errors of " + std::to_string(references) + " references");

@@ -250,12 +250,38 @@ void Bench::track_horizon() {
 
 // EXPECTED RESULTS OF ONE RUN
 
-void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
+void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned pass) {
   Run& run = runs_[index];
   const Settings& set = run.settings;
   const int ref = set.ref_source;
+
+  // The records give the eights of their references, so the check is made again when the strobes go to
+  // other references than those the choice was taken for. What the check changes is restored first.
+  constexpr unsigned kChoicePasses = 4;
+  if (pass == 0) guess_choices(index);
+  const size_t losses_at_entry = losses_.size();
+  const auto log_drops_at_entry = log_drops_;
+  const uint64_t released_at_entry = released_beats_;
+  auto figures = std::tie(pin_raised_low_, pin_raised_high_, capture_full_, capture_full_room_, capture_either_,
+                          full_either_, emulator_either_, emulator_in_range_, emulator_tracked_, emulator_by_cycle_,
+                          emulator_bounds_only_, emulator_over_full_, emulator_or_full_, tracker_conflicts_,
+                          tracker_lost_, tracker_peak_, spacing_open_, late_open_, early_checked_, copy_loss_most_,
+                          most_outstanding_at_strobe_, fewest_outstanding_at_log_drop_, worst_coverage_);
+  const auto figures_at_entry = std::apply([](auto&... value) { return std::make_tuple(value...); }, figures);
+  std::array<int32_t, kSources> no_choice;
+  no_choice.fill(-1);
+  sgt_model::DecisionTruncationChoice shown_choice;
+  std::string unsupported;  // a case of an open choice of eight that the bench does not follow
+  uint64_t other_eights = 0;
+
   sgt_model::DecisionCounts decision_counts;
   std::vector<DecisionResult> results = decide_run(run, &decision_counts);
+  shown_choice.assign(results.size(), no_choice);
+  std::string illegal;
+  for (const DecisionResult& result : results)
+    if (result.choice_illegal != 0 && illegal.empty())
+      illegal = "reference " + hex(result.ref_time) + ", whose record shows on sources " + hex(result.choice_illegal) +
+                " eights that leave out the reference";
   if (decision_counts.skip_unclear != 0)
     fail(stimulus, "a stimulus that decides whether each reference is skipped",
          std::to_string(decision_counts.skip_unclear) + " references within the frontier margin of the model");
@@ -267,6 +293,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
   run.eight_either = 0;
   late_incomplete(run, results, admit_bound);
   open_causes_.clear();
+  open_choices_ = OpenChoices{};
   outcome_log_.clear();
   sched::Timeline timeline;
   timeline.configure(set.spacing);
@@ -936,6 +963,8 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       // Only references whose slot passed before the run ended are judged. Candidates covered before the run
       // start and reserved after its end are flushed; those certainly admitted bound the flush count from below.
       if (!decided || run.horizon_cycle[i] >= run.end_cycle) break;
+      if (!result.alternatives.empty() && unsupported.empty())
+        unsupported = "reference " + hex(t) + " with an open match, judged before a run start";
       const bool candidate = result.outcome != DecisionOutcome::kNoMatch &&
                              result.outcome != DecisionOutcome::kPrescaled && !run.inhibited(t);
       if (tracker) tracker->invalidate();
@@ -1043,6 +1072,28 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
     bool strobe = false;
     bool admitted = false;
     uint16_t causes = 0;
+
+    // Another legal choice of eight that no record shows may change the match, and with it the candidacy
+    const bool inhibited = run.inhibited(t);
+    auto admits = [&](DecisionOutcome outcome) {
+      return outcome != DecisionOutcome::kNoMatch && outcome != DecisionOutcome::kPrescaled && !inhibited;
+    };
+    bool candidacy_open = false;
+    for (const auto& alternative : result.alternatives)
+      candidacy_open = candidacy_open || admits(alternative.outcome) != admits(result.outcome);
+    if (result.prescaler_open != 0 && unsupported.empty())
+      unsupported = "reference " + hex(t) + " with an open match on the prescaled conditions " +
+                    hex(result.prescaler_open);
+    if (candidacy_open && !decided && unsupported.empty())
+      unsupported = "reference " + hex(t) + " with an open candidacy, never covered";
+    if (candidacy_open && tracker) tracker->invalidate();
+    const size_t losses_before = losses_.size();
+    const size_t open_causes_before = open_causes_.size();
+    // Pin hold of a death that another legal choice of eight may leave without a candidacy
+    auto open_death_hold = [&](const sched::Bounds& died) {
+      if (!candidacy_open || i >= run.admit_ranges.size()) return died;
+      return sched::Bounds{std::min(died.low, run.admit_ranges[i].low), std::max(died.high, run.admit_ranges[i].high)};
+    };
     if (result.outcome == DecisionOutcome::kNoMatch) {
       outcome_counts_[0]++;
       track_pass(i, false);
@@ -1067,7 +1118,8 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       if (loss.alternatives != 0)
         open_causes_.push_back({causes, cause, static_cast<uint16_t>(result.matched & result.accepted)});
       losses_.push_back(loss);
-      pin_hold = death_hold(run.admit_ranges[i].low, std::max(run.admit_ranges[i].high, admit_bound[i]), true);
+      pin_hold = open_death_hold(
+          death_hold(run.admit_ranges[i].low, std::max(run.admit_ranges[i].high, admit_bound[i]), !candidacy_open));
     } else {
       maybe_kept = false;
       const bool had_last = timeline.have_last();
@@ -1479,6 +1531,13 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       if (strobe) {
         outcome_counts_[2]++;
         ++accepted_;
+        const size_t shown = strobe_global[strobe_index - 1];
+        if (shown < records_.size() && records_[shown].size() >= 2 && (records_[shown][1] & kTimeMask) == t) {
+          bool legal = false;
+          bool oldest = false;
+          shown_choice[i] = record_choice(run, result, records_[shown], &legal, &oldest);
+          other_eights += !oldest;
+        }
         // Expected record
         Expected expected;
         expected.ref_source = ref;
@@ -1530,9 +1589,62 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
         else if (maybe_kept || maybe_near)
           pin_hold = either_hold(i, beats, admit_low, admit_high);
         else
-          pin_hold = death_hold(run.admit_ranges[i].low, run.admit_ranges[i].high, true);
+          pin_hold = open_death_hold(death_hold(run.admit_ranges[i].low, run.admit_ranges[i].high, !candidacy_open));
+      }
+      if (candidacy_open && ((admitted && !strobe) || maybe_kept || (maybe_near && throttle_checks)) &&
+          unsupported.empty())
+        unsupported = "reference " + hex(t) + " with an open candidacy that may hold its slot";
+    }
+
+    // A candidacy that only another legal choice of eight gives dies at admission, or the bench does not
+    // follow it
+    uint16_t open_deaths = 0;
+    if (candidacy_open && !admits(result.outcome) && decided) {
+      const uint64_t admit_low = run.admit_ranges[i].low;
+      Loss loss{admit_low, slot_cycle - sched::kLateGuard - 1, sched::kSpacing};
+      const bool strobe_here = strobe_index < strobes.size() && strobes[strobe_index].cycle == slot_cycle;
+      if (predict_late) {
+        const bool spacing_kills =
+            near_special(slot_cycle, admit_bound[i]) ||
+            (timeline.have_last() &&
+             sched::coarse_diff(slot, timeline.last_slot()) < static_cast<int64_t>(set.spacing));
+        open_deaths = open_admission(run, results, i, slot_cycle, admit_bound[i], strobe_here, spacing_kills);
+        loss = {run.horizon_cycle[i] > kDeclareSlack ? run.horizon_cycle[i] - kDeclareSlack : 0, admit_bound[i], 0};
+      }
+      if (open_deaths == 0 && slot_cycle <= admit_low + sched::kLateGuard) {
+        open_deaths = 1u << sched::kLate;
+        loss.high = run.admit_ranges[i].high;
+      }
+      if (open_deaths == 0) {
+        const bool had_last = timeline.have_last();
+        const uint64_t previous_last = timeline.last_slot();
+        timeline.configure(run.spacing_at(run.horizon_cycle[i]));
+        const bool free = timeline.admit(t, latency).admitted;
+        timeline.restore(had_last, previous_last);
+        if (!free) {
+          open_deaths = 1u << sched::kSpacing;
+          if (slot_cycle <= run.admit_ranges[i].high + sched::kLateGuard) {
+            open_deaths |= 1u << sched::kLate;
+            loss.high = std::max(loss.high, run.admit_ranges[i].high);
+          }
+        }
+      }
+      if (open_deaths == 0) {
+        if (unsupported.empty()) unsupported = "reference " + hex(t) + " with an open candidacy and its slot free";
+      } else {
+        loss.cause = __builtin_ctz(open_deaths);
+        loss.alternatives = static_cast<uint16_t>(open_deaths & ~(1u << loss.cause));
+        loss.optional = true;
+        losses_.push_back(loss);
+        const sched::Bounds died =
+            death_hold(run.admit_ranges[i].low,
+                       predict_late ? std::max(run.admit_ranges[i].high, admit_bound[i]) : run.admit_ranges[i].high,
+                       false);
+        pin_hold.high = std::max(pin_hold.high, died.high);
       }
     }
+    if (candidacy_open && admits(result.outcome))
+      for (size_t k = losses_before; k < losses_.size(); ++k) losses_[k].optional = true;
     for (int c = 0; c < kConditions; ++c) {
       if (!((result.matched >> c) & 1u)) continue;
       cond_counts_[c][0]++;
@@ -1551,9 +1663,67 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
     const uint64_t outcome_latest =
         strobe || admitted || !decided ? slot_cycle
                                        : std::max(admit_bound[i], i < run.admit_ranges.size() ? run.admit_ranges[i].high : 0);
+    if (!result.alternatives.empty() && live) {
+      // Columns as in cond_counts_ (no match in column 0), one bit each. The alternatives move a count only
+      // where they leave the columns the reference may take under the model's choice.
+      auto columns = [&](int kind_of, int cause_of, uint16_t open) -> uint32_t {
+        if (kind_of < 3) return 1u << kind_of;
+        if (open != 0) return static_cast<uint32_t>(open) << 3;
+        return cause_of >= 0 ? 1u << (3 + cause_of) : 0;
+      };
+      const uint16_t own_open = open_causes_.size() > open_causes_before ? open_causes_.back().causes : 0;
+      const uint32_t own = columns(kind, cause, own_open);
+      auto alternative_columns = [&](const sgt_model::DecisionAlternative& alternative) -> uint32_t {
+        if (alternative.outcome == DecisionOutcome::kNoMatch) return 1u;
+        if (alternative.outcome == DecisionOutcome::kPrescaled) return 2u;
+        if (inhibited) return 1u << (3 + sched::kInhibit);
+        if (admits(result.outcome)) return own;
+        return static_cast<uint32_t>(open_deaths) << 3;
+      };
+      auto condition_columns = [](uint32_t outcome, uint16_t matched, uint16_t accepted, int c) -> uint32_t {
+        if (!((matched >> c) & 1u)) return 1u;
+        if (!((accepted >> c) & 1u)) return 2u;
+        return outcome;
+      };
+      constexpr uint32_t kDeadColumns = ~7u;
+      using Column = std::array<uint64_t, sched::kNumCauses + 3>;
+      auto widen = [&](uint32_t mine, uint32_t other, Column& down, Column& up, uint64_t& dead_down, uint64_t& dead_up) {
+        const uint32_t moved = other & ~mine;
+        if (moved == 0) return;
+        if (__builtin_popcount(mine) == 1) ++down[__builtin_ctz(mine)];
+        for (int k = 0; k < sched::kNumCauses + 3; ++k)
+          if ((moved >> k) & 1u) ++up[k];
+        if ((mine & kDeadColumns) != 0 && (other & ~kDeadColumns) != 0) ++dead_down;
+        if ((mine & kDeadColumns) == 0 && (other & kDeadColumns) != 0) ++dead_up;
+      };
+      uint32_t other = 0;
+      for (const auto& alternative : result.alternatives) other |= alternative_columns(alternative);
+      widen(own, other, open_choices_.down, open_choices_.up, open_choices_.dead_down, open_choices_.dead_up);
+
+      // For a condition column 0 is the unmatched column, so a move into it lowers the raw count and a move
+      // out of it raises it
+      for (int c = 0; c < kConditions; ++c) {
+        const uint32_t mine = condition_columns(own, result.matched, result.accepted, c);
+        uint32_t others = 0;
+        for (const auto& alternative : result.alternatives)
+          others |= condition_columns(alternative_columns(alternative), alternative.matched, alternative.accepted, c);
+        Column down{};
+        Column up{};
+        widen(mine, others, down, up, open_choices_.condition_dead_down[c], open_choices_.condition_dead_up[c]);
+        const uint64_t raw_down = up[0];
+        const uint64_t raw_up = down[0];
+        down[0] = raw_down;
+        up[0] = raw_up;
+        for (int k = 0; k < sched::kNumCauses + 3; ++k) {
+          open_choices_.condition_down[c][k] += down[k];
+          open_choices_.condition_up[c][k] += up[k];
+        }
+      }
+      ++open_choices_.references;
+    }
     outcome_log_.push_back({t, kind, cause, result.matched, result.accepted,
                             static_cast<uint16_t>(kind == 3 && cause >= 0 && causes & ~(1u << cause) ? causes : 0),
-                            outcome_cycle, outcome_latest});
+                            outcome_cycle, outcome_latest, !result.alternatives.empty()});
     if (!live) {
       outcome_counts_ = saved_outcomes;
       dead_ = saved_dead;
@@ -1562,6 +1732,30 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
       accepted_ = saved_accepted;
     }
   }
+  if (shown_choice != run.choice) {
+    if (pass + 1 >= kChoicePasses)
+      fail(stimulus, "strobes that go to the same references in two checks in a row",
+           "other references after " + std::to_string(kChoicePasses) + " checks");
+    run.choice = shown_choice;
+    losses_.resize(losses_at_entry);
+    log_drops_ = log_drops_at_entry;
+    released_beats_ = released_at_entry;
+    figures = figures_at_entry;
+    check_run(index, final, expect_no_drops, pass + 1);
+    return;
+  }
+  records_other_eights_ += other_eights;
+  if (std::getenv("TB_DEBUG"))
+    std::printf("run %zu: eights settled in %u checks, %" PRIu64 " records with other eights, %" PRIu64
+                " references with an open match\n",
+                index, pass + 1, other_eights, open_choices_.references);
+  if (!illegal.empty())
+    fail(stimulus, "records of truncated references whose eights on the reference source hold the reference",
+         illegal);
+  if (!unsupported.empty())
+    fail(stimulus, "a stimulus in which every match that another legal choice of eight changes leaves the reference "
+                   "without a slot, on a condition without a prescaler",
+         unsupported);
   if (strobe_index < strobes.size())
     fail(stimulus, "strobes only at reserved slots",
          std::to_string(strobes.size() - strobe_index) + " strobes beyond the model's reservations, first at now " +
@@ -1665,14 +1859,15 @@ void Bench::check_records() {
       for (const Loss& loss : losses_) {
         if (loss.low < runs_[r].start_cycle || loss.low >= runs_[r].end_cycle) continue;
         bool after_base = r == 0 || loss.low > base_cycle + kBoundarySlack;
-        if (after_base && loss.high + kBoundarySlack < at) ++certain;
+        if (after_base && loss.high + kBoundarySlack < at && !loss.optional) ++certain;
         bool maybe_after_base = r == 0 || loss.high + kBoundarySlack >= base_cycle;
         if (maybe_after_base && loss.low <= at + kBoundarySlack) ++possible;
         if (loss.high + kBoundarySlack >= previous_cycle && loss.low <= at + kBoundarySlack) {
           causes_possible |= static_cast<uint16_t>(1u << loss.cause);
           causes_possible |= loss.alternatives;
         }
-        if (loss.low > previous_cycle + kBoundarySlack && loss.high + kBoundarySlack < at && loss.alternatives == 0)
+        if (loss.low > previous_cycle + kBoundarySlack && loss.high + kBoundarySlack < at && loss.alternatives == 0 &&
+            !loss.optional)
           causes_certain |= static_cast<uint16_t>(1u << loss.cause);
       }
       if (j == base && r == 0) {
@@ -1710,14 +1905,27 @@ void Bench::check_counters(bool expect_flush_zero) {
     if (got != static_cast<uint32_t>(want))
       fail(stimulus, what + " (" + hex(addr) + ") = " + std::to_string(want), std::to_string(got));
   };
+  // A count that another legal choice of eight may move lies within the open references that can move it
+  auto expect_within = [&](const std::string& what, uint32_t addr, uint64_t want, uint64_t down, uint64_t up) {
+    if (down == 0 && up == 0) return expect(what, addr, want);
+    const uint32_t got = read(addr);
+    if (got + down < want || got > want + up)
+      fail(stimulus, what + " (" + hex(addr) + ") = " + std::to_string(want - down) + " to " + std::to_string(want + up) +
+                         " (" + std::to_string(open_choices_.references) + " references whose eights no record shows)",
+           std::to_string(got));
+  };
+  const OpenChoices& choices = open_choices_;
   expect("references", SGT_REFERENCES, references_);
-  expect("no match", SGT_NOMATCH, outcome_counts_[0]);
-  expect("prescaled", SGT_PRESCALED, outcome_counts_[1]);
-  expect("accepted", SGT_ACCEPTED, accepted_);
+  expect_within("no match", SGT_NOMATCH, outcome_counts_[0], choices.down[0], choices.up[0]);
+  expect_within("prescaled", SGT_PRESCALED, outcome_counts_[1], choices.down[1], choices.up[1]);
+  expect_within("accepted", SGT_ACCEPTED, accepted_, choices.down[2], choices.up[2]);
   // Causes left open: each count lies between its tally less the open ones tallied there and its tally plus
   // the open ones that may move there, and the dead counts keep their sum
   auto expect_dead = [&](const std::string& what, const std::function<uint32_t(int)>& address,
-                         const std::function<uint64_t(int)>& tally, uint16_t conditions_mask) {
+                         const std::function<uint64_t(int)>& tally, uint16_t conditions_mask,
+                         const std::array<uint64_t, sched::kNumCauses + 3>& choice_down,
+                         const std::array<uint64_t, sched::kNumCauses + 3>& choice_up, uint64_t sum_down,
+                         uint64_t sum_up) {
     uint64_t sum_want = 0;
     uint64_t sum_got = 0;
     std::string observed;
@@ -1731,6 +1939,8 @@ void Bench::check_counters(bool expect_flush_zero) {
         if (open.tallied == k) ++down;
         else if ((open.causes >> k) & 1u) ++up;
       }
+      down += choice_down[3 + k];
+      up += choice_up[3 + k];
       const uint64_t want = tally(k);
       const uint32_t got = read(address(k));
       sum_want += want;
@@ -1740,10 +1950,15 @@ void Bench::check_counters(bool expect_flush_zero) {
                (down + up ? std::to_string(want - down) + " to " + std::to_string(want + up) : std::to_string(want));
       observed += std::string(k ? ", " : "") + sched::cause_name(k) + " " + std::to_string(got);
     }
-    if (!good || sum_got != sum_want)
-      fail(stimulus, what + "dead " + range + ", summing to " + std::to_string(sum_want), "dead " + observed);
+    if (!good || sum_got + sum_down < sum_want || sum_got > sum_want + sum_up)
+      fail(stimulus,
+           what + "dead " + range + ", summing to " +
+               (sum_down + sum_up ? std::to_string(sum_want - sum_down) + " to " + std::to_string(sum_want + sum_up)
+                                  : std::to_string(sum_want)),
+           "dead " + observed);
   };
-  expect_dead("", [](int k) { return SGT_DEAD(k); }, [&](int k) { return dead_[k]; }, 0);
+  expect_dead("", [](int k) { return SGT_DEAD(k); }, [&](int k) { return dead_[k]; }, 0, choices.down, choices.up,
+              choices.dead_down, choices.dead_up);
   expect("references skipped", SGT_REF_SKIPPED, skipped_);
   const uint64_t live_from = live_epoch_ ? live_from_cycle_ : runs_.back().start_cycle;
   uint64_t run_strobes = 0;
@@ -1768,15 +1983,25 @@ void Bench::check_counters(bool expect_flush_zero) {
     if (sum != raw)
       fail(stimulus, name + "raw = prescaled + accepted + dead",
            "raw " + std::to_string(raw) + ", sum " + std::to_string(sum));
-    if (raw != cond_counts_[c][0]) fail(stimulus, name + "raw " + std::to_string(cond_counts_[c][0]), std::to_string(raw));
+    const auto& down = choices.condition_down[c];
+    const auto& up = choices.condition_up[c];
+    auto within = [&](const char* what, int column, uint32_t got) {
+      const uint64_t want = cond_counts_[c][column];
+      if (got + down[column] < want || got > want + up[column])
+        fail(stimulus,
+             name + what + " " +
+                 (down[column] + up[column] ? std::to_string(want - down[column]) + " to " +
+                                                  std::to_string(want + up[column])
+                                            : std::to_string(want)),
+             std::to_string(got));
+    };
+    within("raw", 0, raw);
     expect_dead(name, [c](int k) { return SGT_COND_DEAD(c, k); }, [&](int k) { return cond_counts_[c][3 + k]; },
-                static_cast<uint16_t>(1u << c));
-    if (prescaled != cond_counts_[c][1])
-      fail(stimulus, name + "prescaled " + std::to_string(cond_counts_[c][1]), std::to_string(prescaled));
-    if (accepted != cond_counts_[c][2])
-      fail(stimulus, name + "accepted " + std::to_string(cond_counts_[c][2]), std::to_string(accepted));
+                static_cast<uint16_t>(1u << c), down, up, choices.condition_dead_down[c], choices.condition_dead_up[c]);
+    within("prescaled", 1, prescaled);
+    within("accepted", 2, accepted);
     for (int k = 0; k < sched::kNumCauses; ++k)
-      if (open_causes_.empty() && dead[k] != cond_counts_[c][3 + k])
+      if (open_causes_.empty() && choices.references == 0 && dead[k] != cond_counts_[c][3 + k])
         fail(stimulus, name + "dead " + sched::cause_name(k) + " " + std::to_string(cond_counts_[c][3 + k]),
              std::to_string(dead[k]));
   }
@@ -1981,20 +2206,106 @@ void Bench::apply_decision(uint64_t ref_time_from) {
 // Each reference is decided by the set in force at its time. Prescaler counts of a later set run from the
 // run start, so tests keep PRESCALE at 1 across a switch.
 std::vector<DecisionResult> Bench::decide_run(const Run& run, sgt_model::DecisionCounts* counts) {
-  std::vector<DecisionResult> results = run.decision.decide(counts);
+  const sgt_model::DecisionTruncationChoice* choice = run.choice.empty() ? nullptr : &run.choice;
+  std::vector<DecisionResult> results = run.decision.decide(counts, choice);
   for (const auto& entry : run.decision_from) {
     if (entry.first == ~0ULL) continue;
-    const std::vector<DecisionResult> later = entry.second.decide(nullptr);
-    size_t k = 0;
-    for (DecisionResult& result : results) {
-      if (tdiff(result.ref_time, entry.first) < 0) continue;
-      while (k < later.size() && tdiff(later[k].ref_time, result.ref_time) < 0) ++k;
-      if (k == later.size() || later[k].ref_time != result.ref_time)
-        fail("model", "every decision set deciding the same references", "reference " + hex(result.ref_time));
-      result = later[k++];
+    std::vector<DecisionResult> later = entry.second.decide(nullptr);
+    // Pairs of a reference and its decision by the later set
+    auto pair_up = [&](const std::function<void(size_t, size_t)>& each) {
+      size_t k = 0;
+      for (size_t r = 0; r < results.size(); ++r) {
+        if (tdiff(results[r].ref_time, entry.first) < 0) continue;
+        while (k < later.size() && tdiff(later[k].ref_time, results[r].ref_time) < 0) ++k;
+        if (k == later.size() || later[k].ref_time != results[r].ref_time)
+          fail("model", "every decision set deciding the same references", "reference " + hex(results[r].ref_time));
+        each(r, k++);
+      }
+    };
+    if (choice != nullptr) {
+      std::array<int32_t, kSources> none;
+      none.fill(-1);
+      sgt_model::DecisionTruncationChoice later_choice(later.size(), none);
+      pair_up([&](size_t r, size_t k) {
+        if (r < choice->size()) later_choice[k] = (*choice)[r];
+      });
+      later = entry.second.decide(nullptr, &later_choice);
     }
+    pair_up([&](size_t r, size_t k) { results[r] = later[k]; });
   }
   return results;
+}
+
+std::array<int32_t, kSources> Bench::record_choice(const Run& run, const DecisionResult& result,
+                                                   const std::vector<uint64_t>& beats, bool* legal, bool* oldest) {
+  std::array<int32_t, kSources> choice;
+  choice.fill(-1);
+  *legal = true;
+  if (oldest != nullptr) *oldest = true;
+  record::Fields observed;
+  if (!record::parse(beats, &observed).empty()) return choice;
+  const uint64_t t = result.ref_time;
+  const DecisionSettings& deciding = deciding_settings(run, t);
+  const int ref = run.settings.ref_source;
+  for (int s = 0; s < kSources; ++s) {
+    if (observed.counts[s] != record::kWindowDepth || result.range_count[s] != record::kWindowDepth) continue;
+    const auto& prims = run.committed[s];
+    const int64_t hw = deciding.half_width[s];
+    const size_t low = static_cast<size_t>(
+        std::partition_point(prims.begin(), prims.end(),
+                             [&](const record::Prim& prim) { return tdiff(prim.time, t) < -hw; }) -
+        prims.begin());
+    size_t high = low;
+    while (high < prims.size() && tdiff(prims[high].time, t) <= hw) ++high;
+
+    // Equal entries may give several runs, and any legal one of them stands for the record
+    size_t found = high;
+    bool found_legal = false;
+    for (size_t k = low; k + record::kWindowDepth <= high && !found_legal; ++k) {
+      if (!std::equal(observed.prims[s].begin(), observed.prims[s].end(), prims.begin() + static_cast<int64_t>(k)))
+        continue;
+      found_legal = s != ref || (k <= result.ref_index && k + record::kWindowDepth > result.ref_index);
+      if (found == high || found_legal) found = k;
+    }
+    if (found == high)
+      fail(stimulus + ", reference " + hex(t) + ", source " + std::to_string(s),
+           "eight consecutive entries of the window in the record", record::describe(observed));
+    if (!found_legal) *legal = false;
+    const size_t first_legal =
+        s == ref && result.ref_index + 1 > low + record::kWindowDepth ? result.ref_index + 1 - record::kWindowDepth : low;
+    if (oldest != nullptr && found != first_legal) *oldest = false;
+    choice[s] = static_cast<int32_t>(found % sgt_model::kDecisionSeqModulo);
+  }
+  return choice;
+}
+
+void Bench::guess_choices(size_t index) {
+  Run& run = runs_[index];
+  run.choice.clear();
+  const std::vector<DecisionResult> results = decide_run(run, nullptr);
+  std::array<int32_t, kSources> none;
+  none.fill(-1);
+  run.choice.assign(results.size(), none);
+  std::vector<bool> given(results.size(), false);
+  size_t from = 0;
+  for (size_t k = 0; k < strobes_.size() && k < records_.size(); ++k) {
+    if (strobes_[k].run != index || (strobes_[k].type != sched::kTypePhysics && strobes_[k].type != 0)) continue;
+    if (records_[k].size() < record::kHeaderBeats) continue;
+    const uint64_t t = records_[k][1] & kTimeMask;
+    while (from < results.size() && tdiff(results[from].ref_time, t) < 0) ++from;
+    for (size_t j = from; j < results.size() && results[j].ref_time == t; ++j) {
+      bool candidate = results[j].outcome == DecisionOutcome::kCandidate;
+      for (const auto& alternative : results[j].alternatives)
+        candidate = candidate || alternative.outcome == DecisionOutcome::kCandidate;
+      if (!candidate || given[j]) continue;
+      bool legal = false;
+      const std::array<int32_t, kSources> choice = record_choice(run, results[j], records_[k], &legal);
+      if (!legal) continue;
+      run.choice[j] = choice;
+      given[j] = true;
+      break;
+    }
+  }
 }
 
 // Latest cycle each reference may be admitted: its window coverage plus the pipeline, or the drain of the

@@ -14,6 +14,7 @@
 #include <set>
 #include <sstream>
 #include <string>
+#include <tuple>
 #include <vector>
 
 #include "../common/apb.h"
@@ -224,6 +225,7 @@ struct Loss {
   uint64_t high;  // latest cycle of the loss
   int cause;
   uint16_t alternatives = 0;  // other causes the stimulus leaves open
+  bool optional = false;      // another legal choice of eight may leave the reference without a candidacy
 };
 
 // A frame a source committed in a run, at its trailer cycle on the link
@@ -247,6 +249,7 @@ struct Run {
   uint64_t start_cycle = 0;  // first cycle with now equal to the preset
   uint64_t end_cycle = ~0ULL;  // cycle of the run start that ended it
   DecisionModel decision;
+  sgt_model::DecisionTruncationChoice choice;  // per decided reference, the eights its record shows
   std::array<std::vector<record::Prim>, kSources> committed;
   std::vector<uint64_t> horizon_cycle;  // per reference, the cycle every window was covered
   std::array<std::vector<uint64_t>, kSources> gap_cycle;  // per source, the cycle each model gap opened
@@ -664,13 +667,21 @@ class Bench {
   void shadow_half_width(int s, uint32_t half_width);
   void apply_decision(uint64_t ref_time_from);
   std::vector<DecisionResult> decide_run(const Run& run, sgt_model::DecisionCounts* counts);
+  // The eights a record shows of each source with eight or more in range, as the first entry's sequence
+  // number, -1 for the others. Legal is cleared when the reference source's eight cannot hold the reference,
+  // and oldest when an eight is not the oldest legal one.
+  std::array<int32_t, kSources> record_choice(const Run& run, const DecisionResult& result,
+                                              const std::vector<uint64_t>& beats, bool* legal, bool* oldest = nullptr);
+  // Each record of the run given to the first reference at its time that may be a candidate and whose
+  // eight the record can show, before the run's check gives the strobes to references
+  void guess_choices(size_t index);
   void late_incomplete(const Run& run, std::vector<DecisionResult>& results, const std::vector<uint64_t>& admit_high);
   void eight_in_range(Run& run, DecisionResult& result, size_t index) const;
   uint16_t open_admission(const Run& run, const std::vector<DecisionResult>& results, size_t index, uint64_t slot_cycle, uint64_t admit_high, bool strobe_seen,
                           bool spacing_kills) const;
 
   // CHECKS
-  void check_run(size_t index, bool final, bool expect_no_drops);
+  void check_run(size_t index, bool final, bool expect_no_drops, unsigned pass = 0);
   void check_counters(bool expect_flush_zero = true);
   void check_source_counters();
   // Expected discard counter of a source other than the reference source over the cycles [from, to) of a run:
@@ -773,6 +784,22 @@ class Bench {
     uint16_t conditions;
   };
   std::vector<OpenCause> open_causes_;
+  // Counters that another legal choice of eight may move, for references whose eights no record shows.
+  // Columns as in cond_counts_, with column 0 the no match count (raw for a condition), and each count moved
+  // at most once by each such reference.
+  struct OpenChoices {
+    uint64_t references = 0;
+    std::array<uint64_t, sched::kNumCauses + 3> down{};
+    std::array<uint64_t, sched::kNumCauses + 3> up{};
+    uint64_t dead_down = 0;  // of the sum of the dead counts
+    uint64_t dead_up = 0;
+    std::array<std::array<uint64_t, sched::kNumCauses + 3>, kConditions> condition_down{};
+    std::array<std::array<uint64_t, sched::kNumCauses + 3>, kConditions> condition_up{};
+    std::array<uint64_t, kConditions> condition_dead_down{};
+    std::array<uint64_t, kConditions> condition_dead_up{};
+  };
+  OpenChoices open_choices_;
+  uint64_t records_other_eights_ = 0;  // records of the checked runs with eights other than the oldest
   // Outcome of every reference of the last checked run that a counter set takes, for the statistics epochs. The
   // flushes of references before the last spill end of a run are counted nowhere and are left out.
   struct OutcomeEntry {
