@@ -273,12 +273,44 @@ start range after the covering frame of source 1, so the bit must be clear, and 
 model to decide every such reference.
 
 A source with more than eight primitives in the window may use any eight consecutive ones, and on the
-reference source they must hold the reference. The threshold flags follow the eight used. The record
-check accepts any such eight, but the decision model decides the flags of every reference from the
-oldest eight. It marks the threshold flags and the matched conditions that another legal choice would
-change as open, and the burst runs give the number of references with an open match as a figure. The
-bench does not yet follow these references as alternatives, so in a run with such references a failed
-outcome, counter or lost count check may come from the model's choice and not from the design.
+reference source they must hold the reference. The threshold flags follow the eight used. Without a
+given choice the decision model takes the oldest legal eight. It marks the threshold flags and the
+matched conditions that another legal choice would change as open, and it lists each other match
+such a choice gives, with the passes and the outcome that match would have.
+
+The top bench takes the eights from the records and decides each recorded reference with them. Each
+record is first given to the first reference at its time that may be a candidate and whose eight on
+the reference source can hold it, and the run is decided with those eights. When the check of the
+run then gives a strobe to another reference, the run is checked again with the eights moved, at most
+four times. The check fails a record whose eights are not consecutive entries of the window, or whose
+eight on the reference source leaves out the reference, so prescaler counts, candidates, admissions
+and lost counts follow every choice the records show.
+
+A reference whose eights no record shows keeps its other matches as alternatives:
+
+- Each counter that an alternative can move is checked within the model's count, less the references
+  that can lower it and plus those that can raise it. These are the no match and prescaled counts,
+  the dead counts and their sum, and per condition the raw, prescaled, accepted and dead counts. Each
+  such reference moves each count by one at most.
+- A candidate that an alternative takes away, or one that only an alternative gives, is a loss that
+  the lost counts of the records may or may not hold.
+- The bench follows such a candidacy only where it reserves nothing either way, that is where the
+  candidate dies at admission with cause late or spacing. A run fails as not followed when an open
+  candidacy may hold its slot, when a reference with an open match is judged before a run start, or
+  when an open match falls on a condition with PRESCALE above 1, because that count would be open for
+  every later reference.
+
+In ``top bursts_equal`` 5 records of seed 3 carry eights other than the oldest (none of seed 1). Of
+the references that no record shows, 676 of seed 3 and 80 of seed 1 have an open match, on condition 7
+(THRESHOLD1 of the reference source, prescale 1) alone, and both seeds pass. The burst runs give both
+numbers as figures. With the eight after the reference taken from each record of a truncated
+reference source, as a design that drops the reference would show it, both seeds fail the check of
+the eights. With the model made to take the eight after the reference on its own, seed 3 fails its
+record check on the matched conditions and seed 1 passes. The recorded references of seed 1 get the
+same matches from that eight, and the counts of the others are bounded around the model's own
+choice, so a wrong default shows only where it leaves those bounds. Without the alternatives, and
+with the records still followed, both seeds fail their lost counts as before (seed 3: record 90, 71
+against 72). None of these changes was kept.
 
 The merge checker and the start checker (``sgt_merge_checker``, ``sgt_merge_start_checker``) take
 the popped heads from one record per source (``sgt_merge_popped_record``), indexed by FIFO sequence

@@ -137,7 +137,7 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Bursts of 64 at the link's rate, L = 192 | no overflow, no late outcome | 0 overflow, 0 late | `make test` (`top bursts_link_rate`) |
 | Bursts of 64 one per cycle, no two in flight on one link, L = 192 | no overflow, no late outcome | 0 overflow, 0 late | `make test` (`top bursts_apart`) |
 | Bursts of 64 one per cycle, L = 192, 3 of 59 bursts overlapping on one link | no overflow, no late outcome | 0 overflow, 88 late of 14,577 references | `make test` (`top bursts` with every other check, `top bursts_late` known issue) |
-| Bursts of 64 at one time stamp, L = 192 | no overflow, no late outcome | 0 overflow, 208 late of 14,396 references | `make test` (`top bursts_equal_late` known issue, `top bursts_equal` known issue for its lost counts) |
+| Bursts of 64 at one time stamp, L = 192 | no overflow, no late outcome | 0 overflow, 208 late of 14,396 references | `make test` (`top bursts_equal_late` known issue, `top bursts_equal` with every other check) |
 | Watermark lag of a 64-primitive burst, worst (link rate, one per cycle, one time stamp) | | 81, 145, 166 cycles | `make test` (`frontend burst_lag`) |
 | Coincidence efficiency, plateau, sweep in six shards with reference times at every fine phase and every cycle of a compare block | > 0.999 | 1.000 in the two shards that hold the window, 0.000 outside it in every shard, with 3,244 pairs reaching a neighbouring compare block (every step has some), 124 primitives in the window and 730 past its edge in that block | `make test` (`top efficiency +shard=K/6`) |
 | Coincidence efficiency, edge width | <= 1 fine step | 1 fine step at each edge (dt -17 to -16 and +16 to +17) | `make test` (`top efficiency +shard=K/6`) |
@@ -185,17 +185,6 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   `doc/design/link_rx.rst`. The zero late figure of each shape is a listed test of its own
   (`top bursts_late`, `top bursts_equal_late`), and `top bursts` and `top bursts_equal` make every
   other check of the same runs, with the late outcomes checked against the model.
-- `top bursts_equal` fails on its lost counts because the model takes one choice of eight as certain.
-  The interface leaves open which eight of more than eight primitives in a window are used, and the
-  model takes the oldest, while the design's records also carry the eight from the second entry on
-  (5 of 29 truncated windows in the records of seed 3), all of them legal. In 676 references of seed 3
-  (80 of seed 1) another legal choice changes the THRESHOLD1 flag of the reference source and so the
-  match of condition 7, which has a prescale of 1. That condition alone differs from the model (seed
-  3: RAW 1,090 against 1,092 and PRESCALED 4,578 against 4,570, seed 1: RAW 6,937 against 6,940 and
-  PRESCALED 2,379 against 2,377), and the lost counts of the records fall one below the model's
-  (seed 3: record 90, strobe at now 0x87db6f3b, 71 against 72, seed 1: record 1090, strobe at now
-  0x9f2e3546, 1,004 against 1,005). The bench does not yet follow such references as alternatives
-  through admission, so the run cannot be decided.
 - `top efficiency_late_768` (`make long`) has not been run since the efficiency sweeps take their
   reference times at every fine phase. It simulates about 8.3 million cycles, which this bench
   runs at about 130 cycles a second, so the hw = 768 plateau and edges are not measured on the
