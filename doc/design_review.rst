@@ -95,8 +95,8 @@ the top ports of the Central build.
        which then dies late at L = 192.
      - medium
      - Discard runs ahead against the next committed reference and reads two entries per cycle.
-     - top bench: ``bursts_link_rate``, ``bursts_apart``, ``bursts_9600``; ``bursts`` (two bursts in
-       flight on one source) and ``bursts_equal`` still lose references at L = 192 and are listed
+     - top bench: ``bursts_link_rate``, ``bursts_apart``, ``bursts_9600``; ``bursts_late`` (two bursts in
+       flight on one source) and ``bursts_equal_late`` still lose references at L = 192 and are listed
        known issues
    * - 11
      - The record header fields need more than four beats.

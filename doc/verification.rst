@@ -306,11 +306,11 @@ the references that no record shows, 676 of seed 3 and 80 of seed 1 have an open
 numbers as figures. With the eight after the reference taken from each record of a truncated
 reference source, as a design that drops the reference would show it, both seeds fail the check of
 the eights. With the model made to take the eight after the reference on its own, seed 3 fails its
-record check on the matched conditions and seed 1 passes. The recorded references of seed 1 get the
-same matches from that eight, and the counts of the others are bounded around the model's own
-choice, so a wrong default shows only where it leaves those bounds. Without the alternatives, and
-with the records still followed, both seeds fail their lost counts as before (seed 3: record 90, 71
-against 72). None of these changes was kept.
+record check on the matched conditions and seed 1 passes. The counts of unrecorded references are
+bounded around the model's own choice, so a wrong default shows only where it leaves those bounds,
+and the bounds are wide where many references are open (condition 7 raw 735 to 1,411 at seed 3).
+Without the alternatives, and with the records still followed, both seeds fail their lost counts
+(seed 3: record 90, 71 against 72).
 
 The merge checker and the start checker (``sgt_merge_checker``, ``sgt_merge_start_checker``) take
 the popped heads from one record per source (``sgt_merge_popped_record``), indexed by FIFO sequence

@@ -185,6 +185,11 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   `doc/design/link_rx.rst`. The zero late figure of each shape is a listed test of its own
   (`top bursts_late`, `top bursts_equal_late`), and `top bursts` and `top bursts_equal` make every
   other check of the same runs, with the late outcomes checked against the model.
+- The interface leaves open which eight of more than eight primitives in a window are used. The top
+  bench follows the eights that the records show and bounds the counts of references that no record
+  shows by one per open reference, so those bounds are wide where many references are open
+  (condition 7 raw 735 to 1,411 in `top bursts_equal` seed 3), and a wrong default choice of the
+  model shows only where it leaves them (`doc/verification.rst`).
 - `top efficiency_late_768` (`make long`) has not been run since the efficiency sweeps take their
   reference times at every fine phase. It simulates about 8.3 million cycles, which this bench
   runs at about 130 cycles a second, so the hw = 768 plateau and edges are not measured on the
