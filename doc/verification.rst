@@ -523,6 +523,10 @@ end and after the wait. In every counter set they read, both tests also check th
 equal no match plus prescaled plus accepted plus dead, and the raw count of each condition its
 prescaled, accepted and dead counts together.
 
+A trigger released in the cycle before the run start pulse goes out with its strobe, and those released in
+that cycle or later are flushed. The pulse is the cycle in which ``run_start_i`` is high, or for the
+command the cycle in which its write takes effect, the cycle before PREADY.
+
 The model leaves an outcome out of its epoch's bank when it comes after the latch that replaced the bank.
 A test fails as a stimulus the model cannot decide when an outcome of a bank it reads has a cycle range
 within 4 cycles of that latch, or when the bank latched at a run start has a candidate that the model
