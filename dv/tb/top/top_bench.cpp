@@ -19,7 +19,8 @@ void Bench::step() {
   }
 
   // Run start timing: run_start_i in cycle c, now equals the preset in c + 2
-  const bool pulse = start_pulse_;
+  const bool pin_pulse = start_pulse_;
+  const bool pulse = pin_pulse || cycle == command_start_at_;
   start_pulse_ = false;
   const bool masked = !in_reset && cycle >= run_start_cycle_ && cycle < run_start_cycle_ + 2 && !runs_.empty() &&
                       runs_.back().start_cycle > cycle;
@@ -74,7 +75,7 @@ void Bench::step() {
   // Inputs
   top->clk_i = 0;
   top->rst_ni = rst_low_ ? 0 : 1;
-  top->run_start_i = pulse ? 1 : 0;
+  top->run_start_i = pin_pulse ? 1 : 0;
   uint32_t ctrl = 0;
   const uint32_t valid = sgt_tb::put_link_words(words.data(), kSources, top->link_data_i, &ctrl);
   top->link_valid_i = static_cast<uint16_t>(valid);

@@ -575,6 +575,31 @@ class Bench {
     now_known = true;
   }
 
+  // Run start by the RUN_START command. Its write takes effect in the cycle before PREADY, which comes in the
+  // third access cycle, and now equals the preset as for run_start_i high in that cycle, so the bench models it
+  // as that pulse without driving the pin.
+  void run_start_command(uint64_t preset) {
+    const uint64_t pulse = cycle + 2;  // setup in this cycle, PREADY in cycle + 3
+    if (!runs_.empty()) {
+      Run& ended = runs_.back();
+      ended.end_cycle = pulse;
+      ended.decision.run_end(pulse);
+      for (auto& entry : ended.decision_from) entry.second.run_end(pulse);
+    }
+    run_start_cycle_ = pulse;
+    rejoin_at_.fill(0);
+    pending_preset_ = preset & kCoarseMask;
+    command_start_at_ = pulse;
+    write(SGT_COMMAND, SGT_COMMAND_RUN_START);
+    command_start_at_ = ~0ULL;
+    if (runs_.back().start_cycle != cycle)
+      fail(stimulus + ", RUN_START command written from cycle " + std::to_string(pulse - 2),
+           "PREADY in the third access cycle, cycle " + std::to_string(pulse + 1),
+           "the write ended in cycle " + std::to_string(cycle - 1));
+    now = pending_preset_;
+    now_known = true;
+  }
+
   // PRESET is static, so the run is stopped around the write.
   void set_preset(uint64_t preset) {
     write(SGT_CONTROL, 0);
@@ -885,6 +910,7 @@ class Bench {
   bool start_pulse_ = false;
   uint64_t run_start_cycle_ = 0;
   uint64_t pending_preset_ = 0;
+  uint64_t command_start_at_ = ~0ULL;  // cycle that stands for run_start_i of a RUN_START command
 
   // monitors
   sgt_tb::StreamMonitor stream_;
