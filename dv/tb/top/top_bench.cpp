@@ -296,6 +296,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
   open_causes_.clear();
   open_choices_ = OpenChoices{};
   outcome_log_.clear();
+  tail_lost_log_.clear();
   sched::Timeline timeline;
   timeline.configure(set.spacing);
   timeline.run_start();
@@ -973,8 +974,10 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
       // Outcomes of the bank latched at the run start, each decided when it comes well before the run start
       const bool reached = i < run.admit_ranges.size() && run.admit_ranges[i].high + kNearEnd < run.end_cycle;
       auto log_tail = [&](int kind, int cause, bool known) {
-        if (live)
-          outcome_log_.push_back({t, kind, cause, result.matched, result.accepted, 0, run.end_cycle, run.end_cycle, !known});
+        const uint64_t stage_high = i < run.admit_ranges.size() ? run.admit_ranges[i].high : run.end_cycle;
+        const OutcomeEntry entry{t, kind, cause, result.matched, result.accepted, 0, run.end_cycle, run.end_cycle,
+                                 !known, run.horizon_cycle[i], stage_high};
+        (live ? outcome_log_ : tail_lost_log_).push_back(entry);
       };
       if (live)
         for (int c = 0; c < kConditions; ++c) tally.tail_matched[c] += (result.matched >> c) & 1u;
@@ -1723,9 +1726,12 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
       }
       ++open_choices_.references;
     }
+    const uint64_t stage_low = decided ? run.horizon_cycle[i] : outcome_cycle;
+    const uint64_t stage_high =
+        decided ? std::max(admit_bound[i], i < run.admit_ranges.size() ? run.admit_ranges[i].high : 0) : outcome_latest;
     outcome_log_.push_back({t, kind, cause, result.matched, result.accepted,
                             static_cast<uint16_t>(kind == 3 && cause >= 0 && causes & ~(1u << cause) ? causes : 0),
-                            outcome_cycle, outcome_latest, !result.alternatives.empty()});
+                            outcome_cycle, outcome_latest, !result.alternatives.empty(), stage_low, stage_high});
     if (!live) {
       outcome_counts_ = saved_outcomes;
       dead_ = saved_dead;

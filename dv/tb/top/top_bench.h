@@ -837,8 +837,13 @@ class Bench {
     uint64_t outcome_cycle;   // earliest cycle of the outcome: the slot of an admitted candidate, else its coverage
     uint64_t outcome_latest;  // latest cycle of the outcome: the slot, else the latest admission
     bool undecided = false;   // a run start may have cut it, or the stimulus leaves its outcome open
+    uint64_t stage_low = 0;              // earliest cycle of its condition-stage counts
+    uint64_t stage_high = ~uint64_t{0};  // and the latest
   };
   std::vector<OutcomeEntry> outcome_log_;
+  // References of an ended run before its last spill end whose candidates met the run start. Their
+  // condition-stage counts went to their epoch and their flush is counted nowhere.
+  std::vector<OutcomeEntry> tail_lost_log_;
   bool spill_active_ = false;
 
   // per strobe: expected record, window contents and reference source
