@@ -91,7 +91,7 @@ Tests
        ``bursts_equal_late``, ``inhibit``, ``apb_limits``, ``bursts_link_rate``, ``bursts_apart``, ``ctrl_registers``,
        ``ctrl_commit``, ``ctrl_bank``, ``linkfail_192``, ``linkfail_9600``, ``efficiency_late``,
        ``spill_commit``, ``spill_commit_held``, ``spill_write_refused``, ``spill_edges``, ``spill_bank``,
-       ``spill_reset``, ``flush_bank_epoch``, ``bank_replaced_spills``, ``commit_all_late``,
+       ``spill_reset``, ``flush_bank_epoch``, ``bank_replaced_spills``, ``stats_random``, ``commit_all_late``,
        ``reconcile_192``, ``reconcile_9600``, ``choke_edges``, ``emu_depth1``, ``emu_drop_worked``,
        ``emu_drop_after_empty``, ``settings_pending``, ``emu_over_full``,
        ``lock_slot``, ``reset_choke``, ``special_each``, ``random_rate``, ``calib_limits``,
@@ -522,6 +522,27 @@ earlier spills', and the live set those after its end. STATUS[3] and STATUS[4] a
 end and after the wait. In every counter set they read, both tests also check that the references
 equal no match plus prescaled plus accepted plus dead, and the raw count of each condition its
 prescaled, accepted and dead counts together.
+
+``stats_random`` draws L from 192 to 9,600, SPACING from 6 to 255 (log-uniform), three to five sources
+and three to six conditions with PRESCALE 1 to 4, and it toggles choke and error inputs 0 to 3, each
+high for 300 to 1,800 cycles and low for 1,500 to 7,500. The reference rate is 0.3 / SPACING a cycle
+(0.003 to 0.05), so that specials find free slots. Spills of L / 8 to about 2 L, bursts of two to four
+spills shorter than L / 2, quiet gaps and up to three run starts (two in three by the RUN_START command,
+each after at least 600 quiet cycles) come in random order over 160,000 cycles. Every counter of the live
+set or the bank is read at random times, including while the bank is not ready, right before and after
+a run start, and with the spill stop placed inside the reads. Each read is checked against the set it
+saw in its cycle (both sets when it lies within 2 cycles of a latch). The model counts an event of a
+port cycle in a read whose PREADY comes more than 8 cycles later and allows it from 4 cycles before, and
+a condition-stage count anywhere between the reference's coverage and its latest admission. The interface
+gives no latency from an event to a register read, and a frame's count is not yet seen 5 cycles after its
+trailer. Merged choke and error announcements come from the inputs and the placements seen, and a merge
+within 3 cycles of a placement of its type is left open. STATUS[3] is checked where the model decides it
+(clear while an outcome of the bank's epoch is still to come, set 256 cycles after the last one), and
+STATUS[4] follows every possible read state of the bank. The identity is checked in every bank read with
+STATUS[3] set before and after it and in every live read with no outcome of its epoch in flight. At seeds 1
+to 4 we check 19,280 to 28,438 counter reads, of which all but 45 to 125 have one exact value, the identity
+in 9 to 25 images and STATUS[3] in 138 to 235 reads. Between 3 and 16 banks are replaced before they are
+ready, and 21 to 1,924 candidates die of choke or error.
 
 A trigger released in the cycle before the run start pulse goes out with its strobe, and those released in
 that cycle or later are flushed. The pulse is the cycle in which ``run_start_i`` is high, or for the

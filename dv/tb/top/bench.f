@@ -15,6 +15,7 @@ dv/tb/top/tests_ctrl.cpp
 dv/tb/top/tests_throttle.cpp
 dv/tb/top/tests_special.cpp
 dv/tb/top/tests_discard.cpp
+dv/tb/top/tests_stats.cpp
 dv/model/throttle_model.cpp
 dv/model/special_model.cpp
 dv/model/stats_model.cpp
