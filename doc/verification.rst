@@ -542,7 +542,9 @@ STATUS[4] follows every possible read state of the bank. The identity is checked
 STATUS[3] set before and after it and in every live read with no outcome of its epoch in flight. At seeds 1
 to 4 we check 19,280 to 28,438 counter reads, of which all but 45 to 125 have one exact value, the identity
 in 9 to 25 images and STATUS[3] in 138 to 235 reads. Between 3 and 16 banks are replaced before they are
-ready, and 21 to 1,924 candidates die of choke or error.
+ready, and 21 to 1,924 candidates die of choke or error. We ran seeds 1 and 2 with the model's bank of a
+spill end taking no outcome after its latch, and both failed at the first bank read while it was not ready
+(seed 1 with an accepted and two choke deaths counted after the spill end).
 
 A trigger released in the cycle before the run start pulse goes out with its strobe, and those released in
 that cycle or later are flushed. The pulse is the cycle in which ``run_start_i`` is high, or for the
