@@ -186,6 +186,10 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   `doc/design/link_rx.rst`. The zero late figure of each shape is a listed test of its own
   (`top bursts_late`, `top bursts_equal_late`), and `top bursts` and `top bursts_equal` make every
   other check of the same runs, with the late outcomes checked against the model.
+- The interface gives no cycle at which a register read shows a counter's event. The top bench
+  takes a count as certain in a read whose PREADY comes more than 8 cycles after the event's port
+  cycle and allows it from 4 cycles before (`top stats_random`), so a counter that shows its event
+  late within that span is not found.
 - The interface leaves open which eight of more than eight primitives in a window are used. The top
   bench follows the eights that the records show and bounds the counts of references that no record
   shows by one per open reference, so those bounds are wide where many references are open
