@@ -201,6 +201,7 @@ void Bench::update_models(const std::array<PhyWord, kSources>& words, bool run_s
     if (words[s].valid && words[s].ctrl && (words[s].data >> 28) == 0x1) header_cycle_[s] = cycle;
     FrontInputs inputs;
     inputs.run_start = run_start_model;
+    inputs.preset = current.preset;
     inputs.now = now;
     inputs.valid = words[s].valid;
     inputs.ctrl = words[s].ctrl;
