@@ -135,6 +135,13 @@ class ScriptSource {
   void silence(uint64_t from, uint64_t until) { silences_.push_back({from, until}); }
   // Primitives go out up to lead cycles before their coarse time
   void set_lead(uint64_t lead) { lead_ = lead; }
+  // Primitives go out lag cycles after their coarse time, and the watermark trails now by as much but
+  // never falls below the given coarse time
+  void set_lag(uint64_t lag, uint64_t floor) {
+    lag_ = lag;
+    floor_ = floor;
+    floor_set_ = true;
+  }
   // Idle cycles before a heartbeat frame
   void set_idle_limit(unsigned cycles) { idle_limit_ = cycles; }
   size_t queued() const { return queue_.size(); }
@@ -147,8 +154,9 @@ class ScriptSource {
       uint64_t held_from = ~0ULL;
       for (const Hold& hold : holds_)
         if (now < hold.until) held_from = std::min(held_from, hold.from);
+      const uint64_t reach = now + lead_ - lag_;
       std::vector<PhyPrim> prims;
-      while (!queue_.empty() && prims.size() < 14 && (queue_.front().time >> 8) <= now + lead_ &&
+      while (!queue_.empty() && prims.size() < 14 && (queue_.front().time >> 8) <= reach &&
              (queue_.front().time >> 8) < held_from) {
         prims.push_back(queue_.front());
         queue_.pop_front();
@@ -158,7 +166,8 @@ class ScriptSource {
         return word;
       }
       // every later primitive is at or after the next queued one and after the lead
-      uint64_t watermark = ((now + lead_ + 1) << 8) & kTimeMask;
+      uint64_t watermark = ((reach + 1) << 8) & kTimeMask;
+      if (floor_set_ && tdiff(watermark, floor_ << 8) < 0) watermark = (floor_ << 8) & kTimeMask;
       if (!queue_.empty() && tdiff(queue_.front().time, watermark) < 0) watermark = queue_.front().time;
       if (held_from != ~0ULL && tdiff(held_from << 8, watermark) < 0) watermark = held_from << 8;
       for (PhyPrim& prim : prims) prim.time = (prim.time - static_cast<uint64_t>(offset_)) & kTimeMask;
@@ -184,6 +193,9 @@ class ScriptSource {
   uint16_t seq_ = 0;
   unsigned idle_ = 0;
   uint64_t lead_ = 0;
+  uint64_t lag_ = 0;
+  uint64_t floor_ = 0;
+  bool floor_set_ = false;
   unsigned idle_limit_ = 16;
   struct Hold {
     uint64_t from;
