@@ -103,7 +103,8 @@ Tests
        ``bursts_accept_all``, ``bursts_accept_all_9600``, ``capture_full``, ``gate_latency_192``,
        ``late_discard_both_sides``, ``late_discard_run_start``, ``late_discard_disable``,
        ``late_discard_second_rejoin``, ``late_discard_raise``, ``late_discard_waiting``,
-       ``late_discard_third_declaration``, ``special_choke_same_cycle``, ``truncated_eight_commit``,
+       ``late_discard_third_declaration``, ``late_rejoin_lag``, ``late_discard_after_rejoin``,
+       ``late_random_silences``, ``special_choke_same_cycle``, ``truncated_eight_commit``,
        and in ``make long`` ``efficiency_late_768`` and
        ``random_rate_long``
    * - ``emu``
@@ -480,6 +481,29 @@ the six of the second period dropped). With the drop left out of the model the t
 fails, and with the old count ranges the waiting test expects 847 at the read and fails. The 473 counts
 in the 252 cycles from the earliest possible first count show a catch-up pace below two a cycle in the
 design.
+
+``late_random_silences`` enables four to eight sources at random indices, one of them the reference
+source, each with its own arrival lag, OFFSET, HALF_WIDTH and LATE_TIMEOUT. The reference source arrives
+2 cycles after its times and the others 10 to 309 cycles after theirs, and every timeout is at least the
+source's lag plus 250 cycles (for the reference source, the largest lag plus 300). Four conditions
+require or veto the presence and THRESHOLD0 flags of the other sources, and a fifth, prescaled by 3,
+vetoes the THRESHOLD1 flag of the reference source. Over 100,000 cycles, groups of one to three other
+sources fall silent with overlapping silences, some shorter than the timeout less the lag and 200 cycles
+and some longer than the timeout by 200 cycles or more. In one group the reference source falls silent
+alone for longer than its own timeout. A silence either loses its primitives or sends them when it ends.
+A late backlog is sent in full frames whose watermarks lie more than the timeout plus 150 cycles behind,
+up to the frame that rejoins the source, and the rest of the backlog follows the rejoin below the cutoff.
+The primitives between the two parts are lost, and so is a backlog too short to fill one frame before the
+rejoin. The test reads SOURCE_STATUS 16 cycles after every declaration and 2 cycles after every rejoin of
+the model, and compares every record, strobe, outcome, condition and source counter with the model, the
+discard counter of every source included.
+
+The bench bounds C and the first reference that sees a rejoined source by the watermarks at the rejoin,
+so the stimulus keeps clear of both bounds. The reference source sends nothing from the largest lag plus
+400 cycles before a return to 300 cycles after the rejoin. No rejoin comes while another source of its
+group is silent and not yet surely late, or within 550 cycles of another source's return, because the
+frontier floor then takes that source's old watermark. No primitive is due in the 40 cycles before a
+silence, so that a frame still on the link when the silence starts holds back nothing of it.
 
 ``run_start_open`` checks the flush counts. It starts four new runs in traffic at L of 2,400 to 4,000,
 while the slots of the old run are still pending, and raises the reference source to 0.3 primitives a

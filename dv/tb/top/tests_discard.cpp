@@ -734,6 +734,314 @@ void test_late_discard_after_rejoin(Bench& bench) {
   bench.pass();
 }
 
+// RANDOM SILENCES ON MANY SOURCES
+
+constexpr double kSilenceReferenceRate = 0.04;
+constexpr double kSilenceRate = 0.05;
+constexpr uint64_t kSilenceReferenceLag = 2;
+constexpr uint64_t kSilenceSpan = 100000;     // cycles of the run in which silences start
+constexpr uint64_t kSilenceWarmUp = 2000;     // healthy cycles before the first silence
+constexpr uint64_t kSilenceShortSlack = 200;  // a short silence ends this far inside LATE_TIMEOUT less the lag
+constexpr uint64_t kSilenceLongSlack = 200;   // a long silence lasts this far beyond LATE_TIMEOUT at least
+constexpr uint64_t kSilenceGuard = 40;        // cycles without primitives due before a silence
+constexpr uint64_t kFrameCycles = 32;         // link cycles of a full frame
+constexpr uint64_t kBacklogClear = 150;       // cycles by which a held-back watermark misses or meets LATE_TIMEOUT
+constexpr uint64_t kFirstFrame = 60;          // cycles after a silence without primitives before the next one
+constexpr uint64_t kQuietBefore = 400;        // reference cycles without primitives before a return, beyond the lag
+constexpr uint64_t kQuietAfter = 300;         // and after the rejoin
+constexpr uint64_t kOffsetMost = 2457600;     // fine steps
+
+struct Silence {
+  int source;
+  uint64_t from;  // now of the first silent cycle
+  uint64_t until;
+  bool late;  // long enough for a late declaration
+  bool held;  // the primitives of the silence follow it
+  uint64_t drop_from = 0;  // fine times of the primitives left out
+  uint64_t drop_until = 0;
+  uint64_t frames = 0;  // held-back frames up to the one that rejoins the source
+};
+
+struct TimedPrim {
+  uint64_t time;
+  uint16_t payload;
+};
+
+// A held-back late period sends its oldest primitives in full frames, each with the next held-back time as
+// watermark, more than LATE_TIMEOUT old. Primitives from there up to the first that is within LATE_TIMEOUT
+// of the frame that carries it as watermark are left out, so exactly that frame rejoins the source, and
+// the rest of the backlog follows the rejoin below the cutoff. With fewer than 14 old primitives the silence
+// sends nothing of what it held back.
+void shape_silence(Silence& silence, const std::vector<TimedPrim>& prims, uint64_t lag, uint64_t timeout,
+                   uint64_t clear) {
+  const uint64_t old_limit = silence.until - std::max(timeout + kBacklogClear, clear);
+  std::vector<uint64_t> old;
+  for (const TimedPrim& prim : prims) {
+    const uint64_t sent = (prim.time >> 8) + lag;
+    if (sent >= silence.from && sent < silence.until && (prim.time >> 8) < old_limit) old.push_back(prim.time);
+  }
+  const size_t kept = old.size() / kFramePrims * kFramePrims;
+  if (!silence.held || kept == 0) {
+    silence.held = false;
+    silence.drop_from = (silence.from - lag) << 8;
+    silence.drop_until = (silence.until + (silence.late ? kFirstFrame : 0) - lag) << 8;
+    return;
+  }
+  silence.frames = kept / kFramePrims;
+  silence.drop_from = kept < old.size() ? old[kept] : old_limit << 8;
+  silence.drop_until = (silence.until + kFrameCycles * silence.frames + kBacklogClear - timeout) << 8;
+}
+
+// Four to eight sources with different arrival lags, offsets, LATE_TIMEOUT values and half-widths. The
+// reference source arrives first. Groups of one to three other sources fall silent with overlapping silences
+// shorter or longer than their timeouts, and the reference source falls silent alone for longer than its
+// own. A silence holds its primitives back or loses them. The bench takes the reference source's watermark
+// at a rejoin as the first reference that sees the source rejoined, so the reference source sends nothing
+// from the largest lag plus 400 cycles before each return to 300 cycles after the rejoin.
+void test_late_random_silences(Bench& bench) {
+  const int count = 4 + static_cast<int>(draw(bench.rng, 5));
+  std::vector<int> order(kSources);
+  for (int s = 0; s < kSources; ++s) order[s] = s;
+  std::shuffle(order.begin(), order.end(), bench.rng);
+  std::vector<int> sources(order.begin(), order.begin() + count);
+  const int ref = sources.front();
+  std::vector<int> others(sources.begin() + 1, sources.end());
+
+  // Lags, offsets, timeouts and half-widths
+  Settings set;
+  set.preset = 0x40000000 + (draw(bench.rng, 1u << 16) << 12);
+  set.ref_source = ref;
+  set.link_timeout = 1u << 20;
+  std::array<uint64_t, kSources> lag{};
+  uint64_t lag_most = kSilenceReferenceLag;
+  for (int s : others) {
+    lag[s] = 10 + draw(bench.rng, 300);
+    lag_most = std::max(lag_most, lag[s]);
+  }
+  lag[ref] = kSilenceReferenceLag;
+  const uint32_t widths[] = {64, 128, 256, 512, 768};
+  uint32_t timeout_most = 0;
+  for (int s : sources) {
+    set.enable[s] = true;
+    set.offset[s] = static_cast<int64_t>(draw(bench.rng, 2 * kOffsetMost + 1)) - static_cast<int64_t>(kOffsetMost);
+    set.half_width[s] = widths[draw(bench.rng, 5)];
+    const uint64_t floor = s == ref ? lag_most + 300 : lag[s] + 250;
+    set.late_timeout[s] = static_cast<uint32_t>(std::max<uint64_t>(192, floor + draw(bench.rng, 400)));
+    timeout_most = std::max(timeout_most, set.late_timeout[s]);
+  }
+  set.latency = static_cast<uint32_t>(std::min<uint64_t>(9600, timeout_most + lag_most + 800));
+
+  // Conditions on the other sources
+  const int last = others.back() != others[2] ? others.back() : others[0];
+  set.thresh0[others[2]] = 0x8000;
+  set.thresh1[ref] = 0xC000;
+  for (int c = 0; c < 5; ++c) set.cond[c].enable = true;
+  set.cond[0].prescale = 3;
+  set.set_code(0, SGT_FLAG_THRESH1(ref), SGT_CODE_VETO);
+  set.set_code(1, SGT_FLAG_PRESENCE(others[0]), SGT_CODE_REQUIRE);
+  set.set_code(2, SGT_FLAG_PRESENCE(others[1]), SGT_CODE_VETO);
+  set.set_code(3, SGT_FLAG_THRESH0(others[2]), SGT_CODE_REQUIRE);
+  set.set_code(3, SGT_FLAG_PRESENCE(last), SGT_CODE_VETO);
+  set.set_code(4, SGT_FLAG_PRESENCE(others[0]), SGT_CODE_REQUIRE);
+  set.set_code(4, SGT_FLAG_PRESENCE(others[1]), SGT_CODE_REQUIRE);
+  set.cond[4].prescale = 2;
+
+  bench.reset();
+  bench.configure(set);
+  bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+  for (int s : sources) {
+    bench.make_script(s);
+    bench.script[s]->set_lag(lag[s], set.preset);
+  }
+  bench.follow_rejoins = true;
+  bench.follow_copies_ = true;
+  bench.run_start(set.preset);
+  bench.start_sources();
+  const uint64_t start = bench.now;
+  const uint64_t end = start + kSilenceSpan + 6000;
+
+  // Silences in groups, the reference source's alone in the second to fourth group
+  struct Span {
+    uint64_t from;
+    uint64_t until;
+  };
+  std::vector<Silence> silences;
+  const uint64_t ref_group = 1 + draw(bench.rng, 3);
+  uint64_t cursor = start + kSilenceWarmUp;
+  for (uint64_t group = 0; cursor < start + kSilenceSpan; ++group) {
+    std::vector<int> members = {ref};
+    if (group != ref_group) {
+      members = others;
+      std::shuffle(members.begin(), members.end(), bench.rng);
+      members.resize(std::min<size_t>(members.size(), 1 + draw(bench.rng, 3)));
+    }
+    std::vector<Silence> group_silences;
+    for (int s : members) {
+      const uint64_t timeout = set.late_timeout[s];
+      const uint64_t short_most =
+          timeout > lag[s] + kSilenceShortSlack + 100 ? timeout - lag[s] - kSilenceShortSlack : 0;
+      Silence silence;
+      silence.source = s;
+      silence.from = cursor + draw(bench.rng, 400);
+      silence.late = s == ref || short_most == 0 || draw(bench.rng, 3) != 0;
+      const uint64_t length =
+          silence.late ? timeout + kSilenceLongSlack + draw(bench.rng, 1200) : 100 + draw(bench.rng, short_most - 99);
+      silence.until = silence.from + length;
+      silence.held = draw(bench.rng, 2) == 0;
+      group_silences.push_back(silence);
+    }
+
+    // The bench bounds the cutoff of a late period by the watermarks of the other sources at its rejoin, so
+    // no rejoin may come while another member is silent and not yet surely late, or near another rejoin.
+    // A long silence that would is lengthened past it.
+    for (bool moved = true; moved;) {
+      moved = false;
+      for (Silence& silence : group_silences) {
+        if (!silence.late) continue;
+        for (const Silence& other : group_silences) {
+          if (&other == &silence) continue;
+          const uint64_t timeout = set.late_timeout[other.source];
+          std::vector<Span> busy = {{other.from - 100, other.late ? other.from + timeout + 150 : other.until + 400}};
+          if (other.late) busy.push_back({other.until - 150, other.until + 500});
+          for (const Span& span : busy) {
+            if (silence.until + 400 < span.from || silence.until > span.until + 100) continue;
+            silence.until = span.until + 250;
+            moved = true;
+          }
+        }
+      }
+    }
+    uint64_t group_end = cursor;
+    for (const Silence& silence : group_silences) {
+      silences.push_back(silence);
+      group_end = std::max(group_end, silence.until + 1500 + lag_most);
+    }
+    cursor = group_end + draw(bench.rng, 500);
+  }
+
+  // Primitives, with what the silences leave out
+  std::array<std::vector<TimedPrim>, kSources> prims;
+  uint16_t payload = 0;
+  for (int s : sources) {
+    const double rate = s == ref ? kSilenceReferenceRate : kSilenceRate;
+    for (uint64_t coarse = start + 100; coarse < end; ++coarse)
+      if (draw(bench.rng, 1000) < static_cast<uint64_t>(rate * 1000))
+        prims[s].push_back({fine(coarse, static_cast<int64_t>(draw(bench.rng, 256))),
+                            static_cast<uint16_t>(draw(bench.rng, 1u << 16))});
+  }
+  std::vector<Span> quiet;
+  for (Silence& silence : silences) {
+    const int s = silence.source;
+    bench.script[s]->silence(silence.from, silence.until);
+    if (!silence.late) {
+      if (!silence.held) {
+        silence.drop_from = (silence.from - lag[s]) << 8;
+        silence.drop_until = (silence.until - lag[s]) << 8;
+      }
+      continue;
+    }
+    shape_silence(silence, prims[s], lag[s], set.late_timeout[s], lag_most + 350);
+    const uint64_t rejoin = silence.until + kFrameCycles * (silence.frames + 1);
+    if (s == ref)
+      silence.drop_until = std::max(silence.drop_until, (rejoin + kQuietAfter) << 8);
+    else
+      quiet.push_back({silence.until - lag_most - kQuietBefore, rejoin + kQuietAfter});
+  }
+  for (int s : sources) {
+    for (const TimedPrim& prim : prims[s]) {
+      const uint64_t sent = (prim.time >> 8) + lag[s];
+      bool left_out = false;
+      for (const Silence& silence : silences) {
+        if (silence.source != s) continue;
+        left_out = left_out || (tdiff(prim.time, silence.drop_from) >= 0 && tdiff(prim.time, silence.drop_until) < 0);
+        left_out = left_out || (sent + kSilenceGuard >= silence.from && sent < silence.from);
+      }
+      for (const Span& span : quiet)
+        left_out = left_out || (s == ref && (prim.time >> 8) >= span.from && (prim.time >> 8) < span.until);
+      if (!left_out) bench.script[s]->add(prim.time, prim.payload);
+    }
+  }
+
+  std::ostringstream text;
+  text << "reference source " << ref << " (HALF_WIDTH " << set.half_width[ref] << ", LATE_TIMEOUT "
+       << set.late_timeout[ref] << ", lag " << lag[ref] << ", OFFSET " << set.offset[ref] << ") at 4% a cycle";
+  for (int s : others)
+    text << ", source " << s << " (" << set.half_width[s] << ", " << set.late_timeout[s] << ", lag " << lag[s] << ", "
+         << set.offset[s] << ")";
+  text << " at 5%, L " << set.latency << ", preset " << hex(set.preset) << ", start " << hex(start)
+       << ", silences";
+  for (const Silence& silence : silences)
+    text << " " << silence.source << ":{start + " << silence.from - start << "}+" << silence.until - silence.from
+         << (silence.late ? " long" : " short")
+         << (silence.held ? " held back in " + std::to_string(silence.frames) + " old frames" : "");
+  bench.stimulus = text.str();
+
+  // Late flags some cycles after each declaration and rejoin of the model
+  struct StatusRead {
+    uint64_t at;
+    int source;
+    bool late;
+  };
+  std::vector<StatusRead> reads;
+  std::array<bool, kSources> late_before{};
+  uint64_t status_reads = 0;
+  const Run& run = bench.runs_.back();
+  while (bench.now < end) {
+    bench.run(1);
+    for (int s : sources) {
+      const bool late = run.decision.is_late(s);
+      if (late != late_before[s]) reads.push_back({bench.cycle + (late ? 16 : 2), s, late});
+      late_before[s] = late;
+    }
+    if (!reads.empty() && reads.front().at <= bench.cycle) {
+      const StatusRead due = reads.front();
+      reads.erase(reads.begin());
+      const std::string when = due.late ? "16 cycles after its declaration" : "2 cycles after its rejoin";
+      expect_late_status(bench, due.source, due.late, when);
+      ++status_reads;
+    }
+  }
+  bench.drain();
+
+  // Every long silence a late period ended by a rejoin
+  uint64_t periods = 0;
+  uint64_t counted = 0;
+  for (int s : sources) {
+    uint64_t long_silences = 0;
+    for (const Silence& silence : silences) long_silences += silence.source == s && silence.late;
+    const auto& episodes = run.decision.late_episodes(s);
+    bool rejoined = episodes.size() == long_silences;
+    for (const sgt_model::DecisionLateEpisode& episode : episodes) {
+      rejoined = rejoined && episode.rejoined;
+      std::printf("source %d declared late in cycle %" PRIu64 ", rejoining commit in cycle %" PRIu64 " (model)\n", s,
+                  episode.declared_cycle, episode.rejoin_cycle);
+    }
+    if (!rejoined)
+      bench.fail(bench.stimulus, "one late period of source " + std::to_string(s) + " for each of its " +
+                                     std::to_string(long_silences) + " long silences, each ended by a rejoin (model)",
+                 std::to_string(episodes.size()) + " periods");
+    periods += episodes.size();
+    if (s != ref) counted += expect_discards(bench, 0, false, s).counted;
+  }
+  expect_quiet_rejoins(bench);
+  uint64_t below = 0;
+  for (int s : others) below += below_cutoff_after_rejoins(bench, s);
+  bench.figure("late periods (model)", static_cast<double>(periods), "> 1");
+  bench.figure("late-period primitives counted as discarded (model)", static_cast<double>(counted), "> 0");
+  bench.figure("primitives committed after a rejoin below the cutoff (model)", static_cast<double>(below), "> 0");
+  bench.figure("SOURCE_STATUS reads after a declaration or a rejoin", static_cast<double>(status_reads), "> 0");
+  if (periods < 2 || counted == 0 || below == 0)
+    bench.fail(bench.stimulus,
+               "several late periods, primitives of them below their cutoff, and primitives after a rejoin below "
+               "the cutoff (model)",
+               std::to_string(periods) + " periods, " + std::to_string(counted) + " counted, " + std::to_string(below) +
+                   " after a rejoin");
+  traffic_verify(bench, true);
+  for (int s : sources) expect_late_status(bench, s, false, "at the end");
+  bench.figure("reference primitives skipped (counter)", bench.read(SGT_REF_SKIPPED), "as the model");
+  bench.pass();
+}
+
 const TestRegistrar kDiscardTests({
     {"late_discard_both_sides", test_late_discard_both_sides},
     {"late_discard_run_start", test_late_discard_run_start},
@@ -744,6 +1052,7 @@ const TestRegistrar kDiscardTests({
     {"late_discard_third_declaration", test_late_discard_third_declaration},
     {"late_rejoin_lag", test_late_rejoin_lag},
     {"late_discard_after_rejoin", test_late_discard_after_rejoin},
+    {"late_random_silences", test_late_random_silences},
 });
 
 }  // namespace
