@@ -489,14 +489,15 @@ source's lag plus 250 cycles (for the reference source, the largest lag plus 300
 require or veto the presence and THRESHOLD0 flags of the other sources, and a fifth, prescaled by 3,
 vetoes the THRESHOLD1 flag of the reference source. Over 100,000 cycles, groups of one to three other
 sources fall silent with overlapping silences, some shorter than the timeout less the lag and 200 cycles
-and some longer than the timeout by 200 cycles or more. In one group the reference source falls silent
-alone for longer than its own timeout. A silence either loses its primitives or sends them when it ends.
-A late backlog is sent in full frames whose watermarks lie more than the timeout plus 150 cycles behind,
-up to the frame that rejoins the source, and the rest of the backlog follows the rejoin below the cutoff.
-The primitives between the two parts are lost, and so is a backlog too short to fill one frame before the
-rejoin. The test reads SOURCE_STATUS 16 cycles after every declaration and 2 cycles after every rejoin of
-the model, and compares every record, strobe, outcome, condition and source counter with the model, the
-discard counter of every source included.
+and some longer than the timeout by 200 cycles or more. In one of the second to fourth groups, and in
+about one of eight later ones, the reference source falls silent alone for longer than its own timeout. A
+silence either loses its primitives or sends them when it ends. A late backlog is sent in full frames
+whose watermarks lie more than the timeout plus 150 cycles behind, up to the frame that rejoins the
+source, and the rest of the backlog follows the rejoin below the cutoff. The primitives between the two
+parts are lost, and so is a backlog too short to fill one frame before the rejoin. The test reads
+SOURCE_STATUS 16 cycles after every declaration and 2 cycles after every rejoin of the model, and
+compares every record, strobe, outcome, condition and source counter with the model, the discard counter
+of every source included.
 
 The bench bounds C and the first reference that sees a rejoined source by the watermarks at the rejoin,
 so the stimulus keeps clear of both bounds. The reference source sends nothing from the largest lag plus

@@ -860,7 +860,8 @@ void test_late_random_silences(Bench& bench) {
   const uint64_t start = bench.now;
   const uint64_t end = start + kSilenceSpan + 6000;
 
-  // Silences in groups, the reference source's alone in the second to fourth group
+  // Silences in groups, the reference source's alone in one of the second to fourth groups and in about one
+  // of eight later ones
   struct Span {
     uint64_t from;
     uint64_t until;
@@ -870,7 +871,7 @@ void test_late_random_silences(Bench& bench) {
   uint64_t cursor = start + kSilenceWarmUp;
   for (uint64_t group = 0; cursor < start + kSilenceSpan; ++group) {
     std::vector<int> members = {ref};
-    if (group != ref_group) {
+    if (group != ref_group && (group < ref_group || draw(bench.rng, 8) != 0)) {
       members = others;
       std::shuffle(members.begin(), members.end(), bench.rng);
       members.resize(std::min<size_t>(members.size(), 1 + draw(bench.rng, 3)));

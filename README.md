@@ -149,7 +149,7 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Admissions left to the strobes in the reconciliation tests, by check (full, emulator, spacing, late), seed 1, second attempt | none | 0, 640, 0, 0 at L = 192 and 0, 117, 0, 0 at L = 9,600, against 4,115 and 3,480 emulator checks in the first attempt (known issue) | `make test` (`top reconcile_192`, `top reconcile_9600`) |
 | Discard counter of late periods: both sides of the cutoff, ended by run start and by disable, a second rejoin during a catch-up, a HALF_WIDTH raise during a catch-up, a third declaration during a catch-up, a read while a period waits, entries committed after the rejoin below the cutoff | equal to the model | equal in all eight | `make test` (`top late_discard_*`) |
 | Rejoin of a source whose arrival lag exceeds that of the others, after 900 silent cycles | rejoins with its first good frames, later references see its primitives | rejoined in the specified cycle, every record, strobe and counter as the model | `make test` (`top late_rejoin_lag`) |
-| Random silences on four to eight sources with their own lags, offsets, half-widths and LATE_TIMEOUT values, in groups of one to three other sources or of the reference source alone, shorter and longer than the timeout, with the held-back primitives sent or lost, over 100,000 cycles | late flags, rejoins, discard and skip counts, every record, strobe and counter as the model | as the model in seeds 1 to 4, with 157 late periods, 4,354 late-period primitives counted, 422 primitives committed after a rejoin below the cutoff, 28 skipped references and 314 SOURCE_STATUS reads | `make test` (`top late_random_silences`) |
+| Random silences on four to eight sources with their own lags, offsets, half-widths and LATE_TIMEOUT values, in groups of one to three other sources or of the reference source alone, shorter and longer than the timeout, with the held-back primitives sent or lost, over 100,000 cycles | late flags, rejoins, discard and skip counts, every record, strobe and counter as the model | as the model in seeds 1 to 4, with 154 late periods, 4,172 late-period primitives counted, 367 primitives committed after a rejoin below the cutoff, 56 skipped references and 308 SOURCE_STATUS reads | `make test` (`top late_random_silences`) |
 | Periodic, random and calibration specials against a choke or error input toggling every 3 to 22 cycles | none placed in a slot whose release checks see choke or error | none, every strobe, lane frame and counter as the model | `make test` (`top special_choke_same_cycle`) |
 | Truncated bit with exactly eight primitives of a source in the window, when its next frame commits while the reference waits | clear where every possible start lies at or after the covering frame's earliest start | clear in every such record, every record field as the model | `make test` (`top truncated_eight_commit`) |
 | Statistics identity with a run start after a spill end with pending reservations, and with six spills shorter than L | raw = prescaled + accepted + every dead cause in the live set and every bank, as the model | equal for every counter | `make test` (`top flush_bank_epoch`, `top bank_replaced_spills`) |
