@@ -133,20 +133,6 @@ ReadyWatch poll_ready(Bench& bench, uint64_t resume, uint64_t limit) {
 using sgt_model::stats::CounterImage;
 using sgt_model::stats::kBankOffset;
 
-std::vector<uint32_t> counter_addresses() {
-  std::vector<uint32_t> list = {SGT_REFERENCES, SGT_NOMATCH, SGT_PRESCALED, SGT_ACCEPTED};
-  for (int k = 0; k < sched::kNumCauses; ++k) list.push_back(SGT_DEAD(k));
-  for (uint32_t addr : {SGT_REF_SKIPPED, SGT_STROBES, SGT_RECORDS}) list.push_back(addr);
-  for (int c = 0; c < kConditions; ++c)
-    for (uint32_t k = 0; k < 3 + sched::kNumCauses; ++k) list.push_back(SGT_COND_RAW(c) + 4 * k);
-  for (int s = 0; s < kSources; ++s)
-    for (uint32_t k = 0; k <= SGT_SRC_DISCARD; ++k) list.push_back(SGT_SRC_COUNTER(s, k));
-  for (uint32_t t = 0; t < 16; ++t)
-    for (uint32_t addr : {SGT_SPECIAL_SENT(t), SGT_SPECIAL_MERGED(t), SGT_SPECIAL_SUPPRESSED(t), SGT_SPECIAL_DROPPED(t)})
-      list.push_back(addr);
-  return list;
-}
-
 std::map<uint32_t, uint32_t> read_counters(Bench& bench, uint32_t offset) {
   std::map<uint32_t, uint32_t> values;
   for (uint32_t addr : counter_addresses()) values[addr] = bench.read(addr + offset);

@@ -54,20 +54,6 @@ struct SetRef {
   }
 };
 
-std::vector<uint32_t> image_addresses() {
-  std::vector<uint32_t> list = {SGT_REFERENCES, SGT_NOMATCH, SGT_PRESCALED, SGT_ACCEPTED};
-  for (int k = 0; k < sched::kNumCauses; ++k) list.push_back(SGT_DEAD(k));
-  for (uint32_t addr : {SGT_REF_SKIPPED, SGT_STROBES, SGT_RECORDS}) list.push_back(addr);
-  for (int c = 0; c < kConditions; ++c)
-    for (uint32_t k = 0; k < 3 + sched::kNumCauses; ++k) list.push_back(SGT_COND_RAW(c) + 4 * k);
-  for (int s = 0; s < kSources; ++s)
-    for (uint32_t k = 0; k <= SGT_SRC_DISCARD; ++k) list.push_back(SGT_SRC_COUNTER(s, k));
-  for (uint32_t t = 0; t < 16; ++t)
-    for (uint32_t addr : {SGT_SPECIAL_SENT(t), SGT_SPECIAL_MERGED(t), SGT_SPECIAL_SUPPRESSED(t), SGT_SPECIAL_DROPPED(t)})
-      list.push_back(addr);
-  return list;
-}
-
 class StatsRandom {
  public:
   explicit StatsRandom(Bench& bench) : bench_(bench) {}
@@ -204,7 +190,7 @@ size_t StatsRandom::read_image(bool bank, uint64_t stop_after) {
   image.bank = bank;
   image.status_before = status();
   if (stop_after != 0) planned_stop_ = bench_.cycle + stop_after;
-  for (uint32_t addr : image_addresses()) {
+  for (uint32_t addr : counter_addresses()) {
     const uint32_t value = bench_.read(addr + (bank ? kBankOffset : 0));
     image.samples.push_back({addr, value, bench_.cycle - 1, -1, {}});
   }

@@ -87,6 +87,21 @@ inline std::string hex(uint64_t value) {
 
 inline int64_t tdiff(uint64_t a, uint64_t b) { return sgt_model::decision_time_diff(a, b); }
 
+// Addresses of every statistics counter of a counter set, live or bank by offset
+inline std::vector<uint32_t> counter_addresses() {
+  std::vector<uint32_t> list = {SGT_REFERENCES, SGT_NOMATCH, SGT_PRESCALED, SGT_ACCEPTED};
+  for (int k = 0; k < sched::kNumCauses; ++k) list.push_back(SGT_DEAD(k));
+  for (uint32_t addr : {SGT_REF_SKIPPED, SGT_STROBES, SGT_RECORDS}) list.push_back(addr);
+  for (int c = 0; c < kConditions; ++c)
+    for (uint32_t k = 0; k < 3 + sched::kNumCauses; ++k) list.push_back(SGT_COND_RAW(c) + 4 * k);
+  for (int s = 0; s < kSources; ++s)
+    for (uint32_t k = 0; k <= SGT_SRC_DISCARD; ++k) list.push_back(SGT_SRC_COUNTER(s, k));
+  for (uint32_t t = 0; t < 16; ++t)
+    for (uint32_t addr : {SGT_SPECIAL_SENT(t), SGT_SPECIAL_MERGED(t), SGT_SPECIAL_SUPPRESSED(t), SGT_SPECIAL_DROPPED(t)})
+      list.push_back(addr);
+  return list;
+}
+
 // COMPARE BLOCKS
 
 // The coincidence compare splits a time into a block of 2,048 fine steps and a position in it, and finds an
@@ -569,17 +584,22 @@ class Bench {
     write(SGT_COMMAND, SGT_COMMAND_COMMIT);
   }
 
-  // Run start on run_start_i; link words are held idle from the run start cycle until now equals the preset.
-  void run_start(uint64_t preset) {
+  // The run that ends at a run start pulse in cycle pulse
+  void begin_run_start(uint64_t pulse, uint64_t preset) {
     if (!runs_.empty()) {
       Run& ended = runs_.back();
-      ended.end_cycle = cycle;
-      ended.decision.run_end(cycle);
-      for (auto& entry : ended.decision_from) entry.second.run_end(cycle);
+      ended.end_cycle = pulse;
+      ended.decision.run_end(pulse);
+      for (auto& entry : ended.decision_from) entry.second.run_end(pulse);
     }
-    run_start_cycle_ = cycle;
+    run_start_cycle_ = pulse;
     rejoin_at_.fill(0);
     pending_preset_ = preset & kCoarseMask;
+  }
+
+  // Run start on run_start_i; link words are held idle from the run start cycle until now equals the preset.
+  void run_start(uint64_t preset) {
+    begin_run_start(cycle, preset);
     start_pulse_ = true;
     step();  // cycle c
     step();  // cycle c + 1
@@ -592,15 +612,7 @@ class Bench {
   // as that pulse without driving the pin.
   void run_start_command(uint64_t preset) {
     const uint64_t pulse = cycle + 2;  // setup in this cycle, PREADY in cycle + 3
-    if (!runs_.empty()) {
-      Run& ended = runs_.back();
-      ended.end_cycle = pulse;
-      ended.decision.run_end(pulse);
-      for (auto& entry : ended.decision_from) entry.second.run_end(pulse);
-    }
-    run_start_cycle_ = pulse;
-    rejoin_at_.fill(0);
-    pending_preset_ = preset & kCoarseMask;
+    begin_run_start(pulse, preset);
     command_start_at_ = pulse;
     write(SGT_COMMAND, SGT_COMMAND_RUN_START);
     command_start_at_ = ~0ULL;
