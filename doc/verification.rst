@@ -453,6 +453,13 @@ suppresses a new one whose firing, tick or command falls in such a cycle. The te
 strobe with its type and cycle, the lane frames, the first record beats, the pre-pulses and the sent,
 merged, suppressed and dropped counters of every type with the replay.
 
+The links go on while the top bench reads the source counters, so each counter is judged at its own
+read. The events of its link up to 16 cycles before the read must show in it, and an event within those
+16 cycles or during the read fails the test as a stimulus without one expected value. When the expected
+values of a source were taken before its eleven reads, a reference source script left on the old time
+base across a run start, whose frames failed the range check every 20 cycles, read 159 range errors
+against the bench's 158. The extra count was a frame sent during the reads.
+
 The top bench compares the discard counter of every source (0x28 of its counters) for equality, live
 and banked. The model lists the primitives of each late period that lie below the highest cutoff C of
 the period. C is known only between two bounds: the frontier floor at the rejoining commit, and a

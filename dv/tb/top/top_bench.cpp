@@ -2020,14 +2020,30 @@ void Bench::check_counters(bool expect_flush_zero) {
 void Bench::check_source_counters() {
   const Run& current = runs_.back();
   const uint64_t live_from = live_epoch_ ? live_from_cycle_ : current.start_cycle;
-  for (int s = 0; s < kSources; ++s)
-    for (const sgt_tb::CounterExpectation& counter :
-         sgt_tb::source_counters(*front_[s], s, live_from, current.decision, true)) {
-      const uint32_t got = read(counter.address);
-      if (got != static_cast<uint32_t>(counter.value))
-        fail(stimulus, "source " + std::to_string(s) + " " + counter.name + " = " + std::to_string(counter.value),
+  // The links go on while the counters are read, so each counter is judged at its own read. Its link events
+  // up to kCounterLag cycles before the read must show, and none may lie closer to it.
+  for (int s = 0; s < kSources; ++s) {
+    const auto counters = sgt_tb::source_counters(*front_[s], s, live_from, current.decision, true);
+    for (size_t k = 0; k < counters.size(); ++k) {
+      const uint64_t asked = cycle;
+      const uint32_t got = read(counters[k].address);
+      const uint64_t settled_from = std::max(live_from, asked > kCounterLag ? asked - kCounterLag : 0);
+      const auto total = sgt_tb::source_counters(*front_[s], s, live_from, current.decision, true);
+      const auto settled = sgt_tb::source_counters(*front_[s], s, settled_from, current.decision, true);
+      const auto after = sgt_tb::source_counters(*front_[s], s, cycle, current.decision, true);
+      const bool link = counters[k].address != SGT_SRC_COUNTER(s, SGT_SRC_LATE) &&
+                        counters[k].address != SGT_SRC_COUNTER(s, SGT_SRC_REJOIN);
+      const uint64_t want = link ? total[k].value - settled[k].value : total[k].value;
+      if (link && settled[k].value != after[k].value)
+        fail(stimulus + ", source " + std::to_string(s),
+             "source counters read while their link is quiet, so that each has one expected value",
+             counters[k].name + " counted " + std::to_string(settled[k].value - after[k].value) + " times in cycles " +
+                 std::to_string(settled_from) + " to " + std::to_string(cycle - 1) + " around its read");
+      if (got != static_cast<uint32_t>(want))
+        fail(stimulus, "source " + std::to_string(s) + " " + counters[k].name + " = " + std::to_string(want),
              std::to_string(got));
     }
+  }
 
   // Discards in late periods, and on the reference source the skipped references
   for (int s = 0; s < kSources; ++s) {

@@ -77,6 +77,7 @@ constexpr uint64_t kOutputHeld = 8;         // beats the output stage may hold r
 constexpr uint64_t kWindowAhead = 8;        // entries a source may load past the windows of started references, assumed
 constexpr uint64_t kCopySpanMost = 4096;    // cycles of one source's requests in a copy, beyond which the bound stops
 constexpr uint64_t kStartsTried = 64;       // widest start range of a copy whose starts are tried one by one
+constexpr uint64_t kCounterLag = 16;       // cycles a link event may take to show in its counter, assumed
 constexpr uint64_t kSpillSeen = 3;         // cycles from a spill input edge to the spill change inside the block
 
 inline std::string hex(uint64_t value) {
