@@ -223,7 +223,8 @@ A sequence error commits the frame and opens a gap. Every other error aborts the
 are removed from the FIFO, a gap is opened and the receiver hunts, dropping every word without counting
 it until the next header. A header inside a frame aborts the frame as malformed and is itself dropped.
 The receiver also hunts after reset and run start, so a frame in progress at a run start is dropped
-without a count. Between frames the receiver hunts as well, so a word after a good trailer that is not a
+without a count. A frame is in progress when its trailer is on the link in the run-start cycle
+(``run_start_i`` high, or the RUN_START write taking effect) or in the three cycles before it. Between frames the receiver hunts as well, so a word after a good trailer that is not a
 header is dropped without a count. The first frame after reset, run start or link-down sets the expected sequence number.
 
 A source is link-down when no frame has committed for more than LINK_TIMEOUT cycles. Link-down is

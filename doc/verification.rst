@@ -85,8 +85,8 @@ Tests
        ``boundary_late_wait``, ``boundary_none``, ``eight_in_range``, ``eight_in_range_covered``
    * - ``top``
      - ``latency_192``, ``latency_9600``, ``latency_9600_arrival``, ``bursts``, ``bursts_late``, ``min_latency``,
-       ``reset``, ``run_start``, ``run_start_open``, ``accept_all_free``, ``accept_all_choke``,
-       ``latency_change``,
+       ``reset``, ``run_start``, ``run_start_open``, ``run_start_range``, ``accept_all_free``,
+       ``accept_all_choke``, ``latency_change``,
        ``record_close``, ``apb``, ``counters``, ``efficiency``, ``bursts_9600``, ``bursts_equal``,
        ``bursts_equal_late``, ``inhibit``, ``apb_limits``, ``bursts_link_rate``, ``bursts_apart``, ``ctrl_registers``,
        ``ctrl_commit``, ``ctrl_bank``, ``linkfail_192``, ``linkfail_9600``, ``efficiency_late``,
@@ -528,6 +528,23 @@ for the run and taken out again, and it failed with each: with the lower bound o
 one in the model (condition 1 at the first run start, 19 against 20 to 40), and with the total of the
 previous run start added to the bank's total, as a count that does not restart would give (335 against at
 most 328 at the second run start).
+
+``run_start_range`` starts three new runs by the RUN_START command while every link goes on sending.
+At each run start the sources take clocks at their own distance from the new ``now``: in step, ahead by
+1 to 48 cycles, behind by 100 to 1,500, beyond the lower range limit by 8 to 200, inside it by 200 to
+600, and beyond the upper limit by 196 to 1,936. The frames still in flight carry the old time base,
+which lies beyond the upper limit, beyond the lower limit or between it and the preset. The sources out
+of range or inside the lower limit return to the run's time base 200 to 1,500 cycles after the run
+start, and the reference source is quiet from 600 cycles before the preset write until they have
+returned. As with ``run_start_i``, the bench holds the link words idle from the cycle in which the
+command is in force (the cycle before PREADY) until ``now`` equals the preset. Every source counter of
+each ended run is read from the bank right after its run start and compared with the model's events
+before the first cycle of the next run, and those of the last run are read from the live set. The
+records, strobes, outcome counters and flush banks are checked as in ``run_start_open``. The receiver
+models drop a frame whose trailer is on the link in the three cycles before the run start, as the
+interface states, and at seeds 1 to 3 such frames come at 3 to 5 cycles before the first cycle of the
+new run. Without that drop the banks read up to 5 primitives below the model's count (seed 1: 752
+against 754 and 755 on sources 8 and 10).
 
 A candidate that the model leaves open at admission may hold its slot, so it raises the upper emulator
 projection, takes its record space and keeps the slots less than SPACING after it open, as a judged one

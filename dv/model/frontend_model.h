@@ -45,6 +45,7 @@ struct FrontConfig {
   uint32_t capacity = 1024;
   uint32_t margin_cycles = 8;  // timing slack that makes a stimulus ambiguous
   uint64_t range_margin = 8 * kFine;  // fine steps around a range limit that make a time ambiguous, 0 for none
+  uint64_t run_start_cut = 0;  // a frame committed this many cycles before the run start step or later is dropped
 };
 
 struct FrontInputs {

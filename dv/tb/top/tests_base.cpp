@@ -604,6 +604,129 @@ void test_run_start_open(Bench& bench) {
   bench.pass();
 }
 
+// RUN_START commands while every link keeps sending frames. At each run start the sources take clocks at
+// their own distance from the new now, so that their times lie just beyond either range limit, just inside
+// the lower one, ahead within the upper one or behind the preset, while the frames in flight still carry the
+// old time base. The sources out of range or below the preset return to the run's time base a few hundred
+// cycles later. The reference source is quiet from before the preset write until they have returned. The
+// source counters of every ended run are read from the bank latched at its run start.
+void test_run_start_range(Bench& bench) {
+  constexpr int kRunStarts = 3;
+  constexpr uint64_t kQuietBefore = 600;
+  constexpr uint64_t kPresetWrites = 16;  // cycles of the four writes of set_preset, an estimate
+  constexpr uint64_t kCommandCycles = 4;  // from the setup cycle of RUN_START to the first cycle of the run
+  constexpr int kClasses = 6;
+  const char* const class_names[kClasses] = {"in step", "ahead", "behind the preset", "beyond the lower limit",
+                                             "inside the lower limit", "beyond the upper limit"};
+  TrafficOptions options;
+  options.latency = 2400 + static_cast<uint32_t>(draw(bench.rng, 3601));
+  Settings set = traffic_start(bench, options);
+  const int ref = set.ref_source;
+  const uint64_t window = set.arrival_window;
+  bench.stimulus += ", " + std::to_string(kRunStarts) +
+                    " RUN_START commands in traffic, each with source clocks drawn per source " +
+                    "(in step, ahead by 1 to 48 cycles, behind by 100 to 1500, beyond the lower range limit by 8 to "
+                    "200, inside it by 200 to 600, beyond the upper limit by 196 to 1936), the out-of-range and "
+                    "inside-limit sources back in step 200 to 1500 cycles after the run start";
+
+  // Scheduled returns to the run's time base, and the reference source's resume
+  auto back_at = std::make_shared<std::array<uint64_t, kSources>>();
+  auto resume_at = std::make_shared<uint64_t>(~0ULL);
+  back_at->fill(~0ULL);
+  bench.driver = [back_at, resume_at, ref](Bench& b) {
+    for (int s = 0; s < kSources; ++s)
+      if (b.cycle == (*back_at)[s]) {
+        b.phy_now[s] = (b.now + 1) & kCoarseMask;
+        b.phy[s]->resync();
+      }
+    if (b.cycle == *resume_at) b.phy[ref]->config().rate = kRate10MHz;
+  };
+
+  std::array<int, kSources> order{};
+  for (int s = 0; s < kSources; ++s) order[s] = s;
+  for (int k = 0; k < kRunStarts; ++k) {
+    bench.run(3000 + draw(bench.rng, 5001));
+    bench.phy[ref]->config().rate = 0;
+    bench.run(kQuietBefore);
+
+    // The old time base lies beyond the upper limit, beyond the lower limit or between it and the preset
+    const uint64_t delay = draw(bench.rng, 64);
+    const unsigned old_class = static_cast<unsigned>(draw(bench.rng, 3));
+    int64_t old_distance = 0;
+    if (old_class == 0)
+      old_distance = 300 + static_cast<int64_t>(draw(bench.rng, 2701));
+    else if (old_class == 1)
+      old_distance = -static_cast<int64_t>(window + 300 + draw(bench.rng, 3001));
+    else
+      old_distance = -static_cast<int64_t>(300 + draw(bench.rng, window - 599));
+    const uint64_t old_now = bench.now + kPresetWrites + delay + kCommandCycles;
+    set.preset = (old_now - static_cast<uint64_t>(old_distance)) & kCoarseMask;
+    bench.set_preset(set.preset);
+    bench.run(delay);
+    const uint64_t before = bench.cycle;
+    const uint64_t now_before = bench.now;
+    bench.run_start_command(set.preset);
+    const uint64_t old_at_start = (now_before + (bench.cycle - before)) & kCoarseMask;
+    const int64_t old_offset = tdiff(old_at_start << 8, set.preset << 8) / static_cast<int64_t>(kFine);
+
+    // Source clocks of the new run
+    std::shuffle(order.begin(), order.end(), bench.rng);
+    std::ostringstream classes;
+    uint64_t last_back = bench.cycle;
+    for (int i = 0; i < kSources; ++i) {
+      const int s = order[i];
+      const int source_class = i % kClasses;
+      int64_t distance = 0;
+      switch (source_class) {
+        case 0: distance = 0; break;
+        case 1: distance = 1 + static_cast<int64_t>(draw(bench.rng, 48)); break;
+        case 2: distance = -100 - static_cast<int64_t>(draw(bench.rng, 1401)); break;
+        case 3: distance = -static_cast<int64_t>(window + 8 + draw(bench.rng, 193)); break;
+        case 4: distance = -static_cast<int64_t>(window - 200 - draw(bench.rng, 401)); break;
+        default: distance = 260 + static_cast<int64_t>(draw(bench.rng, 1741)); break;
+      }
+      bench.phy_now[s] = (bench.now + static_cast<uint64_t>(distance)) & kCoarseMask;
+      (*back_at)[s] = ~0ULL;
+      if (source_class >= 3) {
+        (*back_at)[s] = bench.cycle + 200 + draw(bench.rng, 1301);
+        last_back = std::max(last_back, (*back_at)[s]);
+      }
+      classes << " " << s << ":" << class_names[source_class] << " " << distance;
+    }
+    *resume_at = last_back + 300;
+    std::printf("run start %d in cycle %" PRIu64 ", preset %s, old time base %" PRId64
+                " cycles from it, source clocks from the new now:%s\n",
+                k + 1, bench.runs_.back().start_cycle, hex(set.preset).c_str(), old_offset, classes.str().c_str());
+
+    bench.capture_bank(bench.runs_.size() - 2);
+    bench.capture_source_bank(bench.runs_.size() - 2);
+    if (bench.cycle < *resume_at) bench.run(*resume_at - bench.cycle + 1);
+  }
+  bench.driver = nullptr;
+  bench.run(8000);
+  traffic_check(bench, true);
+
+  // The stimulus must have reached both range limits and the order check against the preset
+  uint64_t range = 0;
+  uint64_t order_errors = 0;
+  for (int s = 0; s < kSources; ++s)
+    for (const auto& error : bench.front_[s]->errors) {
+      if (error.cycle < bench.runs_[1].start_cycle) continue;
+      range += error.code == LinkErr::Range;
+      order_errors += error.code == LinkErr::Order;
+    }
+  bench.figure("range errors from the first RUN_START on (model, matched by the counters)",
+               static_cast<double>(range), "> 0");
+  bench.figure("order errors from the first RUN_START on (model, matched by the counters)",
+               static_cast<double>(order_errors), "> 0");
+  if (range == 0 || order_errors == 0)
+    bench.fail(bench.stimulus, "range and order errors after the run starts",
+               std::to_string(range) + " range and " + std::to_string(order_errors) + " order errors in the model");
+  for (int r = 0; r < kRunStarts; ++r) bench.check_flush_bank(r);
+  bench.check_source_banks(kRunStarts);
+  bench.pass();
+}
+
 // Reset in traffic; the first cycle after reset carries an APB read, a link header and TREADY.
 void test_reset(Bench& bench) {
   TrafficOptions options;
@@ -1101,6 +1224,7 @@ const TestRegistrar kBaseTests({
     {"latency_change", test_latency_change},
     {"run_start", test_run_start},
     {"run_start_open", test_run_start_open},
+    {"run_start_range", test_run_start_range},
     {"reset", test_reset},
     {"apb", test_apb},
     {"apb_limits", test_apb_limits},

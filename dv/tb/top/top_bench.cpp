@@ -2068,6 +2068,80 @@ void Bench::check_source_counters() {
   }
 }
 
+void Bench::capture_source_bank(size_t index) {
+  if (source_bank_images_.size() <= index) source_bank_images_.resize(index + 1);
+  std::map<uint32_t, uint32_t>& image = source_bank_images_[index];
+  image.clear();
+  for (int s = 0; s < kSources; ++s)
+    for (uint32_t k = 0; k <= SGT_SRC_DISCARD; ++k)
+      image[SGT_SRC_COUNTER(s, k)] = read(SGT_BANK(SGT_SRC_COUNTER(s, k)));
+}
+
+// The bank holds the events from the run's first cycle up to the first cycle of the next run, in which the
+// live set restarts.
+void Bench::check_source_banks(size_t runs) {
+  std::string expected;
+  std::string observed;
+  for (size_t r = 0; r < runs; ++r) {
+    const auto mismatches = source_bank_mismatches(r);
+    if (mismatches.first.empty()) continue;
+    const std::string where = "bank of run " + std::to_string(r) + ": ";
+    expected += (expected.empty() ? "" : "; ") + where + mismatches.first;
+    observed += (observed.empty() ? "" : "; ") + where + mismatches.second;
+  }
+  if (!expected.empty())
+    fail(stimulus + ", source counters of the banks latched at the run starts", expected, observed);
+}
+
+// Mismatches of one bank, as the expected and the observed values
+std::pair<std::string, std::string> Bench::source_bank_mismatches(size_t index) {
+  const Run& run = runs_[index];
+  const std::string where =
+      stimulus + ", source counters of the bank latched at the run start that ended run " + std::to_string(index);
+  if (index + 1 >= runs_.size() || index >= source_bank_images_.size() || source_bank_images_[index].empty())
+    fail(where, "a bank image read after that run start", "none");
+  if (!spill_ends(index).empty())
+    fail(where, "a run without spill ends, whose bank holds the whole run", std::to_string(spill_ends(index).size()) +
+                                                                             " spill ends");
+  const std::map<uint32_t, uint32_t>& image = source_bank_images_[index];
+  const uint64_t from = run.start_cycle;
+  const uint64_t to = runs_[index + 1].start_cycle;
+  sgt_model::DecisionCounts counts;
+  decide_run(run, &counts);
+  std::string expected;
+  std::string observed;
+  for (int s = 0; s < kSources; ++s) {
+    const auto since_from = sgt_tb::source_counters(*front_[s], s, from, run.decision, true);
+    const auto since_to = sgt_tb::source_counters(*front_[s], s, to, run.decision, true);
+    std::vector<sgt_tb::CounterExpectation> want = since_from;
+    // Link counters by cycle; late declarations and rejoins are those of the run's own model
+    for (size_t k = 0; k < want.size(); ++k)
+      if (want[k].address != SGT_SRC_COUNTER(s, SGT_SRC_LATE) && want[k].address != SGT_SRC_COUNTER(s, SGT_SRC_REJOIN))
+        want[k].value -= since_to[k].value;
+    if (s == run.settings.ref_source) {
+      want.push_back({"entries discarded (the reference source's skipped references)",
+                      SGT_SRC_COUNTER(s, SGT_SRC_DISCARD), counts.skipped});
+    } else {
+      const DiscardRange discards = late_discards(index, s, from, to);
+      if (discards.uncertain != 0 || discards.low != discards.high)
+        fail(where + ", source " + std::to_string(s), "late-period discards that the model places exactly",
+             std::to_string(discards.low) + " to " + std::to_string(discards.high) + ", " +
+                 std::to_string(discards.uncertain) + " uncertain");
+      want.push_back({"entries discarded in late periods", SGT_SRC_COUNTER(s, SGT_SRC_DISCARD), discards.low});
+    }
+    for (const sgt_tb::CounterExpectation& counter : want) {
+      auto found = image.find(counter.address);
+      if (found == image.end()) fail(where, "counter " + hex(counter.address) + " in the bank image", "not read");
+      if (found->second != static_cast<uint32_t>(counter.value)) {
+        expected += std::string(expected.empty() ? "" : ", ") + "source " + std::to_string(s) + " " + counter.name +
+                    " = " + std::to_string(counter.value);
+        observed += std::string(observed.empty() ? "" : ", ") + std::to_string(found->second);
+      }
+    }
+  }
+  return {expected, observed};
+}
+
 Bench::DiscardRange Bench::late_discards(size_t index, int s, uint64_t from, uint64_t to) const {
   const Run& run = runs_[index];
   const uint64_t end = std::min(run.end_cycle, cycle);

@@ -388,7 +388,14 @@ class Bench {
     top->m_axis_tready_i = 1;
     top->eval();
     apb_port_.connect(sgt_tb::apb_pins(top.get()));
-    for (int s = 0; s < kSources; ++s) front_.push_back(sgt_tb::make_front(s));
+    // A frame whose trailer is on the link from three cycles before the run start pulse is dropped without a
+    // count, and the receiver models take the run start in the cycle after the pulse.
+    for (int s = 0; s < kSources; ++s) {
+      front_.push_back(sgt_tb::make_front(s));
+      sgt_model::front::FrontConfig config = front_.back()->config();
+      config.run_start_cut = 4;
+      front_.back()->set_config(config);
+    }
   }
   ~Bench() { top->final(); }
 
@@ -734,6 +741,13 @@ class Bench {
   void check_run(size_t index, bool final, bool expect_no_drops, unsigned pass = 0);
   void check_counters(bool expect_flush_zero = true);
   void check_source_counters();
+  // Source counters of the bank latched at the run start that ended a run, read before a later run start
+  // latches the bank again, and checked against that run's events
+  std::vector<std::map<uint32_t, uint32_t>> source_bank_images_;
+  void capture_source_bank(size_t index);
+  // The banks of the first runs, every mismatch of every bank in one report
+  void check_source_banks(size_t runs);
+  std::pair<std::string, std::string> source_bank_mismatches(size_t index);
   // Expected discard counter of a source other than the reference source over the cycles [from, to) of a run:
   // low counts the discards whose cycles all lie inside, high those that can, and uncertain those the model
   // cannot place on either side of the cutoff.
