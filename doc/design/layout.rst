@@ -1006,54 +1006,56 @@ The Central build did not end within the time we had. It passed floorplan, macro
 power grid and global placement, and its placement repair was still running after 66 minutes at
 8.3 GB, in its second pass over the nets, when the work stopped. It fits in 24 GB so far, but a run
 must be given about three hours on this machine. We therefore took the Local build for the
-figures below. The Local build was placed and timed once with setup failing at both corners. The second run, the
-setup repair after placement, was stopped after 38 minutes in its first repair pass over 30,688
-failing endpoints, with no result. The Central build ran with six threads and the Local build with
-four, beside the layout flows, so the wall times below are long.
+figures below, from its placement of the present RTL with two threads beside three layout flows.
+Its setup repair after placement (``PLACE_REPAIR=1``) has not ended on any RTL so far. An earlier
+run was stopped after 38 minutes in its first pass over 30,688 failing endpoints.
 
 =====================  ==============  ==============  ==============  ==============
 Stage                  Central wall    Central peak    Local wall      Local peak
 =====================  ==============  ==============  ==============  ==============
-synthesis (Yosys)      23 min          3.2 GB          15 min          1.5 GB
-floorplan              10 min          6.1 GB          3 min           2.6 GB
-macro placement        1 min           2.4 GB          1 min           1.0 GB
+synthesis (Yosys)      23 min          3.2 GB          9 min           1.5 GB
+floorplan              10 min          6.1 GB          3.5 min         2.6 GB
+macro placement        1 min           2.4 GB          0.5 min         1.0 GB
 tap cells, power grid  1 min           3.1 GB          0.5 min         1.3 GB
-global placement       48 min          6.4 GB          18 min          2.7 GB
-placement repair       not ended       8.3 GB so far   29 min          3.4 GB
-detailed placement     not run                         5 min           3.3 GB
-timing                 not run                         3 min           4.1 GB
+global placement       48 min          6.4 GB          10 min          2.7 GB
+placement repair       not ended       8.3 GB so far   20 min          3.4 GB
+detailed placement     not run                         6 min           3.4 GB
+timing                 not run                         3 min           4.2 GB
 =====================  ==============  ==============  ==============  ==============
 
 The Central die is 7,838 um square (60.8 mm2 of core at 40% utilization) with 1,324,046 instances
-after the floorplan, and the Local die holds 611,543 cells after placement repair (102,172
-buffers).
+after the floorplan, and the Local die holds 616,636 cells after placement repair (101,273
+buffers, 10.04 mm2).
 
-The placed Local build has -14.657 ns of setup slack at the slow corner (30,688 endpoints, TNS
--118,271 ns) and -0.442 ns at the fast corner (12 endpoints), with hold at -0.847 and -0.441 ns
-before the clock tree. Recovery and removal pass (2.689 ns into the spill state). The worst setup
-slack by group at the slow corner is merge -14.657, skew_fifo -9.434, stats -9.365, cond -5.532,
-ctrl -5.143, coinc -4.356, link_tx -3.012, link_rx -2.291 and horizon -0.908 ns. The worst families,
-with the units each worst path passes (``core`` is the buffers that placement repair put at the top
-of the core), are:
+The placed Local build has -11.455 ns of setup slack at the slow corner (37,804 endpoints, TNS
+-127,285 ns) and +1.288 ns at the fast corner, with hold at -0.843 and -0.439 ns before the clock
+tree. Recovery and removal pass (2.668 ns into the spill state). The worst setup slack by unit at
+the slow corner is merge -11.455, skew_fifo -8.508, ctrl -8.083, stats -7.865, coinc -5.101, cond
+-4.933, horizon -4.535, link_rx -3.463, link_tx -3.203 and core -1.176 ns. The worst families, with
+the units each worst path passes (``core`` is the buffers that placement repair put at the top of the
+core), are:
 
 ===================================================================================  =======  =========  =======================
 Family                                                                               Slack    Endpoints  Units
 ===================================================================================  =======  =========  =======================
-source FIFO head count into the merge windows' entry cutoff                          -14.657  384        skew_fifo, core, merge
-source FIFO head count into the window cutoff of each window                         -14.142  384        skew_fifo, core, merge
-source FIFO head count into the merge's own window cutoff                            -13.832  384        skew_fifo, core, merge
-merge frontier into the reference queue stamp and sequence                           -11.414  472        merge, core
-merge frontier into the source FIFO head outputs and head queues                     -9.434   1,998      merge, core, skew_fifo
-registered run start into the condition counter banks                                -9.365   1,651      ctrl, core, stats
-merge reference queue head into the reference range low bound                        -8.579   16         merge
+source FIFO queue count into the merge windows' entry cutoff                         -11.455  384        skew_fifo, core, merge
+source FIFO queue count into the cutoff of each window                               -11.210  384        skew_fifo, core, merge
+source FIFO queue count into the merge's own window cutoff                           -11.064  383        skew_fifo, core, merge
+merge frontier into the reference queue sequence and stamp                           -9.490   472        merge
+merge frontier into the source FIFO head outputs and queues                          -8.508   1,786      merge, skew_fifo
+register address into the prescale and LATE_TIMEOUT settings                         -8.083   496        ctrl, core
+registered run start into the condition counter banks                                -7.865   1,808      ctrl, core, stats
 ===================================================================================  =======  =========  =======================
 
-Every one of these crosses the die between a source FIFO, placed beside its macros at the edge,
-and the merge, or fans out from one register to every counter bank. Along the worst coincidence
-path the cells are of drive 1 and 2 with slews of 1.2 to 1.9 ns on their long nets, which only the
-setup repair would size and buffer. A second run with setup repair, and RTL stages where the
+Every family but the settings one crosses the die between a source FIFO, placed beside its macros
+at the edge, and the merge, or fans out from one register to every counter bank. The settings
+family runs from the registered address (``ctrl_stats_addr_o``), which also drives the statistics
+read port, into the setting registers of ``sgt_ctrl``.
+Placement ran without timing-driven mode and without setup repair, so these paths keep the drive
+strengths of synthesis on their long nets. A setup repair that ends, and RTL stages where the
 interface leaves the latency free (the window cutoff from registered FIFO counts, a registered copy
-of the frontier near each FIFO, a run start register per counter group), remain to be done.
+of the frontier near each FIFO, a run start register per counter group, a copy of the register address),
+remain to be done.
 
 Slack as mapped and routed
 --------------------------

@@ -77,9 +77,9 @@ test and the reset check from X pass on the present RTL (`make gate_top`). Still
 - `make pnr` does not pass. The repairs of the present RTL changed the shared package `sgt_pkg`, so
   every layout row has a new hash, and six of the 26 unit rows have passed at the hash of the
   present tree (known issues).
-- The placed whole build fails setup (`make place_top SYNTH_BUILD=local`, -14.657 ns at the slow
-  corner, first of the two runs that the method allows), and the Central placement did not end
-  and was stopped in placement repair.
+- The placed whole build fails setup (`make place_top SYNTH_BUILD=local`, -11.455 ns at the slow
+  corner on the present RTL, without setup repair), its setup repair has not ended, and the Central
+  placement did not end and was stopped in placement repair.
 - A merge stall is possible when a source's watermark lags by more than its own LATE_TIMEOUT, which
   the interface rules out but the design does not guard (known issues).
 
@@ -164,7 +164,7 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Local build timed the same way, ninth synthesis | slow and fast setup at least 0; hold printed | setup +3.168 ns slow, +7.249 fast; hold -0.927 slow (1,168 endpoints) and -0.472 fast (33,554) before the clock tree | `make synth SYNTH_BUILD=local` |
 | Unit sizes, mapped alone, before and after the area work (cells with ABC's buffers) | | `sgt_coinc` at 16 sources 203,583 (one source 17,151 before, 7,096 after), `sgt_horizon` 114,431 before, 44,170 after, `sgt_merge_window` 22,236 before, 20,993 after, 15,016 with the registered entry cutoff, `sgt_skew_fifo` 16,909, `sgt_stats` 560,772 before, 438,316 after (before the bank increment), `sgt_stats_counter` 479 before, 546 after (767 with the flush port), `sgt_stats_conditions` 37,845 before, 44,054 after with four conditions, 20,475 as a group of two (20,149 before the flush step of open counts, 19,590 before the flush port), `sgt_stats` with eight groups of two 516,872 (before the flush port) | `make unit_sta UNIT=<module>` |
 | Local build size after synthesis, ninth synthesis | | 609,284 cells (65,458 buffers), 10.21 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
-| Local build placed by the flow (floorplan, macros and power grid, global placement, placement repair, detailed placement), timed with placement parasitics and an ideal clock, first run | slow and fast setup at least 0; hold printed | setup -14.657 ns slow (30,688 endpoints) and -0.442 ns fast (12), known issue; hold -0.847 slow and -0.441 fast before the clock tree; 611,543 cells | `make place_top SYNTH_BUILD=local` |
+| Local build placed by the flow (floorplan, macros and power grid, global placement, placement repair, detailed placement), timed with placement parasitics and an ideal clock, present RTL | slow and fast setup at least 0; hold printed | setup -11.455 ns slow (37,804 endpoints) and +1.288 ns fast, known issue; hold -0.843 slow and -0.439 fast before the clock tree; 616,636 cells | `make place_top SYNTH_BUILD=local` |
 | Central build placed and timed the same way | slow and fast setup at least 0; hold printed | not ended: floorplan, macro placement and global placement passed, placement repair still running after 66 minutes at 8.3 GB when stopped (known issue) | `make place_top` |
 | Worst setup slack of each changed unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | `sgt_merge_window` +3.461, `sgt_merge` +3.362 (two sources, 89,718 cells) and +3.584 (one source, 32,254 cells), and `sgt_special` +2.43 (from `cfg_spill_period_i`), after the readiness, discard count and special repairs of the present RTL; earlier: `sgt_merge` +1.239 (16 sources, before the registered entry cutoff and boundary compares), +3.289 (two sources) and +3.299 (one source), `sgt_merge_window` +3.393, `sgt_stats` +2.612 (eight condition groups, before the flush port) and +3.930 (two sources without condition and special groups), `sgt_stats_conditions` +4.493 (two conditions, from the open count port; +4.980 before the flush step of open counts), `sgt_record_assembler` +4.836 (eight sources, from `run_start_i`; +4.919 before the capture port change), `sgt_throttle` +3.877, `sgt_throttle_emu` +3.992 (before the registered release check), `sgt_coinc` +4.841, `sgt_horizon` +4.964, `sgt_link_rx` +5.181 | `make unit_sta UNIT=<module>` |
 | Layout of the 26 unit rows of `syn/pnr_units.txt` (three more rows are taken as their parts, and six rows are reduced, see the known issues): every net routed, router DRC, setup and hold slack at the slow and fast corners | every row passes at the hash of the released RTL | Six rows passed at the hash of the present tree (`sgt_dist`, `sgt_special`, `sgt_link_rx`, `sgt_link_tx_track`, `sgt_sched` and `sgt_coinc_compare`), with every net routed, no router DRC and no negative slack; the other rows have passed only at earlier hashes (known issue); the cells, slacks, wall time and hash of each are in `doc/design/layout.rst` | `make pnr PNR_UNITS=<unit>` |
@@ -215,17 +215,18 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   flushed triggers at run start, add that count on a port of their own (767 cells alone, about 310
   more each). The condition counters sit in eight groups of two conditions, 20,149 cells each
   (`make unit_sta UNIT=sgt_stats_conditions`), so that each group can be laid out alone.
-- The placed whole build misses timing in its first run. `make place_top SYNTH_BUILD=local` gives
-  -14.657 ns of setup slack at the slow corner on 30,688 endpoints and -0.442 ns at the fast corner,
-  on paths from the source FIFOs' head counts into the merge windows' entry cutoff, from the merge
-  frontier into the reference queue and the FIFO heads, and from the registered run start into the
-  condition counter banks (`doc/design/layout.rst`, Placed whole build). Placement ran without timing-
-  driven mode and without setup repair. The second run, with the flow's setup repair after placement
-  (`PLACE_REPAIR=1`), was stopped in its first repair pass after 38 minutes. The Central build has
-  no placed figure: its placement repair was still running after 66 minutes when the work stopped,
-  after 23 minutes of synthesis, 10 of floorplan and 48 of global placement beside other flows.
-  The RTL stages that these families need (the window cutoff from registered FIFO counts, a copy of
-  the frontier near each FIFO, a run start register per counter group) are not yet made.
+- The placed whole build misses timing. `make place_top SYNTH_BUILD=local` on the present RTL gives
+  -11.455 ns of setup slack at the slow corner on 37,804 endpoints (+1.288 ns at the fast corner),
+  on paths from the source FIFOs' queue counts into the merge windows' cutoffs, from the merge
+  frontier into the reference queue and the FIFO heads, from the registered register address into
+  the prescale and LATE_TIMEOUT settings, and from the registered run start into the condition counter
+  banks (`doc/design/layout.rst`, Placed whole build). Placement ran without timing-driven mode and
+  without setup repair. The flow's setup repair after placement (`PLACE_REPAIR=1`) has not ended in
+  any run. The Central build has no placed figure: its placement repair was still running after 66
+  minutes when the work stopped, after 23 minutes of synthesis, 10 of floorplan and 48 of global
+  placement beside other flows. The RTL stages that these families need (the window cutoff from
+  registered FIFO counts, a copy of the frontier near each FIFO, a run start register per counter
+  group, a copy of the register address for the settings) are not yet made.
 - `make pnr` does not pass on the present RTL. Each row carries a hash of the sources, parameters,
   synthesis settings and constraints it is synthesized from (`doc/design/layout.rst`, Method). The
   repairs of the special generator, the statistics epochs, the rejoin rule and the merge window
