@@ -543,8 +543,9 @@ before the first cycle of the next run, and those of the last run are read from 
 records, strobes, outcome counters and flush banks are checked as in ``run_start_open``. The receiver
 models drop a frame whose trailer is on the link in the three cycles before the run start, as the
 interface states, and at seeds 1 to 3 such frames come at 3 to 5 cycles before the first cycle of the
-new run. Without that drop the banks read up to 5 primitives below the model's count (seed 1: 752
-against 754 and 755 on sources 8 and 10).
+new run. With the drop starting one cycle later, seeds 1 to 3 fail (seed 1: 752 in the bank of
+source 8 against 754), and with it starting one cycle earlier, seeds 1 and 3 fail (seed 1: 514
+against 513 in a later bank of source 8).
 
 A candidate that the model leaves open at admission may hold its slot, so it raises the upper emulator
 projection, takes its record space and keeps the slots less than SPACING after it open, as a judged one
