@@ -1007,8 +1007,9 @@ power grid and global placement, and its placement repair was still running afte
 8.3 GB, in its second pass over the nets, when the work stopped. It fits in 24 GB so far, but a run
 must be given about three hours on this machine. We therefore took the Local build for the
 figures below, from its placement of the present RTL with two threads beside three layout flows.
-Its setup repair after placement (``PLACE_REPAIR=1``) has not ended on any RTL so far. An earlier
-run was stopped after 38 minutes in its first pass over 30,688 failing endpoints.
+Its setup repair after placement (``PLACE_REPAIR=1``) has not ended on any RTL. On the present RTL
+it ran 107 minutes over the 37,804 failing endpoints without reaching its first progress report and
+was stopped, and an earlier run was stopped after 38 minutes in its first pass over 30,688.
 
 =====================  ==============  ==============  ==============  ==============
 Stage                  Central wall    Central peak    Local wall      Local peak
