@@ -176,17 +176,17 @@ sgt_record_buffer     5,781   1699.7 x 1697.2  yes     0           0.406 / 4.412
 sgt_link_tx_track     3,184   295.7 x 291.1    yes     0           4.991 / 6.928    0.245 / 0.202    11 min   c0950f45cf56
 sgt_coinc_compare     5,842   352.8 x 347.8    yes     0           1.090 / 4.178    1.076 / 0.919    27 min   3e92bae04d21
 sgt_record_capture    25,542  816.5 x 812.7    yes     0           1.432 / 5.496    0.653 / 0.170    95 min   cb790a8feb2c
-sgt_horizon           20,668  728.2 x 725.8    yes     0           0.965 / 5.270    0.452 / 0.151    59 min   9ac7e38d41bc
+sgt_horizon           16,309  662.9 x 657.7    yes     0           1.839 / 5.324    0.451 / 0.146    60 min   47c353f4ea54
 sgt_stats_conditions  23,454  806.4 x 801.4    yes     0           0.949 / 4.138    0.453 / 0.173    167 min  e82da9baca95
-sgt_cond              19,374  808.8 x 805.1    yes     0           1.920 / 5.811    0.547 / 0.173    47 min   5ae92795a5d3
+sgt_cond              19,374  808.8 x 805.1    yes     0           1.920 / 5.811    0.547 / 0.173    126 min  d1075921cdac
 sgt_coinc             16,190  599.5 x 593.5    yes     0           1.334 / 5.531    0.198 / 0.198    54 min   554a576672c8
 sgt_skew_fifo         24,221  1319.5 x 1315.4  yes     0           0.817 / 4.541    0.405 / 0.073    139 min  97d4c8590d9d
 sgt_stats_sources     25,468  830.9 x 827.8    yes     0           0.662 / 4.027    0.490 / 0.133    40 min   1f62fdefca0b
 sgt_sched             25,168  1605.1 x 1602.7  yes     0           0.601 / 4.184    0.631 / 0.131    82 min   f0b80711c9b2
-sgt_stats             29,170  880.3 x 877.0    yes     0           0.557 / 4.787    0.602 / 0.149    58 min   921044c1a2e0
+sgt_stats             29,356  881.8 x 877.0    yes     0           0.357 / 4.349    0.647 / 0.131    111 min  6a5d5b737783
 sgt_ctrl              38,430  1120.8 x 1115.1  yes     0           0.675 / 4.749    0.397 / 0.064    84 min   0946723bca56
 sgt_throttle          28,464  969.6 x 963.9    yes     0           0.727 / 5.285    0.469 / 0.156    70 min   a3a4a43f81fa
-sgt_merge_window      18,064  671.0 x 665.3    yes     0           0.268 / 4.000    0.465 / 0.123    69 min   ca1216cbd7bc
+sgt_merge_window      18,927  687.8 x 684.2    yes     0           0.173 / 3.998    0.462 / 0.149    115 min  e8b16782c7ad
 sgt_stats_specials    35,128  1009.0 x 1005.5  yes     0           0.009 / 3.732    0.659 / 0.165    76 min   0073e202898e
 sgt_record_assembler  21,609  706.1 x 703.1    yes     0           0.463 / 4.815    0.490 / 0.165    155 min  4cf0577c2f6e
 sgt_record_log        39,248  1051.7 x 1047.1  yes     0           0.403 / 3.975    0.531 / 0.124    77 min   0877aeec874f
@@ -291,8 +291,15 @@ The Hash column gives the row's hash (Method) in the tree it was laid out from. 
 present RTL (the special generator's choke levels, the statistics classing, the rejoin rule and the
 merge window's completeness and discard count) changed ``sgt_pkg``, which every row reads, so no
 earlier layout has the hash of the present tree. The rows laid out on the present tree are
-``sgt_dist``, ``sgt_special``, ``sgt_link_rx``, ``sgt_link_tx_track``, ``sgt_sched`` and ``sgt_coinc_compare``. They ran with ``NUM_CORES=2`` or ``3 bash syn/pnr.sh --one <unit>`` beside the
-synthesis of both builds and the clean-clone check, with the load at 10 to 14 on 8 cores.
+``sgt_dist``, ``sgt_special``, ``sgt_link_rx``, ``sgt_link_tx_track``, ``sgt_sched``,
+``sgt_coinc_compare``, ``sgt_horizon``, ``sgt_stats``, ``sgt_merge_window`` and ``sgt_cond``. They ran
+with ``NUM_CORES=2`` or ``3 bash syn/pnr.sh --one <unit>``, three or four at a time beside synthesis,
+placement of the Local build and the clean-clone check, with the load at 10 to 20 on 8 cores, which
+is why their wall times are long. ``sgt_horizon`` without the frontier compare of its rejoin has
+16,309 placed cells against 20,668 before and 1.839 ns of slow setup slack against 0.965 ns.
+``sgt_merge_window`` with the drained watermark and the bounded discard count passes with 0.173 ns
+(0.268 ns before) and ``sgt_stats`` with the outcome classes with 0.357 ns (0.557 ns before).
+``sgt_cond`` gives the figures of its earlier layout.
 ``sgt_special`` now has 1.559 ns of slow setup slack against 1.176 ns before, on its path from
 ``cfg_spill_period_i`` into the spill position counter. ``sgt_ctrl`` was laid out again at the hash of
 the tree before the repairs (0946723bca56) and passed with 0.675 ns of slow setup slack.
