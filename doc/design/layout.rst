@@ -181,7 +181,7 @@ sgt_stats_conditions  23,454  806.4 x 801.4    yes     0           0.949 / 4.138
 sgt_cond              19,374  808.8 x 805.1    yes     0           1.920 / 5.811    0.547 / 0.173    126 min  d1075921cdac
 sgt_coinc             16,190  599.5 x 593.5    yes     0           1.334 / 5.531    0.198 / 0.198    54 min   554a576672c8
 sgt_skew_fifo         24,221  1319.5 x 1315.4  yes     0           0.817 / 4.541    0.405 / 0.073    139 min  97d4c8590d9d
-sgt_stats_sources     25,468  830.9 x 827.8    yes     0           0.662 / 4.027    0.490 / 0.133    40 min   1f62fdefca0b
+sgt_stats_sources     25,468  830.9 x 827.8    yes     0           0.662 / 4.027    0.490 / 0.133    111 min  b6abe8274d30
 sgt_sched             25,168  1605.1 x 1602.7  yes     0           0.601 / 4.184    0.631 / 0.131    82 min   f0b80711c9b2
 sgt_stats             29,356  881.8 x 877.0    yes     0           0.357 / 4.349    0.647 / 0.131    111 min  6a5d5b737783
 sgt_ctrl              38,430  1120.8 x 1115.1  yes     0           0.675 / 4.749    0.397 / 0.064    84 min   0946723bca56
@@ -292,14 +292,15 @@ present RTL (the special generator's choke levels, the statistics classing, the 
 merge window's completeness and discard count) changed ``sgt_pkg``, which every row reads, so no
 earlier layout has the hash of the present tree. The rows laid out on the present tree are
 ``sgt_dist``, ``sgt_special``, ``sgt_link_rx``, ``sgt_link_tx_track``, ``sgt_sched``,
-``sgt_coinc_compare``, ``sgt_horizon``, ``sgt_stats``, ``sgt_merge_window`` and ``sgt_cond``. They ran
+``sgt_coinc_compare``, ``sgt_horizon``, ``sgt_stats``, ``sgt_merge_window``, ``sgt_cond`` and
+``sgt_stats_sources``. They ran
 with ``NUM_CORES=2`` or ``3 bash syn/pnr.sh --one <unit>``, three or four at a time beside synthesis,
 placement of the Local build and the clean-clone check, with the load at 10 to 20 on 8 cores, which
 is why their wall times are long. ``sgt_horizon`` without the frontier compare of its rejoin has
 16,309 placed cells against 20,668 before and 1.839 ns of slow setup slack against 0.965 ns.
 ``sgt_merge_window`` with the drained watermark and the bounded discard count passes with 0.173 ns
 (0.268 ns before) and ``sgt_stats`` with the outcome classes with 0.357 ns (0.557 ns before).
-``sgt_cond`` gives the figures of its earlier layout.
+``sgt_cond`` and ``sgt_stats_sources`` give the figures of their earlier layouts.
 ``sgt_special`` now has 1.559 ns of slow setup slack against 1.176 ns before, on its path from
 ``cfg_spill_period_i`` into the spill position counter. ``sgt_ctrl`` was laid out again at the hash of
 the tree before the repairs (0946723bca56) and passed with 0.675 ns of slow setup slack.
