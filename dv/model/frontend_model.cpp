@@ -107,10 +107,12 @@ void FrontendModel::step(uint64_t cycle, const FrontInputs& inputs) {
 
   // Run start sets the watermark to the preset, which is now in the following cycle
   if (inputs.run_start) {
-    while (!commits.empty() && commits.back().cycle + config_.run_start_cut >= cycle && config_.run_start_cut != 0) {
-      committed_prims -= commits.back().prims;
-      commits.pop_back();
-    }
+    // Frames still in the receiver when the run start arrives
+    if (config_.run_start_cut != 0)
+      while (!commits.empty() && commits.back().cycle + config_.run_start_cut >= cycle) {
+        committed_prims -= commits.back().prims;
+        commits.pop_back();
+      }
     clear_all(cycle, inputs.now, true);
     watermark_ = FrontWatermark{true, true, coarse_time(inputs.preset)};
     record_watermark(cycle);

@@ -2017,30 +2017,40 @@ void Bench::check_counters(bool expect_flush_zero) {
 }
 
 // Source counters are live counters, restarted at the last spill end.
+// Late declarations and rejoins are counted by the model of the run, the other source counters by the
+// cycle of their link event
+bool Bench::link_counter(int s, uint32_t address) {
+  return address != SGT_SRC_COUNTER(s, SGT_SRC_LATE) && address != SGT_SRC_COUNTER(s, SGT_SRC_REJOIN);
+}
+
+std::vector<sgt_tb::CounterExpectation> Bench::source_counts(int s, uint64_t from, uint64_t to,
+                                                             const DecisionModel& decision) const {
+  std::vector<sgt_tb::CounterExpectation> counts = sgt_tb::source_counters(*front_[s], s, from, decision, true);
+  const std::vector<sgt_tb::CounterExpectation> later = sgt_tb::source_counters(*front_[s], s, to, decision, true);
+  for (size_t k = 0; k < counts.size(); ++k)
+    if (link_counter(s, counts[k].address)) counts[k].value -= later[k].value;
+  return counts;
+}
+
 void Bench::check_source_counters() {
   const Run& current = runs_.back();
   const uint64_t live_from = live_epoch_ ? live_from_cycle_ : current.start_cycle;
   // The links go on while the counters are read, so each counter is judged at its own read. Its link events
   // up to kCounterLag cycles before the read must show, and none may lie closer to it.
   for (int s = 0; s < kSources; ++s) {
-    const auto counters = sgt_tb::source_counters(*front_[s], s, live_from, current.decision, true);
-    for (size_t k = 0; k < counters.size(); ++k) {
-      const uint64_t asked = cycle;
-      const uint32_t got = read(counters[k].address);
-      const uint64_t settled_from = std::max(live_from, asked > kCounterLag ? asked - kCounterLag : 0);
-      const auto total = sgt_tb::source_counters(*front_[s], s, live_from, current.decision, true);
-      const auto settled = sgt_tb::source_counters(*front_[s], s, settled_from, current.decision, true);
-      const auto after = sgt_tb::source_counters(*front_[s], s, cycle, current.decision, true);
-      const bool link = counters[k].address != SGT_SRC_COUNTER(s, SGT_SRC_LATE) &&
-                        counters[k].address != SGT_SRC_COUNTER(s, SGT_SRC_REJOIN);
-      const uint64_t want = link ? total[k].value - settled[k].value : total[k].value;
-      if (link && settled[k].value != after[k].value)
+    const size_t count = sgt_tb::source_counters(*front_[s], s, live_from, current.decision, true).size();
+    for (size_t k = 0; k < count; ++k) {
+      const uint64_t settled_from = std::max(live_from, cycle > kCounterLag ? cycle - kCounterLag : 0);
+      const sgt_tb::CounterExpectation want = source_counts(s, live_from, settled_from, current.decision)[k];
+      const uint32_t got = read(want.address);
+      const sgt_tb::CounterExpectation near = source_counts(s, settled_from, cycle, current.decision)[k];
+      if (link_counter(s, near.address) && near.value != 0)
         fail(stimulus + ", source " + std::to_string(s),
              "source counters read while their link is quiet, so that each has one expected value",
-             counters[k].name + " counted " + std::to_string(settled[k].value - after[k].value) + " times in cycles " +
-                 std::to_string(settled_from) + " to " + std::to_string(cycle - 1) + " around its read");
-      if (got != static_cast<uint32_t>(want))
-        fail(stimulus, "source " + std::to_string(s) + " " + counters[k].name + " = " + std::to_string(want),
+             want.name + " counted " + std::to_string(near.value) + " times in cycles " + std::to_string(settled_from) +
+                 " to " + std::to_string(cycle - 1) + " around its read");
+      if (got != static_cast<uint32_t>(want.value))
+        fail(stimulus, "source " + std::to_string(s) + " " + want.name + " = " + std::to_string(want.value),
              std::to_string(got));
     }
   }
@@ -2111,13 +2121,7 @@ std::pair<std::string, std::string> Bench::source_bank_mismatches(size_t index) 
   std::string expected;
   std::string observed;
   for (int s = 0; s < kSources; ++s) {
-    const auto since_from = sgt_tb::source_counters(*front_[s], s, from, run.decision, true);
-    const auto since_to = sgt_tb::source_counters(*front_[s], s, to, run.decision, true);
-    std::vector<sgt_tb::CounterExpectation> want = since_from;
-    // Link counters by cycle; late declarations and rejoins are those of the run's own model
-    for (size_t k = 0; k < want.size(); ++k)
-      if (want[k].address != SGT_SRC_COUNTER(s, SGT_SRC_LATE) && want[k].address != SGT_SRC_COUNTER(s, SGT_SRC_REJOIN))
-        want[k].value -= since_to[k].value;
+    std::vector<sgt_tb::CounterExpectation> want = source_counts(s, from, to, run.decision);
     if (s == run.settings.ref_source) {
       want.push_back({"entries discarded (the reference source's skipped references)",
                       SGT_SRC_COUNTER(s, SGT_SRC_DISCARD), counts.skipped});

@@ -741,6 +741,10 @@ class Bench {
   void check_run(size_t index, bool final, bool expect_no_drops, unsigned pass = 0);
   void check_counters(bool expect_flush_zero = true);
   void check_source_counters();
+  static bool link_counter(int s, uint32_t address);
+  // Source counters of the events in the cycles [from, to), with late declarations and rejoins of the whole run
+  std::vector<sgt_tb::CounterExpectation> source_counts(int s, uint64_t from, uint64_t to,
+                                                        const DecisionModel& decision) const;
   // Source counters of the bank latched at the run start that ended a run, read before a later run start
   // latches the bank again, and checked against that run's events
   std::vector<std::map<uint32_t, uint32_t>> source_bank_images_;
