@@ -1,4 +1,4 @@
-// Register-level tests of the throttle and special registers, commit rules and the statistics bank.
+// Register-level tests of the global, throttle and special registers, commit rules and the statistics bank.
 #include "top_bench.h"
 
 namespace sgt_top {
@@ -245,8 +245,239 @@ void test_ctrl_bank(Bench& bench) {
   bench.pass();
 }
 
+// Reset values, refusals and fields of the global registers, and NOW_HI as captured by NOW_LO reads
+// around a carry into now[39:32].
+void test_global_registers(Bench& bench) {
+  bench.reset();
+  bench.stimulus = "global registers after reset, run stopped";
+  const uint32_t build = kSources;  // Central build
+  struct Static {
+    const char* name;
+    uint32_t addr;
+    uint32_t reset;
+    uint32_t field;
+  };
+  const std::vector<Static> statics = {
+      {"PRESET_LO", SGT_PRESET_LO, 0, 0xFFFFFFFFu},
+      {"PRESET_HI", SGT_PRESET_HI, 0, 0xFFu},
+      {"REF_SOURCE", SGT_REF_SOURCE, 0, 0xFu},
+      {"ARRIVAL_WINDOW", SGT_ARRIVAL_WINDOW, 16384, 0xFFFFFFu},
+      {"LINK_TIMEOUT", SGT_LINK_TIMEOUT, 4096, 0xFFFFFFu},
+      {"TX_SOURCE_ID", SGT_TX_SOURCE_ID, 0, 0xFFu},
+  };
+
+  // The interface gives the cycle in which a write takes effect but not the cycle of the access whose now
+  // a read returns. A NOW_LO read is therefore judged against the now of its setup cycle through that of
+  // its PREADY cycle, and the captured byte is now[39:32] of the one time in that span it matches.
+  uint32_t captured = 0;
+  uint64_t carry_reads = 0;
+  auto read_now_low = [&](const std::string& when) {
+    const uint64_t first = bench.now;
+    const uint32_t low = bench.read(SGT_NOW_LO);
+    const uint64_t last = (bench.now - 1) & kCoarseMask;
+    const uint64_t span = (last - first) & kCoarseMask;
+    const uint64_t into = static_cast<uint32_t>(low - static_cast<uint32_t>(first));
+    if (into > span)
+      bench.fail(bench.stimulus + ", NOW_LO " + when,
+                 "now[31:0] of a cycle of the access, " + hex(first & 0xFFFFFFFFu) + " to " + hex(last & 0xFFFFFFFFu),
+                 hex(low));
+    const uint64_t value = (first + into) & kCoarseMask;
+    captured = static_cast<uint32_t>(value >> 32) & 0xFFu;
+    if ((first >> 32) != (last >> 32)) ++carry_reads;
+  };
+  auto expect_now_high = [&](const std::string& when) {
+    expect_value(bench, bench.stimulus + ", NOW_HI " + when, SGT_NOW_HI, captured);
+  };
+  auto expect_control = [&](const std::string& what, uint32_t bits) {
+    expect_value(bench, what, SGT_CONTROL, bits);
+    expect_status(bench, what, SGT_STATUS_RUN, bits & SGT_CONTROL_RUN);
+  };
+
+  // RESET VALUES
+  expect_value(bench, "ID", SGT_ID, SGT_ID_VALUE);
+  expect_value(bench, "BUILD", SGT_BUILD, build);
+  expect_value(bench, "CONTROL", SGT_CONTROL, 0);
+  expect_value(bench, "COMMAND", SGT_COMMAND, 0);
+  expect_value(bench, "STATUS", SGT_STATUS, 0);
+  expect_value(bench, "NOW_HI before any NOW_LO read", SGT_NOW_HI, 0);
+  for (const Static& r : statics) expect_value(bench, std::string(r.name) + " reset value", r.addr, r.reset);
+
+  // CONTROL
+  for (uint32_t bits = 0; bits < 4; ++bits) {
+    accepted(bench, "CONTROL " + hex(bits), SGT_CONTROL, bits, bits);
+    expect_control("CONTROL " + hex(bits), bits);
+    accepted(bench, "CONTROL " + hex(bits) + " with every bit above the fields", SGT_CONTROL, bits | 0xFFFFFFFCu,
+             bits);
+    expect_control("CONTROL " + hex(bits) + " with every bit above the fields", bits);
+  }
+  for (uint32_t bits = 0; bits < 4; ++bits) {
+    bench.write(SGT_CONTROL, bits);
+    const uint32_t flipped = bits ^ (SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+    for (uint32_t strobe : {0x0u, 0x1u, 0x3u, 0x7u, 0xEu}) {
+      const std::string what = "CONTROL " + hex(bits) + " written with " + hex(flipped) + " and strobes " + hex(strobe);
+      if (!bench.apb(true, SGT_CONTROL, flipped, strobe).error) bench.fail(what, "PSLVERR", "no PSLVERR");
+      expect_control(what + ", refused", bits);
+    }
+    for (uint32_t addr : {SGT_CONTROL + 1, SGT_CONTROL + 2, SGT_CONTROL + 3}) {
+      const std::string what = "CONTROL " + hex(bits) + ", unaligned write of " + hex(flipped) + " to " + hex(addr);
+      expect_access(bench, what, true, addr, flipped, true);
+      expect_control(what + ", refused", bits);
+    }
+  }
+  bench.write(SGT_CONTROL, 0);
+
+  // STATIC SETTINGS
+  for (const Static& r : statics) {
+    const std::string name = r.name;
+    if (r.addr == SGT_REF_SOURCE) {
+      accepted(bench, "REF_SOURCE 15", r.addr, 15, 15);
+      for (uint32_t word : {16u, 0x13u, 0x100u, 0x80000003u, 0xFFFFFFFFu})
+        refused(bench, "REF_SOURCE " + hex(word) + ", range of the whole word", r.addr, word);
+      accepted(bench, "REF_SOURCE 6", r.addr, 6, 6);
+      continue;
+    }
+    for (uint32_t word : {0xFFFFFFFFu, 0x5A5A5A5Au, 0xA5A5A5A5u})
+      accepted(bench, name + " " + hex(word) + " while stopped", r.addr, word, word & r.field);
+  }
+  auto static_value = [](const Static& r, uint32_t k) {
+    return r.addr == SGT_REF_SOURCE ? (6 + k) % 16 : (0x3C691E87u * (k + 1)) & r.field;
+  };
+  for (const Static& r : statics) bench.write(r.addr, static_value(r, 0));
+  for (uint32_t bits : {SGT_CONTROL_RUN, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN}) {
+    bench.write(SGT_CONTROL, bits);
+    for (const Static& r : statics) {
+      const std::string what = std::string(r.name) + " with CONTROL " + hex(bits);
+      refused(bench, what, r.addr, static_value(r, 1));
+      refused(bench, what, r.addr, 0);
+      expect_value(bench, what + ", value kept", r.addr, static_value(r, 0));
+    }
+  }
+  bench.write(SGT_CONTROL, SGT_CONTROL_TRIGGER_EN);
+  for (const Static& r : statics)
+    accepted(bench, std::string(r.name) + " with only TRIGGER_ENABLE set", r.addr, static_value(r, 2),
+             static_value(r, 2));
+  bench.write(SGT_CONTROL, 0);
+
+  // NOW_HI AS CAPTURED
+  bench.reset();
+  const uint64_t below = 300 + bench.rng() % 301;  // cycles from the preset to the carry into now[39:32]
+  const uint32_t high = 1 + static_cast<uint32_t>(bench.rng() % 0xFE);
+  const uint64_t preset = (uint64_t{high} << 32) | ((uint64_t{1} << 32) - below);
+  bool by_pin = (bench.rng() & 1) != 0;
+  auto start_run = [&]() {
+    if (by_pin)
+      bench.run_start(preset);
+    else
+      bench.run_start_command(preset);
+    by_pin = !by_pin;
+  };
+  auto to_carry = [&]() { return (uint64_t{1} << 32) - (bench.now & 0xFFFFFFFFu); };
+  bench.stimulus = "PRESET " + hex(preset) + ", " + std::to_string(below) + " cycles below a carry into now[39:32]";
+  bench.write(SGT_PRESET_LO, static_cast<uint32_t>(preset));
+  bench.write(SGT_PRESET_HI, 0xC3C3C300u | high);
+  bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+  refused(bench, "PRESET_LO while running", SGT_PRESET_LO, static_cast<uint32_t>(preset) + 0x1000);
+  refused(bench, "PRESET_HI while running", SGT_PRESET_HI, high ^ 0x40u);
+  bench.stimulus += ", first run start " + std::string(by_pin ? "on run_start_i" : "by the RUN_START command");
+  start_run();
+  expect_now_high("after the run start, no NOW_LO read since reset");
+  expect_access(bench, bench.stimulus + ", write of NOW_LO", true, SGT_NOW_LO, 0, true);
+  expect_access(bench, bench.stimulus + ", write of NOW_HI", true, SGT_NOW_HI, high, true);
+  expect_now_high("after refused writes of NOW_LO and NOW_HI");
+  read_now_low("first read after the run start");
+  if (captured != high)
+    bench.fail(bench.stimulus + ", first NOW_LO read", "now[39:32] " + hex(high) + " in the bench", hex(captured));
+  expect_now_high("after the first NOW_LO read");
+  bench.run(to_carry() + 16);
+  bench.stimulus += ", now[39:32] at " + hex(high + 1);
+  expect_now_high("read again after the carry");
+  expect_value(bench, bench.stimulus + ", ID", SGT_ID, SGT_ID_VALUE);
+  expect_value(bench, bench.stimulus + ", BUILD", SGT_BUILD, build);
+  expect_value(bench, bench.stimulus + ", COMMAND", SGT_COMMAND, 0);
+  expect_now_high("after reads of other registers");
+  expect_access(bench, bench.stimulus + ", write of NOW_LO", true, SGT_NOW_LO, 0xFFFFFFFFu, true);
+  expect_now_high("after a refused write of NOW_LO");
+  read_now_low("read after the carry");
+  if (captured != high + 1)
+    bench.fail(bench.stimulus + ", NOW_LO read after the carry", "now[39:32] " + hex(high + 1) + " in the bench",
+               hex(captured));
+  expect_now_high("after the NOW_LO read that follows the carry");
+
+  // READ-ONLY REGISTERS AND COMMAND
+  for (uint32_t bits : {SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN, 0u}) {
+    bench.write(SGT_CONTROL, bits);
+    const std::string state = bits != 0 ? "run active" : "run stopped";
+    const uint32_t status = bench.read(SGT_STATUS);
+    if ((status & SGT_STATUS_RUN) != (bits & SGT_CONTROL_RUN))
+      bench.fail(bench.stimulus + ", " + state, "STATUS[0] " + hex(bits & SGT_CONTROL_RUN), "STATUS " + hex(status));
+    struct Fixed {
+      const char* name;
+      uint32_t addr;
+      uint32_t value;
+    };
+    for (const Fixed& r : {Fixed{"ID", SGT_ID, SGT_ID_VALUE}, Fixed{"BUILD", SGT_BUILD, build},
+                           Fixed{"STATUS", SGT_STATUS, status}}) {
+      for (uint32_t word : {0u, ~r.value, 0xFFFFFFFFu}) {
+        const std::string what = state + ", write of " + hex(word) + " to " + r.name;
+        expect_access(bench, what, true, r.addr, word, true);
+        expect_value(bench, what + ", refused", r.addr, r.value);
+      }
+    }
+    for (uint32_t word : {0u, ~captured, 0xFFFFFFFFu}) {
+      const std::string what = state + ", write of " + hex(word);
+      expect_access(bench, what + " to NOW_LO", true, SGT_NOW_LO, word, true);
+      expect_now_high(what + " to NOW_LO");
+      read_now_low(what + " to NOW_LO, now unchanged");
+      expect_access(bench, what + " to NOW_HI", true, SGT_NOW_HI, word, true);
+      expect_now_high(what + " to NOW_HI");
+    }
+    expect_value(bench, state + ", COMMAND", SGT_COMMAND, 0);
+    for (uint32_t word : {0u, 0xFFFFFFE0u}) {
+      const std::string what = state + ", COMMAND " + hex(word);
+      expect_access(bench, what, true, SGT_COMMAND, word, false);
+      read_now_low(what + ", no run start");
+      expect_value(bench, what, SGT_COMMAND, 0);
+    }
+    for (uint32_t strobe : {0x1u, 0xEu, 0x0u}) {
+      const std::string what = state + ", RUN_START written with strobes " + hex(strobe);
+      if (!bench.apb(true, SGT_COMMAND, SGT_COMMAND_RUN_START, strobe).error) bench.fail(what, "PSLVERR", "no PSLVERR");
+      read_now_low(what + ", no run start");
+    }
+    for (uint32_t addr : {SGT_COMMAND + 1, SGT_COMMAND + 2}) {
+      const std::string what = state + ", RUN_START written to " + hex(addr);
+      expect_access(bench, what, true, addr, SGT_COMMAND_RUN_START, true);
+      read_now_low(what + ", no run start");
+    }
+    expect_value(bench, state + ", COMMAND after the refused writes", SGT_COMMAND, 0);
+    expect_control(state + ", CONTROL after the writes", bits);
+  }
+
+  // CARRY IN EVERY CYCLE OF THE ACCESSES
+  std::vector<uint64_t> phases = {0, 1, 2, 3, 4, 5, 6, 7};
+  std::shuffle(phases.begin(), phases.end(), bench.rng);
+  for (uint64_t phase : phases) {
+    bench.stimulus = "PRESET " + hex(preset) + ", run start " +
+                     (by_pin ? "on run_start_i" : "by the RUN_START command") +
+                     ", NOW_LO and NOW_HI read in turn from " + std::to_string(24 + phase) + " cycles before the carry";
+    start_run();
+    expect_now_high("after the run start, captured before it");
+    bench.run(to_carry() - 24 - phase);
+    for (int k = 0; k < 6; ++k) {
+      read_now_low("read " + std::to_string(k));
+      expect_now_high("after NOW_LO read " + std::to_string(k));
+    }
+    if (captured != high + 1)
+      bench.fail(bench.stimulus, "now[39:32] " + hex(high + 1) + " in the bench at the last read", hex(captured));
+  }
+  bench.figure("NOW_LO reads whose access held the carry into now[39:32]", static_cast<double>(carry_reads), "> 0");
+  if (carry_reads == 0)
+    bench.fail(bench.stimulus, "NOW_LO reads whose access holds the carry", "none");
+  bench.pass();
+}
+
 const TestRegistrar kCtrlTests({
     {"ctrl_registers", test_ctrl_registers},
+    {"global_registers", test_global_registers},
     {"ctrl_commit", test_ctrl_commit},
     {"ctrl_bank", test_ctrl_bank},
 });

@@ -196,6 +196,9 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   takes a count as certain in a read whose PREADY comes more than 8 cycles after the event's port
   cycle and allows it from 4 cycles before (`top stats_random`), so a counter that shows its event
   late within that span is not found.
+- The interface does not give the cycle of an access whose `now` a NOW_LO read returns. The top
+  bench takes the `now` of any cycle from the setup cycle to the PREADY cycle
+  (`top global_registers`), so a read that samples another cycle of that span is not found.
 - The interface leaves open which eight of more than eight primitives in a window are used. The top
   bench follows the eights that the records show and bounds the counts of references that no record
   shows by one per open reference, so those bounds are wide where many references are open
