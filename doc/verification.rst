@@ -104,7 +104,8 @@ Tests
        ``late_discard_both_sides``, ``late_discard_run_start``, ``late_discard_disable``,
        ``late_discard_second_rejoin``, ``late_discard_raise``, ``late_discard_waiting``,
        ``late_discard_third_declaration``, ``late_rejoin_lag``, ``late_discard_after_rejoin``,
-       ``late_random_silences``, ``special_choke_same_cycle``, ``truncated_eight_commit``,
+       ``late_random_silences``, ``special_choke_same_cycle``, ``announce_run_start``,
+       ``truncated_eight_commit``,
        and in ``make long`` ``efficiency_late_768`` and
        ``random_rate_long``
    * - ``emu``
@@ -280,12 +281,13 @@ matched conditions that another legal choice would change as open, and it lists 
 such a choice gives, with the passes and the outcome that match would have.
 
 The top bench takes the eights from the records and decides each recorded reference with them. Each
-record is first given to the first reference at its time that may be a candidate and whose eight on
-the reference source can hold it, and the run is decided with those eights. When the check of the
-run then gives a strobe to another reference, the run is checked again with the eights moved, at most
-four times. The check fails a record whose eights are not consecutive entries of the window, or whose
-eight on the reference source leaves out the reference, so prescaler counts, candidates, admissions
-and lost counts follow every choice the records show.
+record is first given to the first reference at its time that may be a candidate and whose eight on the
+reference source can hold it, and the run is decided with those eights. When the check of the run then
+gives a strobe to another reference, the run is checked again with the eights moved. A run is checked at
+most four times in all, and it fails when the strobes still move after the fourth. The check fails a
+record whose eights are not consecutive entries of the window, or whose eight on the reference source
+leaves out the reference, so prescaler counts, candidates, admissions and lost counts follow every choice
+the records show.
 
 A reference whose eights no record shows keeps its other matches as alternatives:
 
@@ -397,11 +399,11 @@ each candidate at the ports would decide the second kind and those split by the 
 ``reconcile_9600`` holds up to 720 alternatives with about a hundred pending reservations each, which
 makes it 1.6 times slower. The times were taken on a machine shared with other jobs. With the
 alternatives, every top line of ``dv/tests.list`` as it stood then was run with its seed and arguments,
-and all passed except ``bursts`` and ``bursts_equal``, which fail for their listed reasons. The
+and all passed except ``bursts`` and ``bursts_equal``, which were known issues then. The
 accept-all burst tests (``bursts_accept_all`` and ``bursts_accept_all_9600``) were added later and pass
 with the capture queue and the pins. With the derived copy bound, every top line of ``dv/tests.list``
-was run with its seed and arguments, and all passed except ``bursts`` and ``bursts_equal``, which fail
-for their listed reasons. The loss counts of the
+was run with its seed and arguments, and all passed except ``bursts`` and ``bursts_equal``, which were
+known issues then. The loss counts of the
 records are not used yet. They could rule out more alternatives, but a record's count also takes the
 deaths of candidates admitted after the one being judged, so the judgement would have to wait for them.
 
@@ -462,13 +464,20 @@ against the bench's 158. The extra count was a frame sent during the reads.
 
 The top bench compares the discard counter of every source (0x28 of its counters) for equality, live
 and banked. The model lists the primitives of each late period that lie below the highest cutoff C of
-the period. C is known only between two bounds: the frontier floor at the rejoining commit, and a
-ceiling given by the first committed reference that a source not late still holds back 16 cycles after
-that commit (or, with none waiting, the smaller of the watermarks then). The design may also rejoin at
-any commit from the first whose watermark can pass the frontier to the model's own. A primitive is
-counted when it lies below C for every such choice, and a primitive between the bounds fails the test as
-a stimulus the model cannot decide. Each count carries the range of cycles in which it can be made,
-from the commit or the cycle the frontier bound passes it up to 64 cycles after the rejoin. The counts
+the period. The rejoining commit is the one that meets the rejoin rule of the interface, and the bench
+rejoins the model 9 or 10 cycles after its trailer, as the interface gives. A commit within 4 cycles of
+the declaration, or a watermark whose age comes within 4 cycles of LATE_TIMEOUT, fails the test as a
+stimulus the model cannot decide. C is known only between two bounds: the frontier floor at the
+rejoining commit, and a ceiling given by the first committed reference that a source not late still
+holds back 16 cycles after that commit (or, with none waiting, the smaller of the watermarks then).
+While the reference source may be late, the ceiling is the upper bound of the frontier. A primitive is
+counted when it lies below both bounds, and a primitive between them fails the test as a stimulus the
+model cannot decide. A period that a disable or a run start ends takes its floor 64 cycles before that
+end, and a primitive below the ceiling that it commits in those 64 cycles fails the test in the same
+way. Each count carries the range of cycles in which it can be made. It starts at the commit, or at the
+later cycle in which the upper frontier bound passes the primitive but no later than the rejoining
+commit, and it ends 64 cycles after that commit or after the lower bound passes the primitive,
+whichever is earlier (at the end of a period without a rejoin). The counts
 of a source are then queued in period order, at three a cycle from the earliest of these cycles and at
 one a cycle from the latest, because the interface gives no slowest pace for a catch-up. A period
 declared before the queued counts of the earlier periods have ended waits behind them, and when it has
@@ -493,25 +502,29 @@ design.
 source, each with its own arrival lag, OFFSET, HALF_WIDTH and LATE_TIMEOUT. The reference source arrives
 2 cycles after its times and the others 10 to 309 cycles after theirs, and every timeout is at least the
 source's lag plus 250 cycles (for the reference source, the largest lag plus 300). Four conditions
-require or veto the presence and THRESHOLD0 flags of the other sources, and a fifth, prescaled by 3,
-vetoes the THRESHOLD1 flag of the reference source. Over 100,000 cycles, groups of one to three other
-sources fall silent with overlapping silences, some shorter than the timeout less the lag and 200 cycles
-and some longer than the timeout by 200 cycles or more. In one of the second to fourth groups, and in
-about one of eight later ones, the reference source falls silent alone for longer than its own timeout. A
-silence either loses its primitives or sends them when it ends. A late backlog is sent in full frames
-whose watermarks lie more than the timeout plus 150 cycles behind, up to the frame that rejoins the
-source, and the rest of the backlog follows the rejoin below the cutoff. The primitives between the two
-parts are lost, and so is a backlog too short to fill one frame before the rejoin. The test reads
-SOURCE_STATUS 16 cycles after every declaration and 2 cycles after every rejoin of the model, and
-compares every record, strobe, outcome, condition and source counter with the model, the discard counter
-of every source included.
+require or veto the presence and THRESHOLD0 flags of the other sources, one of them prescaled by 2, and a
+fifth, prescaled by 3, vetoes the THRESHOLD1 flag of the reference source. Over 100,000 cycles, groups of
+one to three other sources fall silent with overlapping silences, some shorter than the timeout less the
+lag and 200 cycles and some longer than the timeout by 200 cycles or more. In one of the second to fourth
+groups, and in about one of eight later ones, the reference source falls silent alone for longer than its
+own timeout. A silence either loses its primitives or sends them when it ends. A late backlog is sent in
+full frames whose watermarks lie more than the timeout plus 150 cycles behind (and at least the largest
+lag plus 350), up to the frame that rejoins the source, and the rest of the backlog follows the rejoin
+below the cutoff. The primitives between the two parts are lost, and so is a backlog too short to fill
+one frame before the rejoin. The test reads SOURCE_STATUS 16 cycles after every declaration and 2 cycles
+after every rejoin of the model, and compares every record, strobe, outcome, condition and source counter
+with the model, the discard counter of every source included.
 
-The bench bounds C and the first reference that sees a rejoined source by the watermarks at the rejoin,
-so the stimulus keeps clear of both bounds. The reference source sends nothing from the largest lag plus
-400 cycles before a return to 300 cycles after the rejoin. No rejoin comes while another source of its
-group is silent and not yet surely late, or within 550 cycles of another source's return, because the
-frontier floor then takes that source's old watermark. No primitive is due in the 40 cycles before a
-silence, so that a frame still on the link when the silence starts holds back nothing of it.
+The bench bounds C by the frontier floor and ceiling at the rejoining commit, as above. For the first
+reference that sees a rejoined source it takes one value, the reference source's watermark in the rejoin
+cycle (the upper frontier bound while the reference source is late, and its own watermark for the
+reference source). A reference between the frontier and that value is not failed as undecided, so the
+stimulus keeps clear of both. The reference source sends nothing from the largest lag plus 400 cycles
+before a return to 300 cycles after the rejoin. No rejoin comes while another source of its group is
+silent and not yet surely late, or from 550 cycles before to 600 cycles after the return of another long
+silence, because the frontier floor then takes that source's old watermark. No primitive is due in the 40
+cycles before a silence, so that a frame still on the link when the silence starts holds back nothing of
+it.
 
 ``run_start_open`` checks the flush counts. It starts four new runs in traffic at L of 2,400 to 4,000,
 while the slots of the old run are still pending, and raises the reference source to 0.3 primitives a
@@ -529,23 +542,25 @@ one in the model (condition 1 at the first run start, 19 against 20 to 40), and 
 previous run start added to the bank's total, as a count that does not restart would give (335 against at
 most 328 at the second run start).
 
-``run_start_range`` starts three new runs by the RUN_START command while every link goes on sending.
-At each run start the sources take clocks at their own distance from the new ``now``: in step, ahead by
-1 to 48 cycles, behind by 100 to 1,500, beyond the lower range limit by 8 to 200, inside it by 200 to
-600, and beyond the upper limit by 196 to 1,936. The frames still in flight carry the old time base,
-which lies beyond the upper limit, beyond the lower limit or between it and the preset. The sources out
-of range or inside the lower limit return to the run's time base 200 to 1,500 cycles after the run
-start, and the reference source is quiet from 600 cycles before the preset write until they have
-returned. As with ``run_start_i``, the bench holds the link words idle from the cycle in which the
+``run_start_range`` starts three new runs by the RUN_START command while every link goes on sending. At
+each run start the sources take clocks at their own distance from the new ``now``: in step, ahead by 1 to
+48 cycles, behind by 100 to 1,500, beyond the lower range limit by 8 to 200, inside it by 200 to 600, and
+beyond the upper limit by 196 to 1,936. The frames still in flight carry the old time base, which lies
+beyond the upper limit, beyond the lower limit or between it and the preset. The sources out of range or
+inside the lower limit return to the run's time base 200 to 1,500 cycles after the run start, and the
+reference source is quiet from 600 cycles before the preset write until 300 cycles after the last of them
+has returned. As with ``run_start_i``, the bench holds the link words idle from the cycle in which the
 command is in force (the cycle before PREADY) until ``now`` equals the preset. Every source counter of
 each ended run is read from the bank right after its run start and compared with the model's events
 before the first cycle of the next run, and those of the last run are read from the live set. The
 records, strobes, outcome counters and flush banks are checked as in ``run_start_open``. The receiver
-models drop a frame whose trailer is on the link in the three cycles before the run start, as the
-interface states, and at seeds 1 to 3 such frames come at 3 to 5 cycles before the first cycle of the
-new run. With the drop starting one cycle later, seeds 1 to 3 fail (seed 1: 752 in the bank of
-source 8 against 754), and with it starting one cycle earlier, seeds 1 and 3 fail (seed 1: 514
-against 513 in a later bank of source 8).
+models drop a frame whose trailer is on the link in the run-start cycle or the three cycles before it, as
+the interface states, and at seeds 1 to 3 such frames come at 3 to 5 cycles before the first cycle of the
+new run. With the drop starting one cycle later, seeds 1 to 3 fail (seed 1: 752 in the bank of source 8
+against 754), and with it starting one cycle earlier, seeds 1 and 3 fail (seed 1: 514 against 513 in a
+later bank of source 8). The frontend bench does not check this rule. At a run start or reset it drops
+the model's events that the design has not yet shown, up to its output latency of 16 cycles, and fails
+only on a design event that has no model event.
 
 A candidate that the model leaves open at admission may hold its slot, so it raises the upper emulator
 projection, takes its record space and keeps the slots less than SPACING after it open, as a judged one
@@ -597,7 +612,7 @@ spill end taking no outcome after its latch, and both failed at the first bank r
 (seed 1 with an accepted and two choke deaths counted after the spill end).
 
 A trigger released in the cycle before the run start pulse goes out with its strobe, and those released in
-that cycle or later are flushed. The pulse is the cycle in which ``run_start_i`` is high, or for the
+the pulse cycle or later are flushed. The pulse is the cycle in which ``run_start_i`` is high, or for the
 command the cycle in which its write takes effect, the cycle before PREADY.
 
 The model leaves an outcome out of its epoch's bank when it comes after the latch that replaced the bank.
@@ -613,8 +628,8 @@ The reference times of the efficiency sweeps take every fine phase and, through 
 pairs, every cycle of a compare block of 2,048 fine steps. Each sweep checks from its stimulus that
 every step has pairs that reach a neighbouring block, and that the block holds primitives inside the
 window and past its edge.
-The runner starts the tests longest first by the times of the last run in ``build/test_times.tsv``, and
-in list order where no time is known, so the list starts with the longest tests.
+The runner starts the tests longest first by the times of the last run in ``build/test_times.tsv``.
+Lines without a time start first, in list order, so the list starts with the longest tests.
 
 Formal proofs
 -------------
@@ -655,7 +670,8 @@ sources only widen the stored ranges. One merge window runs at its 8 entries wit
 so its time compares stay within the plain order of time and the proof finishes in time. The
 window proof reads these internal registers of ``sgt_merge_window`` in its auxiliary invariants:
 ``count_q`` and ``next_seq_q``, the late-period cutoffs ``highest_q`` and ``catch_cutoff_q``, and the
-cutoff copy ``cutoff_q`` and entry cutoff ``window_cutoff_q`` with the catch-up flag ``catch_q``.
+cutoff copy ``cutoff_q`` and entry cutoff ``window_cutoff_q`` with the catch-up flag ``catch_q`` and the
+wait flag ``wait_q``.
 Everything else goes through the ports.
 
 The whole merge runs with two sources (the ``NUM_SOURCES`` parameter, 16 in the design), with the
@@ -832,7 +848,7 @@ The assumptions are those of the interface:
 - The coarse counter counts every cycle and loads the preset at a run start.
 - Horizon: a valid watermark never moves back and its age lies within the bounds that the FIFO proof
   shows, at most 2 x (2^24 - 1) + 64 cycles old and 128 cycles ahead. The horizon's saturated ages
-  are exact only inside a range that holds these bounds. LATE_TIMEOUT is held. The frontier is free.
+  are exact only inside a range that holds these bounds. LATE_TIMEOUT is held.
 - FIFO: the receiver ends a frame with one commit or abort, writes below full, and at a commit every
   time of the frame lies between ``now`` - ARRIVAL_WINDOW - 64 cycles and ``now`` + 128 cycles and
   at or above the valid committed watermark. The merge pops valid heads only and its hold follows the
@@ -1214,8 +1230,8 @@ each took 1,429 s in all and the 33 assembler tasks 541 s. The 24 merge tasks an
 that replace them took 1,204 s and 546 s, 876 s of wall time for the pair of runs with
 ``run_formal.sh merge_order record_assembler_order``, and every task passed. The merge saves 16%
 of its task time, the assembler nothing that the load would not hide. The other proof files were
-not changed and not run again. The 18 files of ``dv/formal/`` then held 100 tasks, and ``sched_bound.sby`` later
-brought them to 19 files and 102 tasks.
+not changed and not run again. The 18 files of ``dv/formal/`` then held 100 tasks. ``sched_bound.sby``
+later brought them to 19 files and 102 tasks, and ``sched_flush.sby`` to 20 files and 103 tasks.
 
 In a later clean-clone check ``link_tx_token`` reached its 240 s limit, beside the test pool and two
 layout flows, and failed. It had asserted the framing invariants as well as the token properties.
@@ -1329,7 +1345,8 @@ Coverage
 
 The test benches are built once with Verilator's line coverage and user coverage
 (``--coverage-line --coverage-user``), and the same builds run the tests. Each test writes its counts to
-``build/coverage/tests/<bench>.<test>.<seed>.dat``. ``dv/coverage/report.sh`` merges them with
+``build/coverage/tests/<bench>.<test>.<seed>.dat``, where a line with arguments joins them to the test
+name. ``dv/coverage/report.sh`` merges them with
 ``verilator_coverage``, drops the instance path and module copy name of each point so that
 ``verilator_coverage`` sums the instances of one source point, writes an lcov trace with ``--write-info``, removes the points of
 ``dv/coverage/exclusions.txt`` from it and lets ``lcov`` count the lines and branches of ``rtl/*.sv``.

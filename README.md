@@ -190,8 +190,9 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 - The top bench bounds a late period's cutoff C and the first reference that sees a rejoined source
   by the watermarks at the rejoin, so `top late_random_silences` keeps its stimulus clear of both
   bounds: no reference primitive near a return or a rejoin, and no rejoin while another source of
-  its group is silent and not yet late. References that fall at a rejoin's frontier are not checked
-  by a random test (`doc/verification.rst`).
+  its group is silent and not yet late. A reference between a rejoin's frontier and the reference
+  source's watermark then is not failed as undecided, so such references are not checked by a random
+  test (`doc/verification.rst`).
 - The interface gives no cycle at which a register read shows a counter's event. The top bench
   takes a count as certain in a read whose PREADY comes more than 8 cycles after the event's port
   cycle and allows it from 4 cycles before (`top stats_random`), so a counter that shows its event
