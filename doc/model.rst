@@ -117,7 +117,8 @@ then commits references below the frontier, with and without a rejoin.
 Decisions
 ---------
 
-The following were decided for the model, and the specification should state them.
+The following were decided for the model. The interface states them, the third as the rule that an
+invalid watermark is never compared.
 
 - A reference committed below the current frontier is never started. It is discarded as a skipped
   reference once the frontier minus hw has passed it. The frontier never moves back. This replaces the
