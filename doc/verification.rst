@@ -216,8 +216,9 @@ The ports give only an upper bound of a copy's end, so the bench cannot show tha
 than 28 cycles, and the measured figure is no longer used.
 
 The derived bound is followed only by the accept-all burst tests (``bursts_accept_all`` and
-``bursts_accept_all_9600``) and ``capture_full``, where the queue and the pins decide the outcome.
-Elsewhere the chain of
+``bursts_accept_all_9600``) and ``capture_full``, where the queue and the pins decide the outcome, and
+by ``late_discard_after_rejoin`` and ``late_random_silences``, where the references that a late
+declaration releases can fill the capture queue. Elsewhere the chain of
 copy upper bounds falls behind the admissions even at 10 MHz, because each copy is allowed many times
 its own length, and checks that the bench decides without the capture queue would be left open. In a
 scratch build that followed the bound in every test, ``gate_latency_192`` left 147 admissions to the

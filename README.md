@@ -278,7 +278,7 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   test, not one derived for all traffic. A backlog of skipped references or of entries below the
   discard cutoff can exceed it. The stall while the merge holds a reference at a spill boundary does
   not show at the ports, and the stalls while all 32 pins are in use are followed only in the
-  accept-all burst tests. The reconciliation bench places each
+  tests that follow the record copies (below). The reconciliation bench places each
   admission in that range and follows the emulator projection as a set of alternatives, one per
   admission history the ports allow, pruned by each candidate's strobe and the lost causes of the
   records. With seed 1 it still leaves 640 (L = 192) and 117 (L = 9,600) emulator checks to the
@@ -299,7 +299,9 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   one copy up to 1,637 lost cycles with seed 1 at L = 192 and 29,013 at L = 9,600. `top
   bursts_accept_all` (seeds 1 and 2) and `top bursts_accept_all_9600` pass, but leave 779, 812 and
   1,358 admissions' full checks to the strobes, and no admission is certain to find the queue full.
-  `top capture_full` (seeds 1 and 2) follows the copies too. Its references arrive in one frame
+  `top capture_full` (seeds 1 and 2) follows the copies too, and so do `top late_discard_after_rejoin`
+  and `top late_random_silences`, whose late declarations can release enough references to fill the
+  capture queue. The references of `top capture_full` arrive in one frame
   and are admitted about one per cycle, and there the model decides all 100 full deaths from the
   capture queue and leaves 20 checks to the strobes. Every other test counts the capture queue as
   full only where it certainly is and leaves pin stalls out of the latest start, as before, because
