@@ -557,11 +557,13 @@ before the first cycle of the next run, and those of the last run are read from 
 records, strobes, outcome counters and flush banks are checked as in ``run_start_open``. The receiver
 models drop a frame whose trailer is on the link in the run-start cycle or the three cycles before it, as
 the interface states, and at seeds 1 to 3 such frames come at 3 to 5 cycles before the first cycle of the
-new run. With the drop starting one cycle later, seeds 1 to 3 fail (seed 1: 752 in the bank of source 8
-against 754), and with it starting one cycle earlier, seeds 1 and 3 fail (seed 1: 514 against 513 in a
-later bank of source 8). The frontend bench does not check this rule. At a run start or reset it drops
-the model's events that the design has not yet shown, up to its output latency of 16 cycles, and fails
-only on a design event that has no model event.
+new run. The models drop only the commit of such a frame, so an error that its trailer decides (CRC,
+malformed trailer or sequence) is still expected in the counters, and ``run_start_range`` sends none.
+With the drop starting one cycle later, seeds 1 to 3 fail (seed 1: 752 in the bank of source 8 against
+754), and with it starting one cycle earlier, seeds 1 and 3 fail (seed 1: 514 against 513 in a later bank
+of source 8). The frontend bench does not check this rule. At a run start or reset it drops the model's
+events that the design has not yet shown, up to its output latency of 16 cycles, and fails only on a
+design event that has no model event.
 
 A candidate that the model leaves open at admission may hold its slot, so it raises the upper emulator
 projection, takes its record space and keeps the slots less than SPACING after it open, as a judged one
