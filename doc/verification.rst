@@ -89,7 +89,7 @@ Tests
        ``accept_all_choke``, ``latency_change``,
        ``record_close``, ``apb``, ``counters``, ``efficiency``, ``bursts_9600``, ``bursts_equal``,
        ``bursts_equal_late``, ``inhibit``, ``apb_limits``, ``bursts_link_rate``, ``bursts_apart``, ``ctrl_registers``,
-       ``global_registers``, ``ctrl_commit``, ``ctrl_bank``, ``linkfail_192``, ``linkfail_9600``, ``efficiency_late``,
+       ``global_registers``, ``ctrl_commit``, ``ctrl_bank``, ``spill_start_at_run_start``, ``linkfail_192``, ``linkfail_9600``, ``efficiency_late``,
        ``spill_commit``, ``spill_commit_held``, ``spill_write_refused``, ``spill_edges``, ``spill_bank``,
        ``spill_reset``, ``flush_bank_epoch``, ``bank_replaced_spills``, ``stats_random``, ``commit_all_late``,
        ``reconcile_192``, ``reconcile_9600``, ``choke_edges``, ``emu_depth1``, ``emu_drop_worked``,

@@ -475,11 +475,63 @@ void test_global_registers(Bench& bench) {
   bench.pass();
 }
 
+// A spill start seen inside the block while a commit is pending, from two cycles before the run start to the
+// cycle after it. Either the run start finds the boundary open and switches the decision set at once, or the
+// spill start is cleared with the spill state and the commit stays pending. In both cases a shadow write of a
+// decision setting some cycles into the new run is taken.
+void test_spill_start_at_run_start(Bench& bench) {
+  constexpr uint64_t kRunCycles = 6000;
+  constexpr uint64_t kWriteAfter = 300;
+  constexpr uint64_t kStatusWatch = 20000;
+  TrafficOptions options;
+  const Settings set = traffic_start(bench, options);
+  const std::string base = bench.stimulus;
+  // Spill start seen in cycle x + 3 for an input edge in cycle x, run start inside the block in cycle c + 1
+  // for run_start_i in cycle c, so a lead of 2 puts both in one cycle.
+  for (uint64_t lead : {4u, 3u, 1u, 2u}) {
+    bench.run(kRunCycles);
+    bench.write(SGT_COMMAND, SGT_COMMAND_COMMIT);
+    expect_status(bench, "COMMIT while running", SGT_STATUS_COMMIT_PENDING, SGT_STATUS_COMMIT_PENDING);
+    bench.run(50);
+    const int64_t seen = 2 - static_cast<int64_t>(lead);
+    bench.stimulus = base + ", COMMIT while running, spill start seen " +
+                     (seen == 0 ? std::string("in the cycle of the run start inside the block")
+                                : std::to_string(seen < 0 ? -seen : seen) + " cycle(s) " +
+                                      (seen < 0 ? "before" : "after") + " the run start inside the block") +
+                     ", same preset after " + std::to_string(kRunCycles) + " cycles of run";
+    bench.spill_pulse(true);
+    bench.run(lead);
+    bench.run_start(set.preset);
+    bench.start_sources();
+    bench.run(kWriteAfter);
+    const uint32_t thresholds = bench.read(SGT_THRESHOLDS(set.ref_source));
+    const ApbResult result = bench.apb(true, SGT_THRESHOLDS(set.ref_source), thresholds);
+    if (result.error) {
+      const uint32_t status = bench.read_quiet(SGT_STATUS);
+      uint64_t waited = kWriteAfter;
+      while (waited < kStatusWatch && (bench.read_quiet(SGT_STATUS) & SGT_STATUS_COMMIT_PENDING)) {
+        bench.run(100);
+        waited += 100;
+      }
+      bench.fail(bench.stimulus + ", THRESHOLDS of source " + std::to_string(set.ref_source) + " written " +
+                     std::to_string(kWriteAfter) + " cycles after now equals the preset",
+                 "no PSLVERR: a run start while the boundary is open switches the decision set at once, and a "
+                 "commit still waiting for B stays pending with shadow writes taken",
+                 "PSLVERR with STATUS " + hex(status) + ", STATUS[1] still set " +
+                     (waited >= kStatusWatch ? "after " + std::to_string(kStatusWatch) + " cycles"
+                                             : "until " + std::to_string(waited) + " cycles") +
+                     " after the run start");
+    }
+  }
+  bench.pass();
+}
+
 const TestRegistrar kCtrlTests({
     {"ctrl_registers", test_ctrl_registers},
     {"global_registers", test_global_registers},
     {"ctrl_commit", test_ctrl_commit},
     {"ctrl_bank", test_ctrl_bank},
+    {"spill_start_at_run_start", test_spill_start_at_run_start},
 });
 
 }  // namespace
