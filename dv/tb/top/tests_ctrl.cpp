@@ -526,12 +526,38 @@ void test_spill_start_at_run_start(Bench& bench) {
   bench.pass();
 }
 
+// Unmapped addresses inside the bank range (0x3000 to 0x3FFF) give PSLVERR and are no counter reads, so they
+// leave STATUS[4] and the read state of the bank alone.
+void test_bank_unmapped_read(Bench& bench) {
+  const std::vector<uint32_t> unmapped = {0x3400, 0x384C, 0x3A00, 0x3C38};
+  bench.reset();
+  bench.stimulus = "reset, two RUN_START commands with no counter read, then reads of unmapped bank addresses";
+  bench.write(SGT_COMMAND, SGT_COMMAND_RUN_START);
+  bench.write(SGT_COMMAND, SGT_COMMAND_RUN_START);
+  expect_status(bench, "unread bank replaced", SGT_STATUS_BANK_READY | SGT_STATUS_BANK_OVERWRITE,
+                SGT_STATUS_BANK_READY | SGT_STATUS_BANK_OVERWRITE);
+  for (uint32_t addr : unmapped) {
+    expect_access(bench, bench.stimulus, false, addr, 0, true);
+    expect_status(bench, "after the read of unmapped " + hex(addr), SGT_STATUS_BANK_OVERWRITE,
+                  SGT_STATUS_BANK_OVERWRITE);
+  }
+
+  bench.stimulus = "reset, one RUN_START command, a read of unmapped bank address 0x3400, a second RUN_START";
+  bench.reset();
+  bench.write(SGT_COMMAND, SGT_COMMAND_RUN_START);
+  expect_access(bench, bench.stimulus, false, 0x3400, 0, true);
+  bench.write(SGT_COMMAND, SGT_COMMAND_RUN_START);
+  expect_status(bench, "bank replaced with no counter read", SGT_STATUS_BANK_OVERWRITE, SGT_STATUS_BANK_OVERWRITE);
+  bench.pass();
+}
+
 const TestRegistrar kCtrlTests({
     {"ctrl_registers", test_ctrl_registers},
     {"global_registers", test_global_registers},
     {"ctrl_commit", test_ctrl_commit},
     {"ctrl_bank", test_ctrl_bank},
     {"spill_start_at_run_start", test_spill_start_at_run_start},
+    {"bank_unmapped_read", test_bank_unmapped_read},
 });
 
 }  // namespace

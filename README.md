@@ -189,6 +189,9 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   `doc/design/link_rx.rst`. The zero late figure of each shape is a listed test of its own
   (`top bursts_late`, `top bursts_equal_late`), and `top bursts` and `top bursts_equal` make every
   other check of the same runs, with the late outcomes checked against the model.
+- A read of an unmapped address in the bank range (0x3000 to 0x3FFF, for example 0x3400) gets
+  PSLVERR and is no counter read, but `sgt_stats` takes it as a read of the ready bank, so it clears
+  STATUS[4] and keeps the next latch from setting it (`top bank_unmapped_read`).
 - The top bench bounds a late period's cutoff C and the first reference that sees a rejoined source
   by the watermarks at the rejoin, so `top late_random_silences` keeps its stimulus clear of both
   bounds: no reference primitive near a return or a rejoin, and no rejoin while another source of
