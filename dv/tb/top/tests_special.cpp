@@ -1610,6 +1610,39 @@ void test_announce_run_start(Bench& bench) {
   bench.pass();
 }
 
+// A calibration claimed right after a run start keeps SPACING to a strobe sent before the run start, as a
+// placed special does. The run start clears the last slot, which the claim alone takes for its spacing.
+void test_calib_run_start_gap(Bench& bench) {
+  constexpr uint32_t kSpacing = 100;
+  ThrottleSettings t;
+  Settings set = directed_start(bench, 192, t, kSpacing);
+  bench.run(100);
+  set.preset = (set.preset + (uint64_t{1} << 24)) & kCoarseMask;
+  bench.set_preset(set.preset);
+  bench.stimulus = "no physics, SPACING " + std::to_string(kSpacing) +
+                   ", CALIB_OFFSET 0, a SCALER command, a RUN_START command once its strobe is out and a "
+                   "CALIBRATE command right after the run start";
+  bench.write(SGT_COMMAND, SGT_COMMAND_SCALER);
+  bench.run(20);
+  const std::vector<uint64_t> scaler = cycles_of(bench, special::kScaler);
+  if (scaler.size() != 1)
+    bench.fail(bench.stimulus, "one scaler strobe before the run start", "scaler strobes in cycles " + list(scaler));
+  bench.run_start_command(set.preset);
+  bench.make_script(0);
+  bench.start_sources();
+  bench.script[0]->start_now();
+  bench.write(SGT_COMMAND, SGT_COMMAND_CALIBRATE);
+  bench.run(400);
+  const std::vector<uint64_t> calibration = cycles_of(bench, special::kCalibration);
+  if (calibration.size() != 1 || calibration.front() < scaler.front() + kSpacing)
+    bench.fail(bench.stimulus,
+               "one calibration strobe at least SPACING after the scaler strobe in cycle " +
+                   std::to_string(scaler.front()) + ", from cycle " + std::to_string(scaler.front() + kSpacing),
+               "calibration strobes in cycles " + list(calibration));
+  directed_check(bench);
+  bench.pass();
+}
+
 const TestRegistrar kSpecialTests({
     {"special_each", test_special_each},
     {"random_rate", test_random_rate},
@@ -1630,6 +1663,7 @@ const TestRegistrar kSpecialTests({
     {"lock_specials", test_lock_specials},
     {"special_choke_same_cycle", test_special_choke_same_cycle},
     {"announce_run_start", test_announce_run_start},
+    {"calib_run_start_gap", test_calib_run_start_gap},
 });
 
 }  // namespace

@@ -192,6 +192,10 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 - A read of an unmapped address in the bank range (0x3000 to 0x3FFF, for example 0x3400) gets
   PSLVERR and is no counter read, but `sgt_stats` takes it as a read of the ready bank, so it clears
   STATUS[4] and keeps the next latch from setting it (`top bank_unmapped_read`).
+- A calibration claimed right after a run start can strobe closer than SPACING to a strobe sent
+  before the run start. The run start clears the last slot, and the claim does not look at the strobe
+  gap that special placement keeps across the run start (`top calib_run_start_gap`, 35 cycles at
+  SPACING 100).
 - The top bench bounds a late period's cutoff C and the first reference that sees a rejoined source
   by the watermarks at the rejoin, so `top late_random_silences` keeps its stimulus clear of both
   bounds: no reference primitive near a return or a rejoin, and no rejoin while another source of
