@@ -531,6 +531,51 @@ void test_run_start(Bench& bench) {
   bench.pass();
 }
 
+// One reservation at a time with run_start_i on either side of its release. A trigger released in the cycle
+// before the pulse goes out with its strobe in the pulse cycle, and one released in the pulse cycle is
+// flushed, so the bank of its run holds it as a flush and not as accepted.
+void test_run_start_release(Bench& bench) {
+  constexpr uint32_t kLatency = 192;
+  constexpr uint64_t kLead = 20;
+  ThrottleSettings t;
+  Settings set = directed_start(bench, kLatency, t);
+  bench.stimulus = "reference source 0 alone, L " + std::to_string(kLatency) + ", accept-all condition 0";
+  for (int flushed = 0; flushed < 2; ++flushed) {
+    bench.run(400);
+    set.preset = (set.preset + (uint64_t{1} << 24)) & kCoarseMask;
+    bench.set_preset(set.preset);
+    bench.run(50);
+    const uint64_t slot_cycle = directed_reference(bench, kLead, kLatency);
+    const uint64_t release = slot_cycle - 1;
+    const uint64_t pulse = flushed ? release : release + 1;
+    const std::string what = bench.stimulus + ", one reference with its release in cycle " +
+                             std::to_string(release) + ", run_start_i in cycle " + std::to_string(pulse);
+    bench.run(pulse - bench.cycle);
+    bench.run_start(set.preset);
+    bench.make_script(0);
+    bench.start_sources();
+    bench.script[0]->start_now();
+    bench.run(20);
+    bool strobe = false;
+    for (const StrobeSeen& seen : bench.strobes_) strobe |= seen.cycle == slot_cycle;
+    const uint32_t accepted = bench.read(SGT_ACCEPTED + 0x2000u);
+    const uint32_t flush = bench.read(SGT_DEAD(sched::kFlush) + 0x2000u);
+    const bool good = flushed ? !strobe && accepted == 0 && flush == 1 : strobe && accepted == 1 && flush == 0;
+    if (!good)
+      bench.fail(what,
+                 flushed ? "no strobe in cycle " + std::to_string(slot_cycle) +
+                               " and in the bank of the ended run accepted 0, dead flush 1 (released in the "
+                               "run-start cycle, flushed)"
+                         : "a strobe in cycle " + std::to_string(slot_cycle) +
+                               " and in the bank of the ended run accepted 1, dead flush 0 (released in the cycle "
+                               "before the run start)",
+                 std::string(strobe ? "a strobe" : "no strobe") + ", accepted " + std::to_string(accepted) +
+                     ", dead flush " + std::to_string(flush));
+  }
+  directed_check(bench);
+  bench.pass();
+}
+
 // Run starts while the old run still has reservations pending and candidates in the decision path. Each
 // ended run's bank is read right after its run start, before the next one latches it again.
 void test_run_start_open(Bench& bench) {
@@ -1223,6 +1268,7 @@ const TestRegistrar kBaseTests({
     {"accept_all_choke", test_accept_all_choke},
     {"latency_change", test_latency_change},
     {"run_start", test_run_start},
+    {"run_start_release", test_run_start_release},
     {"run_start_open", test_run_start_open},
     {"run_start_range", test_run_start_range},
     {"reset", test_reset},

@@ -196,6 +196,10 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   before the run start. The run start clears the last slot, and the claim does not look at the strobe
   gap that special placement keeps across the run start (`top calib_run_start_gap`, 35 cycles at
   SPACING 100).
+- A trigger released in the cycle in which `run_start_i` is high (or the RUN_START write takes effect)
+  goes out, with its strobe in the next cycle, and is counted as accepted in the bank of the ended run,
+  where the interface flushes it. The scheduler sees the run start one cycle after that cycle
+  (`top run_start_release`).
 - The top bench bounds a late period's cutoff C and the first reference that sees a rejoined source
   by the watermarks at the rejoin, so `top late_random_silences` keeps its stimulus clear of both
   bounds: no reference primitive near a return or a rejoin, and no rejoin while another source of
