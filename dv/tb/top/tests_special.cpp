@@ -1643,6 +1643,54 @@ void test_calib_run_start_gap(Bench& bench) {
   bench.pass();
 }
 
+// CALIBRATE commands acting around a spill start that applies a committed CALIB_OFFSET of 1000 over 0. Every
+// claimed calibration fires calib_pulse_o at C - CALIB_OFFSET with the offset in force at its claim, so each
+// calibration strobe has a pulse 0 or 1000 cycles before it.
+void test_calib_offset_switch(Bench& bench) {
+  constexpr uint32_t kNewOffset = 1000;
+  constexpr uint64_t kSpillHigh = 3;
+  ThrottleSettings t;
+  directed_start(bench, 192, t);
+  bench.stimulus = "no physics, CALIB_OFFSET 0 with 1000 committed for the next spill start, a CALIBRATE command "
+                   "acting from 3 cycles before to 1 cycle after the spill start pulse inside the block";
+  auto pulses = std::make_shared<Pulses>();
+  drive(bench, pulses);
+  for (int64_t shift = -3; shift <= 1; ++shift) {
+    bench.write(SGT_CONTROL, 0);
+    bench.write(SGT_CALIB_OFFSET, 0);
+    bench.write(SGT_COMMAND, SGT_COMMAND_COMMIT);
+    bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+    bench.run(50);
+    bench.write(SGT_CALIB_OFFSET, kNewOffset);
+    bench.write(SGT_COMMAND, SGT_COMMAND_COMMIT);
+    const uint64_t edge = bench.cycle + 40;
+    const uint64_t start = edge + kSpillSeen;  // spill start pulse and STATUS[2] inside the block
+    pulses->spill_start.push_back({edge, edge + kSpillHigh});
+    const uint64_t acting = command_at(bench, static_cast<uint64_t>(static_cast<int64_t>(start) + shift),
+                                       SGT_COMMAND_CALIBRATE);
+    bench.run(kNewOffset + 400);
+    pulses->spill_stop.push_back({bench.cycle, bench.cycle + kSpillHigh});
+    bench.run(50);
+    std::vector<uint64_t> calibration;
+    for (uint64_t at : cycles_of(bench, special::kCalibration))
+      if (at > acting) calibration.push_back(at);
+    const std::string what = bench.stimulus + ", spill start in cycle " + std::to_string(start) +
+                             ", CALIBRATE acting in cycle " + std::to_string(acting);
+    if (calibration.size() != 1)
+      bench.fail(what, "one calibration strobe", "calibration strobes in cycles " + list(calibration));
+    const uint64_t strobe = calibration.front();
+    const bool pulse = std::binary_search(bench.calib_pulses.begin(), bench.calib_pulses.end(), strobe) ||
+                       std::binary_search(bench.calib_pulses.begin(), bench.calib_pulses.end(), strobe - kNewOffset);
+    if (!pulse)
+      bench.fail(what,
+                 "calib_pulse_o in cycle " + std::to_string(strobe) + " or " + std::to_string(strobe - kNewOffset) +
+                     " for the calibration strobe in cycle " + std::to_string(strobe),
+                 "calib_pulse_o in cycles " + list(bench.calib_pulses));
+  }
+  bench.driver = nullptr;
+  bench.pass();
+}
+
 const TestRegistrar kSpecialTests({
     {"special_each", test_special_each},
     {"random_rate", test_random_rate},
@@ -1664,6 +1712,7 @@ const TestRegistrar kSpecialTests({
     {"special_choke_same_cycle", test_special_choke_same_cycle},
     {"announce_run_start", test_announce_run_start},
     {"calib_run_start_gap", test_calib_run_start_gap},
+    {"calib_offset_switch", test_calib_offset_switch},
 });
 
 }  // namespace

@@ -200,6 +200,9 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   goes out, with its strobe in the next cycle, and is counted as accepted in the bank of the ended run,
   where the interface flushes it. The scheduler sees the run start one cycle after that cycle
   (`top run_start_release`).
+- A calibration claimed in the cycle of a spill start that applies a new CALIB_OFFSET takes its slot
+  with the old offset and its pulse time with the new one. With 0 raised to 1000 the pre-pulse never
+  comes (`top calib_offset_switch`).
 - The top bench bounds a late period's cutoff C and the first reference that sees a rejoined source
   by the watermarks at the rejoin, so `top late_random_silences` keeps its stimulus clear of both
   bounds: no reference primitive near a return or a rejoin, and no rejoin while another source of
