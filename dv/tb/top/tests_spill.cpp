@@ -1251,6 +1251,64 @@ void test_flush_bank_epoch(Bench& bench) {
   bench.pass();
 }
 
+// Both links stamp their primitives 52 cycles ahead of now, inside the upper range limit, so references at
+// and after a spill end reach the condition stage before it. A run start follows the spill end while its
+// reservations are pending, as in flush_bank_epoch, and the bank it latches must hold the references from the
+// spill end on with their outcomes and the flushes of their candidates.
+void test_flush_bank_ahead(Bench& bench) {
+  constexpr uint64_t kAhead = 52;
+  constexpr double kAheadRate = 0.2;
+  Settings set = epoch_traffic_start(bench, 9600, false);
+  for (int s = 0; s < 2; ++s) {
+    bench.phy_now[s] = (bench.now + kAhead) & kCoarseMask;
+    bench.phy[s]->resync();
+  }
+  bench.stimulus += ", both source clocks " + std::to_string(kAhead) +
+                    " cycles ahead of now, spill start, 2000 cycles at 20 % a cycle, spill stop, 500 more cycles, " +
+                    std::to_string(kEpochQuiet) + " quiet cycles and a run start to a new preset";
+  bench.run(200);
+  spill_start(bench);
+  bench.set_rate(kAheadRate);
+  bench.run(2000);
+  spill_stop(bench);
+  bench.run(500);
+  bench.set_rate(0);
+  bench.run(kEpochQuiet / 2);
+  set.preset = (set.preset + (uint64_t{1} << 28)) & kCoarseMask;
+  bench.set_preset(set.preset);
+  bench.run(kEpochQuiet / 2);
+  bench.run_start(set.preset);
+  const std::map<uint32_t, uint32_t> bank = read_counters(bench, kBankOffset);
+  bench.capture_bank(0);
+  for (int s = 0; s < 2; ++s) {
+    bench.phy_now[s] = (bench.now + kAhead) & kCoarseMask;
+    bench.phy[s]->resync();
+  }
+  bench.set_rate(kAheadRate);
+  bench.run(3000);
+
+  bench.drain();
+  bench.check_before_runs();
+  bench.check_run(0, false, true);
+  const Run& ended = bench.runs_[0];
+  const size_t last = ended.epochs.count() - 1;
+  const uint64_t spill_end_time = ended.epochs.end_time(last - 1);
+  const uint64_t spill_end_cycle = ended.epochs.end_cycle(last - 1);
+  uint64_t ahead = 0;
+  for (size_t i = 0; i < ended.committed[0].size() && i < ended.horizon_cycle.size(); ++i)
+    ahead += tdiff(ended.committed[0][i].time, spill_end_time) >= 0 && ended.horizon_cycle[i] < spill_end_cycle;
+  bench.figure("references at or after the spill end covered before its cycle (model)", static_cast<double>(ahead),
+               "> 0");
+  if (ahead == 0)
+    bench.fail(bench.stimulus, "references at or after the spill end covered before its cycle", "none");
+  compare_image(bench, epoch_image(bench, last, 0), bank, "bank latched at the run start");
+  bench.check_flush_bank(0);
+  bench.check_run(1, true, true);
+  bench.check_records();
+  bench.check_counters();
+  bench.pass();
+}
+
 // Six spills, each ending while the reservations of the one before are pending, so every spill end replaces a
 // bank that is not ready and the outcomes still to come for it are lost. The bank of the last spill keeps
 // every outcome of its references.
@@ -1605,6 +1663,7 @@ const TestRegistrar kSpillTests({
     {"spill_edges", test_spill_edges},
     {"spill_bank", test_spill_bank},
     {"flush_bank_epoch", test_flush_bank_epoch},
+    {"flush_bank_ahead", test_flush_bank_ahead},
     {"bank_replaced_spills", test_bank_replaced_spills},
     {"spill_reset", test_spill_reset},
     {"spill_commit_held", test_spill_commit_held},

@@ -203,6 +203,11 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 - A calibration claimed in the cycle of a spill start that applies a new CALIB_OFFSET takes its slot
   with the old offset and its pulse time with the new one. With 0 raised to 1000 the pre-pulse never
   comes (`top calib_offset_switch`).
+- The statistics epochs take every reference that has passed the condition stage at a spill end as
+  older than the spill end. A reference may lead `now` by up to 64 cycles, so with the source clocks
+  ahead the references from the spill end on that were decided before it, their later outcomes and
+  the flushes of their candidates go to the ended epoch instead of the live one (`top
+  flush_bank_ahead`, 5 references short in the bank of the run start at seed 1).
 - The top bench bounds a late period's cutoff C and the first reference that sees a rejoined source
   by the watermarks at the rejoin, so `top late_random_silences` keeps its stimulus clear of both
   bounds: no reference primitive near a return or a rejoin, and no rejoin while another source of
