@@ -84,9 +84,14 @@ test and the reset check from X pass on the present RTL (`make gate_top`). Still
   the interface rules out but the design does not guard (known issues).
 - A spill start seen in the cycle of a run start with a COMMIT pending keeps the decision set and
   its shadow writes held in the new run (known issues).
+- Five listed tests fail on the present RTL against the interface: a trigger released in the
+  run-start cycle goes out, a calibration claimed after a run start can come closer than SPACING to
+  a strobe before it, a calibration claimed at a spill start that switches CALIB_OFFSET loses its
+  pre-pulse, the statistics epochs miscount references that lead `now` at a spill end, and an
+  unmapped bank read clears STATUS[4] (known issues).
 
-The known issues below include missed targets and open verification work, and none of them is a
-known data corruption.
+The known issues below include missed targets, open verification work and these five faults. Apart
+from the statistics counts of the fourth, none of them is a known data corruption.
 
 ## Running the checks
 
