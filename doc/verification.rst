@@ -105,8 +105,8 @@ Tests
        ``late_discard_second_rejoin``, ``late_discard_raise``, ``late_discard_waiting``,
        ``late_discard_third_declaration``, ``late_rejoin_lag``, ``late_discard_after_rejoin``,
        ``late_random_silences``, ``special_choke_same_cycle``, ``announce_run_start``,
-       ``truncated_eight_commit``,
-       and in ``make long`` ``efficiency_late_768`` and
+       ``truncated_eight_commit``, ``run_start_release``, ``calib_run_start_gap``, ``calib_offset_switch``,
+       ``flush_bank_ahead``, ``bank_unmapped_read``, and in ``make long`` ``efficiency_late_768`` and
        ``random_rate_long``
    * - ``emu``
      - ``random``, ``depth1``, ``drop_alone``, ``settings_change``, ``reset_traffic``, ``run_start``,
@@ -124,7 +124,12 @@ Tests
      - ``chain_load``, ``chain_watermark``, ``local_reset``, ``local_queue_full``, ``local_late``
 
 ``dv/tests.list`` gives the seed of every run, and ``dv/known_issues.list`` names the tests that fail
-for a listed reason. ``dv/tests_long.list`` holds the runs too long for the check (``make long``), each
+for a listed reason. Five top tests check interface rules that the present RTL breaks and are listed
+there: ``run_start_release`` (a trigger released in the run-start cycle is flushed),
+``calib_run_start_gap`` (a calibration keeps SPACING to a strobe before a run start),
+``calib_offset_switch`` (the pre-pulse takes the CALIB_OFFSET of the claim), ``flush_bank_ahead``
+(references that lead ``now`` at a spill end belong to the live epoch) and ``bank_unmapped_read`` (a
+read of an unmapped bank address is no read of the bank). ``dv/tests_long.list`` holds the runs too long for the check (``make long``), each
 with a shorter run of the same check in ``dv/tests.list``. The top bench's ``random_rate`` counts the
 random stream over 100,000 cycles in the check and ``random_rate_long`` over 400,000 in ``make long``,
 each against five standard deviations of its own length. The README gives the measured figures.
