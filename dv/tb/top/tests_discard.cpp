@@ -1043,6 +1043,160 @@ void test_late_random_silences(Bench& bench) {
   bench.pass();
 }
 
+// SKIPPED REFERENCES AT A BOUNDARY
+
+constexpr uint64_t kSkipSilence = 400;  // cycles of silence that make the reference source late
+constexpr uint64_t kSkipStep = 2;       // coarse step between backlog primitives
+
+// Reference source 0 (LATE_TIMEOUT 200) falls silent from the first cycle of the run until it is late
+// and then sends a backlog of old primitives two cycles apart in time, in full frames back to back, with
+// its watermark at the next queued primitive. Source 2 keeps the horizon near now with heartbeats, so
+// every backlog primitive lies below the frontier when its frame commits and is skipped. Each frame
+// therefore gives a burst of 14 skipped references, and no reference is started.
+void skip_stream(Bench& bench, uint64_t prims) {
+  for (int s : {0, kKeeping}) bench.make_script(s);
+  bench.start_sources();
+  const uint64_t start = bench.now;
+  bench.script[0]->silence(start, start + kSkipSilence);
+  for (uint64_t k = 0; k < prims; ++k)
+    bench.script[0]->add(fine(start + 5 + kSkipStep * k, 100), static_cast<uint16_t>(k));
+}
+
+uint64_t skip_start(Bench& bench, uint64_t prims) {
+  Settings set;
+  set.preset = 0x40000000 + (draw(bench.rng, 1u << 16) << 12);
+  set.link_timeout = 0xFFFFFF;
+  for (int s : {0, kKeeping}) set.enable[s] = true;
+  set.half_width[0] = 64;
+  set.half_width[kKeeping] = 128;
+  set.late_timeout[0] = kLateTimeout;
+  bench.reset();
+  bench.configure(set);
+  bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+  bench.run_start(set.preset);
+  skip_stream(bench, prims);
+  bench.stimulus = "reference source 0 (LATE_TIMEOUT 200) silent for " + std::to_string(kSkipSilence) +
+                   " cycles from the run start, then " + std::to_string(prims) +
+                   " old primitives 2 cycles apart in full frames back to back, all below the frontier that "
+                   "source 2 (heartbeats only) sets, preset " + hex(set.preset);
+  return set.preset;
+}
+
+// Cycle of the next trailer on the reference source's link, two cycles after its heartbeat word
+uint64_t next_reference_trailer(Bench& bench) {
+  for (uint64_t limit = bench.cycle + 200; bench.cycle < limit;) {
+    bench.step();
+    const bool valid = (bench.top->link_valid_i & 1u) != 0;
+    const bool ctrl = (bench.top->link_ctrl_i & 1u) != 0;
+    if (valid && ctrl && (bench.top->link_data_i[0] >> 28) == 0x2) return bench.cycle + 1;
+  }
+  bench.fail(bench.stimulus, "a frame of the reference source within 200 cycles", "none");
+}
+
+struct SkipBank {
+  uint32_t skipped;    // 0x1840 of the bank
+  uint32_t discarded;  // 0x28 of the reference source in the bank
+};
+
+SkipBank read_skip_bank(Bench& bench) {
+  SkipBank bank;
+  bank.skipped = bench.read(SGT_BANK(SGT_REF_SKIPPED));
+  bank.discarded = bench.read(SGT_BANK(SGT_SRC_COUNTER(0, SGT_SRC_DISCARD)));
+  return bank;
+}
+
+// The entries discarded of the reference source count its skipped references, the same events as 0x1840,
+// by the cycle in which the block skips them. Spill ends come 302 cycles apart, 14 cycles later each time
+// against the 32-cycle frames, so 16 of them fall at every even phase of the skip bursts. Each bank must
+// hold the same count in both counters.
+void test_skip_count_spill_ends(Bench& bench) {
+  constexpr uint64_t kSpillEnds = 16;
+  constexpr uint64_t kSpillSpacing = 302;
+  skip_start(bench, 2600);
+  bench.stimulus += ", spill start pulses 25 cycles before spill stop pulses " + std::to_string(kSpillSpacing) +
+                    " cycles apart, each bank read once ready";
+  bench.run(kSkipSilence + 200);
+  const uint64_t base = bench.cycle;
+  std::string expected;
+  std::string observed;
+  uint64_t mismatches = 0;
+  uint64_t skipped_total = 0;
+  for (uint64_t i = 0; i < kSpillEnds; ++i) {
+    const uint64_t stop = base + kSpillSpacing * (i + 1);
+    bench.run(stop - 25 - bench.cycle);
+    bench.spill_pulse(true);
+    bench.run(stop - bench.cycle);
+    bench.spill_pulse(false);
+    bench.run(8);
+    const uint64_t limit = bench.cycle + 200;
+    while ((bench.read(SGT_STATUS) & SGT_STATUS_BANK_READY) == 0)
+      if (bench.cycle > limit)
+        bench.fail(bench.stimulus + ", spill stop pulse in cycle " + std::to_string(stop),
+                   "bank ready (STATUS[3]) within 200 cycles", "not ready");
+    const SkipBank bank = read_skip_bank(bench);
+    std::printf("spill stop pulse in cycle %" PRIu64 ": bank references skipped %u, reference source entries "
+                "discarded %u\n",
+                stop, bank.skipped, bank.discarded);
+    skipped_total += bank.skipped;
+    if (bank.skipped != bank.discarded) {
+      ++mismatches;
+      const std::string where = "bank of the spill stop pulse in cycle " + std::to_string(stop) + ": ";
+      expected += (expected.empty() ? "" : "; ") + where + "source 0 entries discarded = references skipped = " +
+                  std::to_string(bank.skipped);
+      observed += (observed.empty() ? "" : "; ") + where + "entries discarded " + std::to_string(bank.discarded) +
+                  ", references skipped " + std::to_string(bank.skipped);
+    }
+  }
+  bench.figure("references skipped in the banks of the spill ends", static_cast<double>(skipped_total), "> 0");
+  bench.figure("banks whose skipped references and reference-source discards differ", static_cast<double>(mismatches),
+               "0");
+  if (skipped_total == 0)
+    bench.fail(bench.stimulus, "skipped references in the banks of the spill ends", "none");
+  if (mismatches != 0) bench.fail(bench.stimulus, expected, observed);
+  bench.pass();
+}
+
+// The same stream with a run start pulse placed 8 to 22 cycles after a trailer of the reference source, in
+// the burst of skips of that frame, in eight runs. The bank latched at each run start must hold the same
+// count in both counters.
+void test_skip_count_run_start(Bench& bench) {
+  const uint64_t preset = skip_start(bench, 600);
+  bench.stimulus += ", in eight runs a run start pulse 8 to 22 cycles after a trailer of source 0";
+  std::string expected;
+  std::string observed;
+  uint64_t mismatches = 0;
+  uint64_t skipped_total = 0;
+  for (uint64_t round = 0; round < 8; ++round) {
+    bench.run(kSkipSilence + 100);
+    const uint64_t trailer = next_reference_trailer(bench);
+    const uint64_t pulse = trailer + 8 + 2 * round;
+    bench.run(pulse - bench.cycle);
+    bench.run_start(preset);
+    const SkipBank bank = read_skip_bank(bench);
+    std::printf("run start pulse in cycle %" PRIu64 ", %" PRIu64 " cycles after a trailer: bank references "
+                "skipped %u, reference source entries discarded %u\n",
+                pulse, pulse - trailer, bank.skipped, bank.discarded);
+    skipped_total += bank.skipped;
+    if (bank.skipped != bank.discarded) {
+      ++mismatches;
+      const std::string where = "bank of the run start pulse in cycle " + std::to_string(pulse) + ", " +
+                                std::to_string(pulse - trailer) + " cycles after a trailer: ";
+      expected += (expected.empty() ? "" : "; ") + where + "source 0 entries discarded = references skipped = " +
+                  std::to_string(bank.skipped);
+      observed += (observed.empty() ? "" : "; ") + where + "entries discarded " + std::to_string(bank.discarded) +
+                  ", references skipped " + std::to_string(bank.skipped);
+    }
+    skip_stream(bench, 600);
+  }
+  bench.figure("references skipped in the banks of the run starts", static_cast<double>(skipped_total), "> 0");
+  bench.figure("banks whose skipped references and reference-source discards differ", static_cast<double>(mismatches),
+               "0");
+  if (skipped_total == 0)
+    bench.fail(bench.stimulus, "skipped references in the banks of the run starts", "none");
+  if (mismatches != 0) bench.fail(bench.stimulus, expected, observed);
+  bench.pass();
+}
+
 const TestRegistrar kDiscardTests({
     {"late_discard_both_sides", test_late_discard_both_sides},
     {"late_discard_run_start", test_late_discard_run_start},
@@ -1054,6 +1208,8 @@ const TestRegistrar kDiscardTests({
     {"late_rejoin_lag", test_late_rejoin_lag},
     {"late_discard_after_rejoin", test_late_discard_after_rejoin},
     {"late_random_silences", test_late_random_silences},
+    {"skip_count_spill_ends", test_skip_count_spill_ends},
+    {"skip_count_run_start", test_skip_count_run_start},
 });
 
 }  // namespace

@@ -288,6 +288,12 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   The interface expects the switch at the run start, or the commit left pending with shadow writes
   taken. A spill start seen one cycle earlier or later is handled as specified
   (`top spill_start_at_run_start`, known issue).
+- The entries-discarded counter of the reference source (0x28) counts each skipped reference one
+  cycle after the counter of skipped references (0x1840), and a run start clears the skip of its
+  pulse cycle from it. A skip two cycles before a spill-end cycle therefore falls in the bank of one
+  counter and the live set of the other, and a skip in the run-start pulse cycle is lost from 0x28
+  (`top skip_count_spill_ends`, `top skip_count_run_start`, both failing). The interface requires the
+  two counters to count the same events.
 - Six unit rows of `make pnr` lay their module out at a reduced size, against sixteen sources in the
   Central build and eight in the Local build:
 
