@@ -1082,15 +1082,21 @@ uint64_t skip_start(Bench& bench, uint64_t prims) {
   return set.preset;
 }
 
-// Cycle of the next trailer on the reference source's link, two cycles after its heartbeat word
-uint64_t next_reference_trailer(Bench& bench) {
-  for (uint64_t limit = bench.cycle + 200; bench.cycle < limit;) {
+// Cycle of the next trailer on the reference source's link, two cycles after its heartbeat word, of a
+// frame with primitives when asked
+uint64_t next_reference_trailer(Bench& bench, bool with_prims = false, uint64_t within = 200) {
+  uint64_t header = 0;
+  for (uint64_t limit = bench.cycle + within; bench.cycle < limit;) {
     bench.step();
     const bool valid = (bench.top->link_valid_i & 1u) != 0;
     const bool ctrl = (bench.top->link_ctrl_i & 1u) != 0;
-    if (valid && ctrl && (bench.top->link_data_i[0] >> 28) == 0x2) return bench.cycle + 1;
+    const uint32_t kind = bench.top->link_data_i[0] >> 28;
+    if (valid && ctrl && kind == 0x1) header = bench.cycle - 1;
+    if (valid && ctrl && kind == 0x2 && (!with_prims || bench.cycle - 1 > header + 1)) return bench.cycle + 1;
   }
-  bench.fail(bench.stimulus, "a frame of the reference source within 200 cycles", "none");
+  bench.fail(bench.stimulus, std::string("a frame of the reference source") + (with_prims ? " with primitives" : "") +
+                                 " within " + std::to_string(within) + " cycles",
+             "none");
 }
 
 struct SkipBank {
@@ -1197,6 +1203,52 @@ void test_skip_count_run_start(Bench& bench) {
   bench.pass();
 }
 
+// Ten primitives of the late source 1 wait just above its cutoff, eight in its window and two at its FIFO
+// heads, while the reference source holds the frontier at H1 = {start + 801, 0}. The reference source then
+// sends R2 at {start + 2700, 100}, whose load moves the cutoff past all ten in one cycle, so the block
+// discards them together. A run start pulse follows the trailer of R2's frame by 24 down to 4 cycles in up
+// to 21 runs. The period ends at the run start, so the bank it latches holds 0 when the ten were still
+// waiting and 10 once they were discarded, and no other count.
+void test_late_discard_run_start_burst(Bench& bench) {
+  constexpr uint64_t kWaiting = 10;
+  uint64_t counted_runs = 0;
+  uint64_t waiting_runs = 0;
+  std::string shape;
+  for (uint64_t delay = 24; delay >= 4; --delay) {
+    Settings set;
+    const uint64_t start = discard_start(bench, &set);
+    references(bench, start + 100, true);
+    pin_frontier(bench, start + 800, start + 3000);
+    pin_frontier(bench, start + 2700, start + 3400);
+    bench.script[kLate]->silence(start + 500, start + 1100);
+    bench.script[kLate]->hold(start + 800, start + 4000);
+    for (uint64_t k = 0; k < kWaiting; ++k)
+      bench.script[kLate]->add(fine(start + 799, 112 + 14 * static_cast<int64_t>(k)), static_cast<uint16_t>(k));
+    shape = bench.stimulus + ", source 1 silent for 600 cycles, then while late 10 primitives just above the "
+                             "cutoff with the frontier held at {start + 801, 0}, then R2 at {start + 2700, 100}";
+    bench.run(start + 2990 - bench.now);
+    const uint64_t trailer = next_reference_trailer(bench, true, 100);
+    bench.run(trailer + delay - bench.cycle);
+    bench.run_start(set.preset);
+    const uint32_t got = bench.read(SGT_BANK(SGT_SRC_COUNTER(kLate, SGT_SRC_DISCARD)));
+    std::printf("run start pulse %" PRIu64 " cycles after the trailer of R2: bank entries discarded of source 1 %u\n",
+                delay, got);
+    bench.stimulus = shape + ", a run start pulse " + std::to_string(delay) + " cycles after the trailer of R2's frame";
+    if (got != 0 && got != kWaiting)
+      bench.fail(bench.stimulus, "source 1 entries discarded in late periods in the bank latched at the run start = 0 "
+                                 "or 10",
+                 std::to_string(got));
+    ++(got == 0 ? waiting_runs : counted_runs);
+  }
+  bench.stimulus = shape + ", a run start pulse 24 down to 4 cycles after the trailer of R2's frame in 21 runs";
+  bench.figure("runs whose bank holds the ten discards", static_cast<double>(counted_runs), "> 0");
+  bench.figure("runs whose bank holds none of them", static_cast<double>(waiting_runs), "> 0");
+  if (counted_runs == 0 || waiting_runs == 0)
+    bench.fail(bench.stimulus, "run starts both before and after the ten discards",
+               std::to_string(waiting_runs) + " before, " + std::to_string(counted_runs) + " after");
+  bench.pass();
+}
+
 const TestRegistrar kDiscardTests({
     {"late_discard_both_sides", test_late_discard_both_sides},
     {"late_discard_run_start", test_late_discard_run_start},
@@ -1210,6 +1262,7 @@ const TestRegistrar kDiscardTests({
     {"late_random_silences", test_late_random_silences},
     {"skip_count_spill_ends", test_skip_count_spill_ends},
     {"skip_count_run_start", test_skip_count_run_start},
+    {"late_discard_run_start_burst", test_late_discard_run_start_burst},
 });
 
 }  // namespace

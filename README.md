@@ -289,11 +289,14 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   taken. A spill start seen one cycle earlier or later is handled as specified
   (`top spill_start_at_run_start`, known issue).
 - The entries-discarded counter of the reference source (0x28) counts each skipped reference one
-  cycle after the counter of skipped references (0x1840), and a run start clears the skip of its
-  pulse cycle from it. A skip two cycles before a spill-end cycle therefore falls in the bank of one
-  counter and the live set of the other, and a skip in the run-start pulse cycle is lost from 0x28
-  (`top skip_count_spill_ends`, `top skip_count_run_start`, both failing). The interface requires the
-  two counters to count the same events.
+  cycle after the counter of skipped references (0x1840), so a skip two cycles before a spill-end
+  cycle falls in the bank of one counter and the live set of the other (`top skip_count_spill_ends`,
+  failing). The interface requires the two counters to count the same events.
+- A run start clears the discard counts that are still on their way from a merge window to the
+  counters. A late period ended by a run start therefore loses the discards of the run-start pulse
+  cycle and the backlog above three counts a cycle (`top late_discard_run_start_burst`, 9 of 10
+  counted), and the reference source's 0x28 loses a skip of that cycle that 0x1840 keeps (`top
+  skip_count_run_start`). Both tests fail.
 - Six unit rows of `make pnr` lay their module out at a reduced size, against sixteen sources in the
   Central build and eight in the Local build:
 
