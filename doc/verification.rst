@@ -494,6 +494,19 @@ which the interface leaves open. A count whose range holds a spill end may fall 
 only such counts widen the expected value. The reference source's counter equals its skipped
 references.
 
+Three tests compare the discard counts at a boundary without the model. In ``skip_count_spill_ends``
+and ``skip_count_run_start`` the reference source is late and skips a backlog of old primitives in
+bursts of 14, one burst per frame, while another source keeps the frontier near ``now``. Sixteen spill
+ends 302 cycles apart fall at every even phase of the bursts, and eight run start pulses fall 8 to 22
+cycles after a trailer of the reference source. Every bank must hold the same count at 0x1840 and at
+0x28 of the reference source. ``late_discard_run_start_burst`` lets ten late-period primitives of
+another source wait just above its cutoff, eight in its window and two at its FIFO heads, and then
+moves the cutoff past all ten in one cycle. A run start pulse follows the reference frame that moves
+it by 24 down to 4 cycles, one pulse per run, and the bank latched at each run start must hold 0 or 10.
+The three tests fail on the present RTL and are listed as known issues. Of the 16 spill-end banks 13
+differ by one, 7 of the 8 run-start banks hold one skip less at 0x28, and the burst test reads 9 with
+the pulse 13 cycles after the reference trailer.
+
 Two tests build a first late period of 841 counts whose catch-up runs past a second rejoin.
 ``late_discard_waiting`` reads the counter 68 cycles after that rejoin, whose period has six counts of
 its own, while the first count still runs. The read gave 473, inside the model's range of 110 to 759,
