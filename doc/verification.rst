@@ -106,7 +106,7 @@ Tests
        ``late_discard_third_declaration``, ``late_rejoin_lag``, ``late_discard_after_rejoin``,
        ``late_random_silences``, ``special_choke_same_cycle``, ``announce_run_start``,
        ``truncated_eight_commit``, ``run_start_release``, ``calib_run_start_gap``, ``calib_offset_switch``,
-       ``flush_bank_ahead``, ``bank_unmapped_read``, ``skip_count_spill_ends``, ``skip_count_run_start``, ``late_discard_run_start_burst``, and in ``make long`` ``efficiency_late_768`` and
+       ``flush_bank_ahead``, ``bank_unmapped_read``, ``skip_count_spill_ends``, ``skip_count_run_start``, ``late_discard_run_start_burst``, ``link_down_error_boundary``, and in ``make long`` ``efficiency_late_768`` and
        ``random_rate_long``
    * - ``emu``
      - ``random``, ``depth1``, ``drop_alone``, ``settings_change``, ``reset_traffic``, ``run_start``,
@@ -506,6 +506,12 @@ it by 24 down to 4 cycles, one pulse per run, and the bank latched at each run s
 The three tests fail on the present RTL and are listed as known issues. Of the 16 spill-end banks 13
 differ by one, 7 of the 8 run-start banks hold one skip less at 0x28, and the burst test reads 9 with
 the pulse 13 cycles after the reference trailer.
+
+``link_down_error_boundary`` lets a disabled source fall silent after a good frame with LINK_TIMEOUT
+300 and sends a header with a foreign source ID on its link in the cycle its link-down takes, with a
+spill end in the next cycle. The bank must hold the declaration and the malformed header. It fails on
+the present RTL, where the declaration falls in the live set, and is listed as a known issue. With the
+header one cycle later the bank holds the declaration.
 
 Two tests build a first late period of 841 counts whose catch-up runs past a second rejoin.
 ``late_discard_waiting`` reads the counter 68 cycles after that rejoin, whose period has six counts of

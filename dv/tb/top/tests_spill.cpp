@@ -1656,6 +1656,77 @@ void test_efficiency_late_768(Bench& bench) {
   efficiency_late_run(bench, 768);
 }
 
+// LINK-DOWN AT A SPILL END
+
+// Source 1 (LINK_TIMEOUT 300, disabled, so that its silence does not hold the frontier) falls silent after a
+// good frame whose trailer is on the link in cycle a, so its link-down takes cycle a + 301. In that cycle a header with the foreign source ID 5 comes on its link, a
+// malformed error of the same cycle, and a spill stop pulse makes a + 302 the spill-end cycle. Both events lie
+// before the boundary, so the bank must hold the link-down declaration and the live set none.
+void test_link_down_error_boundary(Bench& bench) {
+  constexpr uint32_t kLinkTimeout = 300;
+  constexpr int kSilent = 1;
+  Settings set;
+  set.preset = 0x40000000 + (draw(bench.rng, 1u << 16) << 12);
+  set.enable[0] = true;
+  set.half_width[0] = 64;
+  bench.reset();
+  bench.configure(set);
+  // LINK_TIMEOUT is written last, so that no source is declared down before the run start restarts its count.
+  bench.write(SGT_LINK_TIMEOUT, kLinkTimeout);
+  bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+  for (int s : {0, kSilent}) bench.make_script(s);
+  bench.run_start(set.preset);
+  bench.start_sources();
+  bench.stimulus = "source 0 enabled and source 1 disabled, both with heartbeats only, LINK_TIMEOUT 300, preset " +
+                   hex(set.preset) + ", spill start, then source 1 silent after a good frame";
+  bench.run(200);
+  bench.spill_pulse(true);
+  bench.run(20);
+
+  // Source 1 falls silent right after the trailer of a frame, two cycles after its heartbeat word.
+  uint64_t heartbeat = ~0ULL;
+  uint64_t last_trailer = ~0ULL;
+  for (uint64_t i = 0; i < 100 && last_trailer == ~0ULL; ++i) {
+    bench.step();
+    const uint64_t word_cycle = bench.cycle - 1;
+    const bool valid = ((bench.top->link_valid_i >> kSilent) & 1u) != 0;
+    const bool ctrl = ((bench.top->link_ctrl_i >> kSilent) & 1u) != 0;
+    if (valid && ctrl && (bench.top->link_data_i[kSilent] >> 28) == 0x2) heartbeat = word_cycle;
+    if (valid && ctrl && heartbeat != ~0ULL && word_cycle == heartbeat + 2) last_trailer = word_cycle;
+  }
+  bench.script[kSilent]->silence(bench.now, bench.now + 1000000);
+  if (last_trailer == ~0ULL) bench.fail(bench.stimulus, "a frame of source 1 before its silence", "none");
+  const uint64_t declared = last_trailer + kLinkTimeout + 1;
+  bench.stimulus += " (trailer in cycle " + std::to_string(last_trailer) + "), a header with source ID 5 on its link " +
+                    "in cycle " + std::to_string(declared) + " and a spill stop pulse making cycle " +
+                    std::to_string(declared + 1) + " the spill-end cycle";
+  bench.run(declared - kSpillSeen + 1 - bench.cycle);
+  bench.spill_pulse(false);
+  bench.run(declared - bench.cycle);
+  bench.script[kSilent] = std::make_unique<ScriptSource>(5, 0);
+  bench.script[kSilent]->start_now();
+  bench.run(60);
+  const uint64_t limit = bench.cycle + 400;
+  while ((bench.read(SGT_STATUS) & SGT_STATUS_BANK_READY) == 0)
+    if (bench.cycle > limit) bench.fail(bench.stimulus, "bank ready (STATUS[3]) within 400 cycles", "not ready");
+  const uint32_t bank_down = bench.read(SGT_BANK(SGT_SRC_COUNTER(kSilent, SGT_SRC_LINK_DOWN)));
+  const uint32_t live_down = bench.read(SGT_SRC_COUNTER(kSilent, SGT_SRC_LINK_DOWN));
+  const uint32_t bank_malformed = bench.read(SGT_BANK(SGT_SRC_COUNTER(kSilent, SGT_SRC_MALFORMED)));
+  std::printf("source 1 link-down declarations: bank %u, live %u; malformed frames in the bank %u\n", bank_down,
+              live_down, bank_malformed);
+  if (bank_down + live_down != 1)
+    bench.fail(bench.stimulus, "one link-down declaration of source 1", std::to_string(bank_down + live_down));
+  if (bank_malformed != 1)
+    bench.fail(bench.stimulus, "the malformed header of cycle " + std::to_string(declared) + " in the bank",
+               std::to_string(bank_malformed) + " malformed frames in the bank");
+  if (bank_down != 1)
+    bench.fail(bench.stimulus,
+               "the link-down declaration of cycle " + std::to_string(declared) + " (LINK_TIMEOUT + 1 after the last "
+               "commit) in the bank of the spill end, none in the live set",
+               "bank " + std::to_string(bank_down) + ", live " + std::to_string(live_down));
+  bench.pass();
+}
+
 const TestRegistrar kSpillTests({
     {"linkfail_192", test_linkfail_192},
     {"linkfail_9600", test_linkfail_9600},
@@ -1671,6 +1742,7 @@ const TestRegistrar kSpillTests({
     {"efficiency_late", test_efficiency_late},
     {"commit_all_late", test_commit_all_late},
     {"efficiency_late_768", test_efficiency_late_768},
+    {"link_down_error_boundary", test_link_down_error_boundary},
 });
 
 }  // namespace

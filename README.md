@@ -297,6 +297,10 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   cycle and the backlog above three counts a cycle (`top late_discard_run_start_burst`, 9 of 10
   counted), and the reference source's 0x28 loses a skip of that cycle that 0x1840 keeps (`top
   skip_count_run_start`). Both tests fail.
+- The receiver defers a link-down declaration that falls due in the cycle of a frame error by one
+  cycle, so that the error output carries one bit, while the interface gives the declaration the
+  cycle LINK_TIMEOUT + 1 after the last commit. At a spill end in the next cycle the declaration falls
+  in the live set instead of the bank (`top link_down_error_boundary`, failing).
 - Six unit rows of `make pnr` lay their module out at a reduced size, against sixteen sources in the
   Central build and eight in the Local build:
 
