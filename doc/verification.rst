@@ -106,7 +106,7 @@ Tests
        ``late_discard_third_declaration``, ``late_rejoin_lag``, ``late_discard_after_rejoin``,
        ``late_random_silences``, ``special_choke_same_cycle``, ``announce_run_start``,
        ``truncated_eight_commit``, ``run_start_release``, ``calib_run_start_gap``, ``calib_offset_switch``,
-       ``flush_bank_ahead``, ``bank_unmapped_read``, ``skip_count_spill_ends``, ``skip_count_run_start``, ``late_discard_run_start_burst``, ``link_down_error_boundary``, and in ``make long`` ``efficiency_late_768`` and
+       ``flush_bank_ahead``, ``bank_unmapped_read``, ``skip_count_spill_ends``, ``skip_count_run_start``, ``late_discard_run_start_burst``, ``link_down_error_boundary``, ``late_rejoin_boundary``, and in ``make long`` ``efficiency_late_768`` and
        ``random_rate_long``
    * - ``emu``
      - ``random``, ``depth1``, ``drop_alone``, ``settings_change``, ``reset_traffic``, ``run_start``,
@@ -512,6 +512,13 @@ the pulse 13 cycles after the reference trailer.
 spill end in the next cycle. The bank must hold the declaration and the malformed header. It fails on
 the present RTL, where the declaration falls in the live set, and is listed as a known issue. With the
 header one cycle later the bank holds the declaration.
+
+``late_rejoin_boundary`` reads the heartbeat watermark W of a source's last frame from its link, so
+that its late condition first holds in the cycle in which ``now`` equals W plus LATE_TIMEOUT plus one
+cycle, and takes the rejoin 9 cycles after the trailer of the first frame after the silence. In six
+runs the spill-end cycle is the decision cycle or one or two cycles after it, and the bank must hold
+the event in the last two cases and the live set in the first. With the spill end one cycle after the
+decision the present RTL counts both events in the live set, so the test is listed as a known issue.
 
 Two tests build a first late period of 841 counts whose catch-up runs past a second rejoin.
 ``late_discard_waiting`` reads the counter 68 cycles after that rejoin, whose period has six counts of

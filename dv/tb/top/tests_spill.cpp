@@ -1727,6 +1727,116 @@ void test_link_down_error_boundary(Bench& bench) {
   bench.pass();
 }
 
+// LATE DECLARATION AND REJOIN AT A SPILL END
+
+// Heartbeat watermark and trailer cycle of the next frame of a source, read from its link
+struct FrameSeen {
+  uint64_t watermark = 0;
+  uint64_t trailer = ~0ULL;
+};
+
+FrameSeen next_frame(Bench& bench, int s, uint64_t within) {
+  FrameSeen seen;
+  uint64_t heartbeat = ~0ULL;
+  for (uint64_t limit = bench.cycle + within; bench.cycle < limit;) {
+    bench.step();
+    const uint64_t word_cycle = bench.cycle - 1;
+    const bool valid = ((bench.top->link_valid_i >> s) & 1u) != 0;
+    const bool ctrl = ((bench.top->link_ctrl_i >> s) & 1u) != 0;
+    const uint32_t data = bench.top->link_data_i[s];
+    if (valid && ctrl && (data >> 28) == 0x2) {
+      heartbeat = word_cycle;
+      seen.watermark = static_cast<uint64_t>(data & 0xFFFFu) << 32;
+    }
+    if (valid && !ctrl && heartbeat != ~0ULL && word_cycle == heartbeat + 1) seen.watermark |= data;
+    if (valid && ctrl && heartbeat != ~0ULL && word_cycle == heartbeat + 2) {
+      seen.trailer = word_cycle;
+      return seen;
+    }
+  }
+  bench.fail(bench.stimulus, "a frame of source " + std::to_string(s) + " within " + std::to_string(within) +
+                                 " cycles",
+             "none");
+}
+
+// Source 1 (LATE_TIMEOUT 200) sends heartbeats and falls silent after a frame with watermark W, so its late
+// condition first holds in the cycle t in which now = W + 201 cycles. It then sends heartbeats again, and
+// the first frame after the declaration, with its trailer in cycle c, rejoins it: the rejoin is decided in
+// cycle c + 9. In six runs a spill stop pulse makes the spill-end cycle t, t + 1 or t + 2 for the
+// declaration and c + 9, c + 10 or c + 11 for the rejoin. An event before the spill-end cycle is counted
+// in the bank and one in it or later in the live set.
+void test_late_rejoin_boundary(Bench& bench) {
+  constexpr uint32_t kTimeout = 200;
+  constexpr int kSource = 1;
+  std::string expected;
+  std::string observed;
+  std::string shape;
+  for (int rejoin = 0; rejoin < 2; ++rejoin) {
+    for (uint64_t offset = 0; offset < 3; ++offset) {
+      Settings set;
+      set.preset = 0x40000000 + (draw(bench.rng, 1u << 16) << 12);
+      for (int s : {0, kSource}) {
+        set.enable[s] = true;
+        set.half_width[s] = 64;
+      }
+      set.late_timeout[kSource] = kTimeout;
+      bench.reset();
+      bench.configure(set);
+      bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+      for (int s : {0, kSource}) bench.make_script(s);
+      bench.run_start(set.preset);
+      bench.start_sources();
+      bench.stimulus = "sources 0 and 1 with heartbeats only, LATE_TIMEOUT 200 on source 1, preset " +
+                       hex(set.preset) + ", spill start, then source 1 silent after a frame";
+      shape = bench.stimulus;
+      bench.run(200);
+      bench.spill_pulse(true);
+      bench.run(20);
+      const FrameSeen last = next_frame(bench, kSource, 100);
+      bench.script[kSource]->silence(bench.now, bench.now + 1000);
+      const uint64_t target_now = (last.watermark >> 8) + kTimeout + 1;
+      const uint64_t declared = bench.cycle + (target_now - bench.now);
+      uint64_t event = declared;
+      std::string name = "late declaration";
+      uint32_t counter = SGT_SRC_LATE;
+      if (rejoin != 0) {
+        bench.run(declared + 40 - bench.cycle);
+        bench.script[kSource] = std::make_unique<ScriptSource>(static_cast<uint8_t>(kSource), 0);
+        bench.script[kSource]->set_idle_limit(16);
+        bench.script[kSource]->start_now();
+        const FrameSeen back = next_frame(bench, kSource, 40);
+        event = back.trailer + 9;
+        name = "rejoin";
+        counter = SGT_SRC_REJOIN;
+      }
+      const uint64_t spill_end = event + offset;
+      if (spill_end < bench.cycle + kSpillSeen)
+        bench.fail(bench.stimulus, "a spill stop pulse still to come for cycle " + std::to_string(spill_end), "late");
+      bench.run(spill_end - kSpillSeen - bench.cycle);
+      bench.spill_pulse(false);
+      bench.run(80);
+      const uint64_t limit = bench.cycle + 400;
+      while ((bench.read(SGT_STATUS) & SGT_STATUS_BANK_READY) == 0)
+        if (bench.cycle > limit) bench.fail(bench.stimulus, "bank ready (STATUS[3]) within 400 cycles", "not ready");
+      const uint32_t bank = bench.read(SGT_BANK(SGT_SRC_COUNTER(kSource, counter)));
+      const uint32_t live = bench.read(SGT_SRC_COUNTER(kSource, counter));
+      const bool in_bank = offset > 0;
+      std::printf("%s of source 1 in cycle %" PRIu64 ", spill-end cycle %" PRIu64 ": bank %u, live %u\n", name.c_str(),
+                  event, spill_end, bank, live);
+      if (bank != (in_bank ? 1u : 0u) || live != (in_bank ? 0u : 1u)) {
+        const std::string where = name + " in cycle " + std::to_string(event) + " with the spill-end cycle " +
+                                  std::to_string(spill_end) + ": ";
+        expected += (expected.empty() ? "" : "; ") + where + (in_bank ? "bank 1, live 0" : "bank 0, live 1");
+        observed += (observed.empty() ? "" : "; ") + where + "bank " + std::to_string(bank) + ", live " +
+                    std::to_string(live);
+      }
+    }
+  }
+  bench.stimulus = shape + ", in six runs a spill-end cycle 0 to 2 cycles after the late declaration or the rejoin";
+  if (!expected.empty()) bench.fail(bench.stimulus, expected, observed);
+  bench.pass();
+}
+
 const TestRegistrar kSpillTests({
     {"linkfail_192", test_linkfail_192},
     {"linkfail_9600", test_linkfail_9600},
@@ -1743,6 +1853,7 @@ const TestRegistrar kSpillTests({
     {"commit_all_late", test_commit_all_late},
     {"efficiency_late_768", test_efficiency_late_768},
     {"link_down_error_boundary", test_link_down_error_boundary},
+    {"late_rejoin_boundary", test_late_rejoin_boundary},
 });
 
 }  // namespace

@@ -301,6 +301,10 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   cycle, so that the error output carries one bit, while the interface gives the declaration the
   cycle LINK_TIMEOUT + 1 after the last commit. At a spill end in the next cycle the declaration falls
   in the live set instead of the bank (`top link_down_error_boundary`, failing).
+- Late declarations and rejoins reach their counters one cycle after the cycle in which the
+  interface decides them, while the bank latches in the spill-end cycle. With the spill-end cycle one
+  cycle after the decision the event falls in the live set instead of the bank (`top
+  late_rejoin_boundary`, failing).
 - Six unit rows of `make pnr` lay their module out at a reduced size, against sixteen sources in the
   Central build and eight in the Local build:
 
