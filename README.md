@@ -89,6 +89,9 @@ test and the reset check from X pass on the present RTL (`make gate_top`). Still
   a strobe before it, a calibration claimed at a spill start that switches CALIB_OFFSET loses its
   pre-pulse, the statistics epochs miscount references that lead `now` at a spill end, and an
   unmapped bank read clears STATUS[4] (known issues).
+- Five top tests fail on source counters at a spill end or a run start: discards, skipped references,
+  late declarations, rejoins and link-down declarations near the boundary are counted a cycle late or
+  lost (known issues).
 
 The known issues below include missed targets, open verification work and these five faults. Apart
 from the statistics counts of the fourth, none of them is a known data corruption.
