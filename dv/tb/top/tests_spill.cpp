@@ -1802,7 +1802,6 @@ void test_late_rejoin_boundary(Bench& bench) {
       if (rejoin != 0) {
         bench.run(declared + 40 - bench.cycle);
         bench.script[kSource] = std::make_unique<ScriptSource>(static_cast<uint8_t>(kSource), 0);
-        bench.script[kSource]->set_idle_limit(16);
         bench.script[kSource]->start_now();
         const FrameSeen back = next_frame(bench, kSource, 40);
         event = back.trailer + 9;
