@@ -627,7 +627,9 @@ A run start clears every pending request, the calibration in flight and its pre-
 reloads the random generator with 0x00000001 and sets the announced choke and error states to off, so a
 run that starts with choke or error set announces it first. Reset does the same. After a run start such an
 announcement is pending from the first cycle of the run (``now`` equal to the preset), so its strobe comes
-at preset + 1 when that slot is free.
+at preset + 1 when that slot is free. A spill start or spill stop that would be seen inside the block in
+the cycle before the first cycle of the run or in that first cycle is lost with the spill state. It
+switches no setting, opens no spill boundary and is no spill end.
 
 Throttle and emulators
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -915,7 +917,8 @@ The open rules are settled as follows:
   Every decision setting switches in that cycle, so a reference already started may be decided with
   settings of both sets.
 - A run start while the boundary is open switches the decision set at once, because the decision
-  pipeline is empty after it. A commit still waiting for B stays pending across a run start.
+  pipeline is empty after it. A commit still waiting for B stays pending across a run start, also when
+  the spill start falls in the two cycles that the run start drops, and it waits for the next spill start.
 - A lower L applies to the first candidate after the switch. Candidates whose slot then falls before the
   last reservation die with cause spacing.
 - A new SPACING applies to admission and placement from the first cycle after the switch, and to the

@@ -522,11 +522,12 @@ module sgt_ctrl
   // A commit while stopped, or a run stop that finds a commit unfinished, applies every set at
   // once. While running, the spill start applies the real-time set and opens the boundary, and
   // the decision set follows once the merge holds the first reference at or after the boundary
-  // and every earlier reference has left the decision pipeline.
+  // and every earlier reference has left the decision pipeline. A spill start in the run-start
+  // cycle belongs to the ended run, so it opens no boundary and the commit waits for the next one.
   assign run_stop = decode_write && !decode_error && apb_addr_q == ADDR_CONTROL && !apb_wdata_q[0];
   assign apply_all = (commit_now && !decode_error && !run_q) ||
       (run_stop && (commit_pending_q || boundary_valid_q));
-  assign boundary_start = special_ctrl_spill_start_i && commit_pending_q && run_q;
+  assign boundary_start = special_ctrl_spill_start_i && commit_pending_q && run_q && !run_start_q;
   assign boundary_window = boundary_valid_q || boundary_start;
   assign decision_busy = merge_ctrl_start_i || (|start_history_q);
   assign realtime_apply = apply_all || boundary_start;

@@ -476,13 +476,15 @@ void test_global_registers(Bench& bench) {
 }
 
 // A spill start seen inside the block while a commit is pending, from two cycles before the run start to the
-// cycle after it. Either the run start finds the boundary open and switches the decision set at once, or the
-// spill start is cleared with the spill state and the commit stays pending. In both cases a shadow write of a
-// decision setting some cycles into the new run is taken.
+// cycle after it. Seen before the run-start cycle, it opens the boundary and the run start switches the decision
+// set at once. Seen in the run-start cycle or the first cycle of the run, it is lost with the spill state and the
+// commit stays pending until the next spill start. In every case a shadow write of a decision setting some cycles
+// into the new run is taken.
 void test_spill_start_at_run_start(Bench& bench) {
   constexpr uint64_t kRunCycles = 6000;
   constexpr uint64_t kWriteAfter = 300;
   constexpr uint64_t kStatusWatch = 20000;
+  constexpr uint64_t kApplyWatch = 3000;
   TrafficOptions options;
   const Settings set = traffic_start(bench, options);
   const std::string base = bench.stimulus;
@@ -522,6 +524,21 @@ void test_spill_start_at_run_start(Bench& bench) {
                                              : "until " + std::to_string(waited) + " cycles") +
                      " after the run start");
     }
+    const bool pending = seen >= 0;
+    expect_status(bench, "300 cycles into the new run", SGT_STATUS_COMMIT_PENDING | SGT_STATUS_SPILL,
+                  pending ? SGT_STATUS_COMMIT_PENDING : 0);
+    if (!pending) continue;
+    bench.stimulus += ", then a spill start";
+    bench.spill_pulse(true);
+    uint64_t waited = 0;
+    while (waited < kApplyWatch && (bench.read_quiet(SGT_STATUS) & SGT_STATUS_COMMIT_PENDING)) {
+      bench.run(50);
+      waited += 50;
+    }
+    expect_status(bench, "the commit applied within " + std::to_string(kApplyWatch) + " cycles",
+                  SGT_STATUS_COMMIT_PENDING, 0);
+    bench.spill_pulse(false);
+    bench.run(20);
   }
   bench.pass();
 }

@@ -82,8 +82,6 @@ test and the reset check from X pass on the present RTL (`make gate_top`). Still
   placement did not end and was stopped in placement repair.
 - A merge stall is possible when a source's watermark lags by more than its own LATE_TIMEOUT, which
   the interface rules out but the design does not guard (known issues).
-- A spill start seen in the cycle of a run start with a COMMIT pending keeps the decision set and
-  its shadow writes held in the new run (known issues).
 - Five listed tests fail on the present RTL against the interface: a trigger released in the
   run-start cycle goes out, a calibration claimed after a run start can come closer than SPACING to
   a strobe before it, a calibration claimed at a spill start that switches CALIB_OFFSET loses its
@@ -283,14 +281,6 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   or its watermark turns invalid. The case was found by reading the design and has no test. The
   interface requires LATE_TIMEOUT to cover the source's arrival skew and watermark lag, and the
   design does not guard a timeout below them.
-- A spill start that the block sees in the cycle of a run start, with a COMMIT pending while running,
-  opens the spill boundary with B at the last `now` of the ended run. The run start closes only a
-  boundary that was open before its cycle, so the decision set switches when the new run's merge
-  frontier reaches B, and decision shadow writes are refused until then (6,200 cycles after a run of
-  6,000 cycles restarted at the same preset, up to 2^39 cycles for a preset just below B).
-  The interface expects the switch at the run start, or the commit left pending with shadow writes
-  taken. A spill start seen one cycle earlier or later is handled as specified
-  (`top spill_start_at_run_start`, known issue).
 - The entries-discarded counter of the reference source (0x28) counts each skipped reference one
   cycle after the counter of skipped references (0x1840), so a skip two cycles before a spill-end
   cycle falls in the bank of one counter and the live set of the other (`top skip_count_spill_ends`,
