@@ -1120,6 +1120,42 @@ Address    Counter
 0x19C0+4t  specials dropped at release (calibration)
 =========  ======================================================
 
+Counter read cycle
+~~~~~~~~~~~~~~~~~~
+
+A counter read takes the counter as it stands in the middle cycle of its access phase. A read whose
+access phase takes cycles a to a + 2 (PREADY in a + 2) therefore shows an event of cycle e exactly when
+e <= a - k, with e and k of its counter from the table. This holds in the live set and in the bank alike.
+
+=============================================  =====================================================  ==
+Counters                                       Cycle e of the event                                   k
+=============================================  =====================================================  ==
+link events of a source (0x00 to 0x1C)         the word that decides the frame is on the link, or     4
+                                               the link-down declaration as above
+late declarations and rejoins (0x20, 0x24)     the first cycle of the late condition, or cycle        1
+                                               t + 3 of the rejoin rule
+discarded, skipped, merged and suppressed      the cycle in which the block discards the entry,       1
+                                               skips the reference or merges or suppresses the
+                                               special request
+references, no match, prescaled, raw, inhibit  the condition-stage outcome (m + 3, see Admission      0
+                                               cycle)
+deaths at admission                            the report of the death (see Pins)                     0
+accepted, deaths at release                    the slot S, in which ``strobe_o`` of an accepted       -1
+                                               trigger is high
+strobes, specials sent and dropped             ``strobe_o``, or the slot of a dropped calibration     0
+records sent                                   the last beat is taken                                 1
+the bank of a spill end                        the first cycle of a ``spill_stop_i`` pulse            3
+the bank of a run start                        ``run_start_i`` high, or the RUN_START write taking    1
+                                               effect
+=============================================  =====================================================  ==
+
+The outcome rows hold for the outcome counters and for those of each condition. For the two bank rows
+the read shows the new bank, and the live set restarted, exactly when e <= a - k. With the internal spill
+generator the read shows the bank from a equal to the spill-end cycle on. Each counter of a new bank then
+follows its own row, so an event of the ended set shows in the bank only once e <= a - k (a frame whose
+trailer is on the link in the cycle before the spill end shows from a = spill-end cycle + 3). Note that a
+read whose access phase starts in S - 1 shows a trigger as accepted but not yet as a strobe.
+
 Requests that meet
 ------------------
 
