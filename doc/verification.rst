@@ -91,8 +91,8 @@ Tests
        ``bursts_equal_late``, ``inhibit``, ``apb_limits``, ``bursts_link_rate``, ``bursts_apart``, ``ctrl_registers``,
        ``global_registers``, ``ctrl_commit``, ``ctrl_bank``, ``spill_start_at_run_start``, ``linkfail_192``, ``linkfail_9600``, ``efficiency_late``,
        ``spill_commit``, ``spill_commit_held``, ``spill_write_refused``, ``spill_edges``, ``spill_bank``,
-       ``spill_reset``, ``flush_bank_epoch``, ``bank_replaced_spills``, ``stats_random``, ``commit_all_late``,
-       ``reconcile_192``, ``reconcile_9600``, ``choke_edges``, ``emu_depth1``, ``emu_drop_worked``,
+       ``spill_reset``, ``flush_bank_epoch``, ``bank_replaced_spills``, ``stats_random``, ``counter_latency``,
+       ``commit_all_late``, ``reconcile_192``, ``reconcile_9600``, ``choke_edges``, ``emu_depth1``, ``emu_drop_worked``,
        ``emu_drop_after_empty``, ``settings_pending``, ``emu_over_full``,
        ``lock_slot``, ``reset_choke``, ``special_each``, ``random_rate``, ``calib_limits``,
        ``specials_load_192``, ``specials_load_9600``, ``special_cycles``, ``periodic_spill_edges``,
@@ -632,10 +632,10 @@ set or the bank is read at random times, including while the bank is not ready, 
 a run start, and with the spill stop placed inside the reads. Each read is checked against the set it
 saw in its cycle (both sets when it lies within 2 cycles of a latch). The model counts an event of a
 port cycle in a read whose PREADY comes more than 8 cycles later and allows it from 4 cycles before, and
-a condition-stage count anywhere between the reference's coverage and its latest admission. The interface
-gives no latency from an event to a register read, and a frame's count is not yet seen 5 cycles after its
-trailer. Merged choke and error announcements come from the inputs and the placements seen, and a merge
-within 3 cycles of a placement of its type is left open. STATUS[3] is checked where the model decides it
+a condition-stage count anywhere between the reference's coverage and its latest admission. These windows
+are wider than the read cycles the interface gives, which ``counter_latency`` checks. Merged choke and
+error announcements come from the inputs and the placements seen, and a merge within 3 cycles of a
+placement of its type is left open. STATUS[3] is checked where the model decides it
 (clear while an outcome of the bank's epoch is still to come, set 256 cycles after the last one), and
 STATUS[4] follows every possible read state of the bank. The identity is checked in every bank read with
 STATUS[3] set before and after it and in every live read with no outcome of its epoch in flight. At seeds 1
@@ -644,6 +644,24 @@ in 9 to 25 images and STATUS[3] in 138 to 235 reads. Between 3 and 16 banks are 
 ready, and 21 to 1,924 candidates die of choke or error. We ran seeds 1 and 2 with the model's bank of a
 spill end taking no outcome after its latch, and both failed at the first bank read while it was not ready
 (seed 1 with an accepted and two choke deaths counted after the spill end).
+
+``counter_latency`` checks the read cycles of the interface at both edges, with one read placed where the
+event must show (a = e + k) and one a cycle earlier (a = e + k - 1), each from its own event. Source 0 is
+the reference source with an accept-all condition, and sources 1 and 2 send heartbeats 40 cycles ahead,
+so that a reference waits for nothing else and its condition-stage outcome comes 14 cycles after the
+trailer of its frame. The test finds the frames on the link pins and the strobes and records at the
+outputs. It places the reads from the first primitive word of a frame, from the slot of the reference,
+from the end of a first record after its strobe and from the special of a first spill start after its
+edge. Six single references are read at the primitives of source 0 (k 4), REFERENCES and the raw count
+of condition 0 (k 0), STROBES (k 0), ACCEPTED and the accepted count of condition 0 (k -1) and RECORDS
+(k 1). Spill pulses follow, with the bank of STROBES read at three spill ends from the stop edge (k 3) and
+the spill start specials sent read from their strobes (k 0). At the end sources 1 and 2 fall silent with
+LATE_TIMEOUT 192 and 197 and resume, and their late declaration and rejoin counters are read from the
+cycles the interface gives for them (k 1). Each read must equal the events of its set up to cycle a - k,
+and each must find its event in the cycle it was placed at. We ran the test with each k moved by one in
+either direction, and every one of the 14 runs failed at a read of its family. The outcome rows of
+deaths at admission and at release, the discard, skip, merge and suppression counters, the link errors
+and link-down declarations, and the bank of a run start are not read by the test.
 
 A trigger released in the cycle before the run start pulse goes out with its strobe, and those released in
 the pulse cycle or later are flushed. The pulse is the cycle in which ``run_start_i`` is high, or for the

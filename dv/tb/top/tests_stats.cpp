@@ -812,6 +812,394 @@ void StatsRandom::check_flags() {
   }
 }
 
+// COUNTER LATENCY
+
+// A read whose access phase starts in cycle a shows an event of port cycle e exactly when e <= a - k, with k
+// of the event's family as the interface gives it.
+constexpr int64_t kLinkShows = 4;      // link counters of a source, from the word that decides the frame
+constexpr int64_t kLateShows = 1;      // late declarations and rejoins, from the cycle the interface decides them
+constexpr int64_t kStageShows = 0;     // references and condition-stage counts, from the condition-stage outcome
+constexpr int64_t kReleaseShows = -1;  // accepted, from the strobe
+constexpr int64_t kStrobeShows = 0;    // strobes and specials sent, from strobe_o
+constexpr int64_t kRecordShows = 1;    // records, from the last beat
+constexpr int64_t kLatchShows = 3;     // the bank of a spill end, from the spill stop edge
+constexpr uint64_t kStageAfterTrailer = kCarryLead + kStartToAdmit - 1;  // a reference its own frame covers
+constexpr uint32_t kProbeLatency = 400;
+constexpr uint32_t kFirstLateTimeout = 192;
+constexpr uint32_t kSecondLateTimeout = 197;
+constexpr uint64_t kRejoinAfterTrailer = 9;  // the first frame after the declaration meets the rule
+constexpr uint64_t kSilentLead = 40;         // watermark lead of sources 1 and 2
+constexpr uint64_t kSilentCycles = 600;      // silence of source 1 at the end
+constexpr uint64_t kSilentStagger = 40;      // more for source 2, so that the rejoins are apart
+constexpr uint64_t kFrameWords = 4;          // a heartbeat frame
+constexpr uint64_t kReferenceFrameWords = kFrameWords + 2;  // with one primitive
+constexpr uint64_t kProbeGap = 60;      // idle cycles after the last record of an occurrence
+constexpr uint64_t kSpecialWait = 100;  // cycles from a spill edge by which its special has gone out
+
+class CounterLatency {
+ public:
+  explicit CounterLatency(Bench& bench) : bench_(bench) {}
+  void run();
+
+ private:
+  enum Family { kLink, kLate, kStage, kRelease, kStrobe, kRecord, kSpecial, kBank, kFamilies };
+  enum Reads { kFirstReads, kSecondReads, kThirdReads };
+  struct Read {
+    Family family;
+    uint32_t address;
+    uint64_t access;  // first cycle of the access phase
+    uint64_t target;  // port cycle of the event the read is placed at
+    int early;        // 0 when placed to see the event, 1 when placed one cycle before that
+    uint32_t value;
+  };
+  struct Event {
+    uint64_t cycle;
+    uint32_t weight;
+  };
+
+  Bench& bench_;
+  std::vector<Read> reads_;
+  std::vector<uint64_t> spill_stops_;  // first cycle of each spill stop pulse
+  uint64_t record_after_strobe_ = 0;
+  uint64_t special_after_start_ = 0;
+  // Frames of links 0 to 2 as seen on their pins, each trailer weighted by the primitives of its frame
+  struct Link {
+    bool in_frame = false;
+    bool after_heartbeat = false;
+    uint32_t words = 0;
+    uint64_t watermark = 0;
+    uint64_t header = 0;  // cycle of the last header
+    std::vector<Event> trailers;
+    std::vector<uint64_t> watermarks;  // of each frame, from its heartbeat
+  };
+  std::array<Link, 3> links_;
+  std::array<uint64_t, 3> declared_{};     // cycle in which the late condition first holds
+  std::array<uint64_t, 3> silent_from_{};  // a cycle after the last frame before the silence
+
+  static int64_t shows(Family family);
+  static const char* name(Family family);
+  void watch_links();
+  std::vector<Event> reference_frames() const;
+  void read_at(Family family, uint32_t address, uint64_t target, int early);
+  uint64_t next_trailer();
+  void settle(uint64_t after);
+  void physics(Reads reads, int early);
+  void spill_start(int early);
+  void spill_stop(int early);
+  std::vector<Event> events(Family family, uint32_t address) const;
+  void check() const;
+};
+
+int64_t CounterLatency::shows(Family family) {
+  switch (family) {
+    case kLink: return kLinkShows;
+    case kLate: return kLateShows;
+    case kStage: return kStageShows;
+    case kRelease: return kReleaseShows;
+    case kRecord: return kRecordShows;
+    case kBank: return kLatchShows;
+    default: return kStrobeShows;
+  }
+}
+
+const char* CounterLatency::name(Family family) {
+  static const char* const names[] = {"link",   "late",   "condition-stage", "release",
+                                      "strobe", "record", "special",         "bank"};
+  return names[family];
+}
+
+// The driver sees the link pins of the cycle before, so a trailer found in cycle x was on the link in x - 1.
+void CounterLatency::watch_links() {
+  const Vtb& top = *bench_.top;
+  for (size_t s = 0; s < links_.size(); ++s) {
+    Link& link = links_[s];
+    if (!((top.link_valid_i >> s) & 1u)) continue;
+    const bool ctrl = ((top.link_ctrl_i >> s) & 1u) != 0;
+    const uint32_t data = top.link_data_i[s];
+    const uint32_t kind = data >> 28;
+    // The trailer holds the CRC, so any control word after the heartbeat is the trailer.
+    if (link.in_frame && ctrl && link.after_heartbeat) {
+      link.trailers.push_back({bench_.cycle - 1, link.words / 2});
+      link.watermarks.push_back(link.watermark);
+      link.in_frame = false;
+    } else if (ctrl && kind == 0x1) {
+      link.in_frame = true;
+      link.after_heartbeat = false;
+      link.words = 0;
+      link.header = bench_.cycle - 1;
+    } else if (link.in_frame && ctrl && kind == 0x2) {
+      link.after_heartbeat = true;
+      link.watermark = static_cast<uint64_t>(data & 0xFFFFu) << 32;
+    } else if (link.in_frame && link.after_heartbeat) {
+      link.watermark |= data;
+    } else if (link.in_frame) {
+      ++link.words;
+    }
+  }
+}
+
+std::vector<CounterLatency::Event> CounterLatency::reference_frames() const {
+  std::vector<Event> list;
+  for (const Event& trailer : links_[0].trailers)
+    if (trailer.weight != 0) list.push_back(trailer);
+  return list;
+}
+
+// One read with its access phase from cycle target + k - early
+void CounterLatency::read_at(Family family, uint32_t address, uint64_t target, int early) {
+  const uint64_t access = static_cast<uint64_t>(static_cast<int64_t>(target) + shows(family) - early);
+  if (bench_.cycle + 1 > access)
+    bench_.fail(bench_.stimulus, std::string("a ") + name(family) + " read of " + hex(address) +
+                                     " with its access phase from cycle " + std::to_string(access),
+                "cycle " + std::to_string(bench_.cycle) + " already reached");
+  bench_.run(access - 1 - bench_.cycle);
+  const uint32_t value = bench_.read(address);
+  if (bench_.cycle - 1 != access + 2)
+    bench_.fail(bench_.stimulus + ", read of " + hex(address), "PREADY in cycle " + std::to_string(access + 2),
+                "cycle " + std::to_string(bench_.cycle - 1));
+  reads_.push_back({family, address, access, target, early, value});
+}
+
+// Cycle of the trailer of the next frame with a primitive on the reference link, from its first primitive word,
+// so that a read can be placed from the cycle after that word. The check finds the trailer there.
+uint64_t CounterLatency::next_trailer() {
+  const Link& link = links_[0];
+  const uint64_t limit = bench_.cycle + 400;
+  while (!(link.in_frame && link.words != 0) && bench_.cycle < limit) bench_.run(1);
+  if (!(link.in_frame && link.words != 0))
+    bench_.fail(bench_.stimulus, "a frame with the reference within 400 cycles", "none");
+  return link.header + kReferenceFrameWords - 1;
+}
+
+// Until a cycle has passed, every strobe has its record and the stream has been idle for a while
+void CounterLatency::settle(uint64_t after) {
+  if (bench_.cycle <= after) bench_.run(after + 1 - bench_.cycle);
+  const uint64_t limit = bench_.cycle + 1000;
+  while (bench_.cycle < limit && (bench_.records_.size() < bench_.strobes_.size() || bench_.top->m_axis_tvalid_o))
+    bench_.run(1);
+  if (bench_.records_.size() < bench_.strobes_.size())
+    bench_.fail(bench_.stimulus, "a record for every strobe",
+                std::to_string(bench_.records_.size()) + " records of " + std::to_string(bench_.strobes_.size()) +
+                    " strobes");
+  bench_.run(kProbeGap);
+}
+
+// One reference alone, read around its frame, its condition-stage outcome, its strobe and its record
+void CounterLatency::physics(Reads reads, int early) {
+  const uint64_t slot = directed_reference(bench_, 100, kProbeLatency);
+  const uint64_t trailer = next_trailer();
+  const uint64_t stage = trailer + kStageAfterTrailer;
+  switch (reads) {
+    case kFirstReads:
+      read_at(kLink, SGT_SRC_COUNTER(0, SGT_SRC_PRIMITIVES), trailer, early);
+      read_at(kStage, SGT_REFERENCES, stage, early);
+      read_at(kStrobe, SGT_STROBES, slot, early);
+      read_at(kRecord, SGT_RECORDS, slot + record_after_strobe_, early);
+      break;
+    case kSecondReads:
+      read_at(kStage, SGT_COND_RAW(0), stage, early);
+      read_at(kRelease, SGT_ACCEPTED, slot, early);
+      break;
+    case kThirdReads:
+      read_at(kRelease, SGT_COND_ACCEPTED(0), slot, early);
+      break;
+  }
+  settle(slot);
+}
+
+void CounterLatency::spill_start(int early) {
+  const uint64_t edge = bench_.cycle;
+  bench_.spill_pulse(true);
+  read_at(kSpecial, SGT_SPECIAL_SENT(SGT_TYPE_SPILL_START), edge + special_after_start_, early);
+  settle(edge + kSpecialWait);
+}
+
+void CounterLatency::spill_stop(int early) {
+  const uint64_t edge = bench_.cycle;
+  spill_stops_.push_back(edge);
+  bench_.spill_pulse(false);
+  read_at(kBank, SGT_BANK(SGT_STROBES), edge, early);
+  settle(edge + kSpecialWait);
+}
+
+// Events of a counter by port cycle, from the stimulus and the outputs
+std::vector<CounterLatency::Event> CounterLatency::events(Family family, uint32_t address) const {
+  const Run& run = bench_.runs_.back();
+  std::vector<Event> list;
+  switch (family) {
+    case kLink: return reference_frames();
+    case kLate: {
+      const uint32_t stride = SGT_SRC_COUNTER(1, 0) - SGT_SRC_COUNTER(0, 0);
+      const uint32_t source = (address - SGT_SRC_COUNTER(0, 0)) / stride;
+      if (source >= links_.size() || silent_from_[source] == 0) break;
+      if (address == SGT_SRC_COUNTER(source, SGT_SRC_LATE)) {
+        list.push_back({declared_[source], 1});
+        break;
+      }
+      for (const Event& trailer : links_[source].trailers)
+        if (trailer.cycle > silent_from_[source]) {
+          list.push_back({trailer.cycle + kRejoinAfterTrailer, 1});
+          break;
+        }
+      break;
+    }
+    case kStage:
+      for (const Event& trailer : reference_frames())
+        list.push_back({trailer.cycle + kStageAfterTrailer, trailer.weight});
+      break;
+    case kRelease:
+    case kStrobe:
+    case kBank:
+    case kSpecial:
+      for (const StrobeSeen& strobe : bench_.strobes_) {
+        const bool counted = family == kRelease ? strobe.type == SGT_TYPE_PHYSICS :
+                             family == kSpecial ? strobe.type == SGT_TYPE_SPILL_START : true;
+        if (counted) list.push_back({strobe.cycle, 1});
+      }
+      break;
+    case kRecord:
+      for (uint64_t end : bench_.record_end_cycle_) list.push_back({end, 1});
+      break;
+    default: break;
+  }
+  return list;
+}
+
+// Each read against the events of its counter in the set it reads, up to cycle a - k. The read sees the sets
+// latched at the spill stop edges up to cycle a - k of the bank, each counting from its spill end on, which
+// comes kSpillSeen cycles after its edge.
+void CounterLatency::check() const {
+  const Run& run = bench_.runs_.back();
+  std::array<unsigned, kFamilies> placed{};
+  for (const Read& read : reads_) {
+    const std::vector<Event> list = events(read.family == kBank ? kStrobe : read.family, read.address);
+    const int64_t k = shows(read.family);
+    std::vector<uint64_t> starts = {run.start_cycle};
+    for (uint64_t edge : spill_stops_)
+      if (static_cast<int64_t>(edge) <= static_cast<int64_t>(read.access) - kLatchShows)
+        starts.push_back(edge + kSpillSeen);
+    uint64_t from = starts.back();
+    uint64_t until = ~0ULL;
+    if ((read.address & SGT_BANK_OFFSET) != 0) {
+      until = starts.back();
+      from = starts.size() > 1 ? starts[starts.size() - 2] : 0;
+    }
+    const int64_t shown = static_cast<int64_t>(read.access) - (read.family == kBank ? kStrobeShows : k);
+    uint64_t expected = 0;
+    bool target_seen = read.family == kBank;
+    for (const Event& event : list) {
+      target_seen = target_seen || event.cycle == read.target;
+      if (event.cycle >= from && event.cycle < until && static_cast<int64_t>(event.cycle) <= shown)
+        expected += event.weight;
+    }
+    std::ostringstream where;
+    where << bench_.stimulus << ", " << name(read.family) << " read of " << hex(read.address)
+          << " with its access phase in cycles " << read.access << " to " << read.access + 2 << ", placed "
+          << (read.early ? "one cycle before it can" : "where it must") << " show the event of cycle " << read.target
+          << " (k " << k << ")";
+    if (!target_seen) bench_.fail(where.str(), "an event in cycle " + std::to_string(read.target), "none there");
+    if (read.value != expected)
+      bench_.fail(where.str(), std::to_string(expected) + " from the events of the set up to cycle a - k",
+                  std::to_string(read.value));
+    placed[read.family] |= 1u << read.early;
+    if (std::getenv("TB_DEBUG"))
+      std::printf("%s read of %s in cycle %" PRIu64 " at the event of cycle %" PRIu64 ", early %d: %u, expected %" PRIu64
+                  "\n",
+                  name(read.family), hex(read.address).c_str(), read.access, read.target, read.early, read.value,
+                  expected);
+  }
+  for (int family = 0; family < kFamilies; ++family)
+    if (placed[family] != 3u)
+      bench_.fail(bench_.stimulus, std::string("reads at both edges of the ") + name(static_cast<Family>(family)) +
+                                       " counters",
+                  "not made");
+}
+
+// Reference source 0 with an accept-all condition, and sources 1 and 2 with heartbeats far enough ahead to cover
+// every reference at once. At the end sources 1 and 2 fall silent until they are declared late, and rejoin.
+void CounterLatency::run() {
+  Settings set = directed_configure(bench_, kProbeLatency, 8, ThrottleSettings{}, 0);
+  bench_.stimulus = "reference source 0 with an accept-all condition, L " + std::to_string(kProbeLatency) +
+                    ", sources 1 and 2 with heartbeats " + std::to_string(kSilentLead) +
+                    " cycles ahead, single references and spill pulses one at a time, then sources 1 and 2 silent "
+                    "with LATE_TIMEOUT " + std::to_string(kFirstLateTimeout) + " and " +
+                    std::to_string(kSecondLateTimeout) + " until declared late";
+  set.enable[1] = true;
+  set.enable[2] = true;
+  set.late_timeout[1] = kFirstLateTimeout;
+  set.late_timeout[2] = kSecondLateTimeout;
+  bench_.write(SGT_CONTROL, 0);
+  bench_.configure(set);
+  bench_.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+  for (int s = 0; s < 3; ++s) bench_.make_script(s);
+  for (int s : {1, 2}) bench_.script[s]->set_lead(kSilentLead);
+  bench_.follow_rejoins = true;
+  bench_.driver = [this](Bench&) { watch_links(); };
+  bench_.run_start(set.preset);
+  bench_.start_sources();
+  for (int s = 0; s < 3; ++s) bench_.script[s]->start_now();
+  bench_.run(200);
+
+  // A first reference and a first spill start give the cycles from a strobe to its record's end and from the
+  // spill start edge to its special.
+  const uint64_t slot = directed_reference(bench_, 100, kProbeLatency);
+  next_trailer();
+  settle(slot);
+  if (bench_.strobes_.empty() || bench_.strobes_.back().cycle != slot)
+    bench_.fail(bench_.stimulus, "the strobe of the first reference in cycle " + std::to_string(slot), "none there");
+  record_after_strobe_ = bench_.record_end_cycle_.back() - slot;
+
+  for (int early : {0, 1})
+    for (Reads reads : {kFirstReads, kSecondReads, kThirdReads}) physics(reads, early);
+
+  const uint64_t edge = bench_.cycle;
+  const size_t strobes = bench_.strobes_.size();
+  bench_.spill_pulse(true);
+  settle(edge + kSpecialWait);
+  if (bench_.strobes_.size() != strobes + 1)
+    bench_.fail(bench_.stimulus, "one special after the spill start edge of cycle " + std::to_string(edge),
+                std::to_string(bench_.strobes_.size() - strobes));
+  special_after_start_ = bench_.strobes_.back().cycle - edge;
+
+  spill_stop(0);
+  spill_start(0);
+  spill_stop(1);
+  spill_start(1);
+  spill_stop(0);
+
+  // Late declarations and rejoins after the last spill end. A source is declared late in the first cycle
+  // whose now exceeds the coarse part of its last watermark by more than its timeout.
+  const Run& run = bench_.runs_.back();
+  const uint64_t silent_from = bench_.now + 4;
+  for (int s : {1, 2}) bench_.script[s]->silence(silent_from, silent_from + kSilentCycles + kSilentStagger * (s - 1));
+  bench_.run(kFrameWords + 8);
+  for (int s : {1, 2}) silent_from_[s] = bench_.cycle;
+  for (int s : {1, 2}) {
+    const uint64_t coarse = links_[s].watermarks.back() >> 8;
+    declared_[s] = run.cycle_of((coarse + run.settings.late_timeout[s] + 1) & kCoarseMask);
+    read_at(kLate, SGT_SRC_COUNTER(s, SGT_SRC_LATE), declared_[s], s - 1);
+  }
+  for (int s : {1, 2}) {
+    const size_t before = links_[s].trailers.size();
+    const uint64_t limit = bench_.cycle + kSilentCycles + 200;
+    while (links_[s].trailers.size() == before && bench_.cycle < limit) bench_.run(1);
+    if (links_[s].trailers.size() == before)
+      bench_.fail(bench_.stimulus, "a frame of source " + std::to_string(s) + " after its silence", "none");
+    read_at(kLate, SGT_SRC_COUNTER(s, SGT_SRC_REJOIN), links_[s].trailers.back().cycle + kRejoinAfterTrailer, s - 1);
+  }
+  bench_.run(100);
+  check();
+
+  bench_.driver = nullptr;
+  directed_check(bench_);
+  bench_.pass();
+}
+
+void test_counter_latency(Bench& bench) {
+  CounterLatency test(bench);
+  test.run();
+}
+
 void test_stats_random(Bench& bench) {
   StatsRandom test(bench);
   test.run();
@@ -819,6 +1207,7 @@ void test_stats_random(Bench& bench) {
 
 const TestRegistrar kStatsTests({
     {"stats_random", test_stats_random},
+    {"counter_latency", test_counter_latency},
 });
 
 }  // namespace

@@ -162,6 +162,7 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Truncated bit with exactly eight primitives of a source in the window, when its next frame commits while the reference waits | clear where every possible start lies at or after the covering frame's earliest start | clear in every such record, every record field as the model | `make test` (`top truncated_eight_commit`) |
 | Statistics identity with a run start after a spill end with pending reservations, and with six spills shorter than L | raw = prescaled + accepted + every dead cause in the live set and every bank, as the model | equal for every counter | `make test` (`top flush_bank_epoch`, `top bank_replaced_spills`) |
 | Statistics reads at random cycles with random L, SPACING, prescales, choke and error toggling, spills, short spills that replace banks not yet ready, and run starts by command and input | every live and bank read as the model, STATUS[3] and STATUS[4] as the model, the identity in every bank read while ready and every drained live read | as the model at seeds 1 to 4 (19,280 to 28,438 counter reads, 3 to 16 replaced banks) | `make test` (`top stats_random`) |
+| Cycle from which a counter read shows its event, one cycle early and exactly at the rule, for primitives, late declarations, rejoins, references, raw, accepted, strobes, records, a special sent and the bank of a spill end | shown exactly when e <= a - k of the interface | as the interface in all 23 reads | `make test` (`top counter_latency`) |
 | Decision switch of a COMMIT at a spill start while every enabled source is late | STATUS[1] clear at the specified cycle | as specified, references before the boundary skipped | `make test` (`top commit_all_late`, `decision boundary_late*`) |
 | Formal proofs | all pass | 103 of 103 tasks and the 4 invariant group checks pass in 2,089 s in the clean-clone check of this RTL beside four layout flows | `make formal` |
 | Line coverage of `rtl/*.sv` | >= 90% | 99.7% (3,256 of 3,265) | `make coverage` |
@@ -220,10 +221,10 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   its group is silent and not yet late. A reference between a rejoin's frontier and the reference
   source's watermark then is not failed as undecided, so such references are not checked by a random
   test (`doc/verification.rst`).
-- The interface gives no cycle at which a register read shows a counter's event. The top bench
-  takes a count as certain in a read whose PREADY comes more than 8 cycles after the event's port
-  cycle and allows it from 4 cycles before (`top stats_random`), so a counter that shows its event
-  late within that span is not found.
+- The random statistics test takes a count as certain in a read whose PREADY comes more than 8
+  cycles after the event's port cycle and allows it from 4 cycles before (`top stats_random`), which
+  is wider than the read cycle the interface gives. A counter that shows its event late within that
+  span is found only where `top counter_latency` reads it, one or two counters of each family.
 - The interface does not give the cycle of an access whose `now` a NOW_LO read returns. The top
   bench takes the `now` of any cycle from the setup cycle to the PREADY cycle
   (`top global_registers`), so a read that samples another cycle of that span is not found.
