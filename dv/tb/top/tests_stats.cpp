@@ -835,6 +835,7 @@ constexpr uint64_t kFrameWords = 4;          // a heartbeat frame
 constexpr uint64_t kReferenceFrameWords = kFrameWords + 2;  // with one primitive
 constexpr uint64_t kProbeGap = 60;      // idle cycles after the last record of an occurrence
 constexpr uint64_t kSpecialWait = 100;  // cycles from a spill edge by which its special has gone out
+constexpr uint64_t kChokeCycles = 20;   // choke 0 high from the cycle it is seen in S - 1
 
 class CounterLatency {
  public:
@@ -860,6 +861,9 @@ class CounterLatency {
   Bench& bench_;
   std::vector<Read> reads_;
   std::vector<uint64_t> spill_stops_;  // first cycle of each spill stop pulse
+  std::vector<uint64_t> drops_;        // slots of the triggers dropped by choke
+  uint64_t choke_from_ = ~0ULL;        // choke 0 high in [choke_from_, choke_until_)
+  uint64_t choke_until_ = 0;
   uint64_t record_after_strobe_ = 0;
   uint64_t special_after_start_ = 0;
   // Frames of links 0 to 2 as seen on their pins, each trailer weighted by the primitives of its frame
@@ -884,6 +888,7 @@ class CounterLatency {
   uint64_t next_trailer();
   void settle(uint64_t after);
   void physics(Reads reads, int early);
+  void dropped(int early);
   void spill_start(int early);
   void spill_stop(int early);
   std::vector<Event> events(Family family, uint32_t address) const;
@@ -1007,6 +1012,17 @@ void CounterLatency::physics(Reads reads, int early) {
   settle(slot);
 }
 
+// One reference alone whose release sees choke 0, read at its slot
+void CounterLatency::dropped(int early) {
+  const uint64_t slot = directed_reference(bench_, 100, kProbeLatency);
+  drops_.push_back(slot);
+  choke_from_ = slot - 1 - throttle::kSyncCycles;
+  choke_until_ = choke_from_ + kChokeCycles;
+  next_trailer();
+  read_at(kRelease, SGT_DEAD(SGT_CAUSE_CHOKE), slot, early);
+  settle(choke_until_ + kSpecialWait);
+}
+
 void CounterLatency::spill_start(int early) {
   const uint64_t edge = bench_.cycle;
   bench_.spill_pulse(true);
@@ -1048,6 +1064,11 @@ std::vector<CounterLatency::Event> CounterLatency::events(Family family, uint32_
         list.push_back({trailer.cycle + kStageAfterTrailer, trailer.weight});
       break;
     case kRelease:
+      if (address == SGT_DEAD(SGT_CAUSE_CHOKE)) {
+        for (uint64_t slot : drops_) list.push_back({slot, 1});
+        break;
+      }
+      [[fallthrough]];
     case kStrobe:
     case kBank:
     case kSpecial:
@@ -1115,13 +1136,20 @@ void CounterLatency::check() const {
                   "not made");
 }
 
+ThrottleSettings choke_settings() {
+  ThrottleSettings settings;
+  settings.choke_enable = 0x0001;
+  return settings;
+}
+
 // Reference source 0 with an accept-all condition, and sources 1 and 2 with heartbeats far enough ahead to cover
 // every reference at once. At the end sources 1 and 2 fall silent until they are declared late, and rejoin.
 void CounterLatency::run() {
-  Settings set = directed_configure(bench_, kProbeLatency, 8, ThrottleSettings{}, 0);
+  Settings set = directed_configure(bench_, kProbeLatency, 8, choke_settings(), 0);
   bench_.stimulus = "reference source 0 with an accept-all condition, L " + std::to_string(kProbeLatency) +
                     ", sources 1 and 2 with heartbeats " + std::to_string(kSilentLead) +
-                    " cycles ahead, single references and spill pulses one at a time, then sources 1 and 2 silent "
+                    " cycles ahead, single references, two of them dropped by choke 0 at release, and spill pulses "
+                    "one at a time, then sources 1 and 2 silent "
                     "with LATE_TIMEOUT " + std::to_string(kFirstLateTimeout) + " and " +
                     std::to_string(kSecondLateTimeout) + " until declared late";
   set.enable[1] = true;
@@ -1134,7 +1162,10 @@ void CounterLatency::run() {
   for (int s = 0; s < 3; ++s) bench_.make_script(s);
   for (int s : {1, 2}) bench_.script[s]->set_lead(kSilentLead);
   bench_.follow_rejoins = true;
-  bench_.driver = [this](Bench&) { watch_links(); };
+  bench_.driver = [this](Bench& b) {
+    watch_links();
+    b.choke_in = b.cycle >= choke_from_ && b.cycle < choke_until_ ? 1 : 0;
+  };
   bench_.run_start(set.preset);
   bench_.start_sources();
   for (int s = 0; s < 3; ++s) bench_.script[s]->start_now();
@@ -1151,6 +1182,7 @@ void CounterLatency::run() {
 
   for (int early : {0, 1})
     for (Reads reads : {kFirstReads, kSecondReads, kThirdReads}) physics(reads, early);
+  for (int early : {0, 1}) dropped(early);
 
   const uint64_t edge = bench_.cycle;
   const size_t strobes = bench_.strobes_.size();
