@@ -654,14 +654,16 @@ outputs. It places the reads from the first primitive word of a frame, from the 
 from the end of a first record after its strobe and from the special of a first spill start after its
 edge. Six single references are read at the primitives of source 0 (k 4), REFERENCES and the raw count
 of condition 0 (k 0), STROBES (k 0), ACCEPTED and the accepted count of condition 0 (k -1) and RECORDS
-(k 1), and two more, whose releases see choke 0, at the choke deaths (k -1). Spill pulses follow, with the bank of STROBES read at three spill ends from the stop edge (k 3) and
+(k 1). Two more, whose releases see choke 0, are read at the choke deaths (k -1), and two pairs of
+references 3 cycles apart, each reference in its own frame, at the spacing death of the second, from its
+report in the cycle after its admission (k 0). Spill pulses follow, with the bank of STROBES read at three spill ends from the stop edge (k 3) and
 the spill start specials sent read from their strobes (k 0). At the end sources 1 and 2 fall silent with
 LATE_TIMEOUT 192 and 197 and resume, and their late declaration and rejoin counters are read from the
 cycles the interface gives for them (k 1). Each read must equal the events of its set up to cycle a - k,
 and each must find its event in the cycle it was placed at. We ran the test with each k moved by one in
-either direction, and every one of the 14 runs failed at a read of its family. The outcome row of
-deaths at admission, the discard, skip, merge and suppression counters, the link errors
-and link-down declarations, and the bank of a run start are not read by the test.
+either direction, and every one of the 16 runs failed at a read of its family. The discard, skip, merge
+and suppression counters, the link errors and link-down declarations, the specials dropped and the bank
+of a run start are not read by the test.
 
 A trigger released in the cycle before the run start pulse goes out with its strobe, and those released in
 the pulse cycle or later are flushed. The pulse is the cycle in which ``run_start_i`` is high, or for the

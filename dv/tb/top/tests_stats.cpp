@@ -819,6 +819,7 @@ void StatsRandom::check_flags() {
 constexpr int64_t kLinkShows = 4;      // link counters of a source, from the word that decides the frame
 constexpr int64_t kLateShows = 1;      // late declarations and rejoins, from the cycle the interface decides them
 constexpr int64_t kStageShows = 0;     // references and condition-stage counts, from the condition-stage outcome
+constexpr int64_t kReportShows = 0;    // deaths at admission, from their reports
 constexpr int64_t kReleaseShows = -1;  // accepted, from the strobe
 constexpr int64_t kStrobeShows = 0;    // strobes and specials sent, from strobe_o
 constexpr int64_t kRecordShows = 1;    // records, from the last beat
@@ -836,6 +837,8 @@ constexpr uint64_t kReferenceFrameWords = kFrameWords + 2;  // with one primitiv
 constexpr uint64_t kProbeGap = 60;      // idle cycles after the last record of an occurrence
 constexpr uint64_t kSpecialWait = 100;  // cycles from a spill edge by which its special has gone out
 constexpr uint64_t kChokeCycles = 20;   // choke 0 high from the cycle it is seen in S - 1
+constexpr uint64_t kCloseLead = 3;      // a second reference this many cycles after the first, inside SPACING
+constexpr uint64_t kReportAfterTrailer = kStageAfterTrailer + 2;  // a death at admission with nothing before it
 
 class CounterLatency {
  public:
@@ -843,7 +846,7 @@ class CounterLatency {
   void run();
 
  private:
-  enum Family { kLink, kLate, kStage, kRelease, kStrobe, kRecord, kSpecial, kBank, kFamilies };
+  enum Family { kLink, kLate, kStage, kReport, kRelease, kStrobe, kRecord, kSpecial, kBank, kFamilies };
   enum Reads { kFirstReads, kSecondReads, kThirdReads };
   struct Read {
     Family family;
@@ -862,6 +865,7 @@ class CounterLatency {
   std::vector<Read> reads_;
   std::vector<uint64_t> spill_stops_;  // first cycle of each spill stop pulse
   std::vector<uint64_t> drops_;        // slots of the triggers dropped by choke
+  std::vector<uint64_t> reports_;      // report cycles of the spacing deaths
   uint64_t choke_from_ = ~0ULL;        // choke 0 high in [choke_from_, choke_until_)
   uint64_t choke_until_ = 0;
   uint64_t record_after_strobe_ = 0;
@@ -889,6 +893,7 @@ class CounterLatency {
   void settle(uint64_t after);
   void physics(Reads reads, int early);
   void dropped(int early);
+  void spaced(int early);
   void spill_start(int early);
   void spill_stop(int early);
   std::vector<Event> events(Family family, uint32_t address) const;
@@ -900,6 +905,7 @@ int64_t CounterLatency::shows(Family family) {
     case kLink: return kLinkShows;
     case kLate: return kLateShows;
     case kStage: return kStageShows;
+    case kReport: return kReportShows;
     case kRelease: return kReleaseShows;
     case kRecord: return kRecordShows;
     case kBank: return kLatchShows;
@@ -908,7 +914,7 @@ int64_t CounterLatency::shows(Family family) {
 }
 
 const char* CounterLatency::name(Family family) {
-  static const char* const names[] = {"link",   "late",   "condition-stage", "release",
+  static const char* const names[] = {"link",   "late",   "condition-stage", "admission death", "release",
                                       "strobe", "record", "special",         "bank"};
   return names[family];
 }
@@ -1023,6 +1029,21 @@ void CounterLatency::dropped(int early) {
   settle(choke_until_ + kSpecialWait);
 }
 
+// Two references closer than SPACING, each in its own frame, so that the second dies of spacing at its
+// admission and is reported in the next cycle. The read is placed at that report.
+void CounterLatency::spaced(int early) {
+  const uint64_t slot = directed_reference(bench_, 100, kProbeLatency);
+  directed_reference(bench_, 100 + kCloseLead, kProbeLatency);
+  next_trailer();
+  const uint64_t first_header = links_[0].header;
+  const uint64_t limit = bench_.cycle + 100;
+  while (links_[0].header == first_header && bench_.cycle < limit) bench_.run(1);
+  const uint64_t trailer = next_trailer();
+  reports_.push_back(trailer + kReportAfterTrailer);
+  read_at(kReport, SGT_DEAD(SGT_CAUSE_SPACING), reports_.back(), early);
+  settle(slot);
+}
+
 void CounterLatency::spill_start(int early) {
   const uint64_t edge = bench_.cycle;
   bench_.spill_pulse(true);
@@ -1059,6 +1080,9 @@ std::vector<CounterLatency::Event> CounterLatency::events(Family family, uint32_
         }
       break;
     }
+    case kReport:
+      for (uint64_t report : reports_) list.push_back({report, 1});
+      break;
     case kStage:
       for (const Event& trailer : reference_frames())
         list.push_back({trailer.cycle + kStageAfterTrailer, trailer.weight});
@@ -1148,7 +1172,8 @@ void CounterLatency::run() {
   Settings set = directed_configure(bench_, kProbeLatency, 8, choke_settings(), 0);
   bench_.stimulus = "reference source 0 with an accept-all condition, L " + std::to_string(kProbeLatency) +
                     ", sources 1 and 2 with heartbeats " + std::to_string(kSilentLead) +
-                    " cycles ahead, single references, two of them dropped by choke 0 at release, and spill pulses "
+                    " cycles ahead, single references, two of them dropped by choke 0 at release, pairs of references "
+                    "3 cycles apart, and spill pulses "
                     "one at a time, then sources 1 and 2 silent "
                     "with LATE_TIMEOUT " + std::to_string(kFirstLateTimeout) + " and " +
                     std::to_string(kSecondLateTimeout) + " until declared late";
@@ -1183,6 +1208,7 @@ void CounterLatency::run() {
   for (int early : {0, 1})
     for (Reads reads : {kFirstReads, kSecondReads, kThirdReads}) physics(reads, early);
   for (int early : {0, 1}) dropped(early);
+  for (int early : {0, 1}) spaced(early);
 
   const uint64_t edge = bench_.cycle;
   const size_t strobes = bench_.strobes_.size();

@@ -162,7 +162,7 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Truncated bit with exactly eight primitives of a source in the window, when its next frame commits while the reference waits | clear where every possible start lies at or after the covering frame's earliest start | clear in every such record, every record field as the model | `make test` (`top truncated_eight_commit`) |
 | Statistics identity with a run start after a spill end with pending reservations, and with six spills shorter than L | raw = prescaled + accepted + every dead cause in the live set and every bank, as the model | equal for every counter | `make test` (`top flush_bank_epoch`, `top bank_replaced_spills`) |
 | Statistics reads at random cycles with random L, SPACING, prescales, choke and error toggling, spills, short spills that replace banks not yet ready, and run starts by command and input | every live and bank read as the model, STATUS[3] and STATUS[4] as the model, the identity in every bank read while ready and every drained live read | as the model at seeds 1 to 4 (19,280 to 28,438 counter reads, 3 to 16 replaced banks) | `make test` (`top stats_random`) |
-| Cycle from which a counter read shows its event, one cycle early and exactly at the rule, for primitives, late declarations, rejoins, references, raw, accepted, choke deaths at release, strobes, records, a special sent and the bank of a spill end | shown exactly when e <= a - k of the interface | as the interface in all 25 reads | `make test` (`top counter_latency`) |
+| Cycle from which a counter read shows its event, one cycle early and exactly at the rule, for primitives, late declarations, rejoins, references, raw, accepted, spacing deaths at admission, choke deaths at release, strobes, records, a special sent and the bank of a spill end | shown exactly when e <= a - k of the interface | as the interface in all 27 reads | `make test` (`top counter_latency`) |
 | Decision switch of a COMMIT at a spill start while every enabled source is late | STATUS[1] clear at the specified cycle | as specified, references before the boundary skipped | `make test` (`top commit_all_late`, `decision boundary_late*`) |
 | Formal proofs | all pass | 103 of 103 tasks and the 4 invariant group checks pass in 2,089 s in the clean-clone check of this RTL beside four layout flows | `make formal` |
 | Line coverage of `rtl/*.sv` | >= 90% | 99.7% (3,256 of 3,265) | `make coverage` |
