@@ -106,12 +106,6 @@ row from 23,608 to 24,199 cells and from +3.135 to +3.930 ns. Timed again with a
 script that is not in the repository, the worst path from ``run_start_i`` into a bank register of
 ``sgt_stats`` went from +4.646 to +6.557 ns.
 
-The open-count port was timed once with ``make unit_sta`` in a first form that built open + 1 and
-open - 1 with 12-bit adders ahead of two plain ripples. ``sgt_stats_conditions`` then had 20,475
-cells and +4.493 ns, with its worst path from ``sched_stats_flush_open_i`` through that adder
-(about 1.5 ns) into a bank register. The form in the tree, with the carry-save constant, has not
-been timed, and the whole build has not been synthesized with either form.
-
 A reference is of the live epoch from the last spill end on, of the bank epoch before it, and lost
 before the spill end ahead of that (``epoch_class_t``, bits ended and lost). The condition stage
 output compares T with both spill-end times, and only while a reference older than the last end can

@@ -109,7 +109,8 @@ enabled, not late, invalid or too old       late from t + 1, declared pulse in t
 late, commit seen, valid, not too old       in the tree from t + 1, not late from t + 4,
                                             rejoined pulse in t + 4 (condition held in
                                             t + 1 .. t + 3)
-disabled                                    not late from t + 1, commit memory cleared
+disabled                                    not late from t + 1, commit memory kept (a
+                                            declaration clears it)
 ==========================================  ===============================================
 
 With the commit pulse in cycle c (five cycles after the trailer on the link), the commit memory is set

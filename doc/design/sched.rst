@@ -33,7 +33,7 @@ All differences are taken modulo 2^40 and read as signed numbers.
 Cause      Condition
 =========  ================================================================================
 late       S - now <= 8 (the release margin)
-spacing    S - last < ``cfg_spacing_i``, with a last slot on the timeline, or S - P <= spacing with a
+spacing    S - last < ``cfg_spacing_i``, with a last slot on the timeline, or S - P < spacing with a
            special placed at P = now + 1 in this cycle, or abs(S - C) < spacing with a claimed
            calibration slot C
 emulator   ``throttle_sched_admit_ok_i`` is low (an emulator projection refuses S), or

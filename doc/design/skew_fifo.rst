@@ -47,10 +47,10 @@ Full and level
 --------------
 
 ``fifo_rx_full_o`` is registered. It is computed from the write pointer after the current cycle's write
-and the current hold, and it is high when that occupancy has reached 1016 entries. A write in any cycle
-in which full is low therefore always fits. The last 8 entries (``WINDOW_DEPTH``) are kept free because
-the merge may pin entries it has already popped into its window, which can move hold back by up to
-that many entries when a pin appears. ``fifo_ctrl_level_o`` is the registered count of entries between
+and the current hold, and it is high when that occupancy has reached the whole depth of 1,024 entries.
+A write in any cycle in which full is low therefore always fits. The merge holds every entry it has
+loaded into a window, so the hold never moves back and no entries need to be kept free.
+``fifo_ctrl_level_o`` is the registered count of entries between
 hold and commit.
 
 Read side
