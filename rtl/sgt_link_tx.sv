@@ -86,15 +86,25 @@ module sgt_link_tx
   queue_pointer_t store_write_q;
   queue_pointer_t store_read_q;
   logic           store_empty;
+  logic           store_push;
   prim_t          store_head;
+  logic           next_free;
   logic           next_load;
+  logic           next_bypass;
   logic           next_valid_q;
   prim_t          next_prim_q;
 
+  // A candidate goes straight to a free next register when the store is empty, so that it can be framed
+  // in the first cycle it counts as queued.
   assign store_empty = (store_write_q == store_read_q);
   assign store_head  = store_entry_q[store_read_q[QUEUE_ADDR_W-1:0]];
-  assign next_load   = !store_empty && (!next_valid_q || queue_pop);
+  assign next_free   = !next_valid_q || queue_pop;
+  assign next_load   = !store_empty && next_free;
+  assign next_bypass = store_empty && next_free && queue_accept;
+  assign store_push  = queue_accept && !next_bypass;
 
+  // Every accepted candidate is written at the write pointer, which moves only when it stays in the
+  // store. This keeps the pop out of the write enables of the store.
   always_ff @(posedge clk_i) begin
     if (queue_accept) begin
       store_entry_q[store_write_q[QUEUE_ADDR_W-1:0]] <= '{
@@ -114,13 +124,13 @@ module sgt_link_tx
       store_read_q  <= '0;
       next_valid_q  <= 1'b0;
     end else begin
-      if (queue_accept) begin
+      if (store_push) begin
         store_write_q <= store_write_q + 1'b1;
       end
       if (next_load) begin
         store_read_q <= store_read_q + 1'b1;
       end
-      if (next_load) begin
+      if (next_load || next_bypass) begin
         next_valid_q <= 1'b1;
       end else if (queue_pop) begin
         next_valid_q <= 1'b0;
@@ -131,6 +141,8 @@ module sgt_link_tx
   always_ff @(posedge clk_i) begin
     if (next_load) begin
       next_prim_q <= store_head;
+    end else if (next_bypass) begin
+      next_prim_q <= '{stamp: cond_tx_time_i, payload: cond_tx_accepted_i};
     end
   end
 

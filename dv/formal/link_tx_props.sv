@@ -20,6 +20,7 @@ module link_tx_props
   localparam int unsigned FRAME_MAX = 32;
   localparam int unsigned IDLE_LIMIT = 32;
   localparam int unsigned HIGH_W = TIME_W - LINK_W;
+  localparam int unsigned FULL_BODY = 1 + 2 * LINK_MAX_PRIMS;  // header and 14 primitives
 
   // The token proof takes the framing invariants, which the framing task proves on their own, as
   // assumptions, so that its induction step only has to decide the token properties.
@@ -129,16 +130,20 @@ module link_tx_props
   // A primitive is queued from the cycle after its offer up to the cycle before its word A.
   logic [COUNT_W-1:0] queued_q;
   logic [COUNT_W-1:0] queued;
+  logic [COUNT_W-1:0] queued_last_q;  // queued in the cycle before
 
   assign queued = queued_q - COUNT_W'(word_a);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queued_q <= '0;
+      queued_q      <= '0;
+      queued_last_q <= '0;
     end else if (run_start_i) begin
-      queued_q <= '0;
+      queued_q      <= '0;
+      queued_last_q <= '0;
     end else begin
-      queued_q <= queued + COUNT_W'(tx_stats_valid && tx_stats_outcome == OUT_ACCEPTED);
+      queued_q      <= queued + COUNT_W'(tx_stats_valid && tx_stats_outcome == OUT_ACCEPTED);
+      queued_last_q <= queued;
     end
   end
 
@@ -161,6 +166,10 @@ module link_tx_props
   `FRAMING_CHECK property (@(posedge clk_i) !rst_ni || queued <= COUNT_W'(QUEUE_DEPTH));
   `FRAMING_CHECK property (@(posedge clk_i) !rst_ni || !word_a || queued_q != '0);
 
+  // FRAME CLOSE
+  `FRAMING_CHECK property (@(posedge clk_i) !rst_ni || !tx_valid || !tx_ctrl || link_q != LINK_BODY_A
+      || queued_last_q == '0 || frame_words_q == COUNT_W'(FULL_BODY));
+
 `endif
 
 `ifdef FRAMING_HELPERS
@@ -174,6 +183,8 @@ module link_tx_props
   `FRAMING_CHECK property (@(posedge clk_i) !rst_ni || queued == u_link_tx.queue_level_q);
   `FRAMING_CHECK property (@(posedge clk_i) !rst_ni || u_link_tx.queue_level_q
       == COUNT_W'(u_link_tx.store_write_q - u_link_tx.store_read_q) + COUNT_W'(u_link_tx.next_valid_q));
+  `FRAMING_CHECK property (@(posedge clk_i) !rst_ni
+      || u_link_tx.next_valid_q == (u_link_tx.queue_level_q != '0));
   `FRAMING_CHECK property (@(posedge clk_i) !rst_ni || u_link_tx.idle_count_q
       == (tx_valid ? '0 : 6'(idle_run_q) + 6'd1));
   `FRAMING_CHECK property (@(posedge clk_i) !rst_ni

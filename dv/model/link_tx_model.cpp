@@ -171,6 +171,58 @@ std::string TxMonitor::word(uint64_t cycle, bool valid, bool ctrl, uint32_t data
   return "";
 }
 
+// WORD ORDER
+
+const char* word_name(TxWord word) {
+  switch (word) {
+    case TxWord::Idle: return "idle";
+    case TxWord::Header: return "header";
+    case TxWord::WordA: return "word A";
+    case TxWord::WordB: return "word B";
+    case TxWord::Heartbeat: return "heartbeat";
+    case TxWord::HeartbeatData: return "heartbeat data";
+    case TxWord::Trailer: return "trailer";
+  }
+  return "?";
+}
+
+void TxSchedule::restart() {
+  word_ = TxWord::Idle;
+  queued_ = 0;
+  frame_prims_ = 0;
+  idle_ = 1;
+}
+
+bool TxSchedule::step(bool offered) {
+  TxWord next = TxWord::Idle;
+  switch (word_) {
+    case TxWord::Idle:
+    case TxWord::Trailer: {
+      const bool heartbeat_due = word_ == TxWord::Idle && idle_ == kHeartbeatIdle;
+      if (queued_ > 0 || heartbeat_due) next = TxWord::Header;
+      break;
+    }
+    case TxWord::Header:
+    case TxWord::WordB:
+      next = (queued_ > 0 && frame_prims_ < kMaxPrims) ? TxWord::WordA : TxWord::Heartbeat;
+      break;
+    case TxWord::WordA: next = TxWord::WordB; break;
+    case TxWord::Heartbeat: next = TxWord::HeartbeatData; break;
+    case TxWord::HeartbeatData: next = TxWord::Trailer; break;
+  }
+
+  const bool accepted = offered && !full();
+  if (next == TxWord::Header) frame_prims_ = 0;
+  if (next == TxWord::WordA) {
+    ++frame_prims_;
+    --queued_;
+  }
+  if (accepted) ++queued_;
+  idle_ = next == TxWord::Idle ? idle_ + 1 : 0;
+  word_ = next;
+  return accepted;
+}
+
 // ENTRIES AGAINST THE MODEL
 
 TxCompare compare_entries(const std::vector<TxEntry>& expected, const std::vector<TxSent>& sent, bool allow_full,

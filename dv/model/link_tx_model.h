@@ -101,6 +101,36 @@ class TxMonitor {
   uint64_t spacing_from_ = UINT64_MAX;
 };
 
+// Kind of the word on the outbound link in one cycle.
+enum class TxWord { Idle, Header, WordA, WordB, Heartbeat, HeartbeatData, Trailer };
+
+const char* word_name(TxWord word);
+
+// Word order of the outbound link by the framing rules of the Local build, one cycle at a time. A primitive
+// counts as queued from the cycle after its offer up to the cycle before its word A is on the link.
+class TxSchedule {
+ public:
+  explicit TxSchedule(unsigned queue_depth = 64) : queue_depth_(queue_depth) {}
+
+  // A reset or run start: the next cycle is the first idle cycle, with the queue empty.
+  void restart();
+
+  TxWord word() const { return word_; }  // on the link in this cycle
+  unsigned queued() const { return queued_; }
+  bool full() const { return queued_ >= queue_depth_; }
+
+  // The clock edge at the end of this cycle. offered: a candidate was offered in this cycle, and it is
+  // accepted unless the queue is full. Returns whether it was accepted.
+  bool step(bool offered);
+
+ private:
+  unsigned queue_depth_;
+  TxWord word_ = TxWord::Idle;
+  unsigned queued_ = 0;
+  unsigned frame_prims_ = 0;
+  unsigned idle_ = 1;  // idle cycles up to and including this one
+};
+
 // Observed entries against the expected ones of one run.
 struct TxCompare {
   std::string error;         // empty when the stream agrees

@@ -13,6 +13,7 @@
 
 #include "coverage_write.h"
 #include "Vtb.h"
+#include "link_tx_model.h"
 #include "sgt_crc.h"
 #include "verilated.h"
 
@@ -88,6 +89,7 @@ struct Bench {
   uint64_t last_watermark = 0;
   bool any_watermark = false;
   std::vector<Prim> frame_prims;
+  sgt_model::tx::TxSchedule schedule{kQueueDepth};
 
   Bench(VerilatedContext* context, std::string name, uint64_t seed) : top(new Vtb{context}), test(std::move(name)) {
     rng.seed(seed * 0x9E3779B97F4A7C15ULL + 5);
@@ -144,6 +146,7 @@ struct Bench {
     preset = 0;
     reset_expectations();
     max_watermark = 0;
+    schedule.restart();
     top->rst_ni = 1;
     top->eval();
   }
@@ -242,6 +245,23 @@ struct Bench {
     ++sent;
   }
 
+  // Word kind on the link against the framing model, read before the clock edge.
+  void check_schedule() {
+    using sgt_model::tx::TxWord;
+    const TxWord want = schedule.word();
+    const bool valid = top->tx_valid_o;
+    const bool ctrl = top->tx_ctrl_o;
+    const uint32_t kind = top->tx_data_o >> 28;
+    bool match = valid && !ctrl;
+    if (want == TxWord::Idle) match = !valid;
+    else if (want == TxWord::Header) match = valid && ctrl && kind == 1;
+    else if (want == TxWord::Heartbeat) match = valid && ctrl && kind == 2;
+    else if (want == TxWord::Trailer) match = valid && ctrl;
+    if (!match)
+      fail("link word by the framing rules", sgt_model::tx::word_name(want),
+           !valid ? std::string("idle") : (ctrl ? "control " : "data ") + hex(top->tx_data_o));
+  }
+
   void check_watermark(uint64_t watermark) {
     bool known;
     uint64_t low = pending_min(known);
@@ -288,8 +308,13 @@ struct Bench {
     top->track_tx_oldest_i = oldest;
     top->eval();
 
-    if (!run_start) observe_link();
-    else if (in_frame) ++cut_frames;
+    if (!run_start) {
+      check_schedule();
+      observe_link();
+    } else if (in_frame) {
+      ++cut_frames;
+    }
+    schedule.step(offer && !run_start);
 
     if (offer && !run_start) {
       ++offered;
@@ -319,6 +344,7 @@ struct Bench {
     if (run_start) {
       run_start = false;
       reset_expectations();
+      schedule.restart();
       last_outcome = cycle;
     }
   }
@@ -467,6 +493,40 @@ void test_run_start(Bench& b) {
   b.finish();
 }
 
+void offer_candidate(Bench& b) {
+  const uint64_t time = b.next_time;
+  b.step(true, time, true, 0);
+  b.next_time = (time + 0x100) & kTimeMask;
+}
+
+void idle_until(Bench& b, uint64_t cycle) {
+  while (b.cycle < cycle && !b.failed) b.idle(1);
+}
+
+// A candidate offered in the cycle of word A of the one before is queued in the cycle of its word B, so it
+// joins that frame. After the first such case, bursts with gaps of one to four cycles start in every state
+// of the framer.
+void test_candidate_at_word_b(Bench& b) {
+  begin(b, 0x100);
+  const uint64_t first = b.cycle;
+  idle_until(b, first + 100);
+  b.step(true, 0x1000, true, 0);
+  b.next_time = 0x1100;
+  idle_until(b, first + 103);
+  offer_candidate(b);
+  b.idle(80);
+  for (int round = 0; round < 400 && !b.failed; ++round) {
+    b.idle(b.rng() % 72);
+    const unsigned burst = 1 + b.rng() % 16;
+    for (unsigned i = 0; i < burst && !b.failed; ++i) {
+      if (i > 0) b.idle(b.rng() % 4);
+      offer_candidate(b);
+    }
+  }
+  b.settle_and_check();
+  b.finish();
+}
+
 }  // namespace
 
 int sgt_tb::run_test(VerilatedContext* context, const TestArgs& args) {
@@ -477,6 +537,7 @@ int sgt_tb::run_test(VerilatedContext* context, const TestArgs& args) {
       {"watermark_inflight", test_watermark_inflight},
       {"reset_midframe", test_reset_midframe},
       {"run_start", test_run_start},
+      {"candidate_at_word_b", test_candidate_at_word_b},
   };
   const auto* test = find_test(tests, args.test);
   if (test == nullptr) return 1;
