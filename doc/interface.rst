@@ -111,8 +111,8 @@ accepted in the run that ended and are not sent.
 
 In the Local build BUILD reads 0x108 (eight sources, bit 8 set). TX_SOURCE_ID is used as the
 header's source ID and must equal the index of the Central link the Local build drives. It is not
-latched at run start. Every header carries the value in force in the cycle it is sent, and heartbeat
-frames go on while the run is stopped, so a write while stopped shows in the next header. The
+latched at run start. Every header carries the value in force in the cycle before it is sent, and
+heartbeat frames go on while the run is stopped, so a write while stopped shows in the next header. The
 registers of sources 8 to 15 are unmapped, and so are LATENCY, SPACING, RECORD_MARKS, the throttle
 and special registers other than the spill registers, the strobe and record counters (0x1844 and
 0x1848), and the dead counters of causes late, spacing, emulator, lock, error, choke, autochoke,
