@@ -117,7 +117,7 @@ Tests
        ``reset_mid``, ``run_start_mid``, ``blocked_same_cycle``
    * - ``link_tx``
      - ``worked_example``, ``random``, ``full``, ``watermark_inflight``, ``reset_midframe``,
-       ``run_start``
+       ``run_start``, ``candidate_at_word_b``
    * - ``local_regs``
      - ``local_map``, ``local_spill``
    * - ``chain``
@@ -1004,7 +1004,8 @@ tracked case is reached within the bound.
      - ``skew_fifo_entries``
    * - Frames are at most 32 contiguous words with the control flag in place, and the link is idle
        for at most 32 cycles. Each offered candidate gets one outcome, full exactly when 64
-       primitives are queued.
+       primitives are queued. A frame closes only when nothing was queued in the cycle before its
+       heartbeat or it holds 14 primitives.
      - ``sgt_link_tx``
      - unbounded, k-induction (k = 4)
      - smtbmc yices

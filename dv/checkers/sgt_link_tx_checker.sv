@@ -27,6 +27,7 @@ module sgt_link_tx_checker
   localparam int unsigned FRAME_MAX = 32;
   localparam int unsigned IDLE_LIMIT = 32;
   localparam int unsigned COUNT_W = 7;
+  localparam int unsigned FULL_BODY = 1 + 2 * LINK_MAX_PRIMS;  // header and 14 primitives
 
   default clocking cb @(posedge clk_i);
   endclocking
@@ -116,6 +117,11 @@ module sgt_link_tx_checker
   a_heartbeat_data :
   assert property (heartbeat_high_q |-> (tx_valid_o && !tx_ctrl_o));
 
+  // A frame closes with nothing queued in the cycle before, or with 14 primitives.
+  a_heartbeat_queue_empty :
+  assert property (word_heartbeat |-> ($past(queue_level_i) == '0) ||
+      (frame_words_q == COUNT_W'(FULL_BODY)));
+
   // A run start sets the floor back to the new preset, so only heartbeats of one run compare.
   a_watermark_monotonic :
   assert property ((heartbeat_high_q && (heartbeat_last_q != '0) && !run_start_i) |-> !time_after(
@@ -141,6 +147,9 @@ module sgt_link_tx_checker
 
   a_queue_pop_valid :
   assert property (queue_pop_i |-> next_valid_i);
+
+  a_queue_next_first :
+  assert property (next_valid_i == (queue_level_i != '0));
 
   // QUEUE SCOREBOARD
   // Every accepted candidate is the next primitive on the link, and a heartbeat sent while it is
