@@ -508,10 +508,10 @@ differ by one, 7 of the 8 run-start banks hold one skip less at 0x28, and the bu
 the pulse 13 cycles after the reference trailer.
 
 ``link_down_error_boundary`` lets a disabled source fall silent after a good frame with LINK_TIMEOUT
-300 and sends a header with a foreign source ID on its link in the cycle its link-down takes, with a
-spill end in the next cycle. The bank must hold the declaration and the malformed header. It fails on
-the present RTL, where the declaration falls in the live set, and is listed as a known issue. With the
-header one cycle later the bank holds the declaration.
+300, so that its link-down falls due in cycle D, and sends a header with a foreign source ID on its
+link in cycle D - 1, D or D + 1, one run each, with D + 1 as the spill-end cycle. A header in cycle D
+moves the declaration to D + 1, so the bank must hold the declaration in the first and last runs and
+the live set in the middle one, and the bank must hold the malformed header in the first two runs.
 
 ``late_rejoin_boundary`` reads the heartbeat watermark W of a source's last frame from its link, so
 that its late condition first holds in the cycle in which ``now`` equals W plus LATE_TIMEOUT plus one

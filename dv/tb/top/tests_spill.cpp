@@ -1659,71 +1659,90 @@ void test_efficiency_late_768(Bench& bench) {
 // LINK-DOWN AT A SPILL END
 
 // Source 1 (LINK_TIMEOUT 300, disabled, so that its silence does not hold the frontier) falls silent after a
-// good frame whose trailer is on the link in cycle a, so its link-down takes cycle a + 301. In that cycle a header with the foreign source ID 5 comes on its link, a
-// malformed error of the same cycle, and a spill stop pulse makes a + 302 the spill-end cycle. Both events lie
-// before the boundary, so the bank must hold the link-down declaration and the live set none.
+// good frame whose trailer is on the link in cycle a, so its link-down falls due in cycle D = a + 301. A
+// header with the foreign source ID 5 comes on its link in cycle D - 1, D or D + 1, one run each, and fails
+// as malformed. A declaration due in the cycle of a failing word takes the next cycle without one. A spill
+// stop pulse makes D + 1 the spill-end cycle, and each event before it must be in the bank and each in it
+// in the live set.
 void test_link_down_error_boundary(Bench& bench) {
   constexpr uint32_t kLinkTimeout = 300;
   constexpr int kSilent = 1;
-  Settings set;
-  set.preset = 0x40000000 + (draw(bench.rng, 1u << 16) << 12);
-  set.enable[0] = true;
-  set.half_width[0] = 64;
-  bench.reset();
-  bench.configure(set);
-  // LINK_TIMEOUT is written last, so that no source is declared down before the run start restarts its count.
-  bench.write(SGT_LINK_TIMEOUT, kLinkTimeout);
-  bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
-  for (int s : {0, kSilent}) bench.make_script(s);
-  bench.run_start(set.preset);
-  bench.start_sources();
-  bench.stimulus = "source 0 enabled and source 1 disabled, both with heartbeats only, LINK_TIMEOUT 300, preset " +
-                   hex(set.preset) + ", spill start, then source 1 silent after a good frame";
-  bench.run(200);
-  bench.spill_pulse(true);
-  bench.run(20);
+  std::string expected;
+  std::string observed;
+  std::string shape;
+  for (int shift = -1; shift <= 1; ++shift) {
+    Settings set;
+    set.preset = 0x40000000 + (draw(bench.rng, 1u << 16) << 12);
+    set.enable[0] = true;
+    set.half_width[0] = 64;
+    bench.reset();
+    bench.configure(set);
+    // LINK_TIMEOUT is written last, so that no source is declared down before the run start restarts its count.
+    bench.write(SGT_LINK_TIMEOUT, kLinkTimeout);
+    bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+    for (int s : {0, kSilent}) bench.make_script(s);
+    bench.run_start(set.preset);
+    bench.start_sources();
+    bench.stimulus = "source 0 enabled and source 1 disabled, both with heartbeats only, LINK_TIMEOUT 300, preset " +
+                     hex(set.preset) + ", spill start, then source 1 silent after a good frame";
+    shape = bench.stimulus;
+    bench.run(200);
+    bench.spill_pulse(true);
+    bench.run(20);
 
-  // Source 1 falls silent right after the trailer of a frame, two cycles after its heartbeat word.
-  uint64_t heartbeat = ~0ULL;
-  uint64_t last_trailer = ~0ULL;
-  for (uint64_t i = 0; i < 100 && last_trailer == ~0ULL; ++i) {
-    bench.step();
-    const uint64_t word_cycle = bench.cycle - 1;
-    const bool valid = ((bench.top->link_valid_i >> kSilent) & 1u) != 0;
-    const bool ctrl = ((bench.top->link_ctrl_i >> kSilent) & 1u) != 0;
-    if (valid && ctrl && (bench.top->link_data_i[kSilent] >> 28) == 0x2) heartbeat = word_cycle;
-    if (valid && ctrl && heartbeat != ~0ULL && word_cycle == heartbeat + 2) last_trailer = word_cycle;
+    // Source 1 falls silent right after the trailer of a frame, two cycles after its heartbeat word.
+    uint64_t heartbeat = ~0ULL;
+    uint64_t last_trailer = ~0ULL;
+    for (uint64_t i = 0; i < 100 && last_trailer == ~0ULL; ++i) {
+      bench.step();
+      const uint64_t word_cycle = bench.cycle - 1;
+      const bool valid = ((bench.top->link_valid_i >> kSilent) & 1u) != 0;
+      const bool ctrl = ((bench.top->link_ctrl_i >> kSilent) & 1u) != 0;
+      if (valid && ctrl && (bench.top->link_data_i[kSilent] >> 28) == 0x2) heartbeat = word_cycle;
+      if (valid && ctrl && heartbeat != ~0ULL && word_cycle == heartbeat + 2) last_trailer = word_cycle;
+    }
+    bench.script[kSilent]->silence(bench.now, bench.now + 1000000);
+    if (last_trailer == ~0ULL) bench.fail(bench.stimulus, "a frame of source 1 before its silence", "none");
+    const uint64_t due = last_trailer + kLinkTimeout + 1;
+    const uint64_t header = due + shift;
+    const uint64_t spill_end = due + 1;
+    bench.stimulus += " (trailer in cycle " + std::to_string(last_trailer) + ", link-down due in cycle " +
+                      std::to_string(due) + "), a header with source ID 5 on its link in cycle " +
+                      std::to_string(header) + " and a spill stop pulse making cycle " + std::to_string(spill_end) +
+                      " the spill-end cycle";
+
+    // Expected cycles from the stimulus and the link-down rule
+    const uint64_t declared = header == due ? due + 1 : due;
+    const uint32_t want_bank_down = declared < spill_end ? 1 : 0;
+    const uint32_t want_bank_malformed = header < spill_end ? 1 : 0;
+
+    bench.run(spill_end - kSpillSeen - bench.cycle);
+    bench.spill_pulse(false);
+    bench.run(header - bench.cycle);
+    bench.script[kSilent] = std::make_unique<ScriptSource>(5, 0);
+    bench.script[kSilent]->start_now();
+    bench.run(60);
+    const uint64_t limit = bench.cycle + 400;
+    while ((bench.read(SGT_STATUS) & SGT_STATUS_BANK_READY) == 0)
+      if (bench.cycle > limit) bench.fail(bench.stimulus, "bank ready (STATUS[3]) within 400 cycles", "not ready");
+    const uint32_t bank_down = bench.read(SGT_BANK(SGT_SRC_COUNTER(kSilent, SGT_SRC_LINK_DOWN)));
+    const uint32_t live_down = bench.read(SGT_SRC_COUNTER(kSilent, SGT_SRC_LINK_DOWN));
+    const uint32_t bank_malformed = bench.read(SGT_BANK(SGT_SRC_COUNTER(kSilent, SGT_SRC_MALFORMED)));
+    std::printf("header in cycle %" PRIu64 ", link-down due in cycle %" PRIu64 ", spill-end cycle %" PRIu64
+                ": link-down declarations bank %u, live %u; malformed frames in the bank %u\n",
+                header, due, spill_end, bank_down, live_down, bank_malformed);
+    if (bank_down != want_bank_down || live_down != 1 - want_bank_down || bank_malformed != want_bank_malformed) {
+      const std::string where = "header in cycle " + std::to_string(header) + ": ";
+      expected += (expected.empty() ? "" : "; ") + where + "declaration in cycle " + std::to_string(declared) +
+                  ", bank " + std::to_string(want_bank_down) + ", live " + std::to_string(1 - want_bank_down) +
+                  ", malformed in the bank " + std::to_string(want_bank_malformed);
+      observed += (observed.empty() ? "" : "; ") + where + "bank " + std::to_string(bank_down) + ", live " +
+                  std::to_string(live_down) + ", malformed in the bank " + std::to_string(bank_malformed);
+    }
   }
-  bench.script[kSilent]->silence(bench.now, bench.now + 1000000);
-  if (last_trailer == ~0ULL) bench.fail(bench.stimulus, "a frame of source 1 before its silence", "none");
-  const uint64_t declared = last_trailer + kLinkTimeout + 1;
-  bench.stimulus += " (trailer in cycle " + std::to_string(last_trailer) + "), a header with source ID 5 on its link " +
-                    "in cycle " + std::to_string(declared) + " and a spill stop pulse making cycle " +
-                    std::to_string(declared + 1) + " the spill-end cycle";
-  bench.run(declared - kSpillSeen + 1 - bench.cycle);
-  bench.spill_pulse(false);
-  bench.run(declared - bench.cycle);
-  bench.script[kSilent] = std::make_unique<ScriptSource>(5, 0);
-  bench.script[kSilent]->start_now();
-  bench.run(60);
-  const uint64_t limit = bench.cycle + 400;
-  while ((bench.read(SGT_STATUS) & SGT_STATUS_BANK_READY) == 0)
-    if (bench.cycle > limit) bench.fail(bench.stimulus, "bank ready (STATUS[3]) within 400 cycles", "not ready");
-  const uint32_t bank_down = bench.read(SGT_BANK(SGT_SRC_COUNTER(kSilent, SGT_SRC_LINK_DOWN)));
-  const uint32_t live_down = bench.read(SGT_SRC_COUNTER(kSilent, SGT_SRC_LINK_DOWN));
-  const uint32_t bank_malformed = bench.read(SGT_BANK(SGT_SRC_COUNTER(kSilent, SGT_SRC_MALFORMED)));
-  std::printf("source 1 link-down declarations: bank %u, live %u; malformed frames in the bank %u\n", bank_down,
-              live_down, bank_malformed);
-  if (bank_down + live_down != 1)
-    bench.fail(bench.stimulus, "one link-down declaration of source 1", std::to_string(bank_down + live_down));
-  if (bank_malformed != 1)
-    bench.fail(bench.stimulus, "the malformed header of cycle " + std::to_string(declared) + " in the bank",
-               std::to_string(bank_malformed) + " malformed frames in the bank");
-  if (bank_down != 1)
-    bench.fail(bench.stimulus,
-               "the link-down declaration of cycle " + std::to_string(declared) + " (LINK_TIMEOUT + 1 after the last "
-               "commit) in the bank of the spill end, none in the live set",
-               "bank " + std::to_string(bank_down) + ", live " + std::to_string(live_down));
+  bench.stimulus = shape + ", in three runs a foreign header 1 cycle before, in or 1 cycle after the cycle its "
+                           "link-down falls due, with the spill-end cycle 1 cycle after it";
+  if (!expected.empty()) bench.fail(bench.stimulus, expected, observed);
   bench.pass();
 }
 

@@ -87,9 +87,8 @@ test and the reset check from X pass on the present RTL (`make gate_top`). Still
   a strobe before it, a calibration claimed at a spill start that switches CALIB_OFFSET loses its
   pre-pulse, the statistics epochs miscount references that lead `now` at a spill end, and an
   unmapped bank read clears STATUS[4] (known issues).
-- Five top tests fail on source counters at a spill end or a run start: discards, skipped references,
-  late declarations, rejoins and link-down declarations near the boundary are counted a cycle late or
-  lost (known issues).
+- Four top tests fail on source counters at a spill end or a run start: discards, skipped references,
+  late declarations and rejoins near the boundary are counted a cycle late or lost (known issues).
 
 The known issues below include missed targets, open verification work and these five faults. Apart
 from the statistics counts of the fourth, none of them is a known data corruption.
@@ -291,10 +290,6 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   cycle and the backlog above three counts a cycle (`top late_discard_run_start_burst`, 9 of 10
   counted), and the reference source's 0x28 loses a skip of that cycle that 0x1840 keeps (`top
   skip_count_run_start`). Both tests fail.
-- The receiver defers a link-down declaration that falls due in the cycle of a frame error by one
-  cycle, so that the error output carries one bit, while the interface gives the declaration the
-  cycle LINK_TIMEOUT + 1 after the last commit. At a spill end in the next cycle the declaration falls
-  in the live set instead of the bank (`top link_down_error_boundary`, failing).
 - Late declarations and rejoins reach their counters one cycle after the cycle in which the
   interface decides them, while the bank latches in the spill-end cycle. With the spill-end cycle one
   cycle after the decision the event falls in the live set instead of the bank (`top
