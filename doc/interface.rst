@@ -1073,8 +1073,9 @@ the same address plus 0x2000 (0x3000 to 0x3FFF). The addresses 0x2000 to 0x2FFF 
   at release the cycle its strobe would have had, and a record the cycle in which its last beat is
   taken. A link-down declaration takes the cycle LINK_TIMEOUT + 1 cycles after that of the last
   commit, or, when a word that fails a frame is on the link in that cycle, the first later cycle in
-  which none is. Late declarations, rejoins, discarded and skipped references and merged and
-  suppressed requests take the cycle in which the block decides them.
+  which none is. Late declarations and rejoins take the cycle after the one in which the block decides
+  them (the first cycle of the late condition, or cycle t + 3 of the rejoin rule). Discarded and skipped
+  references and merged and suppressed requests take the cycle in which the block decides them.
 - Outcome and condition counters follow the statistics epoch of the reference, which is decided by its
   time T against the spill ends of the run. The time of a spill end is ``now`` of its spill-end cycle as
   a time (``now`` × 256). The reference, its condition outcome and the admission, release or flush

@@ -515,10 +515,10 @@ the live set in the middle one, and the bank must hold the malformed header in t
 
 ``late_rejoin_boundary`` reads the heartbeat watermark W of a source's last frame from its link, so
 that its late condition first holds in the cycle in which ``now`` equals W plus LATE_TIMEOUT plus one
-cycle, and takes the rejoin 9 cycles after the trailer of the first frame after the silence. In six
-runs the spill-end cycle is the decision cycle or one or two cycles after it, and the bank must hold
-the event in the last two cases and the live set in the first. With the spill end one cycle after the
-decision the present RTL counts both events in the live set, so the test is listed as a known issue.
+cycle, and takes the rejoin 9 cycles after the trailer of the first frame after the silence. Both
+events take the cycle after their decision. In six runs the spill-end cycle is the decision cycle or
+one or two cycles after it, and the bank must hold the event in the last case and the live set in the
+first two.
 
 Two tests build a first late period of 841 counts whose catch-up runs past a second rejoin.
 ``late_discard_waiting`` reads the counter 68 cycles after that rejoin, whose period has six counts of

@@ -1781,9 +1781,9 @@ FrameSeen next_frame(Bench& bench, int s, uint64_t within) {
 // Source 1 (LATE_TIMEOUT 200) sends heartbeats and falls silent after a frame with watermark W, so its late
 // condition first holds in the cycle t in which now = W + 201 cycles. It then sends heartbeats again, and
 // the first frame after the declaration, with its trailer in cycle c, rejoins it: the rejoin is decided in
-// cycle c + 9. In six runs a spill stop pulse makes the spill-end cycle t, t + 1 or t + 2 for the
-// declaration and c + 9, c + 10 or c + 11 for the rejoin. An event before the spill-end cycle is counted
-// in the bank and one in it or later in the live set.
+// cycle c + 9. Both events take the cycle after their decision. In six runs a spill stop pulse makes the
+// spill-end cycle t, t + 1 or t + 2 for the declaration and c + 9, c + 10 or c + 11 for the rejoin. An
+// event before the spill-end cycle is counted in the bank and one in it or later in the live set.
 void test_late_rejoin_boundary(Bench& bench) {
   constexpr uint32_t kTimeout = 200;
   constexpr int kSource = 1;
@@ -1828,6 +1828,7 @@ void test_late_rejoin_boundary(Bench& bench) {
         counter = SGT_SRC_REJOIN;
       }
       const uint64_t spill_end = event + offset;
+      const uint64_t counted = event + 1;
       if (spill_end < bench.cycle + kSpillSeen)
         bench.fail(bench.stimulus, "a spill stop pulse still to come for cycle " + std::to_string(spill_end), "late");
       bench.run(spill_end - kSpillSeen - bench.cycle);
@@ -1838,11 +1839,12 @@ void test_late_rejoin_boundary(Bench& bench) {
         if (bench.cycle > limit) bench.fail(bench.stimulus, "bank ready (STATUS[3]) within 400 cycles", "not ready");
       const uint32_t bank = bench.read(SGT_BANK(SGT_SRC_COUNTER(kSource, counter)));
       const uint32_t live = bench.read(SGT_SRC_COUNTER(kSource, counter));
-      const bool in_bank = offset > 0;
-      std::printf("%s of source 1 in cycle %" PRIu64 ", spill-end cycle %" PRIu64 ": bank %u, live %u\n", name.c_str(),
-                  event, spill_end, bank, live);
+      const bool in_bank = counted < spill_end;
+      std::printf("%s of source 1 decided in cycle %" PRIu64 ", spill-end cycle %" PRIu64 ": bank %u, live %u\n",
+                  name.c_str(), event, spill_end, bank, live);
       if (bank != (in_bank ? 1u : 0u) || live != (in_bank ? 0u : 1u)) {
-        const std::string where = name + " in cycle " + std::to_string(event) + " with the spill-end cycle " +
+        const std::string where = name + " decided in cycle " + std::to_string(event) + " (taking cycle " +
+                                  std::to_string(counted) + ") with the spill-end cycle " +
                                   std::to_string(spill_end) + ": ";
         expected += (expected.empty() ? "" : "; ") + where + (in_bank ? "bank 1, live 0" : "bank 0, live 1");
         observed += (observed.empty() ? "" : "; ") + where + "bank " + std::to_string(bank) + ", live " +

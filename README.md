@@ -87,8 +87,8 @@ test and the reset check from X pass on the present RTL (`make gate_top`). Still
   a strobe before it, a calibration claimed at a spill start that switches CALIB_OFFSET loses its
   pre-pulse, the statistics epochs miscount references that lead `now` at a spill end, and an
   unmapped bank read clears STATUS[4] (known issues).
-- Four top tests fail on source counters at a spill end or a run start: discards, skipped references,
-  late declarations and rejoins near the boundary are counted a cycle late or lost (known issues).
+- Three top tests fail on source counters at a spill end or a run start: discards and skipped
+  references near the boundary are counted a cycle late or lost (known issues).
 
 The known issues below include missed targets, open verification work and these five faults. Apart
 from the statistics counts of the fourth, none of them is a known data corruption.
@@ -290,10 +290,6 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   cycle and the backlog above three counts a cycle (`top late_discard_run_start_burst`, 9 of 10
   counted), and the reference source's 0x28 loses a skip of that cycle that 0x1840 keeps (`top
   skip_count_run_start`). Both tests fail.
-- Late declarations and rejoins reach their counters one cycle after the cycle in which the
-  interface decides them, while the bank latches in the spill-end cycle. With the spill-end cycle one
-  cycle after the decision the event falls in the live set instead of the bank (`top
-  late_rejoin_boundary`, failing).
 - Six unit rows of `make pnr` lay their module out at a reduced size, against sixteen sources in the
   Central build and eight in the Local build:
 
