@@ -1180,10 +1180,11 @@ The outcome where two requests meet on one resource in one cycle:
 - Run start and a frame on a link: the frame is dropped and the receiver hunts for the next header.
 - Run start and an APB write: the write takes effect. Run start does not change registers.
 - Run start and a record on the stream: records already released are delivered. A trigger released in
-  the cycle before the run start (``run_start_i`` high, or the RUN_START write taking effect) goes out,
-  with its strobe in the run-start cycle. Admitted triggers whose release cycle is the run-start cycle or later
-  count as flush and their records are discarded. So do the candidate that leaves the
-  condition stage in the run-start cycle, the candidate at admission and admission deaths still waiting
-  for their outcome, because none of them gets another outcome. A claimed calibration is forgotten.
+  the run-start cycle (``run_start_i`` high, or the RUN_START write taking effect) or earlier goes out,
+  and one released in the run-start cycle sends its strobe in the next cycle. Admitted triggers whose
+  release cycle comes after the run-start cycle count as flush and their records are discarded. So do
+  the candidates that leave the condition stage in the run-start cycle or in the cycle after it and
+  admission deaths still waiting for their outcome, because none of them gets another outcome. A
+  claimed calibration is forgotten.
 - COMMIT and RUN_START in one write: the run start happens first.
 - A second calibration request while one is in flight is merged and counted.

@@ -531,46 +531,60 @@ void test_run_start(Bench& bench) {
   bench.pass();
 }
 
-// One reservation at a time with run_start_i on either side of its release. A trigger released in the cycle
-// before the pulse goes out with its strobe in the pulse cycle, and one released in the pulse cycle is
-// flushed, so the bank of its run holds it as a flush and not as accepted.
+// One reservation at a time with its release in the run-start cycle or in the cycle after it, the run start
+// on run_start_i or by the RUN_START command. A trigger released in the run-start cycle or earlier goes out,
+// and one released after it is flushed, so the bank of its run holds it as a flush and not as accepted.
 void test_run_start_release(Bench& bench) {
   constexpr uint32_t kLatency = 192;
   constexpr uint64_t kLead = 20;
+  constexpr uint64_t kCommandSetup = 2;  // from the setup cycle of the RUN_START write to its effect
   ThrottleSettings t;
   Settings set = directed_start(bench, kLatency, t);
   bench.stimulus = "reference source 0 alone, L " + std::to_string(kLatency) + ", accept-all condition 0";
-  for (int flushed = 0; flushed < 2; ++flushed) {
-    bench.run(400);
-    set.preset = (set.preset + (uint64_t{1} << 24)) & kCoarseMask;
-    bench.set_preset(set.preset);
-    bench.run(50);
-    const uint64_t slot_cycle = directed_reference(bench, kLead, kLatency);
-    const uint64_t release = slot_cycle - 1;
-    const uint64_t pulse = flushed ? release : release + 1;
-    const std::string what = bench.stimulus + ", one reference with its release in cycle " +
-                             std::to_string(release) + ", run_start_i in cycle " + std::to_string(pulse);
-    bench.run(pulse - bench.cycle);
-    bench.run_start(set.preset);
-    bench.make_script(0);
-    bench.start_sources();
-    bench.script[0]->start_now();
-    bench.run(20);
-    bool strobe = false;
-    for (const StrobeSeen& seen : bench.strobes_) strobe |= seen.cycle == slot_cycle;
-    const uint32_t accepted = bench.read(SGT_ACCEPTED + 0x2000u);
-    const uint32_t flush = bench.read(SGT_DEAD(sched::kFlush) + 0x2000u);
-    const bool good = flushed ? !strobe && accepted == 0 && flush == 1 : strobe && accepted == 1 && flush == 0;
-    if (!good)
-      bench.fail(what,
-                 flushed ? "no strobe in cycle " + std::to_string(slot_cycle) +
-                               " and in the bank of the ended run accepted 0, dead flush 1 (released in the "
-                               "run-start cycle, flushed)"
-                         : "a strobe in cycle " + std::to_string(slot_cycle) +
-                               " and in the bank of the ended run accepted 1, dead flush 0 (released in the cycle "
-                               "before the run start)",
-                 std::string(strobe ? "a strobe" : "no strobe") + ", accepted " + std::to_string(accepted) +
-                     ", dead flush " + std::to_string(flush));
+  for (int command = 0; command < 2; ++command) {
+    for (uint64_t after = 0; after < 2; ++after) {
+      bench.run(400);
+      set.preset = (set.preset + (uint64_t{1} << 24)) & kCoarseMask;
+      bench.set_preset(set.preset);
+      bench.run(50);
+      const uint64_t slot_cycle = directed_reference(bench, kLead, kLatency);
+      const uint64_t release = slot_cycle - 1;
+      const uint64_t run_start = release - after;
+      const std::string source = command ? "the RUN_START write taking effect" : "run_start_i high";
+      const std::string what = bench.stimulus + ", one reference with its release in cycle " +
+                               std::to_string(release) + ", " + source + " in cycle " + std::to_string(run_start);
+
+      // Expected outcome from the release cycle against the run-start cycle
+      const bool goes_out = release <= run_start;
+      const uint32_t want_accepted = goes_out ? 1 : 0;
+      const uint32_t want_flush = goes_out ? 0 : 1;
+
+      if (command) {
+        bench.run(run_start - kCommandSetup - bench.cycle);
+        bench.run_start_command(set.preset);
+      } else {
+        bench.run(run_start - bench.cycle);
+        bench.run_start(set.preset);
+      }
+      bench.make_script(0);
+      bench.start_sources();
+      bench.script[0]->start_now();
+      bench.run(20);
+      bool strobe = false;
+      for (const StrobeSeen& seen : bench.strobes_) strobe |= seen.cycle == slot_cycle;
+      const uint32_t accepted = bench.read(SGT_ACCEPTED + 0x2000u);
+      const uint32_t flush = bench.read(SGT_DEAD(sched::kFlush) + 0x2000u);
+      std::printf("release in cycle %" PRIu64 ", %s in cycle %" PRIu64 ": %s in cycle %" PRIu64
+                  ", bank accepted %u, dead flush %u\n",
+                  release, source.c_str(), run_start, strobe ? "a strobe" : "no strobe", slot_cycle, accepted, flush);
+      if (strobe != goes_out || accepted != want_accepted || flush != want_flush)
+        bench.fail(what,
+                   std::string(goes_out ? "a strobe" : "no strobe") + " in cycle " + std::to_string(slot_cycle) +
+                       " and in the bank of the ended run accepted " + std::to_string(want_accepted) +
+                       ", dead flush " + std::to_string(want_flush),
+                   std::string(strobe ? "a strobe" : "no strobe") + ", accepted " + std::to_string(accepted) +
+                       ", dead flush " + std::to_string(flush));
+    }
   }
   directed_check(bench);
   bench.pass();

@@ -82,16 +82,17 @@ test and the reset check from X pass on the present RTL (`make gate_top`). Still
   placement did not end and was stopped in placement repair.
 - A merge stall is possible when a source's watermark lags by more than its own LATE_TIMEOUT, which
   the interface rules out but the design does not guard (known issues).
-- Five listed tests fail on the present RTL against the interface: a trigger released in the
-  run-start cycle goes out, a calibration claimed after a run start can come closer than SPACING to
-  a strobe before it, a calibration claimed at a spill start that switches CALIB_OFFSET loses its
-  pre-pulse, the statistics epochs miscount references that lead `now` at a spill end, and an
-  unmapped bank read clears STATUS[4] (known issues).
+- Four listed tests fail on the present RTL against the interface: a calibration claimed after a
+  run start can come closer than SPACING to a strobe before it, a calibration claimed at a spill
+  start that switches CALIB_OFFSET loses its pre-pulse, the statistics epochs miscount references
+  that lead `now` at a spill end, and an unmapped bank read clears STATUS[4] (known issues).
 - Three top tests fail on source counters at a spill end or a run start: discards and skipped
   references near the boundary are counted a cycle late or lost (known issues).
+- The top bench's model flushes a trigger released in the run-start cycle, which the design and the
+  interface let go out, so `top run_start_release` fails in its run check (known issues).
 
-The known issues below include missed targets, open verification work and these five faults. Apart
-from the statistics counts of the fourth, none of them is a known data corruption.
+The known issues below include missed targets, open verification work and these four faults. Apart
+from the statistics counts of the third, none of them is a known data corruption.
 
 ## Running the checks
 
@@ -202,10 +203,11 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   before the run start. The run start clears the last slot, and the claim does not look at the strobe
   gap that special placement keeps across the run start (`top calib_run_start_gap`, 35 cycles at
   SPACING 100).
-- A trigger released in the cycle in which `run_start_i` is high (or the RUN_START write takes effect)
-  goes out, with its strobe in the next cycle, and is counted as accepted in the bank of the ended run,
-  where the interface flushes it. The scheduler sees the run start one cycle after that cycle
-  (`top run_start_release`).
+- The top bench's model judges a slot with the ended run only up to the run-start cycle, so it
+  flushes a trigger released in the run-start cycle. The design and the interface let that trigger
+  go out with its strobe in the next cycle, and the test's own checks of the strobe and the bank
+  pass, but its run check finds a strobe beyond the model's reservations (`top run_start_release`,
+  failing).
 - A calibration claimed in the cycle of a spill start that applies a new CALIB_OFFSET takes its slot
   with the old offset and its pulse time with the new one. With 0 raised to 1000 the pre-pulse never
   comes (`top calib_offset_switch`).
