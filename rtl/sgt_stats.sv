@@ -184,6 +184,7 @@ module sgt_stats
   logic                       overwritten_q;
   epoch_class_t               cond_epoch;
   logic                       bank_read;
+  logic                       read_hit;  // counter at the read address
 
   assign latch = run_start_i || ctrl_stats_spill_stop_i;
   assign cond_epoch.ended = end_open_q && time_after(end_time_q, cond_stats_ref_time_i);
@@ -191,7 +192,7 @@ module sgt_stats
       prev_time_q, cond_stats_ref_time_i
   );
   assign drained = waiting_q && frontier_passed_q && drain_q == DRAIN_W'(DRAIN_CYCLES);
-  assign bank_read = ctrl_stats_read_i && ctrl_stats_addr_i[13] && bank_ready_q;
+  assign bank_read = ctrl_stats_read_i && ctrl_stats_addr_i[13] && read_hit && bank_ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -528,7 +529,6 @@ module sgt_stats
   counter_t                       read_live;
   counter_t                       read_banked;
   logic                           read_pending;
-  logic                           read_hit;
   logic     [SOURCE_GROUPS_W-1:0] source_read_group;
   logic     [  COND_GROUPS_W-1:0] cond_read_group;
 

@@ -82,16 +82,16 @@ test and the reset check from X pass on the present RTL (`make gate_top`). Still
   placement did not end and was stopped in placement repair.
 - A merge stall is possible when a source's watermark lags by more than its own LATE_TIMEOUT, which
   the interface rules out but the design does not guard (known issues).
-- Four listed tests fail on the present RTL against the interface: a calibration claimed after a
+- Three listed tests fail on the present RTL against the interface: a calibration claimed after a
   run start can come closer than SPACING to a strobe before it, a calibration claimed at a spill
-  start that switches CALIB_OFFSET loses its pre-pulse, the statistics epochs miscount references
-  that lead `now` at a spill end, and an unmapped bank read clears STATUS[4] (known issues).
+  start that switches CALIB_OFFSET loses its pre-pulse, and the statistics epochs miscount references
+  that lead `now` at a spill end (known issues).
 - Three top tests fail on source counters at a spill end or a run start: discards and skipped
   references near the boundary are counted a cycle late or lost (known issues).
 - The top bench's model flushes a trigger released in the run-start cycle, which the design and the
   interface let go out, so `top run_start_release` fails in its run check (known issues).
 
-The known issues below include missed targets, open verification work and these four faults. Apart
+The known issues below include missed targets, open verification work and these faults. Apart
 from the statistics counts of the third, none of them is a known data corruption.
 
 ## Running the checks
@@ -196,9 +196,6 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   `doc/design/link_rx.rst`. The zero late figure of each shape is a listed test of its own
   (`top bursts_late`, `top bursts_equal_late`), and `top bursts` and `top bursts_equal` make every
   other check of the same runs, with the late outcomes checked against the model.
-- A read of an unmapped address in the bank range (0x3000 to 0x3FFF, for example 0x3400) gets
-  PSLVERR and is no counter read, but `sgt_stats` takes it as a read of the ready bank, so it clears
-  STATUS[4] and keeps the next latch from setting it (`top bank_unmapped_read`).
 - A calibration claimed right after a run start can strobe closer than SPACING to a strobe sent
   before the run start. The run start clears the last slot, and the claim does not look at the strobe
   gap that special placement keeps across the run start (`top calib_run_start_gap`, 35 cycles at
