@@ -502,9 +502,8 @@ cycles after a trailer of the reference source. Every bank must hold the same co
 another source wait just above its cutoff, eight in its window and two at its FIFO heads, and then
 moves the cutoff past all ten in one cycle. A run start pulse follows the reference frame that moves
 it by 24 down to 4 cycles, one pulse per run, and the bank latched at each run start must hold 0 or 10.
-The three tests fail on the present RTL and are listed as known issues. Of the 16 spill-end banks 13
-differ by one, 7 of the 8 run-start banks hold one skip less at 0x28, and the burst test reads 9 with
-the pulse 13 cycles after the reference trailer.
+The two skip tests pass. The burst test fails on the present RTL and is listed as a known issue,
+because it reads 9 with the pulse 13 cycles after the reference trailer.
 
 ``link_down_error_boundary`` lets a disabled source fall silent after a good frame with LINK_TIMEOUT
 300, so that its link-down falls due in cycle D, and sends a header with a foreign source ID on its

@@ -415,15 +415,14 @@ module sgt_merge_window
   assign catch_skip = (catch_ahead < fifo_seq_t'(removed)) ? removed_t'(catch_ahead) : removed;
   assign catch_end_skip = (catch_left < fifo_seq_t'(removed)) ? removed_t'(catch_left) : removed;
 
-  // Each part counts the removals between its low and high bounds.
+  // Each part counts the removals between its low and high bounds. The reference source counts
+  // its skips at the output instead.
   always_comb begin
     catch_low  = '0;
     catch_high = '0;
     late_low   = '0;
     late_high  = '0;
-    if (reference_i) begin
-      late_high = removed_t'(discard);
-    end else begin
+    if (!reference_i) begin
       if (catch_active) begin
         catch_low  = catch_skip;
         catch_high = catch_end_skip;
@@ -548,7 +547,11 @@ module sgt_merge_window
   // OUTPUTS
   assign fifo_pop_o = clear_i ? 2'd0 : pop;
   assign discard_o = clear_i ? 2'd0 : discard;
-  assign discard_count_o = clear_i ? 2'd0 : drained;
+
+  // A skip leaves in its own cycle, as the skip pulse of the merge does, so that 0x28 of the
+  // reference source and 0x1840 take every skip in the same cycle.
+  assign discard_count_o = clear_i ? 2'd0 : reference_i ? discard : drained;
+
   assign load_o = clear_i ? 2'd0 : load;
   assign load_entry_o = load_entry;
   assign window_o = entry_q;

@@ -77,8 +77,8 @@ Ports
    * - ``horizon_merge_rejoined_i[s]``
      - Rejoin of the source, in the cycle its late state has cleared
    * - ``merge_ctrl_discard_o[s]``
-     - Counted discards of late-period entries (0 to 3), and skipped references of the reference
-       source
+     - Counted discards of late-period entries (0 to 3), and for the reference source its skipped
+       references in the cycle of ``merge_ctrl_ref_skipped_o``
    * - ``merge_ctrl_ref_skipped_o``
      - One reference-source entry discarded (a skipped reference) in the previous cycle
 
@@ -197,8 +197,9 @@ reference source commits primitives older than the horizon, and other sources ma
 discarded entries in their windows. Such a head is discarded and counted as a skipped reference.
 Every loaded reference therefore lies at or after the frontier. The reference source discards at
 most one entry per cycle, and each discarded entry gives one ``merge_ctrl_ref_skipped_o`` pulse and
-also counts as a discard. Entries already in the reference-source window are dropped with the cutoff
-of the other sources, because they may lie in the window of the next reference.
+also counts as a discard in the same cycle. Entries already in the reference-source window are
+dropped with the cutoff of the other sources, because they may lie in the window of the next
+reference.
 
 Late discard count
 ------------------
@@ -232,7 +233,9 @@ that period (see the interface). Each window keeps this count with the following
   entries below it have left, which takes a cycle or two unless a backlog of old entries waits in
   the FIFO.
 - The reference source counts each skipped reference instead, and its loaded entries, which are
-  references, are never counted.
+  references, are never counted. A skip goes straight to the count output without the registered
+  bounds and the backlog, so that 0x28 and 0x1840 take it in the same cycle and a spill end or a run
+  start never splits the two.
 
 The count of a cycle can reach ten (eight drops and two discards). The catch-up and the late period
 each register the removals in front of their entries and in front of their end, and the next cycle

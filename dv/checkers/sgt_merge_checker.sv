@@ -511,6 +511,24 @@ module sgt_merge_checker
   assert property (waiting_q == waiting_t'(queue_count) + waiting_t'(ref_valid) +
                    waiting_t'(merge_coinc_valid_o));
 
+  // SKIP COUNTS
+  // Both counters of a skipped reference take it in the same cycle.
+  logic [NUM_SOURCES-1:0] ref_select_prior_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_select_prior_q <= '0;
+    end else begin
+      ref_select_prior_q <= ref_select;
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_skip_count
+    a_skip_counts_agree :
+    assert property (ref_select_prior_q[s] |->
+                     merge_ctrl_discard_o[s] == {1'b0, merge_ctrl_ref_skipped_o});
+  end
+
   // COVER POINTS
   cover_reference_skipped :
   cover property (merge_ctrl_ref_skipped_o);

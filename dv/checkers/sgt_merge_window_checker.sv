@@ -69,25 +69,23 @@ module sgt_merge_window_checker
       next_seq_i == next_seq_prior_q && next_high_i == next_high_prior_q |-> complete);
 
   // COUNT SOURCES
-  // The reference source counts its skipped references, another source only what its late period
-  // and the catch-up after its rejoin remove. The rejoin cycle is the last cycle of the period. The
-  // count of a cycle is formed in the next cycle from registered bounds.
-  logic       reference_prior_q;
-  logic [1:0] discard_prior_q;
-  logic       counting_prior_q;
-  logic       late_counting_prior_q;
-  logic       catch_prior_q;
+  // The reference source counts its skipped references in the cycle of the skip, another source
+  // only what its late period and the catch-up after its rejoin remove. The rejoin cycle is the
+  // last cycle of the period. The count of another source is formed in the next cycle from
+  // registered bounds.
+  logic reference_prior_q;
+  logic counting_prior_q;
+  logic late_counting_prior_q;
+  logic catch_prior_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reference_prior_q <= 1'b0;
-      discard_prior_q <= '0;
       counting_prior_q <= 1'b0;
       late_counting_prior_q <= 1'b0;
       catch_prior_q <= 1'b0;
     end else begin
       reference_prior_q <= reference_i && !clear_i;
-      discard_prior_q <= discard;
       counting_prior_q <= !reference_i && !clear_i && (late_i || rejoin_i || catch_active);
       late_counting_prior_q <= !reference_i && !clear_i && late_i;
       catch_prior_q <= catch_q && !clear_i;
@@ -95,10 +93,13 @@ module sgt_merge_window_checker
   end
 
   a_reference_counts_skips :
-  assert property (reference_prior_q |-> counted == 5'(discard_prior_q));
+  assert property (reference_i && !clear_i |-> discard_count_o == discard);
+
+  a_reference_no_late_count :
+  assert property (reference_prior_q |-> counted == '0);
 
   a_count_while_late :
-  assert property (counted != '0 |-> reference_prior_q || counting_prior_q);
+  assert property (counted != '0 |-> counting_prior_q);
 
   a_no_late_eviction :
   assert property (!reference_i && late_i && late_ahead == '0 |-> !evict);

@@ -86,8 +86,8 @@ test and the reset check from X pass on the present RTL (`make gate_top`). Still
   run start can come closer than SPACING to a strobe before it, a calibration claimed at a spill
   start that switches CALIB_OFFSET loses its pre-pulse, and the statistics epochs miscount references
   that lead `now` at a spill end (known issues).
-- Three top tests fail on source counters at a spill end or a run start: discards and skipped
-  references near the boundary are counted a cycle late or lost (known issues).
+- A late period ended by a run start loses the discard counts still on their way to the counters
+  (`top late_discard_run_start_burst`, known issues).
 - The top bench's model flushes a trigger released in the run-start cycle, which the design and the
   interface let go out, so `top run_start_release` fails in its run check (known issues).
 
@@ -280,15 +280,10 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   or its watermark turns invalid. The case was found by reading the design and has no test. The
   interface requires LATE_TIMEOUT to cover the source's arrival skew and watermark lag, and the
   design does not guard a timeout below them.
-- The entries-discarded counter of the reference source (0x28) counts each skipped reference one
-  cycle after the counter of skipped references (0x1840), so a skip two cycles before a spill-end
-  cycle falls in the bank of one counter and the live set of the other (`top skip_count_spill_ends`,
-  failing). The interface requires the two counters to count the same events.
 - A run start clears the discard counts that are still on their way from a merge window to the
   counters. A late period ended by a run start therefore loses the discards of the run-start pulse
-  cycle and the backlog above three counts a cycle (`top late_discard_run_start_burst`, 9 of 10
-  counted), and the reference source's 0x28 loses a skip of that cycle that 0x1840 keeps (`top
-  skip_count_run_start`). Both tests fail.
+  cycle and the backlog above three counts a cycle (`top late_discard_run_start_burst`, failing, 9
+  of 10 counted).
 - Six unit rows of `make pnr` lay their module out at a reduced size, against sixteen sources in the
   Central build and eight in the Local build:
 
