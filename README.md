@@ -281,9 +281,11 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   interface requires LATE_TIMEOUT to cover the source's arrival skew and watermark lag, and the
   design does not guard a timeout below them.
 - A run start clears the discard counts that are still on their way from a merge window to the
-  counters. A late period ended by a run start therefore loses the discards of the run-start pulse
-  cycle and the backlog above three counts a cycle (`top late_discard_run_start_burst`, failing, 9
-  of 10 counted).
+  counters. A late period ended by a run start therefore loses the discards of the cycle before the
+  run-start pulse and the backlog above three counts a cycle (`top late_discard_run_start_burst`,
+  failing, 9 of 10 counted). The source counters latch their bank in the cycle after the pulse and
+  take at most three counts a cycle, so the repair needs the statistics unit to add the counts that
+  follow the latch to the bank.
 - Six unit rows of `make pnr` lay their module out at a reduced size, against sixteen sources in the
   Central build and eight in the Local build:
 
