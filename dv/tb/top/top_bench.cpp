@@ -392,15 +392,13 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
   for (uint64_t pulse : calib_pulses)
     if (pulse >= run.start_cycle && pulse < run.end_cycle)
       claimed_slots.insert(pulse + run.throttle_at(pulse).special.calib_offset);
-  {
-    std::set<uint64_t> sent;
-    for (const StrobeSeen& strobe : strobes_) sent.insert(strobe.cycle);
-    for (uint64_t c : claimed_slots)
-      if (!sent.count(c)) {
-        log_drops_[c - 1] = kLogCalibration;
-        dropped_claims.insert(c);
-      }
-  }
+  strobe_cycles_all_.clear();
+  for (const StrobeSeen& strobe : strobes_) strobe_cycles_all_.insert(strobe.cycle);
+  for (uint64_t c : claimed_slots)
+    if (!strobe_cycles_all_.count(c)) {
+      log_drops_[c - 1] = kLogCalibration;
+      dropped_claims.insert(c);
+    }
   // Claims within SPACING of a slot: 1 when every admission between the bounds sees one, 2 when one is seen
   // only by part of them, 0 when none is seen
   auto claim_near = [&](uint64_t slot_cycle, uint32_t spacing, uint64_t admit_low, uint64_t admit_high) {
@@ -617,8 +615,6 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
   uint64_t& released_beats = released_beats_;
   std::set<uint64_t> strobe_cycles;
   for (const StrobeSeen& strobe : strobes) strobe_cycles.insert(strobe.cycle);
-  strobe_cycles_all_.clear();
-  for (const StrobeSeen& strobe : strobes_) strobe_cycles_all_.insert(strobe.cycle);
   uint64_t last_admitted_slot = 0;
   sched::RecordSpace space;
 
