@@ -289,10 +289,11 @@ The top bench takes the eights from the records and decides each recorded refere
 record is first given to the first reference at its time that may be a candidate and whose eight on the
 reference source can hold it, and the run is decided with those eights. When the check of the run then
 gives a strobe to another reference, the run is checked again with the eights moved. A run is checked at
-most four times in all, and it fails when the strobes still move after the fourth. The check fails a
-record whose eights are not consecutive entries of the window, or whose eight on the reference source
-leaves out the reference, so prescaler counts, candidates, admissions and lost counts follow every choice
-the records show.
+most four times in all, and it fails when the strobes still move after the fourth. Each check builds its
+own state from the run and from what the checks of the earlier runs left, and only the last one is kept.
+The check fails a record whose eights are not consecutive entries of the window, or whose eight on the
+reference source leaves out the reference, so prescaler counts, candidates, admissions and lost counts
+follow every choice the records show.
 
 A reference whose eights no record shows keeps its other matches as alternatives:
 

@@ -44,9 +44,9 @@ void test_gate_latency_192(Bench& bench) {
   traffic_verify(bench, true);
 
   // The strobe list is the model's own only when no admission was left to the strobe.
-  if (bench.full_either_ != 0)
+  if (bench.figures_.full_either != 0)
     bench.fail(bench.stimulus, "every admission decided by the model",
-               std::to_string(bench.full_either_) + " left to the strobe");
+               std::to_string(bench.figures_.full_either) + " left to the strobe");
   if (bench.admitted_.empty()) bench.fail(bench.stimulus, "strobes", "none");
   bench.figure("strobes reserved by the model", static_cast<double>(bench.admitted_.size()), "> 0");
   if (!prefix.empty()) {
@@ -191,15 +191,16 @@ void bursts_accept_all_run(Bench& bench, uint32_t latency) {
   traffic_start(bench, options);
   bench.run(options.cycles);
   traffic_check(bench, true);
-  bench.figure("admissions that certainly find the capture queue full", static_cast<double>(bench.capture_full_),
+  const Bench::CheckFigures& figures = bench.figures_;
+  bench.figure("admissions that certainly find the capture queue full", static_cast<double>(figures.capture_full),
                "as the model");
-  bench.figure("admissions the capture queue bounds left to the strobe", static_cast<double>(bench.capture_either_),
+  bench.figure("admissions the capture queue bounds left to the strobe", static_cast<double>(figures.capture_either),
                "none needed");
-  bench.figure("references whose earliest start the pins raised", static_cast<double>(bench.pin_raised_low_),
+  bench.figure("references whose earliest start the pins raised", static_cast<double>(figures.pin_raised_low),
                "as the model");
-  bench.figure("references whose latest start the pin stalls raised", static_cast<double>(bench.pin_raised_high_),
+  bench.figure("references whose latest start the pin stalls raised", static_cast<double>(figures.pin_raised_high),
                "as the model");
-  bench.figure("most lost cycles the bench allowed one copy", static_cast<double>(bench.copy_loss_most_),
+  bench.figure("most lost cycles the bench allowed one copy", static_cast<double>(figures.copy_loss_most),
                "as derived");
   bench.pass();
 }
@@ -270,19 +271,20 @@ void test_capture_full(Bench& bench) {
   // CHECKS
   const uint32_t full_design = bench.read(SGT_DEAD(sched::kFull));
   const uint64_t full_model = bench.dead_[sched::kFull];
+  const Bench::CheckFigures& figures = bench.figures_;
   bench.figure("admissions that certainly find the capture queue full with room in the record buffer",
-               static_cast<double>(bench.capture_full_room_), ">= " + std::to_string(kDecidedLeast));
-  bench.figure("admissions that certainly find the capture queue full", static_cast<double>(bench.capture_full_),
+               static_cast<double>(figures.capture_full_room), ">= " + std::to_string(kDecidedLeast));
+  bench.figure("admissions that certainly find the capture queue full", static_cast<double>(figures.capture_full),
                "as the model");
-  bench.figure("admissions the capture queue bounds left to the strobe", static_cast<double>(bench.capture_either_),
+  bench.figure("admissions the capture queue bounds left to the strobe", static_cast<double>(figures.capture_either),
                "decided by the strobe");
   bench.figure("full deaths, design", full_design, "model " + std::to_string(full_model));
   bench.figure("strobes reserved by the model", static_cast<double>(bench.admitted_.size()), "> 0");
-  if (bench.capture_full_room_ < kDecidedLeast)
+  if (figures.capture_full_room < kDecidedLeast)
     bench.fail(bench.stimulus,
                "at least " + std::to_string(kDecidedLeast) +
                    " admissions that certainly find the capture queue full with room in the record buffer",
-               std::to_string(bench.capture_full_room_));
+               std::to_string(figures.capture_full_room));
   if (full_design != full_model)
     bench.fail(bench.stimulus, "full deaths " + std::to_string(full_model) + " as the model",
                std::to_string(full_design));
@@ -297,7 +299,7 @@ void test_min_latency(Bench& bench) {
   Settings set = traffic_start(bench, options);
   bench.run(30000);
   traffic_check(bench, true);
-  const uint64_t coverage = bench.worst_coverage_;
+  const uint64_t coverage = bench.figures_.worst_coverage;
   auto late_with_delay = [&](unsigned delay) {
     for (int s = 0; s < kSources; ++s) bench.make_phy(s, phy_config(s, set, delay, kRate10MHz));
     set.preset = (set.preset + 0x100000) & kCoarseMask;
@@ -385,11 +387,11 @@ void test_accept_all(Bench& bench, bool choke) {
   bench.figure("records delivered", static_cast<double>(bench.records_.size()), "one per strobe");
   bench.figure("full deaths (record buffer, capture or pending queue)",
                static_cast<double>(bench.dead_[sched::kFull]), choke ? "as the model" : "0");
-  bench.figure("admissions the record space bounds left to the strobe", static_cast<double>(bench.full_either_),
+  bench.figure("admissions the record space bounds left to the strobe", static_cast<double>(bench.figures_.full_either),
                "none needed");
-  if (bench.fewest_outstanding_at_log_drop_ != ~0ULL)
+  if (bench.figures_.fewest_outstanding_at_log_drop != ~0ULL)
     bench.figure("released records unsent at the first drop below the beat marks (release log depth)",
-                 static_cast<double>(bench.fewest_outstanding_at_log_drop_), "not given by the interface");
+                 static_cast<double>(bench.figures_.fewest_outstanding_at_log_drop), "not given by the interface");
   if (choke && drops == 0) bench.fail(bench.stimulus, "backpressure drops under long stalls", "none");
   if (choke) {
     // recovery: strobes go on after the last stall

@@ -153,28 +153,29 @@ void reconcile(Bench& bench, uint32_t latency) {
   bench.drain();
   traffic_verify(bench, false);
   bench.check_flush_bank(0);
+  const Bench::CheckFigures& figures = bench.figures_;
   for (int e = 0; e < 3; ++e)
-    bench.figure("emulator " + std::to_string(e) + " peak occupancy", bench.emulator_peak_[e],
+    bench.figure("emulator " + std::to_string(e) + " peak occupancy", figures.emulator_peak[e],
                  "<= D " + std::to_string(set.throttle.emu[e].depth));
   for (int k : {sched::kEmulator, sched::kLock, sched::kError, sched::kChoke, sched::kAutochoke, sched::kBackpressure})
     bench.figure(std::string("dead ") + sched::cause_name(k), static_cast<double>(bench.dead_[k]), "> 0, as the model");
-  bench.figure("admissions left open by the record space (full)", static_cast<double>(bench.full_either_), "0");
-  bench.figure("admissions left open by the emulator projection", static_cast<double>(bench.emulator_either_), "0");
+  bench.figure("admissions left open by the record space (full)", static_cast<double>(figures.full_either), "0");
+  bench.figure("admissions left open by the emulator projection", static_cast<double>(figures.emulator_either), "0");
   bench.figure("of those, with a drop or special inside the admission range",
-               static_cast<double>(bench.emulator_in_range_), "0");
+               static_cast<double>(figures.emulator_in_range), "0");
   bench.figure("of those, open within one alternative by the admission cycle",
-               static_cast<double>(bench.emulator_by_cycle_), "0");
-  bench.figure("of those, decided by the two bounds alone", static_cast<double>(bench.emulator_bounds_only_), "0");
+               static_cast<double>(figures.emulator_by_cycle), "0");
+  bench.figure("of those, decided by the two bounds alone", static_cast<double>(figures.emulator_bounds_only), "0");
   bench.figure("admissions the bounds left open and every alternative decided",
-               static_cast<double>(bench.emulator_tracked_), "none set");
-  bench.figure("alternatives held at once, most", static_cast<double>(bench.tracker_peak_), "none set");
+               static_cast<double>(figures.emulator_tracked), "none set");
+  bench.figure("alternatives held at once, most", static_cast<double>(figures.tracker_peak), "none set");
   bench.figure("admissions the bounds decided and the alternatives decided otherwise",
-               static_cast<double>(bench.tracker_conflicts_), "0");
-  bench.figure("runs left without an alternative", static_cast<double>(bench.tracker_lost_), "0");
-  bench.figure("admissions left open by a special or claim (spacing)", static_cast<double>(bench.spacing_open_), "0");
-  bench.figure("admissions left open by the late guard", static_cast<double>(bench.late_open_), "0");
-  bench.figure("strobes checked against the earliest admission", static_cast<double>(bench.early_checked_), "> 0");
-  if (bench.early_checked_ == 0) bench.fail(bench.stimulus, "strobes checked against the earliest admission", "none");
+               static_cast<double>(figures.tracker_conflicts), "0");
+  bench.figure("runs left without an alternative", static_cast<double>(figures.tracker_lost), "0");
+  bench.figure("admissions left open by a special or claim (spacing)", static_cast<double>(figures.spacing_open), "0");
+  bench.figure("admissions left open by the late guard", static_cast<double>(figures.late_open), "0");
+  bench.figure("strobes checked against the earliest admission", static_cast<double>(figures.early_checked), "> 0");
+  if (figures.early_checked == 0) bench.fail(bench.stimulus, "strobes checked against the earliest admission", "none");
   for (int k : {sched::kEmulator, sched::kLock, sched::kChoke, sched::kAutochoke})
     if (bench.dead_[k] == 0)
       bench.fail(bench.stimulus, std::string("deaths with cause ") + sched::cause_name(k) + " in the last run",
@@ -529,11 +530,12 @@ void test_emu_over_full(Bench& bench) {
   uint64_t scalers = 0;
   for (const StrobeSeen& strobe : bench.strobes_) scalers += strobe.type == special::kScaler;
   bench.figure("SCALER strobes", static_cast<double>(scalers), "2");
-  bench.figure("emulator deaths with the record buffer certainly full", static_cast<double>(bench.emulator_over_full_),
+  const Bench::CheckFigures& figures = bench.figures_;
+  bench.figure("emulator deaths with the record buffer certainly full", static_cast<double>(figures.emulator_over_full),
                "> 0");
-  bench.figure("emulator checks left open with the record buffer full", static_cast<double>(bench.emulator_or_full_),
+  bench.figure("emulator checks left open with the record buffer full", static_cast<double>(figures.emulator_or_full),
                "none set");
-  if (bench.emulator_over_full_ == 0)
+  if (figures.emulator_over_full == 0)
     bench.fail(bench.stimulus, "candidates that fail the emulator with the record buffer certainly full", "none");
 
   // The per-condition counters were compared with the model in the check; these are the ones the case moves
@@ -541,13 +543,13 @@ void test_emu_over_full(Bench& bench) {
   const uint32_t full_dead = bench.read(SGT_COND_DEAD(0, sched::kFull));
   bench.figure("condition 0 dead emulator", emulator_dead,
                "model " + std::to_string(bench.cond_counts_[0][3 + sched::kEmulator]) + ", up to " +
-                   std::to_string(bench.emulator_or_full_) + " more");
+                   std::to_string(figures.emulator_or_full) + " more");
   bench.figure("condition 0 dead full", full_dead,
                "model " + std::to_string(bench.cond_counts_[0][3 + sched::kFull]) + ", up to " +
-                   std::to_string(bench.emulator_or_full_) + " fewer");
-  if (emulator_dead < bench.emulator_over_full_)
+                   std::to_string(figures.emulator_or_full) + " fewer");
+  if (emulator_dead < figures.emulator_over_full)
     bench.fail(bench.stimulus,
-               "condition 0 dead emulator at least " + std::to_string(bench.emulator_over_full_) +
+               "condition 0 dead emulator at least " + std::to_string(figures.emulator_over_full) +
                    ", the model's emulator deaths with the record buffer certainly full",
                std::to_string(emulator_dead));
   bench.pass();

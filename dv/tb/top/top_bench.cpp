@@ -252,24 +252,19 @@ void Bench::track_horizon() {
 
 // EXPECTED RESULTS OF ONE RUN
 
-void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned pass) {
+// The records give the eights of their references, so a run is checked again when the strobes go to other
+// references than those its choice was taken for. Every pass builds its own state, and the last one is kept.
+void Bench::check_run(size_t index, bool final, bool expect_no_drops) {
+  guess_choices(index);
+  unsigned pass = 0;
+  while (!check_pass(index, final, expect_no_drops, pass)) ++pass;
+}
+
+bool Bench::check_pass(size_t index, bool final, bool expect_no_drops, unsigned pass) {
   Run& run = runs_[index];
   const Settings& set = run.settings;
   const int ref = set.ref_source;
-
-  // The records give the eights of their references, so the check is made again when the strobes go to
-  // other references than those the choice was taken for. What the check changes is restored first.
   constexpr unsigned kChoicePasses = 4;
-  if (pass == 0) guess_choices(index);
-  const size_t losses_at_entry = losses_.size();
-  const auto log_drops_at_entry = log_drops_;
-  const uint64_t released_at_entry = released_beats_;
-  auto figures = std::tie(pin_raised_low_, pin_raised_high_, capture_full_, capture_full_room_, capture_either_,
-                          full_either_, emulator_either_, emulator_in_range_, emulator_tracked_, emulator_by_cycle_,
-                          emulator_bounds_only_, emulator_over_full_, emulator_or_full_, tracker_conflicts_,
-                          tracker_lost_, tracker_peak_, spacing_open_, late_open_, early_checked_, copy_loss_most_,
-                          most_outstanding_at_strobe_, fewest_outstanding_at_log_drop_, worst_coverage_);
-  const auto figures_at_entry = std::apply([](auto&... value) { return std::make_tuple(value...); }, figures);
   std::array<int32_t, kSources> no_choice;
   no_choice.fill(-1);
   sgt_model::DecisionTruncationChoice shown_choice;
@@ -287,17 +282,13 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
   if (decision_counts.skip_unclear != 0)
     fail(stimulus, "a stimulus that decides whether each reference is skipped",
          std::to_string(decision_counts.skip_unclear) + " references within the frontier margin of the model");
-  skipped_ = decision_counts.skipped;
+  PassState& state = pass_state_.emplace(index, *this);
+  state.skipped = decision_counts.skipped;
   const std::vector<uint64_t> admit_bound = admission_high(run);
-  run.admit_ranges = admission_range(run, results);
-  run.eight_in_range = 0;
-  run.eight_truncated = 0;
-  run.eight_either = 0;
+  std::vector<AdmitRange>& admit_ranges = state.admit_ranges;
+  admit_ranges = admission_range(run, results);
+  CheckFigures& figures = state.figures;
   late_incomplete(run, results, admit_bound);
-  open_causes_.clear();
-  open_choices_ = OpenChoices{};
-  outcome_log_.clear();
-  tail_lost_log_.clear();
   sched::Timeline timeline;
   timeline.configure(set.spacing);
   timeline.run_start();
@@ -314,9 +305,9 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
   // was admitted by S - 9, and the references before it started one per cycle at most. References at one
   // time stamp share the record's time and any one of them may own the strobe, so the cap holds only from
   // the first of them back.
-  std::vector<uint64_t> start_cap(run.admit_ranges.size(), sched::kNoCap);
+  std::vector<uint64_t> start_cap(admit_ranges.size(), sched::kNoCap);
   // Latest last request of each copy that the stream allows, from the last beat of its record
-  std::vector<uint64_t> end_seen(run.admit_ranges.size(), sched::kNoCap);
+  std::vector<uint64_t> end_seen(admit_ranges.size(), sched::kNoCap);
   {
     std::map<uint64_t, size_t> strobe_at;
     for (size_t k = 0; k < strobes.size(); ++k) strobe_at[strobes[k].cycle] = strobe_global[k];
@@ -347,12 +338,10 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
   size_t strobe_index = 0;
   size_t first_strobe_global = 0;
   while (first_strobe_global < strobes_.size() && strobes_[first_strobe_global].run != index) ++first_strobe_global;
-  if (expected_.size() < strobes_.size()) expected_.resize(strobes_.size());
-  admitted_.clear();
 
   // Throttle state of every cycle of the run, replayed from the inputs and every strobe that went out
   ThrottleReplay replay;
-  if (throttle_checks) build_replay(index, &replay);
+  if (throttle_checks) build_replay(index, &replay, &figures.emulator_peak);
   // Two projections bound the design's. A drop corrects the projection from the cycle after its release
   // cycle S - 1, so an admission in that cycle or earlier does not see it. The correction comes before the
   // update of a candidate admitted in S - 1, so that candidate is not a later reservation of the drop. The upper
@@ -392,11 +381,11 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
   for (uint64_t pulse : calib_pulses)
     if (pulse >= run.start_cycle && pulse < run.end_cycle)
       claimed_slots.insert(pulse + run.throttle_at(pulse).special.calib_offset);
-  strobe_cycles_all_.clear();
-  for (const StrobeSeen& strobe : strobes_) strobe_cycles_all_.insert(strobe.cycle);
+  std::set<uint64_t> strobe_cycles_all;
+  for (const StrobeSeen& strobe : strobes_) strobe_cycles_all.insert(strobe.cycle);
   for (uint64_t c : claimed_slots)
-    if (!strobe_cycles_all_.count(c)) {
-      log_drops_[c - 1] = kLogCalibration;
+    if (!strobe_cycles_all.count(c)) {
+      state.log_drops[c - 1] = kLogCalibration;
       dropped_claims.insert(c);
     }
   // Claims within SPACING of a slot: 1 when every admission between the bounds sees one, 2 when one is seen
@@ -426,7 +415,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
   if (throttle_checks) {
     for (uint64_t p : special_slots) events.insert({p - 1, {false, p}});
     for (uint64_t c : claimed_slots)
-      if (strobe_cycles_all_.count(c)) events.insert({c - 1, {false, c}});
+      if (strobe_cycles_all.count(c)) events.insert({c - 1, {false, c}});
   }
   // Slots of candidates that either died at admission or were dropped at release (the lost cause does not tell)
   std::set<uint64_t> maybe_slots;
@@ -581,7 +570,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
   auto drop_cause = [&](uint64_t slot_cycle) {
     int release = -1;
     if (throttle_checks) release = throttle::release_cause(release_view(replay, run, slot_cycle));
-    if (release < 0 && (choke_possible(slot_cycle, set) || log_full_possible(slot_cycle - 1)))
+    if (release < 0 && (choke_possible(slot_cycle, set) || log_full_possible(state.log_drops, slot_cycle - 1)))
       release = sched::kBackpressure;
     return release;
   };
@@ -602,17 +591,12 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
     maybe_slots.insert(slot_cycle);
     release_cycles.insert(slot_cycle - 1);
     maybe_kept = true;
-    log_drops_.emplace(slot_cycle - 1, kLogPhysics);
+    state.log_drops.emplace(slot_cycle - 1, kLogPhysics);
     if (space_from) maybe_spacing = {slot_cycle, spacing};
   };
 
-  outcome_counts_.fill(0);
-  dead_.fill(0);
-  for (auto& row : cond_counts_) row.fill(0);
-  references_ = 0;
-  accepted_ = 0;
   sched::RecordMarks marks(set.mark_high, set.mark_low, kMarkTolerance);
-  uint64_t& released_beats = released_beats_;
+  uint64_t& released_beats = state.released_beats;
   std::set<uint64_t> strobe_cycles;
   for (const StrobeSeen& strobe : strobes) strobe_cycles.insert(strobe.cycle);
   uint64_t last_admitted_slot = 0;
@@ -625,10 +609,10 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
 
   // Earliest start of each reference from the frames, raised to that of the reference before it, and per
   // source the latest window edge up to each reference
-  std::vector<uint64_t> start_low_upto(run.admit_ranges.size());
+  std::vector<uint64_t> start_low_upto(admit_ranges.size());
   std::array<std::vector<uint64_t>, kSources> edge_reach;
-  for (size_t k = 0; k < run.admit_ranges.size(); ++k) {
-    const uint64_t low = run.admit_ranges[k].low - kStartToAdmit;
+  for (size_t k = 0; k < admit_ranges.size(); ++k) {
+    const uint64_t low = admit_ranges[k].low - kStartToAdmit;
     start_low_upto[k] = k == 0 ? low : std::max(low, start_low_upto[k - 1]);
     const DecisionSettings& deciding = deciding_settings(run, results[k].ref_time);
     for (int s = 0; s < kSources; ++s) {
@@ -828,13 +812,13 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
       if (set.enable[s] && !((result.late >> s) & 1u) && result.range_count[s] != 0)
         parts.push_back({s, result.range_count[s]});
     const sched::Bounds end = capture.admit(parts, admit_low, admit_high, certain, end_cap);
-    copy_loss_most_ = std::max(copy_loss_most_, capture.loss_most());
+    figures.copy_loss_most = std::max(figures.copy_loss_most, capture.loss_most());
     pin_source.copy = capture.last_copy();
     return sched::Bounds{end.low + (prims == 0 ? kPinAfterHeader : kPinAfterCopy), end.high + kPinAfterCopyMost};
   };
   // A candidate that was admitted or died at admission
   auto either_hold = [&](size_t index, uint32_t beats, uint64_t admit_low, uint64_t admit_high) {
-    const AdmitRange& range = run.admit_ranges[index];
+    const AdmitRange& range = admit_ranges[index];
     if (admit_high < admit_low) return death_hold(range.low, range.high, true);
     const sched::Bounds died = death_hold(range.low, range.high, false);
     const sched::Bounds copied = copy_hold(index, beats, admit_low, admit_high, false);
@@ -842,7 +826,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
     return sched::Bounds{std::min(died.low, copied.low), std::max(died.high, copied.high)};
   };
   auto open_hold = [&](size_t index, uint64_t slot_cycle, uint32_t beats) {
-    const AdmitRange& range = run.admit_ranges[index];
+    const AdmitRange& range = admit_ranges[index];
     if (slot_cycle <= range.low + sched::kLateGuard) return death_hold(range.low, range.high, true);
     return either_hold(index, beats, range.low, std::min(range.high, slot_cycle - sched::kLateGuard - 1));
   };
@@ -858,7 +842,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
   if (throttle_checks) {
     std::vector<uint64_t> placed(special_slots.begin(), special_slots.end());
     for (uint64_t c : claimed_slots)
-      if (strobe_cycles_all_.count(c)) placed.push_back(c);
+      if (strobe_cycles_all.count(c)) placed.push_back(c);
     tracker = std::make_unique<AdmissionTracker>(run, replay, placed, strobe_cycles,
                                                  [this, &run](uint64_t low, uint64_t high) {
                                                    return lost_causes_between(low, high, run.end_cycle);
@@ -867,26 +851,25 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
   // A reference that reserves nothing in any alternative
   auto track_pass = [&](size_t i, bool dead) {
     if (!tracker) return;
-    if (i >= run.admit_ranges.size()) {
+    if (i >= admit_ranges.size()) {
       tracker->invalidate();
       return;
     }
     if (!tracker->valid()) return;
     unsigned after = 0;
-    tracker->admit({dead ? AdmissionTracker::kDead : AdmissionTracker::kPass, 0, run.admit_ranges[i].low,
-                    run.admit_ranges[i].high, 0, false, -1},
+    tracker->admit({dead ? AdmissionTracker::kDead : AdmissionTracker::kPass, 0, admit_ranges[i].low,
+                    admit_ranges[i].high, 0, false, -1},
                    &after);
-    if (!tracker->valid()) ++tracker_lost_;
+    if (!tracker->valid()) ++figures.tracker_lost;
   };
 
   RunTally tally;
-  live_epoch_ = false;
   const std::vector<uint64_t> ends = spill_ends(index);
   const uint64_t last_epoch_time = ends.empty() ? 0 : ((run.preset + (ends.back() - run.start_cycle)) & kCoarseMask) << 8;
   if (final && !ends.empty()) {
-    live_epoch_ = true;
-    live_from_cycle_ = ends.back();
-    live_from_time_ = last_epoch_time;
+    state.live_epoch = true;
+    state.live_from_cycle = ends.back();
+    state.live_from_time = last_epoch_time;
   }
 
   for (size_t i = 0; i < results.size(); ++i) {
@@ -894,7 +877,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
     // for a pin starts 2 cycles after the release at the latest, or one cycle after the reference before it.
     // A reference that reaches no admission releases its pin at m + 4, and the candidate paths below set the
     // hold of the others.
-    if (i < run.admit_ranges.size()) {
+    if (i < admit_ranges.size()) {
       if (pin_pending) {
         pins.release(pin_hold.low, pin_hold.high, release_cap(i - 1));
         pin_sources.push_back(pin_source);
@@ -907,7 +890,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
         }
       }
       pin_source = {sched::kNoCap, 0};
-      AdmitRange& range = run.admit_ranges[i];
+      AdmitRange& range = admit_ranges[i];
       const sched::Bounds allowed = pins.next_start();
       uint64_t low = std::max(range.low - kStartToAdmit, allowed.low);
       uint64_t latest = range.high - kStartToAdmit;
@@ -926,8 +909,8 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
                "a strobe at or after it that needs a start by cycle " + std::to_string(start_cap[i]));
         latest = low;
       }
-      if (low > range.low - kStartToAdmit) ++pin_raised_low_;
-      if (latest > range.high - kStartToAdmit) ++pin_raised_high_;
+      if (low > range.low - kStartToAdmit) ++figures.pin_raised_low;
+      if (latest > range.high - kStartToAdmit) ++figures.pin_raised_high;
       start_low = low;
       start_latest = latest;
       start_high_of.push_back(latest);
@@ -940,7 +923,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
       }
       range.low = low + kStartToAdmit;
       range.high = latest + kStartToAdmit;
-      eight_in_range(run, results[i], i);
+      eight_in_range(run, state, results[i], i);
       pin_hold = {range.low, range.high};
       pin_pending = true;
     }
@@ -949,11 +932,11 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
     // Outcomes of references before the last spill end went into the bank of that spill. At a run start that
     // bank's collection ends, so a flush of such a reference is counted nowhere.
     const bool live = ends.empty() || tdiff(t, last_epoch_time) >= 0;
-    const auto saved_outcomes = outcome_counts_;
-    const auto saved_dead = dead_;
-    const auto saved_conditions = cond_counts_;
-    const uint64_t saved_references = references_;
-    const uint64_t saved_accepted = accepted_;
+    const auto saved_outcomes = state.outcome_counts;
+    const auto saved_dead = state.dead;
+    const auto saved_conditions = state.cond_counts;
+    const uint64_t saved_references = state.references;
+    const uint64_t saved_accepted = state.accepted;
     const uint32_t latency = run.latency_for(t);
     const uint64_t slot = sched::slot_of(t, latency);
     const uint64_t slot_cycle = run.cycle_of(slot);
@@ -969,12 +952,12 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
                              result.outcome != DecisionOutcome::kPrescaled && !run.inhibited(t);
       if (tracker) tracker->invalidate();
       // Outcomes of the bank latched at the run start, each decided when it comes well before the run start
-      const bool reached = i < run.admit_ranges.size() && run.admit_ranges[i].high + kNearEnd < run.end_cycle;
+      const bool reached = i < admit_ranges.size() && admit_ranges[i].high + kNearEnd < run.end_cycle;
       auto log_tail = [&](int kind, int cause, bool known) {
-        const uint64_t stage_high = i < run.admit_ranges.size() ? run.admit_ranges[i].high : run.end_cycle;
+        const uint64_t stage_high = i < admit_ranges.size() ? admit_ranges[i].high : run.end_cycle;
         const OutcomeEntry entry{t, kind, cause, result.matched, result.accepted, 0, run.end_cycle, run.end_cycle,
                                  !known, run.horizon_cycle[i], stage_high};
-        (live ? outcome_log_ : tail_lost_log_).push_back(entry);
+        (live ? state.outcome_log : state.tail_lost_log).push_back(entry);
       };
       if (live)
         for (int c = 0; c < kConditions; ++c) tally.tail_matched[c] += (result.matched >> c) & 1u;
@@ -990,7 +973,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
       const uint16_t sharing = static_cast<uint16_t>(result.matched & result.accepted);
       if (live) {
         tally.flush.possible(sharing);
-        if (i < run.admit_ranges.size() && run.admit_ranges[i].high < run.end_cycle) tally.flush.reached(sharing);
+        if (i < admit_ranges.size() && admit_ranges[i].high < run.end_cycle) tally.flush.reached(sharing);
         if (run.horizon_cycle[i] + kNearEnd >= run.end_cycle) ++tally.covered_near_end;
       }
       // One not certainly admitted may have died at admission before the run ended, counted in a record of
@@ -1001,8 +984,8 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
       timeline.configure(spacing);
       auto special_after = special_slots.lower_bound(slot_cycle > spacing ? slot_cycle - spacing + 1 : 0);
       const uint32_t beats = record_beats(result);
-      const uint64_t admit_low = run.admit_ranges[i].low;
-      const uint64_t admit_high = std::min(run.admit_ranges[i].high, slot_cycle - sched::kLateGuard - 1);
+      const uint64_t admit_low = admit_ranges[i].low;
+      const uint64_t admit_high = std::min(admit_ranges[i].high, slot_cycle - sched::kLateGuard - 1);
 
       // An open candidate that the timeline and the record space leave room for may hold its slot, so it
       // raises the upper projection, takes its record space and keeps later slots within SPACING open, as
@@ -1010,7 +993,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
       // emulator room.
       auto open_reservation = [&]() {
         log_tail(3, sched::kFlush, false);
-        losses_.push_back(open_loss);
+        state.losses.push_back(open_loss);
         pin_hold = open_hold(i, slot_cycle, beats);
         if (slot_cycle <= admit_low + sched::kLateGuard) return;
         if (room_at(beats, admit_low, admit_high) == sched::RecordSpace::kFull) return;
@@ -1026,8 +1009,8 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
       const uint64_t previous_last = timeline.last_slot();
       if (!timeline.admit(t, latency).admitted) {
         // The last slot is a certain reservation, so the candidate died with cause spacing unless it was late
-        log_tail(3, sched::kSpacing, reached && slot_cycle > run.admit_ranges[i].high + sched::kLateGuard);
-        losses_.push_back(open_loss);
+        log_tail(3, sched::kSpacing, reached && slot_cycle > admit_ranges[i].high + sched::kLateGuard);
+        state.losses.push_back(open_loss);
         pin_hold = open_hold(i, slot_cycle, beats);
         continue;
       }
@@ -1068,8 +1051,8 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
       fail(stimulus, "every reference covered by the horizon after drain",
            "reference " + hex(t) + " never covered in the model");
     }
-    ++references_;
-    if (decided) worst_coverage_ = std::max(worst_coverage_, run.horizon_cycle[i] - run.cycle_of(t >> 8));
+    ++state.references;
+    if (decided) figures.worst_coverage = std::max(figures.worst_coverage, run.horizon_cycle[i] - run.cycle_of(t >> 8));
     int cause = -1;
     bool strobe = false;
     bool admitted = false;
@@ -1089,22 +1072,22 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
     if (candidacy_open && !decided && unsupported.empty())
       unsupported = "reference " + hex(t) + " with an open candidacy, never covered";
     if (candidacy_open && tracker) tracker->invalidate();
-    const size_t losses_before = losses_.size();
-    const size_t open_causes_before = open_causes_.size();
+    const size_t losses_before = state.losses.size();
+    const size_t open_causes_before = state.open_causes.size();
     // Pin hold of a death that another legal choice of eight may leave without a candidacy
     auto open_death_hold = [&](const sched::Bounds& died) {
-      if (!candidacy_open || i >= run.admit_ranges.size()) return died;
-      return sched::Bounds{std::min(died.low, run.admit_ranges[i].low), std::max(died.high, run.admit_ranges[i].high)};
+      if (!candidacy_open || i >= admit_ranges.size()) return died;
+      return sched::Bounds{std::min(died.low, admit_ranges[i].low), std::max(died.high, admit_ranges[i].high)};
     };
     if (result.outcome == DecisionOutcome::kNoMatch) {
-      outcome_counts_[0]++;
+      state.outcome_counts[0]++;
       track_pass(i, false);
     } else if (result.outcome == DecisionOutcome::kPrescaled) {
-      outcome_counts_[1]++;
+      state.outcome_counts[1]++;
       track_pass(i, false);
     } else if (run.inhibited(t)) {
       cause = sched::kInhibit;
-      dead_[cause]++;
+      state.dead[cause]++;
       track_pass(i, false);
     } else if (predict_late && decided &&
                (causes = open_admission(run, results, i, slot_cycle, admit_bound[i],
@@ -1113,15 +1096,15 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
                                   (timeline.have_last() && sched::coarse_diff(slot, timeline.last_slot()) <
                                                                static_cast<int64_t>(set.spacing)))) != 0) {
       cause = __builtin_ctz(causes);
-      dead_[cause]++;
+      state.dead[cause]++;
       track_pass(i, true);
       Loss loss{run.horizon_cycle[i] > kDeclareSlack ? run.horizon_cycle[i] - kDeclareSlack : 0, admit_bound[i], cause};
       loss.alternatives = static_cast<uint16_t>(causes & ~(1u << cause));
       if (loss.alternatives != 0)
-        open_causes_.push_back({causes, cause, static_cast<uint16_t>(result.matched & result.accepted)});
-      losses_.push_back(loss);
+        state.open_causes.push_back({causes, cause, static_cast<uint16_t>(result.matched & result.accepted)});
+      state.losses.push_back(loss);
       pin_hold = open_death_hold(
-          death_hold(run.admit_ranges[i].low, std::max(run.admit_ranges[i].high, admit_bound[i]), !candidacy_open));
+          death_hold(admit_ranges[i].low, std::max(admit_ranges[i].high, admit_bound[i]), !candidacy_open));
     } else {
       maybe_kept = false;
       const bool had_last = timeline.have_last();
@@ -1132,12 +1115,12 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
 
       // Record space and projection: the admission cycle lies in the reference's admission range and before
       // the slot less the late guard
-      const uint64_t admit_low = decided ? run.admit_ranges[i].low : slot_cycle;
+      const uint64_t admit_low = decided ? admit_ranges[i].low : slot_cycle;
       const uint64_t admit_high =
-          std::min(decided ? run.admit_ranges[i].high : slot_cycle, slot_cycle - sched::kLateGuard - 1);
+          std::min(decided ? admit_ranges[i].high : slot_cycle, slot_cycle - sched::kLateGuard - 1);
       const bool late_certain = decided && slot_cycle <= admit_low + sched::kLateGuard;
-      const bool late_open = decided && !late_certain && slot_cycle <= run.admit_ranges[i].high + sched::kLateGuard;
-      if (late_open) ++late_open_;
+      const bool late_open = decided && !late_certain && slot_cycle <= admit_ranges[i].high + sched::kLateGuard;
+      if (late_open) ++figures.late_open;
 
       // A special placed in P - 1 with its slot P less than SPACING before the candidate's keeps SPACING from
       // every reservation then pending, so the slot was never reserved. Placed at or before the admission it
@@ -1161,7 +1144,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
       const int claim = claim_near(slot_cycle, spacing, admit_low, admit_high);
       if (claim == 1) special_near = true;
       const bool claim_open = claim == 2;
-      if (!late_certain && (special_open || claim_open)) ++spacing_open_;
+      if (!late_certain && (special_open || claim_open)) ++figures.spacing_open;
       // A slot that may have been reserved before: a candidate less than SPACING after it (the same slot
       // included) that sends no strobe died with cause spacing; one that strobes shows the slot was never
       // reserved.
@@ -1217,8 +1200,8 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
         }
         tracked = tracker->admit({kind, slot_cycle, admit_low, admit_high, spacing, own_strobe, drop_cause(slot_cycle)},
                                  &tracked_after);
-        if (!tracker->valid()) ++tracker_lost_;
-        tracker_peak_ = std::max(tracker_peak_, tracker->size());
+        if (!tracker->valid()) ++figures.tracker_lost;
+        figures.tracker_peak = std::max(figures.tracker_peak, tracker->size());
       }
       const unsigned kReservedOnly = AdmissionTracker::kReserved;
       const unsigned kEmulatorOnly = AdmissionTracker::kEmulator;
@@ -1227,10 +1210,10 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
         const sched::RecordSpace::Answer answer = room;
         const sched::CaptureQueue::Answer queue = queue_at(admit_low, admit_high);
         if (queue == sched::CaptureQueue::kFull) {
-          ++capture_full_;
-          if (space.check(beats, admit_low, admit_high) == sched::RecordSpace::kFits) ++capture_full_room_;
+          ++figures.capture_full;
+          if (space.check(beats, admit_low, admit_high) == sched::RecordSpace::kFits) ++figures.capture_full_room;
         }
-        if (queue == sched::CaptureQueue::kEither) ++capture_either_;
+        if (queue == sched::CaptureQueue::kEither) ++figures.capture_either;
         // Evidence at the slot: a strobe whose record carries this reference time
         bool seen = false;
         if (strobe_index < strobes.size() && strobes[strobe_index].cycle == slot_cycle) {
@@ -1263,7 +1246,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
           }
         } else if (answer == sched::RecordSpace::kEither && !seen && !never_reserved) {
           // Either full at admission or dropped at release; a drop needs the marks or a full release log
-          if (choke_possible(slot_cycle, set) || log_full_possible(slot_cycle - 1))
+          if (choke_possible(slot_cycle, set) || log_full_possible(state.log_drops, slot_cycle - 1))
             fail(stimulus + ", reference " + hex(t) + " (" + std::to_string(beats) +
                      " beats, admission between cycles " + std::to_string(admit_low) + " and " +
                      std::to_string(admit_high) + ", record beats held " +
@@ -1272,7 +1255,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
                  "a stimulus that tells a full record buffer from a release drop", "no strobe at now " + hex(slot));
           full = true;
         }
-        if (answer == sched::RecordSpace::kEither) ++full_either_;
+        if (answer == sched::RecordSpace::kEither) ++figures.full_either;
 
         // Emulator projection: drops before the admission window are applied, those inside it may be
         if (throttle_checks) {
@@ -1305,20 +1288,21 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
           // bounds decide the rest.
           const bool followed = tracked != 0;
           const bool tracker_decides = tracked == kReservedOnly || tracked == kEmulatorOnly;
-          if (fits == fits_optimistic && tracker_decides && fits != (tracked == kReservedOnly)) ++tracker_conflicts_;
+          if (fits == fits_optimistic && tracker_decides && fits != (tracked == kReservedOnly))
+            ++figures.tracker_conflicts;
           bool open = fits != fits_optimistic;
           if (followed) {
             open = !tracker_decides;
             if (tracker_decides) fits = tracked == kReservedOnly;
-            if (tracker_decides && fits != fits_optimistic) ++emulator_tracked_;
+            if (tracker_decides && fits != fits_optimistic) ++figures.emulator_tracked;
           }
           if (open) {
-            ++emulator_either_;
-            if (followed && tracker->split_by_cycle()) ++emulator_by_cycle_;
-            if (followed && fits == fits_optimistic) ++emulator_bounds_only_;
+            ++figures.emulator_either;
+            if (followed && tracker->split_by_cycle()) ++figures.emulator_by_cycle;
+            if (followed && fits == fits_optimistic) ++figures.emulator_bounds_only;
             for (const auto& event : events)
               if (event.first + 1 >= admit_low && event.first <= admit_high) {
-                ++emulator_in_range_;
+                ++figures.emulator_in_range;
                 break;
               }
             // Without a strobe the trigger died at admission or was dropped at release. The causes carried by
@@ -1347,7 +1331,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
           }
           settle_events(admit_low, true);
           if (causes_left_open != 0) {
-            ++emulator_or_full_;
+            ++figures.emulator_or_full;
           } else if (maybe_cause >= 0 && !full) {
             // Both stay open until a later candidate tells the two apart
             timeline.restore(had_last, previous_last);
@@ -1360,7 +1344,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
                        " and " + std::to_string(admit_high),
                    "death with cause emulator (projection over the reservations overflows at slot " + hex(slot) + ")",
                    "strobe at now " + hex(slot));
-            if (answer == sched::RecordSpace::kFull) ++emulator_over_full_;
+            if (answer == sched::RecordSpace::kFull) ++figures.emulator_over_full;
             timeline.restore(had_last, previous_last);
             admission.admitted = false;
             admission.cause = sched::kEmulator;
@@ -1428,13 +1412,13 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
         projection.reserve(static_cast<int64_t>(slot_cycle));
         admitted_slots.push_back(slot_cycle);
         release_cycles.insert(slot_cycle - 1);
-        admitted_.push_back({slot_cycle, admit_high});
+        state.admitted.push_back({slot_cycle, admit_high});
         space.admit(beats, slot_cycle);
         admitted = true;
       }
       if (!admission.admitted) {
         cause = admission.cause;
-        Loss loss{admit_low, late_certain ? run.admit_ranges[i].high : slot_cycle - sched::kLateGuard - 1, cause};
+        Loss loss{admit_low, late_certain ? admit_ranges[i].high : slot_cycle - sched::kLateGuard - 1, cause};
         if (maybe_slots.count(slot_cycle)) {
           loss.high = slot_cycle;
           if (maybe_cause >= 0 && maybe_cause != cause) loss.alternatives = static_cast<uint16_t>(1u << maybe_cause);
@@ -1443,7 +1427,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
         loss.alternatives |= static_cast<uint16_t>(causes_left_open & ~(1u << cause));
         if (late_maybe) {
           if (cause != sched::kLate) loss.alternatives |= static_cast<uint16_t>(1u << sched::kLate);
-          loss.high = std::max(loss.high, maybe_slots.count(slot_cycle) ? slot_cycle : run.admit_ranges[i].high);
+          loss.high = std::max(loss.high, maybe_slots.count(slot_cycle) ? slot_cycle : admit_ranges[i].high);
         }
         if (maybe_near && throttle_checks) {
           // With the earlier slot never reserved this one may have been reserved and dropped at release, so the
@@ -1460,9 +1444,9 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
           loss.high = slot_cycle;
         }
         if (loss.alternatives != 0)
-          open_causes_.push_back({static_cast<uint16_t>(loss.alternatives | (1u << cause)), cause,
-                                  static_cast<uint16_t>(result.matched & result.accepted)});
-        losses_.push_back(loss);
+          state.open_causes.push_back({static_cast<uint16_t>(loss.alternatives | (1u << cause)), cause,
+                                       static_cast<uint16_t>(result.matched & result.accepted)});
+        state.losses.push_back(loss);
       } else {
         // Release at the slot
         uint64_t sent = slot_cycle < sent_beats_.size() ? sent_beats_[slot_cycle] : beats_total_;
@@ -1488,14 +1472,14 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
                  "admission from cycle " + std::to_string(admit_low) + ", so no strobe before cycle " +
                      std::to_string(admit_low + sched::kLateGuard + 1),
                  "strobe at now " + hex(slot) + " (cycle " + std::to_string(slot_cycle) + ")");
-          ++early_checked_;
+          ++figures.early_checked;
           if (throttle_cause >= 0)
             fail(stimulus + ", reference " + hex(t) + " reserved at slot " + hex(slot) + " (cycle " +
                      std::to_string(slot_cycle) + "); " + replay_describe(replay, run, slot_cycle),
                  "drop at release with cause " + std::string(sched::cause_name(throttle_cause)) + " (" +
                      throttle::describe(view) + ")",
                  "strobe");
-          most_outstanding_at_strobe_ = std::max(most_outstanding_at_strobe_, outstanding);
+          figures.most_outstanding_at_strobe = std::max(figures.most_outstanding_at_strobe, outstanding);
           if (marks.certain())
             fail(stimulus, "release at " + hex(slot) + " dropped with cause backpressure (unsent beats above the high mark)",
                  "strobe");
@@ -1503,16 +1487,16 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
           ++strobe_index;
         } else if (throttle_cause >= 0) {
           cause = throttle_cause;
-          losses_.push_back({slot_cycle, slot_cycle, cause});
+          state.losses.push_back({slot_cycle, slot_cycle, cause});
           events.insert({slot_cycle - 1, {true, slot_cycle}});
-          log_drops_[slot_cycle - 1] = kLogPhysics;
+          state.log_drops[slot_cycle - 1] = kLogPhysics;
         } else {
           if (throttle_checks) events.insert({slot_cycle - 1, {true, slot_cycle}});
-          log_drops_[slot_cycle - 1] = kLogPhysics;
-          const bool log_full = log_full_possible(slot_cycle - 1);
+          state.log_drops[slot_cycle - 1] = kLogPhysics;
+          const bool log_full = log_full_possible(state.log_drops, slot_cycle - 1);
           // A drop below the beat marks needs a release log that may be full
           if (!expect_no_drops && !marks.possible())
-            fewest_outstanding_at_log_drop_ = std::min(fewest_outstanding_at_log_drop_, outstanding);
+            figures.fewest_outstanding_at_log_drop = std::min(figures.fewest_outstanding_at_log_drop, outstanding);
           if (expect_no_drops || (!marks.possible() && !log_full))
             fail(stimulus + ", reference " + hex(t) + (throttle_checks ? " (" + replay_describe(replay, run, slot_cycle) + ")" : "") +
                      " (covered by every watermark " +
@@ -1527,12 +1511,12 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
                                                 : std::string("no strobe")) +
                      ", " + lost_describe(slot_cycle - 1));
           cause = sched::kBackpressure;
-          losses_.push_back({slot_cycle, slot_cycle, cause});
+          state.losses.push_back({slot_cycle, slot_cycle, cause});
         }
       }
       if (strobe) {
-        outcome_counts_[2]++;
-        ++accepted_;
+        state.outcome_counts[2]++;
+        ++state.accepted;
         const size_t shown = strobe_global[strobe_index - 1];
         if (shown < records_.size() && records_[shown].size() >= 2 && (records_[shown][1] & kTimeMask) == t) {
           bool legal = false;
@@ -1567,10 +1551,10 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
         released_beats += fields.beats();
         marks.update(static_cast<int64_t>(released_beats) - static_cast<int64_t>(sent_beats_[std::min(slot_cycle + 1, sent_beats_.size() - 1)]));
         expected.valid = true;
-        expected_[strobe_global[strobe_index - 1]] = expected;
+        state.expected.push_back({strobe_global[strobe_index - 1], expected});
         if (fields.beats() != beats) fail("model", "record size at admission and release agree", std::to_string(beats));
       } else if (cause >= 0) {
-        dead_[cause]++;
+        state.dead[cause]++;
       }
 
       // Return of the record space, sent or skipped in slot order
@@ -1591,7 +1575,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
         else if (maybe_kept || maybe_near)
           pin_hold = either_hold(i, beats, admit_low, admit_high);
         else
-          pin_hold = open_death_hold(death_hold(run.admit_ranges[i].low, run.admit_ranges[i].high, !candidacy_open));
+          pin_hold = open_death_hold(death_hold(admit_ranges[i].low, admit_ranges[i].high, !candidacy_open));
       }
       if (candidacy_open && ((admitted && !strobe) || maybe_kept || (maybe_near && throttle_checks)) &&
           unsupported.empty())
@@ -1602,7 +1586,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
     // follow it
     uint16_t open_deaths = 0;
     if (candidacy_open && !admits(result.outcome) && decided) {
-      const uint64_t admit_low = run.admit_ranges[i].low;
+      const uint64_t admit_low = admit_ranges[i].low;
       Loss loss{admit_low, slot_cycle - sched::kLateGuard - 1, sched::kSpacing};
       const bool strobe_here = strobe_index < strobes.size() && strobes[strobe_index].cycle == slot_cycle;
       if (predict_late) {
@@ -1615,7 +1599,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
       }
       if (open_deaths == 0 && slot_cycle <= admit_low + sched::kLateGuard) {
         open_deaths = 1u << sched::kLate;
-        loss.high = run.admit_ranges[i].high;
+        loss.high = admit_ranges[i].high;
       }
       if (open_deaths == 0) {
         const bool had_last = timeline.have_last();
@@ -1625,9 +1609,9 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
         timeline.restore(had_last, previous_last);
         if (!free) {
           open_deaths = 1u << sched::kSpacing;
-          if (slot_cycle <= run.admit_ranges[i].high + sched::kLateGuard) {
+          if (slot_cycle <= admit_ranges[i].high + sched::kLateGuard) {
             open_deaths |= 1u << sched::kLate;
-            loss.high = std::max(loss.high, run.admit_ranges[i].high);
+            loss.high = std::max(loss.high, admit_ranges[i].high);
           }
         }
       }
@@ -1637,25 +1621,25 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
         loss.cause = __builtin_ctz(open_deaths);
         loss.alternatives = static_cast<uint16_t>(open_deaths & ~(1u << loss.cause));
         loss.optional = true;
-        losses_.push_back(loss);
+        state.losses.push_back(loss);
         const sched::Bounds died =
-            death_hold(run.admit_ranges[i].low,
-                       predict_late ? std::max(run.admit_ranges[i].high, admit_bound[i]) : run.admit_ranges[i].high,
+            death_hold(admit_ranges[i].low,
+                       predict_late ? std::max(admit_ranges[i].high, admit_bound[i]) : admit_ranges[i].high,
                        false);
         pin_hold.high = std::max(pin_hold.high, died.high);
       }
     }
     if (candidacy_open && admits(result.outcome))
-      for (size_t k = losses_before; k < losses_.size(); ++k) losses_[k].optional = true;
+      for (size_t k = losses_before; k < state.losses.size(); ++k) state.losses[k].optional = true;
     for (int c = 0; c < kConditions; ++c) {
       if (!((result.matched >> c) & 1u)) continue;
-      cond_counts_[c][0]++;
+      state.cond_counts[c][0]++;
       if (!((result.accepted >> c) & 1u))
-        cond_counts_[c][1]++;
+        state.cond_counts[c][1]++;
       else if (strobe)
-        cond_counts_[c][2]++;
+        state.cond_counts[c][2]++;
       else
-        cond_counts_[c][3 + cause]++;
+        state.cond_counts[c][3 + cause]++;
     }
     const uint64_t outcome_cycle = strobe || admitted ? slot_cycle : decided ? run.horizon_cycle[i] : slot_cycle;
     const int kind = result.outcome == DecisionOutcome::kNoMatch    ? 0
@@ -1664,7 +1648,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
                                                                      : 3;
     const uint64_t outcome_latest =
         strobe || admitted || !decided ? slot_cycle
-                                       : std::max(admit_bound[i], i < run.admit_ranges.size() ? run.admit_ranges[i].high : 0);
+                                       : std::max(admit_bound[i], i < admit_ranges.size() ? admit_ranges[i].high : 0);
     if (!result.alternatives.empty() && live) {
       // Columns as in cond_counts_ (no match in column 0), one bit each. The alternatives move a count only
       // where they leave the columns the reference may take under the model's choice.
@@ -1673,7 +1657,8 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
         if (open != 0) return static_cast<uint32_t>(open) << 3;
         return cause_of >= 0 ? 1u << (3 + cause_of) : 0;
       };
-      const uint16_t own_open = open_causes_.size() > open_causes_before ? open_causes_.back().causes : 0;
+      OpenChoices& choices = state.open_choices;
+      const uint16_t own_open = state.open_causes.size() > open_causes_before ? state.open_causes.back().causes : 0;
       const uint32_t own = columns(kind, cause, own_open);
       auto alternative_columns = [&](const sgt_model::DecisionAlternative& alternative) -> uint32_t {
         if (alternative.outcome == DecisionOutcome::kNoMatch) return 1u;
@@ -1700,7 +1685,7 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
       };
       uint32_t other = 0;
       for (const auto& alternative : result.alternatives) other |= alternative_columns(alternative);
-      widen(own, other, open_choices_.down, open_choices_.up, open_choices_.dead_down, open_choices_.dead_up);
+      widen(own, other, choices.down, choices.up, choices.dead_down, choices.dead_up);
 
       // For a condition column 0 is the unmatched column, so a move into it lowers the raw count and a move
       // out of it raises it
@@ -1711,30 +1696,30 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
           others |= condition_columns(alternative_columns(alternative), alternative.matched, alternative.accepted, c);
         Column down{};
         Column up{};
-        widen(mine, others, down, up, open_choices_.condition_dead_down[c], open_choices_.condition_dead_up[c]);
+        widen(mine, others, down, up, choices.condition_dead_down[c], choices.condition_dead_up[c]);
         const uint64_t raw_down = up[0];
         const uint64_t raw_up = down[0];
         down[0] = raw_down;
         up[0] = raw_up;
         for (int k = 0; k < sched::kNumCauses + 3; ++k) {
-          open_choices_.condition_down[c][k] += down[k];
-          open_choices_.condition_up[c][k] += up[k];
+          choices.condition_down[c][k] += down[k];
+          choices.condition_up[c][k] += up[k];
         }
       }
-      ++open_choices_.references;
+      ++choices.references;
     }
     const uint64_t stage_low = decided ? run.horizon_cycle[i] : outcome_cycle;
     const uint64_t stage_high =
-        decided ? std::max(admit_bound[i], i < run.admit_ranges.size() ? run.admit_ranges[i].high : 0) : outcome_latest;
-    outcome_log_.push_back({t, kind, cause, result.matched, result.accepted,
-                            static_cast<uint16_t>(kind == 3 && cause >= 0 && causes & ~(1u << cause) ? causes : 0),
-                            outcome_cycle, outcome_latest, !result.alternatives.empty(), stage_low, stage_high});
+        decided ? std::max(admit_bound[i], i < admit_ranges.size() ? admit_ranges[i].high : 0) : outcome_latest;
+    state.outcome_log.push_back({t, kind, cause, result.matched, result.accepted,
+                                 static_cast<uint16_t>(kind == 3 && cause >= 0 && causes & ~(1u << cause) ? causes : 0),
+                                 outcome_cycle, outcome_latest, !result.alternatives.empty(), stage_low, stage_high});
     if (!live) {
-      outcome_counts_ = saved_outcomes;
-      dead_ = saved_dead;
-      cond_counts_ = saved_conditions;
-      references_ = saved_references;
-      accepted_ = saved_accepted;
+      state.outcome_counts = saved_outcomes;
+      state.dead = saved_dead;
+      state.cond_counts = saved_conditions;
+      state.references = saved_references;
+      state.accepted = saved_accepted;
     }
   }
   if (shown_choice != run.choice) {
@@ -1742,13 +1727,9 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
       fail(stimulus, "strobes that go to the same references in two checks in a row",
            "other references after " + std::to_string(kChoicePasses) + " checks");
     run.choice = shown_choice;
-    losses_.resize(losses_at_entry);
-    log_drops_ = log_drops_at_entry;
-    released_beats_ = released_at_entry;
-    figures = figures_at_entry;
-    check_run(index, final, expect_no_drops, pass + 1);
-    return;
+    return false;
   }
+  keep_pass(run);
   records_other_eights_ += other_eights;
   if (std::getenv("TB_DEBUG"))
     std::printf("run %zu: eights settled in %u checks, %" PRIu64 " records with other eights, %" PRIu64
@@ -1801,6 +1782,36 @@ void Bench::check_run(size_t index, bool final, bool expect_no_drops, unsigned p
                std::to_string(run.decision.late_episodes(s).front().declared_cycle) + ", watermark " +
                hex(run.decision.late_episodes(s).front().watermark) + ", run start cycle " +
                std::to_string(run.start_cycle));
+  return true;
+}
+
+void Bench::keep_pass(Run& run) {
+  PassState& state = *pass_state_;
+  losses_.insert(losses_.end(), state.losses.begin(), state.losses.end());
+  log_drops_ = std::move(state.log_drops);
+  released_beats_ = state.released_beats;
+  figures_ = state.figures;
+  run.admit_ranges = std::move(state.admit_ranges);
+  run.eight_in_range = state.eight_in_range;
+  run.eight_truncated = state.eight_truncated;
+  run.eight_either = state.eight_either;
+  outcome_counts_ = state.outcome_counts;
+  dead_ = state.dead;
+  cond_counts_ = state.cond_counts;
+  references_ = state.references;
+  accepted_ = state.accepted;
+  skipped_ = state.skipped;
+  open_causes_ = std::move(state.open_causes);
+  open_choices_ = state.open_choices;
+  outcome_log_ = std::move(state.outcome_log);
+  tail_lost_log_ = std::move(state.tail_lost_log);
+  admitted_ = std::move(state.admitted);
+  if (expected_.size() < strobes_.size()) expected_.resize(strobes_.size());
+  for (auto& [strobe, expected] : state.expected) expected_[strobe] = std::move(expected);
+  live_epoch_ = state.live_epoch;
+  live_from_cycle_ = state.live_from_cycle;
+  live_from_time_ = state.live_from_time;
+  pass_state_.reset();
 }
 
 // Lanes and records against the expected list
@@ -2538,15 +2549,15 @@ std::vector<AdmitRange> Bench::admission_range(const Run& run, const std::vector
 // A source with exactly eight primitives in range is truncated when the whole start range of the reference lies
 // before the earliest start its covering frame allows, and clear when the range lies at or after it. Either value
 // is accepted in between.
-void Bench::eight_in_range(Run& run, DecisionResult& result, size_t index) const {
+void Bench::eight_in_range(const Run& run, PassState& state, DecisionResult& result, size_t index) const {
   if (result.eight == 0) return;
-  ++run.eight_in_range;
+  ++state.eight_in_range;
   result.truncated &= static_cast<uint16_t>(~result.eight);
   result.truncated_free = 0;
   const uint64_t t = result.ref_time;
   const DecisionSettings& deciding = deciding_settings(run, t);
-  const uint64_t low = run.admit_ranges[index].low - kStartToAdmit;
-  const uint64_t latest = run.admit_ranges[index].high - kStartToAdmit;
+  const uint64_t low = state.admit_ranges[index].low - kStartToAdmit;
+  const uint64_t latest = state.admit_ranges[index].high - kStartToAdmit;
   for (int s = 0; s < kSources; ++s) {
     const uint16_t bit = static_cast<uint16_t>(1u << s);
     if (!(result.eight & bit)) continue;
@@ -2559,8 +2570,8 @@ void Bench::eight_in_range(Run& run, DecisionResult& result, size_t index) const
       result.truncated_free |= bit;
     }
   }
-  run.eight_truncated += (result.truncated & result.eight) != 0;
-  run.eight_either += result.truncated_free != 0;
+  state.eight_truncated += (result.truncated & result.eight) != 0;
+  state.eight_either += result.truncated_free != 0;
 }
 
 // A source decided as late does not hold the reference back, so a gap it opens after the decision is not
@@ -2699,7 +2710,7 @@ void traffic_run(Bench& bench, const TrafficOptions& options) {
 
 // THROTTLE REPLAY AND SPECIALS
 
-void Bench::build_replay(size_t index, ThrottleReplay* replay) {
+void Bench::build_replay(size_t index, ThrottleReplay* replay, std::array<uint32_t, throttle::kEmulators>* peak) {
   const Run& run = runs_[index];
   const uint64_t end = std::min<uint64_t>(run.end_cycle, cycle);
   const uint64_t count = end > run.start_cycle ? end - run.start_cycle : 0;
@@ -2763,7 +2774,7 @@ void Bench::build_replay(size_t index, ThrottleReplay* replay) {
         const throttle::EmuSettings& emu = bank.emulator[e].settings();
         if (!emu.enabled()) continue;
         const uint32_t occupancy = bank.emulator[e].occupancy(static_cast<int64_t>(x));
-        emulator_peak_[e] = std::max(emulator_peak_[e], occupancy);
+        (*peak)[e] = std::max((*peak)[e], occupancy);
         if (occupancy > emu.depth)
           fail(stimulus + ", strobe at now " + hex(strobe.now),
                "emulator " + std::to_string(e) + " occupancy at most D = " + std::to_string(emu.depth),
@@ -2777,18 +2788,18 @@ void Bench::build_replay(size_t index, ThrottleReplay* replay) {
 // Entries that may still be in the release log at cycle at. Entries leave in release order, so counting
 // stops at the newest record whose first beat was on the port by then. A run of consecutive physics drops
 // holds at most two entries, one at the head and one shared by the drops behind it.
-bool Bench::log_full_possible(uint64_t at) const {
+bool Bench::log_full_possible(const std::map<uint64_t, LogDrop>& drops, uint64_t at) const {
   size_t k = static_cast<size_t>(
       std::upper_bound(strobes_.begin(), strobes_.end(), at, [](uint64_t c, const StrobeSeen& s) { return c < s.cycle; }) -
       strobes_.begin());
-  auto drop = log_drops_.lower_bound(at);
+  auto drop = drops.lower_bound(at);
   uint64_t entries = 0;
   const uint64_t limit = sched::kReleaseLogEntries - sched::kReleaseLogReserve;
   while (true) {
     const uint64_t run_from = k > 0 ? strobes_[k - 1].cycle - 1 : 0;
     uint64_t physics = 0;
     uint64_t calibrations = 0;
-    while (drop != log_drops_.begin()) {
+    while (drop != drops.begin()) {
       auto before = std::prev(drop);
       if (before->first <= run_from) break;
       drop = before;

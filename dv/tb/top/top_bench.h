@@ -10,6 +10,7 @@
 #include <functional>
 #include <map>
 #include <memory>
+#include <optional>
 #include <random>
 #include <set>
 #include <sstream>
@@ -425,10 +426,16 @@ class Bench {
     uint64_t eight = 0;
     uint64_t truncated = 0;
     uint64_t either = 0;
-    for (const Run& run : runs_) {
-      eight += run.eight_in_range;
-      truncated += run.eight_truncated;
-      either += run.eight_either;
+    for (size_t r = 0; r < runs_.size(); ++r) {
+      if (pass_state_ && pass_state_->run == r) {
+        eight += pass_state_->eight_in_range;
+        truncated += pass_state_->eight_truncated;
+        either += pass_state_->eight_either;
+        continue;
+      }
+      eight += runs_[r].eight_in_range;
+      truncated += runs_[r].eight_truncated;
+      either += runs_[r].eight_either;
     }
     if (eight != 0)
       std::printf("FIGURE references with exactly eight of a source in range, truncated bit left open = %" PRIu64
@@ -733,12 +740,13 @@ class Bench {
   // eight the record can show, before the run's check gives the strobes to references
   void guess_choices(size_t index);
   void late_incomplete(const Run& run, std::vector<DecisionResult>& results, const std::vector<uint64_t>& admit_high);
-  void eight_in_range(Run& run, DecisionResult& result, size_t index) const;
   uint16_t open_admission(const Run& run, const std::vector<DecisionResult>& results, size_t index, uint64_t slot_cycle, uint64_t admit_high, bool strobe_seen,
                           bool spacing_kills) const;
 
   // CHECKS
-  void check_run(size_t index, bool final, bool expect_no_drops, unsigned pass = 0);
+  void check_run(size_t index, bool final, bool expect_no_drops);
+  // One pass of a run's check, false when the strobes go to other references than its choice
+  bool check_pass(size_t index, bool final, bool expect_no_drops, unsigned pass);
   void check_counters(bool expect_flush_zero = true);
   void check_source_counters();
   static bool link_counter(int s, uint32_t address);
@@ -778,28 +786,41 @@ class Bench {
   bool live_epoch_ = false;
   uint64_t live_from_cycle_ = 0;
   uint64_t live_from_time_ = 0;
-  void build_replay(size_t index, ThrottleReplay* replay);
+  void build_replay(size_t index, ThrottleReplay* replay, std::array<uint32_t, throttle::kEmulators>* peak);
   throttle::ReleaseView release_view(const ThrottleReplay& replay, const Run& run, uint64_t at) const;
   bool release_possible(const ThrottleReplay& replay, const Run& run, uint64_t at) const;
   std::string replay_describe(const ThrottleReplay& replay, const Run& run, uint64_t at) const;
   std::vector<std::pair<uint64_t, uint64_t>> admitted_;  // slot cycle and latest admission cycle, last run checked
   uint64_t throttle_drops_ = 0;
   std::array<uint64_t, special::kTypes> specials_sent_{};
-  std::set<uint64_t> strobe_cycles_all_;  // every strobe cycle, physics and special
-  uint64_t emulator_either_ = 0;    // admissions the emulator projection bounds left to the strobe
-  uint64_t emulator_in_range_ = 0;  // of those, with a drop or special strobe inside the admission range
-  uint64_t emulator_tracked_ = 0;   // admissions the bounds leave open and every alternative decides
-  uint64_t emulator_by_cycle_ = 0;     // of those, open within one alternative by the admission cycle
-  uint64_t emulator_bounds_only_ = 0;  // of those, decided by the two bounds alone
-  uint64_t emulator_over_full_ = 0;    // certain emulator deaths with the record buffer certainly full
-  uint64_t emulator_or_full_ = 0;      // open emulator checks with the record buffer full, either cause
-  uint64_t tracker_conflicts_ = 0;  // admissions the bounds decide and the alternatives decide otherwise
-  uint64_t tracker_lost_ = 0;       // runs in which no alternative was left
-  size_t tracker_peak_ = 0;         // most alternatives held at once
-  uint64_t spacing_open_ = 0;       // admissions a special or claim within the range left open
-  uint64_t late_open_ = 0;          // admissions whose range holds the late guard
-  uint64_t early_checked_ = 0;      // strobes checked against the earliest admission
-  std::array<uint32_t, throttle::kEmulators> emulator_peak_{};
+  // Figures of the checked runs
+  struct CheckFigures {
+    uint64_t pin_raised_low = 0;        // references whose earliest start the pins raised
+    uint64_t pin_raised_high = 0;       // references whose latest start the pin stalls raised
+    uint64_t capture_full = 0;          // admissions that certainly find the capture queue full
+    uint64_t capture_full_room = 0;     // of those, with room certainly left in the record buffer
+    uint64_t capture_either = 0;        // admissions the capture queue bounds left open
+    uint64_t copy_loss_most = 0;        // most lost cycles the copy bound allowed one copy
+    uint64_t full_either = 0;           // admissions the record space bounds left open, decided by the strobe
+    uint64_t emulator_either = 0;       // admissions the emulator projection bounds left to the strobe
+    uint64_t emulator_in_range = 0;     // of those, with a drop or special strobe inside the admission range
+    uint64_t emulator_tracked = 0;      // admissions the bounds leave open and every alternative decides
+    uint64_t emulator_by_cycle = 0;     // of those, open within one alternative by the admission cycle
+    uint64_t emulator_bounds_only = 0;  // of those, decided by the two bounds alone
+    uint64_t emulator_over_full = 0;    // certain emulator deaths with the record buffer certainly full
+    uint64_t emulator_or_full = 0;      // open emulator checks with the record buffer full, either cause
+    std::array<uint32_t, throttle::kEmulators> emulator_peak{};
+    uint64_t tracker_conflicts = 0;  // admissions the bounds decide and the alternatives decide otherwise
+    uint64_t tracker_lost = 0;       // runs in which no alternative was left
+    size_t tracker_peak = 0;         // most alternatives held at once
+    uint64_t spacing_open = 0;       // admissions a special or claim within the range left open
+    uint64_t late_open = 0;          // admissions whose range holds the late guard
+    uint64_t early_checked = 0;      // strobes checked against the earliest admission
+    uint64_t most_outstanding_at_strobe = 0;
+    uint64_t fewest_outstanding_at_log_drop = ~0ULL;
+    uint64_t worst_coverage = 0;  // largest model delay from a reference's coarse time to its window coverage
+  };
+  CheckFigures figures_;
   uint64_t model_outcome(int kind) const { return outcome_counts_[kind]; }
 
   // Outcomes of each checked run, with bounds on the flush count of the run start that ended it
@@ -833,8 +854,8 @@ class Bench {
   // dropped calibrations
   enum LogDrop { kLogPhysics, kLogCalibration };
   std::map<uint64_t, LogDrop> log_drops_;
-  // Whether the release log may be full at a release check in cycle at
-  bool log_full_possible(uint64_t at) const;
+  // Whether the release log may be full at a release check in cycle at, with the drops given
+  bool log_full_possible(const std::map<uint64_t, LogDrop>& drops, uint64_t at) const;
   std::vector<uint64_t> sent_beats_;  // beats handshaken before each cycle
   std::vector<std::unique_ptr<FrontendModel>> front_;
 
@@ -900,19 +921,46 @@ class Bench {
   std::vector<Expected> expected_;
   std::vector<Loss> losses_;
   uint64_t released_beats_ = 0;
-  uint64_t most_outstanding_at_strobe_ = 0;
-  uint64_t full_either_ = 0;  // admissions the record space bounds left open, decided by the strobe
+
+  // Everything one pass of a run's check builds. A pass starts from the run and from what the runs checked
+  // before it left, and only the pass whose strobes go to the references it chose is kept.
+  struct PassState {
+    PassState(size_t index, const Bench& bench)
+        : run(index), log_drops(bench.log_drops_), released_beats(bench.released_beats_), figures(bench.figures_) {}
+    size_t run;
+    std::vector<Loss> losses;               // of this run alone
+    std::map<uint64_t, LogDrop> log_drops;  // of this run and the runs checked before it
+    uint64_t released_beats;
+    CheckFigures figures;
+    std::vector<AdmitRange> admit_ranges;
+    uint64_t eight_in_range = 0;
+    uint64_t eight_truncated = 0;
+    uint64_t eight_either = 0;
+    std::array<uint64_t, 4> outcome_counts{};
+    std::array<uint64_t, sched::kNumCauses> dead{};
+    std::array<std::array<uint64_t, sched::kNumCauses + 3>, kConditions> cond_counts{};
+    uint64_t references = 0;
+    uint64_t accepted = 0;
+    uint64_t skipped = 0;
+    std::vector<OpenCause> open_causes;
+    OpenChoices open_choices;
+    std::vector<OutcomeEntry> outcome_log;
+    std::vector<OutcomeEntry> tail_lost_log;
+    std::vector<std::pair<uint64_t, uint64_t>> admitted;
+    std::vector<std::pair<size_t, Expected>> expected;  // by strobe
+    bool live_epoch = false;
+    uint64_t live_from_cycle = 0;
+    uint64_t live_from_time = 0;
+  };
+  // The newest pass of the run in check, whose eights a failure report counts for that run
+  std::optional<PassState> pass_state_;
+  void eight_in_range(const Run& run, PassState& state, DecisionResult& result, size_t index) const;
+  // The kept pass becomes the state of the bench and of its run
+  void keep_pass(Run& run);
   // The latest starts and the full checks follow the upper bounds of the copies and pins. Without it the
   // bench takes the capture queue as full only when it certainly is and leaves pin stalls out of the latest
   // start.
   bool follow_copies_ = false;
-  uint64_t copy_loss_most_ = 0;  // most lost cycles the copy bound allowed one copy
-  uint64_t capture_full_ = 0;    // admissions that certainly find the capture queue full
-  uint64_t capture_full_room_ = 0;  // of those, with room certainly left in the record buffer
-  uint64_t capture_either_ = 0;  // admissions the capture queue bounds left open
-  uint64_t pin_raised_low_ = 0;   // references whose earliest start the pins raised
-  uint64_t pin_raised_high_ = 0;  // references whose latest start the pin stalls raised
-  uint64_t fewest_outstanding_at_log_drop_ = ~0ULL;
 
   // Strobes before the cycle whose records have not yet ended on the stream
   uint64_t outstanding_records(uint64_t at) const {
@@ -922,7 +970,6 @@ class Bench {
                                            record_end_cycle_.begin());
     return strobes - ended;
   }
-  uint64_t worst_coverage_ = 0;  // largest model delay from a reference's coarse time to its window coverage
 
   // Whether the design may drop a release at the cycle for unsent beats. Its count of released but unsent
   // beats is taken to lie between the port's count with releases up to kReleaseLead cycles later and sends
