@@ -127,8 +127,7 @@ Tests
 for a listed reason. Three top tests check interface rules that the present RTL breaks and are listed
 there: ``calib_run_start_gap`` (a calibration keeps SPACING to a strobe before a run start),
 ``calib_offset_switch`` (the pre-pulse takes the CALIB_OFFSET of the claim) and ``flush_bank_ahead``
-(references that lead ``now`` at a spill end belong to the live epoch). ``run_start_release`` is listed because the
-top bench's model flushes a trigger released in the run-start cycle, which the interface lets go out. ``dv/tests_long.list`` holds the runs too long for the check (``make long``), each
+(references that lead ``now`` at a spill end belong to the live epoch). ``dv/tests_long.list`` holds the runs too long for the check (``make long``), each
 with a shorter run of the same check in ``dv/tests.list``. The top bench's ``random_rate`` counts the
 random stream over 100,000 cycles in the check and ``random_rate_long`` over 400,000 in ``make long``,
 each against five standard deviations of its own length. The README gives the measured figures.
@@ -664,8 +663,8 @@ either direction, and every one of the 16 runs failed at a read of its family. T
 and suppression counters, the link errors and link-down declarations, the specials dropped and the bank
 of a run start are not read by the test.
 
-A trigger released in the cycle before the run start pulse goes out with its strobe, and those released in
-the pulse cycle or later are flushed. The pulse is the cycle in which ``run_start_i`` is high, or for the
+A trigger released in the run start pulse cycle or earlier goes out with its strobe, and those released
+after the pulse cycle are flushed. The pulse is the cycle in which ``run_start_i`` is high, or for the
 command the cycle in which its write takes effect, the cycle before PREADY.
 
 The model leaves an outcome out of its epoch's bank when it comes after the latch that replaced the bank.

@@ -941,10 +941,11 @@ bool Bench::check_pass(size_t index, bool final, bool expect_no_drops, unsigned 
     const uint64_t slot = sched::slot_of(t, latency);
     const uint64_t slot_cycle = run.cycle_of(slot);
     const bool decided = i < run.horizon_cycle.size();
-    if (!final && slot_cycle > run.end_cycle) {
+    if (!final && slot_cycle > run.end_cycle + 1) {
       // Only references whose slot passed before the run ended are judged. Candidates covered before the run
       // start and reserved after its end are flushed; those certainly admitted bound the flush count from below.
-      // A trigger released in the cycle before the run start pulse goes out, so its slot is judged with the run.
+      // A trigger released in the run-start cycle goes out with its strobe in the next cycle, so its slot is
+      // judged with the run.
       if (!decided || run.horizon_cycle[i] >= run.end_cycle) break;
       if (!result.alternatives.empty() && unsupported.empty())
         unsupported = "reference " + hex(t) + " with an open match, judged before a run start";

@@ -88,8 +88,6 @@ test and the reset check from X pass on the present RTL (`make gate_top`). Still
   that lead `now` at a spill end (known issues).
 - A late period ended by a run start loses the discard counts still on their way to the counters
   (`top late_discard_run_start_burst`, known issues).
-- The top bench's model flushes a trigger released in the run-start cycle, which the design and the
-  interface let go out, so `top run_start_release` fails in its run check (known issues).
 
 The known issues below include missed targets, open verification work and these faults. Apart
 from the statistics counts of the third, none of them is a known data corruption.
@@ -200,11 +198,6 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   before the run start. The run start clears the last slot, and the claim does not look at the strobe
   gap that special placement keeps across the run start (`top calib_run_start_gap`, 35 cycles at
   SPACING 100).
-- The top bench's model judges a slot with the ended run only up to the run-start cycle, so it
-  flushes a trigger released in the run-start cycle. The design and the interface let that trigger
-  go out with its strobe in the next cycle, and the test's own checks of the strobe and the bank
-  pass, but its run check finds a strobe beyond the model's reservations (`top run_start_release`,
-  failing).
 - A calibration claimed in the cycle of a spill start that applies a new CALIB_OFFSET takes its slot
   with the old offset and its pulse time with the new one. With 0 raised to 1000 the pre-pulse never
   comes (`top calib_offset_switch`).
