@@ -553,9 +553,10 @@ and writes a four-beat record through the release log. It counts as a strobe, se
 both emulator states. Placement does not check error, choke, autochoke or backpressure.
 
 A calibration request is claimed in a cycle in which triggers are enabled, no special is placed and no
-choke or error announcement, spill start, spill stop or scaler request is pending. The
-claim takes C = max(now + CALIB_OFFSET + 8, last + SPACING), where last includes a candidate admitted in
-the claim cycle and SPACING is the value of the cycle before the claim. The claim is seen by admission
+choke or error announcement, spill start, spill stop or scaler request is pending. The claim takes
+C = max(now + CALIB_OFFSET + 8, last + SPACING), where last is the later of the last slot on the
+timeline, including a candidate admitted in the claim cycle, and the last strobe, also one sent before a
+run start. SPACING is the value of the cycle before the claim. The claim is seen by admission
 and placement from the next cycle. At C - 1 the calibration goes through the release checks of a physics
 trigger. When it passes it sends its strobe at C and is handled as a placed special; when it fails it is
 dropped and counted as a dropped special, with no record and no event number. A dropped claim is seen
@@ -613,9 +614,9 @@ A CALIB_PERIOD or SCALER_PERIOD tick comes PERIOD cycles after the previous one,
 cycles after the first cycle of the run (now = preset). The count is kept across a change of PERIOD, so
 a lowered period that it has already reached ticks at once. PERIOD 0 disables the ticks, and the count
 starts again from the cycle after the last one with PERIOD 0, as from a tick. A calibration claims slot
-C = max(now + CALIB_OFFSET + 8, last reserved slot + SPACING), fires ``calib_pulse_o`` for one cycle when
-``now`` equals C - CALIB_OFFSET (so with CALIB_OFFSET 0 in the cycle of its strobe) and its strobe at C.
-It is never moved, and the CALIB_OFFSET in force at the claim applies. A calibration is in flight from
+C as given under Special placement, fires ``calib_pulse_o`` for one cycle when ``now`` equals
+C - CALIB_OFFSET (so with CALIB_OFFSET 0 in the cycle of its strobe) and its strobe at C. It is never
+moved, and the CALIB_OFFSET in force at the claim applies. A calibration is in flight from
 its claim through the cycle of its strobe C, so a calibration request in that cycle is merged. A
 calibration dropped at release has had its pre-pulse.
 

@@ -124,9 +124,8 @@ Tests
      - ``chain_load``, ``chain_watermark``, ``local_reset``, ``local_queue_full``, ``local_late``
 
 ``dv/tests.list`` gives the seed of every run, and ``dv/known_issues.list`` names the tests that fail
-for a listed reason. Three top tests check interface rules that the present RTL breaks and are listed
-there: ``calib_run_start_gap`` (a calibration keeps SPACING to a strobe before a run start),
-``calib_offset_switch`` (the pre-pulse takes the CALIB_OFFSET of the claim) and ``flush_bank_ahead``
+for a listed reason. Two top tests check interface rules that the present RTL breaks and are listed
+there: ``calib_offset_switch`` (the pre-pulse takes the CALIB_OFFSET of the claim) and ``flush_bank_ahead``
 (references that lead ``now`` at a spill end belong to the live epoch). ``dv/tests_long.list`` holds the runs too long for the check (``make long``), each
 with a shorter run of the same check in ``dv/tests.list``. The top bench's ``random_rate`` counts the
 random stream over 100,000 cycles in the check and ``random_rate_long`` over 400,000 in ``make long``,

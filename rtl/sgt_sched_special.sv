@@ -90,19 +90,35 @@ module sgt_sched_special
   // CALIBRATION CLAIM
   // The claim comes after the admission of its cycle, so the slot is taken from the timeline with
   // that admission and both compares run before the admission decision selects one.
-  coarse_t early_q;  // now + CALIB_OFFSET + 8
-  logic    early_valid_q;
-  logic    early_wins_admit;
-  logic    early_wins_last;
-  coarse_t claim_slot;
-  logic    claim;
+  localparam int unsigned LEAD_W = CALIB_OFFSET_W + 1;
+
+  typedef logic [LEAD_W-1:0] lead_t;
+
+  logic    [GAP_W-1:0] gap_shortfall;  // SPACING - gap
+  lead_t               offset_lead;  // CALIB_OFFSET + 9
+  lead_t               gap_lead;  // SPACING + 1 - gap
+  lead_t               early_lead;
+  coarse_t             early_q;  // now + max(CALIB_OFFSET + 8, SPACING - gap of the previous cycle)
+  logic                early_valid_q;
+  logic                early_wins_admit;
+  logic                early_wins_last;
+  coarse_t             claim_slot;
+  logic                claim;
+
+  // A run start clears the last slot but not the strobe gap, so the floor keeps a claim SPACING
+  // after a strobe of the ended run. The gap is that of the cycle before the claim, which misses a
+  // strobe fired in that cycle, but such a strobe belongs to the run and the last slot holds it.
+  assign offset_lead = lead_t'(cfg_calib_offset_i) + lead_t'(CLAIM_LEAD);
+  assign gap_shortfall = cfg_spacing_i - gap_q;
+  assign gap_lead = gap_q > cfg_spacing_i ? '0 : lead_t'(gap_shortfall) + lead_t'(1);
+  assign early_lead = gap_lead > offset_lead ? gap_lead : offset_lead;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       early_q       <= '0;
       early_valid_q <= 1'b0;
     end else begin
-      early_q       <= now_i + coarse_t'(cfg_calib_offset_i) + coarse_t'(CLAIM_LEAD);
+      early_q       <= now_i + coarse_t'(early_lead);
       early_valid_q <= !run_start_i;
     end
   end

@@ -198,11 +198,17 @@ claimed calibration slot, ``throttle_sched_special_ok_i`` and the log full flag.
 the release path of the cycle. The release log entry has type, slot now + 1, address 0 and length 4, and
 the throttle sees ``sched_throttle_special_o`` and ``sched_throttle_strobe_o``.
 
-The claim slot is max(now + CALIB_OFFSET + 8, last + spacing). Both compares of the early bound, with the
-admitted slot plus spacing and with the stored last plus spacing, are made in parallel and the admission
-selects one. The calibration is due when its slot's low 24 bits equal now + 2, like a pending head, and it
-is released in the following cycle with the release checks. Admission keeps every reservation at least
-the spacing away from C, so a physics release and a calibration release never meet.
+The claim slot is max(now + CALIB_OFFSET + 8, last strobe + spacing, last + spacing). The first two
+form the early bound, registered a cycle ahead as now plus the larger of CALIB_OFFSET + 9 and
+spacing + 1 minus the strobe gap. Both leads come from registers, so the late ``now_i`` meets only the
+adder. The gap of that cycle misses a strobe fired in it, but such a strobe belongs to the run and last
+holds it. Because the gap is kept across run start, a calibration claimed early in a run keeps the
+spacing to a strobe of the ended run, which the cleared last no longer shows. Both compares of the early
+bound, with the admitted slot plus spacing and with the stored last plus spacing, are made in parallel
+and the admission selects one. The calibration is due when its slot's low 24 bits equal now + 2, like a
+pending head, and it is released in the following cycle with the release checks. Admission keeps every
+reservation at least the spacing away from C, so a physics release and a calibration release never
+meet.
 
 ``sched_special_calib_slot_o`` shows the claimed slot from the claim cycle on, and
 ``sched_special_calib_busy_o`` is high from the cycle after the claim until the release cycle.
@@ -246,8 +252,9 @@ Checker
   longer than the latency.
 - A special is placed only with its request, the lock clear, the emulators admitting it and log space,
   and at least the spacing before the earliest reservation and the claimed calibration.
-- A calibration is claimed only when none is in flight, at least CALIB_OFFSET + 8 ahead, released in
-  the cycle before its slot, and no admitted slot lies within the spacing of it.
+- A calibration is claimed only when none is in flight, at least CALIB_OFFSET + 8 ahead and at least
+  the spacing after the last strobe, also one before a run start, released in the cycle before its
+  slot, and no admitted slot lies within the spacing of it.
 - At run start the flush counts equal the reservations, the candidates without an outcome and the
   arrival of that cycle, per condition and in all.
 - The pending queue never holds more reservations than the queue bound, the death queue never
@@ -258,6 +265,6 @@ Checker
   drops since the previous strobe.
 - The record length is 4 plus the sum of the range counts.
 - Concurrent assertions on ghost state of the run repeat the formal properties: strobes of a run at
-  least the spacing apart and a special at least the spacing after any strobe, admitted slots
-  increasing, each reservation leaving in the cycle before its slot as a strobe or a drop, and no
-  admission into a full queue.
+  least the spacing apart and a special or calibration at least the spacing after any strobe,
+  admitted slots increasing, each reservation leaving in the cycle before its slot as a strobe or a
+  drop, and no admission into a full queue.

@@ -692,6 +692,11 @@ module sgt_sched_checker
   else $error("special %0d cycles after the previous strobe at spacing %0d", gap_all_q, cfg_spacing_i);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
+      calib_fire && spacing_stable |-> gap_all_q >= int'(cfg_spacing_i))
+  else
+    $error("calibration %0d cycles after the previous strobe at spacing %0d", gap_all_q, cfg_spacing_i);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       sched_record_capture_o && admit_last_valid_q |-> $signed(capture_slot - admit_last_q) > 0)
   else $error("admitted slot %0h not after the previous one %0h", capture_slot, admit_last_q);
 
@@ -739,6 +744,8 @@ module sgt_sched_checker
   localparam int unsigned LEAD_MAX = 2 ** 14;
 
   logic [CALIB_OFFSET_W-1:0] calib_offset_q;
+  int unsigned gap_all_past_q;
+  int early_lead;  // claim floor minus now
   logic gap_open;
   logic ring_apart;
   logic ring_behind_last;
@@ -748,7 +755,12 @@ module sgt_sched_checker
 
   always_ff @(posedge clk_i) begin
     calib_offset_q <= cfg_calib_offset_i;
+    gap_all_past_q <= gap_all_q;
   end
+
+  // the later of the pre-pulse margin and SPACING after the strobe of the previous cycle's gap
+  assign early_lead = int'(spacing_q) - int'(gap_all_past_q) > int'(calib_offset_q) + 8 ?
+      int'(spacing_q) - int'(gap_all_past_q) : int'(calib_offset_q) + 8;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -804,8 +816,18 @@ module sgt_sched_checker
   else $error("head slot %0h too near the strobe %0d cycles ago", ring_q[ring_read_q], gap_run_q);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      early_valid_q |-> early_q == now_i + coarse_t'(calib_offset_q) + coarse_t'(8))
+      early_valid_q |-> early_q == now_i + coarse_t'(early_lead))
   else $error("calibration floor %0h does not follow now %0h", early_q, now_i);
+
+  // A claim keeps SPACING to the last strobe, also one sent before the run start.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_special_calib_claim_o && gap_all_q < GAP_LIMIT |->
+      $signed(sched_special_calib_slot_o + coarse_t'(gap_all_q) - now_i - 1'b1) >=
+      $signed(40'(spacing_q)))
+  else
+    $error(
+        "calibration slot %0h too near the strobe %0d cycles ago", sched_special_calib_slot_o, gap_all_q
+    );
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       calib_busy_q |-> $signed(calib_slot_q - now_i) > 0 &&

@@ -321,12 +321,13 @@ module sched_props
   logic stored_ok;
 
   // No two strobes of a run closer than SPACING, physics, specials and calibration together. A
-  // special also keeps the gap to a strobe before the run start.
+  // special and a calibration also keep the gap to a strobe before the run start.
   always_comb begin
     spacing_ok = 1'b1;
     if (rst_ni) begin
       spacing_ok &= !sched_dist_fire || gap_run_q >= cfg_spacing_i;
       spacing_ok &= !sched_special_place || gap_all_q >= cfg_spacing_i;
+      spacing_ok &= !u_sched.calib_fire || gap_all_q >= cfg_spacing_i;
     end
   end
 
@@ -628,14 +629,38 @@ module sched_props
   logic    calib_due;
   coarse_t calib_slot;
   logic    gap_open;
+  logic    gap_all_open;
+
+  // The claim floor is now plus the later of CALIB_OFFSET + 8 and SPACING minus the gap of the
+  // previous cycle.
+  typedef logic signed [CALIB_OFFSET_W+1:0] floor_t;
+
+  logic [SPACING_W-1:0] gap_all_past_q;
+  floor_t               offset_floor;
+  floor_t               gap_floor;
+  floor_t               early_floor;
+
+  always_ff @(posedge clk_i) begin
+    gap_all_past_q <= gap_all_q;
+  end
+
+  assign offset_floor = floor_t'(cfg_calib_offset_i) + floor_t'(8);
+  assign gap_floor = floor_t'(cfg_spacing_i) - floor_t'(gap_all_past_q);
+  assign early_floor = gap_floor > offset_floor ? gap_floor : offset_floor;
 
   assign calib_busy = u_sched.u_special.calib_busy_q;
   assign calib_due = u_sched.u_special.calib_due_q;
   assign calib_slot = u_sched.u_special.calib_slot_q;
   assign gap_open = gap_run_q != SPACING_W'(GAP_MAX);
+  assign gap_all_open = gap_all_q != SPACING_W'(GAP_MAX);
 
   function automatic lead_t after_strobe(coarse_t slot);
     return lead_t'(coarse_diff_t'(slot - now_i)) - lead_t'(1) + lead_t'({1'b0, gap_run_q});
+  endfunction
+
+  // the same across run starts
+  function automatic lead_t after_any_strobe(coarse_t slot);
+    return lead_t'(coarse_diff_t'(slot - now_i)) - lead_t'(1) + lead_t'({1'b0, gap_all_q});
   endfunction
 
   // At its claim a calibration lies at least SPACING after every held reservation, and these stay
@@ -680,18 +705,23 @@ module sched_props
     apart_ok = 1'b1;
     stored_ok = 1'b1;
     if (rst_ni) begin
+      gap_ok &= gap_all_q == SPACING_W'(1) || (gap_all_past_q == SPACING_W'(GAP_MAX) ?
+                gap_all_q == SPACING_W'(GAP_MAX) : gap_all_q == gap_all_past_q + 1'b1);
       gap_ok &= !gap_open || gap_run_q == gap_all_q;
+      gap_ok &= gap_all_q != SPACING_W'(1) || gap_run_q == SPACING_W'(1);
       gap_ok &= !gap_open || (u_sched.last_valid_q && !u_sched.last_far &&
                 after_strobe(u_sched.last_slot_q) >= 0);
       gap_ok &= !gap_open || queue_count == '0 ||
                 slot_ahead(head_slot) - 1 + slot_lead_t'(gap_run_q) >= slot_lead_t'(cfg_spacing_i);
       calib_ok &= !u_sched.u_special.early_valid_q ||
-                  u_sched.u_special.early_q == now_i + coarse_t'(cfg_calib_offset_i) + coarse_t'(8);
+                  u_sched.u_special.early_q == now_i + coarse_t'(early_floor);
       calib_ok &= !calib_due || calib_busy;
       calib_ok &= !calib_busy || (coarse_diff_t'(calib_slot - now_i) > 0 &&
                   coarse_diff_t'(calib_slot - now_i) < coarse_diff_t'(CALIB_LEAD_MAX) &&
                   calib_due == (calib_slot == now_i + coarse_t'(1)));
       calib_ok &= !calib_busy || !gap_open || after_strobe(calib_slot) >= lead_t'(cfg_spacing_i);
+      calib_ok &= !calib_busy || !gap_all_open ||
+                  after_any_strobe(calib_slot) >= lead_t'(cfg_spacing_i);
       apart_ok &= !calib_busy || count_t'(calib_before_q) <= queue_count;
       apart_ok &= !calib_busy || calib_before_q == '0 ||
                   (spaced(calib_tail_q, calib_slot[SLOT_W-1:0]) &&
