@@ -556,7 +556,8 @@ A calibration request is claimed in a cycle in which triggers are enabled, no sp
 choke or error announcement, spill start, spill stop or scaler request is pending. The claim takes
 C = max(now + CALIB_OFFSET + 8, last + SPACING), where last is the later of the last slot on the
 timeline, including a candidate admitted in the claim cycle, and the last strobe, also one sent before a
-run start. SPACING is the value of the cycle before the claim. The claim is seen by admission
+run start. CALIB_OFFSET and SPACING are the values of the cycle before the claim, so a claim in the spill
+start cycle s takes the old CALIB_OFFSET for its slot and its pre-pulse. The claim is seen by admission
 and placement from the next cycle. At C - 1 the calibration goes through the release checks of a physics
 trigger. When it passes it sends its strobe at C and is handled as a placed special; when it fails it is
 dropped and counted as a dropped special, with no record and no event number. A dropped claim is seen
@@ -616,7 +617,7 @@ a lowered period that it has already reached ticks at once. PERIOD 0 disables th
 starts again from the cycle after the last one with PERIOD 0, as from a tick. A calibration claims slot
 C as given under Special placement, fires ``calib_pulse_o`` for one cycle when ``now`` equals
 C - CALIB_OFFSET (so with CALIB_OFFSET 0 in the cycle of its strobe) and its strobe at C. It is never
-moved, and the CALIB_OFFSET in force at the claim applies. A calibration is in flight from
+moved, and the CALIB_OFFSET that gave C applies to the pre-pulse. A calibration is in flight from
 its claim through the cycle of its strobe C, so a calibration request in that cycle is merged. A
 calibration dropped at release has had its pre-pulse.
 

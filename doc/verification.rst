@@ -125,8 +125,9 @@ Tests
 
 ``dv/tests.list`` gives the seed of every run, and ``dv/known_issues.list`` names the tests that fail
 for a listed reason. Two top tests check interface rules that the present RTL breaks and are listed
-there: ``calib_offset_switch`` (the pre-pulse takes the CALIB_OFFSET of the claim) and ``flush_bank_ahead``
-(references that lead ``now`` at a spill end belong to the live epoch). ``dv/tests_long.list`` holds the runs too long for the check (``make long``), each
+there: ``flush_bank_ahead`` (references that lead ``now`` at a spill end belong to the live epoch) and
+``late_discard_run_start_burst`` (the discard counts of a late period ended by a run start reach the
+bank). ``dv/tests_long.list`` holds the runs too long for the check (``make long``), each
 with a shorter run of the same check in ``dv/tests.list``. The top bench's ``random_rate`` counts the
 random stream over 100,000 cycles in the check and ``random_rate_long`` over 400,000 in ``make long``,
 each against five standard deviations of its own length. The README gives the measured figures.

@@ -285,12 +285,14 @@ module sgt_special
   // CALIBRATION IN FLIGHT
   // The claimed slot is registered before the subtraction, and the pulse time is kept one cycle
   // early so that the pulse leaves a flop. The sum slot + ~offset is slot - offset - 1.
-  logic    calib_claim_q;
-  coarse_t calib_slot_q;
-  coarse_t calib_pulse_time_q;
-  logic    calib_armed_q;
-  logic    calib_pulse_q;
-  logic    calib_pulse_due;
+  logic                         calib_claim_q;
+  coarse_t                      calib_slot_q;
+  logic    [CALIB_OFFSET_W-1:0] calib_offset_q;  // CALIB_OFFSET of the previous cycle
+  logic    [CALIB_OFFSET_W-1:0] calib_claim_offset_q;
+  coarse_t                      calib_pulse_time_q;
+  logic                         calib_armed_q;
+  logic                         calib_pulse_q;
+  logic                         calib_pulse_due;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -312,11 +314,24 @@ module sgt_special
     end
   end
 
+  // The scheduler sums the slot from the CALIB_OFFSET of the cycle before the claim, so the
+  // pre-pulse keeps that value. A commit that switches the offset between the claim and the
+  // subtraction would otherwise put the pulse time in the past.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      calib_slot_q <= '0;
+      calib_offset_q <= '0;
+    end else begin
+      calib_offset_q <= cfg_calib_offset_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      calib_slot_q         <= '0;
+      calib_claim_offset_q <= '0;
     end else if (sched_special_calib_claim_i) begin
-      calib_slot_q <= sched_special_calib_slot_i;
+      calib_slot_q         <= sched_special_calib_slot_i;
+      calib_claim_offset_q <= calib_offset_q;
     end
   end
 
@@ -324,7 +339,7 @@ module sgt_special
     if (!rst_ni) begin
       calib_pulse_time_q <= '0;
     end else if (calib_claim_q) begin
-      calib_pulse_time_q <= calib_slot_q + ~COARSE_W'(cfg_calib_offset_i);
+      calib_pulse_time_q <= calib_slot_q + ~COARSE_W'(calib_claim_offset_q);
     end
   end
 

@@ -75,7 +75,10 @@ Each stage holds about one 32-bit (40-bit for the pulse time) compare or add and
   (slot - offset - 1) in the next cycle. The pulse is then registered on the equality with ``now``.
 
 The scheduler claims C at least now + CALIB_OFFSET + 8, and the pulse needs 3 cycles, so the claim
-always leaves room. The checker asserts it.
+always leaves room. The scheduler sums C with the CALIB_OFFSET of the cycle before the claim, so the
+unit keeps a copy of the offset one cycle old and takes it with the slot. A commit that switches the
+offset at the claim then moves neither the slot nor the pulse. The checker asserts the room, and that
+an armed pulse time never lies behind ``now``.
 
 Hazards
 -------

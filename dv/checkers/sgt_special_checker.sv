@@ -8,7 +8,6 @@ module sgt_special_checker
     input logic                               rst_ni,
     input logic                               run_start_i,
     input coarse_t                            now_i,
-    input logic          [CALIB_OFFSET_W-1:0] cfg_calib_offset_i,
     input logic                               ctrl_calibrate_i,
     input logic                               throttle_special_choke_i,
     input logic                               throttle_special_error_i,
@@ -29,6 +28,8 @@ module sgt_special_checker
     input type_mask_t                         request_new,
     input type_mask_t                         request_busy,
     input logic                               calib_flight_q,
+    input logic          [CALIB_OFFSET_W-1:0] calib_offset_q,
+    input coarse_t                            calib_pulse_time_q,
     input logic                               calib_armed_q
 );
 
@@ -44,9 +45,10 @@ module sgt_special_checker
       special_sched_calib_req_o |-> request_pending_q[TYPE_CALIBRATION] && !calib_flight_q)
   else $error("calibration requested while none is pending or one is in flight");
 
-  // The pulse time is computed two cycles after the claim, so the claimed slot must leave room.
+  // The pulse time is computed two cycles after the claim, so the claimed slot must leave room. The
+  // pulse takes the CALIB_OFFSET of the cycle before the claim, as the slot does.
   assert property (@(posedge clk_i) disable iff (!rst_ni) sched_special_calib_claim_i |->
-      signed'(sched_special_calib_slot_i - COARSE_W'(cfg_calib_offset_i) - now_i) >= 3)
+      signed'(sched_special_calib_slot_i - COARSE_W'(calib_offset_q) - now_i) >= 3)
   else $error("calibration slot too close for its pre-pulse");
 
   // PENDING SET
@@ -149,6 +151,10 @@ module sgt_special_checker
   else $error("calibration claimed while the previous pre-pulse is still armed");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
+      calib_armed_q |-> signed'(calib_pulse_time_q - now_i) >= 0)
+  else $error("pre-pulse time %0h armed behind now %0h", calib_pulse_time_q, now_i);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       special_ctrl_spill_start_o |-> special_ctrl_spill_active_o && !special_ctrl_spill_stop_o)
   else $error("spill start pulse without the spill active");
 
@@ -181,7 +187,6 @@ bind sgt_special sgt_special_checker u_special_checker (
     .rst_ni                     (rst_ni),
     .run_start_i                (run_start_i),
     .now_i                      (now_i),
-    .cfg_calib_offset_i         (cfg_calib_offset_i),
     .ctrl_calibrate_i           (ctrl_calibrate_i),
     .throttle_special_choke_i   (throttle_special_choke_i),
     .throttle_special_error_i   (throttle_special_error_i),
@@ -202,5 +207,7 @@ bind sgt_special sgt_special_checker u_special_checker (
     .request_new                (request_new),
     .request_busy               (request_busy),
     .calib_flight_q             (calib_flight_q),
+    .calib_offset_q             (calib_offset_q),
+    .calib_pulse_time_q         (calib_pulse_time_q),
     .calib_armed_q              (calib_armed_q)
 );

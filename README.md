@@ -82,14 +82,13 @@ test and the reset check from X pass on the present RTL (`make gate_top`). Still
   placement did not end and was stopped in placement repair.
 - A merge stall is possible when a source's watermark lags by more than its own LATE_TIMEOUT, which
   the interface rules out but the design does not guard (known issues).
-- Two listed tests fail on the present RTL against the interface: a calibration claimed at a spill
-  start that switches CALIB_OFFSET loses its pre-pulse, and the statistics epochs miscount references
-  that lead `now` at a spill end (known issues).
+- A listed test fails on the present RTL against the interface: the statistics epochs miscount
+  references that lead `now` at a spill end (`top flush_bank_ahead`, known issues).
 - A late period ended by a run start loses the discard counts still on their way to the counters
   (`top late_discard_run_start_burst`, known issues).
 
 The known issues below include missed targets, open verification work and these faults. Apart
-from the statistics counts of the second, none of them is a known data corruption.
+from the statistics counts of the first, none of them is a known data corruption.
 
 ## Running the checks
 
@@ -193,9 +192,6 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   `doc/design/link_rx.rst`. The zero late figure of each shape is a listed test of its own
   (`top bursts_late`, `top bursts_equal_late`), and `top bursts` and `top bursts_equal` make every
   other check of the same runs, with the late outcomes checked against the model.
-- A calibration claimed in the cycle of a spill start that applies a new CALIB_OFFSET takes its slot
-  with the old offset and its pulse time with the new one. With 0 raised to 1000 the pre-pulse never
-  comes (`top calib_offset_switch`).
 - The statistics epochs take every reference that has passed the condition stage at a spill end as
   older than the spill end. A reference may lead `now` by up to 64 cycles, so with the source clocks
   ahead the references from the spill end on that were decided before it, their later outcomes and
