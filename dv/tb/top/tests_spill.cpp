@@ -1175,6 +1175,25 @@ Settings epoch_traffic_start(Bench& bench, uint32_t latency, bool prescaled) {
   return set;
 }
 
+// Both links restart their scripts at now plus lead, as after a run start.
+void resync_sources(Bench& bench, uint64_t lead) {
+  for (int s = 0; s < 2; ++s) {
+    bench.phy_now[s] = (bench.now + lead) & kCoarseMask;
+    bench.phy[s]->resync();
+  }
+}
+
+// Traffic of the new run, then the check of the run that the run start ended.
+const Run& check_ended_run(Bench& bench, double rate) {
+  bench.set_rate(rate);
+  bench.run(3000);
+
+  bench.drain();
+  bench.check_before_runs();
+  bench.check_run(0, false, true);
+  return bench.runs_[0];
+}
+
 // The run start comes after a spill end whose bank still waits for the spill's reservations. The run start
 // replaces that bank and ends its collection, so the flushes of the spill's candidates are lost, and the
 // bank it latches takes the references after the spill end with the flushes of their candidates.
@@ -1213,17 +1232,8 @@ void test_flush_bank_epoch(Bench& bench) {
   flags.read_while_ready();
   expect_overwrite(bench, "bank latched at the run start read", flags);
   bench.capture_bank(0);
-  for (int s = 0; s < 2; ++s) {
-    bench.phy_now[s] = bench.now;
-    bench.phy[s]->resync();
-  }
-  bench.set_rate(kEpochRate);
-  bench.run(3000);
-
-  bench.drain();
-  bench.check_before_runs();
-  bench.check_run(0, false, true);
-  const Run& ended = bench.runs_[0];
+  resync_sources(bench, 0);
+  const Run& ended = check_ended_run(bench, kEpochRate);
   const size_t last = ended.epochs.count() - 1;
   const CounterImage image = epoch_image(bench, last, 0);
   uint64_t lost = 0;
@@ -1259,10 +1269,7 @@ void test_flush_bank_ahead(Bench& bench) {
   constexpr uint64_t kAhead = 52;
   constexpr double kAheadRate = 0.2;
   Settings set = epoch_traffic_start(bench, 9600, false);
-  for (int s = 0; s < 2; ++s) {
-    bench.phy_now[s] = (bench.now + kAhead) & kCoarseMask;
-    bench.phy[s]->resync();
-  }
+  resync_sources(bench, kAhead);
   bench.stimulus += ", both source clocks " + std::to_string(kAhead) +
                     " cycles ahead of now, spill start, 2000 cycles at 20 % a cycle, spill stop, 500 more cycles, " +
                     std::to_string(kEpochQuiet) + " quiet cycles and a run start to a new preset";
@@ -1280,17 +1287,8 @@ void test_flush_bank_ahead(Bench& bench) {
   bench.run_start(set.preset);
   const std::map<uint32_t, uint32_t> bank = read_counters(bench, kBankOffset);
   bench.capture_bank(0);
-  for (int s = 0; s < 2; ++s) {
-    bench.phy_now[s] = (bench.now + kAhead) & kCoarseMask;
-    bench.phy[s]->resync();
-  }
-  bench.set_rate(kAheadRate);
-  bench.run(3000);
-
-  bench.drain();
-  bench.check_before_runs();
-  bench.check_run(0, false, true);
-  const Run& ended = bench.runs_[0];
+  resync_sources(bench, kAhead);
+  const Run& ended = check_ended_run(bench, kAheadRate);
   const size_t last = ended.epochs.count() - 1;
   const uint64_t spill_end_time = ended.epochs.end_time(last - 1);
   const uint64_t spill_end_cycle = ended.epochs.end_cycle(last - 1);
