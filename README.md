@@ -71,24 +71,27 @@ notes in `doc/verification.rst`, and software sees the block through `sw/sgt_reg
 
 ## Release status
 
-This is not yet release 1.0. Both builds pass `make synth`, and the two-source gate-level top
-test and the reset check from X pass on the present RTL (`make gate_top`). Still open:
+This is not yet release 1.0. Both builds passed `make synth`, and the two-source gate-level top
+test and the reset check from X passed (`make gate_top`), on the RTL of commit 5db6d5a. The review
+repairs that followed (`sgt_ctrl`, `sgt_link_tx`, `sgt_stats`, `sgt_merge_window`,
+`sgt_sched_special` and `sgt_special`) have not been synthesized as whole builds. Still open:
 
-- `make pnr` does not pass. The repairs of the present RTL changed the shared package `sgt_pkg`, so
-  every layout row has a new hash, and eleven of the 26 unit rows have passed at the hash of the
-  present tree (known issues).
+- `make pnr` does not pass. Ten of the 26 unit rows have passed at the hash of the present tree,
+  and the other rows have passed only at earlier hashes (known issues).
 - The placed whole build fails setup (`make place_top SYNTH_BUILD=local`, -11.455 ns at the slow
-  corner on the present RTL, without setup repair), its setup repair has not ended, and the Central
-  placement did not end and was stopped in placement repair.
+  corner on the RTL of 5db6d5a, without setup repair), its setup repair has not ended, and the
+  Central placement did not end and was stopped in placement repair.
 - A merge stall is possible when a source's watermark lags by more than its own LATE_TIMEOUT, which
   the interface rules out but the design does not guard (known issues).
 - A listed test fails on the present RTL against the interface: the statistics epochs miscount
   references that lead `now` at a spill end (`top flush_bank_ahead`, known issues).
 - A late period ended by a run start loses the discard counts still on their way to the counters
   (`top late_discard_run_start_burst`, known issues).
+- The design review of every unit found timing risks and review items that are not yet acted on
+  (known issues).
 
 The known issues below include missed targets, open verification work and these faults. Apart
-from the statistics counts of the first, none of them is a known data corruption.
+from the statistics counts of the first fault, none of them is a known data corruption.
 
 ## Running the checks
 
@@ -164,16 +167,16 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Line coverage of `rtl/*.sv` | >= 90% | 99.7% (3,256 of 3,265) | `make coverage` |
 | Branch coverage of `rtl/*.sv` | >= 90% | 97.7% (2,329 of 2,385) | `make coverage` |
 | Test-plan cover points, every cover property of the checkers | all hit | 60 of 60 | `make coverage` |
-| Central build size after synthesis, before the area work and now (twelfth synthesis, of the present RTL) | | 2,242,438 cells, 32.18 mm2 before; 1,333,401 cells (154,619 buffers), 24.40 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
+| Central build size after synthesis, before the area work and now (twelfth synthesis, of the RTL of 5db6d5a) | | 2,242,438 cells, 32.18 mm2 before; 1,333,401 cells (154,619 buffers), 24.40 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
 | Central build timed as mapped before placement, ideal clock, no wire load, twelfth synthesis | slow and fast setup at least 0; hold printed | setup +2.741 ns slow (the SRAM read paths; +3.028 ns on logic paths, from the merge windows' cutoff into the reference queue), +7.074 fast; hold -0.927 slow (3,084 endpoints) and -0.472 fast (68,594) before the clock tree | `make synth` |
 | Local build timed the same way, ninth synthesis | slow and fast setup at least 0; hold printed | setup +3.168 ns slow, +7.249 fast; hold -0.927 slow (1,168 endpoints) and -0.472 fast (33,554) before the clock tree | `make synth SYNTH_BUILD=local` |
 | Unit sizes, mapped alone, before and after the area work (cells with ABC's buffers) | | `sgt_coinc` at 16 sources 203,583 (one source 17,151 before, 7,096 after), `sgt_horizon` 114,431 before, 44,170 after, `sgt_merge_window` 22,236 before, 20,993 after, 15,016 with the registered entry cutoff, `sgt_skew_fifo` 16,909, `sgt_stats` 560,772 before, 438,316 after (before the bank increment), `sgt_stats_counter` 479 before, 546 after (767 with the flush port), `sgt_stats_conditions` 37,845 before, 44,054 after with four conditions, 20,475 as a group of two (20,149 before the flush step of open counts, 19,590 before the flush port), `sgt_stats` with eight groups of two 516,872 (before the flush port) | `make unit_sta UNIT=<module>` |
 | Local build size after synthesis, ninth synthesis | | 609,284 cells (65,458 buffers), 10.21 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
-| Local build placed by the flow (floorplan, macros and power grid, global placement, placement repair, detailed placement), timed with placement parasitics and an ideal clock, present RTL | slow and fast setup at least 0; hold printed | setup -11.455 ns slow (37,804 endpoints) and +1.288 ns fast, known issue; hold -0.843 slow and -0.439 fast before the clock tree; 616,636 cells | `make place_top SYNTH_BUILD=local` |
+| Local build placed by the flow (floorplan, macros and power grid, global placement, placement repair, detailed placement), timed with placement parasitics and an ideal clock, RTL of 5db6d5a | slow and fast setup at least 0; hold printed | setup -11.455 ns slow (37,804 endpoints) and +1.288 ns fast, known issue; hold -0.843 slow and -0.439 fast before the clock tree; 616,636 cells | `make place_top SYNTH_BUILD=local` |
 | Central build placed and timed the same way | slow and fast setup at least 0; hold printed | not ended: floorplan, macro placement and global placement passed, placement repair still running after 66 minutes at 8.3 GB when stopped (known issue) | `make place_top` |
-| Worst setup slack of each changed unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | `sgt_merge_window` +3.461, `sgt_merge` +3.362 (two sources, 89,718 cells) and +3.584 (one source, 32,254 cells), and `sgt_special` +2.43 (from `cfg_spill_period_i`), after the readiness, discard count and special repairs of the present RTL; earlier: `sgt_merge` +1.239 (16 sources, before the registered entry cutoff and boundary compares), +3.289 (two sources) and +3.299 (one source), `sgt_merge_window` +3.393, `sgt_stats` +2.612 (eight condition groups, before the flush port) and +3.930 (two sources without condition and special groups), `sgt_stats_conditions` +4.493 (two conditions, from the open count port; +4.980 before the flush step of open counts), `sgt_record_assembler` +4.836 (eight sources, from `run_start_i`; +4.919 before the capture port change), `sgt_throttle` +3.877, `sgt_throttle_emu` +3.992 (before the registered release check), `sgt_coinc` +4.841, `sgt_horizon` +4.964, `sgt_link_rx` +5.181 | `make unit_sta UNIT=<module>` |
+| Worst setup slack of each changed unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | `sgt_merge_window` +3.461, `sgt_merge` +3.362 (two sources, 89,718 cells) and +3.584 (one source, 32,254 cells), and `sgt_special` +2.43 (from `cfg_spill_period_i`), after the readiness, discard count and special repairs of the RTL of 5db6d5a; earlier: `sgt_merge` +1.239 (16 sources, before the registered entry cutoff and boundary compares), +3.289 (two sources) and +3.299 (one source), `sgt_merge_window` +3.393, `sgt_stats` +2.612 (eight condition groups, before the flush port) and +3.930 (two sources without condition and special groups), `sgt_stats_conditions` +4.493 (two conditions, from the open count port; +4.980 before the flush step of open counts), `sgt_record_assembler` +4.836 (eight sources, from `run_start_i`; +4.919 before the capture port change), `sgt_throttle` +3.877, `sgt_throttle_emu` +3.992 (before the registered release check), `sgt_coinc` +4.841, `sgt_horizon` +4.964, `sgt_link_rx` +5.181 | `make unit_sta UNIT=<module>` |
 | Layout of the 26 unit rows of `syn/pnr_units.txt` (three more rows are taken as their parts, and six rows are reduced, see the known issues): every net routed, router DRC, setup and hold slack at the slow and fast corners | every row passes at the hash of the released RTL | Eleven rows passed at the hash of the present tree (`sgt_dist`, `sgt_special`, `sgt_link_rx`, `sgt_link_tx_track`, `sgt_sched`, `sgt_coinc_compare`, `sgt_horizon`, `sgt_stats`, `sgt_merge_window`, `sgt_cond` and `sgt_stats_sources`), with every net routed, no router DRC and no negative slack; the other rows have passed only at earlier hashes (known issue); the cells, slacks, wall time and hash of each are in `doc/design/layout.rst` | `make pnr PNR_UNITS=<unit>` |
-| Two-source Central netlist of the present RTL (`sgt_central` with NUM_SOURCES = 2, 491,525 cells, 14 SRAM macros): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
+| Two-source Central netlist of the RTL of 5db6d5a (`sgt_central` with NUM_SOURCES = 2, 491,525 cells, 14 SRAM macros): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
 | Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the two-source Central build | `bash syn/gate_sim.sh <unit>` |
 | Planted faults in the check (55 rows) | every row killed, at most 2 waived | 53 killed, 2 waived (m07, m38) in the clean-clone check of this RTL | `make check` (`make mutants`) |
 | Check time in a clean clone on an idle machine with 8 cores and an empty HOME, lint, elab and test, and the whole check | about 10 and 30 minutes | lint 37 s, elab 48 s, test 473 s (benches built in 195 s), formal 700 s, planted faults 966 s, whole check 975 s on an earlier tree on an idle machine; the clean-clone check of this tree (the commit before the last document changes) with `JOBS=5 MUTANT_JOBS=2`, beside four layout flows and the placement of the Local build at a load of about 20, took 5,929 s (lint 148 s, elab 187 s, test 3,864 s, formal 2,089 s, planted faults 5,929 s) and gave 385 passed, 0 failed, with 213 tests passed and 2 known issues | `make check` (`build/check.log`) |
@@ -229,14 +232,14 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   flushed triggers at run start, add that count on a port of their own (767 cells alone, about 310
   more each). The condition counters sit in eight groups of two conditions, 20,149 cells each
   (`make unit_sta UNIT=sgt_stats_conditions`), so that each group can be laid out alone.
-- The placed whole build misses timing. `make place_top SYNTH_BUILD=local` on the present RTL gives
+- The placed whole build misses timing. `make place_top SYNTH_BUILD=local` on the RTL of 5db6d5a gives
   -11.455 ns of setup slack at the slow corner on 37,804 endpoints (+1.288 ns at the fast corner),
   on paths from the source FIFOs' queue counts into the merge windows' cutoffs, from the merge
   frontier into the reference queue and the FIFO heads, from the registered register address into
   the prescale and LATE_TIMEOUT settings, and from the registered run start into the condition counter
   banks (`doc/design/layout.rst`, Placed whole build). Placement ran without timing-driven mode and
   without setup repair. The flow's setup repair after placement (`PLACE_REPAIR=1`) has not ended in
-  either of its two runs (stopped after 107 minutes on the present RTL without a progress report, and
+  either of its two runs (stopped after 107 minutes on the RTL of 5db6d5a without a progress report, and
   after 38 minutes before), so -11.455 ns is the best figure of the placed build. The Central build has no placed figure: its placement repair was still running after 66
   minutes when the work stopped, after 23 minutes of synthesis, 10 of floorplan and 48 of global
   placement beside other flows. The RTL stages that these families need (the window cutoff from
@@ -348,5 +351,30 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   chip time and no register preloads a counter.
 - Specials may go out once RUN and TRIGGER_ENABLE are set, before the first run start, as the
   specification allows.
+- A design review read every RTL unit against the interface. Its faults are repaired or listed
+  above. These timing risks were found by reading and have not been timed on the present RTL:
+  - The register decode of `sgt_ctrl` feeds the apply strobes of about 4,100 setting flops in one
+    cycle (also a family of the placed whole build).
+  - The merge's start decision drives about 4,000 flop enables and selects at sixteen sources, after
+    47-bit compares, and `sgt_merge` is laid out at one source only.
+  - The FIFO grant of the record assembler makes a round trip through sixteen FIFOs into the enable
+    of its 398-bit work register, and the assembler is laid out at eight sources only.
+  - The admission decision comes ahead of an add, a mux and a 14-bit subtract in
+    `sgt_record_capture`, and ahead of six 12-bit adders in `sgt_sched_flush`.
+  - The calibration proximity check is a subtract and two compares inside the admission cycle, and
+    the claim's new gap bound adds a 17-bit compare and a mux ahead of its 40-bit add.
+- Review items of the same reading that are not yet acted on: the dead `spare` bit of
+  `candidate_t`, the receiver's watermark bypass (it changes no result for ARRIVAL_WINDOW of 3 or
+  more, and its comment gives a FIFO latency the FIFO does not have), field slices written in both
+  `sgt_ctrl` and `sgt_ctrl_decision`, one sum formed twice in `sgt_record_output`, pointer widths
+  given as literals beside their depths, wide registers loaded every cycle without an enable (the
+  record buffer's output stage, the outbound link's bound stages, the merge's settings copies, the
+  emulator lead registers) and abbreviated names (`cur_`, `wreg_`, `rt_`). Each changes the RTL of
+  units already laid out.
+- Verification gaps found by the same review: no bench models the four-beat record of a copy that a
+  run start cut, so that form and its buffer space are not checked at the ports; the special
+  generator's checker is bound in its own bench only; the model's calibration claim does not take a
+  strobe of the ended run into account (no test puts a run start between the two); and `top
+  calib_offset_switch` accepts a pre-pulse under either offset.
 - The planted-fault builds of `make check` compile eight top benches at once, and the check used
   about 17 GB of memory at its peak. A machine with less than 24 GB needs a smaller `MUTANT_JOBS`.
