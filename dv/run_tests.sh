@@ -24,8 +24,11 @@ if command -v ccache >/dev/null 2>&1; then
   export CCACHE_NOHASHDIR=1
 fi
 
+# A line of the list names a bench and a test, and a third field seed=N limits it to that seed.
 is_known() {
-  grep -qE "^$1[[:space:]]+$2[[:space:]]" "$root/$known" 2>/dev/null
+  awk -v bench="$1" -v test="$2" -v seed="seed=$3" \
+    '$1 == bench && $2 == test && ($3 !~ /^seed=/ || $3 == seed) { found = 1 } END { exit !found }' \
+    "$root/$known" 2>/dev/null
 }
 
 # Name of a line's run: the test, with its arguments joined on when it has any, so that the shards of
@@ -54,12 +57,12 @@ run_one() {
   fi
   elapsed=$(($(date +%s) - start))
   if [ $rc -eq 0 ] && grep -q "^PASS" "$log"; then
-    if is_known "$bench" "$test"; then
+    if is_known "$bench" "$test" "$seed"; then
       line="PASS $bench $shown (listed known issue now passes, remove its line)"
     else
       line="PASS $bench $shown"
     fi
-  elif is_known "$bench" "$test"; then
+  elif is_known "$bench" "$test" "$seed"; then
     line="KNOWN $bench $shown (listed known issue, rc=$rc)"
   else
     [ $rc -eq 124 ] && rc="124, time-out after $limit s"

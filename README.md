@@ -351,6 +351,17 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   chip time and no register preloads a counter.
 - Specials may go out once RUN and TRIGGER_ENABLE are set, before the first run start, as the
   specification allows.
+- Exactly eight primitives of a source in a window, all in the frame that covers the reference, set
+  the truncated bit although the start comes after the earliest start that frame allows (`top
+  bursts_accept_all` seed 4, record 632 with truncated mask 0x1000 for source 12, known issue). The
+  case was found by a run at a seed outside the earlier list and is not yet traced in the merge
+  window.
+- At two more seeds of `top bursts_equal` the bench, not the design, is at fault (known issues).
+  At seed 2 the merge start checker's bound of 32 cycles after the earliest start, which the
+  interface does not derive for all traffic, is exceeded by one cycle with no stall cycle between.
+  At seed 6 the bench expects a strobe for a candidate that the capture queue may have refused,
+  because outside the tests that follow the record copies it takes a queue that may be full as one
+  that fits, where the records' lost causes would decide it.
 - A design review read every RTL unit against the interface. Its faults are repaired or listed
   above. These timing risks were found by reading and have not been timed on the present RTL:
   - The register decode of `sgt_ctrl` feeds the apply strobes of about 4,100 setting flops in one
