@@ -160,27 +160,27 @@ Results
 
 The figures below were measured with ``make pnr`` (``syn/pnr.sh``). Cells are the placed instances
 without fill and decap cells. The slacks are the worst setup and hold slacks after detailed routing
-and extraction. The first nine rows ran with two flows of two threads on a machine whose load stood
-at about 25 on 8 cores, so their wall times are long. The rows from ``sgt_horizon`` on ran with
-``NUM_CORES=4 bash syn/pnr.sh --one <unit>``, two flows at a time, with a load of about 10.
+and extraction. The wall time is that of the run that gave the row. The rows of earlier hashes ran
+two to four flows at a time with a load of 10 to 25 on 8 cores, and the rows of the present tree as
+given below the table.
 
 ====================  ======  ===============  ======  ==========  ===============  ===============  =======  ============
 Unit                  Cells   Core (um)        Routed  Router DRC  Setup slow/fast  Hold slow/fast   Wall     Hash
 ====================  ======  ===============  ======  ==========  ===============  ===============  =======  ============
 sgt_dist              144     99.8 x 94.5      yes     0           7.157 / 7.807    0.253 / 0.232    4 min    99fc014e05a2
-sgt_special           5,095   352.3 x 347.8    yes     0           1.559 / 5.608    0.255 / 0.161    11 min   b122fb0781b4
+sgt_special           5,272   359.5 x 355.3    yes     0           0.848 / 5.349    0.241 / 0.173    23 min   9d30531c49d9
 sgt_link_rx           7,929   453.1 x 449.8    yes     0           2.726 / 5.500    0.268 / 0.155    26 min   44716fd9aa72
-sgt_record_output     10,650  529.0 x 525.4    yes     0           2.439 / 5.261    0.374 / 0.136    59 min   88bf4ed6359d
-sgt_ctrl_rt           6,382   447.4 x 442.3    yes     0           2.263 / 4.665    0.329 / 0.241    84 min   729a8cc41470
-sgt_record_buffer     5,781   1699.7 x 1697.2  yes     0           0.406 / 4.412    0.833 / 0.245    47 min   021936eeb04f
+sgt_record_output     10,650  529.0 x 525.4    yes     0           2.439 / 5.261    0.374 / 0.136    34 min   52d2ce3581a6
+sgt_ctrl_rt           6,382   447.4 x 442.3    yes     0           2.263 / 4.665    0.329 / 0.241    32 min   0c15407b29c1
+sgt_record_buffer     6,005   1699.7 x 1697.2  yes     0           0.201 / 4.117    0.867 / 0.216    22 min   be411c6c46a3
 sgt_link_tx_track     3,184   295.7 x 291.1    yes     0           4.991 / 6.928    0.245 / 0.202    11 min   c0950f45cf56
 sgt_coinc_compare     5,842   352.8 x 347.8    yes     0           1.090 / 4.178    1.076 / 0.919    27 min   3e92bae04d21
-sgt_record_capture    25,542  816.5 x 812.7    yes     0           1.432 / 5.496    0.653 / 0.170    95 min   cb790a8feb2c
+sgt_record_capture    25,542  816.5 x 812.7    yes     0           1.432 / 5.496    0.653 / 0.170    96 min   5c7469348e3a
 sgt_horizon           16,309  662.9 x 657.7    yes     0           1.839 / 5.324    0.451 / 0.146    60 min   47c353f4ea54
 sgt_stats_conditions  23,454  806.4 x 801.4    yes     0           0.949 / 4.138    0.453 / 0.173    167 min  e82da9baca95
 sgt_cond              19,374  808.8 x 805.1    yes     0           1.920 / 5.811    0.547 / 0.173    126 min  d1075921cdac
 sgt_coinc             16,190  599.5 x 593.5    yes     0           1.334 / 5.531    0.198 / 0.198    54 min   554a576672c8
-sgt_skew_fifo         24,221  1319.5 x 1315.4  yes     0           0.817 / 4.541    0.405 / 0.073    139 min  97d4c8590d9d
+sgt_skew_fifo         24,221  1319.5 x 1315.4  yes     0           0.817 / 4.541    0.405 / 0.073    140 min  24e171a2dc44
 sgt_stats_sources     25,468  830.9 x 827.8    yes     0           0.662 / 4.027    0.490 / 0.133    111 min  b6abe8274d30
 sgt_sched             25,168  1605.1 x 1602.7  yes     0           0.601 / 4.184    0.631 / 0.131    82 min   f0b80711c9b2
 sgt_stats             29,356  881.8 x 877.0    yes     0           0.357 / 4.349    0.647 / 0.131    111 min  6a5d5b737783
@@ -188,7 +188,7 @@ sgt_ctrl              38,430  1120.8 x 1115.1  yes     0           0.675 / 4.749
 sgt_throttle          28,464  969.6 x 963.9    yes     0           0.727 / 5.285    0.469 / 0.156    70 min   a3a4a43f81fa
 sgt_merge_window      18,927  687.8 x 684.2    yes     0           0.173 / 3.998    0.462 / 0.149    115 min  e8b16782c7ad
 sgt_stats_specials    35,128  1009.0 x 1005.5  yes     0           0.009 / 3.732    0.659 / 0.165    76 min   0073e202898e
-sgt_record_assembler  21,609  706.1 x 703.1    yes     0           0.463 / 4.815    0.490 / 0.165    155 min  4cf0577c2f6e
+sgt_record_assembler  21,609  706.1 x 703.1    yes     0           0.463 / 4.815    0.490 / 0.165    169 min  5ae1d66854e3
 sgt_record_log        39,248  1051.7 x 1047.1  yes     0           0.403 / 3.975    0.531 / 0.124    77 min   0877aeec874f
 sgt_link_tx           38,063  1014.2 x 1009.3  yes     0           1.641 / 5.649    0.494 / 0.135    80 min   65150b3005fc
 sgt_merge_pins        34,744  1066.6 x 1062.2  yes     0           1.448 / 5.445    0.705 / 0.194    49 min   f958ce5eb41a
@@ -288,22 +288,23 @@ spill end time into a global counter (2.586 ns). ``sgt_stats_sources`` passes ag
 figures of its earlier layout, and its worst register path runs into a source counter (3.435 ns).
 
 The Hash column gives the row's hash (Method) in the tree it was laid out from. The repairs of the
-present RTL (the special generator's choke levels, the statistics classing, the rejoin rule and the
-merge window's completeness and discard count) changed ``sgt_pkg``, which every row reads, so no
-earlier layout has the hash of the present tree. The rows laid out on the present tree are
-``sgt_dist``, ``sgt_special``, ``sgt_link_rx``, ``sgt_link_tx_track``, ``sgt_sched``,
-``sgt_coinc_compare``, ``sgt_horizon``, ``sgt_stats``, ``sgt_merge_window``, ``sgt_cond`` and
-``sgt_stats_sources``. They ran
-with ``NUM_CORES=2`` or ``3 bash syn/pnr.sh --one <unit>``, three or four at a time beside synthesis,
-placement of the Local build and the clean-clone check, with the load at 10 to 20 on 8 cores, which
-is why their wall times are long. ``sgt_horizon`` without the frontier compare of its rejoin has
-16,309 placed cells against 20,668 before and 1.839 ns of slow setup slack against 0.965 ns.
-``sgt_merge_window`` with the drained watermark and the bounded discard count passes with 0.173 ns
-(0.268 ns before) and ``sgt_stats`` with the outcome classes with 0.357 ns (0.557 ns before).
-``sgt_cond`` and ``sgt_stats_sources`` give the figures of their earlier layouts.
-``sgt_special`` now has 1.559 ns of slow setup slack against 1.176 ns before, on its path from
-``cfg_spill_period_i`` into the spill position counter. ``sgt_ctrl`` was laid out again at the hash of
-the tree before the repairs (0946723bca56) and passed with 0.675 ns of slow setup slack.
+special generator's choke levels, the statistics classing, the rejoin rule and the merge window's
+completeness and discard count changed ``sgt_pkg``, which every row reads, so no layout before them
+has the hash of the present tree. The review repairs that followed changed ``sgt_ctrl``,
+``sgt_link_tx``, ``sgt_stats``, ``sgt_merge_window`` (and with it ``sgt_merge``), ``sgt_sched_special``
+(a part of ``sgt_sched``) and ``sgt_special``. The rows that have passed at the hash of the present tree
+are ``sgt_dist``, ``sgt_special``, ``sgt_link_rx``, ``sgt_link_tx_track``, ``sgt_cond``,
+``sgt_ctrl_rt``, ``sgt_record_output``, ``sgt_skew_fifo``, ``sgt_record_capture``,
+``sgt_record_assembler``, ``sgt_coinc_compare``, ``sgt_stats_sources``, ``sgt_horizon`` and
+``sgt_record_buffer``. They ran with ``NUM_CORES=2`` or ``3 bash syn/pnr.sh --one <unit>``, three to five
+at a time beside other builds and the clean-clone check, with the load at 10 to 25 on 8 cores, which
+is why their wall times are long. ``sgt_special`` with the claimed CALIB_OFFSET copy has 0.848 ns of
+slow setup slack (1.559 ns before). ``sgt_record_buffer`` passes with 0.201 ns (0.406 ns at its earlier
+hash). ``sgt_horizon`` without the frontier compare of its rejoin has 16,309 placed cells against
+20,668 before and 1.839 ns of slow setup slack against 0.965 ns. The other rows of the present tree
+give the figures of their earlier layouts or close to them. ``sgt_sched``, ``sgt_stats`` and
+``sgt_merge_window`` passed at the hash before the review repairs (0.601, 0.357 and 0.173 ns), and
+``sgt_ctrl`` at the hash of the tree before the package change (0946723bca56, 0.675 ns).
 
 Every setting flop of ``sgt_ctrl_rt`` keeps its value through a gate from its own output back to
 its input. With an ideal clock at the fast corner that loop has a hold slack of -0.024 ns, because
