@@ -177,7 +177,7 @@ sgt_link_tx_track     3,184   295.7 x 291.1    yes     0           4.991 / 6.928
 sgt_coinc_compare     5,842   352.8 x 347.8    yes     0           1.090 / 4.178    1.076 / 0.919    27 min   3e92bae04d21
 sgt_record_capture    25,542  816.5 x 812.7    yes     0           1.432 / 5.496    0.653 / 0.170    96 min   5c7469348e3a
 sgt_horizon           16,309  662.9 x 657.7    yes     0           1.839 / 5.324    0.451 / 0.146    60 min   47c353f4ea54
-sgt_stats_conditions  23,454  806.4 x 801.4    yes     0           0.949 / 4.138    0.453 / 0.173    167 min  e82da9baca95
+sgt_stats_conditions  23,474  803.0 x 797.6    yes     0           0.616 / 4.010    0.434 / 0.130    184 min  4ec0ec5babc3
 sgt_cond              19,374  808.8 x 805.1    yes     0           1.920 / 5.811    0.547 / 0.173    126 min  d1075921cdac
 sgt_coinc             16,190  599.5 x 593.5    yes     0           1.334 / 5.531    0.198 / 0.198    178 min  fa874fe1e716
 sgt_skew_fifo         24,221  1319.5 x 1315.4  yes     0           0.817 / 4.541    0.405 / 0.073    140 min  24e171a2dc44
@@ -296,7 +296,7 @@ has the hash of the present tree. The review repairs that followed changed ``sgt
 are ``sgt_dist``, ``sgt_special``, ``sgt_link_rx``, ``sgt_link_tx_track``, ``sgt_cond``,
 ``sgt_ctrl_rt``, ``sgt_record_output``, ``sgt_skew_fifo``, ``sgt_record_capture``,
 ``sgt_record_assembler``, ``sgt_coinc_compare``, ``sgt_stats_sources``, ``sgt_horizon``,
-``sgt_record_buffer`` and ``sgt_coinc``. They ran with ``NUM_CORES=2`` or ``3 bash syn/pnr.sh --one <unit>``, three to five
+``sgt_record_buffer``, ``sgt_coinc`` and ``sgt_stats_conditions``. They ran with ``NUM_CORES=2`` or ``3 bash syn/pnr.sh --one <unit>``, three to five
 at a time beside other builds and the clean-clone check, with the load at 10 to 25 on 8 cores, which
 is why their wall times are long. ``sgt_special`` with the claimed CALIB_OFFSET copy has 0.848 ns of
 slow setup slack (1.559 ns before). ``sgt_record_buffer`` passes with 0.201 ns (0.406 ns at its earlier
