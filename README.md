@@ -253,11 +253,11 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   of the 26 unit rows have passed at the hash of the present tree (`sgt_dist`, `sgt_special`,
   `sgt_link_rx`, `sgt_link_tx_track`, `sgt_cond`, `sgt_ctrl_rt`, `sgt_record_output`,
   `sgt_skew_fifo`, `sgt_record_capture`, `sgt_record_assembler`, `sgt_coinc_compare`,
-  `sgt_stats_sources`, `sgt_horizon`, `sgt_record_buffer`, `sgt_coinc` and `sgt_stats_conditions`), with every net routed,
-  no router DRC and no negative slack at either corner. The other rows (`sgt_link_tx`,
-  `sgt_throttle`, `sgt_sched`, `sgt_merge_pins`, `sgt_merge_window`, `sgt_record_log`,
-  `sgt_stats_conditions`, `sgt_stats_specials`, `sgt_merge`, `sgt_ctrl` and `sgt_stats`) have passed only at
-  earlier hashes, whose figures the Results table of the layout notes keeps, and count as not run.
+  `sgt_stats_sources`, `sgt_horizon`, `sgt_record_buffer`, `sgt_coinc` and `sgt_stats_conditions`),
+  with every net routed, no router DRC and no negative slack at either corner. The other rows
+  (`sgt_link_tx`, `sgt_throttle`, `sgt_sched`, `sgt_merge_pins`, `sgt_merge_window`,
+  `sgt_record_log`, `sgt_stats_specials`, `sgt_merge`, `sgt_ctrl` and `sgt_stats`) have passed only
+  at earlier hashes, whose figures the Results table of the layout notes keeps, and count as not run.
   The macro units pass since repair keeps a 0.4 ns hold reserve at the SRAM clock pins through the
   clock tree and global route steps (`syn/pnr_hold.tcl`).
 - A source that keeps sending frames whose watermark lags `now` by more than its own LATE_TIMEOUT
