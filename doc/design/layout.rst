@@ -301,8 +301,9 @@ at a time beside other builds and the clean-clone check, with the load at 10 to 
 is why their wall times are long. ``sgt_special`` with the claimed CALIB_OFFSET copy has 0.848 ns of
 slow setup slack (1.559 ns before). ``sgt_record_buffer`` passes with 0.201 ns (0.406 ns at its earlier
 hash). ``sgt_horizon`` without the frontier compare of its rejoin has 16,309 placed cells against
-20,668 before and 1.839 ns of slow setup slack against 0.965 ns. The other rows of the present tree
-give the figures of their earlier layouts or close to them. ``sgt_sched``, ``sgt_stats`` and
+20,668 before and 1.839 ns of slow setup slack against 0.965 ns. ``sgt_stats_conditions`` passes with 0.616 ns
+(0.949 ns at its earlier hash), after an antenna repair and a second detailed route. The other rows of
+the present tree give the figures of their earlier layouts or close to them. ``sgt_sched``, ``sgt_stats`` and
 ``sgt_merge_window`` passed at the hash before the review repairs (0.601, 0.357 and 0.173 ns), and
 ``sgt_ctrl`` at the hash of the tree before the package change (0946723bca56, 0.675 ns).
 
