@@ -163,9 +163,9 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Statistics reads at random cycles with random L, SPACING, prescales, choke and error toggling, spills, short spills that replace banks not yet ready, and run starts by command and input | every live and bank read as the model, STATUS[3] and STATUS[4] as the model, the identity in every bank read while ready and every drained live read | as the model at seeds 1 to 4 (19,280 to 28,438 counter reads, 3 to 16 replaced banks) | `make test` (`top stats_random`) |
 | Cycle from which a counter read shows its event, one cycle early and exactly at the rule, for primitives, late declarations, rejoins, references, raw, accepted, spacing deaths at admission, choke deaths at release, strobes, records, a special sent and the bank of a spill end | shown exactly when e <= a - k of the interface | as the interface in all 27 reads | `make test` (`top counter_latency`) |
 | Decision switch of a COMMIT at a spill start while every enabled source is late | STATUS[1] clear at the specified cycle | as specified, references before the boundary skipped | `make test` (`top commit_all_late`, `decision boundary_late*`) |
-| Formal proofs | all pass | 103 of 103 tasks and the 4 invariant group checks pass in 2,089 s in the clean-clone check of this RTL beside four layout flows | `make formal` |
-| Line coverage of `rtl/*.sv` | >= 90% | 99.7% (3,256 of 3,265) | `make coverage` |
-| Branch coverage of `rtl/*.sv` | >= 90% | 97.7% (2,329 of 2,385) | `make coverage` |
+| Formal proofs | all pass | 103 of 103 tasks and the 4 invariant group checks pass in 718 s in the clean-clone check of this RTL | `make formal` |
+| Line coverage of `rtl/*.sv` | >= 90% | 99.8% (3,268 of 3,274) | `make coverage` |
+| Branch coverage of `rtl/*.sv` | >= 90% | 98.0% (2,344 of 2,393) | `make coverage` |
 | Test-plan cover points, every cover property of the checkers | all hit | 60 of 60 | `make coverage` |
 | Central build size after synthesis, before the area work and now (twelfth synthesis, of the RTL of 5db6d5a) | | 2,242,438 cells, 32.18 mm2 before; 1,333,401 cells (154,619 buffers), 24.40 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
 | Central build timed as mapped before placement, ideal clock, no wire load, twelfth synthesis | slow and fast setup at least 0; hold printed | setup +2.741 ns slow (the SRAM read paths; +3.028 ns on logic paths, from the merge windows' cutoff into the reference queue), +7.074 fast; hold -0.927 slow (3,084 endpoints) and -0.472 fast (68,594) before the clock tree | `make synth` |
@@ -179,7 +179,7 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Two-source Central netlist of the RTL of 5db6d5a (`sgt_central` with NUM_SOURCES = 2, 491,525 cells, 14 SRAM macros): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
 | Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the two-source Central build | `bash syn/gate_sim.sh <unit>` |
 | Planted faults in the check (55 rows) | every row killed, at most 2 waived | 53 killed, 2 waived (m07, m38) in the clean-clone check of this RTL | `make check` (`make mutants`) |
-| Check time in a clean clone on an idle machine with 8 cores and an empty HOME, lint, elab and test, and the whole check | about 10 and 30 minutes | lint 37 s, elab 48 s, test 473 s (benches built in 195 s), formal 700 s, planted faults 966 s, whole check 975 s on an earlier tree on an idle machine; the clean-clone check of this tree (the commit before the last document changes) with `JOBS=5 MUTANT_JOBS=2`, beside four layout flows and the placement of the Local build at a load of about 20, took 5,929 s (lint 148 s, elab 187 s, test 3,864 s, formal 2,089 s, planted faults 5,929 s) and gave 385 passed, 0 failed, with 213 tests passed and 2 known issues | `make check` (`build/check.log`) |
+| Check time in a clean clone on an idle machine with 8 cores and an empty HOME, lint, elab and test, and the whole check | about 10 and 30 minutes | lint 54 s, elab 74 s, test 841 s (benches built in 289 s), formal 718 s, planted faults 1,310 s, whole check 1,313 s in the clean-clone check of this RTL (the commit before the last document changes), with an empty HOME and the default job counts, beside one layout flow for its first 20 minutes; it gave 398 passed, 0 failed, with 226 tests passed and 7 known issues | `make check` (`build/check.log`) |
 
 ## Known issues
 
