@@ -87,11 +87,14 @@ repairs that followed (`sgt_ctrl`, `sgt_link_tx`, `sgt_stats`, `sgt_merge_window
   references that lead `now` at a spill end (`top flush_bank_ahead`, known issues).
 - A late period ended by a run start loses the discard counts still on their way to the counters
   (`top late_discard_run_start_burst`, known issues).
+- A record can set the truncated bit of a source with exactly eight primitives in its covering frame
+  where the interface clears it (`top bursts_accept_all` seed 4, known issues).
 - The design review of every unit found timing risks and review items that are not yet acted on
   (known issues).
 
 The known issues below include missed targets, open verification work and these faults. Apart
-from the statistics counts of the first fault, none of them is a known data corruption.
+from the statistics counts of the first two faults and the truncated bit of the third, none of them
+is a known data corruption.
 
 ## Running the checks
 
