@@ -1111,6 +1111,32 @@ SkipBank read_skip_bank(Bench& bench) {
   return bank;
 }
 
+// Banks of the two skip counters, compared bank by bank.
+struct SkipTally {
+  std::string expected;
+  std::string observed;
+  uint64_t mismatches = 0;
+  uint64_t skipped_total = 0;
+
+  void add(const SkipBank& bank, const std::string& where) {
+    skipped_total += bank.skipped;
+    if (bank.skipped == bank.discarded) return;
+    ++mismatches;
+    expected += (expected.empty() ? "" : "; ") + where + "source 0 entries discarded = references skipped = " +
+                std::to_string(bank.skipped);
+    observed += (observed.empty() ? "" : "; ") + where + "entries discarded " + std::to_string(bank.discarded) +
+                ", references skipped " + std::to_string(bank.skipped);
+  }
+
+  void finish(Bench& bench, const std::string& banks) const {
+    bench.figure("references skipped in the banks of the " + banks, static_cast<double>(skipped_total), "> 0");
+    bench.figure("banks whose skipped references and reference-source discards differ",
+                 static_cast<double>(mismatches), "0");
+    if (skipped_total == 0) bench.fail(bench.stimulus, "skipped references in the banks of the " + banks, "none");
+    if (mismatches != 0) bench.fail(bench.stimulus, expected, observed);
+  }
+};
+
 // The entries discarded of the reference source count its skipped references, the same events as 0x1840,
 // by the cycle in which the block skips them. Spill ends come 302 cycles apart, 14 cycles later each time
 // against the 32-cycle frames, so 16 of them fall at every even phase of the skip bursts. Each bank must
@@ -1123,10 +1149,7 @@ void test_skip_count_spill_ends(Bench& bench) {
                     " cycles apart, each bank read once ready";
   bench.run(kSkipSilence + 200);
   const uint64_t base = bench.cycle;
-  std::string expected;
-  std::string observed;
-  uint64_t mismatches = 0;
-  uint64_t skipped_total = 0;
+  SkipTally tally;
   for (uint64_t i = 0; i < kSpillEnds; ++i) {
     const uint64_t stop = base + kSpillSpacing * (i + 1);
     bench.run(stop - 25 - bench.cycle);
@@ -1143,22 +1166,9 @@ void test_skip_count_spill_ends(Bench& bench) {
     std::printf("spill stop pulse in cycle %" PRIu64 ": bank references skipped %u, reference source entries "
                 "discarded %u\n",
                 stop, bank.skipped, bank.discarded);
-    skipped_total += bank.skipped;
-    if (bank.skipped != bank.discarded) {
-      ++mismatches;
-      const std::string where = "bank of the spill stop pulse in cycle " + std::to_string(stop) + ": ";
-      expected += (expected.empty() ? "" : "; ") + where + "source 0 entries discarded = references skipped = " +
-                  std::to_string(bank.skipped);
-      observed += (observed.empty() ? "" : "; ") + where + "entries discarded " + std::to_string(bank.discarded) +
-                  ", references skipped " + std::to_string(bank.skipped);
-    }
+    tally.add(bank, "bank of the spill stop pulse in cycle " + std::to_string(stop) + ": ");
   }
-  bench.figure("references skipped in the banks of the spill ends", static_cast<double>(skipped_total), "> 0");
-  bench.figure("banks whose skipped references and reference-source discards differ", static_cast<double>(mismatches),
-               "0");
-  if (skipped_total == 0)
-    bench.fail(bench.stimulus, "skipped references in the banks of the spill ends", "none");
-  if (mismatches != 0) bench.fail(bench.stimulus, expected, observed);
+  tally.finish(bench, "spill ends");
   bench.pass();
 }
 
@@ -1168,10 +1178,7 @@ void test_skip_count_spill_ends(Bench& bench) {
 void test_skip_count_run_start(Bench& bench) {
   const uint64_t preset = skip_start(bench, 600);
   bench.stimulus += ", in eight runs a run start pulse 8 to 22 cycles after a trailer of source 0";
-  std::string expected;
-  std::string observed;
-  uint64_t mismatches = 0;
-  uint64_t skipped_total = 0;
+  SkipTally tally;
   for (uint64_t round = 0; round < 8; ++round) {
     bench.run(kSkipSilence + 100);
     const uint64_t trailer = next_reference_trailer(bench);
@@ -1182,24 +1189,11 @@ void test_skip_count_run_start(Bench& bench) {
     std::printf("run start pulse in cycle %" PRIu64 ", %" PRIu64 " cycles after a trailer: bank references "
                 "skipped %u, reference source entries discarded %u\n",
                 pulse, pulse - trailer, bank.skipped, bank.discarded);
-    skipped_total += bank.skipped;
-    if (bank.skipped != bank.discarded) {
-      ++mismatches;
-      const std::string where = "bank of the run start pulse in cycle " + std::to_string(pulse) + ", " +
-                                std::to_string(pulse - trailer) + " cycles after a trailer: ";
-      expected += (expected.empty() ? "" : "; ") + where + "source 0 entries discarded = references skipped = " +
-                  std::to_string(bank.skipped);
-      observed += (observed.empty() ? "" : "; ") + where + "entries discarded " + std::to_string(bank.discarded) +
-                  ", references skipped " + std::to_string(bank.skipped);
-    }
+    tally.add(bank, "bank of the run start pulse in cycle " + std::to_string(pulse) + ", " +
+                        std::to_string(pulse - trailer) + " cycles after a trailer: ");
     skip_stream(bench, 600);
   }
-  bench.figure("references skipped in the banks of the run starts", static_cast<double>(skipped_total), "> 0");
-  bench.figure("banks whose skipped references and reference-source discards differ", static_cast<double>(mismatches),
-               "0");
-  if (skipped_total == 0)
-    bench.fail(bench.stimulus, "skipped references in the banks of the run starts", "none");
-  if (mismatches != 0) bench.fail(bench.stimulus, expected, observed);
+  tally.finish(bench, "run starts");
   bench.pass();
 }
 
