@@ -296,8 +296,12 @@ A source must keep its watermark promise while its watermark is invalid, because
 check the order of its times then.
 
 The discard cutoff of a source is the merge frontier minus its half-width, where the half-width is the
-larger of the source's HALF_WIDTH in force and the one in its shadow set. Every entry of a source is
-discarded once it is older than the cutoff, and no reference still to be started can need it then. The
+larger of the source's HALF_WIDTH in force and the one in its shadow set. For a source other than the
+reference source, it is its HALF_WIDTH in force alone from the second cycle after the source is declared
+late to the second cycle after it is no longer late. Every entry of a source is discarded once it is
+older than the cutoff, and no reference still to be started can need it then, except that a reference
+decided under a wider HALF_WIDTH after a switch can lack entries that a late source lost while late. A
+late source therefore never holds a start with entries older than the window of the next reference. The
 counter of entries discarded (0x28 of the source's counters) counts only the discards that lose data of
 a late source, and the reference source's skipped references:
 
@@ -1094,7 +1098,9 @@ the same address plus 0x2000 (0x3000 to 0x3FFF). The addresses 0x2000 to 0x2FFF 
   =====  ==============================================================  ===========================
 
   So an outcome in a spill-end cycle of a reference before that spill end goes to the new bank, and
-  references from the spill end on count in the live set.
+  references from the spill end on count in the live set. A reference whose condition-stage outcome
+  comes in or before a spill-end cycle belongs, with all its outcomes, to the epoch that spill end ends,
+  whatever its T.
 - The bank latched at a spill end collects from its spill-end cycle until the cycle in which it is ready.
   A spill end or a run start that comes before the bank is ready ends its collection in its own cycle, so
   the remaining outcomes of its epoch, flushes included, are lost, and the bank holds the set of the

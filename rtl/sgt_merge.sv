@@ -154,9 +154,16 @@ module sgt_merge
   logic window_next_valid;
   logic window_cutoff_valid_q;
   logic window_cutoff_valid_d;
-  sgt_time_t window_cutoff_q[NUM_SOURCES];  // T - hwmax, or frontier - hwmax without a reference
+  sgt_time_t window_cutoff_q[NUM_SOURCES];  // T - cut width, or frontier - cut width without a reference
   sgt_time_t window_cutoff_next[NUM_SOURCES];
+  sgt_time_t window_cutoff_take[NUM_SOURCES];
+  sgt_time_t window_cutoff_held[NUM_SOURCES];
+  sgt_time_t window_cutoff_free[NUM_SOURCES];
   logic window_cutoff_load;
+  logic [HALF_WIDTH_W-1:0] cut_width_q[NUM_SOURCES];  // half-width of the discard cutoff
+  logic [HALF_WIDTH_W-1:0] cut_width_d[NUM_SOURCES];
+  logic [NUM_SOURCES-1:0] cut_width_change;
+  logic cut_change_q;
   logic [NUM_SOURCES-1:0] window_head_cutoff_valid;
   sgt_time_t window_head_cutoff[NUM_SOURCES];
 
@@ -560,16 +567,46 @@ module sgt_merge
   end
 
   // DISCARD CUTOFF OF THE WINDOWS
+  // The cutoff half-width is hwmax, and the HALF_WIDTH in force alone while a source other than the
+  // reference source is late, so that the entries of a late source older than the next reference's
+  // window leave it and its full window never holds a start. It is registered from the late flag of
+  // the cycle before, and the cutoff is loaded again in the cycle in which it changes.
+  always_comb begin
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      cut_width_d[s] = (horizon_merge_late_i[s] && !window_reference[s]) ? half_width_q[s] :
+          half_width_max_q[s];
+      cut_width_change[s] = (cut_width_d[s] != cut_width_q[s]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        cut_width_q[s] <= '0;
+      end
+      cut_change_q <= 1'b0;
+    end else begin
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        cut_width_q[s] <= cut_width_d[s];
+      end
+      cut_change_q <= |cut_width_change;
+    end
+  end
+
   // The cutoff is selected a cycle early from the next value of the reference valid flag, so that
   // the flag and its fanout to every source stay off the window compares and the FIFO pops behind
-  // them. Without a reference it holds the frontier of the cycle before less hwmax. Each window
-  // loads its own copy from the same next value.
-  assign window_cutoff_load = !ref_valid_d || ref_take || recompute_q;
+  // them. With a reference it is taken from the reference being loaded or the one held, and without
+  // one from the frontier of the cycle before. The three differences are formed from registers and
+  // the take selects among them last. Each window loads its own copy from the same next value.
+  assign window_cutoff_load = !ref_valid_d || ref_take || recompute_q || cut_change_q;
 
   always_comb begin
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      window_cutoff_next[s] = ref_valid_d ? ref_base - TIME_W'(half_width_max_q[s]) :
-          frontier_q - TIME_W'(half_width_max_q[s]);
+      window_cutoff_take[s] = queue_head_stamp - TIME_W'(cut_width_q[s]);
+      window_cutoff_held[s] = ref_stamp_q - TIME_W'(cut_width_q[s]);
+      window_cutoff_free[s] = frontier_q - TIME_W'(cut_width_q[s]);
+      window_cutoff_next[s] = !ref_valid_d ? window_cutoff_free[s] :
+          ref_take ? window_cutoff_take[s] : window_cutoff_held[s];
     end
   end
 

@@ -112,6 +112,7 @@ module sgt_merge_window
   logic                           seen_late;
   logic                           complete;
   logic                           full_in_range;
+  logic                           full_decides;
   logic                           eviction_seen;
 
   logic                           late_prior_q;
@@ -391,7 +392,13 @@ module sgt_merge_window
       next_low_i, evicted_stamp_q
   )) || (evict && oldest_in_range);
 
-  assign ready_o = !enable_i || seen_late || complete || full_in_range;
+  // A full window in range decides the source at once while the watermark is not beyond T + hw.
+  // Once it is, the entry after the window decides whether the source is complete, so a full window
+  // decides only when that entry shows at the head. Otherwise the FIFO is empty or drained beyond
+  // T + hw and the source is complete, or the entry is still on its way to the head.
+  assign full_decides = full_in_range && (!watermark_beyond || fifo_head_valid_i[0]);
+
+  assign ready_o = !enable_i || seen_late || complete || full_decides;
   assign late_o = enable_i && seen_late;
   assign truncated_o = enable_i && !seen_late && (eviction_seen || (full_in_range && !complete));
 

@@ -13,6 +13,7 @@ module sgt_merge_checker
     input logic [HALF_WIDTH_W-1:0] cfg_half_width_max_i[NUM_SOURCES],
     input logic settings_change,
     input logic recompute,
+    input logic [NUM_SOURCES-1:0] late_i,
     input fifo_entry_t [1:0] fifo_merge_head_i[NUM_SOURCES],
     input logic [1:0] fifo_merge_head_valid_i[NUM_SOURCES],
     input logic [NUM_SOURCES-1:0] fifo_merge_empty_i,
@@ -168,7 +169,6 @@ module sgt_merge_checker
     logic                         head_beyond;
     logic                         enable_q;
     logic      [HALF_WIDTH_W-1:0] half_width_q;
-    logic      [HALF_WIDTH_W-1:0] half_width_max_q;
     logic                         head_valid_q;
     sgt_time_t                    head_stamp_q;
     logic                         empty_q;
@@ -176,13 +176,14 @@ module sgt_merge_checker
     sgt_time_t                    watermark_q;
     logic                         hold_valid_q;
     fifo_seq_t                    hold_q;
+    logic      [HALF_WIDTH_W-1:0] cut_q;
+    logic      [HALF_WIDTH_W-1:0] cut_prior_q;
 
     // PREVIOUS CYCLE
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         enable_q <= 1'b0;
         half_width_q <= '0;
-        half_width_max_q <= '0;
         head_valid_q <= 1'b0;
         head_stamp_q <= '0;
         empty_q <= 1'b1;
@@ -190,10 +191,11 @@ module sgt_merge_checker
         watermark_q <= '0;
         hold_valid_q <= 1'b0;
         hold_q <= '0;
+        cut_q <= '0;
+        cut_prior_q <= '0;
       end else begin
         enable_q <= cfg_enable_i[s];
         half_width_q <= cfg_half_width_i[s];
-        half_width_max_q <= cfg_half_width_max_i[s];
         head_valid_q <= fifo_merge_head_valid_i[s][0];
         head_stamp_q <= fifo_merge_head_i[s][0].prim.stamp;
         empty_q <= fifo_merge_empty_i[s];
@@ -201,6 +203,9 @@ module sgt_merge_checker
         watermark_q <= fifo_merge_watermark_i[s];
         hold_valid_q <= merge_fifo_hold_valid_o[s];
         hold_q <= merge_fifo_hold_o[s];
+        cut_q <= (late_i[s] && window_reference_n[s]) ? cfg_half_width_i[s] :
+            cfg_half_width_max_i[s];
+        cut_prior_q <= cut_q;
       end
     end
 
@@ -321,14 +326,16 @@ module sgt_merge_checker
                      before_known |-> merge_coinc_truncated_o[s] == (before_in_range || !complete));
 
     // DISCARD CUTOFF
-    // The cutoff is selected a cycle early and registered. With a reference it is T - hwmax once a
-    // settings change is recomputed, and without one the frontier of the cycle before less hwmax.
+    // The cutoff is selected a cycle early and registered. Its half-width is hwmax, or HALF_WIDTH
+    // alone while a source other than the reference source is late, taken from the late flag two
+    // cycles before. With a reference it is T less that half-width once a settings change is
+    // recomputed, and without one the frontier of the cycle before less that half-width.
     a_window_cutoff_reference :
     assert property (ref_valid && !settings_change && !recompute |->
-                     window_cutoff[s] == ref_stamp - TIME_W'(cfg_half_width_max_i[s]));
+                     window_cutoff[s] == ref_stamp - TIME_W'(cut_prior_q));
 
     a_window_cutoff_frontier :
-    assert property (!ref_valid |-> window_cutoff[s] == frontier_q - TIME_W'(half_width_max_q));
+    assert property (!ref_valid |-> window_cutoff[s] == frontier_q - TIME_W'(cut_prior_q));
 
     a_pop_within_heads :
     assert property (merge_fifo_pop_o[s] <= 2'(fifo_merge_head_valid_i[s][0]) +
@@ -561,6 +568,7 @@ bind sgt_merge sgt_merge_checker #(
     .cfg_half_width_max_i        (half_width_max_q),
     .settings_change             (settings_change_q),
     .recompute                   (recompute_q),
+    .late_i                      (horizon_merge_late_i),
     .fifo_merge_head_i           (fifo_merge_head_i),
     .fifo_merge_head_valid_i     (fifo_merge_head_valid_i),
     .fifo_merge_empty_i          (fifo_merge_empty_i),
