@@ -47,6 +47,13 @@ void CounterImage::dead_range(int cause, uint64_t tally, uint16_t conditions, ui
   *high = std::min(tally + up, kCounterMax);
 }
 
+uint64_t CounterImage::untallied(uint16_t conditions) const {
+  uint64_t count = 0;
+  for (const OpenCause& entry : open_)
+    count += entry.tallied < 0 && (conditions == 0 || (entry.conditions & conditions));
+  return count;
+}
+
 void FlushBounds::possible(uint16_t conditions) {
   ++high_;
   for (int c = 0; c < kConditions; ++c)
@@ -89,6 +96,16 @@ size_t Epochs::of_time(uint64_t time) const {
     ++epoch;
   }
   return epoch;
+}
+
+EpochSpan Epochs::of_reference(uint64_t time, uint64_t stage_low, uint64_t stage_high) const {
+  auto ended_before = [&](uint64_t cycle) {
+    size_t epoch = 0;
+    while (epoch < ends_.size() && ends_[epoch].cycle < cycle) ++epoch;
+    return epoch;
+  };
+  const size_t by_time = of_time(time);
+  return {std::min(by_time, ended_before(stage_low)), std::min(by_time, ended_before(stage_high))};
 }
 
 bool Epochs::near_end(uint64_t cycle, uint64_t margin) const {

@@ -12,7 +12,8 @@ namespace stats {
 constexpr uint32_t kBankOffset = 0x2000;
 constexpr uint64_t kCounterMax = 0xFFFFFFFFull;  // counters saturate
 
-// A candidate whose cause of death the stimulus leaves open among several. It is tallied under one of them.
+// A candidate whose cause of death the stimulus leaves open among several. It is tallied under one of them, or
+// under none (-1) when its epoch is open, so that it may count under any of them or nowhere.
 struct OpenCause {
   uint16_t causes;
   int tallied;
@@ -30,6 +31,8 @@ class CounterImage {
   // Range of a dead counter of the given cause: the tally less the open ones tallied there, up to the tally
   // plus the open ones that may move there. conditions 0 selects every open cause.
   void dead_range(int cause, uint64_t tally, uint16_t conditions, uint64_t* low, uint64_t* high) const;
+  // Open deaths tallied under no cause, by which the sum of the dead counters may exceed that of the tallies
+  uint64_t untallied(uint16_t conditions) const;
   const std::map<uint32_t, uint64_t>& counts() const { return counts_; }
   // Counts whose cycle may fall on either side of an epoch end, from low to high on top of the exact count
   void add_range(uint32_t address, uint64_t low, uint64_t high);
@@ -69,9 +72,18 @@ class FlushBounds {
   uint64_t condition_reached_[kConditions] = {};
 };
 
+// Epochs that a reference may belong to, from first to last
+struct EpochSpan {
+  size_t first;
+  size_t last;
+  bool decided() const { return first == last; }
+  bool holds(size_t epoch) const { return epoch >= first && epoch <= last; }
+};
+
 // Statistics epochs of one run. Epoch 0 starts at the run start, and each spill end closes one: events
-// counted by cycle belong to the epoch of their cycle, and reference outcomes to the epoch of the reference
-// time. The bank of an epoch collects the outcomes of its references until the next latch replaces it, and
+// counted by cycle belong to the epoch of their cycle, and a reference with all its outcomes to the epoch of
+// its time, or to an earlier one when its condition-stage outcome comes in or before that epoch's spill-end
+// cycle. The bank of an epoch collects the outcomes of its references until the next latch replaces it, and
 // the outcomes that come later are lost. The run start latches the last epoch, whose flushes its bank takes.
 class Epochs {
  public:
@@ -81,6 +93,9 @@ class Epochs {
   size_t count() const { return ends_.size() + 1; }
   size_t of_cycle(uint64_t cycle) const;
   size_t of_time(uint64_t time) const;
+  // Epoch of a reference whose condition-stage outcome comes in one of the cycles stage_low to stage_high.
+  // A span of more than one epoch is left open.
+  EpochSpan of_reference(uint64_t time, uint64_t stage_low, uint64_t stage_high) const;
   uint64_t end_cycle(size_t epoch) const { return ends_[epoch].cycle; }
   uint64_t end_time(size_t epoch) const { return ends_[epoch].time; }
   // Cycles from an end within which an event counted by cycle is left undecided
