@@ -154,9 +154,10 @@ CounterImage epoch_image(Bench& bench, size_t epoch, size_t index) {
   const unsigned counters[] = {SGT_SRC_CRC, SGT_SRC_MALFORMED, SGT_SRC_ORDER, SGT_SRC_RANGE,
                                SGT_SRC_OVERFLOW, SGT_SRC_SEQUENCE, SGT_SRC_LINK_DOWN};
 
-  // Outcomes by reference time, up to the end of the bank's collection
+  // Outcomes by the epoch of the reference, up to the end of the bank's collection. A reference whose epoch is
+  // open may or may not count in the epoch.
   for (const Bench::OutcomeEntry& entry : bench.outcome_log_) {
-    if (epochs.of_time(entry.ref_time) != epoch) continue;
+    if (!entry.epochs.holds(epoch)) continue;
     if (entry.undecided)
       bench.fail(bench.stimulus + ", epoch " + std::to_string(epoch) + " of run " + std::to_string(index),
                  "a stimulus whose outcomes the model decides",
@@ -168,19 +169,31 @@ CounterImage epoch_image(Bench& bench, size_t epoch, size_t index) {
                      " that ends the collection of their bank",
                  "reference " + hex(entry.ref_time) + " with its outcome in cycles " +
                      std::to_string(entry.outcome_cycle) + " to " + std::to_string(entry.outcome_latest));
-    image.add(SGT_REFERENCES);
+    const bool open = !entry.epochs.decided();
+    auto count = [&](uint32_t address) {
+      if (open)
+        image.add_range(address, 0, 1);
+      else
+        image.add(address);
+    };
+    const uint16_t sharing = static_cast<uint16_t>(entry.matched & entry.accepted);
+    count(SGT_REFERENCES);
     const uint32_t kinds[] = {SGT_NOMATCH, SGT_PRESCALED, SGT_ACCEPTED};
-    image.add(entry.kind < 3 ? kinds[entry.kind] : SGT_DEAD(entry.cause));
-    if (entry.open_causes != 0)
-      image.open({entry.open_causes, entry.cause, static_cast<uint16_t>(entry.matched & entry.accepted)});
+    if (entry.kind < 3)
+      count(kinds[entry.kind]);
+    else if (open)
+      image.open({static_cast<uint16_t>(entry.open_causes ? entry.open_causes : 1u << entry.cause), -1, sharing});
+    else
+      image.add(SGT_DEAD(entry.cause));
+    if (entry.open_causes != 0 && !open) image.open({entry.open_causes, entry.cause, sharing});
     for (int c = 0; c < kConditions; ++c) {
       if (!((entry.matched >> c) & 1u)) continue;
-      image.add(SGT_COND_RAW(c));
+      count(SGT_COND_RAW(c));
       if (!((entry.accepted >> c) & 1u))
-        image.add(SGT_COND_PRESCALED(c));
+        count(SGT_COND_PRESCALED(c));
       else if (entry.kind == 2)
-        image.add(SGT_COND_ACCEPTED(c));
-      else
+        count(SGT_COND_ACCEPTED(c));
+      else if (!open)
         image.add(SGT_COND_DEAD(c, entry.cause));
     }
   }
@@ -230,7 +243,8 @@ CounterImage epoch_image(Bench& bench, size_t epoch, size_t index) {
 
 CounterImage epoch_image(Bench& bench, size_t epoch) { return epoch_image(bench, epoch, bench.runs_.size() - 1); }
 
-// Counters against an image: exact ones equal, dead ones within the causes left open with their sum kept
+// Counters against an image: exact ones equal, dead ones within the causes left open with their sum kept, or
+// raised by the deaths whose epoch is open
 void compare_image(Bench& bench, const CounterImage& image, const std::map<uint32_t, uint32_t>& observed,
                    const std::string& what) {
   std::string expected_text;
@@ -244,6 +258,7 @@ void compare_image(Bench& bench, const CounterImage& image, const std::map<uint3
   auto dead_block = [&](const std::string& name, uint32_t first, uint16_t conditions) {
     uint64_t sum_want = 0;
     uint64_t sum_got = 0;
+    const uint64_t untallied = image.untallied(conditions);
     bool good = true;
     std::string range;
     std::string got_text;
@@ -259,8 +274,10 @@ void compare_image(Bench& bench, const CounterImage& image, const std::map<uint3
       range += std::string(k ? ", " : "") + std::to_string(low) + (low != high ? "-" + std::to_string(high) : "");
       got_text += std::string(k ? ", " : "") + std::to_string(got);
     }
-    if (!good || sum_got != sum_want)
-      mismatch(name + " dead by cause " + range + " summing to " + std::to_string(sum_want), name + " " + got_text);
+    if (!good || sum_got < sum_want || sum_got > sum_want + untallied)
+      mismatch(name + " dead by cause " + range + " summing to " + std::to_string(sum_want) +
+                   (untallied ? " to " + std::to_string(sum_want + untallied) : std::string()),
+               name + " " + got_text);
   };
   dead_block("outcome counters:", SGT_DEAD(0), 0);
   for (int c = 0; c < kConditions; ++c)
@@ -803,12 +820,17 @@ constexpr uint64_t kReadyAllowance = 256;  // cycles from the last outcome and t
 // Ready only after the last outcome of the epoch, and soon after it
 void check_ready(Bench& bench, const ReadyWatch& watch, size_t epoch) {
   uint64_t last_outcome = watch.end_cycle;
-  const auto& epochs = bench.runs_.back().epochs;
-  for (const Bench::OutcomeEntry& entry : bench.outcome_log_)
-    if (epochs.of_time(entry.ref_time) == epoch) last_outcome = std::max(last_outcome, entry.outcome_cycle);
-  if (watch.first_ready < last_outcome || watch.last_not_ready > last_outcome + kReadyAllowance)
+  uint64_t last_possible = watch.end_cycle;  // with the references whose epoch is open
+  for (const Bench::OutcomeEntry& entry : bench.outcome_log_) {
+    if (!entry.epochs.holds(epoch)) continue;
+    last_possible = std::max(last_possible, entry.outcome_cycle);
+    if (entry.epochs.decided()) last_outcome = std::max(last_outcome, entry.outcome_cycle);
+  }
+  if (watch.first_ready < last_outcome || watch.last_not_ready > last_possible + kReadyAllowance)
     bench.fail(bench.stimulus + ", bank of epoch " + std::to_string(epoch),
                "STATUS bank ready from the last outcome of the epoch at cycle " + std::to_string(last_outcome) +
+                   (last_possible != last_outcome ? " (" + std::to_string(last_possible) + " with an open epoch)"
+                                                  : std::string()) +
                    " (spill end at cycle " + std::to_string(watch.end_cycle) + "), within " +
                    std::to_string(kReadyAllowance) + " cycles",
                "clear at cycle " + std::to_string(watch.last_not_ready) + ", set by cycle " +
@@ -1112,7 +1134,7 @@ void test_spill_bank(Bench& bench) {
   const auto& epochs = bench.runs_.back().epochs;
   uint64_t held = 0;
   for (const Bench::OutcomeEntry& entry : bench.outcome_log_)
-    held += epochs.of_time(entry.ref_time) == 0 && entry.outcome_cycle > epochs.end_cycle(0);
+    held += entry.epochs.decided() && entry.epochs.first == 0 && entry.outcome_cycle > epochs.end_cycle(0);
   bench.figure("references of the first spill decided after its end", static_cast<double>(held), "> 0");
   if (held == 0) bench.fail(bench.stimulus, "references of the first spill decided after its end", "none");
   bench.pass();
@@ -1371,7 +1393,7 @@ void test_bank_replaced_spills(Bench& bench) {
     const uint64_t stop = epochs.collection_end(epoch, ~0ULL);
     uint64_t last_outcome = 0;
     for (const Bench::OutcomeEntry& entry : bench.outcome_log_)
-      if (epochs.of_time(entry.ref_time) == epoch) {
+      if (entry.epochs.decided() && entry.epochs.first == epoch) {
         last_outcome = std::max(last_outcome, entry.outcome_cycle);
         lost += entry.outcome_cycle > stop;
       }

@@ -385,7 +385,8 @@ SetRef StatsRandom::set_at(uint64_t at, bool bank) const {
 }
 
 // Ready flag of a bank in a cycle from the model: 1 for a run-start bank and once every outcome of the epoch has
-// come with the allowance, 0 while one is still to come, -1 between
+// come with the allowance, 0 while one is still to come, -1 between. A reference whose epoch is open may hold
+// the flag, but is not known to.
 int StatsRandom::ready_at(const SetRef& ref, uint64_t at) const {
   if (ref.kind == SetRef::kRunStartBank) return 1;
   if (ref.kind != SetRef::kBank) return -1;
@@ -393,19 +394,19 @@ int StatsRandom::ready_at(const SetRef& ref, uint64_t at) const {
   const uint64_t end = run.epochs.end_cycle(ref.epoch);
   uint64_t last_low = end;
   uint64_t last_high = end;
-  auto follow = [&](const Bench::OutcomeEntry& entry, bool final) {
-    if (run.epochs.of_time(entry.ref_time) != ref.epoch) return;
-    last_low = std::max(last_low, final ? entry.outcome_cycle : entry.stage_low);
-    last_high = std::max(last_high, final ? entry.outcome_latest : entry.stage_high);
+  auto follow = [&](const Bench::OutcomeEntry& entry, uint64_t low, uint64_t high) {
+    if (!entry.epochs.holds(ref.epoch)) return;
+    if (entry.epochs.decided()) last_low = std::max(last_low, low);
+    last_high = std::max(last_high, high);
   };
-  for (const Bench::OutcomeEntry& entry : bench_.outcome_log_) follow(entry, entry.kind >= 2);
+  for (const Bench::OutcomeEntry& entry : bench_.outcome_log_) {
+    const bool final = entry.kind >= 2;
+    follow(entry, final ? entry.outcome_cycle : entry.stage_low, final ? entry.outcome_latest : entry.stage_high);
+  }
   // A candidate that met the run start stays pending up to it
   for (const Bench::OutcomeEntry& entry : bench_.tail_lost_log_) {
-    follow(entry, false);
-    if (run.epochs.of_time(entry.ref_time) == ref.epoch && entry.kind >= 2 && entry.cause != sched::kInhibit) {
-      last_low = std::max(last_low, run.end_cycle);
-      last_high = std::max(last_high, run.end_cycle);
-    }
+    follow(entry, entry.stage_low, entry.stage_high);
+    if (entry.kind >= 2 && entry.cause != sched::kInhibit) follow(entry, run.end_cycle, run.end_cycle);
   }
   if (at <= end + kLatchAmbiguity || at + kSampleMargin < last_low) return 0;
   if (at > last_high + kReadyAllowance) return 1;
@@ -483,10 +484,12 @@ void StatsRandom::set_ranges(const SetRef& ref, ImageRead& image) {
   const uint64_t to = ref.kind == SetRef::kBank ? epochs.end_cycle(ref.epoch) : run_end;
   auto inside = [&](uint64_t at) { return at >= from && at < to; };
 
-  // Outcomes by reference time. An entry logged at the run start is a candidate that met it: a certain flush
-  // counts there, and an open one may have died at admission before it.
+  // Outcomes by the epoch of the reference, of which one whose epoch is open may count. An entry logged at the
+  // run start is a candidate that met it: a certain flush counts there, and an open one may have died at
+  // admission before it.
   auto outcome = [&](const Bench::OutcomeEntry& entry, bool final_counted) {
-    if (epochs.of_time(entry.ref_time) != ref.epoch) return;
+    if (!entry.epochs.holds(ref.epoch)) return;
+    const bool member = entry.epochs.decided();
     const bool tail = run.end_cycle != ~0ULL && entry.outcome_cycle == run.end_cycle;
     uint64_t final_low = entry.outcome_cycle;
     uint64_t final_high = entry.outcome_latest;
@@ -506,25 +509,25 @@ void StatsRandom::set_ranges(const SetRef& ref, ImageRead& image) {
     const bool open = (causes & (causes - 1)) != 0;
     final_counted = final_counted || (entry.kind == 3 && entry.cause == sched::kInhibit);
 
-    add(SGT_REFERENCES, entry.stage_low, entry.stage_high, true);
-    if (entry.kind == 0) add(SGT_NOMATCH, entry.stage_low, entry.stage_high, true);
-    if (entry.kind == 1) add(SGT_PRESCALED, entry.stage_low, entry.stage_high, true);
-    if (final_counted && entry.kind == 2) add(SGT_ACCEPTED, final_low, final_high, true);
+    add(SGT_REFERENCES, entry.stage_low, entry.stage_high, member);
+    if (entry.kind == 0) add(SGT_NOMATCH, entry.stage_low, entry.stage_high, member);
+    if (entry.kind == 1) add(SGT_PRESCALED, entry.stage_low, entry.stage_high, member);
+    if (final_counted && entry.kind == 2) add(SGT_ACCEPTED, final_low, final_high, member);
     if (final_counted && entry.kind == 3)
       for (int k = 0; k < sched::kNumCauses; ++k)
-        if ((causes >> k) & 1u) add(SGT_DEAD(k), final_low, final_high, !open);
+        if ((causes >> k) & 1u) add(SGT_DEAD(k), final_low, final_high, member && !open);
     for (int c = 0; c < kConditions; ++c) {
       if (!((entry.matched >> c) & 1u)) continue;
-      add(SGT_COND_RAW(c), entry.stage_low, entry.stage_high, true);
+      add(SGT_COND_RAW(c), entry.stage_low, entry.stage_high, member);
       if (!((entry.accepted >> c) & 1u)) {
-        add(SGT_COND_PRESCALED(c), entry.stage_low, entry.stage_high, true);
+        add(SGT_COND_PRESCALED(c), entry.stage_low, entry.stage_high, member);
       } else if (!final_counted) {
         continue;
       } else if (entry.kind == 2) {
-        add(SGT_COND_ACCEPTED(c), final_low, final_high, true);
+        add(SGT_COND_ACCEPTED(c), final_low, final_high, member);
       } else {
         for (int k = 0; k < sched::kNumCauses; ++k)
-          if ((causes >> k) & 1u) add(SGT_COND_DEAD(c, k), final_low, final_high, !open);
+          if ((causes >> k) & 1u) add(SGT_COND_DEAD(c, k), final_low, final_high, member && !open);
       }
     }
   };
@@ -577,12 +580,12 @@ void StatsRandom::set_ranges(const SetRef& ref, ImageRead& image) {
     const uint64_t last = image.samples.back().cycle;
     bool stable = set_at(first - kLatchAmbiguity, false) == ref && set_at(last + kLatchAmbiguity, false) == ref;
     for (const Bench::OutcomeEntry& entry : bench_.outcome_log_) {
-      if (epochs.of_time(entry.ref_time) != ref.epoch) continue;
+      if (!entry.epochs.holds(ref.epoch)) continue;
       const uint64_t done = entry.kind >= 2 ? std::max(entry.outcome_latest, entry.stage_high) : entry.stage_high;
       if (!(done + kCountLag < first || entry.stage_low > last + kSampleMargin)) stable = false;
     }
     for (const Bench::OutcomeEntry& entry : bench_.tail_lost_log_)
-      if (epochs.of_time(entry.ref_time) == ref.epoch) stable = false;
+      if (entry.epochs.holds(ref.epoch)) stable = false;
     image.stable_live = stable;
   }
 

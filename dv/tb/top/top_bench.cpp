@@ -269,6 +269,7 @@ bool Bench::check_pass(size_t index, bool final, bool expect_no_drops, unsigned 
   no_choice.fill(-1);
   sgt_model::DecisionTruncationChoice shown_choice;
   std::string unsupported;  // a case of an open choice of eight that the bench does not follow
+  std::string open_epoch_match;  // the same with an open statistics epoch
   uint64_t other_eights = 0;
 
   sgt_model::DecisionCounts decision_counts;
@@ -871,6 +872,10 @@ bool Bench::check_pass(size_t index, bool final, bool expect_no_drops, unsigned 
     state.live_from_cycle = ends.back();
     state.live_from_time = last_epoch_time;
   }
+  sgt_model::stats::Epochs epochs;
+  epochs.run_start(run.start_cycle);
+  for (uint64_t end : ends) epochs.spill_end(end, (run.preset + (end - run.start_cycle)) & kCoarseMask);
+  uint64_t stage_latest = 0;
 
   for (size_t i = 0; i < results.size(); ++i) {
     // Start range with the pins. The windows go on loading while every pin is held, so a reference waiting
@@ -899,6 +904,10 @@ bool Bench::check_pass(size_t index, bool final, bool expect_no_drops, unsigned 
         low = std::max(low, start_low + 1);
         if (follow_copies_) latest = std::max(latest, start_latest + 1);
       }
+      // Latest start with every pin stall counted, for the epoch of the reference
+      const uint64_t chained = i > 0 ? std::min(stage_latest, sched::kNoCap - 1) + 1 : 0;
+      stage_latest = std::max({latest, allowed.high, chained, low});
+      stage_latest = std::max(std::min(stage_latest, start_cap[i]), low);
       latest = std::max(latest, low);
       latest = std::min(latest, start_cap[i]);
       if (latest < low) {
@@ -929,9 +938,19 @@ bool Bench::check_pass(size_t index, bool final, bool expect_no_drops, unsigned 
     }
     const DecisionResult& result = results[i];
     const uint64_t t = result.ref_time;
-    // Outcomes of references before the last spill end went into the bank of that spill. At a run start that
-    // bank's collection ends, so a flush of such a reference is counted nowhere.
-    const bool live = ends.empty() || tdiff(t, last_epoch_time) >= 0;
+    // Outcomes of references of an earlier epoch than the last went into the bank of that epoch. At a run start
+    // that bank's collection ends, so a flush of such a reference is counted nowhere. The condition-stage outcome
+    // comes one cycle before the admission, and a reference whose range of that cycle holds the last spill end
+    // may belong to either epoch.
+    const bool staged = i < admit_ranges.size();
+    const sgt_model::stats::EpochSpan span =
+        epochs.of_reference(t, staged ? admit_ranges[i].low - 1 : 0,
+                            staged ? std::min(stage_latest, sched::kNoCap - kStartToAdmit) + kStartToAdmit - 1
+                                   : sched::kNoCap);
+    const bool live = span.first == ends.size();
+    const bool epoch_open = !live && span.last == ends.size();
+    if (epoch_open && !result.alternatives.empty() && open_epoch_match.empty())
+      open_epoch_match = "reference " + hex(t) + " with an open match";
     const auto saved_outcomes = state.outcome_counts;
     const auto saved_dead = state.dead;
     const auto saved_conditions = state.cond_counts;
@@ -957,10 +976,10 @@ bool Bench::check_pass(size_t index, bool final, bool expect_no_drops, unsigned 
       auto log_tail = [&](int kind, int cause, bool known) {
         const uint64_t stage_high = i < admit_ranges.size() ? admit_ranges[i].high : run.end_cycle;
         const OutcomeEntry entry{t, kind, cause, result.matched, result.accepted, 0, run.end_cycle, run.end_cycle,
-                                 !known, run.horizon_cycle[i], stage_high};
-        (live ? state.outcome_log : state.tail_lost_log).push_back(entry);
+                                 !known, run.horizon_cycle[i], stage_high, span};
+        (live || epoch_open ? state.outcome_log : state.tail_lost_log).push_back(entry);
       };
-      if (live)
+      if (live || epoch_open)
         for (int c = 0; c < kConditions; ++c) tally.tail_matched[c] += (result.matched >> c) & 1u;
       if (!candidate) {
         if (result.outcome == DecisionOutcome::kNoMatch)
@@ -972,8 +991,8 @@ bool Bench::check_pass(size_t index, bool final, bool expect_no_drops, unsigned 
         continue;
       }
       const uint16_t sharing = static_cast<uint16_t>(result.matched & result.accepted);
+      if (live || epoch_open) tally.flush.possible(sharing);
       if (live) {
-        tally.flush.possible(sharing);
         if (i < admit_ranges.size() && admit_ranges[i].high < run.end_cycle) tally.flush.reached(sharing);
         if (run.horizon_cycle[i] + kNearEnd >= run.end_cycle) ++tally.covered_near_end;
       }
@@ -1712,9 +1731,12 @@ bool Bench::check_pass(size_t index, bool final, bool expect_no_drops, unsigned 
     const uint64_t stage_low = decided ? run.horizon_cycle[i] : outcome_cycle;
     const uint64_t stage_high =
         decided ? std::max(admit_bound[i], i < admit_ranges.size() ? admit_ranges[i].high : 0) : outcome_latest;
-    state.outcome_log.push_back({t, kind, cause, result.matched, result.accepted,
-                                 static_cast<uint16_t>(kind == 3 && cause >= 0 && causes & ~(1u << cause) ? causes : 0),
-                                 outcome_cycle, outcome_latest, !result.alternatives.empty(), stage_low, stage_high});
+    const uint16_t open_causes = static_cast<uint16_t>(kind == 3 && cause >= 0 && causes & ~(1u << cause) ? causes : 0);
+    state.outcome_log.push_back({t, kind, cause, result.matched, result.accepted, open_causes, outcome_cycle,
+                                 outcome_latest, !result.alternatives.empty(), stage_low, stage_high, span});
+    if (epoch_open)
+      state.epoch_open.add(kind, open_causes ? open_causes : kind == 3 && cause >= 0 ? 1u << cause : 0,
+                           result.matched, result.accepted);
     if (!live) {
       state.outcome_counts = saved_outcomes;
       state.dead = saved_dead;
@@ -1743,6 +1765,9 @@ bool Bench::check_pass(size_t index, bool final, bool expect_no_drops, unsigned 
     fail(stimulus, "a stimulus in which every match that another legal choice of eight changes leaves the reference "
                    "without a slot, on a condition without a prescaler",
          unsupported);
+  if (!open_epoch_match.empty())
+    fail(stimulus, "a stimulus in which no reference whose statistics epoch is open has an open match",
+         open_epoch_match);
   if (strobe_index < strobes.size())
     fail(stimulus, "strobes only at reserved slots",
          std::to_string(strobes.size() - strobe_index) + " strobes beyond the model's reservations, first at now " +
@@ -1752,6 +1777,7 @@ bool Bench::check_pass(size_t index, bool final, bool expect_no_drops, unsigned 
   tally.accepted = accepted_;
   tally.dead = dead_;
   tally.conditions = cond_counts_;
+  tally.epoch_open = epoch_open_;
   for (const OpenCause& open : open_causes_)
     for (int k = 0; k < sched::kNumCauses; ++k) {
       if (open.tallied == k) ++tally.open_down[k];
@@ -1805,6 +1831,7 @@ void Bench::keep_pass(Run& run) {
   open_causes_ = std::move(state.open_causes);
   open_choices_ = state.open_choices;
   outcome_log_ = std::move(state.outcome_log);
+  epoch_open_ = state.epoch_open;
   tail_lost_log_ = std::move(state.tail_lost_log);
   admitted_ = std::move(state.admitted);
   if (expected_.size() < strobes_.size()) expected_.resize(strobes_.size());
@@ -1922,27 +1949,30 @@ void Bench::check_counters(bool expect_flush_zero) {
     if (got != static_cast<uint32_t>(want))
       fail(stimulus, what + " (" + hex(addr) + ") = " + std::to_string(want), std::to_string(got));
   };
-  // A count that another legal choice of eight may move lies within the open references that can move it
+  // A count that another legal choice of eight may move lies within the open references that can move it, and
+  // one that a reference of an open epoch may take lies up to that reference above
   auto expect_within = [&](const std::string& what, uint32_t addr, uint64_t want, uint64_t down, uint64_t up) {
     if (down == 0 && up == 0) return expect(what, addr, want);
     const uint32_t got = read(addr);
     if (got + down < want || got > want + up)
       fail(stimulus, what + " (" + hex(addr) + ") = " + std::to_string(want - down) + " to " + std::to_string(want + up) +
-                         " (" + std::to_string(open_choices_.references) + " references whose eights no record shows)",
+                         " (" + std::to_string(open_choices_.references) + " references whose eights no record shows, " +
+                         std::to_string(epoch_open_.references) + " whose epoch is open)",
            std::to_string(got));
   };
   const OpenChoices& choices = open_choices_;
-  expect("references", SGT_REFERENCES, references_);
-  expect_within("no match", SGT_NOMATCH, outcome_counts_[0], choices.down[0], choices.up[0]);
-  expect_within("prescaled", SGT_PRESCALED, outcome_counts_[1], choices.down[1], choices.up[1]);
-  expect_within("accepted", SGT_ACCEPTED, accepted_, choices.down[2], choices.up[2]);
+  const EpochOpen& epoch_open = epoch_open_;
+  expect_within("references", SGT_REFERENCES, references_, 0, epoch_open.references);
+  expect_within("no match", SGT_NOMATCH, outcome_counts_[0], choices.down[0], choices.up[0] + epoch_open.outcomes[0]);
+  expect_within("prescaled", SGT_PRESCALED, outcome_counts_[1], choices.down[1], choices.up[1] + epoch_open.outcomes[1]);
+  expect_within("accepted", SGT_ACCEPTED, accepted_, choices.down[2], choices.up[2] + epoch_open.outcomes[2]);
   // Causes left open: each count lies between its tally less the open ones tallied there and its tally plus
   // the open ones that may move there, and the dead counts keep their sum
   auto expect_dead = [&](const std::string& what, const std::function<uint32_t(int)>& address,
                          const std::function<uint64_t(int)>& tally, uint16_t conditions_mask,
                          const std::array<uint64_t, sched::kNumCauses + 3>& choice_down,
                          const std::array<uint64_t, sched::kNumCauses + 3>& choice_up, uint64_t sum_down,
-                         uint64_t sum_up) {
+                         uint64_t sum_up, const std::array<uint64_t, sched::kNumCauses + 3>& open_up) {
     uint64_t sum_want = 0;
     uint64_t sum_got = 0;
     std::string observed;
@@ -1957,7 +1987,7 @@ void Bench::check_counters(bool expect_flush_zero) {
         else if ((open.causes >> k) & 1u) ++up;
       }
       down += choice_down[3 + k];
-      up += choice_up[3 + k];
+      up += choice_up[3 + k] + open_up[3 + k];
       const uint64_t want = tally(k);
       const uint32_t got = read(address(k));
       sum_want += want;
@@ -1975,7 +2005,7 @@ void Bench::check_counters(bool expect_flush_zero) {
            "dead " + observed);
   };
   expect_dead("", [](int k) { return SGT_DEAD(k); }, [&](int k) { return dead_[k]; }, 0, choices.down, choices.up,
-              choices.dead_down, choices.dead_up);
+              choices.dead_down, choices.dead_up + epoch_open.dead, epoch_open.outcomes);
   expect("references skipped", SGT_REF_SKIPPED, skipped_);
   const uint64_t live_from = live_epoch_ ? live_from_cycle_ : runs_.back().start_cycle;
   uint64_t run_strobes = 0;
@@ -2002,23 +2032,26 @@ void Bench::check_counters(bool expect_flush_zero) {
            "raw " + std::to_string(raw) + ", sum " + std::to_string(sum));
     const auto& down = choices.condition_down[c];
     const auto& up = choices.condition_up[c];
+    const auto& open_up = epoch_open.conditions[c];
     auto within = [&](const char* what, int column, uint32_t got) {
       const uint64_t want = cond_counts_[c][column];
-      if (got + down[column] < want || got > want + up[column])
+      const uint64_t high = want + up[column] + open_up[column];
+      if (got + down[column] < want || got > high)
         fail(stimulus,
              name + what + " " +
-                 (down[column] + up[column] ? std::to_string(want - down[column]) + " to " +
-                                                  std::to_string(want + up[column])
-                                            : std::to_string(want)),
+                 (down[column] || high != want ? std::to_string(want - down[column]) + " to " + std::to_string(high)
+                                               : std::to_string(want)),
              std::to_string(got));
     };
     within("raw", 0, raw);
     expect_dead(name, [c](int k) { return SGT_COND_DEAD(c, k); }, [&](int k) { return cond_counts_[c][3 + k]; },
-                static_cast<uint16_t>(1u << c), down, up, choices.condition_dead_down[c], choices.condition_dead_up[c]);
+                static_cast<uint16_t>(1u << c), down, up, choices.condition_dead_down[c],
+                choices.condition_dead_up[c] + epoch_open.condition_dead[c], open_up);
     within("prescaled", 1, prescaled);
     within("accepted", 2, accepted);
     for (int k = 0; k < sched::kNumCauses; ++k)
-      if (open_causes_.empty() && choices.references == 0 && dead[k] != cond_counts_[c][3 + k])
+      if (open_causes_.empty() && choices.references == 0 && epoch_open.references == 0 &&
+          dead[k] != cond_counts_[c][3 + k])
         fail(stimulus, name + "dead " + sched::cause_name(k) + " " + std::to_string(cond_counts_[c][3 + k]),
              std::to_string(dead[k]));
   }
@@ -2972,10 +3005,16 @@ void Bench::check_flush_bank(size_t index) {
     if (found == image->end()) fail(where, "counter " + hex(addr) + " in the captured bank", "not captured");
     return found->second;
   };
+  // A reference whose epoch is open may add its outcome, and a candidate of it its flush, to the bank
+  const EpochOpen& open = tally.epoch_open;
   const uint32_t flush = bank(SGT_DEAD(sched::kFlush));
   const uint32_t accepted = bank(SGT_ACCEPTED);
-  if (accepted != tally.accepted)
-    fail(where, "accepted " + std::to_string(tally.accepted) + " (strobes of the run)", std::to_string(accepted));
+  if (accepted < tally.accepted || accepted > tally.accepted + open.outcomes[2])
+    fail(where,
+         "accepted " + std::to_string(tally.accepted) +
+             (open.outcomes[2] ? " to " + std::to_string(tally.accepted + open.outcomes[2]) : std::string()) +
+             " (strobes of the run)",
+         std::to_string(accepted));
   if (flush < bounds.low() || flush > bounds.high())
     fail(where,
          "flush between " + std::to_string(bounds.low()) + " (candidates admitted well before the run start "
@@ -2990,7 +3029,7 @@ void Bench::check_flush_bank(size_t index) {
     const uint32_t dead = bank(SGT_DEAD(k));
     const bool release = k >= sched::kLock;
     const uint64_t low = tally.dead[k] - tally.open_down[k];
-    const uint64_t high = tally.dead[k] + tally.open_up[k];
+    const uint64_t high = tally.dead[k] + tally.open_up[k] + open.outcomes[3 + k];
     if (dead < low || (release && dead > high))
       fail(where, std::string("dead ") + sched::cause_name(k) + " " + std::to_string(low) +
                       (release ? " to " + std::to_string(high) : std::string(" or more")),
@@ -3002,10 +3041,11 @@ void Bench::check_flush_bank(size_t index) {
     fail(where, "dead counts summing to at least " + std::to_string(judged) + " (the judged deaths)",
          std::to_string(counted));
   const uint64_t extra = flush + counted - judged;
-  if (extra > bounds.high() || extra < bounds.reached())
+  if (extra > bounds.high() + open.dead || extra < bounds.reached())
     fail(where,
          "flush plus admission deaths beyond the judged ones between " + std::to_string(bounds.reached()) +
-             " (candidates whose latest admission came before the run start) and " + std::to_string(bounds.high()),
+             " (candidates whose latest admission came before the run start) and " +
+             std::to_string(bounds.high() + open.dead),
          std::to_string(extra));
 
   // Per condition the same bounds hold over the candidates that share the condition's outcome. Open causes
@@ -3033,22 +3073,29 @@ void Bench::check_flush_bank(size_t index) {
            name + "flush between " + std::to_string(bounds.low(c)) + " and " + std::to_string(bounds.high(c)) +
                " (the candidates of the total's bounds that share its outcome)",
            std::to_string(condition_flush));
-    if (bank(SGT_COND_ACCEPTED(c)) != want[2])
-      fail(where, name + "accepted " + std::to_string(want[2]), std::to_string(bank(SGT_COND_ACCEPTED(c))));
-    if (raw < want[0] + bounds.low(c) || raw > want[0] + tally.tail_matched[c])
+    const auto& open_columns = open.conditions[c];
+    const uint32_t condition_accepted = bank(SGT_COND_ACCEPTED(c));
+    if (condition_accepted < want[2] || condition_accepted > want[2] + open_columns[2])
       fail(where,
-           name + "raw between " + std::to_string(want[0] + bounds.low(c)) + " and " +
-               std::to_string(want[0] + tally.tail_matched[c]) + " (judged matches plus the certain flushes, or plus "
-               "every match covered before the run start)",
+           name + "accepted " + std::to_string(want[2]) +
+               (open_columns[2] ? " to " + std::to_string(want[2] + open_columns[2]) : std::string()),
+           std::to_string(condition_accepted));
+    const uint64_t raw_high = want[0] + tally.tail_matched[c] + open_columns[0];
+    if (raw < want[0] + bounds.low(c) || raw > raw_high)
+      fail(where,
+           name + "raw between " + std::to_string(want[0] + bounds.low(c)) + " and " + std::to_string(raw_high) +
+               " (judged matches plus the certain flushes, or plus every match covered before the run start and "
+               "every match whose epoch is open)",
            std::to_string(raw));
     if (condition_counted < condition_judged)
       fail(where, name + "dead counts summing to at least " + std::to_string(condition_judged),
            std::to_string(condition_counted));
     const uint64_t condition_extra = condition_flush + condition_counted - condition_judged;
-    if (condition_extra > bounds.high(c) || condition_extra < bounds.reached(c))
+    const uint64_t condition_extra_high = bounds.high(c) + open.condition_dead[c];
+    if (condition_extra > condition_extra_high || condition_extra < bounds.reached(c))
       fail(where,
            name + "flush plus deaths beyond the judged ones between " + std::to_string(bounds.reached(c)) + " and " +
-               std::to_string(bounds.high(c)),
+               std::to_string(condition_extra_high),
            std::to_string(condition_extra));
   }
 }

@@ -782,7 +782,7 @@ class Bench {
   // Spill-end cycles of a run (spill stops while it is active), from the spill inputs or the internal generator
   std::vector<uint64_t> spill_ends(size_t index) const;
   // Live counters restart at the last spill end of the last run; strobes, records and specials from that cycle
-  // on and references from that time on are counted live.
+  // on and references of the last epoch are counted live.
   bool live_epoch_ = false;
   uint64_t live_from_cycle_ = 0;
   uint64_t live_from_time_ = 0;
@@ -823,6 +823,39 @@ class Bench {
   CheckFigures figures_;
   uint64_t model_outcome(int kind) const { return outcome_counts_[kind]; }
 
+  // References whose statistics epoch the model leaves open between the last one of their run and an earlier
+  // one. Each may count in the live set, and in the bank of the run start that ends the run, or not, so it only
+  // raises the upper bounds. Columns as in cond_counts_, with no match, prescaled and accepted first for the
+  // outcome counters, and a death under every cause it may have.
+  struct EpochOpen {
+    uint64_t references = 0;
+    std::array<uint64_t, sched::kNumCauses + 3> outcomes{};
+    uint64_t dead = 0;
+    std::array<std::array<uint64_t, sched::kNumCauses + 3>, kConditions> conditions{};
+    std::array<uint64_t, kConditions> condition_dead{};
+    void add(int kind, uint16_t causes, uint16_t matched, uint16_t accepted) {
+      ++references;
+      auto count = [&](std::array<uint64_t, sched::kNumCauses + 3>& columns, uint64_t& dead_sum) {
+        if (kind < 3) {
+          ++columns[kind];
+          return;
+        }
+        ++dead_sum;
+        for (int k = 0; k < sched::kNumCauses; ++k)
+          if ((causes >> k) & 1u) ++columns[3 + k];
+      };
+      count(outcomes, dead);
+      for (int c = 0; c < kConditions; ++c) {
+        if (!((matched >> c) & 1u)) continue;
+        ++conditions[c][0];
+        if (!((accepted >> c) & 1u))
+          ++conditions[c][1];
+        else
+          count(conditions[c], condition_dead[c]);
+      }
+    }
+  };
+
   // Outcomes of each checked run, with bounds on the flush count of the run start that ended it
   struct RunTally {
     uint64_t references = 0;
@@ -833,6 +866,7 @@ class Bench {
     sgt_model::stats::FlushBounds flush;
     std::array<std::array<uint64_t, sched::kNumCauses + 3>, kConditions> conditions{};  // judged, as cond_counts_
     std::array<uint64_t, kConditions> tail_matched{};  // covered before the run start with the slot after it
+    EpochOpen epoch_open;
     uint64_t covered_near_end = 0;  // candidates of the flush bound covered in the last kNearEnd cycles of the run
   };
   static constexpr uint64_t kNearEnd = 16;
@@ -888,9 +922,10 @@ class Bench {
     std::array<uint64_t, kConditions> condition_dead_up{};
   };
   OpenChoices open_choices_;
+  EpochOpen epoch_open_;
   uint64_t records_other_eights_ = 0;  // records of the checked runs with eights other than the oldest
   // Outcome of every reference of the last checked run that a counter set takes, for the statistics epochs. The
-  // flushes of references before the last spill end of a run are counted nowhere and are left out.
+  // flushes of references of an earlier epoch than the last of a run are counted nowhere and are left out.
   struct OutcomeEntry {
     uint64_t ref_time;
     int kind;  // 0 no match, 1 prescaled, 2 accepted, 3 dead
@@ -903,9 +938,10 @@ class Bench {
     bool undecided = false;   // a run start may have cut it, or the stimulus leaves its outcome open
     uint64_t stage_low = 0;              // earliest cycle of its condition-stage counts
     uint64_t stage_high = ~uint64_t{0};  // and the latest
+    sgt_model::stats::EpochSpan epochs{0, 0};  // epochs it may belong to
   };
   std::vector<OutcomeEntry> outcome_log_;
-  // References of an ended run before its last spill end whose candidates met the run start. Their
+  // References of an ended run of an earlier epoch than its last whose candidates met the run start. Their
   // condition-stage counts went to their epoch and their flush is counted nowhere.
   std::vector<OutcomeEntry> tail_lost_log_;
   bool spill_active_ = false;
@@ -944,6 +980,7 @@ class Bench {
     uint64_t skipped = 0;
     std::vector<OpenCause> open_causes;
     OpenChoices open_choices;
+    EpochOpen epoch_open;
     std::vector<OutcomeEntry> outcome_log;
     std::vector<OutcomeEntry> tail_lost_log;
     std::vector<std::pair<uint64_t, uint64_t>> admitted;
