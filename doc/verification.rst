@@ -124,9 +124,8 @@ Tests
      - ``chain_load``, ``chain_watermark``, ``local_reset``, ``local_queue_full``, ``local_late``
 
 ``dv/tests.list`` gives the seed of every run, and ``dv/known_issues.list`` names the tests that fail
-for a listed reason. Two top tests check interface rules that the present RTL breaks and are listed
-there: ``flush_bank_ahead`` (references that lead ``now`` at a spill end belong to the live epoch) and
-``late_discard_run_start_burst`` (the discard counts of a late period ended by a run start reach the
+for a listed reason. One top test checks an interface rule that the present RTL breaks and is listed
+there, ``late_discard_run_start_burst`` (the discard counts of a late period ended by a run start reach the
 bank). ``dv/tests_long.list`` holds the runs too long for the check (``make long``), each
 with a shorter run of the same check in ``dv/tests.list``. The top bench's ``random_rate`` counts the
 random stream over 100,000 cycles in the check and ``random_rate_long`` over 400,000 in ``make long``,
@@ -605,6 +604,17 @@ readout 90) keeps such an open candidate in reach of the next ones, the lower bo
 are now 0, and the upper bound of 688 and the sum with the admission deaths (684 to 688) still apply. The
 bounds of ``run_start_open``, which has no emulator, stay as given above.
 
+The top bench gives a reference, with all its outcomes, the epoch of its time T, or the epoch that an
+earlier spill end ends when its condition-stage outcome comes in or before that spill-end cycle. The
+model takes the condition-stage outcome one cycle before the admission, so its cycle lies between the
+earliest admission less one and the latest start plus 3. The latest start here counts every pin stall
+besides the 32 cycles and the stalls of the start rule. When that range holds a spill end that comes
+before T, the model leaves the reference's epoch open. Each count of such a reference then raises only
+the upper bound of every set it may belong to, a death under each cause it may have. A reference whose
+epoch and match are both open fails the test as a stimulus the model cannot decide. While the links are
+in step with ``now``, the range of a reference at or after a spill end starts after the spill-end cycle,
+so only references that lead ``now`` can belong to an earlier epoch than that of T.
+
 Two tests check the statistics epochs at long L, with source 0 as reference and source 1 both at 5 %
 primitives a cycle, SPACING 6 and an accept-all condition. In ``flush_bank_epoch`` (L = 9,600) the spill
 ends while its reservations are pending, traffic goes on for 500 cycles, and the run start comes after
@@ -619,6 +629,17 @@ earlier spills', and the live set those after its end. STATUS[3] and STATUS[4] a
 end and after the wait. In every counter set they read, both tests also check that the references
 equal no match plus prescaled plus accepted plus dead, and the raw count of each condition its
 prescaled, accepted and dead counts together.
+
+``flush_bank_ahead`` runs the links of ``flush_bank_epoch`` 52 cycles ahead of ``now`` at 20 % primitives a
+cycle each, so that references at or after the spill end can reach the condition stage before it. The
+run start again replaces the bank of the spill before it is ready, and the bank it latches must equal the
+model, widened by the references whose epoch is open, and keep the identity. The test fails when no
+reference at or after the spill end may reach the condition stage before its cycle. At seed 1 five
+references may, and the model leaves all five open, because the 32 cycles of the start rule put the
+spill end inside each of their ranges. The bank reads 125 references, 67 spacing deaths and 58 flushes.
+We ran the model with the epoch of T alone, and it expected 130, 71 and 59. With the five taken in the
+spill's epoch, as a start at most 6 cycles after the earliest (the largest lateness the start checker
+reports in the run) would place them, the model equalled the bank in every counter.
 
 ``stats_random`` draws L from 192 to 9,600, SPACING from 6 to 255 (log-uniform), three to five sources
 and three to six conditions with PRESCALE 1 to 4, and it toggles choke and error inputs 0 to 3, each

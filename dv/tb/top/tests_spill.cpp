@@ -1284,9 +1284,11 @@ void test_flush_bank_epoch(Bench& bench) {
 }
 
 // Both links stamp their primitives 52 cycles ahead of now, inside the upper range limit, so references at
-// and after a spill end reach the condition stage before it. A run start follows the spill end while its
-// reservations are pending, as in flush_bank_epoch, and the bank it latches must hold the references from the
-// spill end on with their outcomes and the flushes of their candidates.
+// and after a spill end may reach the condition stage before it and then belong to the spill's epoch. A run
+// start follows the spill end while its reservations are pending, as in flush_bank_epoch, so the outcomes of
+// the spill's epoch still to come are lost with its bank. The bank the run start latches must hold the other
+// references from the spill end on with their outcomes and the flushes of their candidates, and keep the
+// identity. A reference whose range of condition-stage cycles holds the spill end may count there or not.
 void test_flush_bank_ahead(Bench& bench) {
   constexpr uint64_t kAhead = 52;
   constexpr double kAheadRate = 0.2;
@@ -1312,16 +1314,22 @@ void test_flush_bank_ahead(Bench& bench) {
   resync_sources(bench, kAhead);
   const Run& ended = check_ended_run(bench, kAheadRate);
   const size_t last = ended.epochs.count() - 1;
-  const uint64_t spill_end_time = ended.epochs.end_time(last - 1);
-  const uint64_t spill_end_cycle = ended.epochs.end_cycle(last - 1);
   uint64_t ahead = 0;
-  for (size_t i = 0; i < ended.committed[0].size() && i < ended.horizon_cycle.size(); ++i)
-    ahead += tdiff(ended.committed[0][i].time, spill_end_time) >= 0 && ended.horizon_cycle[i] < spill_end_cycle;
-  bench.figure("references at or after the spill end covered before its cycle (model)", static_cast<double>(ahead),
-               "> 0");
+  uint64_t certain = 0;
+  for (const auto* log : {&bench.outcome_log_, &bench.tail_lost_log_})
+    for (const Bench::OutcomeEntry& entry : *log) {
+      if (ended.epochs.of_time(entry.ref_time) != last || entry.epochs.first == last) continue;
+      ++ahead;
+      certain += entry.epochs.decided();
+    }
+  bench.figure("references at or after the spill end whose condition stage may come before its cycle (model)",
+               static_cast<double>(ahead), "> 0");
+  bench.figure("of those, certainly before it", static_cast<double>(certain), "none set");
   if (ahead == 0)
-    bench.fail(bench.stimulus, "references at or after the spill end covered before its cycle", "none");
+    bench.fail(bench.stimulus, "references at or after the spill end whose condition stage may come before its cycle",
+               "none");
   compare_image(bench, epoch_image(bench, last, 0), bank, "bank latched at the run start");
+  expect_identity(bench, bank, "bank latched at the run start");
   bench.check_flush_bank(0);
   bench.check_run(1, true, true);
   bench.check_records();
