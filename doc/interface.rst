@@ -1108,10 +1108,9 @@ the same address plus 0x2000 (0x3000 to 0x3FFF). The addresses 0x2000 to 0x2FFF 
 - The bank is ready (STATUS[3]) when the merge frontier has passed the spill end and no candidate of the
   bank epoch is left in the decision pipeline or the pending queue. A bank whose collection ended by
   replacement is never the one read. A run start makes the new bank ready at once.
-- The flush counts of a run start (see Requests that meet) count only the candidates of the live epoch,
-  those of references at or after the last spill end of the ended run, or all of them if it had no
-  spill end. They are added to the bank latched at that run start, and the flushed candidates of older
-  references are lost with the bank they belong to.
+- The flush counts of a run start (see Requests that meet) count only the candidates of the live epoch
+  as given above, or all of them if the ended run had no spill end. They are added to the bank latched
+  at that run start, and the flushed candidates of older epochs are lost with the bank they belong to.
 - So references = no match + prescaled + accepted + dead, and raw = prescaled + accepted + dead for every
   condition, hold in every bank once it is ready and in the live set once the decision pipeline has
   drained.

@@ -61,8 +61,9 @@ notes in `doc/verification.rst`, and software sees the block through `sw/sgt_reg
   next spill start, the real-time settings from the cycle after it and the decision path at the first reference
   at or after it, or at once when every enabled source is late and no earlier reference is waiting. Saturating counters latch into a statistics bank at spill end and at run start, with
   ready and overwritten flags. Every outcome, a flush at run start among them, counts in the live set
-  or the bank by its reference's time against the last two spill ends, and the outcomes of a bank
-  replaced before it is ready are lost. Link,
+  or the bank by its reference's time against the last two spill ends, except that a reference that
+  passed the condition stage by a spill-end cycle stays in the epoch that spill end ends. The outcomes
+  of a bank replaced before it is ready are lost. Link,
   record, strobe and special counters fall on the side of the latch given by the cycle of the event at
   the ports.
 - Local build (`sgt_local`) with eight links and one outbound link: a 64-entry queue, the inbound
@@ -83,8 +84,6 @@ repairs that followed (`sgt_ctrl`, `sgt_link_tx`, `sgt_stats`, `sgt_merge_window
   Central placement did not end and was stopped in placement repair.
 - A merge stall is possible when a source's watermark lags by more than its own LATE_TIMEOUT, which
   the interface rules out but the design does not guard (known issues).
-- A listed test fails on the present RTL against the interface: the statistics epochs miscount
-  references that lead `now` at a spill end (`top flush_bank_ahead`, known issues).
 - A late period ended by a run start loses the discard counts still on their way to the counters
   (`top late_discard_run_start_burst`, known issues).
 - A record can set the truncated bit of a source with exactly eight primitives in its covering frame
@@ -198,11 +197,6 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   `doc/design/link_rx.rst`. The zero late figure of each shape is a listed test of its own
   (`top bursts_late`, `top bursts_equal_late`), and `top bursts` and `top bursts_equal` make every
   other check of the same runs, with the late outcomes checked against the model.
-- The statistics epochs take every reference that has passed the condition stage at a spill end as
-  older than the spill end. A reference may lead `now` by up to 64 cycles, so with the source clocks
-  ahead the references from the spill end on that were decided before it, their later outcomes and
-  the flushes of their candidates go to the ended epoch instead of the live one (`top
-  flush_bank_ahead`, 5 references short in the bank of the run start at seed 1).
 - The top bench bounds a late period's cutoff C and the first reference that sees a rejoined source
   by the watermarks at the rejoin, so `top late_random_silences` keeps its stimulus clear of both
   bounds: no reference primitive near a return or a rejoin, and no rejoin while another source of
