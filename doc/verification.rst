@@ -468,7 +468,12 @@ against the bench's 158. The extra count was a frame sent during the reads.
 
 The top bench compares the discard counter of every source (0x28 of its counters) for equality, live
 and banked. The model lists the primitives of each late period that lie below the highest cutoff C of
-the period. The rejoining commit is the one that meets the rejoin rule of the interface, and the bench
+the period. While a source other than the reference source is late, its cutoff takes its HALF_WIDTH in
+force, and in the first two cycles of the period the larger of that and the one in the shadow set. The
+design may declare the source up to 4 cycles before the model, so the lower bound of C takes the larger
+half-width up to the second cycle after the model's declaration, and the upper bound the one in force
+from the declaration on. A change of either half-width within the period splits it, and each part
+gives its cutoff at its last cycle. The rejoining commit is the one that meets the rejoin rule of the interface, and the bench
 rejoins the model 9 or 10 cycles after its trailer, as the interface gives. A commit within 4 cycles of
 the declaration, or a watermark whose age comes within 4 cycles of LATE_TIMEOUT, fails the test as a
 stimulus the model cannot decide. C is known only between two bounds: the frontier floor at the

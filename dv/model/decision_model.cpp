@@ -311,22 +311,43 @@ void DecisionModel::shadow_half_width(const std::array<uint32_t, kDecisionSource
   shadow_half_width_.push_back({cycle, half_width});
 }
 
-uint64_t DecisionModel::discard_half_width(int source, uint64_t cycle) const {
-  uint32_t shadow = 0;
-  for (const auto& [from, half_width] : shadow_half_width_)
-    if (from <= cycle) shadow = half_width[source];
-  return std::max(settings_.half_width[source], shadow);
+void DecisionModel::force_half_width(const std::array<uint32_t, kDecisionSources>& half_width, uint64_t cycle) {
+  force_half_width_.push_back({cycle, half_width});
 }
 
-// Highest cutoff bound of a period ending in the given cycle, from the frontier bound there. A half-width
-// that changes within the period splits it, and each earlier part has its highest cutoff in its last cycle.
+uint64_t DecisionModel::force_width(int source, uint64_t cycle) const {
+  uint64_t width = settings_.half_width[source];
+  for (const auto& [from, half_width] : force_half_width_)
+    if (from <= cycle) width = half_width[source];
+  return width;
+}
+
+uint64_t DecisionModel::discard_half_width(int source, uint64_t cycle) const {
+  uint64_t shadow = 0;
+  for (const auto& [from, half_width] : shadow_half_width_)
+    if (from <= cycle) shadow = half_width[source];
+  return std::max(force_width(source, cycle), shadow);
+}
+
+// Highest cutoff bound of a period ending in the given cycle, from the frontier bound there. While the source
+// is late its cutoff uses the HALF_WIDTH in force, and in the cycles before the switch the larger of it and
+// the shadow one. The design may declare the source a few cycles before the model, so the low bound takes the
+// larger one up to the switch and the high bound the one in force from the declaration on. A half-width that
+// changes within the period splits it, and each earlier part has its highest cutoff in its last cycle.
 uint64_t DecisionModel::period_cutoff(int source, uint64_t declared, uint64_t end, uint64_t frontier, bool low) const {
-  uint64_t cutoff = decision_time_add(frontier, -static_cast<int64_t>(discard_half_width(source, end)));
-  for (const auto& entry : shadow_half_width_) {
-    if (entry.first <= declared || entry.first > end) continue;
-    const uint64_t last = entry.first - 1;
+  auto width = [&](uint64_t cycle) {
+    return low && cycle < declared + kDecisionCutoffSwitch ? discard_half_width(source, cycle)
+                                                          : force_width(source, cycle);
+  };
+  uint64_t cutoff = decision_time_add(frontier, -static_cast<int64_t>(width(end)));
+  std::vector<uint64_t> lasts;
+  for (const auto* changes : {&shadow_half_width_, &force_half_width_})
+    for (const auto& entry : *changes)
+      if (entry.first > declared && entry.first <= end) lasts.push_back(entry.first - 1);
+  if (declared + kDecisionCutoffSwitch <= end) lasts.push_back(declared + kDecisionCutoffSwitch - 1);
+  for (const uint64_t last : lasts) {
     const uint64_t bound = low ? frontier_floor(last, source) : frontier_ceiling(last, source, frontier_high_at(last));
-    const uint64_t earlier = decision_time_add(bound, -static_cast<int64_t>(discard_half_width(source, last)));
+    const uint64_t earlier = decision_time_add(bound, -static_cast<int64_t>(width(last)));
     if (decision_time_diff(earlier, cutoff) > 0) cutoff = earlier;
   }
   return cutoff;
@@ -370,7 +391,14 @@ std::vector<DecisionDiscard> DecisionModel::period_discards(int source, uint64_t
     const uint64_t declared = episode.declared_cycle;
     const bool ended = !episode.rejoined && episode.end_cycle != UINT64_MAX;
     const uint64_t end = episode.rejoined ? episode.rejoin_cycle : ended ? std::min(episode.end_cycle, end_cycle) : end_cycle;
-    const int64_t hw = static_cast<int64_t>(discard_half_width(source, end));
+    // Narrowest and widest half-width of the cutoff in the period, for the cycles in which it passes a primitive
+    uint64_t narrow = force_width(source, declared);
+    uint64_t wide = narrow;
+    for (const auto& entry : force_half_width_) {
+      if (entry.first <= declared || entry.first > end) continue;
+      narrow = std::min<uint64_t>(narrow, entry.second[source]);
+      wide = std::max<uint64_t>(wide, entry.second[source]);
+    }
 
     // Cutoff bounds per candidate rejoin commit, or at the end of a period without one
     struct Candidate {
@@ -409,9 +437,10 @@ std::vector<DecisionDiscard> DecisionModel::period_discards(int source, uint64_t
       if (!episode.rejoined && commit + kDecisionFrontierMargin > end) everywhere = false;
       if (!somewhere) continue;
 
-      const uint64_t key = decision_time_add(t, hw);
-      const uint64_t passed_high = first_cycle_above(frontier_high_history_, commit, key);
-      const uint64_t passed_low = first_cycle_above(frontier_low_history_, commit, key);
+      const uint64_t passed_high =
+          first_cycle_above(frontier_high_history_, commit, decision_time_add(t, static_cast<int64_t>(narrow)));
+      const uint64_t passed_low =
+          first_cycle_above(frontier_low_history_, commit, decision_time_add(t, static_cast<int64_t>(wide)));
       // Counted after the cutoff passed it, or after the rejoin
       const uint64_t latest_start = episode.rejoined ? episode.rejoin_cycle : end;
       DecisionDiscard discard{source, t, std::min(std::max(commit, passed_high), latest_start),

@@ -162,6 +162,7 @@ struct DecisionPeriodCount {
   bool unclear = false;   // a call within the margins, or a case the interface leaves open
 };
 
+constexpr uint64_t kDecisionCutoffSwitch = 2;   // cycles from a late declaration to the cutoff of HALF_WIDTH in force
 constexpr uint64_t kDecisionDeclareMargin = 4;  // cycles of a commit from a late declaration left undecided
 constexpr uint64_t kDecisionRejoinHold = 4;     // cycles the rejoin rule must hold before the source rejoins
 constexpr uint64_t kDecisionRejoinMargin = 16;  // cycles from a commit to the rejoin decision of the merge
@@ -213,8 +214,11 @@ class DecisionModel {
   bool enabled(int source) const { return ((settings_.enable >> source) & 1u) && !((disabled_ >> source) & 1u); }
 
   // HALF_WIDTH of the shadow set from the given cycle on. The discard cutoff uses the larger of it and the
-  // one in force.
+  // one in force, except while a source other than the reference source is late.
   void shadow_half_width(const std::array<uint32_t, kDecisionSources>& half_width, uint64_t cycle);
+  // HALF_WIDTH in force from the given cycle on, for the discard cutoff. Before the first change it is the
+  // configured one.
+  void force_half_width(const std::array<uint32_t, kDecisionSources>& half_width, uint64_t cycle);
 
   // Primitives of the source's late periods that its discard counter counts, for a source other than the
   // reference source. A period without a rejoin ends in end_cycle (the run start that ended the run, or the
@@ -272,6 +276,7 @@ class DecisionModel {
   DecisionReferenceFate reference_fate(size_t index) const;
   bool surely_late(int source, uint64_t cycle) const;
   uint64_t frontier_floor(uint64_t cycle, int except) const;
+  uint64_t force_width(int source, uint64_t cycle) const;
   uint64_t discard_half_width(int source, uint64_t cycle) const;
   uint64_t period_cutoff(int source, uint64_t declared, uint64_t end, uint64_t frontier, bool low) const;
   std::vector<DecisionDiscard> period_discards(int source, uint64_t end_cycle) const;
@@ -292,6 +297,7 @@ class DecisionModel {
   std::array<std::vector<std::pair<uint64_t, uint64_t>>, kDecisionSources> history_;
   std::array<uint64_t, kDecisionSources> watermark_{};
   std::vector<std::pair<uint64_t, std::array<uint32_t, kDecisionSources>>> shadow_half_width_;
+  std::vector<std::pair<uint64_t, std::array<uint32_t, kDecisionSources>>> force_half_width_;
   uint32_t disabled_ = 0;
   std::array<uint64_t, kDecisionSources> last_commit_cycle_{};
   std::array<bool, kDecisionSources> gap_open_{};

@@ -2310,6 +2310,7 @@ void Bench::commit_stopped(const Settings& next) {
   for (auto& entry : current.decision_from) models.push_back(&entry.second);
   for (DecisionModel* each : models) {
     each->shadow_half_width(half_width, applied);
+    each->force_half_width(half_width, applied);
     for (int s = 0; s < kSources; ++s)
       if (settings.enable[s] && !next.enable[s]) each->disable(s, applied);
   }
@@ -2345,6 +2346,13 @@ void Bench::apply_decision(uint64_t ref_time_from) {
   current.stall_cycles.insert(current.stall_cycles.end(), {start_cycle + 1, start_cycle + 2});
   current.decision.spill_boundary(ref_time_from, start_cycle);
   for (auto& entry : current.decision_from) entry.second.spill_boundary(ref_time_from, start_cycle);
+
+  // The staged HALF_WIDTH comes in force with the set
+  std::array<uint32_t, kSources> half_width{};
+  const DecisionSettings& staged = current.decision_from.back().second.settings();
+  for (int s = 0; s < kSources; ++s) half_width[s] = staged.half_width[s];
+  current.decision.force_half_width(half_width, start_cycle);
+  for (auto& entry : current.decision_from) entry.second.force_half_width(half_width, start_cycle);
 }
 
 // Each reference is decided by the set in force at its time. Prescaler counts of a later set run from the
