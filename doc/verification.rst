@@ -515,6 +515,15 @@ link in cycle D - 1, D or D + 1, one run each, with D + 1 as the spill-end cycle
 moves the declaration to D + 1, so the bank must hold the declaration in the first and last runs and
 the live set in the middle one, and the bank must hold the malformed header in the first two runs.
 
+A late source is seen late by a reference only while its watermark has not passed T + hw, so a source
+that sends a backlog can take part in references while it is still late. The decision model finds the
+first commit of the late period whose watermark passes T + hw, and it takes the source as taking part
+when that commit counts for the merge (5 cycles after its trailer), or the source rejoins, by the
+earliest start of the reference. It takes the source as seen late when neither comes by the cycle after
+the latest start. Between the two the late bit is left open, and the decision and chain benches fail
+the reference as a stimulus the model cannot decide. The top bench does not use the open mark, and the
+top tests that need it check it themselves.
+
 ``late_rejoin_boundary`` reads the heartbeat watermark W of a source's last frame from its link, so
 that its late condition first holds in the cycle in which ``now`` equals W plus LATE_TIMEOUT plus one
 cycle, and takes the rejoin 9 cycles after the trailer of the first frame after the silence. Both

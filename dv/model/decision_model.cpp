@@ -708,10 +708,25 @@ uint64_t DecisionModel::source_ready(int source, uint64_t ref_time) const {
                   eighth_cycle(source, ref_time));
 }
 
-bool DecisionModel::seen_late(int source, uint64_t ref_time, bool* ambiguous) const {
+// A source seen late by a reference at its declaration may catch up past the window while still late, or
+// rejoin, before the reference starts. The first cycle in which neither can leave it seen late is given,
+// and the caller compares it with the start range.
+bool DecisionModel::seen_late(int source, uint64_t ref_time, bool* ambiguous, uint64_t* catch_up) const {
   uint64_t high = decision_time_add(ref_time, settings_.half_width[source]);
+  *catch_up = UINT64_MAX;
   for (const DecisionLateEpisode& episode : episodes_[source]) {
     if (episode.rejoined && decision_time_diff(ref_time, episode.rejoin_boundary) >= 0) continue;
+    const auto& history = history_[source];
+    auto after = std::upper_bound(history.begin(), history.end(), episode.declared_cycle,
+                                  [](uint64_t at, const std::pair<uint64_t, uint64_t>& entry) { return at < entry.first; });
+    for (; after != history.end(); ++after) {
+      if (episode.rejoined && after->first > episode.rejoin_cycle) break;
+      if (decision_time_diff(after->second, high) <= 0) continue;
+      *catch_up = after->first + leads_.rejoin;
+      break;
+    }
+    if (episode.rejoined)
+      *catch_up = std::min(*catch_up, episode.rejoin_cycle + leads_.rejoin + kDecisionRejoinHold + 1);
 
     // A window short of its watermark is still decided by eight primitives in range, so the
     // reference is seen late only when the others and those eight were not all there before the
@@ -721,6 +736,7 @@ bool DecisionModel::seen_late(int source, uint64_t ref_time, bool* ambiguous) co
       ready = eighth_cycle(source, ref_time);
       if (ready == UINT64_MAX) return true;
     } else if (episode.watermark_valid) {
+      *catch_up = UINT64_MAX;
       return false;
     }
     for (int s = 0; s < settings_.num_sources; ++s) {
@@ -731,6 +747,7 @@ bool DecisionModel::seen_late(int source, uint64_t ref_time, bool* ambiguous) co
         ready < episode.declared_cycle + kDecisionLateMargin) {
       *ambiguous = true;
     }
+    if (ready <= episode.declared_cycle) *catch_up = UINT64_MAX;
     return ready > episode.declared_cycle;
   }
   return false;
@@ -820,30 +837,16 @@ std::vector<DecisionResult> DecisionModel::decide(
     // Threshold flag pairs (bit 2*over1 + over0) that the legal choices of eight give, per source
     std::array<uint8_t, kDecisionSources> pairs{};
 
-    for (int s = 0; s < settings_.num_sources; ++s) {
-      const int64_t hw = settings_.half_width[s];
+    std::array<uint64_t, kDecisionSources> catch_up{};
+    catch_up.fill(UINT64_MAX);
+
+    // Eight entries at most: the oldest in range, slid forward on the reference source so that the
+    // reference itself stays in its own window. More than eight truncate, and exactly eight wait for
+    // the start range below.
+    auto take_part = [&](int s) {
       const std::vector<DecisionPrim>& prims = committed_[s];
-      size_t& low = low_index[s];
-      size_t& high = high_index[s];
-      while (low < prims.size() && decision_time_diff(prims[low].time, t) < -hw) ++low;
-      if (high < low) high = low;
-      while (high < prims.size() && decision_time_diff(prims[high].time, t) <= hw) ++high;
-
-      if (!((settings_.enable >> s) & 1u)) continue;
-      if (overlaps_gap(s, decision_time_add(t, -hw), decision_time_add(t, hw))) {
-        result.incomplete |= static_cast<uint16_t>(1u << s);
-      }
-      bool ambiguous = false;
-      bool late = seen_late(s, t, &ambiguous);
-      if (ambiguous) result.late_ambiguous |= static_cast<uint16_t>(1u << s);
-      if (late) {
-        result.late |= static_cast<uint16_t>(1u << s);
-        continue;
-      }
-
-      // Eight entries at most: the oldest in range, slid forward on the reference source so that
-      // the reference itself stays in its own window. More than eight truncate, and exactly eight
-      // wait for the start range below.
+      const size_t low = low_index[s];
+      const size_t high = high_index[s];
       size_t count = high - low;
       size_t first = low;
       if (count == kDecisionWindowDepth) result.eight |= static_cast<uint16_t>(1u << s);
@@ -893,53 +896,102 @@ std::vector<DecisionResult> DecisionModel::decide(
       result.flags |= source_flags << (4 * s);
       result.range_count[s] = static_cast<uint8_t>(count);
       result.range_first[s] = count > 0 ? static_cast<uint16_t>(first % kDecisionSeqModulo) : 0;
+    };
+
+    for (int s = 0; s < settings_.num_sources; ++s) {
+      const int64_t hw = settings_.half_width[s];
+      const std::vector<DecisionPrim>& prims = committed_[s];
+      size_t& low = low_index[s];
+      size_t& high = high_index[s];
+      while (low < prims.size() && decision_time_diff(prims[low].time, t) < -hw) ++low;
+      if (high < low) high = low;
+      while (high < prims.size() && decision_time_diff(prims[high].time, t) <= hw) ++high;
+
+      if (!((settings_.enable >> s) & 1u)) continue;
+      if (overlaps_gap(s, decision_time_add(t, -hw), decision_time_add(t, hw))) {
+        result.incomplete |= static_cast<uint16_t>(1u << s);
+      }
+      bool ambiguous = false;
+      bool late = seen_late(s, t, &ambiguous, &catch_up[s]);
+      if (ambiguous) result.late_ambiguous |= static_cast<uint16_t>(1u << s);
+      if (late) {
+        result.late |= static_cast<uint16_t>(1u << s);
+        continue;
+      }
+      take_part(s);
     }
 
     // START RANGE
     // Each enabled source allows the start from its covering frame, from the frame with its eighth
     // in range when it has eight or more, and from its declaration when seen late.
-    uint64_t low = results.empty() ? 0 : previous_low + 1;
-    uint64_t high = results.empty() ? 0 : previous_high + 1;
-    low = std::max(low, commit_cycle_[ref][i] + leads_.reference);
-    high = std::max(high, commit_cycle_[ref][i] + leads_.reference);
+    uint64_t low = 0;
+    uint64_t high = 0;
+    uint64_t latest = 0;
     std::array<uint64_t, kDecisionSources> cover{};
-    bool known = true;
-    for (int s = 0; s < settings_.num_sources; ++s) {
-      if (!((settings_.enable >> s) & 1u)) continue;
-      const uint64_t edge = decision_time_add(t, settings_.half_width[s]);
-      const auto& history = history_[s];
-      size_t& k = cover_index[s];
-      while (k < history.size() && decision_time_diff(history[k].second, edge) <= 0) ++k;
-      cover[s] = k < history.size() ? commit_start(s, history[k].first) : UINT64_MAX;
-      uint64_t term_low = cover[s];
-      uint64_t term_high = cover[s];
-      if (((result.eight | result.truncated) >> s) & 1u) {
-        const uint64_t eighth = eighth_start(s, t);
-        term_low = std::min(term_low, eighth);
-        term_high = std::min(term_high, eighth);
-      }
-      if ((result.late >> s) & 1u) {
-        const uint64_t until = k < history.size() ? history[k].first : UINT64_MAX;
-        const DecisionLateEpisode* episode = nullptr;
-        for (const DecisionLateEpisode& each : episodes_[s])
-          if (each.declared_cycle <= until) episode = &each;
-        if (episode != nullptr) {
-          const uint64_t declared = episode->declared_cycle;
-          term_low = std::min(term_low, (declared > leads_.declare_slack ? declared - leads_.declare_slack : 0) +
-                                            leads_.late);
-          term_high = std::min(term_high, declared + leads_.late);
+    auto start_range = [&]() {
+      low = results.empty() ? 0 : previous_low + 1;
+      high = results.empty() ? 0 : previous_high + 1;
+      low = std::max(low, commit_cycle_[ref][i] + leads_.reference);
+      high = std::max(high, commit_cycle_[ref][i] + leads_.reference);
+      bool known = true;
+      for (int s = 0; s < settings_.num_sources; ++s) {
+        if (!((settings_.enable >> s) & 1u)) continue;
+        const uint64_t edge = decision_time_add(t, settings_.half_width[s]);
+        const auto& history = history_[s];
+        size_t& k = cover_index[s];
+        while (k < history.size() && decision_time_diff(history[k].second, edge) <= 0) ++k;
+        cover[s] = k < history.size() ? commit_start(s, history[k].first) : UINT64_MAX;
+        uint64_t term_low = cover[s];
+        uint64_t term_high = cover[s];
+        if (((result.eight | result.truncated) >> s) & 1u) {
+          const uint64_t eighth = eighth_start(s, t);
+          term_low = std::min(term_low, eighth);
+          term_high = std::min(term_high, eighth);
         }
+        if ((result.late >> s) & 1u) {
+          const uint64_t until = k < history.size() ? history[k].first : UINT64_MAX;
+          const DecisionLateEpisode* episode = nullptr;
+          for (const DecisionLateEpisode& each : episodes_[s])
+            if (each.declared_cycle <= until) episode = &each;
+          if (episode != nullptr) {
+            const uint64_t declared = episode->declared_cycle;
+            term_low = std::min(term_low, (declared > leads_.declare_slack ? declared - leads_.declare_slack : 0) +
+                                              leads_.late);
+            term_high = std::min(term_high, declared + leads_.late);
+          }
+        }
+        if (term_high == UINT64_MAX) {
+          known = false;
+          continue;
+        }
+        low = std::max(low, term_low);
+        high = std::max(high, term_high);
       }
-      if (term_high == UINT64_MAX) {
-        known = false;
-        continue;
+      latest = known ? high + leads_.excess : UINT64_MAX;
+      if (!results.empty() && previous_latest != UINT64_MAX) latest = std::max(latest, previous_latest + 1);
+      if (!results.empty() && previous_latest == UINT64_MAX) latest = UINT64_MAX;
+    };
+    start_range();
+
+    // A late source whose catch-up counts for the merge, or whose rejoin comes, by the earliest start is no
+    // longer seen late, and the reference waits for its window like that of any other source. One within the
+    // range may go either way.
+    uint16_t caught = 0;
+    for (int s = 0; s < settings_.num_sources; ++s) {
+      const uint16_t bit = static_cast<uint16_t>(1u << s);
+      if (!(result.late & bit) || catch_up[s] == UINT64_MAX) continue;
+      if (catch_up[s] <= low) {
+        caught |= bit;
+      } else if (catch_up[s] <= latest + 1) {
+        result.late_ambiguous |= bit;
       }
-      low = std::max(low, term_low);
-      high = std::max(high, term_high);
     }
-    uint64_t latest = known ? high + leads_.excess : UINT64_MAX;
-    if (!results.empty() && previous_latest != UINT64_MAX) latest = std::max(latest, previous_latest + 1);
-    if (!results.empty() && previous_latest == UINT64_MAX) latest = UINT64_MAX;
+    if (caught != 0) {
+      result.late &= static_cast<uint16_t>(~caught);
+      for (int s = 0; s < settings_.num_sources; ++s)
+        if ((caught >> s) & 1u) take_part(s);
+      start_range();
+    }
     previous_low = low;
     previous_high = high;
     previous_latest = latest;

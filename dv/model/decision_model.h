@@ -84,7 +84,7 @@ struct DecisionResult {
   uint16_t matched_open = 0;    // conditions whose match another legal choice of eight changes
   uint16_t prescaler_open = 0;  // of those, the ones with a prescaler count that the choice leaves open
   std::vector<DecisionAlternative> alternatives;  // one per other match that a legal choice gives
-  uint16_t late_ambiguous = 0;  // ready too close to a late declaration to call
+  uint16_t late_ambiguous = 0;  // ready too close to a late declaration, or to a catch-up past the window, to call
 };
 
 // Sequence number of the first of the eight entries used by a truncated source, as reported by
@@ -264,7 +264,7 @@ class DecisionModel {
                                      std::vector<DecisionReferenceFate>* fates = nullptr) const;
 
  private:
-  bool seen_late(int source, uint64_t ref_time, bool* ambiguous) const;
+  bool seen_late(int source, uint64_t ref_time, bool* ambiguous, uint64_t* catch_up) const;
   uint16_t match_conditions(uint64_t flags) const;
   std::vector<uint16_t> open_matches(const std::array<uint8_t, kDecisionSources>& pairs, DecisionResult* result) const;
   uint64_t ready_cycle(int source, uint64_t limit) const;
