@@ -106,7 +106,7 @@ Tests
        ``late_discard_third_declaration``, ``late_rejoin_lag``, ``late_discard_after_rejoin``,
        ``late_random_silences``, ``special_choke_same_cycle``, ``announce_run_start``,
        ``truncated_eight_commit``, ``run_start_release``, ``calib_run_start_gap``, ``calib_offset_switch``,
-       ``flush_bank_ahead``, ``bank_unmapped_read``, ``skip_count_spill_ends``, ``skip_count_run_start``, ``late_discard_run_start_burst``, ``link_down_error_boundary``, ``late_rejoin_boundary``, and in ``make long`` ``efficiency_late_768`` and
+       ``flush_bank_ahead``, ``bank_unmapped_read``, ``skip_count_spill_ends``, ``skip_count_run_start``, ``late_discard_run_start_burst``, ``link_down_error_boundary``, ``late_rejoin_boundary``, ``late_catch_up_shadow``, and in ``make long`` ``efficiency_late_768`` and
        ``random_rate_long``
    * - ``emu``
      - ``random``, ``depth1``, ``drop_alone``, ``settings_change``, ``reset_traffic``, ``run_start``,
@@ -523,6 +523,26 @@ earliest start of the reference. It takes the source as seen late when neither c
 the latest start. Between the two the late bit is left open, and the decision and chain benches fail
 the reference as a stimulus the model cannot decide. The top bench does not use the open mark, and the
 top tests that need it check it themselves.
+
+``late_catch_up_shadow`` lets such a backlog catch up while the frontier runs behind ``now``. Sources 0
+(the reference source), 1 and 2 send at 4, 5 and 4 % a cycle, 2, 4 and 600 cycles after their times with
+watermarks as far behind, with HALF_WIDTH 100, LATE_TIMEOUT 4,096, 192 and 1,000, LINK_TIMEOUT 5,000,
+L = 700 and one accept-all condition. HALF_WIDTH 768 of source 1 is written to the shadow set in cycle
+2,000 of the run without a COMMIT. Source 1 falls silent from cycle 2,100 to 2,810 with its primitives
+held back, among them 24 at one time t_b queued in cycle 2,600 and then one a cycle for 200 cycles, and
+the reference source sends a reference at t_b + 384. Source 1 then sends its backlog at the link's rate,
+and its watermark stays at the end of the backlog until its next primitive at coarse time 3,600. Its
+watermark passes the window of the reference at t_b + 384 while it is still late, and its 24 entries at
+t_b lie between the cutoff of HALF_WIDTH 768 and that window. The reference source sends no reference
+where a start range could hold the first catch-up frame, the frontier passing the backlog's watermark
+or the heartbeat after the hold, and the test fails when the model leaves a late bit open. The
+reference must start within the bound, every strobe, record and counter must be as the model gives,
+and the model must count the 24 entries at t_b below C. At seed 1 the reference started 9
+cycles after its earliest start, 7 references took source 1 while it was late, and the discard counter
+read 248 as the model. A merge that cuts the late source at the larger half-width keeps the 24 entries
+in its window until the rejoin, so the reference starts 250 cycles after its earliest start and
+``a_start_excess`` fires. With the checkers' stop left out, the bench then misses the strobe of a later
+reference, whose record counts 18 candidates lost with causes late and spacing.
 
 ``late_rejoin_boundary`` reads the heartbeat watermark W of a source's last frame from its link, so
 that its late condition first holds in the cycle in which ``now`` equals W plus LATE_TIMEOUT plus one

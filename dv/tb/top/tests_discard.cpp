@@ -1243,6 +1243,154 @@ void test_late_discard_run_start_burst(Bench& bench) {
   bench.pass();
 }
 
+// CATCH-UP PAST THE FRONTIER
+
+constexpr int kLagging = 2;
+constexpr uint32_t kCatchUpHalfWidth = 100;
+constexpr uint32_t kCatchUpShadow = 768;
+constexpr uint32_t kCatchUpLatency = 700;
+constexpr std::array<uint32_t, 3> kCatchUpTimeout = {4096, 192, 1000};
+constexpr std::array<unsigned, 3> kCatchUpLag = {2, 4, 600};
+constexpr std::array<double, 3> kCatchUpRate = {0.04, 0.05, 0.04};
+constexpr uint64_t kCatchUpShadowWrite = 2000;  // cycles after the run start
+constexpr uint64_t kCatchUpSilence = 2100;
+constexpr uint64_t kCatchUpReturn = 2810;
+constexpr uint64_t kCatchUpBatchAt = 2596;  // coarse time of the 24 held-back primitives at one time
+constexpr uint64_t kCatchUpBatch = 24;
+constexpr int64_t kCatchUpReferenceAfter = 384;  // fine steps from the batch to the reference
+constexpr uint64_t kCatchUpRunFrom = 2606;       // one primitive a cycle for 200 cycles
+constexpr uint64_t kCatchUpRun = 200;
+constexpr uint64_t kCatchUpHeld = 3600;  // the watermark of source 1 stays at the end of the run until then
+constexpr uint64_t kCatchUpEnd = 4800;
+// Coarse times without references, whose start ranges could hold the first catch-up frame of source 1, the
+// frontier passing its watermark or the heartbeat after the hold
+constexpr std::array<std::pair<uint64_t, uint64_t>, 3> kCatchUpQuiet = {{{2160, 2250}, {2745, 2835}, {2930, 3015}}};
+
+// Random coarse times at the given rate from the coarse time from up to to, each with a random fine phase
+std::vector<uint64_t> random_times(Bench& bench, double rate, uint64_t from, uint64_t to) {
+  std::uniform_real_distribution<double> unit(0, 1);
+  std::vector<uint64_t> times;
+  for (uint64_t coarse = from; coarse < to; ++coarse)
+    if (unit(bench.rng) < rate) times.push_back(fine(coarse, static_cast<int64_t>(draw(bench.rng, kFine))));
+  return times;
+}
+
+// Source 2 arrives 600 cycles after its times, so the frontier runs about 600 cycles behind now. Source 1
+// falls silent while late with its primitives held back, among them 24 at one time t_b, and a reference
+// follows at t_b + 384. HALF_WIDTH 768 of source 1 waits in the shadow set. When source 1 sends its backlog,
+// its watermark passes the reference's window while it is still late, and its entries at t_b lie between the
+// cutoff of the shadow half-width and the window. The cutoff of a late source uses the half-width in force,
+// so they are discarded and counted, and the reference starts within the bound.
+void test_late_catch_up_shadow(Bench& bench) {
+  Settings set;
+  set.preset = 0x40000000 + (draw(bench.rng, 1u << 16) << 12);
+  set.latency = kCatchUpLatency;
+  set.link_timeout = 5000;
+  for (int s : {0, kLate, kLagging}) {
+    set.enable[s] = true;
+    set.half_width[s] = kCatchUpHalfWidth;
+    set.late_timeout[s] = kCatchUpTimeout[s];
+  }
+  set.cond[0].enable = true;
+  bench.reset();
+  bench.configure(set);
+  bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+  for (int s : {0, kLate, kLagging}) bench.make_script(s);
+  bench.follow_rejoins = true;
+  bench.run_start(set.preset);
+  bench.start_sources();
+  const uint64_t start = bench.now;
+
+  // Scripts
+  for (int s : {0, kLate, kLagging}) {
+    bench.script[s]->set_lag(kCatchUpLag[s], start);
+    bench.script[s]->set_idle_limit(32);
+  }
+  const uint64_t batch = fine(start + kCatchUpBatchAt, static_cast<int64_t>(draw(bench.rng, kFine)));
+  const uint64_t reference = sgt_model::decision_time_add(batch, kCatchUpReferenceAfter);
+  std::vector<uint64_t> refs;
+  uint64_t from = start + 20;
+  for (const auto& [quiet, until] : kCatchUpQuiet) {
+    for (uint64_t time : random_times(bench, kCatchUpRate[0], from, start + quiet)) refs.push_back(time);
+    from = start + until;
+  }
+  for (uint64_t time : random_times(bench, kCatchUpRate[0], from, start + kCatchUpEnd)) refs.push_back(time);
+  refs.push_back(reference);
+  std::sort(refs.begin(), refs.end());
+  for (size_t k = 0; k < refs.size(); ++k) bench.script[0]->add(refs[k], static_cast<uint16_t>(k));
+  for (uint64_t time : random_times(bench, kCatchUpRate[kLagging], start + 20, start + kCatchUpEnd))
+    bench.script[kLagging]->add(time, 0x200);
+  std::vector<uint64_t> late = random_times(bench, kCatchUpRate[kLate], start + 20, start + kCatchUpBatchAt);
+  late.insert(late.end(), kCatchUpBatch, batch);
+  for (uint64_t time : random_times(bench, kCatchUpRate[kLate], start + kCatchUpBatchAt + 1, start + kCatchUpRunFrom))
+    late.push_back(time);
+  for (uint64_t k = 0; k < kCatchUpRun; ++k)
+    late.push_back(fine(start + kCatchUpRunFrom + k, static_cast<int64_t>(draw(bench.rng, kFine))));
+  late.push_back(fine(start + kCatchUpHeld, static_cast<int64_t>(draw(bench.rng, kFine))));
+  for (uint64_t time : random_times(bench, kCatchUpRate[kLate], start + kCatchUpHeld + 1, start + kCatchUpEnd))
+    late.push_back(time);
+  for (size_t k = 0; k < late.size(); ++k) bench.script[kLate]->add(late[k], static_cast<uint16_t>(0x100 + k));
+  bench.script[kLate]->silence(start + kCatchUpSilence, start + kCatchUpReturn);
+  bench.script[kLate]->hold(start + kCatchUpRunFrom + kCatchUpRun, start + kCatchUpHeld);
+  bench.stimulus = "sources 0 (reference), 1 and 2 at 4%, 5% and 4% a cycle arriving 2, 4 and 600 cycles after "
+                   "their times with watermarks as far behind, HALF_WIDTH 100, LATE_TIMEOUT 4096, 192 and 1000, "
+                   "LINK_TIMEOUT 5000, L 700, one accept-all condition, preset " + hex(set.preset) +
+                   "; HALF_WIDTH 768 of source 1 written to the shadow set in cycle 2000 of the run; source 1 "
+                   "silent from cycle 2100 to 2810 with its primitives held back, among them 24 at t_b = " +
+                   hex(batch) + " and one a cycle from coarse time 2606 for 200 cycles, then sent at the link's "
+                   "rate with its watermark held at coarse time 2806 until its next primitive at 3600; a reference at "
+                   "t_b + 384 and none at coarse times 2160 to 2249, 2745 to 2834 and 2930 to 3014";
+
+  // Shadow write, silence and catch-up
+  bench.run(start + kCatchUpShadowWrite - bench.now);
+  bench.shadow_half_width(kLate, kCatchUpShadow);
+  bench.run(start + kCatchUpEnd + 200 - bench.now);
+  const Run& run = bench.runs_.back();
+  const auto& episodes = run.decision.late_episodes(kLate);
+  if (episodes.size() != 1 || !episodes.front().rejoined)
+    bench.fail(bench.stimulus, "one late period of source 1, ended by a rejoin (model)",
+               std::to_string(episodes.size()) + " periods" +
+                   (episodes.empty() || episodes.back().rejoined ? "" : ", the last still late"));
+  std::printf("source 1 declared late in cycle %" PRIu64 ", rejoining commit in cycle %" PRIu64 " (model)\n",
+              episodes.front().declared_cycle - run.start_cycle, episodes.front().rejoin_cycle - run.start_cycle);
+
+  // The reference at t_b + 384 and the late bits
+  uint64_t ambiguous = 0;
+  uint64_t caught_up = 0;
+  bool found = false;
+  for (const DecisionResult& result : run.decision.decide(nullptr)) {
+    if (result.late_ambiguous != 0) {
+      ++ambiguous;
+      std::printf("reference %s: late bit of sources %s open (model)\n", hex(result.ref_time).c_str(),
+                  hex(result.late_ambiguous).c_str());
+    }
+    const bool late_one = (result.late >> kLate) & 1u;
+    caught_up += !late_one && tdiff(result.ref_time, batch) > 0 && (result.ref_time >> 8) < start + kCatchUpRunFrom + kCatchUpRun;
+    if (result.ref_time != reference) continue;
+    found = true;
+    if (late_one)
+      bench.fail(bench.stimulus, "source 1 taking part in the reference at t_b + 384 (model)", "seen late");
+  }
+  if (!found) bench.fail(bench.stimulus, "the reference at t_b + 384 decided (model)", "skipped or not committed");
+  if (ambiguous != 0)
+    bench.fail(bench.stimulus, "a stimulus that decides the late bit of every reference",
+               std::to_string(ambiguous) + " references whose start range holds the catch-up or the declaration");
+  bench.figure("references after t_b that source 1 takes part in while late (model)", static_cast<double>(caught_up),
+               "> 0");
+
+  // The batch at t_b counts among the discards of the late period
+  uint64_t batch_counted = 0;
+  for (const sgt_model::DecisionDiscard& discard : run.decision.late_discards(kLate, bench.cycle))
+    batch_counted += discard.time == batch && discard.certain;
+  bench.figure("primitives at t_b below the cutoff C of the late period (model)", static_cast<double>(batch_counted),
+               std::to_string(kCatchUpBatch));
+  if (batch_counted != kCatchUpBatch)
+    bench.fail(bench.stimulus, "the 24 primitives at t_b below C (model)", std::to_string(batch_counted));
+  directed_check(bench);
+  expect_discards(bench, 0, false);
+  bench.pass();
+}
+
 const TestRegistrar kDiscardTests({
     {"late_discard_both_sides", test_late_discard_both_sides},
     {"late_discard_run_start", test_late_discard_run_start},
@@ -1257,6 +1405,7 @@ const TestRegistrar kDiscardTests({
     {"skip_count_spill_ends", test_skip_count_spill_ends},
     {"skip_count_run_start", test_skip_count_run_start},
     {"late_discard_run_start_burst", test_late_discard_run_start_burst},
+    {"late_catch_up_shadow", test_late_catch_up_shadow},
 });
 
 }  // namespace
