@@ -102,7 +102,8 @@ Tests
        ``lock_specials``, ``autochoke_leak``, ``autochoke_tick``, ``lock_disable``,
        ``bursts_accept_all``, ``bursts_accept_all_9600``, ``capture_full``, ``gate_latency_192``,
        ``late_discard_both_sides``, ``late_discard_run_start``, ``late_discard_disable``,
-       ``late_discard_second_rejoin``, ``late_discard_raise``, ``late_discard_waiting``,
+       ``late_discard_second_rejoin``, ``late_discard_raise``, ``late_discard_raise_while_late``,
+       ``late_discard_waiting``,
        ``late_discard_third_declaration``, ``late_rejoin_lag``, ``late_discard_after_rejoin``,
        ``late_random_silences``, ``special_choke_same_cycle``, ``announce_run_start``,
        ``truncated_eight_commit``, ``run_start_release``, ``calib_run_start_gap``, ``calib_offset_switch``,
@@ -543,6 +544,11 @@ read 248 as the model. A merge that cuts the late source at the larger half-widt
 in its window until the rejoin, so the reference starts 250 cycles after its earliest start and
 ``a_start_excess`` fires. With the checkers' stop left out, the bench then misses the strobe of a later
 reference, whose record counts 18 candidates lost with causes late and spacing.
+
+``late_discard_raise_while_late`` repeats ``late_discard_raise`` with HALF_WIDTH 768 written to the
+shadow set at coarse time 2,000, while source 1 is late and about 1,100 cycles before its rejoin. C is
+then that of HALF_WIDTH 512, the twelve primitives between H2 - 768 and R2 - 512 count, and the
+counter must read 612. With the cutoff at the larger half-width, the counter reads 600.
 
 ``late_rejoin_boundary`` reads the heartbeat watermark W of a source's last frame from its link, so
 that its late condition first holds in the cycle in which ``now`` equals W plus LATE_TIMEOUT plus one

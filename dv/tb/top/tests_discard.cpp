@@ -337,6 +337,51 @@ void test_late_discard_raise(Bench& bench) {
   bench.pass();
 }
 
+// The same rejoining frame with HALF_WIDTH 768 written to the shadow set of source 1 while it is late, about
+// 1,000 cycles before its rejoin. The cutoff of a late source uses the half-width in force, so C is that of
+// HALF_WIDTH 512 and the twelve count.
+void test_late_discard_raise_while_late(Bench& bench) {
+  constexpr uint64_t kRaiseAt = 2000;  // coarse time of the shadow write after the start
+  constexpr uint64_t kBetween = 12;
+  Settings set;
+  const uint64_t start = discard_start(bench, &set);
+  catch_up_period(bench, start);
+  const uint64_t r2 = fine(start + 2700, 100);
+  const uint64_t h2 = fine(start + 2701, 0);
+  const uint64_t between = fine(start + 2698, 50);
+  if (tdiff(between, r2 - kLateHalfWidth) >= 0 || tdiff(between, h2 - kRaisedHalfWidth) <= 0)
+    bench.fail("test plan", "primitives below R2 - 512 and above H2 - 768", hex(between));
+  for (uint16_t k = 0; k < kBetween; ++k) bench.script[kLate]->add(between, static_cast<uint16_t>(0x600 + k));
+  references(bench, start + 3500, true);
+  bench.stimulus += ", a rejoining frame of 12 primitives between H2 - 768 and R2 - 512, and HALF_WIDTH of source 1 "
+                    "raised to 768 in the shadow set at {start + 2000} while it is late";
+  bench.run(start + kRaiseAt - bench.now);
+  if (!bench.runs_.back().decision.is_late(kLate))
+    bench.fail(bench.stimulus, "source 1 late at the raise (model)", "not late");
+  bench.shadow_half_width(kLate, kRaisedHalfWidth);
+  const uint64_t raised = bench.cycle - 2;
+  const uint64_t rejoin = wait_rejoin(bench, 1);
+  std::printf("HALF_WIDTH 768 in the shadow set from cycle %" PRIu64 ", source 1 rejoins in cycle %" PRIu64 " (model)\n",
+              raised, rejoin);
+  bench.run(2000);
+  bench.drain();
+  const sgt_model::DecisionLateEpisode& period = only_period(bench, 0);
+  if (!period.rejoined || period.declared_cycle >= raised)
+    bench.fail(bench.stimulus, "one late period of source 1 declared before the raise and rejoined (model)",
+               period.rejoined ? "declared in cycle " + std::to_string(period.declared_cycle) : "still late");
+  uint64_t counted = 0;
+  for (const sgt_model::DecisionDiscard& discard : bench.runs_[0].decision.late_discards(kLate, bench.cycle))
+    counted += discard.time == between && discard.certain;
+  bench.figure("primitives between H2 - 768 and R2 - 512 below C (model)", static_cast<double>(counted),
+               std::to_string(kBetween));
+  if (counted != kBetween)
+    bench.fail(bench.stimulus, "the 12 primitives between H2 - 768 and R2 - 512 below C (model)",
+               std::to_string(counted));
+  expect_discards(bench, 0, false);
+  traffic_verify(bench, true);
+  bench.pass();
+}
+
 // WAITING PERIOD
 
 // A backlog of 840 keeps the first period counting for about 280 cycles after the jump. Its rejoining
@@ -1397,6 +1442,7 @@ const TestRegistrar kDiscardTests({
     {"late_discard_disable", test_late_discard_disable},
     {"late_discard_second_rejoin", test_late_discard_second_rejoin},
     {"late_discard_raise", test_late_discard_raise},
+    {"late_discard_raise_while_late", test_late_discard_raise_while_late},
     {"late_discard_waiting", test_late_discard_waiting},
     {"late_discard_third_declaration", test_late_discard_third_declaration},
     {"late_rejoin_lag", test_late_rejoin_lag},
