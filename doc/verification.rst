@@ -106,7 +106,7 @@ Tests
        ``late_discard_waiting``,
        ``late_discard_third_declaration``, ``late_rejoin_lag``, ``late_discard_after_rejoin``,
        ``late_random_silences``, ``special_choke_same_cycle``, ``announce_run_start``,
-       ``truncated_eight_commit``, ``run_start_release``, ``calib_run_start_gap``, ``calib_offset_switch``,
+       ``truncated_eight_commit``, ``truncated_eight_beyond``, ``run_start_release``, ``calib_run_start_gap``, ``calib_offset_switch``,
        ``flush_bank_ahead``, ``bank_unmapped_read``, ``skip_count_spill_ends``, ``skip_count_run_start``, ``late_discard_run_start_burst``, ``link_down_error_boundary``, ``late_rejoin_boundary``, ``late_catch_up_shadow``, and in ``make long`` ``efficiency_late_768`` and
        ``random_rate_long``
    * - ``emu``
@@ -277,6 +277,17 @@ T - 250 + 50 i fine steps (n from 1 to 9, eight in half the references) in one f
 and its frame for the next reference commits before T can start. Every reference with eight then has a
 start range after the covering frame of source 1, so the bit must be clear, and the test requires the
 model to decide every such reference.
+
+``top truncated_eight_beyond`` puts the eight in the covering frame together with primitives beyond the
+window. The reference source sends each reference at T (fine phase 0x80) 2 cycles ahead, alone in its
+frame, and covers it with a heartbeat frame 4 idle cycles later. From 12 cycles before to 12 cycles
+after that frame, source 1 (HALF_WIDTH 300 on both, L = 500) sends one frame with none to three
+primitives just below T - 300, eight at T - 250 + 70 i and one to five at T + 301 + 30 j, and the
+frame's watermark passes T + 300. The start range of each of the 150 references then lies at or after
+the start that this frame allows, so the bit must be clear, and the test requires the model to decide
+every reference. A merge that lets a full window decide the source while the entry after it is still on
+its way to the FIFO head sets the bit, and the test then fails at the first such record (truncated mask
+0x0002 in event 1 at seed 1 and in event 100 at seed 2).
 
 A source with more than eight primitives in the window may use any eight consecutive ones, and on the
 reference source they must hold the reference. The threshold flags follow the eight used. Without a

@@ -1112,6 +1112,75 @@ void test_truncated_eight_commit(Bench& bench) {
   bench.pass();
 }
 
+// References of source 0 alone in their frames, covered by a heartbeat frame 4 idle cycles later. Within 12
+// cycles of each, source 1 sends one frame that covers it, with none to three primitives just below the window,
+// eight in it and one to five just beyond it. The eight are in the covering frame, so the start range lies at
+// or after the start that frame allows and the truncated bit is clear.
+void test_truncated_eight_beyond(Bench& bench) {
+  constexpr uint32_t kLatency = 500;
+  constexpr uint32_t kHalfWidth = 300;
+  constexpr uint64_t kPeriod = 40;
+  constexpr uint64_t kReferenceLead = 2;
+  constexpr uint64_t kOtherLead = 20;
+  constexpr uint64_t kSpread = 12;  // cycles between the reference's frame and source 1's, either way
+  constexpr int kReferences = 150;
+  constexpr uint64_t kEight = 8;
+  Settings set;
+  set.preset = 0x160000 + (draw(bench.rng, 1u << 12) << 8);
+  set.latency = kLatency;
+  set.link_timeout = 0xFFFFFF;
+  for (int s = 0; s < 2; ++s) {
+    set.enable[s] = true;
+    set.half_width[s] = kHalfWidth;
+  }
+  set.cond[0].enable = true;
+  bench.reset();
+  bench.configure(set);
+  bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+  bench.make_script(0);
+  bench.make_script(1);
+  bench.script[0]->set_lead(kReferenceLead);
+  bench.script[0]->set_idle_limit(4);
+  bench.script[1]->set_lead(kOtherLead);
+  bench.script[1]->set_idle_limit(32);
+  bench.stimulus = "sources 0 (reference) and 1, HALF_WIDTH 300, L 500, one accept-all condition; every 40 cycles a "
+                   "reference at T with fine phase 0x80 sent 2 cycles ahead alone in its frame; from 12 cycles before "
+                   "to 12 cycles after it source 1 sends one frame with 0 to 3 primitives at T - 301 - 7 k, 8 at "
+                   "T - 250 + 70 i and 1 to 5 at T + 301 + 30 j, whose watermark passes T + 300";
+  bench.run_start(set.preset);
+  bench.start_sources();
+  bench.script[0]->start_now();
+  bench.script[1]->start_now();
+
+  const uint64_t first = bench.now + 100;
+  for (int k = 0; k < kReferences; ++k) {
+    const uint64_t coarse = first + kPeriod * static_cast<uint64_t>(k);
+    const uint64_t t = (coarse << 8) + 0x80;
+    const uint64_t below = draw(bench.rng, 4);
+    const uint64_t beyond = 1 + draw(bench.rng, std::min<uint64_t>(5, 6 - below));
+    bench.script[0]->add(t, static_cast<uint16_t>(k));
+    const uint64_t release = coarse - kReferenceLead - kSpread + draw(bench.rng, 2 * kSpread + 1);
+    bench.script[1]->hold(coarse - 1, release);
+    std::vector<uint64_t> times;
+    for (uint64_t i = 0; i < below; ++i) times.push_back(t - 301 - 7 * i);
+    for (uint64_t i = 0; i < kEight; ++i) times.push_back(t - 250 + 70 * i);
+    for (uint64_t j = 0; j < beyond; ++j) times.push_back(t + 301 + 30 * j);
+    std::sort(times.begin(), times.end());
+    for (size_t i = 0; i < times.size(); ++i) bench.script[1]->add(times[i], static_cast<uint16_t>(i));
+  }
+  bench.run(kPeriod * kReferences + 200);
+  directed_check(bench);
+
+  const Run& run = bench.runs_.back();
+  if (run.eight_in_range != kReferences || run.eight_either != 0 || run.eight_truncated != 0)
+    bench.fail(bench.stimulus,
+               std::to_string(kReferences) + " references with exactly eight of source 1 in range, each with the "
+                                             "start range at or after the start its covering frame allows",
+               std::to_string(run.eight_in_range) + " with eight, " + std::to_string(run.eight_either) +
+                   " left open and " + std::to_string(run.eight_truncated) + " truncated by the start range");
+  bench.pass();
+}
+
 // Two scripted sources; the second is moved against the first in fine steps and the coincidence rate measured.
 // With +shard=K/N the run covers the Kth of N ranges of steps and checks the plateau, the outside and the
 // edges on its own steps. It measures the step before its range too, so that every edge between two
@@ -1292,6 +1361,7 @@ const TestRegistrar kBaseTests({
     {"apb_limits", test_apb_limits},
     {"efficiency", test_efficiency},
     {"truncated_eight_commit", test_truncated_eight_commit},
+    {"truncated_eight_beyond", test_truncated_eight_beyond},
 });
 
 }  // namespace
