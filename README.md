@@ -86,14 +86,12 @@ repairs that followed (`sgt_ctrl`, `sgt_link_tx`, `sgt_stats`, `sgt_merge_window
   the interface rules out but the design does not guard (known issues).
 - A late period ended by a run start loses the discard counts still on their way to the counters
   (`top late_discard_run_start_burst`, known issues).
-- A record can set the truncated bit of a source with exactly eight primitives in its covering frame
-  where the interface clears it (`top bursts_accept_all` seed 4, known issues).
 - The design review of every unit found timing risks and review items that are not yet acted on
   (known issues).
 
 The known issues below include missed targets, open verification work and these faults. Apart
-from the statistics counts of the first two faults and the truncated bit of the third, none of them
-is a known data corruption.
+from the statistics counts of `top flush_bank_ahead` and `top late_discard_run_start_burst`, none of
+them is a known data corruption.
 
 ## Running the checks
 
@@ -351,11 +349,6 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   chip time and no register preloads a counter.
 - Specials may go out once RUN and TRIGGER_ENABLE are set, before the first run start, as the
   specification allows.
-- Exactly eight primitives of a source in a window, all in the frame that covers the reference, set
-  the truncated bit although the start comes after the earliest start that frame allows (`top
-  bursts_accept_all` seed 4, record 632 with truncated mask 0x1000 for source 12, known issue). The
-  case was found by a run at a seed outside the earlier list and is not yet traced in the merge
-  window.
 - At two more seeds of `top bursts_equal` the bench, not the design, is at fault (known issues).
   At seed 2 the merge start checker's bound of 32 cycles after the earliest start, which the
   interface does not derive for all traffic, is exceeded by one cycle with no stall cycle between.
