@@ -82,16 +82,14 @@ repairs that followed (`sgt_ctrl`, `sgt_link_tx`, `sgt_stats`, `sgt_merge_window
 - The placed whole build fails setup (`make place_top SYNTH_BUILD=local`, -11.455 ns at the slow
   corner on the RTL of 5db6d5a, without setup repair), its setup repair has not ended, and the
   Central placement did not end and was stopped in placement repair.
-- A merge stall is possible when a source's watermark lags by more than its own LATE_TIMEOUT, which
-  the interface rules out but the design does not guard (known issues).
 - A late period ended by a run start loses the discard counts still on their way to the counters
   (`top late_discard_run_start_burst`, known issues).
 - The design review of every unit found timing risks and review items that are not yet acted on
   (known issues).
 
 The known issues below include missed targets, open verification work and these faults. Apart
-from the statistics counts of `top flush_bank_ahead` and `top late_discard_run_start_burst`, none of
-them is a known data corruption.
+from the discard counts of `top late_discard_run_start_burst`, none of them is a known data
+corruption.
 
 ## Running the checks
 
@@ -255,16 +253,6 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   at earlier hashes, whose figures the Results table of the layout notes keeps, and count as not run.
   The macro units pass since repair keeps a 0.4 ns hold reserve at the SRAM clock pins through the
   clock tree and global route steps (`syn/pnr_hold.tcl`).
-- A source that keeps sending frames whose watermark lags `now` by more than its own LATE_TIMEOUT
-  stays late, because the rejoin needs the watermark within that timeout. While its watermark still
-  lies past T + hw of the next reference T (another source with a larger timeout holding the
-  frontier back), the reference does not see it as late and waits for its window. If that window
-  then holds eight entries of the late period between T - hwmax and T - hw, which needs a larger
-  half-width in the shadow set than the one in force, those entries are not evicted while their
-  discard count is open, and the reference can wait until the source's lag falls within its timeout
-  or its watermark turns invalid. The case was found by reading the design and has no test. The
-  interface requires LATE_TIMEOUT to cover the source's arrival skew and watermark lag, and the
-  design does not guard a timeout below them.
 - A run start clears the discard counts that are still on their way from a merge window to the
   counters. A late period ended by a run start therefore loses the discards of the cycle before the
   run-start pulse and the backlog above three counts a cycle (`top late_discard_run_start_burst`,
