@@ -1507,7 +1507,7 @@ Cover points
 ~~~~~~~~~~~~
 
 The cover points name what the test plan must reach. Each is a ``cover property`` in the bound checker
-of its unit, listed in ``dv/coverage/cover_points.txt`` (60 points). The check fails when a listed point
+of its unit, listed in ``dv/coverage/cover_points.txt`` (62 points). The check fails when a listed point
 is never hit by any instance in the test run, and when the merged data hold a cover property that is not
 listed, so every cover property of a checker is a listed point. The counts of all instances and of all
 iterations of a generate loop are summed. A cover property that repeats another, or differs from it
@@ -1591,6 +1591,13 @@ causes. In ``top bursts_apart`` and ``top record_close`` at most 23 pins were in
    * - ``sgt_merge_window``
      - ``cover_rejoin_during_catch_up``
      - A source rejoins during a catch-up
+   * - ``sgt_merge_window``
+     - ``cover_late_cut_drop``
+     - A late source other than the reference source drops or discards an entry older than ``T - hw``
+       of the held reference
+   * - ``sgt_merge_window``
+     - ``cover_full_waits_for_next``
+     - A full window in range waits for the entry after it, with the watermark beyond ``T + hw``
    * - ``sgt_merge``
      - ``cover_start_at_earliest``
      - A reference starts in the earliest cycle that its reference, windows and late declarations allow

@@ -33,7 +33,17 @@ module sgt_merge_window_checker
     input logic              fifo_watermark_valid_i,
     input logic              next_valid_i,
     input fifo_seq_t         next_seq_i,
-    input sgt_time_t         next_high_i
+    input sgt_time_t         next_high_i,
+    input sgt_time_t         next_low_i,
+    input logic              enable_i,
+    input logic              ready_o,
+    input logic        [1:0] fifo_head_valid_i,
+    input logic              fifo_empty_i,
+    input sgt_time_t         fifo_watermark_i,
+    input win_entry_t  [WINDOW_DEPTH-1:0] entry_q,
+    input logic        [3:0] drop_count,
+    input logic        [1:0] load,
+    input fifo_entry_t [1:0] load_entry
 );
 
   localparam int unsigned PENDING_LIMIT = 12;
@@ -67,6 +77,64 @@ module sgt_merge_window_checker
   a_complete_holds :
   assert property (complete_prior_q && next_valid_i && !clear_i && fifo_watermark_valid_i &&
       next_seq_i == next_seq_prior_q && next_high_i == next_high_prior_q |-> complete);
+
+  // FULL WINDOW READINESS
+  // Once the watermark has passed T + hw, the entry after a full window in range decides whether the
+  // source is complete, so the window is not ready until that entry shows at the head.
+  logic full_in_range;
+  logic watermark_beyond;
+  logic full_waits;
+
+  always_comb begin
+    full_in_range = 1'b1;
+    for (int i = 0; i < WINDOW_DEPTH; i++) begin
+      full_in_range &= entry_q[i].valid && !time_after(next_low_i, entry_q[i].stamp) &&
+          !time_after(entry_q[i].stamp, next_high_i);
+    end
+  end
+
+  assign watermark_beyond = fifo_watermark_valid_i && time_after(fifo_watermark_i, next_high_i);
+  assign full_waits = enable_i && next_valid_i && !clear_i && full_in_range && watermark_beyond &&
+      !fifo_head_valid_i[0] && !fifo_empty_i && !complete;
+
+  a_full_waits_for_next :
+  assert property (full_waits |-> !ready_o);
+
+  // LATE SOURCE CUTOFF
+  // While a source other than the reference source is late, its cutoff is T - hw of the held
+  // reference, so the window drops every entry older than that edge and loads no head below it.
+  // The merge registers the late flag and then the cutoff, so the first two cycles of a late period
+  // still have the cutoff of hwmax.
+  logic [1:0] late_history_q;
+  logic       late_cut;
+  int         below_low;
+  logic       head_below_low;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_history_q <= '0;
+    end else begin
+      late_history_q <= {late_history_q[0], late_i && !clear_i};
+    end
+  end
+
+  assign late_cut = !reference_i && !clear_i && late_i && (&late_history_q) && next_valid_i &&
+      window_cutoff_valid && !catch_active;
+
+  always_comb begin
+    below_low = 0;
+    for (int i = 0; i < WINDOW_DEPTH; i++) begin
+      below_low += int'(entry_q[i].valid && time_after(next_low_i, entry_q[i].stamp));
+    end
+  end
+
+  assign head_below_low = fifo_head_valid_i[0] && time_after(next_low_i, fifo_head_i[0].prim.stamp);
+
+  a_late_cut_entries :
+  assert property (late_cut |-> int'(drop_count) >= below_low);
+
+  a_late_cut_heads :
+  assert property (late_cut && load != 2'd0 |-> !time_after(next_low_i, load_entry[0].prim.stamp));
 
   // COUNT SOURCES
   // The reference source counts its skipped references in the cycle of the skip, another source
@@ -287,6 +355,12 @@ module sgt_merge_window_checker
   cover_rejoin_during_catch_up :
   cover property (catch_q && rejoin_i);
 
+  cover_late_cut_drop :
+  cover property (late_cut && (below_low != 0 || head_below_low));
+
+  cover_full_waits_for_next :
+  cover property (full_waits);
+
 endmodule
 
 bind sgt_merge_window sgt_merge_window_checker u_merge_window_checker (
@@ -321,5 +395,15 @@ bind sgt_merge_window sgt_merge_window_checker u_merge_window_checker (
     .fifo_watermark_valid_i(fifo_watermark_valid_i),
     .next_valid_i          (next_valid_i),
     .next_seq_i            (next_seq_i),
-    .next_high_i           (next_high_i)
+    .next_high_i           (next_high_i),
+    .next_low_i            (next_low_i),
+    .enable_i              (enable_i),
+    .ready_o               (ready_o),
+    .fifo_head_valid_i     (fifo_head_valid_i),
+    .fifo_empty_i          (fifo_empty_i),
+    .fifo_watermark_i      (fifo_watermark_i),
+    .entry_q               (entry_q),
+    .drop_count            (drop_count),
+    .load                  (load),
+    .load_entry            (load_entry)
 );
