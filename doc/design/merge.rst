@@ -8,8 +8,8 @@ The merge (``sgt_merge``) keeps an 8-entry window per source and starts at most 
 per cycle, in time order. Every entry that the reference source loads into its window is a
 reference. Loaded references wait in an 8-entry reference queue, and the oldest one sits in the
 next-reference register together with its precomputed bounds per source: ``T + hw``, ``T - hw``
-and the cutoff ``T - hwmax``. The bounds are added in the cycle the register is loaded, so every
-compare in the window logic is a single 48-bit compare against a register.
+and the discard cutoff (see Discard and frontier). The bounds are added in the cycle the register is
+loaded, so every compare in the window logic is a single 48-bit compare against a register.
 
 Each window (``sgt_merge_window``) stores its entries in order, oldest at index 0. In one cycle a
 window drops every entry older than the cutoff and appends up to two FIFO heads, or evicts its
@@ -33,7 +33,8 @@ A source is ready for the next reference T when any of the following holds:
 - ``W > T + hw`` and the entries up to ``T + hw`` are loaded (a loaded entry or the first FIFO head
   lies beyond ``T + hw``, the FIFO holds no committed entry, or its first head has not yet shown
   since the FIFO drained at a watermark beyond ``T + hw``);
-- the window is full and every entry lies inside ``[T - hw, T + hw]``.
+- the window is full and every entry lies inside ``[T - hw, T + hw]``, unless ``W > T + hw`` and
+  the first FIFO head is not valid.
 
 A frame that commits into a drained FIFO clears the empty flag at once, but its first head shows a
 few cycles later. Every entry of such a frame lies at or after the watermark at which the FIFO
@@ -44,6 +45,16 @@ truncated in those cycles. The drain test compares the commit pointer less the p
 from flops, with the pop count, and the watermark compare starts at two registers. The window
 checker asserts in every test that a source stays complete for an unchanged reference while its
 watermark is valid, and the merge checker takes the drained watermark into its own rule.
+
+A full window in range decides the source at once while the watermark is invalid or ``W <= T + hw``.
+Once ``W > T + hw``, the entry after the window decides whether the source is complete, so the full
+window decides only when that entry shows at the first FIFO head. Without a head the source is still
+ready when it is complete, that is when the FIFO holds no committed entry or drained at a watermark
+beyond ``T + hw``. Otherwise the entry is on its way to the head, and the window waits the few
+cycles until it shows. A reference decided in those cycles would set the truncated bit of a source
+that turns out to be complete. The window checker asserts in every test that a full window in range
+is not ready while ``W > T + hw``, no head is valid, the FIFO is not empty and the source is not
+complete.
 
 Readiness is combined over all sources in the cycle it is computed. When all sources are ready,
 the pin queue has room, and no setting changed, the reference moves to the start register. The
@@ -188,9 +199,30 @@ The jump moves ``merge_fifo_retire_o``, the outbound watermark of the Local buil
 statistics bank in the same way as any frontier move. The discard cutoff without a loaded reference
 follows one cycle later.
 
-With a reference loaded, the discard cutoff of source s is ``T - hwmax_s``. Without one, it is the
-frontier minus ``hwmax_s``, registered one cycle after the frontier. No reference that can still
-start lies below the frontier, so no entry that such a reference needs is discarded.
+With a reference loaded, the discard cutoff of source s is T less its cutoff half-width. Without one,
+it is the frontier less that half-width, registered one cycle after the frontier. The cutoff
+half-width is ``hwmax_s``, except that a source other than the reference source is cut at its
+``hw_s`` while it is late. No reference that can still start lies below the frontier, so no entry
+that such a reference needs under the HALF_WIDTH in force is discarded. A reference decided under a
+wider HALF_WIDTH after a switch can lack the entries that a late source dropped between
+``T - hwmax_s`` and ``T - hw_s``, as the interface states.
+
+The narrower cutoff keeps the window of a late source free of entries older than the window of the
+next reference. Those entries are not evicted while the source is late (Late discard count), so with
+the cutoff at ``hwmax_s`` they could fill the window and hold every start until the rejoin once the
+watermark had passed ``T + hw``.
+
+The cutoff half-width is registered per source (``cut_width_q``) from the late flag and the copies
+of the cycle before, and the cutoff is loaded again in the cycle in which the register of any source
+changes (``cut_change_q``). A source declared late is therefore cut at ``hw_s`` from the second
+cycle after the declaration, and at ``hwmax_s`` again from the second cycle after its late state
+ends. The next cutoff is formed as three differences from registers (the queue head, the held
+reference and the frontier, each less the cutoff half-width), and the take and the next reference
+valid flag select among them last, so the late flag stays off the window compares. The merge checker
+asserts the cutoff outside the cycles of a settings change, with its half-width taken from the late
+flag two cycles before. The window checker asserts that a late source other than the reference
+source, from the second cycle of its late state on, drops every entry older than ``T - hw`` and
+loads no head below it, in every cycle with a valid cutoff, a held reference and no catch-up.
 
 A reference-source head with a time below the frontier is never loaded. This happens when a late
 reference source commits primitives older than the horizon, and other sources may already have
@@ -216,22 +248,23 @@ that period (see the interface). Each window keeps this count with the following
   moves forward, so with fixed half-widths that is the cutoff of the rejoin cycle, and every entry
   removed while late lies below it.
 - An entry of the period is not evicted while the source is late, because its count is decided only
-  at the end of the period. A late source is seen as late by every reference before its rejoin,
-  except in the three cycles in which a commit past the frontier settles, so the hold can delay a
-  start by those cycles at most.
+  at the end of the period. The source is cut at ``T - hw`` meanwhile, so a full window holds only
+  entries from the window of the next reference on. It either lies in range or reaches beyond
+  ``T + hw``, and in both cases decides the source without an eviction. The hold can therefore delay
+  a start at most in the two cycles after the declaration, before the narrower cutoff applies.
 - From the cycle after the rejoin on, the window drops and discards against the highest cutoff of
-  the period in place of its own cutoff, and counts every period entry it removes, until a cycle with that
-  cutoff applied shows a head at or above it, or no committed head, or every entry of the period has
-  left. In the rejoin cycle the window takes the number of entries in front of the end of the period
-  (the commit pointer of the cycle before minus the front sequence number) and counts removals off it
-  as well, so an entry committed after the rejoin is removed without a count even when it lies below
-  the cutoff. With fixed half-widths the
-  catch-up cutoff lies at or below the merge's cutoff, so it removes nothing that a later reference
-  may need. A half-width raised after the rejoin lowers the merge's cutoff but not the catch-up
-  cutoff, because the count keeps the cutoff C of the period. The window checker therefore bounds
-  the catch-up cutoff by the highest cutoff since the declaration. The catch-up ends after the
-  entries below it have left, which takes a cycle or two unless a backlog of old entries waits in
-  the FIFO.
+  the period in place of its own cutoff, and counts every period entry it removes, until a cycle
+  with that cutoff applied shows a head at or above it, or no committed head, or every entry of the
+  period has left. In the rejoin cycle the window takes the number of entries in front of the end of
+  the period (the commit pointer of the cycle before minus the front sequence number) and counts
+  removals off it as well, so an entry committed after the rejoin is removed without a count even
+  when it lies below the cutoff. With fixed half-widths the catch-up cutoff lies at or below
+  ``T - hw`` of every later reference, so it removes nothing that such a reference needs. It can lie
+  above the merge's cutoff at ``hwmax`` after the rejoin, by at most ``hwmax - hw``. A half-width
+  raised after the rejoin lowers the merge's cutoff but not the catch-up cutoff, because the count
+  keeps the cutoff C of the period. The window checker therefore bounds the catch-up cutoff by the
+  highest cutoff since the declaration. The catch-up ends after the entries below it have left,
+  which takes a cycle or two unless a backlog of old entries waits in the FIFO.
 - The reference source counts each skipped reference instead, and its loaded entries, which are
   references, are never counted. A skip goes straight to the count output without the registered
   bounds and the backlog, so that 0x28 and 0x1840 take it in the same cycle and a spill end or a run
@@ -305,7 +338,9 @@ The lag of one cycle is safe for these reasons:
   switch of ``ctrl_merge_boundary_valid_i``. The first such reference therefore starts with the new
   set, as before, and one cycle later.
 - The maximum half-width from ``sgt_ctrl`` is never below the active half-width, and the copies
-  are taken in the same cycle, so the discard cutoff ``T - hwmax`` never lies above ``T - hw``.
+  are taken in the same cycle, so the discard cutoff never lies above ``T - hw``. The cutoff
+  half-width follows the copies one cycle later, while the settings change still holds the cutoff
+  invalid.
 - A COMMIT while stopped or a run stop with a commit unfinished switches the set without a
   boundary. A reference started just before such a switch already met the new set in the
   coincidence engine, and the lag moves that case by one cycle.
