@@ -1239,6 +1239,16 @@ tracked case is reached within the bound.
      - smtbmc bitwuzla
      - pass, 19 s to 88 s per task, 1,194 s in all
      - ``merge_order_*``
+   * - In the whole merge, a source other than the reference source that has been late for two
+       cycles has its entries cut at ``T - hw`` of the held reference, the low edge of its window,
+       in every cycle with a valid cutoff and no catch-up. A source that has not been late in the
+       two cycles before, and the reference source, are cut at ``T - hwmax``. The late flags, the
+       settings and the FIFO heads are free.
+     - ``sgt_merge``, ``sgt_merge_window``
+     - bounded, 12 cycles, two sources, reference on source 0
+     - smtbmc yices
+     - pass, 63 s
+     - ``merge_cut_late``
    * - A record is taken only when offered. A refused buffer write and a refused FIFO request are
        held unchanged until granted, and no FIFO request comes in the 15 quiet cycles after a run
        start. A ring slot is allocated only when free. Every granted write carries the next beats
@@ -1315,7 +1325,8 @@ rollback, a capture read of the token, a primitive sent ahead of the token and a
 is queued. ``merge_pins_tags_cover`` fills all 32 pin slots, ``merge_window_order_cover`` reaches a
 discard beside a full window and a discard and a load in one cycle, and ``record_log_order_cover`` a
 log two entries short of its depth with a joined drop and a pop in one cycle.
-``merge_order_cover`` reaches a start later than the one before with two references queued, and
+``merge_order_cover`` reaches a start later than the one before with two references queued,
+``merge_cut_late_cover`` the late cutoff of a source whose HALF_WIDTH differs from its hwmax, and
 ``record_assembler_order_cover`` a resolve of a record with primitives and a full ring.
 ``sched_pending_queue_cover`` reaches a pop of the tracked entry after it sat in an SRAM row and a pop from a full queue. ``throttle_emu_release_cover`` reaches a strobe that fills the
 derandomizer to D and a refused strobe, and ``throttle_emu_projection_cover`` a release that fills it
@@ -1327,6 +1338,12 @@ Two equivalence proofs of area changes are left out of the table and described i
 ``doc/design/merge.rst``).
 The equivalence of the retimed spill boundary of the merge runs outside ``make formal`` with
 ``dv/formal/equiv/run_boundary_equiv.sh`` and is described in ``doc/design/merge.rst``.
+
+``merge_cut_late`` fails at cycle 5 or 6 when the late source is cut at ``T - hwmax``, when the
+cutoff is not loaded again after its half-width changes, and when the reference source is cut at its
+HALF_WIDTH while late. With the late cutoff in the merge, ``merge_order_times_a`` took 92 s alone and
+221 s beside another merge task at a load average of about 20, and the same task on the RTL before
+the late cutoff took 222 s beside it. A first run at a load average of 25 reached the 240 s limit.
 
 The registered window cutoffs added invariants to ``merge_props.sv`` (group 4) and
 ``merge_window_props.sv`` and changed the window ports in ``merge_window_compare_props.sv``. The
@@ -1356,7 +1373,8 @@ that replace them took 1,204 s and 546 s, 876 s of wall time for the pair of run
 ``run_formal.sh merge_order record_assembler_order``, and every task passed. The merge saves 16%
 of its task time, the assembler nothing that the load would not hide. The other proof files were
 not changed and not run again. The 18 files of ``dv/formal/`` then held 100 tasks. ``sched_bound.sby``
-later brought them to 19 files and 102 tasks, and ``sched_flush.sby`` to 20 files and 103 tasks.
+later brought them to 19 files and 102 tasks, ``sched_flush.sby`` to 20 files and 103 tasks, and
+``merge_cut.sby`` to 21 files and 105 tasks.
 
 In a later clean-clone check ``link_tx_token`` reached its 240 s limit, beside the test pool and two
 layout flows, and failed. It had asserted the framing invariants as well as the token properties.

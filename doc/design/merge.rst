@@ -222,7 +222,9 @@ valid flag select among them last, so the late flag stays off the window compare
 asserts the cutoff outside the cycles of a settings change, with its half-width taken from the late
 flag two cycles before. The window checker asserts that a late source other than the reference
 source, from the second cycle of its late state on, drops every entry older than ``T - hw`` and
-loads no head below it, in every cycle with a valid cutoff, a held reference and no catch-up.
+loads no head below it, in every cycle with a valid cutoff, a held reference and no catch-up. The
+task ``merge_cut_late`` checks the cutoff of both kinds of source at the whole merge for 12 cycles
+from reset, with free late flags and settings.
 
 A reference-source head with a time below the frontier is never loaded. This happens when a late
 reference source commits primitives older than the horizon, and other sources may already have
