@@ -169,10 +169,10 @@ module sgt_merge_window
 
   // CATCH-UP CUTOFF
   // After a rejoin, another source drops and discards against the highest cutoff of its late period
-  // until no entry below it is left, so that exactly those entries are counted. That cutoff is not
-  // above the cutoff of the merge while the half-width holds, as the frontier only moves forward. A
-  // later raise of the half-width leaves it in place, since the period's count keeps its cutoff. The
-  // rejoin cycle still counts as late, so that the catch-up starts from registers.
+  // until no entry below it is left, so that exactly those entries are counted. A late source is cut
+  // at its HALF_WIDTH in force, so that cutoff can lie up to hwmax - hw above the merge's cutoff after
+  // the rejoin, and a later raise of the half-width leaves it in place, since the period's count keeps
+  // its cutoff. The rejoin cycle still counts as late, so that the catch-up starts from registers.
   assign late_rise = late_i && !late_prior_q;
   assign catch_active = catch_q;
 
