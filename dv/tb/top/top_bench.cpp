@@ -1558,9 +1558,10 @@ bool Bench::check_pass(size_t index, bool final, bool expect_no_drops, unsigned 
         fields.accepted = result.accepted;
         fields.late = result.late;
         fields.incomplete = result.incomplete;
+        const DecisionSettings& deciding = deciding_settings(run, t);
         for (int s = 0; s < kSources; ++s) {
           if (!set.enable[s] || ((result.late >> s) & 1u)) continue;
-          expected.in_window[s] = record::window(run.committed[s], t, set.half_width[s]);
+          expected.in_window[s] = record::window(run.committed[s], t, deciding.half_width[s]);
           std::vector<record::Prim> list = expected.in_window[s];
           if (list.size() > record::kWindowDepth) list.resize(record::kWindowDepth);
           fields.prims[s] = list;
@@ -2626,7 +2627,7 @@ void Bench::late_incomplete(const Run& run, std::vector<DecisionResult>& results
     DecisionResult& result = results[i];
     for (int s = 0; s < kSources; ++s) {
       if (!((result.late >> s) & 1u)) continue;
-      const int64_t hw = run.settings.half_width[s];
+      const int64_t hw = deciding_settings(run, result.ref_time).half_width[s];
       const uint64_t low = sgt_model::decision_time_add(result.ref_time, -hw);
       const uint64_t high = sgt_model::decision_time_add(result.ref_time, hw);
       const auto& gaps = run.decision.gaps(s);
