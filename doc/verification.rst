@@ -106,7 +106,7 @@ Tests
        ``late_discard_waiting``,
        ``late_discard_third_declaration``, ``late_rejoin_lag``, ``late_discard_after_rejoin``,
        ``late_random_silences``, ``special_choke_same_cycle``, ``announce_run_start``,
-       ``truncated_eight_commit``, ``truncated_eight_beyond``, ``run_start_release``, ``calib_run_start_gap``, ``calib_offset_switch``,
+       ``truncated_eight_commit``, ``truncated_eight_beyond``, ``late_lag_mix``, ``run_start_release``, ``calib_run_start_gap``, ``calib_offset_switch``,
        ``flush_bank_ahead``, ``bank_unmapped_read``, ``skip_count_spill_ends``, ``skip_count_run_start``, ``late_discard_run_start_burst``, ``link_down_error_boundary``, ``late_rejoin_boundary``, ``late_catch_up_shadow``, and in ``make long`` ``efficiency_late_768`` and
        ``random_rate_long``
    * - ``emu``
@@ -605,6 +605,36 @@ silent and not yet surely late, or from 550 cycles before to 600 cycles after th
 silence, because the frontier floor then takes that source's old watermark. No primitive is due in the 40
 cycles before a silence, so that a frame still on the link when the silence starts holds back nothing of
 it.
+
+``late_lag_mix`` mixes late periods with a lagging frontier and full windows. It enables five to seven
+sources. The reference source arrives 2 cycles after its times, one source 600 to 1,399 cycles after its
+own, within a LATE_TIMEOUT 200 to 399 cycles larger, and the others 10 to 209 cycles after theirs. The
+lagging source never falls silent, so the frontier trails ``now`` by its lag. About half of the other
+timeouts, and always that of the first silent source, lie at least 100 cycles below that lag, so such a
+source is declared late while its watermark is still ahead of the frontier. Silences come in groups as in
+``late_random_silences`` over 60,000 cycles. A long silence lasts at least the largest lag plus 600
+cycles, its old frames lie at least the largest lag plus 350 cycles behind, and a held-back one carries a
+burst of 6 to 40 primitives at one time stamp among them. The frame that rejoins the source starts at
+least 150 cycles above the cutoff of the rejoin, so every primitive of a period lies clear of it. In
+four of five late periods of the sources other than the reference source, the HALF_WIDTH of the late
+source is written wider or narrower: to the shadow set alone, by a COMMIT while stopped, or to the shadow
+set first and committed later in the same period. The reference source sends nothing from the largest
+lag plus 300 cycles before such a COMMIT to 300 cycles after it. Every 600 to 1,199 cycles, away from
+these spans and from the silences of its source, a reference gets seven, eight or nine primitives of one
+source in its window (eight in three of four), at least half of them on the lagging source. Primitives just beyond
+the upper edge and sometimes one just below the lower edge go in the same frame, which covers the window,
+or, when drawn, the primitives beyond follow 40 to 69 cycles later, so that the eight can decide the
+source. The run is checked against the model as in ``late_random_silences``. It fails when no
+declaration lies ahead of the frontier, when no reference has exactly eight in a covering frame with
+the truncated bit decided clear, or when a HALF_WIDTH write falls outside a late period.
+
+The random stimulus cannot place a primitive of a late period within a few fine steps of its cutoff
+with the model certain of the side, because the frontier bounds are 64 cycles wide, so this test does
+not tell the HALF_WIDTH in force from the larger of the two sets in the count of 0x28. It checks that the
+late sources hold no start (the start checker's bound), the records and the counters under writes of
+both kinds. Seeds 1 to 8 pass in 44 to 66 s each with three runs at once. Each seed has 8 to 20
+declarations ahead of the frontier, 5 to 13 references with an eight in the covering frame and the
+truncated bit clear, and 0 to 8 with the bit set by an eight that came first.
 
 ``run_start_open`` checks the flush counts. It starts four new runs in traffic at L of 2,400 to 4,000,
 while the slots of the old run are still pending, and raises the reference source to 0.3 primitives a

@@ -16,6 +16,7 @@ dv/tb/top/tests_throttle.cpp
 dv/tb/top/tests_special.cpp
 dv/tb/top/tests_discard.cpp
 dv/tb/top/tests_stats.cpp
+dv/tb/top/tests_lag.cpp
 dv/model/throttle_model.cpp
 dv/model/special_model.cpp
 dv/model/stats_model.cpp
