@@ -615,26 +615,29 @@ source is declared late while its watermark is still ahead of the frontier. Sile
 ``late_random_silences`` over 60,000 cycles. A long silence lasts at least the largest lag plus 600
 cycles, its old frames lie at least the largest lag plus 350 cycles behind, and a held-back one carries a
 burst of 6 to 40 primitives at one time stamp among them. The frame that rejoins the source starts at
-least 150 cycles above the cutoff of the rejoin, so every primitive of a period lies clear of it. In
-four of five late periods of the sources other than the reference source, the HALF_WIDTH of the late
-source is written wider or narrower: to the shadow set alone, by a COMMIT while stopped, or to the shadow
-set first and committed later in the same period. The reference source sends nothing from the largest
-lag plus 300 cycles before such a COMMIT to 300 cycles after it. Every 600 to 1,199 cycles, away from
-these spans and from the silences of its source, a reference gets seven, eight or nine primitives of one
-source in its window (eight in three of four), at least half of them on the lagging source. Primitives just beyond
-the upper edge and sometimes one just below the lower edge go in the same frame, which covers the window,
-or, when drawn, the primitives beyond follow 40 to 69 cycles later, so that the eight can decide the
-source. The run is checked against the model as in ``late_random_silences``. It fails when no
-declaration lies ahead of the frontier, when no reference has exactly eight in a covering frame with
-the truncated bit decided clear, or when a HALF_WIDTH write falls outside a late period.
+least 150 cycles above the cutoff of the rejoin, so every primitive of a period lies clear of it. In four
+of five late periods of the sources other than the reference source, the HALF_WIDTH of the late source is
+written wider or narrower: to the shadow set alone, by a COMMIT while stopped, or to the shadow set first
+and committed later in the same period. The reference source sends nothing from the largest lag plus 300
+cycles before such a COMMIT to 300 cycles after it. Every 300 to 599 cycles, away from these spans and
+from the silences of its source, a reference gets seven, eight or nine primitives of one source in its
+window (eight in three of four), at least three in four of them on the lagging source, whose frame is the
+last that the reference waits for. Primitives just beyond the upper edge, and in half of the cases one
+just below the lower edge, go in the same frame, which covers the window. In one of four the primitives
+beyond follow 40 to 69 cycles later instead, so that the eight can decide the source. The run is checked
+against the model as in ``late_random_silences``. It fails when no declaration lies ahead of the
+frontier, when no reference has exactly eight in a covering frame with the truncated bit decided clear,
+or when a HALF_WIDTH write falls outside a late period.
 
-The random stimulus cannot place a primitive of a late period within a few fine steps of its cutoff
-with the model certain of the side, because the frontier bounds are 64 cycles wide, so this test does
-not tell the HALF_WIDTH in force from the larger of the two sets in the count of 0x28. It checks that the
-late sources hold no start (the start checker's bound), the records and the counters under writes of
-both kinds. Seeds 1 to 8 pass in 44 to 66 s each with three runs at once. Each seed has 8 to 20
-declarations ahead of the frontier, 5 to 13 references with an eight in the covering frame and the
-truncated bit clear, and 0 to 8 with the bit set by an eight that came first.
+The random stimulus cannot place a primitive of a late period within a few fine steps of its cutoff with
+the model certain of the side, because the frontier bounds are 64 cycles wide, so this test does not tell
+the HALF_WIDTH in force from the larger of the two sets in the count of 0x28. It does check the start
+checker's bound, which a late source that held the starts would break, and the records and counters under
+writes of both kinds. Seeds 1 to 8 pass in 56 to 80 s each with three runs at once. Each seed has 8 to 20
+declarations ahead of the frontier, 24 to 33 references with an eight in the covering frame and the
+truncated bit clear, and 1 to 12 with the bit set by an eight that came first. On the RTL from before a
+full window waited for the entry after it, seeds 1, 2, 4 and 6 fail at a record that sets the truncated
+bit of a source with exactly eight in its covering frame, where the model expects it clear.
 
 ``run_start_open`` checks the flush counts. It starts four new runs in traffic at L of 2,400 to 4,000,
 while the slots of the old run are still pending, and raises the reference source to 0.3 primitives a

@@ -20,7 +20,7 @@ constexpr uint64_t kQuietBefore = 400;     // reference cycles without primitive
 constexpr uint64_t kQuietAfter = 300;      // and after the rejoin
 constexpr uint64_t kStopQuiet = 300;       // and on either side of a COMMIT while stopped, beyond the lag
 constexpr uint64_t kSettingMargin = 80;    // cycles of a setting write from the ends of the late period
-constexpr uint64_t kEightApart = 600;      // cycles between the references of two eights, at the least
+constexpr uint64_t kEightApart = 300;      // cycles between the references of two eights, at the least
 constexpr uint64_t kEightClear = 1500;     // cycles from an eight to a silence of its source
 constexpr uint64_t kRejoinQuiet = 150;     // cycles of reference times on either side of a rejoin boundary
 constexpr uint64_t kOffsetMost = 2457600;  // fine steps
@@ -362,9 +362,9 @@ void test_late_lag_mix(Bench& bench) {
 
   // Eights on the sources other than the reference source, clear of their own silences and of the quiet spans
   std::vector<Eight> eights;
-  for (uint64_t coarse = start + kWarmUp / 2; coarse + 3000 < end; coarse += kEightApart + draw(bench.rng, 600)) {
-    // Half of them on the lagging source, whose frame is the last that a reference waits for
-    const int s = draw(bench.rng, 2) == 0 ? lagging : others[draw(bench.rng, others.size())];
+  for (uint64_t coarse = start + kWarmUp / 2; coarse + 3000 < end; coarse += kEightApart + draw(bench.rng, 300)) {
+    // Most of them on the lagging source, whose frame is the last that a reference waits for
+    const int s = draw(bench.rng, 4) != 0 ? lagging : others[draw(bench.rng, others.size())];
     bool clear = true;
     for (const Span& span : quiet) clear = clear && !(coarse + 200 > span.from && coarse < span.until + 200);
     for (const Silence& silence : silences) {
@@ -384,7 +384,7 @@ void test_late_lag_mix(Bench& bench) {
     const uint64_t hw = eight.half_width;
     const uint64_t top = eight.reference + hw;
     // Apart needs room for the window below the coarse cycle of its upper edge
-    eight.apart = draw(bench.rng, 2) == 0 && eight.reference - hw < (top & ~uint64_t{0xFF});
+    eight.apart = draw(bench.rng, 4) == 0 && eight.reference - hw < (top & ~uint64_t{0xFF});
     eights.push_back(eight);
   }
   uint64_t eights_apart = 0;
