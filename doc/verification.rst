@@ -633,7 +633,7 @@ The random stimulus cannot place a primitive of a late period within a few fine 
 the model certain of the side, because the frontier bounds are 64 cycles wide, so this test does not tell
 the HALF_WIDTH in force from the larger of the two sets in the count of 0x28. It does check the start
 checker's bound, which a late source that held the starts would break, and the records and counters under
-writes of both kinds. Seeds 1 to 8 pass in 56 to 80 s each with three runs at once. Each seed has 8 to 20
+writes of both kinds. Seeds 1 to 8 pass in 42 to 51 s each with three runs at once. Each seed has 8 to 20
 declarations ahead of the frontier, 24 to 33 references with an eight in the covering frame and the
 truncated bit clear, and 1 to 12 with the bit set by an eight that came first. On the RTL from before a
 full window waited for the entry after it, seeds 1, 2, 4 and 6 fail at a record that sets the truncated
