@@ -134,25 +134,24 @@ Records are not compared on the netlist. The test runs outside ``make check``, s
 14 to 18 minutes. Icarus needs 4 GB of memory or more for this netlist, and the kernel stopped it
 when less was free.
 
-The figures below come from ``make gate_top`` with seed 1 on the present RTL, beside the synthesis
-of both builds, two layout flows and the bench builds of other work on the 8-core machine. Runs on
-earlier RTL (487,577 cells before the special, statistics, horizon and merge window repairs, 473,032
-cells before the source FIFO's registered fetch terms, 479,639 before the merge's registered window cutoff
-and boundary compares, 479,681 before the scheduler's shorter ``now`` paths) gave the same strobes
-and the same reset check.
+The figures below come from ``make gate_top`` with seed 1 on the present RTL, beside five layout
+flows on the 8-core machine. Runs on earlier RTL (491,525 cells before the late source's cutoff and
+the full window's wait, 487,577 before the special, statistics, horizon and merge window repairs,
+473,032 before the source FIFO's registered fetch terms) gave the same strobes and the same reset
+check.
 
 ==================================  =============================================================
 Figure                              Measured
 ==================================  =============================================================
-Cells of the reduced build          491,525 with 14 SRAM macros (ten 1024x64, four 512x64)
-Cell and macro area                 9.76 mm2
-Synthesis wall time                 8 min (455 s)
+Cells of the reduced build          491,966 with 14 SRAM macros (ten 1024x64, four 512x64)
+Cell and macro area                 9.77 mm2
+Synthesis wall time                 14 min (850 s)
 Cycles replayed                     5,680 (reset, configuration, 4,000 cycles of traffic, drain)
 References and strobes              410 references, 230 strobes, 180 dead with cause spacing
 Strobes and lane frames checked     230 of 230 at T + L as the model, no other strobe
 Control outputs                     known from the second reset cycle on, and in the reset check
                                     (7 control outputs on each of 64 cycles)
-Replay and reset check wall time    5 min (287 s) and 1 min (50 s)
+Replay and reset check wall time    11 min (650 s) and 2 min (123 s)
 ==================================  =============================================================
 
 Results
