@@ -12,10 +12,6 @@ constexpr uint32_t kLatency = 1000;
 constexpr uint64_t kCountsPerCycle = 3;
 constexpr uint64_t kSoonAfter = 32;  // cycles from a rejoining commit to a declaration that follows it
 
-uint64_t fine(uint64_t coarse, int64_t offset) {
-  return ((coarse << 8) + static_cast<uint64_t>(offset)) & kTimeMask;
-}
-
 // SET-UP
 
 // Reference source 0 with HALF_WIDTH 64, the late source 1 with 512 and LATE_TIMEOUT 200, and source 2 with
@@ -509,26 +505,6 @@ void test_late_discard_third_declaration(Bench& bench) {
 
 // REJOIN BEHIND THE FRONTIER
 
-constexpr uint64_t kRejoinQuiet = 150;  // cycles of reference times on either side of a rejoin boundary
-
-// The model takes the frontier bound of the rejoin cycle as the first reference that sees the source
-// rejoined, so no reference may lie near it.
-void expect_quiet_rejoins(Bench& bench) {
-  const Run& run = bench.runs_.back();
-  const auto& refs = run.committed[run.settings.ref_source];
-  for (const Bench::RejoinSeen& rejoin : bench.rejoins_seen) {
-    const int64_t guard = static_cast<int64_t>(kRejoinQuiet * kFine);
-    const uint64_t low = sgt_model::decision_time_add(rejoin.boundary, -guard);
-    const uint64_t high = sgt_model::decision_time_add(rejoin.boundary, guard);
-    for (const record::Prim& prim : refs)
-      if (tdiff(prim.time, low) >= 0 && tdiff(prim.time, high) <= 0)
-        bench.fail(bench.stimulus + ", rejoin of source " + std::to_string(rejoin.source) + " with boundary " +
-                       hex(rejoin.boundary),
-                   "a stimulus with no reference within " + std::to_string(kRejoinQuiet) + " cycles of the boundary",
-                   "reference at " + hex(prim.time));
-  }
-}
-
 // Primitives of the source committed after each of its rejoins and before its next declaration whose time
 // lies below the cutoff of the rejoin cycle. The frontier holds no reference from before the rejoin then,
 // so it lies at or above the smaller of the other sources' watermarks that the merge has seen by the
@@ -567,18 +543,6 @@ uint64_t below_cutoff_after_rejoins(Bench& bench, int source) {
     }
   }
   return below;
-}
-
-void expect_late_status(Bench& bench, int source, bool late, const std::string& when) {
-  if (bench.runs_.back().decision.is_late(source) != late)
-    bench.fail(bench.stimulus, "source " + std::to_string(source) + (late ? " late" : " not late") + " " + when +
-                                   " (model)",
-               late ? "not late" : "late");
-  const uint32_t status = bench.read(SGT_SOURCE_STATUS(source));
-  if (((status & SGT_SOURCE_STATUS_LATE) != 0) != late)
-    bench.fail(bench.stimulus, "SOURCE_STATUS of source " + std::to_string(source) + " with late " +
-                                   (late ? "set " : "clear ") + when,
-               hex(status));
 }
 
 constexpr uint32_t kLagTimeout = 400;
@@ -674,7 +638,6 @@ void test_late_rejoin_lag(Bench& bench) {
 constexpr int kReturning = 2;
 constexpr uint32_t kBehindTimeout = 300;
 constexpr uint64_t kBehindSpacing = 20;      // cycles between primitives of source 2
-constexpr uint64_t kFramePrims = 14;
 constexpr double kBehindRate = 0.04;         // of sources 0 and 1
 constexpr uint64_t kBehindApart = 1500;      // cycles from a return of source 2 to its next silence
 constexpr uint64_t kBehindQuietBefore = 200;  // reference cycles without primitives before a return
@@ -788,54 +751,7 @@ constexpr uint64_t kSilenceSpan = 100000;     // cycles of the run in which sile
 constexpr uint64_t kSilenceWarmUp = 2000;     // healthy cycles before the first silence
 constexpr uint64_t kSilenceShortSlack = 200;  // a short silence ends this far inside LATE_TIMEOUT less the lag
 constexpr uint64_t kSilenceLongSlack = 200;   // a long silence lasts this far beyond LATE_TIMEOUT at least
-constexpr uint64_t kSilenceGuard = 40;        // cycles without primitives due before a silence
-constexpr uint64_t kFrameCycles = 32;         // link cycles of a full frame
-constexpr uint64_t kBacklogClear = 150;       // cycles by which a held-back watermark misses or meets LATE_TIMEOUT
-constexpr uint64_t kFirstFrame = 60;          // cycles after a silence without primitives before the next one
-constexpr uint64_t kQuietBefore = 400;        // reference cycles without primitives before a return, beyond the lag
-constexpr uint64_t kQuietAfter = 300;         // and after the rejoin
 constexpr uint64_t kOffsetMost = 2457600;     // fine steps
-
-struct Silence {
-  int source;
-  uint64_t from;  // now of the first silent cycle
-  uint64_t until;
-  bool late;  // long enough for a late declaration
-  bool held;  // the primitives of the silence follow it
-  uint64_t drop_from = 0;  // fine times of the primitives left out
-  uint64_t drop_until = 0;
-  uint64_t frames = 0;  // held-back frames up to the one that rejoins the source
-};
-
-struct TimedPrim {
-  uint64_t time;
-  uint16_t payload;
-};
-
-// A held-back late period sends its oldest primitives in full frames, each with the next held-back time as
-// watermark, more than LATE_TIMEOUT old. Primitives from there up to the first that is within LATE_TIMEOUT
-// of the frame that carries it as watermark are left out, so exactly that frame rejoins the source, and
-// the rest of the backlog follows the rejoin below the cutoff. With fewer than 14 old primitives the silence
-// sends nothing of what it held back.
-void shape_silence(Silence& silence, const std::vector<TimedPrim>& prims, uint64_t lag, uint64_t timeout,
-                   uint64_t clear) {
-  const uint64_t old_limit = silence.until - std::max(timeout + kBacklogClear, clear);
-  std::vector<uint64_t> old;
-  for (const TimedPrim& prim : prims) {
-    const uint64_t sent = (prim.time >> 8) + lag;
-    if (sent >= silence.from && sent < silence.until && (prim.time >> 8) < old_limit) old.push_back(prim.time);
-  }
-  const size_t kept = old.size() / kFramePrims * kFramePrims;
-  if (!silence.held || kept == 0) {
-    silence.held = false;
-    silence.drop_from = (silence.from - lag) << 8;
-    silence.drop_until = (silence.until + (silence.late ? kFirstFrame : 0) - lag) << 8;
-    return;
-  }
-  silence.frames = kept / kFramePrims;
-  silence.drop_from = kept < old.size() ? old[kept] : old_limit << 8;
-  silence.drop_until = (silence.until + kFrameCycles * silence.frames + kBacklogClear - timeout) << 8;
-}
 
 // Four to eight sources with different arrival lags, offsets, LATE_TIMEOUT values and half-widths. The
 // reference source arrives first. Groups of one to three other sources fall silent with overlapping silences
@@ -845,10 +761,7 @@ void shape_silence(Silence& silence, const std::vector<TimedPrim>& prims, uint64
 // from the largest lag plus 400 cycles before each return to 300 cycles after the rejoin.
 void test_late_random_silences(Bench& bench) {
   const int count = 4 + static_cast<int>(draw(bench.rng, 5));
-  std::vector<int> order(kSources);
-  for (int s = 0; s < kSources; ++s) order[s] = s;
-  std::shuffle(order.begin(), order.end(), bench.rng);
-  std::vector<int> sources(order.begin(), order.begin() + count);
+  const std::vector<int> sources = random_sources(bench, count);
   const int ref = sources.front();
   std::vector<int> others(sources.begin() + 1, sources.end());
 
@@ -891,122 +804,29 @@ void test_late_random_silences(Bench& bench) {
   set.set_code(4, SGT_FLAG_PRESENCE(others[1]), SGT_CODE_REQUIRE);
   set.cond[4].prescale = 2;
 
-  bench.reset();
-  bench.configure(set);
-  bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
-  for (int s : sources) {
-    bench.make_script(s);
-    bench.script[s]->set_lag(lag[s], set.preset);
-  }
-  bench.follow_rejoins = true;
-  bench.follow_copies_ = true;
-  bench.run_start(set.preset);
-  bench.start_sources();
-  const uint64_t start = bench.now;
+  const uint64_t start = silences_start(bench, set, sources, lag);
   const uint64_t end = start + kSilenceSpan + 6000;
 
-  // Silences in groups, the reference source's alone in one of the second to fourth groups and in about one
-  // of eight later ones
-  struct Span {
-    uint64_t from;
-    uint64_t until;
+  // Silences, longer or shorter than LATE_TIMEOUT less the lag
+  auto draw_kind = [&](Silence& silence) {
+    const int s = silence.source;
+    const uint64_t timeout = set.late_timeout[s];
+    const uint64_t short_most = timeout > lag[s] + kSilenceShortSlack + 100 ? timeout - lag[s] - kSilenceShortSlack : 0;
+    silence.late = s == ref || short_most == 0 || draw(bench.rng, 3) != 0;
+    const uint64_t length =
+        silence.late ? timeout + kSilenceLongSlack + draw(bench.rng, 1200) : 100 + draw(bench.rng, short_most - 99);
+    silence.until = silence.from + length;
+    silence.held = draw(bench.rng, 2) == 0;
   };
-  std::vector<Silence> silences;
-  const uint64_t ref_group = 1 + draw(bench.rng, 3);
-  uint64_t cursor = start + kSilenceWarmUp;
-  for (uint64_t group = 0; cursor < start + kSilenceSpan; ++group) {
-    std::vector<int> members = {ref};
-    if (group != ref_group && (group < ref_group || draw(bench.rng, 8) != 0)) {
-      members = others;
-      std::shuffle(members.begin(), members.end(), bench.rng);
-      members.resize(std::min<size_t>(members.size(), 1 + draw(bench.rng, 3)));
-    }
-    std::vector<Silence> group_silences;
-    for (int s : members) {
-      const uint64_t timeout = set.late_timeout[s];
-      const uint64_t short_most =
-          timeout > lag[s] + kSilenceShortSlack + 100 ? timeout - lag[s] - kSilenceShortSlack : 0;
-      Silence silence;
-      silence.source = s;
-      silence.from = cursor + draw(bench.rng, 400);
-      silence.late = s == ref || short_most == 0 || draw(bench.rng, 3) != 0;
-      const uint64_t length =
-          silence.late ? timeout + kSilenceLongSlack + draw(bench.rng, 1200) : 100 + draw(bench.rng, short_most - 99);
-      silence.until = silence.from + length;
-      silence.held = draw(bench.rng, 2) == 0;
-      group_silences.push_back(silence);
-    }
-
-    // The bench bounds the cutoff of a late period by the watermarks of the other sources at its rejoin, so
-    // no rejoin may come while another member is silent and not yet surely late, or near another rejoin.
-    // A long silence that would is lengthened past it.
-    for (bool moved = true; moved;) {
-      moved = false;
-      for (Silence& silence : group_silences) {
-        if (!silence.late) continue;
-        for (const Silence& other : group_silences) {
-          if (&other == &silence) continue;
-          const uint64_t timeout = set.late_timeout[other.source];
-          std::vector<Span> busy = {{other.from - 100, other.late ? other.from + timeout + 150 : other.until + 400}};
-          if (other.late) busy.push_back({other.until - 150, other.until + 500});
-          for (const Span& span : busy) {
-            if (silence.until + 400 < span.from || silence.until > span.until + 100) continue;
-            silence.until = span.until + 250;
-            moved = true;
-          }
-        }
-      }
-    }
-    uint64_t group_end = cursor;
-    for (const Silence& silence : group_silences) {
-      silences.push_back(silence);
-      group_end = std::max(group_end, silence.until + 1500 + lag_most);
-    }
-    cursor = group_end + draw(bench.rng, 500);
-  }
+  std::vector<Silence> silences =
+      plan_silences(bench, set, others, start + kSilenceWarmUp, start + kSilenceSpan, lag_most, draw_kind);
 
   // Primitives, with what the silences leave out
   std::array<std::vector<TimedPrim>, kSources> prims;
-  uint16_t payload = 0;
-  for (int s : sources) {
-    const double rate = s == ref ? kSilenceReferenceRate : kSilenceRate;
-    for (uint64_t coarse = start + 100; coarse < end; ++coarse)
-      if (draw(bench.rng, 1000) < static_cast<uint64_t>(rate * 1000))
-        prims[s].push_back({fine(coarse, static_cast<int64_t>(draw(bench.rng, 256))),
-                            static_cast<uint16_t>(draw(bench.rng, 1u << 16))});
-  }
-  std::vector<Span> quiet;
-  for (Silence& silence : silences) {
-    const int s = silence.source;
-    bench.script[s]->silence(silence.from, silence.until);
-    if (!silence.late) {
-      if (!silence.held) {
-        silence.drop_from = (silence.from - lag[s]) << 8;
-        silence.drop_until = (silence.until - lag[s]) << 8;
-      }
-      continue;
-    }
-    shape_silence(silence, prims[s], lag[s], set.late_timeout[s], lag_most + 350);
-    const uint64_t rejoin = silence.until + kFrameCycles * (silence.frames + 1);
-    if (s == ref)
-      silence.drop_until = std::max(silence.drop_until, (rejoin + kQuietAfter) << 8);
-    else
-      quiet.push_back({silence.until - lag_most - kQuietBefore, rejoin + kQuietAfter});
-  }
-  for (int s : sources) {
-    for (const TimedPrim& prim : prims[s]) {
-      const uint64_t sent = (prim.time >> 8) + lag[s];
-      bool left_out = false;
-      for (const Silence& silence : silences) {
-        if (silence.source != s) continue;
-        left_out = left_out || (tdiff(prim.time, silence.drop_from) >= 0 && tdiff(prim.time, silence.drop_until) < 0);
-        left_out = left_out || (sent + kSilenceGuard >= silence.from && sent < silence.from);
-      }
-      for (const Span& span : quiet)
-        left_out = left_out || (s == ref && (prim.time >> 8) >= span.from && (prim.time >> 8) < span.until);
-      if (!left_out) bench.script[s]->add(prim.time, prim.payload);
-    }
-  }
+  for (int s : sources)
+    prims[s] = random_prims(bench, s == ref ? kSilenceReferenceRate : kSilenceRate, start + 100, end);
+  const std::vector<Span> quiet = shape_backlogs(silences, prims, lag, set, lag_most);
+  script_silences(bench, sources, silences, prims, lag, quiet);
 
   std::ostringstream text;
   text << "reference source " << ref << " (HALF_WIDTH " << set.half_width[ref] << ", LATE_TIMEOUT "
@@ -1014,38 +834,16 @@ void test_late_random_silences(Bench& bench) {
   for (int s : others)
     text << ", source " << s << " (" << set.half_width[s] << ", " << set.late_timeout[s] << ", lag " << lag[s] << ", "
          << set.offset[s] << ")";
-  text << " at 5%, L " << set.latency << ", preset " << hex(set.preset) << ", start " << hex(start)
-       << ", silences";
-  for (const Silence& silence : silences)
-    text << " " << silence.source << ":{start + " << silence.from - start << "}+" << silence.until - silence.from
-         << (silence.late ? " long" : " short")
-         << (silence.held ? " held back in " + std::to_string(silence.frames) + " old frames" : "");
+  text << " at 5%, L " << set.latency << ", preset " << hex(set.preset) << ", start " << hex(start);
+  describe_silences(text, silences, start);
   bench.stimulus = text.str();
 
   // Late flags some cycles after each declaration and rejoin of the model
-  struct StatusRead {
-    uint64_t at;
-    int source;
-    bool late;
-  };
-  std::vector<StatusRead> reads;
-  std::array<bool, kSources> late_before{};
-  uint64_t status_reads = 0;
-  const Run& run = bench.runs_.back();
+  LateStatusReads reads(sources);
   while (bench.now < end) {
     bench.run(1);
-    for (int s : sources) {
-      const bool late = run.decision.is_late(s);
-      if (late != late_before[s]) reads.push_back({bench.cycle + (late ? 16 : 2), s, late});
-      late_before[s] = late;
-    }
-    if (!reads.empty() && reads.front().at <= bench.cycle) {
-      const StatusRead due = reads.front();
-      reads.erase(reads.begin());
-      const std::string when = due.late ? "16 cycles after its declaration" : "2 cycles after its rejoin";
-      expect_late_status(bench, due.source, due.late, when);
-      ++status_reads;
-    }
+    reads.note_changes(bench);
+    reads.read_due(bench);
   }
   bench.drain();
 
@@ -1053,20 +851,7 @@ void test_late_random_silences(Bench& bench) {
   uint64_t periods = 0;
   uint64_t counted = 0;
   for (int s : sources) {
-    uint64_t long_silences = 0;
-    for (const Silence& silence : silences) long_silences += silence.source == s && silence.late;
-    const auto& episodes = run.decision.late_episodes(s);
-    bool rejoined = episodes.size() == long_silences;
-    for (const sgt_model::DecisionLateEpisode& episode : episodes) {
-      rejoined = rejoined && episode.rejoined;
-      std::printf("source %d declared late in cycle %" PRIu64 ", rejoining commit in cycle %" PRIu64 " (model)\n", s,
-                  episode.declared_cycle, episode.rejoin_cycle);
-    }
-    if (!rejoined)
-      bench.fail(bench.stimulus, "one late period of source " + std::to_string(s) + " for each of its " +
-                                     std::to_string(long_silences) + " long silences, each ended by a rejoin (model)",
-                 std::to_string(episodes.size()) + " periods");
-    periods += episodes.size();
+    periods += expect_late_periods(bench, s, silences);
     if (s != ref) counted += expect_discards(bench, 0, false, s).counted;
   }
   expect_quiet_rejoins(bench);
@@ -1075,16 +860,14 @@ void test_late_random_silences(Bench& bench) {
   bench.figure("late periods (model)", static_cast<double>(periods), "> 1");
   bench.figure("late-period primitives counted as discarded (model)", static_cast<double>(counted), "> 0");
   bench.figure("primitives committed after a rejoin below the cutoff (model)", static_cast<double>(below), "> 0");
-  bench.figure("SOURCE_STATUS reads after a declaration or a rejoin", static_cast<double>(status_reads), "> 0");
+  bench.figure("SOURCE_STATUS reads after a declaration or a rejoin", static_cast<double>(reads.count()), "> 0");
   if (periods < 2 || counted == 0 || below == 0)
     bench.fail(bench.stimulus,
                "several late periods, primitives of them below their cutoff, and primitives after a rejoin below "
                "the cutoff (model)",
                std::to_string(periods) + " periods, " + std::to_string(counted) + " counted, " + std::to_string(below) +
                    " after a rejoin");
-  traffic_verify(bench, true);
-  for (int s : sources) expect_late_status(bench, s, false, "at the end");
-  bench.figure("reference primitives skipped (counter)", bench.read(SGT_REF_SKIPPED), "as the model");
+  verify_late_run(bench, sources);
   bench.pass();
 }
 

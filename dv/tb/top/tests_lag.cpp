@@ -10,47 +10,13 @@ constexpr uint64_t kSpan = 60000;          // cycles of the run in which silence
 constexpr uint64_t kWarmUp = 2000;         // healthy cycles before the first silence
 constexpr uint64_t kLongSlack = 200;       // a long silence lasts this far beyond LATE_TIMEOUT at least
 constexpr uint64_t kShortSlack = 200;      // a short silence ends this far inside LATE_TIMEOUT less the lag
-constexpr uint64_t kGuard = 40;            // cycles without primitives due before a silence
-constexpr uint64_t kFrameCycles = 32;      // link cycles of a full frame
-constexpr uint64_t kFramePrims = 14;
-constexpr uint64_t kBacklogClear = 150;    // cycles by which a held-back watermark misses or meets LATE_TIMEOUT
 constexpr uint64_t kCutoffClear = 150;     // cycles from the cutoff of a rejoin to the primitives kept after it
-constexpr uint64_t kFirstFrame = 60;       // cycles after a lost silence without primitives before the next one
-constexpr uint64_t kQuietBefore = 400;     // reference cycles without primitives before a return, beyond the lag
-constexpr uint64_t kQuietAfter = 300;      // and after the rejoin
-constexpr uint64_t kStopQuiet = 300;       // and on either side of a COMMIT while stopped, beyond the lag
+constexpr uint64_t kStopQuiet = 300;       // cycles on either side of a COMMIT while stopped, beyond the lag
 constexpr uint64_t kSettingMargin = 80;    // cycles of a setting write from the ends of the late period
 constexpr uint64_t kEightApart = 300;      // cycles between the references of two eights, at the least
 constexpr uint64_t kEightClear = 1500;     // cycles from an eight to a silence of its source
-constexpr uint64_t kRejoinQuiet = 150;     // cycles of reference times on either side of a rejoin boundary
 constexpr uint64_t kOffsetMost = 2457600;  // fine steps
 constexpr uint32_t kWidths[] = {64, 128, 256, 512, 768};
-
-uint64_t fine(uint64_t coarse, int64_t offset) { return ((coarse << 8) + static_cast<uint64_t>(offset)) & kTimeMask; }
-
-struct Span {
-  uint64_t from;
-  uint64_t until;
-  bool holds(uint64_t at) const { return at >= from && at < until; }
-};
-
-struct Silence {
-  int source;
-  uint64_t from;  // now of the first silent cycle
-  uint64_t until;
-  bool late;  // long enough for a late declaration
-  bool held;  // the primitives of the silence follow it
-  uint64_t burst = 0;  // primitives of the held-back burst at one time stamp
-  uint64_t drop_from = 0;  // fine times of the primitives left out
-  uint64_t drop_until = 0;
-  uint64_t frames = 0;  // held-back frames up to the one that rejoins the source
-  uint64_t rejoin = 0;  // now of the rejoining frame's trailer, about
-};
-
-struct TimedPrim {
-  uint64_t time;
-  uint16_t payload;
-};
 
 // HALF_WIDTH write of a late source: to the shadow set alone, by a COMMIT while stopped, or to the shadow set
 // first and committed later in the same period
@@ -72,66 +38,6 @@ struct Eight {
   bool apart;  // the primitives beyond the upper edge follow in a later frame
 };
 
-// The held-back backlog goes out in full frames whose watermarks lie more than LATE_TIMEOUT plus 150 cycles
-// (and the given clearance) behind, and the next frame rejoins the source. Its primitives start at least 150
-// cycles above the cutoff of the rejoin, which the frontier of the most lagging source sets, so that every
-// primitive of the period lies clear of it. The primitives between the two parts are lost.
-void shape_silence(Silence& silence, const std::vector<TimedPrim>& prims, uint64_t lag, uint64_t timeout,
-                   uint64_t lag_most) {
-  const uint64_t clear = lag_most + 350;
-  const uint64_t old_limit = silence.until - std::max(timeout + kBacklogClear, clear);
-  std::vector<uint64_t> old;
-  for (const TimedPrim& prim : prims) {
-    const uint64_t sent = (prim.time >> 8) + lag;
-    if (sent >= silence.from && sent < silence.until && (prim.time >> 8) < old_limit) old.push_back(prim.time);
-  }
-  const size_t kept = old.size() / kFramePrims * kFramePrims;
-  if (!silence.held || kept == 0) {
-    silence.held = false;
-    silence.burst = 0;
-    silence.drop_from = (silence.from - lag) << 8;
-    silence.drop_until = (silence.until + (silence.late ? kFirstFrame : 0) - lag) << 8;
-    silence.rejoin = silence.until + kFrameCycles;
-    return;
-  }
-  silence.frames = kept / kFramePrims;
-  silence.rejoin = silence.until + kFrameCycles * (silence.frames + 1);
-  silence.drop_from = kept < old.size() ? old[kept] : old_limit << 8;
-  const uint64_t rejoin_mark = silence.until + kFrameCycles * silence.frames + kBacklogClear - timeout;
-  const uint64_t above_cutoff = silence.rejoin + kCutoffClear - lag_most;
-  silence.drop_until = std::max(rejoin_mark, above_cutoff) << 8;
-}
-
-// The model takes the reference source's watermark in the rejoin cycle as the first reference that sees the
-// source rejoined, so no reference may lie near it.
-void expect_quiet_rejoins(Bench& bench) {
-  const Run& run = bench.runs_.back();
-  const auto& refs = run.committed[run.settings.ref_source];
-  for (const Bench::RejoinSeen& rejoin : bench.rejoins_seen) {
-    const int64_t guard = static_cast<int64_t>(kRejoinQuiet * kFine);
-    const uint64_t low = sgt_model::decision_time_add(rejoin.boundary, -guard);
-    const uint64_t high = sgt_model::decision_time_add(rejoin.boundary, guard);
-    for (const record::Prim& prim : refs)
-      if (tdiff(prim.time, low) >= 0 && tdiff(prim.time, high) <= 0)
-        bench.fail(bench.stimulus + ", rejoin of source " + std::to_string(rejoin.source) + " with boundary " +
-                       hex(rejoin.boundary),
-                   "a stimulus with no reference within " + std::to_string(kRejoinQuiet) + " cycles of the boundary",
-                   "reference at " + hex(prim.time));
-  }
-}
-
-void expect_late_status(Bench& bench, int source, bool late, const std::string& when) {
-  if (bench.runs_.back().decision.is_late(source) != late)
-    bench.fail(bench.stimulus, "source " + std::to_string(source) + (late ? " late" : " not late") + " " + when +
-                                   " (model)",
-               late ? "not late" : "late");
-  const uint32_t status = bench.read(SGT_SOURCE_STATUS(source));
-  if (((status & SGT_SOURCE_STATUS_LATE) != 0) != late)
-    bench.fail(bench.stimulus, "SOURCE_STATUS of source " + std::to_string(source) + " with late " +
-                                   (late ? "set " : "clear ") + when,
-               hex(status));
-}
-
 // LAGGING FRONTIER WITH LATE SOURCES AND FULL WINDOWS
 
 // Five to seven sources. The reference source arrives 2 cycles after its times, one source 600 to 1,399
@@ -146,10 +52,7 @@ void expect_late_status(Bench& bench, int source, bool late, const std::string& 
 // source in their window, with primitives just beyond the edges in the covering frame or after it.
 void test_late_lag_mix(Bench& bench) {
   const int count = 5 + static_cast<int>(draw(bench.rng, 3));
-  std::vector<int> order(kSources);
-  for (int s = 0; s < kSources; ++s) order[s] = s;
-  std::shuffle(order.begin(), order.end(), bench.rng);
-  std::vector<int> sources(order.begin(), order.begin() + count);
+  const std::vector<int> sources = random_sources(bench, count);
   const int ref = sources[0];
   const int lagging = sources[1];
   std::vector<int> others(sources.begin() + 1, sources.end());
@@ -201,91 +104,32 @@ void test_late_lag_mix(Bench& bench) {
   set.set_code(5, SGT_FLAG_PRESENCE(silent[1]), SGT_CODE_REQUIRE);
   set.set_code(6, SGT_FLAG_MULT(last), SGT_CODE_VETO);
 
-  bench.reset();
-  bench.configure(set);
-  bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
-  for (int s : sources) {
-    bench.make_script(s);
-    bench.script[s]->set_lag(lag[s], set.preset);
-  }
-  bench.follow_rejoins = true;
-  bench.follow_copies_ = true;
-  bench.run_start(set.preset);
-  bench.start_sources();
-  const uint64_t start = bench.now;
+  const uint64_t start = silences_start(bench, set, sources, lag);
   const uint64_t end = start + kSpan + 6000 + lag_most;
 
-  // Silences in groups, the reference source's alone in one of the second to fourth groups and in about one
-  // of eight later ones
-  std::vector<Silence> silences;
-  const uint64_t ref_group = 1 + draw(bench.rng, 3);
-  uint64_t cursor = start + kWarmUp + lag_most;
-  for (uint64_t group = 0; cursor < start + kSpan; ++group) {
-    std::vector<int> members = {ref};
-    if (group != ref_group && (group < ref_group || draw(bench.rng, 8) != 0)) {
-      members = silent;
-      std::shuffle(members.begin(), members.end(), bench.rng);
-      members.resize(std::min<size_t>(members.size(), 1 + draw(bench.rng, 3)));
-    }
-    std::vector<Silence> group_silences;
-    for (int s : members) {
-      const uint64_t timeout = set.late_timeout[s];
-      const uint64_t short_most = timeout > lag[s] + kShortSlack + 100 ? timeout - lag[s] - kShortSlack : 0;
-      Silence silence;
-      silence.source = s;
-      silence.from = cursor + draw(bench.rng, 400);
-      silence.late = s == ref || short_most == 0 || draw(bench.rng, 4) != 0;
-      // A long silence outlasts the clearance of its old frames, so that a backlog is left to send
-      const uint64_t long_least = std::max(timeout + kLongSlack, lag_most + 600);
-      const uint64_t length =
-          silence.late ? long_least + draw(bench.rng, 1500) : 100 + draw(bench.rng, short_most - 99);
-      silence.until = silence.from + length;
-      silence.held = draw(bench.rng, 4) != 0;
-      group_silences.push_back(silence);
-    }
-
-    // The bench bounds the cutoff of a late period by the watermarks of the other sources at its rejoin, so
-    // no rejoin may come while another member is silent and not yet surely late, or near another rejoin.
-    // A long silence that would is lengthened past it.
-    for (bool moved = true; moved;) {
-      moved = false;
-      for (Silence& silence : group_silences) {
-        if (!silence.late) continue;
-        for (const Silence& other : group_silences) {
-          if (&other == &silence) continue;
-          const uint64_t timeout = set.late_timeout[other.source];
-          std::vector<Span> busy = {{other.from - 100, other.late ? other.from + timeout + 150 : other.until + 400}};
-          if (other.late) busy.push_back({other.until - 150, other.until + 500});
-          for (const Span& span : busy) {
-            if (silence.until + 400 < span.from || silence.until > span.until + 100) continue;
-            silence.until = span.until + 250;
-            moved = true;
-          }
-        }
-      }
-    }
-    uint64_t group_end = cursor;
-    for (const Silence& silence : group_silences) {
-      silences.push_back(silence);
-      group_end = std::max(group_end, silence.until + 1500 + lag_most);
-    }
-    cursor = group_end + draw(bench.rng, 500);
-  }
+  // Silences, longer or shorter than LATE_TIMEOUT less the lag. A long silence outlasts the clearance of its old
+  // frames, so that a backlog is left to send.
+  auto draw_kind = [&](Silence& silence) {
+    const int s = silence.source;
+    const uint64_t timeout = set.late_timeout[s];
+    const uint64_t short_most = timeout > lag[s] + kShortSlack + 100 ? timeout - lag[s] - kShortSlack : 0;
+    silence.late = s == ref || short_most == 0 || draw(bench.rng, 4) != 0;
+    const uint64_t long_least = std::max(timeout + kLongSlack, lag_most + 600);
+    const uint64_t length =
+        silence.late ? long_least + draw(bench.rng, 1500) : 100 + draw(bench.rng, short_most - 99);
+    silence.until = silence.from + length;
+    silence.held = draw(bench.rng, 4) != 0;
+  };
+  std::vector<Silence> silences =
+      plan_silences(bench, set, silent, start + kWarmUp + lag_most, start + kSpan, lag_most, draw_kind);
 
   // Primitives, a burst at one time stamp among the old ones of a held-back late silence
   std::array<std::vector<TimedPrim>, kSources> prims;
-  for (int s : sources) {
-    const double rate = s == ref ? kReferenceRate : kOtherRate;
-    for (uint64_t coarse = start + 100; coarse < end; ++coarse)
-      if (draw(bench.rng, 1000) < static_cast<uint64_t>(rate * 1000))
-        prims[s].push_back({fine(coarse, static_cast<int64_t>(draw(bench.rng, 256))),
-                            static_cast<uint16_t>(draw(bench.rng, 1u << 16))});
-  }
+  for (int s : sources) prims[s] = random_prims(bench, s == ref ? kReferenceRate : kOtherRate, start + 100, end);
   for (Silence& silence : silences) {
     const int s = silence.source;
     if (s == ref || !silence.late || !silence.held) continue;
-    const uint64_t timeout = set.late_timeout[s];
-    const uint64_t old_limit = silence.until - std::max(timeout + kBacklogClear, lag_most + 350);
+    const uint64_t old_limit = backlog_limit(silence, set.late_timeout[s], lag_most + 350);
     const uint64_t low = silence.from - lag[s];
     if (old_limit <= low + 2) continue;
     const uint64_t time = fine(low + 1 + draw(bench.rng, old_limit - low - 2), static_cast<int64_t>(draw(bench.rng, 256)));
@@ -297,23 +141,13 @@ void test_late_lag_mix(Bench& bench) {
     std::stable_sort(prims[s].begin(), prims[s].end(),
                      [](const TimedPrim& a, const TimedPrim& b) { return tdiff(a.time, b.time) < 0; });
 
-  // Backlogs, and the reference source quiet around every return
-  std::vector<Span> quiet;
-  for (Silence& silence : silences) {
-    const int s = silence.source;
-    if (!silence.late) {
-      if (!silence.held) {
-        silence.drop_from = (silence.from - lag[s]) << 8;
-        silence.drop_until = (silence.until - lag[s]) << 8;
-      }
-      continue;
-    }
-    shape_silence(silence, prims[s], lag[s], set.late_timeout[s], lag_most);
-    if (s == ref)
-      silence.drop_until = std::max(silence.drop_until, (silence.rejoin + kQuietAfter) << 8);
-    else
-      quiet.push_back({silence.until - lag_most - kQuietBefore, silence.rejoin + kQuietAfter});
-  }
+  // Backlogs, and the reference source quiet around every return. Primitives kept after a rejoin start 150
+  // cycles above its cutoff, which the frontier of the most lagging source sets, so that every primitive of the
+  // period lies clear of it.
+  std::vector<Span> quiet = shape_backlogs(silences, prims, lag, set, lag_most);
+  for (Silence& silence : silences)
+    if (silence.late && silence.held)
+      silence.drop_until = std::max(silence.drop_until, (silence.rejoin + kCutoffClear - lag_most) << 8);
 
   // Half-width writes inside the late periods of the other sources, clear of every return, of every other
   // declaration and of the reference source's silences
@@ -432,20 +266,7 @@ void test_late_lag_mix(Bench& bench) {
                    [](const TimedPrim& a, const TimedPrim& b) { return tdiff(a.time, b.time) < 0; });
 
   // Scripts, with what the silences and quiet spans leave out
-  for (Silence& silence : silences) bench.script[silence.source]->silence(silence.from, silence.until);
-  for (int s : sources) {
-    for (const TimedPrim& prim : prims[s]) {
-      const uint64_t sent = (prim.time >> 8) + lag[s];
-      bool left_out = false;
-      for (const Silence& silence : silences) {
-        if (silence.source != s) continue;
-        left_out = left_out || (tdiff(prim.time, silence.drop_from) >= 0 && tdiff(prim.time, silence.drop_until) < 0);
-        left_out = left_out || (sent + kGuard >= silence.from && sent < silence.from);
-      }
-      for (const Span& span : quiet) left_out = left_out || (s == ref && span.holds(prim.time >> 8));
-      if (!left_out) bench.script[s]->add(prim.time, prim.payload);
-    }
-  }
+  script_silences(bench, sources, silences, prims, lag, quiet);
 
   std::ostringstream text;
   text << "reference source " << ref << " (HALF_WIDTH " << set.half_width[ref] << ", LATE_TIMEOUT "
@@ -454,12 +275,8 @@ void test_late_lag_mix(Bench& bench) {
     text << ", source " << s << " (" << set.half_width[s] << ", " << set.late_timeout[s] << ", lag " << lag[s] << ", "
          << set.offset[s] << ", MULT " << set.mult[s] << ")";
   text << " at 5%, source " << lagging << " lagging, L " << set.latency << ", preset " << hex(set.preset) << ", start "
-       << hex(start) << ", silences";
-  for (const Silence& silence : silences)
-    text << " " << silence.source << ":{start + " << silence.from - start << "}+" << silence.until - silence.from
-         << (silence.late ? " long" : " short")
-         << (silence.held ? " held back in " + std::to_string(silence.frames) + " old frames" : "")
-         << (silence.burst != 0 ? " with a burst of " + std::to_string(silence.burst) : "");
+       << hex(start);
+  describe_silences(text, silences, start);
   text << ", HALF_WIDTH writes";
   for (const SettingWrite& write : writes)
     text << " " << write.source << ":{start + " << write.at - start << "} " << write.half_width
@@ -468,23 +285,12 @@ void test_late_lag_mix(Bench& bench) {
   bench.stimulus = text.str();
 
   // Late flags some cycles after each declaration and rejoin of the model, and the writes in their cycles
-  struct StatusRead {
-    uint64_t at;
-    int source;
-    bool late;
-  };
-  std::vector<StatusRead> reads;
-  std::array<bool, kSources> late_before{};
-  uint64_t status_reads = 0;
+  LateStatusReads reads(sources);
   uint64_t writes_late = 0;
   const Run& run = bench.runs_.back();
   while (bench.now < end) {
     bench.run(1);
-    for (int s : sources) {
-      const bool late = run.decision.is_late(s);
-      if (late != late_before[s]) reads.push_back({bench.cycle + (late ? 16 : 2), s, late});
-      late_before[s] = late;
-    }
+    reads.note_changes(bench);
     for (SettingWrite& write : writes) {
       if (write.done || bench.now < write.at) continue;
       write.done = true;
@@ -497,13 +303,7 @@ void test_late_lag_mix(Bench& bench) {
         bench.shadow_half_width(write.source, write.half_width);
       }
     }
-    if (!reads.empty() && reads.front().at <= bench.cycle) {
-      const StatusRead due = reads.front();
-      reads.erase(reads.begin());
-      const std::string when = due.late ? "16 cycles after its declaration" : "2 cycles after its rejoin";
-      expect_late_status(bench, due.source, due.late, when);
-      ++status_reads;
-    }
+    reads.read_due(bench);
   }
   bench.drain();
 
@@ -511,13 +311,8 @@ void test_late_lag_mix(Bench& bench) {
   uint64_t periods = 0;
   uint64_t ahead = 0;
   for (int s : sources) {
-    uint64_t long_silences = 0;
-    for (const Silence& silence : silences) long_silences += silence.source == s && silence.late;
-    const auto& episodes = run.decision.late_episodes(s);
-    bool rejoined = episodes.size() == long_silences;
-    for (const sgt_model::DecisionLateEpisode& episode : episodes) {
-      rejoined = rejoined && episode.rejoined;
-      // The frontier lies at or below the lagging source's watermark, which never turns late
+    // The frontier lies at or below the lagging source's watermark, which never turns late
+    auto note = [&](const sgt_model::DecisionLateEpisode& episode) {
       uint64_t horizon = 0;
       bool seen = false;
       for (const FrameCommit& frame : run.frames[lagging])
@@ -527,15 +322,9 @@ void test_late_lag_mix(Bench& bench) {
         }
       const bool before_frontier = s != ref && s != lagging && seen && tdiff(episode.watermark, horizon) > 0;
       ahead += before_frontier;
-      std::printf("source %d declared late in cycle %" PRIu64 "%s, rejoining commit in cycle %" PRIu64 " (model)\n", s,
-                  episode.declared_cycle, before_frontier ? " with its watermark ahead of the frontier" : "",
-                  episode.rejoin_cycle);
-    }
-    if (!rejoined)
-      bench.fail(bench.stimulus, "one late period of source " + std::to_string(s) + " for each of its " +
-                                     std::to_string(long_silences) + " long silences, each ended by a rejoin (model)",
-                 std::to_string(episodes.size()) + " periods");
-    periods += episodes.size();
+      return std::string(before_frontier ? " with its watermark ahead of the frontier" : "");
+    };
+    periods += expect_late_periods(bench, s, silences, note);
   }
   expect_quiet_rejoins(bench);
 
@@ -567,7 +356,7 @@ void test_late_lag_mix(Bench& bench) {
                static_cast<double>(eight_clear), "> 0");
   bench.figure("of those, with the primitives beyond in a later frame and the bit set (model)",
                static_cast<double>(eight_set), "as drawn");
-  bench.figure("SOURCE_STATUS reads after a declaration or a rejoin", static_cast<double>(status_reads), "> 0");
+  bench.figure("SOURCE_STATUS reads after a declaration or a rejoin", static_cast<double>(reads.count()), "> 0");
   if (periods < 2 || ahead == 0 || counted == 0 || eight_clear == 0 || writes_late != writes.size())
     bench.fail(bench.stimulus,
                "several late periods, one declared ahead of the frontier, primitives of them below their cutoff, "
@@ -576,9 +365,7 @@ void test_late_lag_mix(Bench& bench) {
                std::to_string(periods) + " periods, " + std::to_string(ahead) + " ahead, " + std::to_string(counted) +
                    " counted, " + std::to_string(writes_late) + " of " + std::to_string(writes.size()) +
                    " writes while late, " + std::to_string(eight_clear) + " references with an eight and the bit clear");
-  traffic_verify(bench, true);
-  for (int s : sources) expect_late_status(bench, s, false, "at the end");
-  bench.figure("reference primitives skipped (counter)", bench.read(SGT_REF_SKIPPED), "as the model");
+  verify_late_run(bench, sources);
   bench.pass();
 }
 

@@ -2751,6 +2751,265 @@ void traffic_run(Bench& bench, const TrafficOptions& options) {
   traffic_check(bench, true);
 }
 
+// RANDOM SILENCES
+
+std::vector<int> random_sources(Bench& bench, int count) {
+  std::vector<int> order(kSources);
+  for (int s = 0; s < kSources; ++s) order[s] = s;
+  std::shuffle(order.begin(), order.end(), bench.rng);
+  return std::vector<int>(order.begin(), order.begin() + count);
+}
+
+// Reset, configuration and run start, with a script on each source that arrives its lag after its times. The
+// bench follows rejoins and record copies.
+uint64_t silences_start(Bench& bench, const Settings& set, const std::vector<int>& sources,
+                        const std::array<uint64_t, kSources>& lag) {
+  bench.reset();
+  bench.configure(set);
+  bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+  for (int s : sources) {
+    bench.make_script(s);
+    bench.script[s]->set_lag(lag[s], set.preset);
+  }
+  bench.follow_rejoins = true;
+  bench.follow_copies_ = true;
+  bench.run_start(set.preset);
+  bench.start_sources();
+  return bench.now;
+}
+
+// Silences in groups from the cursor until the end of the span, the reference source's alone in one of the
+// second to fourth groups and in about one of eight later ones, and one to three of the others in each other
+// group. Each member starts within 400 cycles of the group's cursor, and draw_kind gives it its length and
+// kind. The next group starts up to 500 cycles after 1,500 cycles and the largest lag past the group's last
+// silence.
+std::vector<Silence> plan_silences(Bench& bench, const Settings& set, const std::vector<int>& others, uint64_t cursor,
+                                   uint64_t span_end, uint64_t lag_most,
+                                   const std::function<void(Silence&)>& draw_kind) {
+  const int ref = set.ref_source;
+  std::vector<Silence> silences;
+  const uint64_t ref_group = 1 + draw(bench.rng, 3);
+  for (uint64_t group = 0; cursor < span_end; ++group) {
+    std::vector<int> members = {ref};
+    if (group != ref_group && (group < ref_group || draw(bench.rng, 8) != 0)) {
+      members = others;
+      std::shuffle(members.begin(), members.end(), bench.rng);
+      members.resize(std::min<size_t>(members.size(), 1 + draw(bench.rng, 3)));
+    }
+    std::vector<Silence> group_silences;
+    for (int s : members) {
+      Silence silence;
+      silence.source = s;
+      silence.from = cursor + draw(bench.rng, 400);
+      draw_kind(silence);
+      group_silences.push_back(silence);
+    }
+
+    // The bench bounds the cutoff of a late period by the watermarks of the other sources at its rejoin, so
+    // no rejoin may come while another member is silent and not yet surely late, or near another rejoin.
+    // A long silence that would is lengthened past it.
+    for (bool moved = true; moved;) {
+      moved = false;
+      for (Silence& silence : group_silences) {
+        if (!silence.late) continue;
+        for (const Silence& other : group_silences) {
+          if (&other == &silence) continue;
+          const uint64_t timeout = set.late_timeout[other.source];
+          std::vector<Span> busy = {{other.from - 100, other.late ? other.from + timeout + 150 : other.until + 400}};
+          if (other.late) busy.push_back({other.until - 150, other.until + 500});
+          for (const Span& span : busy) {
+            if (silence.until + 400 < span.from || silence.until > span.until + 100) continue;
+            silence.until = span.until + 250;
+            moved = true;
+          }
+        }
+      }
+    }
+    uint64_t group_end = cursor;
+    for (const Silence& silence : group_silences) {
+      silences.push_back(silence);
+      group_end = std::max(group_end, silence.until + 1500 + lag_most);
+    }
+    cursor = group_end + draw(bench.rng, 500);
+  }
+  return silences;
+}
+
+// A primitive in a coarse cycle with the given probability, at a random fine phase and with a random payload
+std::vector<TimedPrim> random_prims(Bench& bench, double rate, uint64_t from, uint64_t until) {
+  std::vector<TimedPrim> prims;
+  for (uint64_t coarse = from; coarse < until; ++coarse)
+    if (draw(bench.rng, 1000) < static_cast<uint64_t>(rate * 1000))
+      prims.push_back({fine(coarse, static_cast<int64_t>(draw(bench.rng, 256))),
+                       static_cast<uint16_t>(draw(bench.rng, 1u << 16))});
+  return prims;
+}
+
+// Coarse time below which the primitives of a late silence are old enough to go out before its rejoin
+uint64_t backlog_limit(const Silence& silence, uint64_t timeout, uint64_t clear) {
+  return silence.until - std::max(timeout + kBacklogClear, clear);
+}
+
+// A held-back late period sends its oldest primitives in full frames, each with the next held-back time as
+// watermark, more than LATE_TIMEOUT plus 150 cycles (and the given clearance) old. Primitives from there up to
+// the first that is within LATE_TIMEOUT of the frame that carries it as watermark are left out, so exactly the
+// next frame rejoins the source, and the rest of the backlog follows the rejoin below the cutoff. With fewer
+// than 14 old primitives the silence sends nothing of what it held back.
+void shape_silence(Silence& silence, const std::vector<TimedPrim>& prims, uint64_t lag, uint64_t timeout,
+                   uint64_t clear) {
+  const uint64_t old_limit = backlog_limit(silence, timeout, clear);
+  std::vector<uint64_t> old;
+  for (const TimedPrim& prim : prims) {
+    const uint64_t sent = (prim.time >> 8) + lag;
+    if (sent >= silence.from && sent < silence.until && (prim.time >> 8) < old_limit) old.push_back(prim.time);
+  }
+  const size_t kept = old.size() / kFramePrims * kFramePrims;
+  if (!silence.held || kept == 0) {
+    silence.held = false;
+    silence.burst = 0;
+    silence.drop_from = (silence.from - lag) << 8;
+    silence.drop_until = (silence.until + (silence.late ? kFirstFrame : 0) - lag) << 8;
+    silence.rejoin = silence.until + kFrameCycles;
+    return;
+  }
+  silence.frames = kept / kFramePrims;
+  silence.rejoin = silence.until + kFrameCycles * (silence.frames + 1);
+  silence.drop_from = kept < old.size() ? old[kept] : old_limit << 8;
+  silence.drop_until = (silence.until + kFrameCycles * silence.frames + kBacklogClear - timeout) << 8;
+}
+
+// Backlogs of the silences, with the old frames of a late one clear of the largest lag plus 350 cycles. The
+// bench takes the reference source's watermark at a rejoin as the first reference that sees the source
+// rejoined, so the reference source sends nothing from the largest lag plus 400 cycles before each return of
+// another source to 300 cycles after its rejoin, nor in its own late silences up to 300 cycles after their
+// rejoin. Returns those quiet spans of the reference source.
+std::vector<Span> shape_backlogs(std::vector<Silence>& silences,
+                                 const std::array<std::vector<TimedPrim>, kSources>& prims,
+                                 const std::array<uint64_t, kSources>& lag, const Settings& set, uint64_t lag_most) {
+  std::vector<Span> quiet;
+  for (Silence& silence : silences) {
+    const int s = silence.source;
+    if (!silence.late) {
+      if (!silence.held) {
+        silence.drop_from = (silence.from - lag[s]) << 8;
+        silence.drop_until = (silence.until - lag[s]) << 8;
+      }
+      continue;
+    }
+    shape_silence(silence, prims[s], lag[s], set.late_timeout[s], lag_most + 350);
+    if (s == set.ref_source)
+      silence.drop_until = std::max(silence.drop_until, (silence.rejoin + kReturnQuietAfter) << 8);
+    else
+      quiet.push_back({silence.until - lag_most - kReturnQuietBefore, silence.rejoin + kReturnQuietAfter});
+  }
+  return quiet;
+}
+
+// The silences go to the scripts with the primitives they keep: none in a silence's drop range, none due in
+// the 40 cycles before a silence, and none of the reference source in a quiet span.
+void script_silences(Bench& bench, const std::vector<int>& sources, const std::vector<Silence>& silences,
+                     const std::array<std::vector<TimedPrim>, kSources>& prims,
+                     const std::array<uint64_t, kSources>& lag, const std::vector<Span>& quiet) {
+  const int ref = bench.settings.ref_source;
+  for (const Silence& silence : silences) bench.script[silence.source]->silence(silence.from, silence.until);
+  for (int s : sources) {
+    for (const TimedPrim& prim : prims[s]) {
+      const uint64_t sent = (prim.time >> 8) + lag[s];
+      bool left_out = false;
+      for (const Silence& silence : silences) {
+        if (silence.source != s) continue;
+        left_out = left_out || (tdiff(prim.time, silence.drop_from) >= 0 && tdiff(prim.time, silence.drop_until) < 0);
+        left_out = left_out || (sent + kSilenceGuard >= silence.from && sent < silence.from);
+      }
+      for (const Span& span : quiet) left_out = left_out || (s == ref && span.holds(prim.time >> 8));
+      if (!left_out) bench.script[s]->add(prim.time, prim.payload);
+    }
+  }
+}
+
+void describe_silences(std::ostringstream& text, const std::vector<Silence>& silences, uint64_t start) {
+  text << ", silences";
+  for (const Silence& silence : silences)
+    text << " " << silence.source << ":{start + " << silence.from - start << "}+" << silence.until - silence.from
+         << (silence.late ? " long" : " short")
+         << (silence.held ? " held back in " + std::to_string(silence.frames) + " old frames" : "")
+         << (silence.burst != 0 ? " with a burst of " + std::to_string(silence.burst) : "");
+}
+
+void expect_late_status(Bench& bench, int source, bool late, const std::string& when) {
+  if (bench.runs_.back().decision.is_late(source) != late)
+    bench.fail(bench.stimulus, "source " + std::to_string(source) + (late ? " late" : " not late") + " " + when +
+                                   " (model)",
+               late ? "not late" : "late");
+  const uint32_t status = bench.read(SGT_SOURCE_STATUS(source));
+  if (((status & SGT_SOURCE_STATUS_LATE) != 0) != late)
+    bench.fail(bench.stimulus, "SOURCE_STATUS of source " + std::to_string(source) + " with late " +
+                                   (late ? "set " : "clear ") + when,
+               hex(status));
+}
+
+void LateStatusReads::note_changes(Bench& bench) {
+  for (int s : sources_) {
+    const bool late = bench.runs_.back().decision.is_late(s);
+    if (late != late_before_[s]) reads_.push_back({bench.cycle + (late ? 16 : 2), s, late});
+    late_before_[s] = late;
+  }
+}
+
+void LateStatusReads::read_due(Bench& bench) {
+  if (reads_.empty() || reads_.front().at > bench.cycle) return;
+  const Read due = reads_.front();
+  reads_.erase(reads_.begin());
+  const std::string when = due.late ? "16 cycles after its declaration" : "2 cycles after its rejoin";
+  expect_late_status(bench, due.source, due.late, when);
+  ++count_;
+}
+
+// One late period of the source for each of its long silences, each ended by a rejoin. Each period is printed
+// with the note given for it, and the count of periods returned.
+uint64_t expect_late_periods(Bench& bench, int source, const std::vector<Silence>& silences, const EpisodeNote& note) {
+  uint64_t long_silences = 0;
+  for (const Silence& silence : silences) long_silences += silence.source == source && silence.late;
+  const auto& episodes = bench.runs_.back().decision.late_episodes(source);
+  bool rejoined = episodes.size() == long_silences;
+  for (const sgt_model::DecisionLateEpisode& episode : episodes) {
+    rejoined = rejoined && episode.rejoined;
+    const std::string text = note ? note(episode) : "";
+    std::printf("source %d declared late in cycle %" PRIu64 "%s, rejoining commit in cycle %" PRIu64 " (model)\n",
+                source, episode.declared_cycle, text.c_str(), episode.rejoin_cycle);
+  }
+  if (!rejoined)
+    bench.fail(bench.stimulus, "one late period of source " + std::to_string(source) + " for each of its " +
+                                   std::to_string(long_silences) + " long silences, each ended by a rejoin (model)",
+               std::to_string(episodes.size()) + " periods");
+  return episodes.size();
+}
+
+// The model takes the reference source's watermark in the rejoin cycle, or the frontier bound while that
+// source is late, as the first reference that sees the source rejoined, so no reference may lie near it.
+void expect_quiet_rejoins(Bench& bench) {
+  const Run& run = bench.runs_.back();
+  const auto& refs = run.committed[run.settings.ref_source];
+  for (const Bench::RejoinSeen& rejoin : bench.rejoins_seen) {
+    const int64_t guard = static_cast<int64_t>(kRejoinQuiet * kFine);
+    const uint64_t low = sgt_model::decision_time_add(rejoin.boundary, -guard);
+    const uint64_t high = sgt_model::decision_time_add(rejoin.boundary, guard);
+    for (const record::Prim& prim : refs)
+      if (tdiff(prim.time, low) >= 0 && tdiff(prim.time, high) <= 0)
+        bench.fail(bench.stimulus + ", rejoin of source " + std::to_string(rejoin.source) + " with boundary " +
+                       hex(rejoin.boundary),
+                   "a stimulus with no reference within " + std::to_string(kRejoinQuiet) + " cycles of the boundary",
+                   "reference at " + hex(prim.time));
+  }
+}
+
+// The run's checks, every source no longer late, and the skipped references
+void verify_late_run(Bench& bench, const std::vector<int>& sources) {
+  traffic_verify(bench, true);
+  for (int s : sources) expect_late_status(bench, s, false, "at the end");
+  bench.figure("reference primitives skipped (counter)", bench.read(SGT_REF_SKIPPED), "as the model");
+}
+
 // THROTTLE REPLAY AND SPECIALS
 
 void Bench::build_replay(size_t index, ThrottleReplay* replay, std::array<uint32_t, throttle::kEmulators>* peak) {

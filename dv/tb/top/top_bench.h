@@ -1102,6 +1102,90 @@ Settings directed_start(Bench& bench, uint32_t latency, const ThrottleSettings& 
 uint64_t directed_reference(Bench& bench, uint64_t lead, uint32_t latency);
 void directed_check(Bench& bench);
 
+// RANDOM SILENCES
+constexpr uint64_t kFrameCycles = 32;         // link cycles of a full frame
+constexpr uint64_t kFramePrims = 14;
+constexpr uint64_t kBacklogClear = 150;       // cycles by which a held-back watermark misses or meets LATE_TIMEOUT
+constexpr uint64_t kFirstFrame = 60;          // cycles after a lost silence without primitives before the next one
+constexpr uint64_t kSilenceGuard = 40;        // cycles without primitives due before a silence
+constexpr uint64_t kReturnQuietBefore = 400;  // reference cycles without primitives before a return, beyond the lag
+constexpr uint64_t kReturnQuietAfter = 300;   // and after the rejoin
+constexpr uint64_t kRejoinQuiet = 150;        // cycles of reference times on either side of a rejoin boundary
+
+inline uint64_t fine(uint64_t coarse, int64_t offset) {
+  return ((coarse << 8) + static_cast<uint64_t>(offset)) & kTimeMask;
+}
+
+struct Span {
+  uint64_t from;
+  uint64_t until;
+  bool holds(uint64_t at) const { return at >= from && at < until; }
+};
+
+struct TimedPrim {
+  uint64_t time;
+  uint16_t payload;
+};
+
+struct Silence {
+  int source;
+  uint64_t from;  // now of the first silent cycle
+  uint64_t until;
+  bool late;  // long enough for a late declaration
+  bool held;  // the primitives of the silence follow it
+  uint64_t burst = 0;  // primitives of the held-back burst at one time stamp
+  uint64_t drop_from = 0;  // fine times of the primitives left out
+  uint64_t drop_until = 0;
+  uint64_t frames = 0;  // held-back frames up to the one that rejoins the source
+  uint64_t rejoin = 0;  // now of the rejoining frame's trailer, about
+};
+
+using EpisodeNote = std::function<std::string(const sgt_model::DecisionLateEpisode&)>;
+
+std::vector<int> random_sources(Bench& bench, int count);
+uint64_t silences_start(Bench& bench, const Settings& set, const std::vector<int>& sources,
+                        const std::array<uint64_t, kSources>& lag);
+std::vector<Silence> plan_silences(Bench& bench, const Settings& set, const std::vector<int>& others, uint64_t cursor,
+                                   uint64_t span_end, uint64_t lag_most,
+                                   const std::function<void(Silence&)>& draw_kind);
+std::vector<TimedPrim> random_prims(Bench& bench, double rate, uint64_t from, uint64_t until);
+uint64_t backlog_limit(const Silence& silence, uint64_t timeout, uint64_t clear);
+void shape_silence(Silence& silence, const std::vector<TimedPrim>& prims, uint64_t lag, uint64_t timeout,
+                   uint64_t clear);
+std::vector<Span> shape_backlogs(std::vector<Silence>& silences,
+                                 const std::array<std::vector<TimedPrim>, kSources>& prims,
+                                 const std::array<uint64_t, kSources>& lag, const Settings& set, uint64_t lag_most);
+void script_silences(Bench& bench, const std::vector<int>& sources, const std::vector<Silence>& silences,
+                     const std::array<std::vector<TimedPrim>, kSources>& prims,
+                     const std::array<uint64_t, kSources>& lag, const std::vector<Span>& quiet);
+void describe_silences(std::ostringstream& text, const std::vector<Silence>& silences, uint64_t start);
+void expect_late_status(Bench& bench, int source, bool late, const std::string& when);
+uint64_t expect_late_periods(Bench& bench, int source, const std::vector<Silence>& silences,
+                             const EpisodeNote& note = nullptr);
+void expect_quiet_rejoins(Bench& bench);
+void verify_late_run(Bench& bench, const std::vector<int>& sources);
+
+// SOURCE_STATUS of a source read 16 cycles after each late declaration of the model and 2 cycles after each
+// rejoin, one read a cycle. A test calls note_changes and read_due after every cycle it runs.
+class LateStatusReads {
+ public:
+  explicit LateStatusReads(const std::vector<int>& sources) : sources_(sources) {}
+  void note_changes(Bench& bench);
+  void read_due(Bench& bench);
+  uint64_t count() const { return count_; }
+
+ private:
+  struct Read {
+    uint64_t at;
+    int source;
+    bool late;
+  };
+  std::vector<int> sources_;
+  std::vector<Read> reads_;
+  std::array<bool, kSources> late_before_{};
+  uint64_t count_ = 0;
+};
+
 // TEST REGISTRY
 using TestFn = std::function<void(Bench&)>;
 std::map<std::string, TestFn>& test_registry();
