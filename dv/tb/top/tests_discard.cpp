@@ -301,22 +301,31 @@ void test_late_discard_second_rejoin(Bench& bench) {
   bench.pass();
 }
 
-// The rejoining frame carries twelve primitives at {start + 2698, 50}, 50 fine steps below R2 - 512 and
-// above H2 - 768. HALF_WIDTH of source 1 rises to 768 in the shadow set 40 cycles after the rejoin. The
-// period has ended then, so its cutoff C stays that of HALF_WIDTH 512 and the twelve count.
-void test_late_discard_raise(Bench& bench) {
-  Settings set;
-  const uint64_t start = discard_start(bench, &set);
+constexpr uint64_t kBetween = 12;  // primitives of the rejoining frame between H2 - 768 and R2 - 512
+
+// A catch-up period whose rejoining frame carries twelve primitives at {start + 2698, 50}, 50 fine steps below
+// R2 - 512 and above H2 - 768, and references after it. Returns the time of the twelve.
+uint64_t catch_up_for_raise(Bench& bench, uint64_t start, const std::string& raise) {
   catch_up_period(bench, start);
   const uint64_t r2 = fine(start + 2700, 100);
   const uint64_t h2 = fine(start + 2701, 0);
   const uint64_t between = fine(start + 2698, 50);
   if (tdiff(between, r2 - kLateHalfWidth) >= 0 || tdiff(between, h2 - kRaisedHalfWidth) <= 0)
     bench.fail("test plan", "primitives below R2 - 512 and above H2 - 768", hex(between));
-  for (uint16_t k = 0; k < 12; ++k) bench.script[kLate]->add(between, static_cast<uint16_t>(0x600 + k));
+  for (uint16_t k = 0; k < kBetween; ++k) bench.script[kLate]->add(between, static_cast<uint16_t>(0x600 + k));
   references(bench, start + 3500, true);
   bench.stimulus += ", a rejoining frame of 12 primitives between H2 - 768 and R2 - 512, and HALF_WIDTH of source 1 "
-                    "raised to 768 in the shadow set 40 cycles after the rejoin";
+                    "raised to 768 in the shadow set " + raise;
+  return between;
+}
+
+// The rejoining frame carries the twelve primitives between H2 - 768 and R2 - 512. HALF_WIDTH of source 1
+// rises to 768 in the shadow set 40 cycles after the rejoin. The period has ended then, so its cutoff C stays
+// that of HALF_WIDTH 512 and the twelve count.
+void test_late_discard_raise(Bench& bench) {
+  Settings set;
+  const uint64_t start = discard_start(bench, &set);
+  catch_up_for_raise(bench, start, "40 cycles after the rejoin");
   const uint64_t rejoin = wait_rejoin(bench, 1);
   bench.run(rejoin + 40 - bench.cycle);
   bench.shadow_half_width(kLate, kRaisedHalfWidth);
@@ -338,19 +347,9 @@ void test_late_discard_raise(Bench& bench) {
 // HALF_WIDTH 512 and the twelve count.
 void test_late_discard_raise_while_late(Bench& bench) {
   constexpr uint64_t kRaiseAt = 2000;  // coarse time of the shadow write after the start
-  constexpr uint64_t kBetween = 12;
   Settings set;
   const uint64_t start = discard_start(bench, &set);
-  catch_up_period(bench, start);
-  const uint64_t r2 = fine(start + 2700, 100);
-  const uint64_t h2 = fine(start + 2701, 0);
-  const uint64_t between = fine(start + 2698, 50);
-  if (tdiff(between, r2 - kLateHalfWidth) >= 0 || tdiff(between, h2 - kRaisedHalfWidth) <= 0)
-    bench.fail("test plan", "primitives below R2 - 512 and above H2 - 768", hex(between));
-  for (uint16_t k = 0; k < kBetween; ++k) bench.script[kLate]->add(between, static_cast<uint16_t>(0x600 + k));
-  references(bench, start + 3500, true);
-  bench.stimulus += ", a rejoining frame of 12 primitives between H2 - 768 and R2 - 512, and HALF_WIDTH of source 1 "
-                    "raised to 768 in the shadow set at {start + 2000} while it is late";
+  const uint64_t between = catch_up_for_raise(bench, start, "at {start + 2000} while it is late");
   bench.run(start + kRaiseAt - bench.now);
   if (!bench.runs_.back().decision.is_late(kLate))
     bench.fail(bench.stimulus, "source 1 late at the raise (model)", "not late");
