@@ -1048,27 +1048,23 @@ void test_apb_limits(Bench& bench) {
   bench.pass();
 }
 
-// References of source 0 alone in their frames, each covered only by a heartbeat frame 32 idle cycles later.
-// Source 1 sends n primitives of each window (n from 1 to 9, eight in half the references) in one frame that
-// covers it, and the frame with the next window's primitives commits before the reference can start, so
-// with exactly eight the start range lies after the covering frame and the truncated bit is clear.
-void test_truncated_eight_commit(Bench& bench) {
-  constexpr uint32_t kLatency = 500;
-  constexpr uint32_t kHalfWidth = 300;
-  constexpr uint64_t kPeriod = 48;
-  constexpr uint64_t kReferenceLead = 2;
-  constexpr uint64_t kOtherLead = 30;
-  constexpr uint64_t kOtherRelease = 28;  // cycles before the reference's coarse time
-  constexpr unsigned kHeartbeatIdle = 32;
-  constexpr int kReferences = 200;
-  constexpr uint64_t kEight = 8;
+constexpr uint32_t kEightLatency = 500;
+constexpr uint32_t kEightHalfWidth = 300;
+constexpr uint64_t kEightReferenceLead = 2;
+constexpr uint64_t kEight = 8;
+
+// Sources 0 (reference) and 1 with HALF_WIDTH 300, L 500 and one accept-all condition. The reference source
+// sends 2 cycles ahead and source 1 up to other_lead cycles ahead, and a heartbeat follows the idle cycles
+// given (0 keeps the script's limit).
+void eight_start(Bench& bench, uint64_t preset, unsigned reference_idle, uint64_t other_lead, unsigned other_idle,
+                 const std::string& stimulus) {
   Settings set;
-  set.preset = 0x160000;
-  set.latency = kLatency;
+  set.preset = preset;
+  set.latency = kEightLatency;
   set.link_timeout = 0xFFFFFF;
   for (int s = 0; s < 2; ++s) {
     set.enable[s] = true;
-    set.half_width[s] = kHalfWidth;
+    set.half_width[s] = kEightHalfWidth;
   }
   set.cond[0].enable = true;
   bench.reset();
@@ -1076,17 +1072,44 @@ void test_truncated_eight_commit(Bench& bench) {
   bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
   bench.make_script(0);
   bench.make_script(1);
-  bench.script[0]->set_lead(kReferenceLead);
-  bench.script[0]->set_idle_limit(kHeartbeatIdle);
-  bench.script[1]->set_lead(kOtherLead);
-  bench.stimulus = "sources 0 (reference) and 1, HALF_WIDTH 300, L 500; every 48 cycles a reference at T sent 2 "
-                   "cycles ahead alone in its frame and covered by a heartbeat frame 32 idle cycles later; source 1 "
-                   "sends n primitives at T - 250 + 50 i (n from 1 to 9) in one frame 28 cycles before T, so that its frame "
-                   "for the next reference commits before T can start";
+  bench.script[0]->set_lead(kEightReferenceLead);
+  bench.script[0]->set_idle_limit(reference_idle);
+  bench.script[1]->set_lead(other_lead);
+  if (other_idle != 0) bench.script[1]->set_idle_limit(other_idle);
+  bench.stimulus = stimulus;
   bench.run_start(set.preset);
   bench.start_sources();
   bench.script[0]->start_now();
   bench.script[1]->start_now();
+}
+
+// Every reference with exactly eight of source 1 in range counted, with none left open or truncated by its
+// start range
+void expect_eights_clear(Bench& bench, uint64_t eights, const std::string& start_range) {
+  const Run& run = bench.runs_.back();
+  if (run.eight_in_range != eights || run.eight_either != 0 || run.eight_truncated != 0)
+    bench.fail(bench.stimulus,
+               std::to_string(eights) + " references with exactly eight of source 1 in range, each with the start "
+                                        "range " + start_range,
+               std::to_string(run.eight_in_range) + " with eight, " + std::to_string(run.eight_either) +
+                   " left open and " + std::to_string(run.eight_truncated) + " truncated by the start range");
+}
+
+// References of source 0 alone in their frames, each covered only by a heartbeat frame 32 idle cycles later.
+// Source 1 sends n primitives of each window (n from 1 to 9, eight in half the references) in one frame that
+// covers it, and the frame with the next window's primitives commits before the reference can start, so
+// with exactly eight the start range lies after the covering frame and the truncated bit is clear.
+void test_truncated_eight_commit(Bench& bench) {
+  constexpr uint64_t kPeriod = 48;
+  constexpr uint64_t kOtherLead = 30;
+  constexpr uint64_t kOtherRelease = 28;  // cycles before the reference's coarse time
+  constexpr unsigned kHeartbeatIdle = 32;
+  constexpr int kReferences = 200;
+  eight_start(bench, 0x160000, kHeartbeatIdle, kOtherLead, 0,
+              "sources 0 (reference) and 1, HALF_WIDTH 300, L 500; every 48 cycles a reference at T sent 2 "
+              "cycles ahead alone in its frame and covered by a heartbeat frame 32 idle cycles later; source 1 "
+              "sends n primitives at T - 250 + 50 i (n from 1 to 9) in one frame 28 cycles before T, so that its frame "
+              "for the next reference commits before T can start");
 
   const uint64_t first = bench.now + 100;
   uint64_t eights = 0;
@@ -1101,14 +1124,7 @@ void test_truncated_eight_commit(Bench& bench) {
   }
   bench.run(kPeriod * kReferences + 200);
   directed_check(bench);
-
-  const Run& run = bench.runs_.back();
-  if (run.eight_in_range != eights || run.eight_either != 0 || run.eight_truncated != 0)
-    bench.fail(bench.stimulus,
-               std::to_string(eights) + " references with exactly eight of source 1 in range, each with the start "
-                                        "range after its covering frame",
-               std::to_string(run.eight_in_range) + " with eight, " + std::to_string(run.eight_either) +
-                   " left open and " + std::to_string(run.eight_truncated) + " truncated by the start range");
+  expect_eights_clear(bench, eights, "after its covering frame");
   bench.pass();
 }
 
@@ -1117,40 +1133,15 @@ void test_truncated_eight_commit(Bench& bench) {
 // eight in it and one to five just beyond it. The eight are in the covering frame, so the start range lies at
 // or after the start that frame allows and the truncated bit is clear.
 void test_truncated_eight_beyond(Bench& bench) {
-  constexpr uint32_t kLatency = 500;
-  constexpr uint32_t kHalfWidth = 300;
   constexpr uint64_t kPeriod = 40;
-  constexpr uint64_t kReferenceLead = 2;
   constexpr uint64_t kOtherLead = 20;
   constexpr uint64_t kSpread = 12;  // cycles between the reference's frame and source 1's, either way
   constexpr int kReferences = 150;
-  constexpr uint64_t kEight = 8;
-  Settings set;
-  set.preset = 0x160000 + (draw(bench.rng, 1u << 12) << 8);
-  set.latency = kLatency;
-  set.link_timeout = 0xFFFFFF;
-  for (int s = 0; s < 2; ++s) {
-    set.enable[s] = true;
-    set.half_width[s] = kHalfWidth;
-  }
-  set.cond[0].enable = true;
-  bench.reset();
-  bench.configure(set);
-  bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
-  bench.make_script(0);
-  bench.make_script(1);
-  bench.script[0]->set_lead(kReferenceLead);
-  bench.script[0]->set_idle_limit(4);
-  bench.script[1]->set_lead(kOtherLead);
-  bench.script[1]->set_idle_limit(32);
-  bench.stimulus = "sources 0 (reference) and 1, HALF_WIDTH 300, L 500, one accept-all condition; every 40 cycles a "
-                   "reference at T with fine phase 0x80 sent 2 cycles ahead alone in its frame; from 12 cycles before "
-                   "to 12 cycles after it source 1 sends one frame with 0 to 3 primitives at T - 301 - 7 k, 8 at "
-                   "T - 250 + 70 i and 1 to 5 at T + 301 + 30 j, whose watermark passes T + 300";
-  bench.run_start(set.preset);
-  bench.start_sources();
-  bench.script[0]->start_now();
-  bench.script[1]->start_now();
+  eight_start(bench, 0x160000 + (draw(bench.rng, 1u << 12) << 8), 4, kOtherLead, 32,
+              "sources 0 (reference) and 1, HALF_WIDTH 300, L 500, one accept-all condition; every 40 cycles a "
+              "reference at T with fine phase 0x80 sent 2 cycles ahead alone in its frame; from 12 cycles before "
+              "to 12 cycles after it source 1 sends one frame with 0 to 3 primitives at T - 301 - 7 k, 8 at "
+              "T - 250 + 70 i and 1 to 5 at T + 301 + 30 j, whose watermark passes T + 300");
 
   const uint64_t first = bench.now + 100;
   for (int k = 0; k < kReferences; ++k) {
@@ -1159,7 +1150,7 @@ void test_truncated_eight_beyond(Bench& bench) {
     const uint64_t below = draw(bench.rng, 4);
     const uint64_t beyond = 1 + draw(bench.rng, std::min<uint64_t>(5, 6 - below));
     bench.script[0]->add(t, static_cast<uint16_t>(k));
-    const uint64_t release = coarse - kReferenceLead - kSpread + draw(bench.rng, 2 * kSpread + 1);
+    const uint64_t release = coarse - kEightReferenceLead - kSpread + draw(bench.rng, 2 * kSpread + 1);
     bench.script[1]->hold(coarse - 1, release);
     std::vector<uint64_t> times;
     for (uint64_t i = 0; i < below; ++i) times.push_back(t - 301 - 7 * i);
@@ -1170,14 +1161,7 @@ void test_truncated_eight_beyond(Bench& bench) {
   }
   bench.run(kPeriod * kReferences + 200);
   directed_check(bench);
-
-  const Run& run = bench.runs_.back();
-  if (run.eight_in_range != kReferences || run.eight_either != 0 || run.eight_truncated != 0)
-    bench.fail(bench.stimulus,
-               std::to_string(kReferences) + " references with exactly eight of source 1 in range, each with the "
-                                             "start range at or after the start its covering frame allows",
-               std::to_string(run.eight_in_range) + " with eight, " + std::to_string(run.eight_either) +
-                   " left open and " + std::to_string(run.eight_truncated) + " truncated by the start range");
+  expect_eights_clear(bench, kReferences, "at or after the start its covering frame allows");
   bench.pass();
 }
 
