@@ -186,10 +186,10 @@ sgt_stats             29,356  881.8 x 877.0    yes     0           0.357 / 4.349
 sgt_ctrl              38,430  1120.8 x 1115.1  yes     0           0.675 / 4.749    0.397 / 0.064    84 min   0946723bca56
 sgt_throttle          28,464  969.6 x 963.9    yes     0           0.727 / 5.285    0.469 / 0.156    70 min   a3a4a43f81fa
 sgt_merge_window      18,927  687.8 x 684.2    yes     0           0.173 / 3.998    0.462 / 0.149    115 min  e8b16782c7ad
-sgt_stats_specials    35,128  1009.0 x 1005.5  yes     0           0.009 / 3.732    0.659 / 0.165    76 min   0073e202898e
+sgt_stats_specials    35,128  1009.0 x 1005.5  yes     0           0.009 / 3.732    0.659 / 0.165    358 min  0ce1413ad14d
 sgt_record_assembler  21,609  706.1 x 703.1    yes     0           0.463 / 4.815    0.490 / 0.165    169 min  5ae1d66854e3
-sgt_record_log        39,248  1051.7 x 1047.1  yes     0           0.403 / 3.975    0.531 / 0.124    77 min   0877aeec874f
-sgt_link_tx           38,063  1014.2 x 1009.3  yes     0           1.641 / 5.649    0.494 / 0.135    80 min   65150b3005fc
+sgt_record_log        39,248  1051.7 x 1047.1  yes     0           0.403 / 3.975    0.531 / 0.124    344 min  e7fd50bdd1f1
+sgt_link_tx           37,916  1015.2 x 1013.0  yes     0           0.794 / 5.274    0.621 / 0.176    380 min  6347196ed55c
 sgt_merge_pins        34,744  1066.6 x 1062.2  yes     0           1.448 / 5.445    0.705 / 0.194    49 min   f958ce5eb41a
 sgt_merge             31,511  916.3 x 911.0    yes     0           0.198 / 3.875    0.571 / 0.150    74 min   b4001b9d14a2
 ====================  ======  ===============  ======  ==========  ===============  ===============  =======  ============
@@ -286,25 +286,28 @@ stamp into the same output (1.975 ns). The statistics unit's worst path runs fro
 spill end time into a global counter (2.586 ns). ``sgt_stats_sources`` passes again with the
 figures of its earlier layout, and its worst register path runs into a source counter (3.435 ns).
 
-The Hash column gives the row's hash (Method) in the tree it was laid out from. The repairs of the
-special generator's choke levels, the statistics classing, the rejoin rule and the merge window's
-completeness and discard count changed ``sgt_pkg``, which every row reads, so no layout before them
-has the hash of the present tree. The review repairs that followed changed ``sgt_ctrl``,
-``sgt_link_tx``, ``sgt_stats``, ``sgt_merge_window`` (and with it ``sgt_merge``), ``sgt_sched_special``
-(a part of ``sgt_sched``) and ``sgt_special``. The rows that have passed at the hash of the present tree
-are ``sgt_dist``, ``sgt_special``, ``sgt_link_rx``, ``sgt_link_tx_track``, ``sgt_cond``,
-``sgt_ctrl_rt``, ``sgt_record_output``, ``sgt_skew_fifo``, ``sgt_record_capture``,
-``sgt_record_assembler``, ``sgt_coinc_compare``, ``sgt_stats_sources``, ``sgt_horizon``,
-``sgt_record_buffer``, ``sgt_coinc`` and ``sgt_stats_conditions``. They ran with ``NUM_CORES=2`` or ``3 bash syn/pnr.sh --one <unit>``, three to five
-at a time beside other builds and the clean-clone check, with the load at 10 to 25 on 8 cores, which
-is why their wall times are long. ``sgt_special`` with the claimed CALIB_OFFSET copy has 0.848 ns of
-slow setup slack (1.559 ns before). ``sgt_record_buffer`` passes with 0.201 ns (0.406 ns at its earlier
-hash). ``sgt_horizon`` without the frontier compare of its rejoin has 16,309 placed cells against
-20,668 before and 1.839 ns of slow setup slack against 0.965 ns. ``sgt_stats_conditions`` passes with 0.616 ns
-(0.949 ns at its earlier hash), after an antenna repair and a second detailed route. The other rows of
-the present tree give the figures of their earlier layouts or close to them. ``sgt_sched``, ``sgt_stats`` and
-``sgt_merge_window`` passed at the hash before the review repairs (0.601, 0.357 and 0.173 ns), and
-``sgt_ctrl`` at the hash of the tree before the package change (0946723bca56, 0.675 ns).
+The Hash column gives the row's hash (Method) in the tree it was laid out from. The rows that have
+passed at the hash of the present tree are ``sgt_dist``, ``sgt_special``, ``sgt_link_rx``,
+``sgt_link_tx_track``, ``sgt_cond``, ``sgt_ctrl_rt``, ``sgt_record_output``, ``sgt_skew_fifo``,
+``sgt_record_capture``, ``sgt_record_assembler``, ``sgt_coinc_compare``, ``sgt_stats_sources``,
+``sgt_horizon``, ``sgt_record_buffer``, ``sgt_coinc``, ``sgt_stats_conditions``, ``sgt_record_log``,
+``sgt_stats_specials`` and ``sgt_link_tx``. They ran with ``NUM_CORES=2 bash syn/pnr.sh --one <unit>``, four
+or five at a time beside other builds and the clean-clone check, with the load at 10 to 25 on 8
+cores, which is why their wall times are long. ``sgt_record_log`` and ``sgt_stats_specials`` give the
+figures of their earlier layouts, and ``sgt_link_tx`` with the frame-close bypass has 0.794 ns of slow
+setup slack (1.641 ns at its earlier hash). The other rows of the present tree give the figures of their
+earlier layouts or close to them, as listed above.
+
+``sgt_merge`` at the present hash (ff766aa406aa, with the late source's cutoff at its HALF_WIDTH in
+force and the full window's wait) fails at its first run with -0.138 ns of setup slack at the slow
+corner (32,989 cells, every net routed, router DRC 0, hold 0.546 and 0.127 ns, 295 minutes). Nine
+endpoints fail, all on the port path from ``fifo_merge_head_i`` through the head compare and the
+load select into the window's entry registers and catch-up count, the path that had 0.198 ns at
+the earlier hash. Its worst register path has 0.137 ns (0.373 ns before). The new cutoff logic is
+not on these paths. ``sgt_merge_window``, ``sgt_merge_pins``, ``sgt_ctrl``, ``sgt_stats``,
+``sgt_sched`` and ``sgt_throttle`` have passed only at earlier hashes, as the table gives. Their
+layouts at the present hash were started and had not ended when this work stopped (``sgt_ctrl`` in
+its fourth detailed routing iteration after six hours), or were not started.
 
 Every setting flop of ``sgt_ctrl_rt`` keeps its value through a gate from its own output back to
 its input. With an ideal clock at the fast corner that loop has a hold slack of -0.024 ns, because

@@ -72,16 +72,14 @@ notes in `doc/verification.rst`, and software sees the block through `sw/sgt_reg
 
 ## Release status
 
-This is not yet release 1.0. Both builds passed `make synth`, and the two-source gate-level top
-test and the reset check from X passed (`make gate_top`), on the RTL of commit 5db6d5a. The review
-repairs that followed (`sgt_ctrl`, `sgt_link_tx`, `sgt_stats`, `sgt_merge_window`,
-`sgt_sched_special` and `sgt_special`) have not been synthesized as whole builds. Still open:
+This is not yet release 1.0. Both builds pass `make synth`, and the two-source gate-level top test
+and the reset check from X pass (`make gate_top`), on the present RTL. Still open:
 
-- `make pnr` does not pass. Sixteen of the 26 unit rows have passed at the hash of the present
+- `make pnr` does not pass. Nineteen of the 26 unit rows have passed at the hash of the present
   tree, and the other rows have passed only at earlier hashes (known issues).
 - The placed whole build fails setup (`make place_top SYNTH_BUILD=local`, -11.455 ns at the slow
-  corner on the RTL of 5db6d5a, without setup repair), its setup repair has not ended, and the
-  Central placement did not end and was stopped in placement repair.
+  corner on the RTL of 5db6d5a, without setup repair, and not run since), its setup repair has not
+  ended, and the Central placement did not end and was stopped in placement repair.
 - A late period ended by a run start loses the discard counts still on their way to the counters
   (`top late_discard_run_start_burst`, known issues).
 - The design review of every unit found timing risks and review items that are not yet acted on
@@ -165,7 +163,7 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Line coverage of `rtl/*.sv` | >= 90% | 99.8% (3,268 of 3,274) | `make coverage` |
 | Branch coverage of `rtl/*.sv` | >= 90% | 98.0% (2,344 of 2,393) | `make coverage` |
 | Test-plan cover points, every cover property of the checkers | all hit | 60 of 60 | `make coverage` |
-| Central build size after synthesis, before the area work and now (thirteenth synthesis, of the RTL of 8d15801, which differs from the present RTL by one comment of `sgt_merge_window.sv`) | | 2,242,438 cells, 32.18 mm2 before; 1,329,779 cells (154,087 buffers), 24.48 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
+| Central build size after synthesis, before the area work and now (thirteenth synthesis, of the present RTL) | | 2,242,438 cells, 32.18 mm2 before; 1,329,779 cells (154,087 buffers), 24.48 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
 | Central build timed as mapped before placement, ideal clock, no wire load, thirteenth synthesis | slow and fast setup at least 0; hold printed | setup +2.734 ns slow (from the next reference's high bound through the start into a window's cutoff register; +2.741 ns on the SRAM read paths), +7.074 fast; hold -0.927 slow (3,084 endpoints) and -0.472 fast (68,355) before the clock tree | `make synth` |
 | Local build timed the same way, tenth synthesis, present RTL | slow and fast setup at least 0; hold printed | setup +2.843 ns slow (from a window's cutoff register into the reference queue), +7.127 fast; hold -0.927 slow (1,168 endpoints) and -0.472 fast (33,440) before the clock tree | `make synth SYNTH_BUILD=local` |
 | Unit sizes, mapped alone, before and after the area work (cells with ABC's buffers) | | `sgt_coinc` at 16 sources 203,583 (one source 17,151 before, 7,096 after), `sgt_horizon` 114,431 before, 44,170 after, `sgt_merge_window` 22,236 before, 20,993 after, 15,016 with the registered entry cutoff, `sgt_skew_fifo` 16,909, `sgt_stats` 560,772 before, 438,316 after (before the bank increment), `sgt_stats_counter` 479 before, 546 after (767 with the flush port), `sgt_stats_conditions` 37,845 before, 44,054 after with four conditions, 20,475 as a group of two (20,149 before the flush step of open counts, 19,590 before the flush port), `sgt_stats` with eight groups of two 516,872 (before the flush port) | `make unit_sta UNIT=<module>` |
@@ -173,7 +171,7 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Local build placed by the flow (floorplan, macros and power grid, global placement, placement repair, detailed placement), timed with placement parasitics and an ideal clock, RTL of 5db6d5a | slow and fast setup at least 0; hold printed | setup -11.455 ns slow (37,804 endpoints) and +1.288 ns fast, known issue; hold -0.843 slow and -0.439 fast before the clock tree; 616,636 cells | `make place_top SYNTH_BUILD=local` |
 | Central build placed and timed the same way | slow and fast setup at least 0; hold printed | not ended: floorplan, macro placement and global placement passed, placement repair still running after 66 minutes at 8.3 GB when stopped (known issue) | `make place_top` |
 | Worst setup slack of each changed unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | `sgt_merge_window` +3.461, `sgt_merge` +3.362 (two sources, 89,718 cells) and +3.584 (one source, 32,254 cells), and `sgt_special` +2.43 (from `cfg_spill_period_i`), after the readiness, discard count and special repairs of the RTL of 5db6d5a; earlier: `sgt_merge` +1.239 (16 sources, before the registered entry cutoff and boundary compares), +3.289 (two sources) and +3.299 (one source), `sgt_merge_window` +3.393, `sgt_stats` +2.612 (eight condition groups, before the flush port) and +3.930 (two sources without condition and special groups), `sgt_stats_conditions` +4.493 (two conditions, from the open count port; +4.980 before the flush step of open counts), `sgt_record_assembler` +4.836 (eight sources, from `run_start_i`; +4.919 before the capture port change), `sgt_throttle` +3.877, `sgt_throttle_emu` +3.992 (before the registered release check), `sgt_coinc` +4.841, `sgt_horizon` +4.964, `sgt_link_rx` +5.181 | `make unit_sta UNIT=<module>` |
-| Layout of the 26 unit rows of `syn/pnr_units.txt` (three more rows are taken as their parts, and six rows are reduced, see the known issues): every net routed, router DRC, setup and hold slack at the slow and fast corners | every row passes at the hash of the released RTL | Sixteen rows passed at the hash of the present tree (`sgt_dist`, `sgt_special`, `sgt_link_rx`, `sgt_link_tx_track`, `sgt_cond`, `sgt_ctrl_rt`, `sgt_record_output`, `sgt_skew_fifo`, `sgt_record_capture`, `sgt_record_assembler`, `sgt_coinc_compare`, `sgt_stats_sources`, `sgt_horizon`, `sgt_record_buffer`, `sgt_coinc` and `sgt_stats_conditions`), with every net routed, no router DRC and no negative slack; the other rows have passed only at earlier hashes (known issue); the cells, slacks, wall time and hash of each are in `doc/design/layout.rst` | `make pnr PNR_UNITS=<unit>` |
+| Layout of the 26 unit rows of `syn/pnr_units.txt` (three more rows are taken as their parts, and six rows are reduced, see the known issues): every net routed, router DRC, setup and hold slack at the slow and fast corners | every row passes at the hash of the released RTL | Nineteen rows passed at the hash of the present tree, with every net routed, no router DRC and no negative slack; `sgt_merge` fails at it with -0.138 ns slow setup, and the other six rows have passed only at earlier hashes (known issue); the cells, slacks, wall time and hash of each are in `doc/design/layout.rst` | `make pnr PNR_UNITS=<unit>` |
 | Two-source Central netlist of the present RTL (`sgt_central` with NUM_SOURCES = 2, 491,966 cells, 14 SRAM macros): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
 | Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the two-source Central build | `bash syn/gate_sim.sh <unit>` |
 | Planted faults in the check (55 rows) | every row killed, at most 2 waived | 53 killed, 2 waived (m07, m38) in the clean-clone check of this RTL | `make check` (`make mutants`) |
@@ -239,20 +237,26 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   registered FIFO counts, a copy of the frontier near each FIFO, a run start register per counter
   group, a copy of the register address for the settings) are not yet made.
 - `make pnr` does not pass on the present RTL. Each row carries a hash of the sources, parameters,
-  synthesis settings and constraints it is synthesized from (`doc/design/layout.rst`, Method). The
-  repairs of the special generator, the statistics epochs, the rejoin rule and the merge window
-  changed `sgt_pkg`, which every row reads, and the review repairs since changed `sgt_ctrl`,
-  `sgt_link_tx`, `sgt_stats`, `sgt_merge_window`, `sgt_sched_special` and `sgt_special`. Sixteen
-  of the 26 unit rows have passed at the hash of the present tree (`sgt_dist`, `sgt_special`,
-  `sgt_link_rx`, `sgt_link_tx_track`, `sgt_cond`, `sgt_ctrl_rt`, `sgt_record_output`,
+  synthesis settings and constraints it is synthesized from (`doc/design/layout.rst`, Method).
+  Nineteen of the 26 unit rows have passed at the hash of the present tree (`sgt_dist`,
+  `sgt_special`, `sgt_link_rx`, `sgt_link_tx_track`, `sgt_cond`, `sgt_ctrl_rt`, `sgt_record_output`,
   `sgt_skew_fifo`, `sgt_record_capture`, `sgt_record_assembler`, `sgt_coinc_compare`,
-  `sgt_stats_sources`, `sgt_horizon`, `sgt_record_buffer`, `sgt_coinc` and `sgt_stats_conditions`),
-  with every net routed, no router DRC and no negative slack at either corner. The other rows
-  (`sgt_link_tx`, `sgt_throttle`, `sgt_sched`, `sgt_merge_pins`, `sgt_merge_window`,
-  `sgt_record_log`, `sgt_stats_specials`, `sgt_merge`, `sgt_ctrl` and `sgt_stats`) have passed only
-  at earlier hashes, whose figures the Results table of the layout notes keeps, and count as not run.
+  `sgt_stats_sources`, `sgt_horizon`, `sgt_record_buffer`, `sgt_coinc`, `sgt_stats_conditions`,
+  `sgt_record_log`, `sgt_stats_specials` and `sgt_link_tx`), with every net routed, no router DRC
+  and no negative slack at either corner. `sgt_merge` fails its first layout at the present hash
+  with -0.138 ns of setup slack at the slow corner on nine endpoints of the port path from
+  `fifo_merge_head_i` into the window entries (0.198 ns at its earlier hash). The other rows
+  (`sgt_merge_window`, `sgt_merge_pins`, `sgt_ctrl`, `sgt_stats`, `sgt_sched` and `sgt_throttle`)
+  have passed only at earlier hashes, whose figures the Results table of the layout notes keeps,
+  and count as not run. Their layouts at the present hash did not end within the work, because the
+  detailed router took about five hours a row with five flows at a time.
   The macro units pass since repair keeps a 0.4 ns hold reserve at the SRAM clock pins through the
   clock tree and global route steps (`syn/pnr_hold.tcl`).
+- A late source is cut at its HALF_WIDTH in force, and after its rejoin the window drops against the
+  period's cutoff C until the period's entries below C have left. An entry committed after the rejoin
+  that lies between the merge's cutoff and C (at most hwmax - hw apart) then leaves without a count,
+  and a reference decided under a wider HALF_WIDTH after a switch can lack it, as it can lack the
+  entries the source lost while late. This was found by reading the design and has no test.
 - A run start clears the discard counts that are still on their way from a merge window to the
   counters. A late period ended by a run start therefore loses the discards of the cycle before the
   run-start pulse and the backlog above three counts a cycle (`top late_discard_run_start_burst`,
