@@ -152,9 +152,10 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Admissions left to the strobes in the reconciliation tests, by check (full, emulator, spacing, late), seed 1, second attempt | none | 0, 640, 0, 0 at L = 192 and 0, 117, 0, 0 at L = 9,600, against 4,115 and 3,480 emulator checks in the first attempt (known issue) | `make test` (`top reconcile_192`, `top reconcile_9600`) |
 | Discard counter of late periods: both sides of the cutoff, ended by run start and by disable, a second rejoin during a catch-up, a HALF_WIDTH raise during a catch-up, a third declaration during a catch-up, a read while a period waits, entries committed after the rejoin below the cutoff | equal to the model | equal in all eight | `make test` (`top late_discard_*`) |
 | Rejoin of a source whose arrival lag exceeds that of the others, after 900 silent cycles | rejoins with its first good frames, later references see its primitives | rejoined in the specified cycle, every record, strobe and counter as the model | `make test` (`top late_rejoin_lag`) |
+| Late source catching up at the link's rate with its watermark past the next reference while the frontier lags, with a wider HALF_WIDTH in its shadow set, and a random mix of such sources and eights in covering frames | no start held by the late source, its held-back primitives below the cutoff counted | every start within the checkers' bound, every record, strobe and counter as the model | `make test` (`top late_catch_up_shadow`, `top late_discard_raise_while_late`, `top late_lag_mix` seeds 1 to 8) |
 | Random silences on four to eight sources with their own lags, offsets, half-widths and LATE_TIMEOUT values, in groups of one to three other sources or of the reference source alone, shorter and longer than the timeout, with the held-back primitives sent or lost, over 100,000 cycles | late flags, rejoins, discard and skip counts, every record, strobe and counter as the model | as the model in seeds 1 to 4, with 154 late periods, 4,172 late-period primitives counted, 367 primitives committed after a rejoin below the cutoff, 56 skipped references and 308 SOURCE_STATUS reads | `make test` (`top late_random_silences`) |
 | Periodic, random and calibration specials against a choke or error input toggling every 3 to 22 cycles | none placed in a slot whose release checks see choke or error | none, every strobe, lane frame and counter as the model | `make test` (`top special_choke_same_cycle`) |
-| Truncated bit with exactly eight primitives of a source in the window, when its next frame commits while the reference waits | clear where every possible start lies at or after the covering frame's earliest start | clear in every such record, every record field as the model | `make test` (`top truncated_eight_commit`) |
+| Truncated bit with exactly eight primitives of a source in the window, when its next frame commits while the reference waits | clear where every possible start lies at or after the covering frame's earliest start | clear in every such record, every record field as the model | `make test` (`top truncated_eight_commit`, and `top truncated_eight_beyond` with the eight in the covering frame next to primitives beyond the window) |
 | Statistics identity with a run start after a spill end with pending reservations, and with six spills shorter than L | raw = prescaled + accepted + every dead cause in the live set and every bank, as the model | equal for every counter | `make test` (`top flush_bank_epoch`, `top bank_replaced_spills`) |
 | Statistics reads at random cycles with random L, SPACING, prescales, choke and error toggling, spills, short spills that replace banks not yet ready, and run starts by command and input | every live and bank read as the model, STATUS[3] and STATUS[4] as the model, the identity in every bank read while ready and every drained live read | as the model at seeds 1 to 4 (19,280 to 28,438 counter reads, 3 to 16 replaced banks) | `make test` (`top stats_random`) |
 | Cycle from which a counter read shows its event, one cycle early and exactly at the rule, for primitives, late declarations, rejoins, references, raw, accepted, spacing deaths at admission, choke deaths at release, strobes, records, a special sent and the bank of a spill end | shown exactly when e <= a - k of the interface | as the interface in all 27 reads | `make test` (`top counter_latency`) |
