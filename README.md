@@ -160,10 +160,10 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Statistics reads at random cycles with random L, SPACING, prescales, choke and error toggling, spills, short spills that replace banks not yet ready, and run starts by command and input | every live and bank read as the model, STATUS[3] and STATUS[4] as the model, the identity in every bank read while ready and every drained live read | as the model at seeds 1 to 4 (19,280 to 28,438 counter reads, 3 to 16 replaced banks) | `make test` (`top stats_random`) |
 | Cycle from which a counter read shows its event, one cycle early and exactly at the rule, for primitives, late declarations, rejoins, references, raw, accepted, spacing deaths at admission, choke deaths at release, strobes, records, a special sent and the bank of a spill end | shown exactly when e <= a - k of the interface | as the interface in all 27 reads | `make test` (`top counter_latency`) |
 | Decision switch of a COMMIT at a spill start while every enabled source is late | STATUS[1] clear at the specified cycle | as specified, references before the boundary skipped | `make test` (`top commit_all_late`, `decision boundary_late*`) |
-| Formal proofs | all pass | 103 of 103 tasks and the 4 invariant group checks pass in 718 s in the clean-clone check of this RTL | `make formal` |
-| Line coverage of `rtl/*.sv` | >= 90% | 99.8% (3,268 of 3,274) | `make coverage` |
-| Branch coverage of `rtl/*.sv` | >= 90% | 98.0% (2,344 of 2,393) | `make coverage` |
-| Test-plan cover points, every cover property of the checkers | all hit | 60 of 60 | `make coverage` |
+| Formal proofs | all pass | 104 of 105 tasks and the 4 invariant group checks pass in the clean-clone check of the present tree, which ran beside four layout flows at a load of 17 to 23; `sched_bound_timeline` reached its 240 s limit under that load (it passed in the checks of earlier RTL, 718 s for the whole formal run on an idle machine) | `make formal` |
+| Line coverage of `rtl/*.sv` | >= 90% | 99.8% (3,285 of 3,291) | `make coverage` |
+| Branch coverage of `rtl/*.sv` | >= 90% | 98.0% (2,357 of 2,406) | `make coverage` |
+| Test-plan cover points, every cover property of the checkers | all hit | 62 of 62 | `make coverage` |
 | Central build size after synthesis, before the area work and now (thirteenth synthesis, of the present RTL) | | 2,242,438 cells, 32.18 mm2 before; 1,329,779 cells (154,087 buffers), 24.48 mm2 now, 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
 | Central build timed as mapped before placement, ideal clock, no wire load, thirteenth synthesis | slow and fast setup at least 0; hold printed | setup +2.734 ns slow (from the next reference's high bound through the start into a window's cutoff register; +2.741 ns on the SRAM read paths), +7.074 fast; hold -0.927 slow (3,084 endpoints) and -0.472 fast (68,355) before the clock tree | `make synth` |
 | Local build timed the same way, tenth synthesis, present RTL | slow and fast setup at least 0; hold printed | setup +2.843 ns slow (from a window's cutoff register into the reference queue), +7.127 fast; hold -0.927 slow (1,168 endpoints) and -0.472 fast (33,440) before the clock tree | `make synth SYNTH_BUILD=local` |
@@ -175,8 +175,8 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Layout of the 26 unit rows of `syn/pnr_units.txt` (three more rows are taken as their parts, and six rows are reduced, see the known issues): every net routed, router DRC, setup and hold slack at the slow and fast corners | every row passes at the hash of the released RTL | Nineteen rows passed at the hash of the present tree, with every net routed, no router DRC and no negative slack; `sgt_merge` fails at it with -0.138 ns slow setup, and the other six rows have passed only at earlier hashes (known issue); the cells, slacks, wall time and hash of each are in `doc/design/layout.rst` | `make pnr PNR_UNITS=<unit>` |
 | Two-source Central netlist of the present RTL (`sgt_central` with NUM_SOURCES = 2, 491,966 cells, 14 SRAM macros): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
 | Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the two-source Central build | `bash syn/gate_sim.sh <unit>` |
-| Planted faults in the check (55 rows) | every row killed, at most 2 waived | 53 killed, 2 waived (m07, m38) in the clean-clone check of this RTL | `make check` (`make mutants`) |
-| Check time in a clean clone on an idle machine with 8 cores and an empty HOME, lint, elab and test, and the whole check | about 10 and 30 minutes | lint 54 s, elab 74 s, test 841 s (benches built in 289 s), formal 718 s, planted faults 1,310 s, whole check 1,313 s in the clean-clone check of this RTL (the commit before the last document changes), with an empty HOME and the default job counts, beside one layout flow for its first 20 minutes; it gave 398 passed, 0 failed, with 226 tests passed and 7 known issues | `make check` (`build/check.log`) |
+| Planted faults in the check (55 rows) | every row killed, at most 2 waived | 53 killed, 2 waived (m07, m38) in the clean-clone check of the present tree | `make check` (`make mutants`) |
+| Check time in a clean clone on an idle machine with 8 cores and an empty HOME, lint, elab and test, and the whole check | about 10 and 30 minutes | not measured on an idle machine for the present tree. Its clean-clone check (empty HOME, default job counts) ran beside four layout flows at a load of 17 to 23 and took 4,673 s (lint 129 s, elab 177 s, test 3,152 s with the benches built in 1,037 s, formal 2,031 s, planted faults 4,655 s); it gave 414 passed, 1 failed, with 241 tests passed and 5 known issues, and the one failure was the formal time-out above. The check of bd05b04 on a lightly loaded machine took 1,313 s (test 841 s, formal 718 s, planted faults 1,310 s) | `make check` (`build/check.log`) |
 
 ## Known issues
 
