@@ -676,10 +676,6 @@ void test_late_discard_after_rejoin(Bench& bench) {
   // Silences of 600 or 2,500 cycles in random order
   std::vector<uint64_t> lengths = {600, 600, 2500};
   std::shuffle(lengths.begin(), lengths.end(), bench.rng);
-  struct Span {
-    uint64_t from;
-    uint64_t until;
-  };
   std::vector<Span> silences;
   std::vector<Span> quiet;
   uint64_t from = start + kBehindApart;
@@ -702,7 +698,7 @@ void test_late_discard_after_rejoin(Bench& bench) {
     for (int s : {0, kLate}) {
       if (draw(bench.rng, 1000) >= static_cast<uint64_t>(kBehindRate * 1000)) continue;
       bool held = false;
-      for (const Span& span : quiet) held = held || (s == 0 && coarse >= span.from && coarse < span.until);
+      for (const Span& span : quiet) held = held || (s == 0 && span.holds(coarse));
       if (!held) bench.script[s]->add(fine(coarse, static_cast<int64_t>(draw(bench.rng, 256))), payload++);
     }
   std::ostringstream text;
