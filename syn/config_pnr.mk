@@ -59,3 +59,10 @@ export MACRO_PLACEMENT_TCL = $(SYN_DIR)/pnr_sched.tcl
 export PLACE_PINS_ARGS     = -exclude left:0-400 -exclude left:1248-1647 \
   -exclude bottom:0-846 -exclude top:0-846
 endif
+
+# Merge at one source. Its port path from the FIFO head into the window's entries met setup after
+# the clock tree and lost 0.14 ns of slack to global and detailed routing, so repair keeps 0.5 ns of
+# setup slack in reserve. The constraints and the pass criteria are unchanged.
+ifeq ($(PNR_UNIT),sgt_merge)
+export SETUP_SLACK_MARGIN  = 0.5
+endif
