@@ -150,7 +150,7 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Local outbound watermark lag, worst, under load with input faults | below the Central's LATE_TIMEOUT | 356 cycles | `make test` (`chain chain_load`) |
 | Counter reconciliation under choke, errors, autochoke, emulators near overflow, the lock, record stalls and a run start, L = 192 and 9,600 | raw = prescaled + accepted + every dead cause, per condition, as the model | equal for every condition and cause, live and banked | `make test` (`top reconcile_192`, `top reconcile_9600`) |
 | Admissions left to the strobes in the reconciliation tests, by check (full, emulator, spacing, late), seed 1, second attempt | none | 0, 640, 0, 0 at L = 192 and 0, 117, 0, 0 at L = 9,600, against 4,115 and 3,480 emulator checks in the first attempt (known issue) | `make test` (`top reconcile_192`, `top reconcile_9600`) |
-| Discard counter of late periods: both sides of the cutoff, ended by run start and by disable, a second rejoin during a catch-up, a HALF_WIDTH raise during a catch-up, a third declaration during a catch-up, a read while a period waits, entries committed after the rejoin below the cutoff | equal to the model | equal in all eight | `make test` (`top late_discard_*`) |
+| Discard counter of late periods: both sides of the cutoff, ended by run start and by disable, a second rejoin during a catch-up, a HALF_WIDTH raise during a catch-up, a third declaration during a catch-up, a read while a period waits, entries committed after the rejoin below the cutoff | equal to the model | equal in all eight | `make test` (`top late_discard_both_sides`, `top late_discard_run_start`, `top late_discard_disable`, `top late_discard_second_rejoin`, `top late_discard_raise`, `top late_discard_third_declaration`, `top late_discard_waiting`, `top late_discard_after_rejoin`) |
 | Rejoin of a source whose arrival lag exceeds that of the others, after 900 silent cycles | rejoins with its first good frames, later references see its primitives | rejoined in the specified cycle, every record, strobe and counter as the model | `make test` (`top late_rejoin_lag`) |
 | Late source catching up at the link's rate with its watermark past the next reference while the frontier lags, with a wider HALF_WIDTH in its shadow set, and a random mix of such sources and eights in covering frames | no start held by the late source, its held-back primitives below the cutoff counted | every start within the checkers' bound, every record, strobe and counter as the model | `make test` (`top late_catch_up_shadow`, `top late_discard_raise_while_late`, `top late_lag_mix` seeds 1 to 8) |
 | Random silences on four to eight sources with their own lags, offsets, half-widths and LATE_TIMEOUT values, in groups of one to three other sources or of the reference source alone, shorter and longer than the timeout, with the held-back primitives sent or lost, over 100,000 cycles | late flags, rejoins, discard and skip counts, every record, strobe and counter as the model | as the model in seeds 1 to 4, with 154 late periods, 4,172 late-period primitives counted, 367 primitives committed after a rejoin below the cutoff, 56 skipped references and 308 SOURCE_STATUS reads | `make test` (`top late_random_silences`) |
