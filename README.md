@@ -214,16 +214,19 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   reference times at every fine phase. It simulates about 8.3 million cycles, which this bench
   runs at about 130 cycles a second, so the hw = 768 plateau and edges are not measured on the
   present sweep.
-- The LATE_TIMEOUT floor of 192 cycles covers one 64-primitive burst in flight (at most 166 cycles of
-  watermark lag measured). A source that can have two bursts in flight needs a larger timeout.
-- The statistics area is not reduced. They are about 275,000 cells of the Central build (sixth synthesis). A
-  statistics counter holds 64 flops. It maps to 546 cells alone (469 before the bank counter got its
-  own increment, 479 before the area work), and a group of four conditions mapped to 44,054 cells
-  against 40,125 with one increment on the selected base. The second increment keeps the latch
-  of run start and spill end out of the carry chain. The flush counters, whose bank takes the
-  flushed triggers at run start, add that count on a port of their own (767 cells alone, about 310
-  more each). The condition counters sit in eight groups of two conditions, 20,149 cells each
-  (`make unit_sta UNIT=sgt_stats_conditions`), so that each group can be laid out alone.
+- The LATE_TIMEOUT floor of 192 cycles covers one 64-primitive burst in flight (at most 166 cycles
+  of watermark lag measured, `frontend burst_lag`). A source that can have two bursts in flight
+  needs a larger timeout.
+- The statistics area is not reduced. They are about 275,000 cells of the Central build (`make
+  synth`, sixth synthesis). A statistics counter holds 64 flops. It maps to 546 cells alone (`make
+  unit_sta UNIT=sgt_stats_counter`, 469 before the bank counter got its own increment, 479 before
+  the area work), and a group of four conditions mapped to 44,054 cells (`make unit_sta
+  UNIT=sgt_stats_conditions`) against 40,125 with one increment on the selected base. The second
+  increment keeps the latch of run start and spill end out of the carry chain. The flush counters,
+  whose bank takes the flushed triggers at run start, add that count on a port of their own (767
+  cells alone, about 310 more each). The condition counters sit in eight groups of two conditions,
+  20,475 cells each (`make unit_sta UNIT=sgt_stats_conditions`), so that each group can be laid out
+  alone.
 - The placed whole build misses timing. `make place_top SYNTH_BUILD=local` on the RTL of 5db6d5a gives
   -11.455 ns of setup slack at the slow corner on 37,804 endpoints (+1.288 ns at the fast corner),
   on paths from the source FIFOs' queue counts into the merge windows' cutoffs, from the merge
