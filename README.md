@@ -108,7 +108,7 @@ with the exclusions of `dv/coverage/exclusions.txt`) and the test plan's cover p
 from the start at the lowest priority. The check ends with `check: N passed, N failed`, and
 `build/check.log` gives the wall time of each phase. `JOBS` limits the cores. The tools are
 Verilator 5, slang, Verible, Yosys with read_slang, SymbiYosys with yices and bitwuzla, g++, zlib,
-ccache and lcov.
+ccache, lcov and Python 3.
 
 Outside the check, `make long` runs `dv/tests_long.list` (the efficiency test with two late sources
 at hw = 768 and the long random-rate run, with shorter runs of both in the check), `make synth` (or
