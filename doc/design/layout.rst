@@ -1014,9 +1014,9 @@ values, an ideal clock, both corners and recovery and removal included. It passe
 least 0 at both corners, and hold is printed. The stages' wall time and peak memory come from the
 flow's step logs.
 
-The Central build did not end within the time we had. It passed floorplan, macro placement, the
+The Central build was stopped before it ended. It passed floorplan, macro placement, the
 power grid and global placement, and its placement repair was still running after 66 minutes at
-8.3 GB, in its second pass over the nets, when the work stopped. It fits in 24 GB so far, but a run
+8.3 GB, in its second pass over the nets, when the run was stopped. It fits in 24 GB so far, but a run
 must be given about three hours on this machine. We therefore took the Local build for the
 figures below, from its placement of the present RTL with two threads beside three layout flows.
 Its setup repair after placement (``PLACE_REPAIR=1``) has not ended on any RTL. On the present RTL

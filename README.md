@@ -236,7 +236,7 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   without setup repair. The flow's setup repair after placement (`PLACE_REPAIR=1`) has not ended in
   either of its two runs (stopped after 107 minutes on the RTL of 5db6d5a without a progress report, and
   after 38 minutes before), so -11.455 ns is the best figure of the placed build. The Central build has no placed figure: its placement repair was still running after 66
-  minutes when the work stopped, after 23 minutes of synthesis, 10 of floorplan and 48 of global
+  minutes when the run was stopped, after 23 minutes of synthesis, 10 of floorplan and 48 of global
   placement beside other flows. The RTL stages that these families need (the window cutoff from
   registered FIFO counts, a copy of the frontier near each FIFO, a run start register per counter
   group, a copy of the register address for the settings) are not yet made.
