@@ -201,7 +201,8 @@ built, and ``repair_timing`` stopped at its limit of 20% of the instances after 
 buffers. The second ran with the raised limit of Method and inserted 1,433 hold buffers, which is
 why the unit has 6,382 cells after layout against 4,033 after synthesis. ``sgt_record_buffer``
 passed at its second attempt, with its macros placed in facing pairs (Units). ``sgt_record_capture``
-has 25,383 placed cells against 15,799 after synthesis.
+had 25,383 placed cells in its first layout against 15,799 after synthesis, and it has 25,542 in
+the layout that the table gives.
 
 The worst setup paths are port paths in most units. In ``sgt_special`` it runs from
 ``cfg_spill_period_i`` into the spill position counter of ``sgt_special_spill``, in ``sgt_ctrl_rt``
@@ -239,8 +240,9 @@ the first three iterations, about 25 minutes each, nearly all Metal2 shorts and 
 (14,225 and 12,321 after the third). The global route had shown no overflow (Metal2 36.7% and Metal3
 42.4% used). The unit has 1,825 port bits at sixteen sources, which the pin placer puts on Metal2
 and Metal3 at the edges, and the run was stopped after 100 minutes. At eight sources it passes at its
-first run. Its routed worst path runs from register to register, at 0.403 ns at the slow corner,
-and the report that named its ends was not kept.
+first run. The routed worst path of that run ran from register to register, at 0.403 ns at the
+slow corner, and the report that named its ends was not kept. Its layout at the present hash has
+0.463 ns.
 
 ``sgt_stats_specials`` passes at its first run, with 9 ps of slow setup slack on a port path.
 ``sgt_record_log`` and ``sgt_link_tx`` pass at their first complete runs, with their worst paths
@@ -815,8 +817,9 @@ logic, such as the stages of a synchronizer. In ``sgt_sched`` the worst run from
 pointer registers of ``u_pending`` into the pins of its 1024x64 macros, whose hold times are long at
 the slow corner.
 
-The figure without wires is optimistic. ``sgt_special`` has a worst slow setup slack of 1.176 ns
-after routing (see Results), against 3.736 ns as mapped and 1.950 ns with the ``1k`` wire load.
+The figure without wires is optimistic. ``sgt_special`` had a worst slow setup slack of 1.176 ns
+after routing in its layout of that RTL (0.848 ns in the later layout of Results), against 3.736 ns
+as mapped and 1.950 ns with the ``1k`` wire load.
 Its layout was synthesized flat, so the netlists differ a little.
 
 The failure paths were tried with scratch copies of the constraints (a 3 ns clock, outputs without
@@ -1083,17 +1086,21 @@ link-down compare, which is not on its worst path, and three more (``sgt_stats_c
 Results.
 
 The table gives, for each routed row of Results, the slow setup slack as mapped on all paths and
-from register to register, the routed slow setup slack of Results and the loss on all paths. Slacks
-are in ns. Fifteen of the layouts did not record their routed register-to-register slack. Of those,
-the figure is known only where the notes above name the routed worst path and that path runs from
-register to register, which is the case in ``sgt_link_rx`` alone (the registered link word into the
-CRC register, also its worst register path as mapped). The rows laid out with the ``register
-slack`` lines of ``6_pnr_check.rpt`` have a register loss of their own. ``sgt_coinc_compare`` has no
-registers. Ports is the row's count of port bits, and Edge is the share of the die edge those ports
-take at the flow's pin spacing (0.96 um a port, from the 3,292 ports of ``sgt_cond``, which need
-3,160 um). The die is set by the ports where they take more than half of its edge, by the power
-ring's smallest core in ``sgt_dist``, by the macros in ``sgt_record_buffer``, and by the cells
-elsewhere.
+from register to register, the routed slow setup slack of the layout whose RTL it maps and the loss
+on all paths. Slacks are in ns. Thirteen rows have been laid out again since (``sgt_special``,
+``sgt_link_rx``, ``sgt_record_buffer``, ``sgt_record_capture``, ``sgt_horizon``,
+``sgt_stats_conditions``, ``sgt_skew_fifo``, ``sgt_sched``, ``sgt_stats``, ``sgt_ctrl``,
+``sgt_merge_window``, ``sgt_record_assembler`` and ``sgt_link_tx``). Results gives their later
+slacks, and these rows were not mapped again. Fifteen of the layouts did not record their routed
+register-to-register slack. Of those, the figure is known only where the notes above name the routed
+worst path and that path runs from register to register, which is the case in ``sgt_link_rx`` alone
+(the registered link word into the CRC register, also its worst register path as mapped). The rows
+laid out with the ``register slack`` lines of ``6_pnr_check.rpt`` have a register loss of their own.
+``sgt_coinc_compare`` has no registers. Ports is the row's count of port bits, and Edge is the share
+of the die edge those ports take at the flow's pin spacing (0.96 um a port, from the 3,292 ports of
+``sgt_cond``, which need 3,160 um). The die is set by the ports where they take more than half of
+its edge, by the power ring's smallest core in ``sgt_dist``, by the macros in ``sgt_record_buffer``,
+and by the cells elsewhere.
 
 ====================  =====  ========  ======  =====  =========================  =============  =====  =====  =======
 Unit                  All    Register  Routed  Loss   Routed worst path          Register loss  Ports  Edge   Die set
