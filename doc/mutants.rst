@@ -55,9 +55,9 @@ Fifteen lines of each class are drawn across all units with ``shuf``, whose rand
 a fixed seed string in counter mode, so the draw does not depend on the host.
 
 The draw is made once. ``draw.py`` refuses to overwrite an existing table, and later draws only add
-rows. A row leaves the table only when its fault does not build or its line is gone. Rows m54 and
-m60 left it when the emulators' compare after a special and the flush step of the condition
-counters were rewritten.
+rows. A row leaves the table only when its fault does not build or its line is gone. Rows m02, m22,
+m27, m40, m54, m60 and m61 have left it, each when a rewrite of the RTL removed its line (m54 with
+the emulators' compare after a special and m60 with the flush step of the condition counters).
 
 A new unit adds its share with ``--add CLASS COUNT``, once per class. With ``--files`` followed by the
 unit's file names (``sgt_throttle.sv``) the rows are drawn from those files only, so the share lands on
