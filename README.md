@@ -160,7 +160,7 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Statistics reads at random cycles with random L, SPACING, prescales, choke and error toggling, spills, short spills that replace banks not yet ready, and run starts by command and input | every live and bank read as the model, STATUS[3] and STATUS[4] as the model, the identity in every bank read while ready and every drained live read | as the model at seeds 1 to 4 (19,280 to 28,438 counter reads, 3 to 16 replaced banks) | `make test` (`top stats_random`) |
 | Cycle from which a counter read shows its event, one cycle early and exactly at the rule, for primitives, late declarations, rejoins, references, raw, accepted, spacing deaths at admission, choke deaths at release, strobes, records, a special sent and the bank of a spill end | shown exactly when e <= a - k of the interface | as the interface in all 27 reads | `make test` (`top counter_latency`) |
 | Decision switch of a COMMIT at a spill start while every enabled source is late | STATUS[1] clear at the specified cycle | as specified, references before the boundary skipped | `make test` (`top commit_all_late`, `decision boundary_late*`) |
-| Formal proofs | all pass | 104 of 105 tasks and the 4 invariant group checks pass in the clean-clone check of the present tree, which ran beside four layout flows at a load of 17 to 23; `sched_bound_timeline` reached its 240 s limit under that load (it passed in the checks of earlier RTL, 718 s for the whole formal run on an idle machine) | `make formal` |
+| Formal proofs | all pass | 104 of 105 tasks and the 4 invariant group checks pass in the clean-clone check of the present tree, which ran beside four layout flows at a load of 17 to 23; `sched_bound_timeline` reached its 240 s limit under that load (it passed in the checks of earlier RTL, 718 s for the whole formal run of bd05b04 on a lightly loaded machine) | `make formal` |
 | Line coverage of `rtl/*.sv` | >= 90% | 99.8% (3,285 of 3,291) | `make coverage` |
 | Branch coverage of `rtl/*.sv` | >= 90% | 98.0% (2,357 of 2,406) | `make coverage` |
 | Test-plan cover points, every cover property of the checkers | all hit | 62 of 62 | `make coverage` |
