@@ -104,8 +104,8 @@ builds. Then `test` runs every line of `dv/tests.list` in parallel on every core
 benches built once with Verilator line and user coverage, and `coverage` reports the line and branch
 coverage of `rtl/*.sv` from that run (merged with `verilator_coverage`, counted by `lcov`, 90% each,
 with the exclusions of `dv/coverage/exclusions.txt`) and the test plan's cover points of
-`dv/coverage/cover_points.txt`. The planted faults of the units whose tests pass (`dv/mutants/`) run
-from the start at the lowest priority. The check ends with `check: N passed, N failed`, and
+`dv/coverage/cover_points.txt`. The planted faults of `dv/mutants/`, each against tests that pass on the
+unchanged RTL, run from the start at the lowest priority. The check ends with `check: N passed, N failed`, and
 `build/check.log` gives the wall time of each phase. `JOBS` limits the cores. The tools are
 Verilator 5, slang, Verible, Yosys with read_slang, SymbiYosys with yices and bitwuzla, g++, zlib,
 ccache, lcov and Python 3.
