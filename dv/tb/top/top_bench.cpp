@@ -2290,9 +2290,10 @@ void Bench::stage_decision(const Settings& next) {
 }
 
 // The set applies at the end of the COMMIT write, so references from the time of that cycle on are decided
-// by it. Tests keep the reference source quiet around the stop. A source that the set disables ends its
-// late period in that cycle.
-void Bench::commit_stopped(const Settings& next) {
+// by it. A test whose frontier is held below now gives the frontier's time instead, since every reference
+// from there on starts after the write. Tests keep the reference source quiet around the stop. A source that
+// the set disables ends its late period in that cycle.
+void Bench::commit_stopped(const Settings& next, uint64_t from_time) {
   Run& current = runs_.back();
   write(SGT_CONTROL, 0);
   set_inhibit_phase(now << 8, true);
@@ -2301,7 +2302,8 @@ void Bench::commit_stopped(const Settings& next) {
       if (address == SGT_SOURCE_CFG(s)) write(address, data);
   write(SGT_COMMAND, SGT_COMMAND_COMMIT);
   const uint64_t applied = cycle - 1;
-  const uint64_t from_time = (now << 8) & kTimeMask;
+  if (from_time == ~0ULL) from_time = now << 8;
+  from_time &= kTimeMask;
 
   std::array<uint32_t, kSources> half_width{};
   for (int s = 0; s < kSources; ++s) half_width[s] = next.half_width[s];

@@ -725,8 +725,10 @@ class Bench {
   static uint64_t cover_start(const std::vector<FrameCommit>& frames, std::vector<FrameCommit>::const_iterator cover);
   // Decision settings staged by a COMMIT during the run, and the reference time from which they apply
   void stage_decision(const Settings& next);
-  // A COMMIT while stopped, between two writes of CONTROL, with the source configurations of the set given
-  void commit_stopped(const Settings& next);
+  // A COMMIT while stopped, between two writes of CONTROL, with the source configurations of the set given.
+  // The set decides the references from the time of the COMMIT's last cycle on, or from the given time when
+  // a held frontier leaves references below now to be started after it.
+  void commit_stopped(const Settings& next, uint64_t from_time = ~0ULL);
   // A shadow write of a source's HALF_WIDTH while running, with no COMMIT after it
   void shadow_half_width(int s, uint32_t half_width);
   void apply_decision(uint64_t ref_time_from);
