@@ -103,7 +103,7 @@ Tests
        ``bursts_accept_all``, ``bursts_accept_all_9600``, ``capture_full``, ``gate_latency_192``,
        ``late_discard_both_sides``, ``late_discard_run_start``, ``late_discard_disable``,
        ``late_discard_second_rejoin``, ``late_discard_raise``, ``late_discard_raise_while_late``,
-       ``late_discard_waiting``,
+       ``late_rejoin_wider_commit``, ``late_discard_waiting``,
        ``late_discard_third_declaration``, ``late_rejoin_lag``, ``late_discard_after_rejoin``,
        ``late_random_silences``, ``special_choke_same_cycle``, ``announce_run_start``,
        ``truncated_eight_commit``, ``truncated_eight_beyond``, ``late_lag_mix``, ``run_start_release``, ``calib_run_start_gap``, ``calib_offset_switch``,
@@ -125,9 +125,10 @@ Tests
      - ``chain_load``, ``chain_watermark``, ``local_reset``, ``local_queue_full``, ``local_late``
 
 ``dv/tests.list`` gives the seed of every run, and ``dv/known_issues.list`` names the tests that fail
-for a listed reason. One top test checks an interface rule that the present RTL breaks and is listed
+for a listed reason. Two top tests check interface rules that the present RTL breaks and are listed
 there, ``late_discard_run_start_burst`` (the discard counts of a late period ended by a run start reach the
-bank). ``dv/tests_long.list`` holds the runs too long for the check (``make long``), each
+bank) and ``late_rejoin_wider_commit`` (an entry committed after a rejoin reaches a reference decided under
+a wider HALF_WIDTH). ``dv/tests_long.list`` holds the runs too long for the check (``make long``), each
 with a shorter run of the same check in ``dv/tests.list``. The top bench's ``random_rate`` counts the
 random stream over 100,000 cycles in the check and ``random_rate_long`` over 400,000 in ``make long``,
 each against five standard deviations of its own length. The README gives the measured figures.
@@ -560,6 +561,19 @@ reference, whose record counts 18 candidates lost with causes late and spacing.
 shadow set at coarse time 2,000, while source 1 is late and about 1,100 cycles before its rejoin. C is
 then that of HALF_WIDTH 512, the twelve primitives between H2 - 768 and R2 - 512 count, and the
 counter must read 612. With the cutoff at the larger half-width, the counter reads 600.
+
+``late_rejoin_wider_commit`` commits an entry after a rejoin below the period's cutoff C. Source 1 has
+HALF_WIDTH 768 in its shadow set, written before its silence or while it is late, and sends a backlog of
+500 to 650 primitives above the cutoff. The reference source then moves its watermark to H2 without a
+reference, so C = H2 - 512 and the cutoff passes the backlog at once. About 94 cycles later source 1
+rejoins with its watermark three cycles behind H2. Some 50 to 65 cycles after that, while the backlog is
+still being counted, it sends t between H2 - 768 and C and one primitive above C. A COMMIT while stopped
+then puts HALF_WIDTH 768 in force, and a reference T just above H2 follows, whose window holds both.
+Since t was committed after the rejoin and lies above the cutoff of HALF_WIDTH 768, the record of T must
+carry both primitives, and the counter must equal the backlog. At seeds 1 and 4 (the shadow write while
+late and before the silence) the counter equals the model (628 and 631), but the record of T carries only
+the primitive above C. The test fails on the present RTL and is listed as a known issue. With a backlog
+of 30, counted before the rejoin, both seeds pass every check of the run.
 
 ``late_rejoin_boundary`` reads the heartbeat watermark W of a source's last frame from its link, so
 that its late condition first holds in the cycle in which ``now`` equals W plus LATE_TIMEOUT plus one

@@ -226,20 +226,26 @@ constexpr uint64_t kBacklog = 600;  // primitives of the late period that the cu
 
 struct CatchUp {
   uint64_t backlog = kBacklog;
+  uint64_t jump = 3000;     // end of the hold at H1
   uint64_t release = 3400;  // end of the hold at H2
   uint64_t rejoin = 3090;   // end of the hold of source 1
+  bool second_reference = true;  // R2 before H2, or the reference source's watermark alone
 };
 
 // Source 1 falls silent and is declared late. While the reference source holds the frontier at
 // H1 = {start + 801, 0}, it sends the backlog between H1 - 400 and H1 - 261, above the cutoff and below
-// its watermark {start + 800, 0}, which is more than LATE_TIMEOUT old by then. The reference source then
-// sends R2 at {start + 2700, 100} and holds H2 = {start + 2701, 0}, so the frontier jumps and the cutoff
-// passes the whole backlog at once. Source 1 sends its rejoining frame at {start + rejoin}, by default 90
-// cycles later, while at three counts a cycle most of the backlog is still to be counted.
+// its watermark {start + 800, 0}, which is more than LATE_TIMEOUT old by then. At {start + jump}, by default
+// {start + 3000}, the reference source sends R2 at {start + 2700, 100} and holds H2 = {start + 2701, 0}, so
+// the frontier jumps and the cutoff passes the whole backlog at once. Without R2 the watermark alone moves to
+// H2, and the frontier with it. Source 1 sends its rejoining frame at {start + rejoin}, by default 90 cycles
+// later, while at three counts a cycle most of the backlog is still to be counted.
 void catch_up_period(Bench& bench, uint64_t start, const CatchUp& shape = CatchUp()) {
   references(bench, start + 100, true);
-  pin_frontier(bench, start + 800, start + 3000);
-  pin_frontier(bench, start + 2700, start + shape.release);
+  pin_frontier(bench, start + 800, start + shape.jump);
+  if (shape.second_reference)
+    pin_frontier(bench, start + 2700, start + shape.release);
+  else
+    bench.script[0]->hold(start + 2701, start + shape.release);
   bench.script[kLate]->silence(start + 500, start + 1100);
   bench.script[kLate]->hold(start + 800, start + shape.rejoin);
   for (uint64_t k = 0; k < shape.backlog; ++k)
@@ -247,8 +253,9 @@ void catch_up_period(Bench& bench, uint64_t start, const CatchUp& shape = CatchU
                              static_cast<uint16_t>(k));
   bench.stimulus += ", source 1 silent for 600 cycles, then while late " + std::to_string(shape.backlog) +
                     " primitives just above the cutoff with the frontier held at {start + 801, 0}, the frontier "
-                    "then moved to {start + 2701, 0} and source 1 rejoining " +
-                    std::to_string(shape.rejoin - 3000) + " cycles later, start " + hex(start);
+                    "then moved to {start + 2701, 0}" + (shape.second_reference ? "" : " by the watermark alone") +
+                    " and source 1 rejoining " +
+                    std::to_string(shape.rejoin - shape.jump) + " cycles later, start " + hex(start);
 }
 
 uint64_t wait_rejoin(Bench& bench, size_t periods) {
@@ -373,6 +380,152 @@ void test_late_discard_raise_while_late(Bench& bench) {
     bench.fail(bench.stimulus, "the 12 primitives between H2 - 768 and R2 - 512 below C (model)",
                std::to_string(counted));
   expect_discards(bench, 0, false);
+  traffic_verify(bench, true);
+  bench.pass();
+}
+
+// COMMIT OF A WIDER HALF_WIDTH AFTER A REJOIN
+
+constexpr uint64_t kWiderJump = 2701;     // the reference source's watermark moves to H2
+constexpr uint64_t kWiderRejoin = 2795;   // end of the hold of source 1 at {start + 800}
+constexpr uint64_t kWiderCommit = 2950;   // COMMIT while stopped
+constexpr uint64_t kWiderRelease = 3450;  // end of the hold at H2, when T goes out
+constexpr uint16_t kWiderPayload = 0x700;
+
+// Position of a committed primitive of a source in a run, all ones when there is none
+size_t committed_index(const Run& run, int source, uint64_t time, uint16_t payload) {
+  const auto& prims = run.committed[source];
+  for (size_t i = 0; i < prims.size(); ++i)
+    if (prims[i].time == time && prims[i].payload == payload) return i;
+  return ~size_t{0};
+}
+
+// A catch-up period of 500 to 650 primitives, with HALF_WIDTH 768 of source 1 in the shadow set, written
+// before its silence or while it is late. The reference source moves its watermark to H2 at {start + 2701}
+// without a reference, since one there would take the slot of T, so C = H2 - 512 and the count of the
+// backlog starts then. At {start + 2795}, late enough for the model to place the frontier at H2, source 1
+// rejoins with its watermark W = {start + 2698, 0} behind H2, and 50 to 65 cycles later, before W ages past
+// LATE_TIMEOUT and while the backlog is still being counted, it sends t = {start + 2698, 20 to 219}
+// between H2 - 768 and C and a primitive at {start + 2700, 0} above C. A COMMIT while stopped then puts
+// HALF_WIDTH 768 in force, and the reference T = {start + 2701, 1 to 10} follows, whose window under 768
+// holds both. Since t was committed after the rejoin and lies above the cutoff of HALF_WIDTH 768, T must
+// carry it, and the counter counts the backlog alone.
+void test_late_rejoin_wider_commit(Bench& bench) {
+  Settings set;
+  const uint64_t start = discard_start(bench, &set);
+  CatchUp shape;
+  shape.backlog = 500 + draw(bench.rng, 151);
+  shape.jump = kWiderJump;
+  shape.rejoin = kWiderRejoin;
+  shape.release = kWiderRelease;
+  shape.second_reference = false;
+  catch_up_period(bench, start, shape);
+  const uint64_t h2 = fine(start + 2701, 0);
+  const uint64_t between = fine(start + 2698, 20 + static_cast<int64_t>(draw(bench.rng, 200)));
+  const uint64_t above = fine(start + 2700, 0);
+  const uint64_t reference = fine(start + 2701, 1 + static_cast<int64_t>(draw(bench.rng, 10)));
+  const uint64_t sent = kWiderRejoin + 50 + draw(bench.rng, 16);
+  const bool raise_late = draw(bench.rng, 2) == 0;
+  const uint64_t raise_at = raise_late ? 2000 : 400;
+  auto below = [](uint64_t time, uint32_t half_width) {
+    return sgt_model::decision_time_add(time, -static_cast<int64_t>(half_width));
+  };
+  if (tdiff(between, below(h2, kLateHalfWidth)) >= 0 || tdiff(between, below(h2, kRaisedHalfWidth)) <= 0 ||
+      tdiff(below(reference, kRaisedHalfWidth), between) > 0)
+    bench.fail("test plan", "t between H2 - 768 and H2 - 512, and inside the window of T under HALF_WIDTH 768",
+               "t " + hex(between) + ", T " + hex(reference));
+  bench.script[kLate]->hold(start + 2698, start + sent);
+  bench.script[kLate]->add(between, kWiderPayload);
+  bench.script[kLate]->add(above, kWiderPayload + 1);
+  bench.script[0]->add(reference, kWiderPayload + 2);
+  references(bench, start + 3700, true);
+  bench.stimulus += ", HALF_WIDTH 768 of source 1 in the shadow set from {start + " + std::to_string(raise_at) +
+                    "}, the rejoining watermark {start + 2698, 0}, t = " + hex(between) + " and a primitive at " +
+                    hex(above) + " sent at {start + " + std::to_string(sent) + "}, a COMMIT while stopped at " +
+                    "{start + " + std::to_string(kWiderCommit) + "} putting HALF_WIDTH 768 in force, and T = " +
+                    hex(reference);
+
+  // Shadow write, rejoin and the frame with t
+  const Run& run = bench.runs_.back();
+  bench.run(start + raise_at - bench.now);
+  if (run.decision.is_late(kLate) != raise_late)
+    bench.fail(bench.stimulus,
+               std::string("source 1 ") + (raise_late ? "late" : "not late") + " at the shadow write (model)",
+               raise_late ? "not late" : "late");
+  bench.shadow_half_width(kLate, kRaisedHalfWidth);
+  bench.run(start + kWiderCommit - bench.now);
+  const sgt_model::DecisionLateEpisode& period = only_period(bench, 0);
+  if (!period.rejoined) bench.fail(bench.stimulus, "a rejoin of source 1 before the COMMIT (model)", "still late");
+  const size_t index = committed_index(run, kLate, between, kWiderPayload);
+  uint64_t committed = ~0ULL;
+  for (const FrameCommit& frame : run.frames[kLate])
+    if (index != ~size_t{0} && frame.total > index) {
+      committed = frame.cycle;
+      break;
+    }
+  std::printf("source 1 declared late in cycle %" PRIu64 ", rejoining commit in cycle %" PRIu64
+              ", t committed in cycle %" PRIu64 " (model), backlog of %" PRIu64 "\n",
+              period.declared_cycle, period.rejoin_cycle, committed, shape.backlog);
+  if (committed == ~0ULL || committed <= period.rejoin_cycle + sgt_model::kDecisionRejoinMargin)
+    bench.fail(bench.stimulus,
+               "t committed more than " + std::to_string(sgt_model::kDecisionRejoinMargin) +
+                   " cycles after the rejoining commit (model)",
+               committed == ~0ULL ? "not committed" : "committed in cycle " + std::to_string(committed));
+
+  // COMMIT, then T
+  Settings next = bench.settings;
+  next.half_width[kLate] = kRaisedHalfWidth;
+  bench.commit_stopped(next, h2);
+  bench.run(start + kWiderRelease + 300 - bench.now);
+  bench.drain();
+  if (bench.runs_[0].decision.late_episodes(kLate).size() != 1)
+    bench.fail(bench.stimulus, "one late period of source 1 (model)",
+               std::to_string(bench.runs_[0].decision.late_episodes(kLate).size()) + " periods");
+
+  // The model: t outside the late period's count, and T with source 1 under HALF_WIDTH 768
+  for (const sgt_model::DecisionDiscard& discard : run.decision.late_discards(kLate, bench.cycle))
+    if (discard.time == between) bench.fail(bench.stimulus, "t outside the late period's count (model)", "counted");
+  const std::vector<record::Prim> window = record::window(run.committed[kLate], reference, kRaisedHalfWidth);
+  const DecisionResult* decided = nullptr;
+  std::vector<DecisionResult> results = bench.decide_run(run, nullptr);
+  for (const DecisionResult& result : results)
+    if (result.ref_time == reference) decided = &result;
+  const bool has_between =
+      std::find(window.begin(), window.end(), record::Prim{between, kWiderPayload}) != window.end();
+  if (decided == nullptr || ((decided->late >> kLate) & 1u) || decided->range_count[kLate] != window.size() ||
+      !has_between || bench.deciding_settings(run, reference).half_width[kLate] != kRaisedHalfWidth ||
+      decided->outcome != DecisionOutcome::kCandidate)
+    bench.fail(bench.stimulus,
+               "T decided under HALF_WIDTH 768 as a candidate with source 1 taking part and t in its window (model)",
+               decided == nullptr ? "T not decided" : "late mask " + hex(decided->late) + ", " +
+                                                          std::to_string(decided->range_count[kLate]) + " of source 1");
+
+  // The counter and the record of T
+  expect_discards(bench, 0, false);
+  record::Fields fields;
+  bool found = false;
+  for (const std::vector<uint64_t>& beats : bench.records_) {
+    if (beats.size() < record::kHeaderBeats || (beats[1] & kTimeMask) != reference) continue;
+    const std::string error = record::parse(beats, &fields);
+    if (!error.empty()) bench.fail(bench.stimulus, "a record of T", error);
+    found = true;
+  }
+  if (!found) bench.fail(bench.stimulus, "a record of T = " + hex(reference), "none");
+  auto list = [](const std::vector<record::Prim>& prims) {
+    std::string text;
+    for (const record::Prim& prim : prims)
+      text += (text.empty() ? "" : ", ") + hex(prim.time) + "/" + hex(prim.payload);
+    return text.empty() ? std::string("none") : text;
+  };
+  std::printf("record of T = %s: source 1 %u primitives (%s), model %zu (%s)\n", hex(reference).c_str(),
+              fields.counts[kLate], list(fields.prims[kLate]).c_str(), window.size(), list(window).c_str());
+  bench.figure("primitives of source 1 in the record of T (record)", fields.counts[kLate],
+               "model " + std::to_string(window.size()));
+  if (fields.counts[kLate] != window.size() || fields.prims[kLate] != window)
+    bench.fail(bench.stimulus,
+               "record of T = " + hex(reference) + " with the " + std::to_string(window.size()) +
+                   " primitives of source 1 in its window under HALF_WIDTH 768: " + list(window) + " (model)",
+               std::to_string(fields.counts[kLate]) + " primitives of source 1: " + list(fields.prims[kLate]));
   traffic_verify(bench, true);
   bench.pass();
 }
@@ -1221,6 +1374,7 @@ const TestRegistrar kDiscardTests({
     {"late_discard_second_rejoin", test_late_discard_second_rejoin},
     {"late_discard_raise", test_late_discard_raise},
     {"late_discard_raise_while_late", test_late_discard_raise_while_late},
+    {"late_rejoin_wider_commit", test_late_rejoin_wider_commit},
     {"late_discard_waiting", test_late_discard_waiting},
     {"late_discard_third_declaration", test_late_discard_third_declaration},
     {"late_rejoin_lag", test_late_rejoin_lag},
