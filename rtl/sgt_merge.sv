@@ -154,7 +154,7 @@ module sgt_merge
   logic window_next_valid;
   logic window_cutoff_valid_q;
   logic window_cutoff_valid_d;
-  sgt_time_t window_cutoff_q[NUM_SOURCES];  // T - cut width, or frontier - cut width without a reference
+  sgt_time_t window_cutoff_q[NUM_SOURCES];  // T - cut width, or frontier - cut width
   sgt_time_t window_cutoff_next[NUM_SOURCES];
   sgt_time_t window_cutoff_take[NUM_SOURCES];
   sgt_time_t window_cutoff_held[NUM_SOURCES];

@@ -1,4 +1,4 @@
-// One source's merge window with load, drop, eviction, discard count and readiness for the next reference.
+// One source's merge window with its loads, drops, evictions, discard count and readiness.
 module sgt_merge_window
   import sgt_pkg::*;
 (
@@ -143,7 +143,11 @@ module sgt_merge_window
   sgt_time_t                      window_cutoff_q;  // catch-up cutoff or window cutoff
   logic                           window_cutoff_valid;
   logic        [             1:0] head_below;
-  logic                           head_cutoff_valid;
+  logic        [             1:0] head_cutoff_valid;
+  logic                           tail_own_cutoff;
+  logic        [WINDOW_DEPTH-1:0] entry_tail;
+  logic        [             1:0] head_tail;
+  logic                           tail_cutoff_valid;
   logic                           evict_block;
   logic                           catch_done;
   logic                           catch_continue;
@@ -168,16 +172,36 @@ module sgt_merge_window
   logic        [             1:0] drained;
 
   // CATCH-UP CUTOFF
-  // After a rejoin, another source drops and discards against the highest cutoff of its late period
-  // until no entry below it is left, so that exactly those entries are counted. A late source is cut
-  // at its HALF_WIDTH in force, so that cutoff can lie up to hwmax - hw above the merge's cutoff after
-  // the rejoin, and a later raise of the half-width leaves it in place, since the period's count keeps
-  // its cutoff. The rejoin cycle still counts as late, so that the catch-up starts from registers.
+  // After a rejoin, another source drops and discards its period's entries against the highest
+  // cutoff C of the period until none below it is left, so that exactly those entries are counted.
+  // A late source is cut at its HALF_WIDTH in force, so C can lie up to hwmax - hw above the
+  // merge's cutoff after the rejoin, and a later raise of the half-width leaves C in place, since
+  // the period's count keeps its cutoff. The rejoin cycle still counts as late, so that the
+  // catch-up starts from registers.
   assign late_rise = late_i && !late_prior_q;
   assign catch_active = catch_q;
 
   assign window_cutoff_valid = catch_active ? !cutoff_hold_i : cutoff_valid_i;
-  assign head_cutoff_valid = catch_active ? !cutoff_hold_i : head_cutoff_valid_i;
+
+  // CATCH-UP TAIL
+  // Entries behind the period's end are not the period's. While the merge's cutoff lies below C,
+  // they drop against the merge's cutoff, so that the references decided under a later raise still
+  // find them. Entries are in time order, so the drops stay a run from the front. A period that is
+  // declared or rejoins during the catch-up keeps C for its own entries until its catch-up starts.
+  assign tail_own_cutoff = catch_active && !late_i && !rejoin_i && !wait_q &&
+      stamp_after(window_cutoff_q, cutoff_q);
+  assign tail_cutoff_valid = !cutoff_hold_i && cutoff_valid_i;
+
+  always_comb begin
+    for (int i = 0; i < WINDOW_DEPTH; i++) begin
+      entry_tail[i] = tail_own_cutoff && (fifo_seq_t'(i) >= catch_left_q);
+    end
+    for (int k = 0; k < 2; k++) begin
+      head_tail[k] = tail_own_cutoff && (fifo_seq_t'(count_q) + fifo_seq_t'(k) >= catch_left_q);
+      head_cutoff_valid[k] = head_tail[k] ? (!cutoff_hold_i && head_cutoff_valid_i) :
+          catch_active ? !cutoff_hold_i : head_cutoff_valid_i;
+    end
+  end
 
   // WINDOW CUTOFF REGISTERS
   // The merge keeps the same cutoff register for the head cutoff, and the window loads a copy from
@@ -201,12 +225,14 @@ module sgt_merge_window
   always_comb begin
     stale_count = '0;
     for (int i = 0; i < WINDOW_DEPTH; i++) begin
-      entry_stale[i] = entry_q[i].valid && stamp_after(window_cutoff_q, entry_q[i].stamp);
+      entry_stale[i] = entry_q[i].valid && (entry_tail[i] ?
+          (tail_cutoff_valid && stamp_after(cutoff_q, entry_q[i].stamp)) :
+          (window_cutoff_valid && stamp_after(window_cutoff_q, entry_q[i].stamp)));
       stale_count = stale_count + depth_t'(entry_stale[i]);
     end
   end
 
-  assign drop_count = window_cutoff_valid ? stale_count : '0;
+  assign drop_count = stale_count;
 
   // Entries are in time order, so some entry lies beyond T + hw exactly when the newest does. The
   // newest stamp is kept in its own register, which takes every loaded entry.
@@ -219,9 +245,10 @@ module sgt_merge_window
   // the select off the input cutoff.
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      head_below[k] = catch_active ? stamp_after(window_cutoff_q, fifo_head_i[k].prim.stamp) :
+      head_below[k] = (catch_active && !head_tail[k]) ?
+          stamp_after(window_cutoff_q, fifo_head_i[k].prim.stamp) :
           stamp_after(head_cutoff_i, fifo_head_i[k].prim.stamp);
-      head_old[k] = fifo_head_valid_i[k] && head_cutoff_valid && head_below[k];
+      head_old[k] = fifo_head_valid_i[k] && head_cutoff_valid[k] && head_below[k];
     end
   end
 
