@@ -297,7 +297,7 @@ check the order of its times then.
 
 The discard cutoff of a source is the merge frontier minus its half-width, where the half-width is the
 larger of the source's HALF_WIDTH in force and the one in its shadow set. For a source other than the
-reference source, it is its HALF_WIDTH in force alone from the second cycle after the source is declared
+reference source, it is its HALF_WIDTH in force alone from the third cycle after the source is declared
 late to the second cycle after it is no longer late. Every entry of a source is discarded once it is
 older than the cutoff, and no reference still to be started can need it then, except that a reference
 decided under a wider HALF_WIDTH after a switch can lack entries that a late source lost while late. A

@@ -214,17 +214,18 @@ watermark had passed ``T + hw``.
 
 The cutoff half-width is registered per source (``cut_width_q``) from the late flag and the copies
 of the cycle before, and the cutoff is loaded again in the cycle in which the register of any source
-changes (``cut_change_q``). A source declared late is therefore cut at ``hw_s`` from the second
-cycle after the declaration, and at ``hwmax_s`` again from the second cycle after its late state
-ends. The next cutoff is formed as three differences from registers (the queue head, the held
-reference and the frontier, each less the cutoff half-width), and the take and the next reference
-valid flag select among them last, so the late flag stays off the window compares. The merge checker
-asserts the cutoff outside the cycles of a settings change, with its half-width taken from the late
-flag two cycles before. The window checker asserts that a late source other than the reference
-source, from the second cycle of its late state on, drops every entry older than ``T - hw`` and
-loads no head below it, in every cycle with a valid cutoff, a held reference and no catch-up. The
-task ``merge_cut_late`` checks the cutoff of both kinds of source at the whole merge for 12 cycles
-from reset, with free late flags and settings.
+changes (``cut_change_q``). The late flag rises in the cycle after the declaration, so a source
+declared late is cut at ``hw_s`` from the third cycle after the declaration, and at ``hwmax_s``
+again from the second cycle after its late state ends. The next cutoff is formed as three
+differences from registers (the queue head, the held reference and the frontier, each less the
+cutoff half-width), and the take and the next reference valid flag select among them last, so the
+late flag stays off the window compares. The merge checker asserts the cutoff outside the cycles of
+a settings change, with its half-width taken from the late flag two cycles before. The window
+checker asserts that a late source other than the reference source, from the second cycle of its
+late state on, drops every entry older than ``T - hw`` and loads no head below it, in every cycle
+with a valid cutoff, a held reference and no catch-up. The task ``merge_cut_late`` checks the cutoff
+of both kinds of source at the whole merge for 12 cycles from reset, with free late flags and
+settings.
 
 A reference-source head with a time below the frontier is never loaded. This happens when a late
 reference source commits primitives older than the horizon, and other sources may already have
@@ -252,8 +253,8 @@ that period (see the interface). Each window keeps this count with the following
 - An entry of the period is not evicted while the source is late, because its count is decided only
   at the end of the period. The source is cut at ``T - hw`` meanwhile, so a full window holds only
   entries from the window of the next reference on. It either lies in range or reaches beyond
-  ``T + hw``, and in both cases decides the source without an eviction. The hold can therefore delay
-  a start at most in the two cycles after the declaration, before the narrower cutoff applies.
+  ``T + hw``, and in both cases decides the source without an eviction. The hold therefore lasts at
+  most until the third cycle after the declaration, when the narrower cutoff applies.
 - From the cycle after the rejoin on, the window drops and discards against the highest cutoff of
   the period in place of its own cutoff, and counts every period entry it removes, until a cycle
   with that cutoff applied shows a head at or above it, or no committed head, or every entry of the
