@@ -482,7 +482,9 @@ and its own frame covers every source, it is admitted 15 cycles after that frame
 The start comes later while the windows still take in the entries the reference needs. A window loads
 at most two entries of its FIFO per cycle, the FIFO gives the merge an entry no earlier than three
 cycles after its commit and pauses for its own SRAM writes, a full window evicts one entry per cycle,
-and the reference source skips one reference below the frontier per cycle. These depend on the count
+and the reference source skips one reference below the frontier per cycle. A window that holds eight
+entries in range waits, once its source's watermark has passed T + hw, for the entry after them to show
+at its FIFO head, since that entry decides whether the window is truncated. These depend on the count
 and times of the entries and on the cycles of the SRAM writes, which a model at the ports does not
 follow. The checkers require the start to come at most 32 cycles after its earliest cycle, not counting
 stall cycles, and the verification notes give the largest lateness measured in the tests. The bound

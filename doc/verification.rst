@@ -125,10 +125,9 @@ Tests
      - ``chain_load``, ``chain_watermark``, ``local_reset``, ``local_queue_full``, ``local_late``
 
 ``dv/tests.list`` gives the seed of every run, and ``dv/known_issues.list`` names the tests that fail
-for a listed reason. Two top tests check interface rules that the present RTL breaks and are listed
+for a listed reason. One top test checks an interface rule that the present RTL breaks and is listed
 there, ``late_discard_run_start_burst`` (the discard counts of a late period ended by a run start reach the
-bank) and ``late_rejoin_wider_commit`` (an entry committed after a rejoin reaches a reference decided under
-a wider HALF_WIDTH). ``dv/tests_long.list`` holds the runs too long for the check (``make long``), each
+bank). ``dv/tests_long.list`` holds the runs too long for the check (``make long``), each
 with a shorter run of the same check in ``dv/tests.list``. The top bench's ``random_rate`` counts the
 random stream over 100,000 cycles in the check and ``random_rate_long`` over 400,000 in ``make long``,
 each against five standard deviations of its own length. The README gives the measured figures.
@@ -571,9 +570,7 @@ still being counted, it sends t between H2 - 768 and C and one primitive above C
 then puts HALF_WIDTH 768 in force, and a reference T just above H2 follows, whose window holds both.
 Since t was committed after the rejoin and lies above the cutoff of HALF_WIDTH 768, the record of T must
 carry both primitives, and the counter must equal the backlog. At seeds 1 and 4 (the shadow write while
-late and before the silence) the counter equals the model (628 and 631), but the record of T carries only
-the primitive above C. The test fails on the present RTL and is listed as a known issue. With a backlog
-of 30, counted before the rejoin, both seeds pass every check of the run.
+late and before the silence) the counter reads 628 and 631, as the model.
 
 ``late_rejoin_boundary`` reads the heartbeat watermark W of a source's last frame from its link, so
 that its late condition first holds in the cycle in which ``now`` equals W plus LATE_TIMEOUT plus one

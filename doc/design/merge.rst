@@ -260,14 +260,19 @@ that period (see the interface). Each window keeps this count with the following
   with that cutoff applied shows a head at or above it, or no committed head, or every entry of the
   period has left. In the rejoin cycle the window takes the number of entries in front of the end of
   the period (the commit pointer of the cycle before minus the front sequence number) and counts
-  removals off it as well, so an entry committed after the rejoin is removed without a count even
-  when it lies below the cutoff. With fixed half-widths the catch-up cutoff lies at or below
-  ``T - hw`` of every later reference, so it removes nothing that such a reference needs. It can lie
-  above the merge's cutoff at ``hwmax`` after the rejoin, by at most ``hwmax - hw``. A half-width
-  raised after the rejoin lowers the merge's cutoff but not the catch-up cutoff, because the count
-  keeps the cutoff C of the period. The window checker therefore bounds the catch-up cutoff by the
-  highest cutoff since the declaration. The catch-up ends after the entries below it have left,
-  which takes a cycle or two unless a backlog of old entries waits in the FIFO.
+  removals off it as well, so an entry committed after the rejoin is removed without a count. The
+  catch-up cutoff can lie above the merge's cutoff at ``hwmax`` after the rejoin, by at most
+  ``hwmax - hw``, and a half-width raised after the rejoin lowers the merge's cutoff but not the
+  catch-up cutoff, because the count keeps the cutoff C of the period. The window checker therefore
+  bounds the catch-up cutoff by the highest cutoff since the declaration. Entries behind the end of
+  the period (window positions and heads at or past that count) drop against the lower of C and the
+  merge's cutoff, so that an entry committed after the rejoin stays for the references decided
+  under the wider half-width. Entries are in time order, so the drops remain a run from the front
+  and the counts stay in sequence order. The select of each position and head is made from
+  registers, and a head keeps one select after its two compares, as before. While a later period is
+  declared, rejoins or waits, every entry keeps C, since the entries behind the first period's end
+  are then the later period's. The catch-up ends after the entries below it have left, which takes
+  a cycle or two unless a backlog of old entries waits in the FIFO.
 - The reference source counts each skipped reference instead, and its loaded entries, which are
   references, are never counted. A skip goes straight to the count output without the registered
   bounds and the backlog, so that 0x28 and 0x1840 take it in the same cycle and a spill end or a run

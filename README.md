@@ -256,15 +256,6 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   detailed router took about five hours a row with five flows at a time.
   The macro units pass since repair keeps a 0.4 ns hold reserve at the SRAM clock pins through the
   clock tree and global route steps (`syn/pnr_hold.tcl`).
-- A late source is cut at its HALF_WIDTH in force, and after its rejoin the window drops against the
-  period's cutoff C until the period's entries below C have left. An entry committed after the rejoin
-  that lies between the merge's cutoff and C (at most hwmax - hw apart) then leaves without a count,
-  and a reference decided under a wider HALF_WIDTH after a switch can lack it, as it can lack the
-  entries the source lost while late. The interface allows only the second. `top
-  late_rejoin_wider_commit` (seeds 1 and 4, failing) commits such an entry about 50 cycles after the
-  rejoin while 500 to 650 primitives of the period are still being counted, and the record of the
-  reference decided under HALF_WIDTH 768 lacks it, with the discard counter equal to the model. With a
-  backlog counted before the rejoin the same run passes.
 - A run start clears the discard counts that are still on their way from a merge window to the
   counters. A late period ended by a run start therefore loses the discards of the cycle before the
   run-start pulse and the backlog above three counts a cycle (`top late_discard_run_start_burst`,
