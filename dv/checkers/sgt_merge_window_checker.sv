@@ -136,6 +136,54 @@ module sgt_merge_window_checker
   a_late_cut_heads :
   assert property (late_cut && load != 2'd0 |-> !time_after(next_low_i, load_entry[0].prim.stamp));
 
+  // CATCH-UP TAIL
+  // An entry committed after the rejoin is not the period's. While no later period is declared,
+  // rejoins or waits, the catch-up removes such an entry only below the merge's cutoff, so that
+  // the references decided under a later raise of the half-width still find it.
+  fifo_seq_t commit_seq_prior_q;
+  fifo_seq_t period_end_q;
+  logic      tail_rule;
+  logic      tail_removal_early;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_seq_prior_q <= '0;
+      period_end_q <= '0;
+    end else begin
+      commit_seq_prior_q <= fifo_commit_seq_i;
+      if (rejoin_i) begin
+        period_end_q <= commit_seq_prior_q;
+      end
+    end
+  end
+
+  function automatic logic behind_end(fifo_seq_t seq, fifo_seq_t period_end);
+    fifo_seq_t distance;
+    distance = seq - period_end;
+    return !distance[FIFO_SEQ_W-1];
+  endfunction
+
+  assign tail_rule = !reference_i && !clear_i && catch_active && !late_i && !rejoin_i && !wait_q;
+
+  always_comb begin
+    tail_removal_early = 1'b0;
+    for (int i = 0; i < WINDOW_DEPTH; i++) begin
+      if ((i < int'(drop_count)) && behind_end(entry_q[i].seq, period_end_q) &&
+          !time_after(cutoff_q, entry_q[i].stamp)) begin
+        tail_removal_early = 1'b1;
+      end
+    end
+    for (int k = 0; k < 2; k++) begin
+      if ((k < int'(discard)) && behind_end(fifo_head_i[k].seq, period_end_q) &&
+          !time_after(cutoff_q, fifo_head_i[k].prim.stamp)) begin
+        tail_removal_early = 1'b1;
+      end
+    end
+  end
+
+  a_catch_tail_kept :
+  assert property (tail_rule |-> !tail_removal_early);
+
   // COUNT SOURCES
   // The reference source counts its skipped references in the cycle of the skip, another source
   // only what its late period and the catch-up after its rejoin remove. The rejoin cycle is the
