@@ -153,6 +153,7 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Discard counter of late periods: both sides of the cutoff, ended by run start and by disable, a second rejoin during a catch-up, a HALF_WIDTH raise during a catch-up, a third declaration during a catch-up, a read while a period waits, entries committed after the rejoin below the cutoff | equal to the model | equal in all eight | `make test` (`top late_discard_both_sides`, `top late_discard_run_start`, `top late_discard_disable`, `top late_discard_second_rejoin`, `top late_discard_raise`, `top late_discard_third_declaration`, `top late_discard_waiting`, `top late_discard_after_rejoin`) |
 | Rejoin of a source whose arrival lag exceeds that of the others, after 900 silent cycles | rejoins with its first good frames, later references see its primitives | rejoined in the specified cycle, every record, strobe and counter as the model | `make test` (`top late_rejoin_lag`) |
 | Late source catching up at the link's rate with its watermark past the next reference while the frontier lags, with a wider HALF_WIDTH in its shadow set, and a random mix of such sources and eights in covering frames | no start held by the late source, its held-back primitives below the cutoff counted | every start within the checkers' bound, every record, strobe and counter as the model | `make test` (`top late_catch_up_shadow`, `top late_discard_raise_while_late`, `top late_lag_mix` seeds 1 to 8) |
+| Entry committed after a rejoin between the cutoff of a wider shadow HALF_WIDTH and the period's cutoff, while 500 to 650 primitives of the period are still counted, then a COMMIT that puts the wider HALF_WIDTH in force | the entry in the record of the next reference, not counted | in the record at both seeds, the discard counter as the model (628 and 631) | `make test` (`top late_rejoin_wider_commit` seeds 1 and 4) |
 | Random silences on four to eight sources with their own lags, offsets, half-widths and LATE_TIMEOUT values, in groups of one to three other sources or of the reference source alone, shorter and longer than the timeout, with the held-back primitives sent or lost, over 100,000 cycles | late flags, rejoins, discard and skip counts, every record, strobe and counter as the model | as the model in seeds 1 to 4, with 154 late periods, 4,172 late-period primitives counted, 367 primitives committed after a rejoin below the cutoff, 56 skipped references and 308 SOURCE_STATUS reads | `make test` (`top late_random_silences`) |
 | Periodic, random and calibration specials against a choke or error input toggling every 3 to 22 cycles | none placed in a slot whose release checks see choke or error | none, every strobe, lane frame and counter as the model | `make test` (`top special_choke_same_cycle`) |
 | Truncated bit with exactly eight primitives of a source in the window, when its next frame commits while the reference waits | clear where every possible start lies at or after the covering frame's earliest start | clear in every such record, every record field as the model | `make test` (`top truncated_eight_commit`, and `top truncated_eight_beyond` with the eight in the covering frame next to primitives beyond the window) |
