@@ -267,7 +267,8 @@ that period (see the interface). Each window keeps this count with the following
   bounds the catch-up cutoff by the highest cutoff since the declaration. Entries behind the end of
   the period (window positions and heads at or past that count) drop against the lower of C and the
   merge's cutoff, so that an entry committed after the rejoin stays for the references decided
-  under the wider half-width. Entries are in time order, so the drops remain a run from the front
+  under the wider half-width, and the window checker asserts that such an entry leaves only below
+  the merge's cutoff. Entries are in time order, so the drops remain a run from the front
   and the counts stay in sequence order. The select of each position and head is made from
   registers, and a head keeps one select after its two compares, as before. While a later period is
   declared, rejoins or waits, every entry keeps C, since the entries behind the first period's end
