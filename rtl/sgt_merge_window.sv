@@ -143,6 +143,8 @@ module sgt_merge_window
   sgt_time_t                      window_cutoff_q;  // catch-up cutoff or window cutoff
   logic                           window_cutoff_valid;
   logic        [             1:0] head_below;
+  logic        [             1:0] head_below_catch;
+  logic        [             1:0] head_below_merge;
   logic        [             1:0] head_cutoff_valid;
   logic                           tail_own_cutoff;
   logic        [WINDOW_DEPTH-1:0] entry_tail;
@@ -184,12 +186,12 @@ module sgt_merge_window
   assign window_cutoff_valid = catch_active ? !cutoff_hold_i : cutoff_valid_i;
 
   // CATCH-UP TAIL
-  // Entries behind the period's end are not the period's. While the merge's cutoff lies below C,
-  // they drop against the merge's cutoff, so that the references decided under a later raise still
-  // find them. Entries are in time order, so the drops stay a run from the front. A period that is
-  // declared or rejoins during the catch-up keeps C for its own entries until its catch-up starts.
-  assign tail_own_cutoff = catch_active && !late_i && !rejoin_i && !wait_q &&
-      stamp_after(window_cutoff_q, cutoff_q);
+  // Entries behind the period's end are not the period's. They drop only below both C and the
+  // merge's cutoff, so that the references decided under a later raise still find them. Entries
+  // are in time order, so the drops stay a run from the front. A period that is declared or
+  // rejoins during the catch-up keeps C for its own entries until its catch-up starts. The tail
+  // selects come from registers and leave the cutoff compares to the heads and entries alone.
+  assign tail_own_cutoff = catch_active && !late_i && !rejoin_i && !wait_q;
   assign tail_cutoff_valid = !cutoff_hold_i && cutoff_valid_i;
 
   always_comb begin
@@ -198,8 +200,8 @@ module sgt_merge_window
     end
     for (int k = 0; k < 2; k++) begin
       head_tail[k] = tail_own_cutoff && (fifo_seq_t'(count_q) + fifo_seq_t'(k) >= catch_left_q);
-      head_cutoff_valid[k] = head_tail[k] ? (!cutoff_hold_i && head_cutoff_valid_i) :
-          catch_active ? !cutoff_hold_i : head_cutoff_valid_i;
+      head_cutoff_valid[k] = catch_active ?
+          (!cutoff_hold_i && (!head_tail[k] || head_cutoff_valid_i)) : head_cutoff_valid_i;
     end
   end
 
@@ -225,9 +227,9 @@ module sgt_merge_window
   always_comb begin
     stale_count = '0;
     for (int i = 0; i < WINDOW_DEPTH; i++) begin
-      entry_stale[i] = entry_q[i].valid && (entry_tail[i] ?
-          (tail_cutoff_valid && stamp_after(cutoff_q, entry_q[i].stamp)) :
-          (window_cutoff_valid && stamp_after(window_cutoff_q, entry_q[i].stamp)));
+      entry_stale[i] = entry_q[i].valid && window_cutoff_valid &&
+          stamp_after(window_cutoff_q, entry_q[i].stamp) &&
+          (!entry_tail[i] || (tail_cutoff_valid && stamp_after(cutoff_q, entry_q[i].stamp)));
       stale_count = stale_count + depth_t'(entry_stale[i]);
     end
   end
@@ -242,12 +244,13 @@ module sgt_merge_window
 
   // HEAD COMPARES
   // The heads are compared with both cutoffs and the catch-up select picks a result, which keeps
-  // the select off the input cutoff.
+  // the select off the input cutoff. A head behind the period's end must lie below both.
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      head_below[k] = (catch_active && !head_tail[k]) ?
-          stamp_after(window_cutoff_q, fifo_head_i[k].prim.stamp) :
-          stamp_after(head_cutoff_i, fifo_head_i[k].prim.stamp);
+      head_below_catch[k] = stamp_after(window_cutoff_q, fifo_head_i[k].prim.stamp);
+      head_below_merge[k] = stamp_after(head_cutoff_i, fifo_head_i[k].prim.stamp);
+      head_below[k] = head_below_merge[k] ? (!catch_active || head_below_catch[k]) :
+          (catch_active && !head_tail[k] && head_below_catch[k]);
       head_old[k] = fifo_head_valid_i[k] && head_cutoff_valid[k] && head_below[k];
     end
   end
