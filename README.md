@@ -137,7 +137,7 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | The same at L = 9,600, and with arrival skews to 50 us | every strobe | every strobe, no late outcome | `make test` (`top latency_9600`, `top latency_9600_arrival`) |
 | Smallest L with no late outcome at zero arrival skew | <= 192 cycles | 74 cycles | `make test` (`top min_latency`) |
 | Bursts of 64 on top of the load, L = 9,600 | no overflow, no late outcome | 0 overflow, 0 late | `make test` (`top bursts_9600`) |
-| Bursts of 64 at the link's rate, L = 192 | no overflow, no late outcome | 0 overflow, 0 late | `make test` (`top bursts_link_rate`) |
+| Bursts of 64 at the link's rate, L = 192 | no overflow, no late outcome | 0 overflow, 0 late at seed 1; 8 late of 14,549 references at seed 4, where 10 of 66 bursts overlap on one link | `make test` (`top bursts_link_rate`, seed 4 a known issue) |
 | Bursts of 64 one per cycle, no two in flight on one link, L = 192 | no overflow, no late outcome | 0 overflow, 0 late | `make test` (`top bursts_apart`) |
 | Bursts of 64 one per cycle, L = 192, 3 of 59 bursts overlapping on one link | no overflow, no late outcome | 0 overflow, 88 late of 14,577 references | `make test` (`top bursts` with every other check, `top bursts_late` known issue) |
 | Bursts of 64 at one time stamp, L = 192 | no overflow, no late outcome | 0 overflow, 208 late of 14,396 references | `make test` (`top bursts_equal_late` known issue, `top bursts_equal` with every other check) |
@@ -183,9 +183,12 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 
 - The burst target is missed at L = 192 for two burst shapes after a second design attempt. A burst
   at the link's own rate, and a burst of one primitive per cycle while no second burst is in flight on
-  the same link, pass with no late outcome (`top bursts_link_rate`, `top bursts_apart`). With two
+  the same link, pass with no late outcome (`top bursts_link_rate` seed 1, `top bursts_apart`). With two
   bursts in flight on one link the 128 primitives need at least 296 cycles of link time, beyond what
-  L = 192 allows, and 88 of 14,577 references die late (`top bursts`). With 64 primitives at one time
+  L = 192 allows, and 88 of 14,577 references die late (`top bursts`). Bursts at the link's rate
+  overlap as well, and at seed 4 of `top bursts_link_rate`, with 10 of 66 bursts started before the
+  previous one of their source had left, 8 of 14,549 references die late, where the model covers 2
+  candidates only within 8 cycles of their slot. Every other check of that run passes. With 64 primitives at one time
   stamp the watermark passes them about 166 cycles after their time (153 with the link at its
   floor) and the merge then starts one reference per cycle, so the last is admitted about 236
   cycles after its time and 208 of 14,396 references die late (`top bursts_equal`). No overflow
@@ -341,9 +344,10 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   chip time and no register preloads a counter.
 - Specials may go out once RUN and TRIGGER_ENABLE are set, before the first run start, as the
   specification allows.
-- At two more seeds of `top bursts_equal` the bench, not the design, is at fault (known issues).
-  At seed 2 the merge start checker's bound of 32 cycles after the earliest start, which the
-  interface does not derive for all traffic, is exceeded by one cycle with no stall cycle between.
+- At three more seeds of `top bursts_equal` the bench, not the design, is at fault or cannot decide
+  (known issues). At seeds 2 and 4 the merge start checker's bound of 32 cycles after the earliest
+  start, which the interface does not derive for all traffic, is exceeded by one cycle, with no stall
+  cycle between at seed 2.
   At seed 6 a match on a prescaled condition depends on which eight of a truncated window the
   design used, which no record shows, so the bench cannot decide the prescaler and fails the run.
 - A design review read every RTL unit against the interface. Its faults are repaired or listed
