@@ -181,6 +181,12 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 
 ## Known issues
 
+- A late source counts discards after its rejoin at seed 5 of `top late_discard_after_rejoin`. Source 2
+  rejoins with its backlog frame whose trailer is on the link in cycle 7,075, and the model counts the
+  126 primitives of the nine frames of that period. The counter takes 14 counts between cycles 7,096
+  and 7,144, while the next frame (trailer in cycle 7,107) commits, and ends the period 13 above the
+  model, at 195 against 182. The interface counts no primitive of a frame that commits after the
+  rejoin.
 - The burst target is missed at L = 192 for two burst shapes after a second design attempt. A burst
   at the link's own rate, and a burst of one primitive per cycle while no second burst is in flight on
   the same link, pass with no late outcome (`top bursts_link_rate` seed 1, `top bursts_apart`). With two
