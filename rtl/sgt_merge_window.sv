@@ -188,10 +188,11 @@ module sgt_merge_window
   // CATCH-UP TAIL
   // Entries behind the period's end are not the period's. They drop only below both C and the
   // merge's cutoff, so that the references decided under a later raise still find them. Entries
-  // are in time order, so the drops stay a run from the front. A period that is declared or
-  // rejoins during the catch-up keeps C for its own entries until its catch-up starts. The tail
-  // selects come from registers and leave the cutoff compares to the heads and entries alone.
-  assign tail_own_cutoff = catch_active && !late_i && !rejoin_i && !wait_q;
+  // are in time order, so the drops stay a run from the front. A later period declared during the
+  // catch-up keeps C for its own entries from the cycle after its declaration until its catch-up
+  // starts. In its declaration cycle the tail only drops less, and the tail selects come from
+  // registers alone, so that the late flags stay off the drop and readiness paths.
+  assign tail_own_cutoff = catch_active && !late_prior_q && !wait_q;
   assign tail_cutoff_valid = !cutoff_hold_i && cutoff_valid_i;
 
   always_comb begin

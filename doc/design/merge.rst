@@ -270,10 +270,10 @@ that period (see the interface). Each window keeps this count with the following
   under the wider half-width, and the window checker asserts that such an entry leaves only below
   the merge's cutoff. Entries are in time order, so the drops remain a run from the front
   and the counts stay in sequence order. The select of each position and head is made from
-  registers and the late flags, with no cutoff compare, and a head keeps one select after its two
-  compares, with one gate on its data inputs. While a later period is
-  declared, rejoins or waits, every entry keeps C, since the entries behind the first period's end
-  are then the later period's. The catch-up ends after the entries below it have left, which takes
+  registers alone, with no cutoff compare and no late flag of the cycle, and a head keeps one select
+  after its two compares, with one gate on its data inputs. From the cycle after a later period is
+  declared, while it is late and while it waits, every entry keeps C, since the entries behind the
+  first period's end are then the later period's. The catch-up ends after the entries below it have left, which takes
   a cycle or two unless a backlog of old entries waits in the FIFO.
 - The reference source counts each skipped reference instead, and its loaded entries, which are
   references, are never counted. A skip goes straight to the count output without the registered

@@ -137,11 +137,12 @@ module sgt_merge_window_checker
   assert property (late_cut && load != 2'd0 |-> !time_after(next_low_i, load_entry[0].prim.stamp));
 
   // CATCH-UP TAIL
-  // An entry committed after the rejoin is not the period's. While no later period is declared,
-  // rejoins or waits, the catch-up removes such an entry only below the merge's cutoff, so that
-  // the references decided under a later raise of the half-width still find it.
+  // An entry committed after the rejoin is not the period's. Unless a later period was late in the
+  // cycle before or waits, the catch-up removes such an entry only below the merge's cutoff, so
+  // that the references decided under a later raise of the half-width still find it.
   fifo_seq_t commit_seq_prior_q;
   fifo_seq_t period_end_q;
+  logic      late_seen_prior_q;
   logic      tail_rule;
   logic      tail_removal_early;
 
@@ -149,8 +150,10 @@ module sgt_merge_window_checker
     if (!rst_ni) begin
       commit_seq_prior_q <= '0;
       period_end_q <= '0;
+      late_seen_prior_q <= 1'b0;
     end else begin
       commit_seq_prior_q <= fifo_commit_seq_i;
+      late_seen_prior_q <= late_i && !clear_i;
       if (rejoin_i) begin
         period_end_q <= commit_seq_prior_q;
       end
@@ -163,7 +166,7 @@ module sgt_merge_window_checker
     return !distance[FIFO_SEQ_W-1];
   endfunction
 
-  assign tail_rule = !reference_i && !clear_i && catch_active && !late_i && !rejoin_i && !wait_q;
+  assign tail_rule = !reference_i && !clear_i && catch_active && !late_seen_prior_q && !wait_q;
 
   always_comb begin
     tail_removal_early = 1'b0;
