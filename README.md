@@ -81,13 +81,13 @@ and the reset check from X pass (`make gate_top`), on the present RTL. Still ope
   corner on the RTL of 5db6d5a, without setup repair, and not run since), its setup repair has not
   ended, and the Central placement did not end and was stopped in placement repair.
 - A late period ended by a run start loses the discard counts still on their way to the counters
-  (`top late_discard_run_start_burst`, known issues).
+  (`top late_discard_run_start_burst`), and a late period counts 13 primitives of a frame committed
+  after its rejoin (`top late_discard_after_rejoin` seed 5, known issues).
 - The design review of every unit found timing risks and review items that are not yet acted on
   (known issues).
 
 The known issues below include missed targets, open verification work and these faults. Apart
-from the discard counts of `top late_discard_run_start_burst`, none of them is a known data
-corruption.
+from the discard counts of these two tests, none of them is a known data corruption.
 
 ## Running the checks
 
