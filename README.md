@@ -167,9 +167,9 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Test-plan cover points, every cover property of the checkers | all hit | 62 of 62 | `make coverage` |
 | Central build size after synthesis, before the area work and now (fourteenth synthesis, of the present RTL) | | 2,242,438 cells, 32.18 mm2 before; 1,364,463 cells (155,940 buffers), 24.71 mm2 now (1,329,779 before the catch-up's own cutoff for the entries behind a late period's end), 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
 | Central build timed as mapped before placement, ideal clock, no wire load, fourteenth synthesis | slow and fast setup at least 0; hold printed | setup +2.741 ns slow (on the SRAM read paths; +2.836 ns on the worst logic path, from the merge's recompute flag into the reference queue), +7.074 fast; hold -0.927 slow (3,084 endpoints) and -0.472 fast (68,582) before the clock tree | `make synth` |
-| Local build timed the same way, tenth synthesis, present RTL | slow and fast setup at least 0; hold printed | setup +2.843 ns slow (from a window's cutoff register into the reference queue), +7.127 fast; hold -0.927 slow (1,168 endpoints) and -0.472 fast (33,440) before the clock tree | `make synth SYNTH_BUILD=local` |
+| Local build timed the same way, eleventh synthesis, present RTL | slow and fast setup at least 0; hold printed | setup +3.043 ns slow (from a window's cutoff register into the reference queue), +7.207 fast; hold -0.927 slow (1,168 endpoints) and -0.472 fast (33,461) before the clock tree | `make synth SYNTH_BUILD=local` |
 | Unit sizes, mapped alone, before and after the area work (cells with ABC's buffers) | | `sgt_coinc` at 16 sources 203,583 (one source 17,151 before, 7,096 after), `sgt_horizon` 114,431 before, 44,170 after, `sgt_merge_window` 22,236 before, 20,993 after, 15,016 with the registered entry cutoff, `sgt_skew_fifo` 16,909, `sgt_stats` 560,772 before, 438,316 after (before the bank increment), `sgt_stats_counter` 479 before, 546 after (767 with the flush port), `sgt_stats_conditions` 37,845 before, 44,054 after with four conditions, 20,475 as a group of two (20,149 before the flush step of open counts, 19,590 before the flush port), `sgt_stats` with eight groups of two 516,872 (before the flush port) | `make unit_sta UNIT=<module>` |
-| Local build size after synthesis, tenth synthesis | | 608,563 cells (66,029 buffers), 10.20 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
+| Local build size after synthesis, eleventh synthesis | | 623,507 cells (66,524 buffers), 10.34 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
 | Local build placed by the flow (floorplan, macros and power grid, global placement, placement repair, detailed placement), timed with placement parasitics and an ideal clock, RTL of 5db6d5a | slow and fast setup at least 0; hold printed | setup -11.455 ns slow (37,804 endpoints) and +1.288 ns fast, known issue; hold -0.843 slow and -0.439 fast before the clock tree; 616,636 cells | `make place_top SYNTH_BUILD=local` |
 | Central build placed and timed the same way | slow and fast setup at least 0; hold printed | not ended: floorplan, macro placement and global placement passed, placement repair still running after 66 minutes at 8.3 GB when stopped (known issue) | `make place_top` |
 | Worst setup slack of each changed unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | `sgt_merge_window` +3.461, `sgt_merge` +3.362 (two sources, 89,718 cells) and +3.584 (one source, 32,254 cells), and `sgt_special` +2.43 (from `cfg_spill_period_i`), after the readiness, discard count and special repairs of the RTL of 5db6d5a; earlier: `sgt_merge` +1.239 (16 sources, before the registered entry cutoff and boundary compares), +3.289 (two sources) and +3.299 (one source), `sgt_merge_window` +3.393, `sgt_stats` +2.612 (eight condition groups, before the flush port) and +3.930 (two sources without condition and special groups), `sgt_stats_conditions` +4.493 (two conditions, from the open count port; +4.980 before the flush step of open counts), `sgt_record_assembler` +4.836 (eight sources, from `run_start_i`; +4.919 before the capture port change), `sgt_throttle` +3.877, `sgt_throttle_emu` +3.992 (before the registered release check), `sgt_coinc` +4.841, `sgt_horizon` +4.964, `sgt_link_rx` +5.181 | `make unit_sta UNIT=<module>` |
