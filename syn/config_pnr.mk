@@ -66,3 +66,10 @@ endif
 ifeq ($(PNR_UNIT),sgt_merge)
 export SETUP_SLACK_MARGIN  = 0.5
 endif
+
+# Merge window. Its pop path left no setup slack after global routing in its first layout of this
+# RTL, so repair keeps 0.3 ns of setup slack in reserve. The constraints and the pass criteria are
+# unchanged.
+ifeq ($(PNR_UNIT),sgt_merge_window)
+export SETUP_SLACK_MARGIN  = 0.3
+endif
