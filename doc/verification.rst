@@ -236,9 +236,7 @@ strobe comes at its slot and a record that may count its loss carries cause full
 it as dead with cause full, as the tests that follow the copies do, and leaves both causes open when
 the record after the slot also shows a drop cause that the release may give. Seed 6 of ``top bursts``
 failed at such a candidate before (reference 0x3fd12630b4, admission from cycle 45,936, with the full
-death in the record of the strobe in cycle 45,938), and now passes. Seeds 3 to 6 of ``top
-late_rejoin_lag`` failed in the same way, where the references that the late declaration releases
-fill the capture queue, and pass now.
+death in the record of the strobe in cycle 45,938), and now passes.
 
 We planted three faults in a scratch copy of the bench. Counting one entry fewer in the capture
 queue made ``top bursts_accept_all`` seed 2 fail at cycle 14,511, where the design killed a candidate
