@@ -231,13 +231,6 @@ full, 3,094 emulator and 1,101 late checks open. The other tests therefore take 
 full only when it certainly is and leave the pin stalls out of the latest start, as before. They
 still raise the earliest start by the pins.
 
-A candidate that those tests admit, whose capture queue the bound leaves open, is an exception when no
-strobe comes at its slot and a record that may count its loss carries cause full. The bench then takes
-it as dead with cause full, as the tests that follow the copies do, and leaves both causes open when
-the record after the slot also shows a drop cause that the release may give. Seed 6 of ``top bursts``
-failed at such a candidate before (reference 0x3fd12630b4, admission from cycle 45,936, with the full
-death in the record of the strobe in cycle 45,938), and now passes.
-
 We planted three faults in a scratch copy of the bench. Counting one entry fewer in the capture
 queue made ``top bursts_accept_all`` seed 2 fail at cycle 14,511, where the design killed a candidate
 with cause full that the changed model admitted. Leaving out the pins made seeds 1 and 2 fail at

@@ -1264,17 +1264,6 @@ bool Bench::check_pass(size_t index, bool final, bool expect_no_drops, unsigned 
             full_maybe = true;
             maybe_cause = release;
           }
-        } else if (!follow_copies_ && capture.check(admit_low, admit_high) == sched::CaptureQueue::kEither && !seen &&
-                   !never_reserved && ((lost_causes_between(admit_low, admit_high, run.end_cycle) >> sched::kFull) & 1u)) {
-          // Outside the tests that follow the copies an open capture queue is taken as fitting. Without a strobe
-          // and with cause full in a record that may count the loss, the candidate died full, or either stays
-          // open when the record after the slot also shows a drop cause there.
-          const int release = drop_cause(slot_cycle);
-          full = true;
-          if (release >= 0 && ((lost_causes_after(slot_cycle - 1) >> release) & 1u)) {
-            full_maybe = true;
-            maybe_cause = release;
-          }
         } else if (answer == sched::RecordSpace::kEither && !seen && !never_reserved) {
           // Either full at admission or dropped at release; a drop needs the marks or a full release log
           if (choke_possible(slot_cycle, set) || log_full_possible(state.log_drops, slot_cycle - 1))

@@ -350,12 +350,14 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   chip time and no register preloads a counter.
 - Specials may go out once RUN and TRIGGER_ENABLE are set, before the first run start, as the
   specification allows.
-- At three more seeds of `top bursts_equal` the bench, not the design, is at fault or cannot decide
-  (known issues). At seeds 2 and 4 the merge start checker's bound of 32 cycles after the earliest
-  start, which the interface does not derive for all traffic, is exceeded by one cycle, with no stall
-  cycle between at seed 2.
-  At seed 6 a match on a prescaled condition depends on which eight of a truncated window the
-  design used, which no record shows, so the bench cannot decide the prescaler and fails the run.
+- At three more seeds of `top bursts_equal`, at seed 6 of `top bursts` and at seed 3 of
+  `top late_rejoin_lag` the bench, not the design, is at fault or cannot decide (known issues). At
+  seeds 2 and 4 of `top bursts_equal` the merge start checker's bound of 32 cycles after the
+  earliest start, which the interface does not derive for all traffic, is exceeded by one cycle, with
+  no stall cycle between at seed 2. At seed 6 of `top bursts_equal`, seed 6 of `top bursts` and
+  seed 3 of `top late_rejoin_lag` the bench expects a strobe for a candidate that the capture queue
+  may have refused, because outside the tests that follow the record copies it takes a queue that
+  may be full as one that fits, where the records' lost causes would decide it.
 - A design review read every RTL unit against the interface. Its faults are repaired or listed
   above. These timing risks were found by reading and have not been timed on the present RTL:
   - The register decode of `sgt_ctrl` feeds the apply strobes of about 4,100 setting flops in one
