@@ -183,16 +183,16 @@ sgt_cond              19,374  808.8 x 805.1    yes     0           1.920 / 5.811
 sgt_coinc             16,190  599.5 x 593.5    yes     0           1.334 / 5.531    0.198 / 0.198    178 min  fa874fe1e716
 sgt_skew_fifo         24,221  1319.5 x 1315.4  yes     0           0.817 / 4.541    0.405 / 0.073    140 min  24e171a2dc44
 sgt_stats_sources     25,468  830.9 x 827.8    yes     0           0.662 / 4.027    0.490 / 0.133    111 min  b6abe8274d30
-sgt_sched             25,168  1605.1 x 1602.7  yes     0           0.601 / 4.184    0.631 / 0.131    82 min   f0b80711c9b2
-sgt_stats             29,356  881.8 x 877.0    yes     0           0.357 / 4.349    0.647 / 0.131    111 min  6a5d5b737783
+sgt_sched             25,432  1609.4 x 1606.5  yes     0           0.744 / 4.152    0.480 / 0.113    372 min  d8aac3ae41fa
+sgt_stats             29,490  882.7 x 877.0    yes     0           0.217 / 4.235    0.630 / 0.171    409 min  59815f8cc7b5
 sgt_ctrl              38,430  1120.8 x 1115.1  yes     0           0.675 / 4.749    0.397 / 0.064    84 min   0946723bca56
-sgt_throttle          28,464  969.6 x 963.9    yes     0           0.727 / 5.285    0.469 / 0.156    70 min   a3a4a43f81fa
+sgt_throttle          28,464  969.6 x 963.9    yes     0           0.727 / 5.285    0.469 / 0.156    395 min  cd71727f3cb5
 sgt_merge_window      18,927  687.8 x 684.2    yes     0           0.173 / 3.998    0.462 / 0.149    115 min  e8b16782c7ad
 sgt_stats_specials    35,128  1009.0 x 1005.5  yes     0           0.009 / 3.732    0.659 / 0.165    358 min  0ce1413ad14d
 sgt_record_assembler  21,609  706.1 x 703.1    yes     0           0.463 / 4.815    0.490 / 0.165    169 min  5ae1d66854e3
 sgt_record_log        39,248  1051.7 x 1047.1  yes     0           0.403 / 3.975    0.531 / 0.124    344 min  e7fd50bdd1f1
 sgt_link_tx           37,916  1015.2 x 1013.0  yes     0           0.794 / 5.274    0.621 / 0.176    380 min  6347196ed55c
-sgt_merge_pins        34,744  1066.6 x 1062.2  yes     0           1.448 / 5.445    0.705 / 0.194    49 min   f958ce5eb41a
+sgt_merge_pins        34,744  1066.6 x 1062.2  yes     0           1.448 / 5.445    0.705 / 0.194    383 min  9428342532fa
 sgt_merge             31,511  916.3 x 911.0    yes     0           0.198 / 3.875    0.571 / 0.150    74 min   b4001b9d14a2
 ====================  ======  ===============  ======  ==========  ===============  ===============  =======  ============
 
@@ -295,23 +295,32 @@ passed at the hash of the present tree are ``sgt_dist``, ``sgt_special``, ``sgt_
 ``sgt_link_tx_track``, ``sgt_cond``, ``sgt_ctrl_rt``, ``sgt_record_output``, ``sgt_skew_fifo``,
 ``sgt_record_capture``, ``sgt_record_assembler``, ``sgt_coinc_compare``, ``sgt_stats_sources``,
 ``sgt_horizon``, ``sgt_record_buffer``, ``sgt_coinc``, ``sgt_stats_conditions``, ``sgt_record_log``,
-``sgt_stats_specials`` and ``sgt_link_tx``. They ran with ``NUM_CORES=2 bash syn/pnr.sh --one <unit>``, four
-or five at a time beside other builds and the clean-clone check, with the load at 10 to 25 on 8
-cores, which is why their wall times are long. ``sgt_record_log`` and ``sgt_stats_specials`` give the
-figures of their earlier layouts, and ``sgt_link_tx`` with the frame-close bypass has 0.794 ns of slow
-setup slack (1.641 ns at its earlier hash). The other rows of the present tree give the figures of their
-earlier layouts or close to them, as listed above.
+``sgt_stats_specials``, ``sgt_link_tx``, ``sgt_sched``, ``sgt_merge_pins``, ``sgt_throttle`` and
+``sgt_stats``. They ran with ``NUM_CORES=2 bash syn/pnr.sh --one <unit>``, four to eight at a time
+beside other builds and the clean-clone check, with the load at 10 to 28 on 8 cores, which is why
+their wall times are long.
 
-``sgt_merge`` at the present hash (ff766aa406aa, with the late source's cutoff at its HALF_WIDTH in
-force and the full window's wait) fails at its first run with -0.138 ns of setup slack at the slow
-corner (32,989 cells, every net routed, router DRC 0, hold 0.546 and 0.127 ns, 295 minutes). Nine
-endpoints fail, all on the port path from ``fifo_merge_head_i`` through the head compare and the
-load select into the window's entry registers and catch-up count, the path that had 0.198 ns at
-the earlier hash. Its worst register path has 0.137 ns (0.373 ns before). The new cutoff logic is
-not on these paths. ``sgt_merge_window``, ``sgt_merge_pins``, ``sgt_ctrl``, ``sgt_stats``,
-``sgt_sched`` and ``sgt_throttle`` have passed only at earlier hashes, as the table gives. Their
-layouts at the present hash were started and had not ended when this work stopped (``sgt_ctrl`` in
-its fourth detailed routing iteration after six hours), or were not started.
+The merge window drops the entries behind a late period's end against the lower of the period's
+cutoff C and the merge's cutoff during the catch-up (``merge.rst``), which changed the hashes of
+``sgt_merge`` and ``sgt_merge_window``. Neither has a routed result at the present hash:
+
+- ``sgt_merge`` failed at the hash before it (ff766aa406aa) with -0.138 ns of setup slack at the
+  slow corner (32,989 cells, every net routed, router DRC 0, hold 0.546 and 0.127 ns, 295 minutes),
+  on nine endpoints of the port path from ``fifo_merge_head_i`` through the head compare and the load
+  select into the window's entries. That path met setup after the clock tree and lost 0.14 ns to
+  routing, so the second attempt keeps 0.5 ns of setup slack in reserve in repair. At the present
+  hash it had +0.45 ns after the clock tree and +0.28 ns after global routing, and it was stopped in
+  the first iteration of the detailed router, which had run over an hour beside seven flows.
+- A first version of the change put the tail select, with its cutoff compare and the late flags,
+  on the pop path of ``sgt_merge_window`` (-0.11 ns at ``fifo_pop_o[1]`` after global routing). The
+  select now comes from registers alone. With it the window had +0.01 ns after the clock tree and
+  -0.00 ns after global routing, and with 0.3 ns of setup reserve in repair +0.13 and +0.09 ns. Both
+  runs were stopped in the first iteration of the detailed router.
+- ``sgt_ctrl`` did not end in two attempts at its present hash (96614021386a). The first was in its
+  fourth detailed routing pass after six hours. In the second the global route left -0.00 ns of
+  setup slack, and the detailed router had 50,290 violations after its first iteration, which took
+  2 hours 22 minutes beside seven flows, and it was stopped. Its best figure is that of its earlier
+  hash in the table.
 
 Every setting flop of ``sgt_ctrl_rt`` keeps its value through a gate from its own output back to
 its input. With an ideal clock at the fast corner that loop has a hold slack of -0.024 ns, because
