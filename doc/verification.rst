@@ -1393,8 +1393,8 @@ The registered window cutoffs added invariants to ``merge_props.sv`` (group 4) a
 ``merge_window_props.sv`` and changed the window ports in ``merge_window_compare_props.sv``. The
 times of the merge and window rows above come from runs before that change. On the present RTL
 every merge and window task passed in the clean-clone check of ``make check``, whose formal phase
-took 2,031 s on two cores beside four layout flows. The 739 s of an earlier check beside two layouts
-came from RTL before the late source's cutoff.
+took 1,295 s on an otherwise idle machine. Beside four to eight layout flows eight tasks reached their
+240 s limit.
 
 The whole run of 58 tasks took 736 s on two cores with ``dv/formal/run_formal.sh``, on a machine
 shared with other builds (load average about 10), and every task passed. The slowest were
