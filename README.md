@@ -363,7 +363,9 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   no stall cycle between at seed 2. At seed 6 of `top bursts_equal`, seed 6 of `top bursts` and
   seed 3 of `top late_rejoin_lag` the bench expects a strobe for a candidate that the capture queue
   may have refused, because outside the tests that follow the record copies it takes a queue that
-  may be full as one that fits, where the records' lost causes would decide it.
+  may be full as one that fits, where the records' lost causes would decide it. Seeds 4 to 6 of
+  `top late_rejoin_lag` and seeds 8 and 10 of `top bursts_equal` failed in a search beyond the test
+  list and are not in it; the first three fail in the same way, the last two are not analysed.
 - A design review read every RTL unit against the interface. Its faults are repaired or listed
   above. These timing risks were found by reading and have not been timed on the present RTL:
   - The register decode of `sgt_ctrl` feeds the apply strobes of about 4,100 setting flops in one
