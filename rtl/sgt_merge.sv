@@ -47,6 +47,7 @@ module sgt_merge
     output logic        [ NUM_SOURCES-1:0] merge_coinc_truncated_o,
     // counter events
     output logic        [             1:0] merge_ctrl_discard_o         [NUM_SOURCES],
+    output logic        [ NUM_SOURCES-1:0] merge_ctrl_discard_bank_o,
     output logic                           merge_ctrl_ref_skipped_o,
     // decision switch at the spill boundary
     input  logic                           ctrl_merge_boundary_valid_i,
@@ -143,6 +144,7 @@ module sgt_merge
   fifo_entry_t [1:0] window_load_entry[NUM_SOURCES];
   logic [1:0] window_discard[NUM_SOURCES];
   logic [1:0] window_discard_count[NUM_SOURCES];
+  logic [NUM_SOURCES-1:0] window_discard_bank;
   logic [NUM_SOURCES-1:0] window_ready;
   logic [NUM_SOURCES-1:0] window_late;
   logic [NUM_SOURCES-1:0] window_truncated;
@@ -191,6 +193,7 @@ module sgt_merge
   logic low_water_valid_q;
 
   logic [1:0] discard_q[NUM_SOURCES];
+  logic [NUM_SOURCES-1:0] discard_bank_q;  // the count belongs to the bank of the last run start
   logic skipped_q;
 
   // REFERENCE SOURCE VIEW
@@ -672,6 +675,7 @@ module sgt_merge
         .fifo_pop_o            (merge_fifo_pop_o[s]),
         .discard_o             (window_discard[s]),
         .discard_count_o       (window_discard_count[s]),
+        .discard_bank_o        (window_discard_bank[s]),
         .next_valid_i          (window_next_valid),
         .next_seq_i            (ref_seq_q),
         .next_high_i           (ref_high_q[s]),
@@ -733,16 +737,19 @@ module sgt_merge
       for (int s = 0; s < NUM_SOURCES; s++) begin
         discard_q[s] <= '0;
       end
+      discard_bank_q <= '0;
       skipped_q <= 1'b0;
     end else begin
       for (int s = 0; s < NUM_SOURCES; s++) begin
         discard_q[s] <= window_discard_count[s];
       end
+      discard_bank_q <= window_discard_bank;
       skipped_q <= (ref_discard != 2'd0);
     end
   end
 
   assign merge_ctrl_discard_o = discard_q;
+  assign merge_ctrl_discard_bank_o = discard_bank_q;
   assign merge_ctrl_ref_skipped_o = skipped_q;
 
   // COINCIDENCE OUTPUT

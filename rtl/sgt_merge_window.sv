@@ -22,6 +22,7 @@ module sgt_merge_window
     output logic        [             1:0] fifo_pop_o,
     output logic        [             1:0] discard_o,
     output logic        [             1:0] discard_count_o,
+    output logic                           discard_bank_o,
     // next reference
     input  logic                           next_valid_i,
     input  fifo_seq_t                      next_seq_i,
@@ -129,6 +130,7 @@ module sgt_merge_window
   sgt_time_t                      catch_cutoff_q;
   logic                           wait_q;  // a rejoined period waits for the running catch-up
   pending_t                       pending_q;
+  logic                           flush_q;  // the pending counts belong to the ended run
 
   logic                           late_rise;
   fifo_seq_t                      front_seq;
@@ -529,6 +531,7 @@ module sgt_merge_window
       late_low_q <= '0;
       late_high_q <= '0;
       pending_q <= '0;
+      flush_q <= 1'b0;
     end else if (clear_i) begin
       late_prior_q <= 1'b0;
       commit_prior_q <= '0;
@@ -542,7 +545,8 @@ module sgt_merge_window
       catch_high_q <= '0;
       late_low_q <= '0;
       late_high_q <= '0;
-      pending_q <= '0;
+      pending_q <= pending_t'(total - total_t'(drained));
+      flush_q <= (total != total_t'(drained));
     end else begin
       late_prior_q <= late_i;
       commit_prior_q <= fifo_commit_seq_i;
@@ -558,6 +562,7 @@ module sgt_merge_window
       late_low_q <= late_low;
       late_high_q <= late_high;
       pending_q <= pending_t'(total - total_t'(drained));
+      flush_q <= flush_q && (total != total_t'(drained));
       if (late_rise || wait_done) begin
         wait_q <= 1'b0;
       end else if (wait_start) begin
@@ -588,7 +593,15 @@ module sgt_merge_window
 
   // A skip leaves in its own cycle, as the skip pulse of the merge does, so that 0x28 of the
   // reference source and 0x1840 take every skip in the same cycle.
-  assign discard_count_o = clear_i ? 2'd0 : reference_i ? discard : drained;
+  assign discard_count_o = reference_i ? (clear_i ? 2'd0 : discard) : drained;
+
+  // RUN START
+  // A run start ends the late period and the catch-up, and the counts already made go on draining
+  // from the run-start cycle on, flagged for the bank latched at that run start. A run start sets
+  // every watermark valid and clears the late states, so no source can be declared late until
+  // LATE_TIMEOUT cycles later, long after the drain. The flagged counts are therefore those of the
+  // ended run alone.
+  assign discard_bank_o = clear_i || flush_q;
 
   assign load_o = clear_i ? 2'd0 : load;
   assign load_entry_o = load_entry;

@@ -15,6 +15,7 @@ module sgt_merge_window_checker
     input logic        [1:0] discard,
     input logic        [4:0] counted,
     input logic        [4:0] pending_q,
+    input logic              flush_q,
     input logic              catch_active,
     input logic              catch_q,
     input sgt_time_t         catch_cutoff_q,
@@ -242,6 +243,16 @@ module sgt_merge_window_checker
   a_pending_drains :
   assert property (pending_q >= 5'd3 |-> discard_count_o == 2'd3);
 
+  // RUN START
+  // The counts made before a run start drain from its cycle on, flagged for the bank latched at it.
+  // A run start clears every late state and sets every watermark valid, so no new count can come
+  // while they drain, and the flagged counts are those of the ended run alone.
+  a_flush_pending :
+  assert property (flush_q |-> pending_q != '0);
+
+  a_flush_alone :
+  assert property (flush_q |-> counted == '0);
+
   // CATCH-UP CUTOFF
   // The catch-up cutoff is a cutoff of a late period, so it is never above the highest cutoff of
   // the merge since the declaration that began the count. While the half-widths hold, that is the
@@ -397,6 +408,9 @@ module sgt_merge_window_checker
   cover_late_discard_counted :
   cover property (late_counting_prior_q && counted != '0);
 
+  cover_run_start_drain :
+  cover property (flush_q && discard_count_o != '0);
+
   cover_catch_up_counted :
   cover property (catch_prior_q && counted != '0);
 
@@ -428,6 +442,7 @@ bind sgt_merge_window sgt_merge_window_checker u_merge_window_checker (
     .discard               (discard),
     .counted               (counted),
     .pending_q             (pending_q),
+    .flush_q               (flush_q),
     .catch_active          (catch_active),
     .catch_q               (catch_q),
     .catch_cutoff_q        (catch_cutoff_q),
