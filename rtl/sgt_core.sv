@@ -251,6 +251,8 @@ module sgt_core
   );
 
   // MERGE
+  localparam int unsigned FLUSH_W = 6;  // discard counts handed over at a run start
+
   logic                          merge_coinc_valid;
   sgt_time_t                     merge_coinc_ref_time;
   pin_tag_t                      merge_coinc_tag;
@@ -258,7 +260,7 @@ module sgt_core
   logic       [ NUM_SOURCES-1:0] merge_coinc_late;
   logic       [ NUM_SOURCES-1:0] merge_coinc_truncated;
   logic       [             1:0] merge_ctrl_discard          [NUM_SOURCES];
-  logic       [ NUM_SOURCES-1:0] merge_ctrl_discard_bank;
+  logic       [     FLUSH_W-1:0] merge_ctrl_discard_flush    [NUM_SOURCES];
   logic                          merge_ctrl_ref_skipped;
   logic                          cond_merge_resolve;
   pin_tag_t                      cond_merge_resolve_tag;
@@ -310,7 +312,7 @@ module sgt_core
       .merge_coinc_late_o           (merge_coinc_late),
       .merge_coinc_truncated_o      (merge_coinc_truncated),
       .merge_ctrl_discard_o         (merge_ctrl_discard),
-      .merge_ctrl_discard_bank_o    (merge_ctrl_discard_bank),
+      .merge_ctrl_discard_flush_o   (merge_ctrl_discard_flush),
       .merge_ctrl_ref_skipped_o     (merge_ctrl_ref_skipped),
       .ctrl_merge_boundary_valid_i  (ctrl_merge_boundary_valid),
       .ctrl_merge_boundary_time_i   (ctrl_merge_boundary_time),
@@ -843,7 +845,7 @@ module sgt_core
       .horizon_stats_late_i         (horizon_ctrl_late_declared),
       .horizon_stats_rejoin_i       (horizon_ctrl_rejoined),
       .merge_stats_discard_i        (merge_ctrl_discard),
-      .merge_stats_discard_bank_i   (merge_ctrl_discard_bank),
+      .merge_stats_discard_flush_i  (merge_ctrl_discard_flush),
       .merge_stats_ref_skipped_i    (merge_ctrl_ref_skipped),
       .cond_stats_valid_i           (cond_stats_valid),
       .cond_stats_candidate_i       (cond_sched_valid),

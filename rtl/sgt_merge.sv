@@ -2,7 +2,8 @@
 module sgt_merge
   import sgt_pkg::*;
 #(
-    parameter int unsigned NUM_SOURCES = 16
+    parameter  int unsigned NUM_SOURCES = 16,
+    localparam int unsigned FLUSH_W     = 6
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -47,7 +48,7 @@ module sgt_merge
     output logic        [ NUM_SOURCES-1:0] merge_coinc_truncated_o,
     // counter events
     output logic        [             1:0] merge_ctrl_discard_o         [NUM_SOURCES],
-    output logic        [ NUM_SOURCES-1:0] merge_ctrl_discard_bank_o,
+    output logic        [     FLUSH_W-1:0] merge_ctrl_discard_flush_o   [NUM_SOURCES],
     output logic                           merge_ctrl_ref_skipped_o,
     // decision switch at the spill boundary
     input  logic                           ctrl_merge_boundary_valid_i,
@@ -144,7 +145,7 @@ module sgt_merge
   fifo_entry_t [1:0] window_load_entry[NUM_SOURCES];
   logic [1:0] window_discard[NUM_SOURCES];
   logic [1:0] window_discard_count[NUM_SOURCES];
-  logic [NUM_SOURCES-1:0] window_discard_bank;
+  logic [FLUSH_W-1:0] window_discard_flush[NUM_SOURCES];
   logic [NUM_SOURCES-1:0] window_ready;
   logic [NUM_SOURCES-1:0] window_late;
   logic [NUM_SOURCES-1:0] window_truncated;
@@ -193,7 +194,7 @@ module sgt_merge
   logic low_water_valid_q;
 
   logic [1:0] discard_q[NUM_SOURCES];
-  logic [NUM_SOURCES-1:0] discard_bank_q;  // the count belongs to the bank of the last run start
+  logic [FLUSH_W-1:0] discard_flush_q[NUM_SOURCES];  // counts handed over at a run start
   logic skipped_q;
 
   // REFERENCE SOURCE VIEW
@@ -675,7 +676,7 @@ module sgt_merge
         .fifo_pop_o            (merge_fifo_pop_o[s]),
         .discard_o             (window_discard[s]),
         .discard_count_o       (window_discard_count[s]),
-        .discard_bank_o        (window_discard_bank[s]),
+        .discard_flush_o       (window_discard_flush[s]),
         .next_valid_i          (window_next_valid),
         .next_seq_i            (ref_seq_q),
         .next_high_i           (ref_high_q[s]),
@@ -736,20 +737,20 @@ module sgt_merge
     if (!rst_ni) begin
       for (int s = 0; s < NUM_SOURCES; s++) begin
         discard_q[s] <= '0;
+        discard_flush_q[s] <= '0;
       end
-      discard_bank_q <= '0;
       skipped_q <= 1'b0;
     end else begin
       for (int s = 0; s < NUM_SOURCES; s++) begin
         discard_q[s] <= window_discard_count[s];
+        discard_flush_q[s] <= window_discard_flush[s];
       end
-      discard_bank_q <= window_discard_bank;
       skipped_q <= (ref_discard != 2'd0);
     end
   end
 
   assign merge_ctrl_discard_o = discard_q;
-  assign merge_ctrl_discard_bank_o = discard_bank_q;
+  assign merge_ctrl_discard_flush_o = discard_flush_q;
   assign merge_ctrl_ref_skipped_o = skipped_q;
 
   // COINCIDENCE OUTPUT

@@ -1,7 +1,9 @@
 // One source's merge window with its loads, drops, evictions, discard count and readiness.
 module sgt_merge_window
   import sgt_pkg::*;
-(
+#(
+    localparam int unsigned FLUSH_W = 6  // a full backlog and the removals of one cycle
+) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic                           clear_i,
@@ -22,7 +24,7 @@ module sgt_merge_window
     output logic        [             1:0] fifo_pop_o,
     output logic        [             1:0] discard_o,
     output logic        [             1:0] discard_count_o,
-    output logic                           discard_bank_o,
+    output logic        [     FLUSH_W-1:0] discard_flush_o,
     // next reference
     input  logic                           next_valid_i,
     input  fifo_seq_t                      next_seq_i,
@@ -51,7 +53,7 @@ module sgt_merge_window
   localparam logic [DEPTH_W-1:0] FULL = DEPTH_W'(WINDOW_DEPTH);
   localparam int unsigned REMOVED_W = DEPTH_W + 1;
   localparam int unsigned PENDING_W = 5;
-  localparam int unsigned TOTAL_W = PENDING_W + 1;
+  localparam int unsigned TOTAL_W = FLUSH_W;
 
   typedef logic [DEPTH_W-1:0] depth_t;
   typedef logic [REMOVED_W-1:0] removed_t;
@@ -130,7 +132,6 @@ module sgt_merge_window
   sgt_time_t                      catch_cutoff_q;
   logic                           wait_q;  // a rejoined period waits for the running catch-up
   pending_t                       pending_q;
-  logic                           flush_q;  // the pending counts belong to the ended run
 
   logic                           late_rise;
   fifo_seq_t                      front_seq;
@@ -531,7 +532,6 @@ module sgt_merge_window
       late_low_q <= '0;
       late_high_q <= '0;
       pending_q <= '0;
-      flush_q <= 1'b0;
     end else if (clear_i) begin
       late_prior_q <= 1'b0;
       commit_prior_q <= '0;
@@ -545,8 +545,7 @@ module sgt_merge_window
       catch_high_q <= '0;
       late_low_q <= '0;
       late_high_q <= '0;
-      pending_q <= pending_t'(total - total_t'(drained));
-      flush_q <= (total != total_t'(drained));
+      pending_q <= '0;
     end else begin
       late_prior_q <= late_i;
       commit_prior_q <= fifo_commit_seq_i;
@@ -562,7 +561,6 @@ module sgt_merge_window
       late_low_q <= late_low;
       late_high_q <= late_high;
       pending_q <= pending_t'(total - total_t'(drained));
-      flush_q <= flush_q && (total != total_t'(drained));
       if (late_rise || wait_done) begin
         wait_q <= 1'b0;
       end else if (wait_start) begin
@@ -593,15 +591,11 @@ module sgt_merge_window
 
   // A skip leaves in its own cycle, as the skip pulse of the merge does, so that 0x28 of the
   // reference source and 0x1840 take every skip in the same cycle.
-  assign discard_count_o = reference_i ? (clear_i ? 2'd0 : discard) : drained;
+  assign discard_count_o = clear_i ? 2'd0 : reference_i ? discard : drained;
 
-  // RUN START
-  // A run start ends the late period and the catch-up, and the counts already made go on draining
-  // from the run-start cycle on, flagged for the bank latched at that run start. A run start sets
-  // every watermark valid and clears the late states, so no source can be declared late until
-  // LATE_TIMEOUT cycles later, long after the drain. The flagged counts are therefore those of the
-  // ended run alone.
-  assign discard_bank_o = clear_i || flush_q;
+  // A run start hands over the backlog and the counts of the cycle before in one step, so that the
+  // bank latched at that run start holds them from its latch on.
+  assign discard_flush_o = clear_i ? total : '0;
 
   assign load_o = clear_i ? 2'd0 : load;
   assign load_entry_o = load_entry;

@@ -3,11 +3,12 @@ module sgt_stats
   import sgt_pkg::*;
   import sgt_ctrl_pkg::*;
 #(
-    parameter int unsigned NUM_SOURCES        = 16,
-    parameter logic        LOCAL_BUILD        = 1'b0,
+    parameter  int unsigned NUM_SOURCES        = 16,
+    parameter  logic        LOCAL_BUILD        = 1'b0,
     // A unit layout keeps fewer counter groups. The counters left out read 0.
-    parameter int unsigned COUNTED_CONDITIONS = NUM_CONDITIONS,
-    parameter logic        SPECIAL_COUNTERS   = 1'b1
+    parameter  int unsigned COUNTED_CONDITIONS = NUM_CONDITIONS,
+    parameter  logic        SPECIAL_COUNTERS   = 1'b1,
+    localparam int unsigned FLUSH_W            = 6
 ) (
     input  logic                               clk_i,
     input  logic                               rst_ni,
@@ -28,7 +29,7 @@ module sgt_stats
     input  logic          [   NUM_SOURCES-1:0] horizon_stats_late_i,
     input  logic          [   NUM_SOURCES-1:0] horizon_stats_rejoin_i,
     input  logic          [               1:0] merge_stats_discard_i        [   NUM_SOURCES],
-    input  logic          [   NUM_SOURCES-1:0] merge_stats_discard_bank_i,
+    input  logic          [       FLUSH_W-1:0] merge_stats_discard_flush_i  [   NUM_SOURCES],
     input  logic                               merge_stats_ref_skipped_i,
     // reference events at the condition stage
     input  logic                               cond_stats_valid_i,
@@ -333,21 +334,21 @@ module sgt_stats
     sgt_stats_sources #(
         .GROUP_SOURCES(SOURCE_GROUP)
     ) u_sources (
-        .clk_i                     (clk_i),
-        .rst_ni                    (rst_ni),
-        .latch_link_i              (latch_link),
-        .latch_decided_i           (latch_decided),
-        .rx_stats_error_i          (rx_stats_error_i[g*SOURCE_GROUP+:SOURCE_GROUP]),
-        .rx_stats_commit_i         (rx_stats_commit_i[g*SOURCE_GROUP+:SOURCE_GROUP]),
-        .rx_stats_commit_prims_i   (rx_stats_commit_prims_i[g*SOURCE_GROUP+:SOURCE_GROUP]),
-        .horizon_stats_late_i      (horizon_stats_late_i[g*SOURCE_GROUP+:SOURCE_GROUP]),
-        .horizon_stats_rejoin_i    (horizon_stats_rejoin_i[g*SOURCE_GROUP+:SOURCE_GROUP]),
-        .merge_stats_discard_i     (merge_stats_discard_i[g*SOURCE_GROUP+:SOURCE_GROUP]),
-        .merge_stats_discard_bank_i(merge_stats_discard_bank_i[g*SOURCE_GROUP+:SOURCE_GROUP]),
-        .read_source_i             (source_read_index),
-        .read_counter_i            (source_read_counter),
-        .read_live_o               (source_read_live[g]),
-        .read_bank_o               (source_read_bank[g])
+        .clk_i                  (clk_i),
+        .rst_ni                 (rst_ni),
+        .latch_link_i           (latch_link),
+        .latch_decided_i        (latch_decided),
+        .rx_stats_error_i       (rx_stats_error_i[g*SOURCE_GROUP+:SOURCE_GROUP]),
+        .rx_stats_commit_i      (rx_stats_commit_i[g*SOURCE_GROUP+:SOURCE_GROUP]),
+        .rx_stats_commit_prims_i(rx_stats_commit_prims_i[g*SOURCE_GROUP+:SOURCE_GROUP]),
+        .horizon_stats_late_i   (horizon_stats_late_i[g*SOURCE_GROUP+:SOURCE_GROUP]),
+        .horizon_stats_rejoin_i (horizon_stats_rejoin_i[g*SOURCE_GROUP+:SOURCE_GROUP]),
+        .merge_stats_discard_i  (merge_stats_discard_i[g*SOURCE_GROUP+:SOURCE_GROUP]),
+        .merge_stats_flush_i    (merge_stats_discard_flush_i[g*SOURCE_GROUP+:SOURCE_GROUP]),
+        .read_source_i          (source_read_index),
+        .read_counter_i         (source_read_counter),
+        .read_live_o            (source_read_live[g]),
+        .read_bank_o            (source_read_bank[g])
     );
   end
 

@@ -3,20 +3,21 @@ module sgt_stats_sources
   import sgt_pkg::*;
 #(
     parameter  int unsigned GROUP_SOURCES = 4,
-    localparam int unsigned GROUP_INDEX_W = GROUP_SOURCES > 1 ? $clog2(GROUP_SOURCES) : 1
+    localparam int unsigned GROUP_INDEX_W = GROUP_SOURCES > 1 ? $clog2(GROUP_SOURCES) : 1,
+    localparam int unsigned FLUSH_W       = 6
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  logic                     latch_link_i,
     input  logic                     latch_decided_i,
     // source events
-    input  logic [ NUM_LINK_ERR-1:0] rx_stats_error_i          [GROUP_SOURCES],
+    input  logic [ NUM_LINK_ERR-1:0] rx_stats_error_i       [GROUP_SOURCES],
     input  logic [GROUP_SOURCES-1:0] rx_stats_commit_i,
-    input  logic [              3:0] rx_stats_commit_prims_i   [GROUP_SOURCES],
+    input  logic [              3:0] rx_stats_commit_prims_i[GROUP_SOURCES],
     input  logic [GROUP_SOURCES-1:0] horizon_stats_late_i,
     input  logic [GROUP_SOURCES-1:0] horizon_stats_rejoin_i,
-    input  logic [              1:0] merge_stats_discard_i     [GROUP_SOURCES],
-    input  logic [GROUP_SOURCES-1:0] merge_stats_discard_bank_i,
+    input  logic [              1:0] merge_stats_discard_i  [GROUP_SOURCES],
+    input  logic [      FLUSH_W-1:0] merge_stats_flush_i    [GROUP_SOURCES],
     // read select, counter index below SOURCE_COUNTERS
     input  logic [GROUP_INDEX_W-1:0] read_source_i,
     input  logic [              3:0] read_counter_i,
@@ -35,19 +36,15 @@ module sgt_stats_sources
 
   typedef logic [31:0] counter_t;
   typedef logic [PRIMS_STEP_W-1:0] step_t;
-  typedef logic [DISCARD_STEP_W-1:0] discard_step_t;
 
   counter_t source_live[GROUP_SOURCES][SOURCE_COUNTERS];
   counter_t source_bank[GROUP_SOURCES][SOURCE_COUNTERS];
 
   // COUNTERS
-  // Link counters take the later link latch, the others the latch of decided events. Discard counts
-  // made before a run start that reach the counter from the run-start latch on are flagged by the
-  // merge, and they step the bank latched at that run start.
+  // Link counters take the later link latch, the others the latch of decided events.
   for (genvar s = 0; s < GROUP_SOURCES; s++) begin : g_source
-    step_t         source_step       [SOURCE_COUNTERS];
-    logic          source_latch      [SOURCE_COUNTERS];
-    discard_step_t discard_bank_step;
+    step_t source_step [SOURCE_COUNTERS];
+    logic  source_latch[SOURCE_COUNTERS];
 
     always_comb begin
       source_step[SRC_PRIMS] = rx_stats_commit_i[s] ? rx_stats_commit_prims_i[s] : '0;
@@ -56,23 +53,23 @@ module sgt_stats_sources
       end
       source_step[SRC_LATE] = step_t'(horizon_stats_late_i[s]);
       source_step[SRC_REJOIN] = step_t'(horizon_stats_rejoin_i[s]);
-      source_step[SRC_DISCARD] = merge_stats_discard_bank_i[s] ? '0 :
-          step_t'(merge_stats_discard_i[s]);
-      discard_bank_step = merge_stats_discard_bank_i[s] ? merge_stats_discard_i[s] : '0;
+      source_step[SRC_DISCARD] = step_t'(merge_stats_discard_i[s]);
       for (int k = 0; k < SOURCE_COUNTERS; k++) begin
         source_latch[k] = k < SRC_LATE ? latch_link_i : latch_decided_i;
       end
     end
 
+    // The discard counts that a run start hands over from the merge windows arrive in the latch cycle
+    // and step the bank of that run start.
     for (genvar k = 0; k < SOURCE_COUNTERS; k++) begin : g_counter
       localparam int unsigned SOURCE_STEP_W = k == SRC_PRIMS ? PRIMS_STEP_W :
           k == SRC_DISCARD ? DISCARD_STEP_W : 1;
       localparam logic BANK_STEPS = k == SRC_DISCARD;
-      localparam int unsigned BANK_STEP_W = BANK_STEPS ? DISCARD_STEP_W : 1;
+      localparam int unsigned BANK_STEP_W = BANK_STEPS ? FLUSH_W : 1;
 
       logic [BANK_STEP_W-1:0] bank_step;
 
-      assign bank_step = BANK_STEPS ? BANK_STEP_W'(discard_bank_step) : '0;
+      assign bank_step = BANK_STEPS ? BANK_STEP_W'(merge_stats_flush_i[s]) : '0;
 
       sgt_stats_counter #(
           .LIVE_STEP_W(SOURCE_STEP_W),

@@ -15,7 +15,6 @@ module sgt_merge_window_checker
     input logic        [1:0] discard,
     input logic        [4:0] counted,
     input logic        [4:0] pending_q,
-    input logic              flush_q,
     input logic              catch_active,
     input logic              catch_q,
     input sgt_time_t         catch_cutoff_q,
@@ -26,6 +25,7 @@ module sgt_merge_window_checker
     input fifo_seq_t         late_ahead,
     input logic              window_cutoff_valid,
     input logic        [1:0] discard_count_o,
+    input logic        [5:0] discard_flush_o,
     input logic              wait_q,
     input fifo_seq_t         late_left,
     input fifo_seq_t         catch_ahead_q,
@@ -240,18 +240,13 @@ module sgt_merge_window_checker
   a_pending_bounded :
   assert property (pending_q <= 5'(PENDING_LIMIT));
 
+  // A run start hands over the backlog with the removals of the cycle before, at most ten.
   a_pending_drains :
-  assert property (pending_q >= 5'd3 |-> discard_count_o == 2'd3);
+  assert property (pending_q >= 5'd3 |->
+      (clear_i ? discard_flush_o >= 6'(pending_q) : discard_count_o == 2'd3));
 
-  // RUN START
-  // The counts made before a run start drain from its cycle on, flagged for the bank latched at it.
-  // A run start clears every late state and sets every watermark valid, so no new count can come
-  // while they drain, and the flagged counts are those of the ended run alone.
-  a_flush_pending :
-  assert property (flush_q |-> pending_q != '0);
-
-  a_flush_alone :
-  assert property (flush_q |-> counted == '0);
+  a_flush_bounded :
+  assert property (discard_flush_o <= 6'(PENDING_LIMIT + 10));
 
   // CATCH-UP CUTOFF
   // The catch-up cutoff is a cutoff of a late period, so it is never above the highest cutoff of
@@ -408,8 +403,8 @@ module sgt_merge_window_checker
   cover_late_discard_counted :
   cover property (late_counting_prior_q && counted != '0);
 
-  cover_run_start_drain :
-  cover property (flush_q && discard_count_o != '0);
+  cover_run_start_flush :
+  cover property (discard_flush_o > 6'd3);
 
   cover_catch_up_counted :
   cover property (catch_prior_q && counted != '0);
@@ -442,7 +437,6 @@ bind sgt_merge_window sgt_merge_window_checker u_merge_window_checker (
     .discard               (discard),
     .counted               (counted),
     .pending_q             (pending_q),
-    .flush_q               (flush_q),
     .catch_active          (catch_active),
     .catch_q               (catch_q),
     .catch_cutoff_q        (catch_cutoff_q),
@@ -453,6 +447,7 @@ bind sgt_merge_window sgt_merge_window_checker u_merge_window_checker (
     .late_ahead            (late_ahead),
     .window_cutoff_valid   (window_cutoff_valid),
     .discard_count_o       (discard_count_o),
+    .discard_flush_o       (discard_flush_o),
     .wait_q                (wait_q),
     .late_left             (late_left),
     .catch_ahead_q         (catch_ahead_q),
