@@ -285,13 +285,11 @@ each register the removals in front of their entries and in front of their end, 
 forms the count from the differences, so the removal compares end at flops and the adds start at
 them. The count is then added to a small backlog that drains three per cycle, so each count reaches the statistics within a few
 cycles. At most two entries are popped per cycle, so the backlog stays at twelve or less, which the
-window checker asserts. A run start ends the period and the catch-up but keeps the backlog, with
-the counts of the cycle before, and the backlog drains from the run-start cycle on with a flag
-(``discard_bank_o``) that the merge registers beside the count. The source counters add a flagged
-count to the bank latched at that run start. A run start sets every watermark valid and clears the
-late states, so no source is declared late for at least LATE_TIMEOUT cycles, and the flagged counts
-are those of the ended run alone. The window checker asserts that no new count comes while they
-drain.
+window checker asserts. A run start clears the backlog and the period, and in its cycle the window
+hands the backlog and the count formed from the removals of the cycle before to the statistics as
+one count (``discard_flush_o``, at most 22). The merge registers it beside the drained count, and
+the discard counter adds it to its bank in the latch cycle, so a read of the bank right after the
+run start already holds every discard made before it.
 
 Each window keeps its own copy of the merge's cutoff register (``cutoff_q``), loaded from the same
 next value through ``cutoff_load_i`` and ``cutoff_next_i``. A second register (``window_cutoff_q``)
