@@ -323,8 +323,9 @@ a late source, and the reference source's skipped references:
 A primitive counts in the cycle in which the block discards it: during the late period, a few cycles
 after the cutoff has passed it and its frame has committed, and after a rejoin, in the cycles that
 follow the rejoin cycle. At most three counts are made per cycle, and the rest follow within four
-cycles. Counts of primitives discarded before a run start that follow it in this way are added to
-the bank latched at that run start. A primitive of the period with time C or later is kept and is
+cycles. Counts of primitives discarded before a run start that are still to be made at the run start
+are added to the bank latched at that run start in its latch cycle, so a read of that bank never
+misses them. A primitive of the period with time C or later is kept and is
 used by the references after the rejoin like any other entry.
 
 Coincidences
