@@ -125,9 +125,7 @@ Tests
      - ``chain_load``, ``chain_watermark``, ``local_reset``, ``local_queue_full``, ``local_late``
 
 ``dv/tests.list`` gives the seed of every run, and ``dv/known_issues.list`` names the tests that fail
-for a listed reason. One top test checks an interface rule that the present RTL breaks and is listed
-there, ``late_discard_run_start_burst`` (the discard counts of a late period ended by a run start reach the
-bank). ``dv/tests_long.list`` holds the runs too long for the check (``make long``), each
+for a listed reason. ``dv/tests_long.list`` holds the runs too long for the check (``make long``), each
 with a shorter run of the same check in ``dv/tests.list``. The top bench's ``random_rate`` counts the
 random stream over 100,000 cycles in the check and ``random_rate_long`` over 400,000 in ``make long``,
 each against five standard deviations of its own length. The README gives the measured figures.
@@ -518,8 +516,8 @@ cycles after a trailer of the reference source. Every bank must hold the same co
 another source wait just above its cutoff, eight in its window and two at its FIFO heads, and then
 moves the cutoff past all ten in one cycle. A run start pulse follows the reference frame that moves
 it by 24 down to 4 cycles, one pulse per run, and the bank latched at each run start must hold 0 or 10.
-The two skip tests pass. The burst test fails on the present RTL and is listed as a known issue,
-because it reads 9 with the pulse 13 cycles after the reference trailer.
+All three pass. The burst test reads 10 with the pulse 10 to 24 cycles after the reference trailer
+and 0 from 9 cycles down.
 
 ``link_down_error_boundary`` lets a disabled source fall silent after a good frame with LINK_TIMEOUT
 300, so that its link-down falls due in cycle D, and sends a header with a foreign source ID on its

@@ -80,14 +80,13 @@ and the reset check from X pass (`make gate_top`), on the present RTL. Still ope
 - The placed whole build fails setup (`make place_top SYNTH_BUILD=local`, -11.455 ns at the slow
   corner on the RTL of 5db6d5a, without setup repair, and not run since), its setup repair has not
   ended, and the Central placement did not end and was stopped in placement repair.
-- A late period ended by a run start loses the discard counts still on their way to the counters
-  (`top late_discard_run_start_burst`), and a late period counts 13 primitives of a frame committed
-  after its rejoin (`top late_discard_after_rejoin` seed 5, known issues).
+- A late period counts 13 primitives of a frame committed after its rejoin
+  (`top late_discard_after_rejoin` seed 5, known issues).
 - The design review of every unit found timing risks and review items that are not yet acted on
   (known issues).
 
 The known issues below include missed targets, open verification work and these faults. Apart
-from the discard counts of these two tests, none of them is a known data corruption.
+from the discard count of that test, none of them is a known data corruption.
 
 ## Running the checks
 
@@ -272,12 +271,6 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   earlier hash. The Results table of the layout notes keeps the figures of the earlier hashes.
   The macro units pass since repair keeps a 0.4 ns hold reserve at the SRAM clock pins through the
   clock tree and global route steps (`syn/pnr_hold.tcl`).
-- A run start clears the discard counts that are still on their way from a merge window to the
-  counters. A late period ended by a run start therefore loses the discards of the cycle before the
-  run-start pulse and the backlog above three counts a cycle (`top late_discard_run_start_burst`,
-  failing, 9 of 10 counted). The source counters latch their bank in the cycle after the pulse and
-  take at most three counts a cycle, so the repair needs the statistics unit to add the counts that
-  follow the latch to the bank.
 - Six unit rows of `make pnr` lay their module out at a reduced size, against sixteen sources in the
   Central build and eight in the Local build:
 
