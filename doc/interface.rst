@@ -324,8 +324,9 @@ A primitive counts in the cycle in which the block discards it: during the late 
 after the cutoff has passed it and its frame has committed, and after a rejoin, in the cycles that
 follow the rejoin cycle. At most three counts are made per cycle, and the rest follow within four
 cycles. Counts of primitives discarded before a run start that are still to be made at the run start
-are added to the bank latched at that run start in its latch cycle, so a read of that bank never
-misses them. A primitive of the period with time C or later is kept and is
+are all made in the cycle after the one in which ``run_start_i`` is high (or the RUN_START write
+takes effect), and they go to the bank latched at that run start although they fall in its boundary
+cycle. A primitive of the period with time C or later is kept and is
 used by the references after the rejoin like any other entry.
 
 Coincidences

@@ -1248,8 +1248,8 @@ tracked case is reached within the bound.
        ``stats_counter_saturation_single`` (1 and 1), ``stats_counter_saturation_flush`` (1 and 1,
        flush step of a 12-bit open count with its up and down bits),
        ``stats_counter_saturation_copy`` (live step of 4 bits, no bank steps),
-       ``stats_counter_saturation_copy_single`` (1) and ``stats_counter_saturation_copy_discard``
-       (2)
+       ``stats_counter_saturation_copy_single`` (1) and ``stats_counter_saturation_discard`` (live
+       step of 2 bits, bank step of 6 bits)
    * - An allocation takes a tag that is not held. A release frees the head tag, only after it was
        resolved and at most one per cycle, so each held tag is released once. The head range is the
        range given at allocation. A held tag is released within RESOLVE_LIMIT + 1 cycles of its

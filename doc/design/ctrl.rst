@@ -146,8 +146,8 @@ keep it small in three ways:
   two for the discards and twelve for a flush count), and the carry ripples through the rest of the
   32 bits. A carry out of the top sets the counter to 2^32 - 1. An add operator maps to a prefix adder
   for every counter, while the ripple fits in the cycle with room to spare.
-- Only the outcome and condition counters (239) and the sixteen discard counters take bank steps,
-  so only they keep a second adder. The discard counters take the counts that a run start hands over
+- Only the outcome and condition counters (239) and the discard counters (one per source) take bank
+  steps, so only they keep a second adder. The discard counters take the counts that a run start hands over
   from the merge windows (six bits) in the latch cycle. The other source counters and the skipped,
   strobe, record and special counters are built with ``BANK_STEPS = 0``, and their bank is a plain
   register loaded at the latch.

@@ -288,8 +288,8 @@ cycles. At most two entries are popped per cycle, so the backlog stays at twelve
 window checker asserts. A run start clears the backlog and the period, and in its cycle the window
 hands the backlog and the count formed from the removals of the cycle before to the statistics as
 one count (``discard_flush_o``, at most 22). The merge registers it beside the drained count, and
-the discard counter adds it to its bank in the latch cycle, so a read of the bank right after the
-run start already holds every discard made before it.
+the discard counter adds it to its bank in the latch cycle. The bank therefore holds every discard
+made before the run start from the cycle after the latch on.
 
 Each window keeps its own copy of the merge's cutoff register (``cutoff_q``), loaded from the same
 next value through ``cutoff_load_i`` and ``cutoff_next_i``. A second register (``window_cutoff_q``)

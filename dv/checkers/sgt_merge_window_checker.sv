@@ -240,11 +240,10 @@ module sgt_merge_window_checker
   a_pending_bounded :
   assert property (pending_q <= 5'(PENDING_LIMIT));
 
-  // A run start hands over the backlog with the removals of the cycle before, at most ten.
   a_pending_drains :
-  assert property (pending_q >= 5'd3 |->
-      (clear_i ? discard_flush_o >= 6'(pending_q) : discard_count_o == 2'd3));
+  assert property (pending_q >= 5'd3 && !clear_i |-> discard_count_o == 2'd3);
 
+  // A run start hands over the backlog with the removals of the cycle before, at most ten.
   a_flush_bounded :
   assert property (discard_flush_o <= 6'(PENDING_LIMIT + 10));
 
@@ -295,7 +294,8 @@ module sgt_merge_window_checker
   // and when the catch-up after the rejoin has drained, the counts must equal the number of those
   // entries committed before the rejoin with a time below the highest cutoff of the period. A
   // period is not checked when a run start, another declaration or a count of an earlier period
-  // falls into it, or when it holds more entries than the record.
+  // falls into it, or when it holds more entries than the record. A period that a run start ends
+  // must have counted, with the counts handed over, every entry of the period that has left.
   localparam int unsigned RECORD = 1024;
 
   typedef enum logic [1:0] {
@@ -323,6 +323,28 @@ module sgt_merge_window_checker
     end else begin
       late_prior_q   <= late_i && !clear_i;
       commit_prior_q <= clear_i ? '0 : fifo_commit_seq_i;
+      if (clear_i && !reference_i && period_q == PERIOD_LATE && late_i) begin
+        int removed_members;
+        removed_members = 0;
+        for (int i = 0; i < RECORD; i++) begin
+          if (i < members_q && seen_q[i]) begin
+            removed_members++;
+          end
+        end
+        for (int j = 0; j < WINDOW_DEPTH; j++) begin
+          if (entry_q[j].valid && int'(fifo_seq_t'(entry_q[j].seq - first_q)) < members_q) begin
+            removed_members--;
+          end
+        end
+        a_run_start_count :
+        assert (counts_q + int'(discard_flush_o) == removed_members)
+        else
+          $error(
+              "late period ended by a run start: count %0d, entries removed %0d",
+              counts_q + int'(discard_flush_o),
+              removed_members
+          );
+      end
       if (clear_i || reference_i) begin
         period_q <= PERIOD_IDLE;
       end else if (late_i && !late_prior_q) begin
