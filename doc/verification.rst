@@ -1249,7 +1249,7 @@ tracked case is reached within the bound.
        flush step of a 12-bit open count with its up and down bits),
        ``stats_counter_saturation_copy`` (live step of 4 bits, no bank steps),
        ``stats_counter_saturation_copy_single`` (1) and ``stats_counter_saturation_discard`` (live
-       step of 2 bits, bank step of 6 bits)
+       step of 2 bits, flush step of a 6-bit count)
    * - An allocation takes a tag that is not held. A release frees the head tag, only after it was
        resolved and at most one per cycle, so each held tag is released once. The head range is the
        range given at allocation. A held tag is released within RESOLVE_LIMIT + 1 cycles of its

@@ -59,30 +59,33 @@ module sgt_stats_sources
       end
     end
 
-    // The discard counts that a run start hands over from the merge windows arrive in the latch cycle
-    // and step the bank of that run start.
+    // The discard counts that a run start hands over from the merge windows arrive in the latch cycle.
+    // They take the flush port of the counter, whose sum starts from the live register and is selected
+    // by the latch after its carry chain, so the spill-end input stays off the chain.
     for (genvar k = 0; k < SOURCE_COUNTERS; k++) begin : g_counter
       localparam int unsigned SOURCE_STEP_W = k == SRC_PRIMS ? PRIMS_STEP_W :
           k == SRC_DISCARD ? DISCARD_STEP_W : 1;
-      localparam logic BANK_STEPS = k == SRC_DISCARD;
-      localparam int unsigned BANK_STEP_W = BANK_STEPS ? FLUSH_W : 1;
+      localparam logic FLUSH_STEPS = k == SRC_DISCARD;
+      localparam int unsigned FLUSH_STEP_W = FLUSH_STEPS ? FLUSH_W + 2 : 1;
 
-      logic [BANK_STEP_W-1:0] bank_step;
+      logic [FLUSH_STEP_W-1:0] flush_step;
 
-      assign bank_step = BANK_STEPS ? BANK_STEP_W'(merge_stats_flush_i[s]) : '0;
+      // open count, no arrival, no outcome
+      assign flush_step = FLUSH_STEPS ? FLUSH_STEP_W'({merge_stats_flush_i[s], 2'b00}) : '0;
 
       sgt_stats_counter #(
-          .LIVE_STEP_W(SOURCE_STEP_W),
-          .BANK_STEP_W(BANK_STEP_W),
-          .BANK_STEPS (BANK_STEPS)
+          .LIVE_STEP_W (SOURCE_STEP_W),
+          .BANK_STEPS  (FLUSH_STEPS),
+          .FLUSH_STEPS (FLUSH_STEPS),
+          .FLUSH_STEP_W(FLUSH_STEP_W)
       ) u_counter (
           .clk_i       (clk_i),
           .rst_ni      (rst_ni),
           .latch_i     (source_latch[k]),
           .live_step_i (source_step[k][SOURCE_STEP_W-1:0]),
-          .bank_step_i (bank_step),
-          .flush_i     (1'b0),
-          .flush_step_i(1'b0),
+          .bank_step_i (1'b0),
+          .flush_i     (FLUSH_STEPS && source_latch[k]),
+          .flush_step_i(flush_step),
           .live_o      (source_live[s][k]),
           .bank_o      (source_bank[s][k])
       );

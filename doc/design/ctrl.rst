@@ -146,11 +146,11 @@ keep it small in three ways:
   two for the discards and twelve for a flush count), and the carry ripples through the rest of the
   32 bits. A carry out of the top sets the counter to 2^32 - 1. An add operator maps to a prefix adder
   for every counter, while the ripple fits in the cycle with room to spare.
-- Only the outcome and condition counters (239) and the discard counters (one per source) take bank
-  steps, so only they keep a second adder. The discard counters take the counts that a run start hands over
-  from the merge windows (six bits) in the latch cycle. The other source counters and the skipped,
-  strobe, record and special counters are built with ``BANK_STEPS = 0``, and their bank is a plain
-  register loaded at the latch.
+- Only the outcome and condition counters (239) and the discard counters (one per source) keep a
+  second adder. A discard counter takes the counts that a run start hands over from the merge windows
+  (six bits) on its flush port, whose sum starts from the live register and is selected by the latch.
+  The other source counters and the skipped, strobe, record and special counters are built with
+  ``BANK_STEPS = 0``, and their bank is a plain register loaded at the latch.
 - The counters sit in groups of their own modules: ``sgt_stats_sources`` (eleven counters for each
   of four sources), ``sgt_stats_conditions`` (fourteen counters for each of two conditions) and
   ``sgt_stats_specials`` (64 counters). Each group selects the addressed counter from the low

@@ -2,7 +2,8 @@
 module sgt_stats_checker
   import sgt_pkg::*;
 #(
-    parameter logic LOCAL_BUILD = 1'b0
+    parameter logic        LOCAL_BUILD = 1'b0,
+    parameter int unsigned NUM_SOURCES = 16
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -10,6 +11,8 @@ module sgt_stats_checker
     input logic sched_stats_flush_i,
     input coarse_t now_i,
     input logic latch,
+    input logic latch_decided,
+    input logic [5:0] merge_stats_discard_flush_i[NUM_SOURCES],
     input logic spill_end,
     input logic drained,
     input logic waiting_q,
@@ -41,6 +44,13 @@ module sgt_stats_checker
   /* verilator lint_off SYNCASYNCNET */  // assertions sample the asynchronous reset as a disable
   default disable iff (!rst_ni);
   /* verilator lint_on SYNCASYNCNET */
+
+  // DISCARD HAND-OVER
+  // The counter takes the discard counts handed over at a run start only in its latch cycle.
+  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_flush
+    a_discard_flush_at_latch :
+    assert property (merge_stats_discard_flush_i[s] != '0 |-> latch_decided);
+  end
 
   // EPOCH OF A REFERENCE
   // The epoch is rebuilt from the reference time against every spill end of the run: live from the
@@ -196,7 +206,8 @@ module sgt_stats_checker
 endmodule
 
 bind sgt_stats sgt_stats_checker #(
-    .LOCAL_BUILD(LOCAL_BUILD)
+    .LOCAL_BUILD(LOCAL_BUILD),
+    .NUM_SOURCES(NUM_SOURCES)
 ) u_stats_checker (
     .clk_i                  (clk_i),
     .rst_ni                 (rst_ni),
@@ -204,6 +215,8 @@ bind sgt_stats sgt_stats_checker #(
     .sched_stats_flush_i    (sched_stats_flush_i),
     .now_i                  (now_i),
     .latch                  (latch),
+    .latch_decided          (latch_decided),
+    .merge_stats_discard_flush_i(merge_stats_discard_flush_i),
     .spill_end              (spill_end),
     .drained                (drained),
     .waiting_q              (waiting_q),
