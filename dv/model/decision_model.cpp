@@ -165,7 +165,10 @@ void DecisionModel::disable(int source, uint64_t cycle) {
 }
 
 void DecisionModel::run_end(uint64_t cycle) {
-  for (int s = 0; s < kDecisionSources; ++s) end_period(s, cycle);
+  for (int s = 0; s < kDecisionSources; ++s) {
+    if (late_[s] && !episodes_[s].empty()) episodes_[s].back().run_ended = true;
+    end_period(s, cycle);
+  }
 }
 
 // The rule holds from the first cycle after a commit that counts after the declaration, or from the
@@ -391,6 +394,11 @@ std::vector<DecisionDiscard> DecisionModel::period_discards(int source, uint64_t
     const uint64_t declared = episode.declared_cycle;
     const bool ended = !episode.rejoined && episode.end_cycle != UINT64_MAX;
     const uint64_t end = episode.rejoined ? episode.rejoin_cycle : ended ? std::min(episode.end_cycle, end_cycle) : end_cycle;
+    // The model takes a frame in its trailer cycle. Frames whose watermarks and primitives count for the merge
+    // only after a run start cannot move the cutoff or be discarded in the period it ends, and the receiver
+    // drops those of the last cycles before it.
+    const uint64_t counted_until =
+        episode.run_ended ? (end >= kDecisionMergeLead ? end - kDecisionMergeLead : 0) : UINT64_MAX;
     // Narrowest and widest half-width of the cutoff in the period, for the cycles in which it passes a primitive
     uint64_t narrow = force_width(source, declared);
     uint64_t wide = narrow;
@@ -414,8 +422,10 @@ std::vector<DecisionDiscard> DecisionModel::period_discards(int source, uint64_t
                             period_cutoff(source, declared, cycle, high, false)});
     } else {
       const uint64_t settled = end >= kDecisionFrontierMargin ? end - kDecisionFrontierMargin : 0;
+      uint64_t high = frontier_high_at(end);
+      if (episode.run_ended) frontier_high(counted_until, &high);
       candidates.push_back({end, period_cutoff(source, declared, settled, frontier_floor(settled, source), true),
-                            period_cutoff(source, declared, end, frontier_ceiling(end, source, frontier_high_at(end)), false)});
+                            period_cutoff(source, declared, end, frontier_ceiling(end, source, high), false)});
     }
     if (candidates.empty()) continue;
 
@@ -427,7 +437,7 @@ std::vector<DecisionDiscard> DecisionModel::period_discards(int source, uint64_t
       bool everywhere = !near_declaration;
       bool somewhere = false;
       for (const Candidate& candidate : candidates) {
-        const bool in_period = episode.rejoined ? commit <= candidate.cycle : commit < end;
+        const bool in_period = episode.rejoined ? commit <= candidate.cycle : commit < end && commit <= counted_until;
         const bool below_low = decision_time_diff(t, candidate.cutoff_low) < 0;
         const bool below_high = decision_time_diff(t, candidate.cutoff_high) < 0;
         everywhere = everywhere && in_period && below_low;
@@ -445,6 +455,8 @@ std::vector<DecisionDiscard> DecisionModel::period_discards(int source, uint64_t
       const uint64_t latest_start = episode.rejoined ? episode.rejoin_cycle : end;
       DecisionDiscard discard{source, t, std::min(std::max(commit, passed_high), latest_start),
                               end + (episode.rejoined ? kDecisionFrontierMargin : 0), everywhere, period};
+      discard.commit_cycle = commit;
+      discard.run_ended = ended && episode.run_ended;
       if (passed_low != UINT64_MAX) discard.last_cycle = std::min(discard.last_cycle, passed_low + kDecisionFrontierMargin);
       if (discard.last_cycle < discard.first_cycle) discard.last_cycle = discard.first_cycle;
       list.push_back(discard);
@@ -561,6 +573,34 @@ std::vector<DecisionDiscard> DecisionModel::count_periods(int source, uint64_t e
 
 std::vector<DecisionDiscard> DecisionModel::late_discards(int source, uint64_t end_cycle) const {
   return count_periods(source, end_cycle, nullptr);
+}
+
+std::vector<uint64_t> decision_discard_totals(const std::vector<DecisionDiscard>& discards) {
+  uint64_t certain = 0;
+  std::vector<std::pair<uint64_t, uint64_t>> keys;
+  for (const DecisionDiscard& discard : discards) {
+    if (discard.certain)
+      ++certain;
+    else
+      keys.push_back({discard.time, discard.commit_cycle});
+  }
+  std::sort(keys.begin(), keys.end());
+
+  // Subset sums of the group sizes
+  std::vector<bool> reached(keys.size() + 1, false);
+  reached[0] = true;
+  for (size_t first = 0; first < keys.size();) {
+    size_t last = first;
+    while (last < keys.size() && keys[last] == keys[first]) ++last;
+    const size_t group = last - first;
+    for (size_t sum = keys.size(); sum >= group; --sum)
+      if (reached[sum - group]) reached[sum] = true;
+    first = last;
+  }
+  std::vector<uint64_t> totals;
+  for (size_t sum = 0; sum < reached.size(); ++sum)
+    if (reached[sum]) totals.push_back(certain + sum);
+  return totals;
 }
 
 std::vector<DecisionPeriodCount> DecisionModel::late_counts(int source, uint64_t end_cycle) const {

@@ -130,11 +130,13 @@ struct DecisionLateEpisode {
   uint64_t rejoin_boundary;
   uint64_t rejoin_cycle;  // commit of the frame that rejoined the source
   uint64_t end_cycle = UINT64_MAX;  // disable or run start that ended the period without a rejoin
+  bool run_ended = false;           // ended by a run start
 };
 
 // One primitive of a late period that the discard counter counts, with the cycles in which the count can
 // be made. It is uncertain when the frontier bounds or the commit at which the design rejoins leave open
-// whether it lies below the cutoff C.
+// whether it lies below the cutoff C. The count of a period that a run start ended goes to the bank
+// latched at that run start, also when it is made after it.
 struct DecisionDiscard {
   int source;
   uint64_t time;
@@ -142,7 +144,14 @@ struct DecisionDiscard {
   uint64_t last_cycle;
   bool certain;
   size_t period = 0;  // index in the source's late episodes
+  uint64_t commit_cycle = 0;
+  bool run_ended = false;  // of a period ended by a run start
 };
+
+// Totals that a discard counter taking every count of the given discards can hold. The certain ones always
+// count. Uncertain ones of one time and one commit cycle count together or not at all, because the cutoff
+// passes them in one cycle and they share the end of their period.
+std::vector<uint64_t> decision_discard_totals(const std::vector<DecisionDiscard>& discards);
 
 // The counter makes at most three counts a cycle. The counts of a period declared while an earlier
 // period's count still runs follow that count, which ends in a cycle of [end_low, end_high]. The interface
@@ -163,6 +172,7 @@ struct DecisionPeriodCount {
 };
 
 constexpr uint64_t kDecisionCutoffSwitch = 2;   // cycles from a late declaration to the cutoff of HALF_WIDTH in force
+constexpr uint64_t kDecisionMergeLead = 5;      // cycles from a trailer to its frame counting for the merge
 constexpr uint64_t kDecisionDeclareMargin = 4;  // cycles of a commit from a late declaration left undecided
 constexpr uint64_t kDecisionRejoinHold = 4;     // cycles the rejoin rule must hold before the source rejoins
 constexpr uint64_t kDecisionRejoinMargin = 16;  // cycles from a commit to the rejoin decision of the merge

@@ -1,5 +1,7 @@
 #include "top_bench.h"
 
+#include "../common/tb_main.h"
+
 namespace sgt_top {
 namespace {
 
@@ -1367,6 +1369,192 @@ void test_late_catch_up_shadow(Bench& bench) {
   bench.pass();
 }
 
+// RUN START SWEEP
+
+constexpr uint32_t kSweepHalfWidth = 768;
+constexpr uint32_t kSweepLatency = 1500;
+constexpr uint32_t kSweepLateTimeout = 192;
+constexpr uint32_t kSweepReferenceTimeout = 4096;
+constexpr double kSweepRate = 0.04;
+constexpr std::array<uint64_t, 2> kSweepLag = {2, 4};
+constexpr uint64_t kSweepTraffic = 600;
+constexpr uint64_t kSweepSilence = 640;    // from the first primitive time to the silence of source 1
+constexpr uint64_t kSweepHold = 880;       // to the hold of the reference source's watermark, after the declaration
+constexpr uint64_t kSweepHoldCycles = 250;
+constexpr uint64_t kSweepSend = 190;       // from the hold to the frame of the ten, too late for a rejoin
+constexpr uint64_t kSweepWaiting = 10;
+constexpr uint64_t kSweepSettle = 16;      // cycles from a run start to the reads, past the counts that follow it
+constexpr uint64_t kSweepNever = uint64_t{1} << 38;
+// Run start delays after the trailer, all of 0 to 20 and some at which the model places the ten in the bank
+constexpr std::array<uint64_t, 28> kSweepDelays = {0,  1,  2,  3,  4,  5,  6,  7,  8,  9,  10, 11, 12,  13,
+                                                   14, 15, 16, 17, 18, 19, 20, 24, 32, 48, 64, 96, 160, 200};
+
+// Both sources at 4% a cycle from the given coarse time, with the silence, the hold and the ten when asked.
+// Returns the coarse time W_h of the held watermark.
+uint64_t sweep_script(Bench& bench, uint64_t from, bool late_period) {
+  const uint64_t held = from + kSweepHold;
+  std::vector<uint64_t> refs = random_times(bench, kSweepRate, from, from + kSweepTraffic);
+  for (size_t k = 0; k < refs.size(); ++k) bench.script[0]->add(refs[k], static_cast<uint16_t>(k));
+  std::vector<uint64_t> late = random_times(bench, kSweepRate, from, from + kSweepTraffic);
+  if (late_period) {
+    bench.script[0]->hold(held, held + kSweepHoldCycles);
+    bench.script[kLate]->silence(from + kSweepSilence, held + kSweepSend);
+    bench.script[kLate]->silence(held + kSweepSend + 1, kSweepNever);
+    bench.script[kLate]->hold(held + 3, kSweepNever);
+    late.insert(late.end(), kSweepWaiting, fine(held + 2, static_cast<int64_t>(draw(bench.rng, kFine))));
+  }
+  for (size_t k = 0; k < late.size(); ++k) bench.script[kLate]->add(late[k], static_cast<uint16_t>(0x100 + k));
+  return held;
+}
+
+// Scripts of a new run on the new time base, heartbeats only until the test adds primitives
+void sweep_sources(Bench& bench) {
+  for (int s : {0, kLate}) {
+    bench.make_script(s);
+    bench.script[s]->set_lag(kSweepLag[s], bench.now);
+  }
+  bench.start_sources();
+}
+
+// Trailer cycle of the first frame of the reference source whose header comes in this cycle or later
+uint64_t next_frame_trailer(Bench& bench, uint64_t within) {
+  bool header = false;
+  for (uint64_t limit = bench.cycle + within; bench.cycle < limit;) {
+    bench.step();
+    const bool valid = (bench.top->link_valid_i & 1u) != 0;
+    const bool ctrl = (bench.top->link_ctrl_i & 1u) != 0;
+    const uint32_t kind = bench.top->link_data_i[0] >> 28;
+    if (valid && ctrl && kind == 0x1) header = true;
+    if (header && valid && ctrl && kind == 0x2) return bench.cycle + 1;
+  }
+  bench.fail(bench.stimulus, "a frame of the reference source within " + std::to_string(within) + " cycles", "none");
+}
+
+std::string value_list(const std::vector<uint64_t>& values) {
+  std::string text;
+  for (uint64_t value : values) text += (text.empty() ? "" : " or ") + std::to_string(value);
+  return text;
+}
+
+// Sources 0 (reference) and 1 send primitives at 4% a cycle, 2 and 4 cycles after their times, for 600
+// cycles. Source 1 falls silent and is declared late. The reference source then sends no primitives and
+// holds its watermark at W_h for 250 cycles, while source 1 sends one frame of ten primitives at W_h + 2
+// cycles whose watermark is too old to rejoin it. The first heartbeat frame of the reference source after
+// the hold (trailer in cycle c) moves the cutoff past all ten in one cycle, and a run start pulse follows in
+// cycle c + d. Each delay d has its own run, and the run start of one begins the run of the next. The
+// discard counter of source 1 must hold a total of the model in the bank latched at the run start, and
+// the model's count of the new run in the live set. With +shard=K/N the run covers the Kth of N ranges of
+// the delays.
+void test_late_discard_run_start_sweep(Bench& bench) {
+  const sgt_tb::Shard shard = sgt_tb::shard_arg(bench.top->contextp());
+  if (!shard.valid) bench.fail("run start sweep", "+shard=K/N with K below N", "malformed +shard");
+  const size_t first = shard.first(kSweepDelays.size());
+  const size_t last = shard.last(kSweepDelays.size());
+
+  Settings set;
+  set.preset = 0x40000000 + (draw(bench.rng, 1u << 16) << 12);
+  set.latency = kSweepLatency;
+  set.link_timeout = 5000;
+  for (int s : {0, kLate}) {
+    set.enable[s] = true;
+    set.half_width[s] = kSweepHalfWidth;
+  }
+  set.late_timeout[0] = kSweepReferenceTimeout;
+  set.late_timeout[kLate] = kSweepLateTimeout;
+  set.cond[0].enable = true;
+  bench.reset();
+  bench.configure(set);
+  bench.write(SGT_CONTROL, SGT_CONTROL_RUN | SGT_CONTROL_TRIGGER_EN);
+  bench.follow_rejoins = true;
+  bench.run_start_command(set.preset);
+  sweep_sources(bench);
+  bench.stimulus = "sources 0 (reference) and 1 at 4% a cycle arriving 2 and 4 cycles after their times for 600 "
+                   "cycles, HALF_WIDTH 768, LATE_TIMEOUT 4096 and 192, LINK_TIMEOUT 5000, L 1500, one accept-all "
+                   "condition, preset " + hex(set.preset) + ", first run start by RUN_START; source 1 silent "
+                   "and late, the reference source's watermark held at W_h for 250 cycles, ten primitives of "
+                   "source 1 at W_h + 2 cycles in one frame while late, then a run start pulse d cycles after the "
+                   "trailer of the reference source's first heartbeat frame after the hold, in one run per d";
+  const std::string shape = bench.stimulus;
+
+  std::string expected;
+  std::string observed;
+  std::string banks;
+  uint64_t counted_runs = 0;
+  uint64_t certain_runs = 0;
+  uint64_t open_runs = 0;
+  for (size_t k = first; k < last; ++k) {
+    const uint64_t delay = kSweepDelays[k];
+    const size_t index = bench.runs_.size() - 1;
+    const uint64_t from = bench.now + 20;
+    const uint64_t held = sweep_script(bench, from, true);
+
+    // Late period and the ten
+    bench.run(held - bench.now);
+    const uint64_t hold_cycle = bench.cycle;
+    bench.run(held + kSweepHoldCycles - bench.now);
+    const auto& periods = bench.runs_[index].decision.late_episodes(kLate);
+    if (periods.size() != 1 || periods.front().rejoined || periods.front().declared_cycle >= hold_cycle)
+      bench.fail(shape + ", d = " + std::to_string(delay),
+                 "one late period of source 1, declared before the hold in cycle " + std::to_string(hold_cycle) +
+                     " and not rejoined (model)",
+                 std::to_string(periods.size()) + " periods" +
+                     (periods.empty() ? "" : ", the first declared in cycle " +
+                                                 std::to_string(periods.front().declared_cycle) +
+                                                 (periods.front().rejoined ? " and rejoined" : "")));
+    const uint64_t trailer = next_frame_trailer(bench, 100);
+    bench.run(trailer + delay - bench.cycle);
+    bench.run_start(set.preset);
+
+    // The ended run's bank and the new run's live set
+    sweep_sources(bench);
+    bench.run(kSweepSettle);
+    const std::vector<uint64_t> totals = bench.run_discard_totals(index, kLate);
+    const Bench::DiscardRange live = bench.late_discards(index + 1, kLate, bench.runs_.back().start_cycle, ~0ULL);
+    const uint32_t address = SGT_SRC_COUNTER(kLate, SGT_SRC_DISCARD);
+    const uint32_t bank = bench.read(SGT_BANK(address));
+    const uint32_t now_live = bench.read(address);
+    std::printf("run start pulse %" PRIu64 " cycles after the trailer in cycle %" PRIu64
+                ": source 1 entries discarded in the bank %u (model %s), live %u (model %" PRIu64 ")\n",
+                delay, trailer, bank, value_list(totals).c_str(), now_live, live.low);
+    const std::string where = "d = " + std::to_string(delay) + ": ";
+    if (std::find(totals.begin(), totals.end(), bank) == totals.end()) {
+      expected += (expected.empty() ? "" : "; ") + where + "bank " + value_list(totals);
+      observed += (observed.empty() ? "" : "; ") + where + "bank " + std::to_string(bank);
+    }
+    if (live.uncertain != 0 || now_live < live.low || now_live > live.high) {
+      expected += (expected.empty() ? "" : "; ") + where + "live " + std::to_string(live.low) +
+                  (live.uncertain != 0 ? " (" + std::to_string(live.uncertain) + " uncertain)" : "");
+      observed += (observed.empty() ? "" : "; ") + where + "live " + std::to_string(now_live);
+    }
+    banks += (banks.empty() ? "" : " ") + std::to_string(delay) + ":" + std::to_string(bank);
+    counted_runs += bank == kSweepWaiting;
+    certain_runs += totals.size() == 1 && totals.front() == kSweepWaiting;
+    open_runs += totals.size() > 1;
+    bench.capture_bank(index);
+    bench.capture_source_bank(index);
+  }
+  bench.stimulus = shape + ", d from " + std::to_string(kSweepDelays[first]) + " to " +
+                   std::to_string(kSweepDelays[last - 1]);
+  std::printf("bank of source 1 entries discarded by d: %s\n", banks.c_str());
+  bench.figure("runs whose bank holds the ten", static_cast<double>(counted_runs), "> 0");
+  bench.figure("runs whose bank the model gives as 10 alone", static_cast<double>(certain_runs), "> 0");
+  bench.figure("runs whose bank the model leaves at 0 or 10", static_cast<double>(open_runs), "> 0");
+  if (!expected.empty()) bench.fail(bench.stimulus, expected, observed);
+  if (shard.count == 1 && (certain_runs == 0 || open_runs == 0))
+    bench.fail(bench.stimulus, "delays at which the model gives the bank as 10 alone and as 0 or 10",
+               std::to_string(certain_runs) + " and " + std::to_string(open_runs) + " runs");
+
+  // A last run without a late period, then every check of the bench
+  sweep_script(bench, bench.now + 20, false);
+  bench.run(kSweepTraffic + 100);
+  bench.drain();
+  traffic_verify(bench, true);
+  const size_t ended = last - first;
+  for (size_t r = 0; r < ended; ++r) bench.check_flush_bank(r);
+  bench.check_source_banks(ended);
+  bench.pass();
+}
+
 const TestRegistrar kDiscardTests({
     {"late_discard_both_sides", test_late_discard_both_sides},
     {"late_discard_run_start", test_late_discard_run_start},
@@ -1384,6 +1572,7 @@ const TestRegistrar kDiscardTests({
     {"skip_count_run_start", test_skip_count_run_start},
     {"late_discard_run_start_burst", test_late_discard_run_start_burst},
     {"late_catch_up_shadow", test_late_catch_up_shadow},
+    {"late_discard_run_start_sweep", test_late_discard_run_start_sweep},
 });
 
 }  // namespace

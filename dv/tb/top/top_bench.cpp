@@ -2169,11 +2169,26 @@ std::pair<std::string, std::string> Bench::source_bank_mismatches(size_t index) 
                       SGT_SRC_COUNTER(s, SGT_SRC_DISCARD), counts.skipped});
     } else {
       const DiscardRange discards = late_discards(index, s, from, to);
-      if (discards.uncertain != 0 || discards.low != discards.high)
+      if (discards.low != discards.high)
         fail(where + ", source " + std::to_string(s), "late-period discards that the model places exactly",
              std::to_string(discards.low) + " to " + std::to_string(discards.high) + ", " +
                  std::to_string(discards.uncertain) + " uncertain");
-      want.push_back({"entries discarded in late periods", SGT_SRC_COUNTER(s, SGT_SRC_DISCARD), discards.low});
+      if (discards.uncertain == 0) {
+        want.push_back({"entries discarded in late periods", SGT_SRC_COUNTER(s, SGT_SRC_DISCARD), discards.low});
+      } else {
+        // The bank takes every count of the run, so the model's totals of the run decide it.
+        const std::vector<uint64_t> totals = run_discard_totals(index, s);
+        const uint32_t address = SGT_SRC_COUNTER(s, SGT_SRC_DISCARD);
+        auto found = image.find(address);
+        if (found == image.end()) fail(where, "counter " + hex(address) + " in the bank image", "not read");
+        if (std::find(totals.begin(), totals.end(), found->second) == totals.end()) {
+          std::string values;
+          for (uint64_t total : totals) values += (values.empty() ? "" : " or ") + std::to_string(total);
+          expected += std::string(expected.empty() ? "" : ", ") + "source " + std::to_string(s) +
+                      " entries discarded in late periods = " + values;
+          observed += std::string(observed.empty() ? "" : ", ") + std::to_string(found->second);
+        }
+      }
     }
     for (const sgt_tb::CounterExpectation& counter : want) {
       auto found = image.find(counter.address);
@@ -2188,6 +2203,8 @@ std::pair<std::string, std::string> Bench::source_bank_mismatches(size_t index) 
   return {expected, observed};
 }
 
+// A count of a period that the run start ended is taken in the run's last cycle, since the bank latched at
+// that run start takes it also when it follows the run start.
 Bench::DiscardRange Bench::late_discards(size_t index, int s, uint64_t from, uint64_t to) const {
   const Run& run = runs_[index];
   const uint64_t end = std::min(run.end_cycle, cycle);
@@ -2197,10 +2214,17 @@ Bench::DiscardRange Bench::late_discards(size_t index, int s, uint64_t from, uin
       ++range.uncertain;
       continue;
     }
-    if (discard.first_cycle >= from && discard.last_cycle < to) ++range.low;
-    if (discard.last_cycle >= from && discard.first_cycle < to) ++range.high;
+    const uint64_t first = discard.run_ended ? std::min(discard.first_cycle, run.end_cycle) : discard.first_cycle;
+    const uint64_t last = discard.run_ended ? std::min(discard.last_cycle, run.end_cycle) : discard.last_cycle;
+    if (first >= from && last < to) ++range.low;
+    if (last >= from && first < to) ++range.high;
   }
   return range;
+}
+
+std::vector<uint64_t> Bench::run_discard_totals(size_t index, int s) const {
+  const Run& run = runs_[index];
+  return sgt_model::decision_discard_totals(run.decision.late_discards(s, std::min(run.end_cycle, cycle)));
 }
 
 // LINK FAULTS, REJOINS AND SPILL INPUTS

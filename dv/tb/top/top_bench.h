@@ -771,6 +771,9 @@ class Bench {
     uint64_t uncertain = 0;
   };
   DiscardRange late_discards(size_t index, int s, uint64_t from, uint64_t to) const;
+  // Values of that counter over the whole of a run, in the bank latched at the run start that ended it or in
+  // the live set of the last run without a spill end, from the model's totals
+  std::vector<uint64_t> run_discard_totals(size_t index, int s) const;
   void check_records();
   void check_specials(size_t index, const ThrottleReplay& replay);
   void check_before_runs();
