@@ -101,7 +101,8 @@ Tests
        ``special_reserved_gap``,
        ``lock_specials``, ``autochoke_leak``, ``autochoke_tick``, ``lock_disable``,
        ``bursts_accept_all``, ``bursts_accept_all_9600``, ``capture_full``, ``gate_latency_192``,
-       ``late_discard_both_sides``, ``late_discard_run_start``, ``late_discard_disable``,
+       ``late_discard_both_sides``, ``late_discard_run_start``, ``late_discard_run_start_sweep``,
+       ``late_discard_disable``,
        ``late_discard_second_rejoin``, ``late_discard_raise``, ``late_discard_raise_while_late``,
        ``late_rejoin_wider_commit``, ``late_discard_waiting``,
        ``late_discard_third_declaration``, ``late_rejoin_lag``, ``late_discard_after_rejoin``,
@@ -518,6 +519,15 @@ moves the cutoff past all ten in one cycle. A run start pulse follows the refere
 it by 24 down to 4 cycles, one pulse per run, and the bank latched at each run start must hold 0 or 10.
 All three pass. The burst test reads 10 with the pulse 10 to 24 cycles after the reference trailer
 and 0 from 9 cycles down.
+
+``late_discard_run_start_sweep`` holds ten primitives of a late source at one time above its cutoff
+and ends the period by a run start pulse 0 to 20, 24, 32, 48, 64, 96, 160 and 200 cycles after the
+reference frame that moves the cutoff past them, one run per delay. Sixteen cycles after each run
+start it reads the discard counter in the bank and in the live set and compares both with the model.
+The model counts each group of primitives of one time and one commit cycle whole or not at all where
+it cannot place the discard cycle, so from 5 to 96 cycles it accepts 0 or 10, and the check cannot
+tell a design that drops the counts in that range. On the present RTL the bank holds 0 up to 11
+cycles and 10 from 12.
 
 ``link_down_error_boundary`` lets a disabled source fall silent after a good frame with LINK_TIMEOUT
 300, so that its link-down falls due in cycle D, and sends a header with a foreign source ID on its

@@ -149,7 +149,7 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Local outbound watermark lag, worst, under load with input faults | below the Central's LATE_TIMEOUT | 356 cycles | `make test` (`chain chain_load`) |
 | Counter reconciliation under choke, errors, autochoke, emulators near overflow, the lock, record stalls and a run start, L = 192 and 9,600 | raw = prescaled + accepted + every dead cause, per condition, as the model | equal for every condition and cause, live and banked | `make test` (`top reconcile_192`, `top reconcile_9600`) |
 | Admissions left to the strobes in the reconciliation tests, by check (full, emulator, spacing, late), seed 1, second attempt | none | 0, 640, 0, 0 at L = 192 and 0, 117, 0, 0 at L = 9,600, against 4,115 and 3,480 emulator checks in the first attempt (known issue) | `make test` (`top reconcile_192`, `top reconcile_9600`) |
-| Discard counter of late periods: both sides of the cutoff, ended by run start and by disable, a second rejoin during a catch-up, a HALF_WIDTH raise during a catch-up, a third declaration during a catch-up, a read while a period waits, entries committed after the rejoin below the cutoff | equal to the model | equal in all eight | `make test` (`top late_discard_both_sides`, `top late_discard_run_start`, `top late_discard_disable`, `top late_discard_second_rejoin`, `top late_discard_raise`, `top late_discard_third_declaration`, `top late_discard_waiting`, `top late_discard_after_rejoin`) |
+| Discard counter of late periods: both sides of the cutoff, ended by run start and by disable, a run start 0 to 200 cycles after ten discards and during their counts, a second rejoin during a catch-up, a HALF_WIDTH raise during a catch-up, a third declaration during a catch-up, a read while a period waits, entries committed after the rejoin below the cutoff | equal to the model | equal in all ten | `make test` (`top late_discard_both_sides`, `top late_discard_run_start`, `top late_discard_run_start_sweep`, `top late_discard_run_start_burst`, `top late_discard_disable`, `top late_discard_second_rejoin`, `top late_discard_raise`, `top late_discard_third_declaration`, `top late_discard_waiting`, `top late_discard_after_rejoin`) |
 | Rejoin of a source whose arrival lag exceeds that of the others, after 900 silent cycles | rejoins with its first good frames, later references see its primitives | rejoined in the specified cycle, every record, strobe and counter as the model | `make test` (`top late_rejoin_lag`) |
 | Late source catching up at the link's rate with its watermark past the next reference while the frontier lags, with a wider HALF_WIDTH in its shadow set, and a random mix of such sources and eights in covering frames | no start held by the late source, its held-back primitives below the cutoff counted | every start within the checkers' bound, every record, strobe and counter as the model | `make test` (`top late_catch_up_shadow`, `top late_discard_raise_while_late`, `top late_lag_mix` seeds 1 to 8) |
 | Entry committed after a rejoin between the cutoff of a wider shadow HALF_WIDTH and the period's cutoff, while 500 to 650 primitives of the period are still counted, then a COMMIT that puts the wider HALF_WIDTH in force | the entry in the record of the next reference, not counted | in the record at both seeds, the discard counter as the model (628 and 631) | `make test` (`top late_rejoin_wider_commit` seeds 1 and 4) |
