@@ -481,13 +481,15 @@ The top bench compares the discard counter of every source (0x28 of its counters
 and banked. The model lists the primitives of each late period that lie below the highest cutoff C of
 the period. While a source other than the reference source is late, its cutoff takes its HALF_WIDTH in
 force, and in the first two cycles of the period the larger of that and the one in the shadow set. The
-design may declare the source up to 4 cycles before the model, so the lower bound of C takes the larger
-half-width up to the second cycle after the model's declaration, and the upper bound the one in force
-from the declaration on. A change of either half-width within the period splits it, and each part
+lower bound of C takes the larger half-width up to the second cycle after the declaration, and the
+upper bound the one in force from the declaration on. A change of either half-width within the period splits it, and each part
 gives its cutoff at its last cycle. The rejoining commit is the one that meets the rejoin rule of the interface, and the bench
-rejoins the model 9 or 10 cycles after its trailer, as the interface gives. A commit within 4 cycles of
-the declaration, or a watermark whose age comes within 4 cycles of LATE_TIMEOUT, fails the test as a
-stimulus the model cannot decide. C is known only between two bounds: the frontier floor at the
+rejoins the model 9 or 10 cycles after its trailer, as the interface gives. The model declares a source
+late by the committed watermark that counts in the cycle, which a frame moves 5 cycles after its
+trailer. A frame still on its way at a declaration therefore counts after it, belongs to the new
+period and can rejoin the source. A commit within 4 cycles of a declaration by an invalid watermark,
+or a watermark whose age comes within 4 cycles of LATE_TIMEOUT, fails the test as a stimulus the model
+cannot decide. C is known only between two bounds: the frontier floor at the
 rejoining commit, and a ceiling given by the first committed reference that a source not late still
 holds back 16 cycles after that commit (or, with none waiting, the smaller of the watermarks then).
 While the reference source may be late, the ceiling is the upper bound of the frontier. A primitive is

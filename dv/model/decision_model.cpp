@@ -109,10 +109,11 @@ void DecisionModel::tick(uint64_t now_coarse, uint64_t cycle) {
   for (int s = 0; s < settings_.num_sources; ++s) {
     if (!enabled(s) || late_[s]) continue;
     bool valid = watermark_valid(s, cycle);
-    int64_t age = decision_time_diff(now_coarse << 8, watermark_[s]);
+    const uint64_t mark = counted_watermark(s, cycle);
+    int64_t age = decision_time_diff(now_coarse << 8, mark);
     if (!valid || age > static_cast<int64_t>(settings_.late_timeout[s]) * 256) {
       late_[s] = true;
-      episodes_[s].push_back({cycle, watermark_[s], valid, false, 0, 0});
+      episodes_[s].push_back({cycle, mark, valid, false, 0, 0});
     }
   }
 
@@ -153,6 +154,33 @@ void DecisionModel::tick(uint64_t now_coarse, uint64_t cycle) {
   }
 }
 
+// The late condition sees a commit from leads_.rejoin cycles after it, and the run start at once.
+uint64_t DecisionModel::counted_watermark(int source, uint64_t cycle) const {
+  const auto& history = history_[source];
+  if (history.empty()) return watermark_[source];
+  for (size_t i = history.size(); i-- > 1;)
+    if (history[i].first + leads_.rejoin <= cycle) return history[i].second;
+  return history.front().second;
+}
+
+// Commits that the declaration of the open period found still on their way, so they count after it
+std::vector<uint64_t> DecisionModel::commits_after_declaration(int source) const {
+  std::vector<uint64_t> cycles;
+  if (!late_[source] || episodes_[source].empty()) return cycles;
+  const uint64_t declared = episodes_[source].back().declared_cycle;
+  const auto& history = history_[source];
+  for (size_t i = 1; i < history.size(); ++i)
+    if (history[i].first <= declared && history[i].first + leads_.rejoin > declared) cycles.push_back(history[i].first);
+  return cycles;
+}
+
+// A declaration by age follows the counted watermark and now of its cycle exactly, so a commit is called
+// on either side of it. One by an invalid watermark keeps a margin, because the cycle in which the
+// receiver's timer counts for the late condition is not given.
+uint64_t DecisionModel::declare_margin(const DecisionLateEpisode& episode) const {
+  return episode.watermark_valid ? 0 : kDecisionDeclareMargin;
+}
+
 void DecisionModel::end_period(int source, uint64_t cycle) {
   if (!late_[source] || episodes_[source].empty()) return;
   episodes_[source].back().end_cycle = cycle;
@@ -174,21 +202,24 @@ void DecisionModel::run_end(uint64_t cycle) {
 // The rule holds from the first cycle after a commit that counts after the declaration, or from the
 // cycle in which a later commit counts, while the watermark is valid and within the timeout. It must hold
 // for four cycles, and the watermark only ages in them, so its age in the last of them decides. A commit
-// counting near the declaration, or an age near the timeout, is not called.
+// within the declaration's margin, or an age near the timeout, is not called. The commit can precede the
+// declaration by less than leads_.rejoin cycles, and its watermark is then the one of its own cycle.
 DecisionRejoin DecisionModel::rejoin_due(int source, uint64_t now_coarse, uint64_t cycle, uint64_t* rejoin_lead) const {
   if (!late_[source] || episodes_[source].empty()) return DecisionRejoin::kNo;
-  if (!watermark_valid(source, cycle)) return DecisionRejoin::kNo;
-  const uint64_t declared = episodes_[source].back().declared_cycle;
+  if (cycle >= last_commit_cycle_[source] && !watermark_valid(source, cycle)) return DecisionRejoin::kNo;
+  const DecisionLateEpisode& episode = episodes_[source].back();
+  const uint64_t declared = episode.declared_cycle;
+  const uint64_t window = declare_margin(episode);
   const uint64_t counts = cycle + leads_.rejoin;
-  if (counts + kDecisionDeclareMargin < declared) return DecisionRejoin::kNo;
+  if (window == 0 ? counts <= declared : counts + window < declared) return DecisionRejoin::kNo;
   bool earlier = false;
   for (const auto& entry : history_[source])
-    if (entry.first < cycle && entry.first + leads_.rejoin > declared + kDecisionDeclareMargin) earlier = true;
+    if (entry.first < cycle && entry.first + leads_.rejoin > declared + window) earlier = true;
   bool unclear = false;
-  if (!earlier && counts <= declared + kDecisionDeclareMargin) unclear = true;
+  if (!earlier && counts <= declared + window) unclear = true;
   const uint64_t first = earlier ? counts : counts + 1;
   const uint64_t last = first + kDecisionRejoinHold - 1;
-  const int64_t age = decision_time_diff((now_coarse + (last - cycle)) << 8, watermark_[source]);
+  const int64_t age = decision_time_diff((now_coarse + (last - cycle)) << 8, watermark_at(source, cycle));
   const int64_t limit = static_cast<int64_t>(settings_.late_timeout[source]) * 256;
   const int64_t margin = static_cast<int64_t>(kDecisionDeclareMargin) * 256;
   if (age > limit + margin) return DecisionRejoin::kNo;
@@ -207,14 +238,15 @@ void DecisionModel::rejoin(int source, uint64_t boundary, uint64_t commit_cycle)
   late_[source] = false;
 }
 
-// Late in the cycle with no commit since the declaration, so that no rejoin can have happened
+// Late in the cycle with no commit that counts after the declaration, so that no rejoin can have happened
 bool DecisionModel::surely_late(int source, uint64_t cycle) const {
   uint64_t declared = UINT64_MAX;
   for (const DecisionLateEpisode& episode : episodes_[source])
     if (episode.declared_cycle <= cycle) declared = episode.declared_cycle;
   if (declared == UINT64_MAX) return false;
-  for (const auto& entry : history_[source])
-    if (entry.first > declared && entry.first <= cycle) return false;
+  const auto& history = history_[source];
+  for (size_t i = 1; i < history.size(); ++i)
+    if (history[i].first + leads_.rejoin > declared && history[i].first <= cycle) return false;
   return true;
 }
 
@@ -429,11 +461,13 @@ std::vector<DecisionDiscard> DecisionModel::period_discards(int source, uint64_t
     }
     if (candidates.empty()) continue;
 
+    const uint64_t margin = declare_margin(episode);
     for (size_t i = 0; i < prims.size(); ++i) {
       const uint64_t commit = commit_cycle_[source][i];
-      if (commit + kDecisionDeclareMargin < declared || commit > end) continue;
+      if (commit > end) continue;
+      if (margin == 0 ? commit + leads_.rejoin <= declared : commit + margin < declared) continue;
       const uint64_t t = prims[i].time;
-      const bool near_declaration = commit <= declared + kDecisionDeclareMargin;
+      const bool near_declaration = margin != 0 && commit <= declared + margin;
       bool everywhere = !near_declaration;
       bool somewhere = false;
       for (const Candidate& candidate : candidates) {
@@ -757,8 +791,10 @@ bool DecisionModel::seen_late(int source, uint64_t ref_time, bool* ambiguous, ui
   for (const DecisionLateEpisode& episode : episodes_[source]) {
     if (episode.rejoined && decision_time_diff(ref_time, episode.rejoin_boundary) >= 0) continue;
     const auto& history = history_[source];
-    auto after = std::upper_bound(history.begin(), history.end(), episode.declared_cycle,
+    const uint64_t counted = episode.declared_cycle >= leads_.rejoin ? episode.declared_cycle - leads_.rejoin : 0;
+    auto after = std::upper_bound(history.begin(), history.end(), counted,
                                   [](uint64_t at, const std::pair<uint64_t, uint64_t>& entry) { return at < entry.first; });
+    if (after == history.begin() && after != history.end()) ++after;
     for (; after != history.end(); ++after) {
       if (episode.rejoined && after->first > episode.rejoin_cycle) break;
       if (decision_time_diff(after->second, high) <= 0) continue;

@@ -216,6 +216,8 @@ class DecisionModel {
   void rejoin(int source, uint64_t boundary);
   void rejoin(int source, uint64_t boundary, uint64_t commit_cycle);
   bool is_late(int source) const { return late_[source]; }
+  // Commits of the source before or in the cycle of its open declaration that count after it
+  std::vector<uint64_t> commits_after_declaration(int source) const;
 
   // A decision set that disables the source, or the run start that ends the run, ends its late period
   // without a rejoin in the given cycle. A disabled source is no longer declared late and leaves the horizon.
@@ -249,6 +251,7 @@ class DecisionModel {
   bool frontier_high_late(uint64_t rejoin, uint64_t* high) const;
 
   uint64_t watermark(int source) const { return watermark_[source]; }
+  uint64_t watermark_at(int source, uint64_t cycle) const;
   bool watermark_valid(int source, uint64_t cycle) const;
   const std::vector<DecisionPrim>& committed(int source) const { return committed_[source]; }
   const std::vector<DecisionGap>& gaps(int source) const { return gaps_[source]; }
@@ -285,6 +288,8 @@ class DecisionModel {
   void open_gap(int source, uint64_t now_coarse, uint64_t cycle);
   DecisionReferenceFate reference_fate(size_t index) const;
   bool surely_late(int source, uint64_t cycle) const;
+  uint64_t counted_watermark(int source, uint64_t cycle) const;
+  uint64_t declare_margin(const DecisionLateEpisode& episode) const;
   uint64_t frontier_floor(uint64_t cycle, int except) const;
   uint64_t force_width(int source, uint64_t cycle) const;
   uint64_t discard_half_width(int source, uint64_t cycle) const;
@@ -295,7 +300,6 @@ class DecisionModel {
   void end_period(int source, uint64_t cycle);
   uint64_t frontier_high_at(uint64_t cycle) const;
   bool maybe_late(int source, uint64_t cycle) const;
-  uint64_t watermark_at(int source, uint64_t cycle) const;
   uint64_t frontier_ceiling(uint64_t cycle, int except, uint64_t high) const;
   uint64_t first_cycle_above(const std::vector<uint64_t>& history, uint64_t from, uint64_t time) const;
 

@@ -868,13 +868,23 @@ void test_late_discard_after_rejoin(Bench& bench) {
   bench.run(end - bench.now);
   bench.drain();
 
+  // A watermark that rejoins close to the timeout can age out before the next frame counts, and the source
+  // is then declared late again and rejoins with that frame. Every other period belongs to one silence.
   const Run& run = bench.runs_.back();
   const auto& episodes = run.decision.late_episodes(kReturning);
-  bool all_rejoined = episodes.size() == silences.size();
-  for (const sgt_model::DecisionLateEpisode& episode : episodes) all_rejoined = all_rejoined && episode.rejoined;
-  if (!all_rejoined)
-    bench.fail(bench.stimulus, "three late periods of source 2, each ended by a rejoin (model)",
-               std::to_string(episodes.size()) + " periods");
+  bool all_rejoined = true;
+  size_t silence_periods = 0;
+  for (size_t k = 0; k < episodes.size(); ++k) {
+    all_rejoined = all_rejoined && episodes[k].rejoined;
+    const bool again = k > 0 && episodes[k - 1].rejoined &&
+                       episodes[k].declared_cycle < episodes[k - 1].rejoin_cycle + kBehindTimeout;
+    silence_periods += again ? 0 : 1;
+  }
+  if (!all_rejoined || silence_periods != silences.size())
+    bench.fail(bench.stimulus,
+               "one late period of source 2 per silence, and any other declared within LATE_TIMEOUT cycles of the "
+               "commit that rejoined the one before, each ended by a rejoin (model)",
+               std::to_string(episodes.size()) + " periods, " + std::to_string(silence_periods) + " of them in silences");
   for (const sgt_model::DecisionLateEpisode& episode : episodes)
     std::printf("source 2 declared late in cycle %" PRIu64 ", rejoining commit in cycle %" PRIu64 " (model)\n",
                 episode.declared_cycle, episode.rejoin_cycle);

@@ -231,12 +231,17 @@ void Bench::update_models(const std::array<PhyWord, kSources>& words, bool run_s
       if (!gaps[g].open && current.gap_closed_cycle[s][g] == ~0ULL) current.gap_closed_cycle[s][g] = cycle;
   }
   if (started) {
+    std::array<bool, kSources> late_before{};
+    for (int s = 0; s < kSources; ++s) late_before[s] = current.decision.is_late(s);
     current.decision.tick(now, cycle);
     for (auto& entry : current.decision_from) entry.second.tick(now, cycle);
     for (int s = 0; s < kSources; ++s) {
+      // Frames still on their way at a declaration count after it
+      if (follow_rejoins && !late_before[s] && current.decision.is_late(s))
+        for (const uint64_t commit : current.decision.commits_after_declaration(s)) rejoin_on_commit(s, commit);
       if (rejoin_check_[s]) {
         rejoin_check_[s] = false;
-        rejoin_on_commit(s);
+        rejoin_on_commit(s, cycle);
       }
       rejoin_in_cycle(s);
     }
@@ -2255,25 +2260,26 @@ bool Bench::swallow(int s, const PhyWord& word) {
 
 // The design rejoins a late source by the rule under Watermarks and late sources, 9 or 10 cycles after the
 // trailer of the frame that meets it, and the model rejoins it in that cycle with that frame as the last of
-// its late period.
-void Bench::rejoin_on_commit(int s) {
+// its late period. The commit can lie up to 4 cycles before the declaration.
+void Bench::rejoin_on_commit(int s, uint64_t commit) {
   DecisionModel& model = runs_.back().decision;
-  const uint64_t mark = model.watermark(s);
+  const uint64_t mark = model.watermark_at(s, commit);
+  const uint64_t commit_now = (now - (cycle - commit)) & kCoarseMask;
   if (!seen_after_late_[s]) {
     seen_after_late_[s] = true;
     first_after_late_[s] = mark;
   }
   if (rejoin_at_[s] != 0) return;
   uint64_t lead = 0;
-  const sgt_model::DecisionRejoin due = model.rejoin_due(s, now, cycle, &lead);
+  const sgt_model::DecisionRejoin due = model.rejoin_due(s, commit_now, commit, &lead);
   if (due == sgt_model::DecisionRejoin::kUnclear)
     fail(stimulus + ", source " + std::to_string(s) + " commits watermark " + hex(mark) + " while late",
          "a stimulus that decides each rejoin",
          "a commit within " + std::to_string(sgt_model::kDecisionDeclareMargin) +
              " cycles of the declaration or a watermark age within as many cycles of LATE_TIMEOUT");
   if (due != sgt_model::DecisionRejoin::kYes) return;
-  rejoin_at_[s] = cycle + lead;
-  rejoin_commit_[s] = cycle;
+  rejoin_at_[s] = commit + lead;
+  rejoin_commit_[s] = commit;
   rejoin_mark_[s] = mark;
 }
 

@@ -1067,7 +1067,7 @@ class Bench {
   uint64_t spill_start_until_ = 0;  // cycle in which a spill pulse of the harness ends
   uint64_t spill_stop_until_ = 0;
   bool swallow(int s, const PhyWord& word);
-  void rejoin_on_commit(int s);
+  void rejoin_on_commit(int s, uint64_t commit);
   void rejoin_in_cycle(int s);
 
   void sample_outputs(bool in_reset);

@@ -80,13 +80,11 @@ and the reset check from X pass (`make gate_top`), on the present RTL. Still ope
 - The placed whole build fails setup (`make place_top SYNTH_BUILD=local`, -11.455 ns at the slow
   corner on the RTL of 5db6d5a, without setup repair, and not run since), its setup repair has not
   ended, and the Central placement did not end and was stopped in placement repair.
-- A late period counts 13 primitives of a frame committed after its rejoin
-  (`top late_discard_after_rejoin` seed 5, known issues).
 - The design review of every unit found timing risks and review items that are not yet acted on
   (known issues).
 
-The known issues below include missed targets, open verification work and these faults. Apart
-from the discard count of that test, none of them is a known data corruption.
+The known issues below include missed targets, open verification work and these items. None of
+them is a known data corruption.
 
 ## Running the checks
 
@@ -180,12 +178,13 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 
 ## Known issues
 
-- A late source counts discards after its rejoin at seed 5 of `top late_discard_after_rejoin`. Source 2
-  rejoins with its backlog frame whose trailer is on the link in cycle 7,075, and the model counts the
-  126 primitives of the nine frames of that period. The counter takes 14 counts between cycles 7,096
-  and 7,144, while the next frame (trailer in cycle 7,107) commits, and ends the period 13 above the
-  model, at 195 against 182. The interface counts no primitive of a frame that commits after the
-  rejoin.
+- The top bench cannot decide the discard counter at seed 5 of `top late_discard_after_rejoin`. Source 2
+  rejoins in cycle 7,084 with the frame whose trailer is on the link in cycle 7,075. Its watermark
+  leaves LATE_TIMEOUT in cycle 7,110, before the next frame (trailer in cycle 7,107) counts, so the
+  source is declared late again and rejoins with that frame from cycle 7,117. Three of the frame's 14
+  primitives lie between the model's bounds of the period's cutoff C, because the lower bound takes
+  the frontier 64 cycles before the rejoining commit. The counter reads 195, within the model's range
+  of 193 to 196.
 - The whole check took 2,012 s in the clean-clone check of the present tree (`make check`), about
   3.5 minutes above the 30-minute target. The planted faults end last (2,009 s), after the tests
   (1,248 s) and the proofs (1,295 s).
@@ -340,8 +339,8 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   promise. A declaration that falls between the model's earliest and latest end of a running count
   cannot be decided and fails the test, and a fourth declaration within one catch-up after a dropped
   period is left undecided by the model. The model does not call a rejoin whose commit counts within 4
-  cycles of the declaration or whose watermark age lies within 4 cycles of LATE_TIMEOUT, which fails
-  the test.
+  cycles of a declaration by an invalid watermark or whose watermark age lies within 4 cycles of
+  LATE_TIMEOUT, which fails the test.
 - The benches start the reset synchronizers released before the first evaluation, so that the first
   fall of `rst_ni` is an edge for every flop. A simulation start from a synchronizer already in reset
   leaves the flops behind it at their random start values until the first clock edge.
