@@ -134,9 +134,9 @@ Records are not compared on the netlist. The test runs outside ``make check``, s
 14 to 18 minutes. Icarus needs 4 GB of memory or more for this netlist, and the kernel stopped it
 when less was free.
 
-The figures below come from ``make gate_top`` with seed 1 on the present RTL, beside seven layout
-flows and a synthesis of the Central build on the 8-core machine. Runs on earlier RTL (491,966 cells
-before the catch-up's own cutoff for the entries behind a late period's end, 491,525 before the late
+The figures below come from ``make gate_top`` with seed 1 on the present RTL, beside six layout
+flows and two whole-build syntheses on the 8-core machine. Runs on earlier RTL (495,530 cells before
+the discard counts handed over at a run start, 491,966 before the catch-up's own cutoff for the entries behind a late period's end, 491,525 before the late
 source's cutoff and
 the full window's wait, 487,577 before the special, statistics, horizon and merge window repairs,
 473,032 before the source FIFO's registered fetch terms) gave the same strobes and the same reset
@@ -145,15 +145,15 @@ check.
 ==================================  =============================================================
 Figure                              Measured
 ==================================  =============================================================
-Cells of the reduced build          495,530 with 14 SRAM macros (ten 1024x64, four 512x64)
-Cell and macro area                 9.80 mm2
-Synthesis wall time                 24 min (1,447 s)
+Cells of the reduced build          496,093 with 14 SRAM macros (ten 1024x64, four 512x64)
+Cell and macro area                 9.81 mm2
+Synthesis wall time                 9 min (532 s)
 Cycles replayed                     5,680 (reset, configuration, 4,000 cycles of traffic, drain)
 References and strobes              410 references, 230 strobes, 180 dead with cause spacing
 Strobes and lane frames checked     230 of 230 at T + L as the model, no other strobe
 Control outputs                     known from the second reset cycle on, and in the reset check
                                     (7 control outputs on each of 64 cycles)
-Replay and reset check wall time    15 min (904 s) and 2 min (136 s)
+Replay and reset check wall time    6 min (367 s) and 1 min (67 s)
 ==================================  =============================================================
 
 Results

@@ -162,16 +162,16 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Line coverage of `rtl/*.sv` | >= 90% | 99.8% (3,293 of 3,299) | `make coverage` |
 | Branch coverage of `rtl/*.sv` | >= 90% | 98.0% (2,361 of 2,410) | `make coverage` |
 | Test-plan cover points, every cover property of the checkers | all hit | 62 of 62 | `make coverage` |
-| Central build size after synthesis, before the area work and now (fourteenth synthesis, of the present RTL) | | 2,242,438 cells, 32.18 mm2 before; 1,364,463 cells (155,940 buffers), 24.71 mm2 now (1,329,779 before the catch-up's own cutoff for the entries behind a late period's end), 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
-| Central build timed as mapped before placement, ideal clock, no wire load, fourteenth synthesis | slow and fast setup at least 0; hold printed | setup +2.741 ns slow (on the SRAM read paths; +2.836 ns on the worst logic path, from the merge's recompute flag into the reference queue), +7.074 fast; hold -0.927 slow (3,084 endpoints) and -0.472 fast (68,582) before the clock tree | `make synth` |
-| Local build timed the same way, eleventh synthesis, present RTL | slow and fast setup at least 0; hold printed | setup +3.043 ns slow (from a window's cutoff register into the reference queue), +7.207 fast; hold -0.927 slow (1,168 endpoints) and -0.472 fast (33,461) before the clock tree | `make synth SYNTH_BUILD=local` |
+| Central build size after synthesis, before the area work and now (fifteenth synthesis, of the present RTL) | | 2,242,438 cells, 32.18 mm2 before; 1,365,392 cells (156,626 buffers), 24.79 mm2 now (1,364,463 before the discard counts handed over at a run start, 1,329,779 before the catch-up's own cutoff for the entries behind a late period's end), 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
+| Central build timed as mapped before placement, ideal clock, no wire load, fifteenth synthesis | slow and fast setup at least 0; hold printed | setup +2.741 ns slow (on the SRAM read paths), +7.074 fast; hold -0.927 slow (3,084 endpoints) and -0.472 fast (67,658) before the clock tree | `make synth` |
+| Local build timed the same way, twelfth synthesis, present RTL | slow and fast setup at least 0; hold printed | setup +3.309 ns slow (from the merge's reference bounds into a window's entry cutoff register), +7.317 fast; hold -0.927 slow (1,168 endpoints) and -0.472 fast (33,233) before the clock tree | `make synth SYNTH_BUILD=local` |
 | Unit sizes, mapped alone, before and after the area work (cells with ABC's buffers) | | `sgt_coinc` at 16 sources 203,583 (one source 17,151 before, 7,096 after), `sgt_horizon` 114,431 before, 44,170 after, `sgt_merge_window` 22,236 before, 20,993 after, 15,016 with the registered entry cutoff, `sgt_skew_fifo` 16,909, `sgt_stats` 560,772 before, 438,316 after (before the bank increment), `sgt_stats_counter` 479 before, 546 after (767 with the flush port), `sgt_stats_conditions` 37,845 before, 44,054 after with four conditions, 20,475 as a group of two (20,149 before the flush step of open counts, 19,590 before the flush port), `sgt_stats` with eight groups of two 516,872 (before the flush port) | `make unit_sta UNIT=<module>` |
-| Local build size after synthesis, eleventh synthesis | | 623,507 cells (66,524 buffers), 10.34 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
+| Local build size after synthesis, twelfth synthesis | | 628,425 cells (65,962 buffers), 10.41 mm2, 16 SRAM macros (512x64) | `make synth SYNTH_BUILD=local` |
 | Local build placed by the flow (floorplan, macros and power grid, global placement, placement repair, detailed placement), timed with placement parasitics and an ideal clock, RTL of 5db6d5a | slow and fast setup at least 0; hold printed | setup -11.455 ns slow (37,804 endpoints) and +1.288 ns fast, known issue; hold -0.843 slow and -0.439 fast before the clock tree; 616,636 cells | `make place_top SYNTH_BUILD=local` |
 | Central build placed and timed the same way | slow and fast setup at least 0; hold printed | not ended: floorplan, macro placement and global placement passed, placement repair still running after 66 minutes at 8.3 GB when stopped (known issue) | `make place_top` |
 | Worst setup slack of each changed unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | `sgt_merge_window` +3.461, `sgt_merge` +3.362 (two sources, 89,718 cells) and +3.584 (one source, 32,254 cells), and `sgt_special` +2.43 (from `cfg_spill_period_i`), after the readiness, discard count and special repairs of the RTL of 5db6d5a; earlier: `sgt_merge` +1.239 (16 sources, before the registered entry cutoff and boundary compares), +3.289 (two sources) and +3.299 (one source), `sgt_merge_window` +3.393, `sgt_stats` +2.612 (eight condition groups, before the flush port) and +3.930 (two sources without condition and special groups), `sgt_stats_conditions` +4.493 (two conditions, from the open count port; +4.980 before the flush step of open counts), `sgt_record_assembler` +4.836 (eight sources, from `run_start_i`; +4.919 before the capture port change), `sgt_throttle` +3.877, `sgt_throttle_emu` +3.992 (before the registered release check), `sgt_coinc` +4.841, `sgt_horizon` +4.964, `sgt_link_rx` +5.181 | `make unit_sta UNIT=<module>` |
 | Layout of the 26 unit rows of `syn/pnr_units.txt` (three more rows are taken as their parts, and six rows are reduced, see the known issues): every net routed, router DRC, setup and hold slack at the slow and fast corners | every row passes at the hash of the released RTL | Twenty-three rows passed at the hash of the present tree, with every net routed, no router DRC and no negative slack; `sgt_merge`, `sgt_merge_window` and `sgt_ctrl` have no routed result at it (known issue); the cells, slacks, wall time and hash of each are in `doc/design/layout.rst` | `make pnr PNR_UNITS=<unit>` |
-| Two-source Central netlist of the present RTL (`sgt_central` with NUM_SOURCES = 2, 495,530 cells, 14 SRAM macros): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
+| Two-source Central netlist of the present RTL (`sgt_central` with NUM_SOURCES = 2, 496,093 cells, 14 SRAM macros): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
 | Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the two-source Central build | `bash syn/gate_sim.sh <unit>` |
 | Planted faults in the check (55 rows) | every row killed, at most 2 waived | 53 killed, 2 waived (m07, m38) in the clean-clone check of the present tree | `make check` (`make mutants`) |
 | Check time in a clean clone on an idle machine with 8 cores and an empty HOME, lint, elab and test, and the whole check | about 10 and 30 minutes | 1,248 s for lint, elab and test (lint 44 s, elab 73 s, test 1,248 s with the phases overlapping) and 2,012 s for the whole check (formal 1,295 s, planted faults 2,009 s), in the clean-clone check of the present tree (empty HOME, default job counts) on an otherwise idle machine with 8 cores (one test ran beside it for its first ten minutes); it gave 417 passed, 0 failed, with 243 tests passed and 10 known issues failing as listed. The whole check exceeds the 30-minute target by about 3.5 minutes, bound by the planted faults (known issue) | `make check` (`build/check.log`) |
