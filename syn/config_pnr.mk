@@ -73,3 +73,10 @@ endif
 ifeq ($(PNR_UNIT),sgt_merge_window)
 export SETUP_SLACK_MARGIN  = 0.3
 endif
+
+# Control at two sources. Hold repair puts delay cells on the spill input paths into the shadow
+# registers, which left no setup slack after global routing, so repair keeps 0.3 ns of setup slack
+# in reserve. The constraints and the pass criteria are unchanged.
+ifeq ($(PNR_UNIT),sgt_ctrl)
+export SETUP_SLACK_MARGIN  = 0.3
+endif
