@@ -10,8 +10,8 @@ Murphi model of the watermark protocol. Cases 17 to 28 were found later in the t
 build, the rules of the spill boundary, the complete block, the top bench, the checkers, the proofs
 and the burst tests, case 29 by a decision test with exactly eight primitives in a window, cases
 30 and 31 by a reading of the scheduler's full cause against its limits and cover points, case 32
-by a run at the top ports with a source that lags the others, and cases 33 to 37 by directed runs at
-the top ports of the Central build.
+by a run at the top ports with a source that lags the others, cases 33 to 38 by directed runs at
+the top ports of the Central build, and cases 39 and 40 by a review of the repair of case 38.
 
 .. list-table::
    :header-rows: 1
@@ -371,3 +371,33 @@ the top ports of the Central build.
        counts removals off it, so later entries are discarded without a count.
      - top bench: ``late_discard_after_rejoin`` (seeds 1 and 2) and ``late_discard_*``;
        ``sgt_merge_window_checker`` ``a_period_count``
+   * - 38
+     - Sources 0 and 1, ten primitives of late source 1 discarded in one cycle, then a run start
+       pulse 13 or 14 cycles after the reference frame that moved the cutoff past them. The run start
+       cleared the counts still queued in the merge window, so the bank latched at the run start read
+       9 of 10, or the window checker's ``a_pending_drains`` failed.
+     - medium
+     - In the run-start cycle the window hands its backlog and the count of the removals of the cycle
+       before to the statistics as one count, which the discard counter adds to the bank in the latch
+       cycle.
+     - top bench: ``late_discard_run_start_sweep``, ``late_discard_run_start_burst``;
+       ``sgt_merge_window_checker`` ``a_run_start_count``; ``sgt_stats_checker``
+       ``a_discard_flush_at_latch``
+   * - 39
+     - A first repair let the queued counts drain after the run start with a flag for the bank. A
+       bank read in the cycles after the run start, with the bank already ready, read 3, 6 or 9 of
+       10 and 10 later, and a second run start or a spill end during the drain put counts of the ended
+       run into the next bank.
+     - medium
+     - Replaced by the one-step hand-over of case 38. The interface gives the handed-over counts the
+       cycle after the run-start pulse, so a read shows them from two cycles after the pulse.
+     - top bench: ``late_discard_run_start_burst`` (reads from two cycles after the pulse)
+   * - 40
+     - The one-step hand-over first added its count to the bank through the counter's bank adder,
+       whose base is selected by the latch ahead of the 32-bit carry chain. The spill-end input
+       reached that chain, and the statistics layout kept 0.028 ns of setup slack after global
+       routing.
+     - low
+     - The discard counter takes the count on its flush port, whose sum starts from the live register
+       and is selected by the latch after the chain (0.109 ns after global routing).
+     - ``make pnr PNR_UNITS=sgt_stats``; ``make formal``: ``stats_counter_saturation_discard``
