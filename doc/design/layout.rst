@@ -182,12 +182,12 @@ sgt_stats_conditions  23,474  803.0 x 797.6    yes     0           0.616 / 4.010
 sgt_cond              19,374  808.8 x 805.1    yes     0           1.920 / 5.811    0.547 / 0.173    126 min  d1075921cdac
 sgt_coinc             16,190  599.5 x 593.5    yes     0           1.334 / 5.531    0.198 / 0.198    178 min  fa874fe1e716
 sgt_skew_fifo         24,221  1319.5 x 1315.4  yes     0           0.817 / 4.541    0.405 / 0.073    140 min  24e171a2dc44
-sgt_stats_sources     25,468  830.9 x 827.8    yes     0           0.662 / 4.027    0.490 / 0.133    111 min  b6abe8274d30
+sgt_stats_sources     25,643  830.9 x 827.8    yes     0           0.685 / 4.014    0.493 / 0.154    111 min  c7a37defabf9
 sgt_sched             25,432  1609.4 x 1606.5  yes     0           0.744 / 4.152    0.480 / 0.113    372 min  d8aac3ae41fa
-sgt_stats             29,490  882.7 x 877.0    yes     0           0.217 / 4.235    0.630 / 0.171    409 min  59815f8cc7b5
+sgt_stats             29,881  892.3 x 888.3    yes     0           0.508 / 4.526    0.667 / 0.169    138 min  9b48a29bcc7c
 sgt_ctrl              38,430  1120.8 x 1115.1  yes     0           0.675 / 4.749    0.397 / 0.064    84 min   0946723bca56
 sgt_throttle          28,464  969.6 x 963.9    yes     0           0.727 / 5.285    0.469 / 0.156    395 min  cd71727f3cb5
-sgt_merge_window      18,927  687.8 x 684.2    yes     0           0.173 / 3.998    0.462 / 0.149    115 min  e8b16782c7ad
+sgt_merge_window      20,613  722.9 x 718.2    yes     0           0.489 / 3.961    0.407 / 0.168    179 min  4e3010c0865c
 sgt_stats_specials    35,128  1009.0 x 1005.5  yes     0           0.009 / 3.732    0.659 / 0.165    358 min  0ce1413ad14d
 sgt_record_assembler  21,609  706.1 x 703.1    yes     0           0.463 / 4.815    0.490 / 0.165    169 min  5ae1d66854e3
 sgt_record_log        39,248  1051.7 x 1047.1  yes     0           0.403 / 3.975    0.531 / 0.124    344 min  e7fd50bdd1f1
