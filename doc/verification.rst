@@ -1656,6 +1656,9 @@ causes. In ``top bursts_apart`` and ``top record_close`` at most 23 pins were in
      - ``cover_late_discard_counted``
      - A late source counts a discard outside a reference
    * - ``sgt_merge_window``
+     - ``cover_run_start_flush``
+     - A run start hands over more than three discard counts
+   * - ``sgt_merge_window``
      - ``cover_catch_up_counted``
      - A discard is counted during a catch-up
    * - ``sgt_merge_window``
