@@ -185,7 +185,7 @@ sgt_skew_fifo         24,221  1319.5 x 1315.4  yes     0           0.817 / 4.541
 sgt_stats_sources     25,643  830.9 x 827.8    yes     0           0.685 / 4.014    0.493 / 0.154    111 min  c7a37defabf9
 sgt_sched             25,432  1609.4 x 1606.5  yes     0           0.744 / 4.152    0.480 / 0.113    372 min  d8aac3ae41fa
 sgt_stats             29,881  892.3 x 888.3    yes     0           0.508 / 4.526    0.667 / 0.169    138 min  9b48a29bcc7c
-sgt_ctrl              38,430  1120.8 x 1115.1  yes     0           0.675 / 4.749    0.397 / 0.064    84 min   0946723bca56
+sgt_ctrl              38,517  1120.3 x 1115.1  yes     0           0.399 / 4.451    0.498 / 0.112    233 min  96614021386a
 sgt_throttle          28,464  969.6 x 963.9    yes     0           0.727 / 5.285    0.469 / 0.156    395 min  cd71727f3cb5
 sgt_merge_window      20,613  722.9 x 718.2    yes     0           0.489 / 3.961    0.407 / 0.168    179 min  4e3010c0865c
 sgt_stats_specials    35,128  1009.0 x 1005.5  yes     0           0.009 / 3.732    0.659 / 0.165    358 min  0ce1413ad14d
