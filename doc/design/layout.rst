@@ -193,7 +193,7 @@ sgt_record_assembler  21,609  706.1 x 703.1    yes     0           0.463 / 4.815
 sgt_record_log        39,248  1051.7 x 1047.1  yes     0           0.403 / 3.975    0.531 / 0.124    344 min  e7fd50bdd1f1
 sgt_link_tx           37,916  1015.2 x 1013.0  yes     0           0.794 / 5.274    0.621 / 0.176    380 min  6347196ed55c
 sgt_merge_pins        34,744  1066.6 x 1062.2  yes     0           1.448 / 5.445    0.705 / 0.194    383 min  9428342532fa
-sgt_merge             31,511  916.3 x 911.0    yes     0           0.198 / 3.875    0.571 / 0.150    74 min   b4001b9d14a2
+sgt_merge             35,322  1021.4 x 1016.8  yes     0           0.471 / 4.012    0.512 / 0.150    242 min  075c40ca7d75
 ====================  ======  ===============  ======  ==========  ===============  ===============  =======  ============
 
 Every row of the table passes. ``sgt_ctrl_rt`` passed at its second attempt. Its first (4,161
@@ -290,37 +290,32 @@ stamp into the same output (1.975 ns). The statistics unit's worst path runs fro
 spill end time into a global counter (2.586 ns). ``sgt_stats_sources`` passes again with the
 figures of its earlier layout, and its worst register path runs into a source counter (3.435 ns).
 
-The Hash column gives the row's hash (Method) in the tree it was laid out from. The rows that have
-passed at the hash of the present tree are ``sgt_dist``, ``sgt_special``, ``sgt_link_rx``,
-``sgt_link_tx_track``, ``sgt_cond``, ``sgt_ctrl_rt``, ``sgt_record_output``, ``sgt_skew_fifo``,
-``sgt_record_capture``, ``sgt_record_assembler``, ``sgt_coinc_compare``, ``sgt_stats_sources``,
-``sgt_horizon``, ``sgt_record_buffer``, ``sgt_coinc``, ``sgt_stats_conditions``, ``sgt_record_log``,
-``sgt_stats_specials``, ``sgt_link_tx``, ``sgt_sched``, ``sgt_merge_pins``, ``sgt_throttle`` and
-``sgt_stats``. They ran with ``NUM_CORES=2 bash syn/pnr.sh --one <unit>``, four to eight at a time
-beside other builds and the clean-clone check, with the load at 10 to 28 on 8 cores, which is why
-their wall times are long.
+The Hash column gives the row's hash (Method) in the tree it was laid out from, and every row has
+passed at the hash of the present tree. The rows of ``sgt_merge``, ``sgt_merge_window``,
+``sgt_stats``, ``sgt_stats_sources`` and ``sgt_ctrl`` were laid out last, with ``NUM_CORES=2 bash
+syn/pnr.sh --one <unit>``, five or six at a time beside two whole-build syntheses, ``make gate_top``
+and test runs, with the load at 10 to 25 on 8 cores. The other rows ran four to eight at a time
+beside other builds, with the load at 10 to 28, which is why their wall times are long.
 
-The merge window drops the entries behind a late period's end against the lower of the period's
-cutoff C and the merge's cutoff during the catch-up (``merge.rst``), which changed the hashes of
-``sgt_merge`` and ``sgt_merge_window``. Neither has a routed result at the present hash:
+The discard counts that a run start hands over to the statistics (``merge.rst``, ``ctrl.rst``)
+changed ``sgt_merge``, ``sgt_merge_window``, ``sgt_stats`` and ``sgt_stats_sources``:
 
-- ``sgt_merge`` failed at the hash before it (ff766aa406aa) with -0.138 ns of setup slack at the
-  slow corner (32,989 cells, every net routed, router DRC 0, hold 0.546 and 0.127 ns, 295 minutes),
-  on nine endpoints of the port path from ``fifo_merge_head_i`` through the head compare and the load
-  select into the window's entries. That path met setup after the clock tree and lost 0.14 ns to
-  routing, so the second attempt keeps 0.5 ns of setup slack in reserve in repair. At the present
-  hash it had +0.45 ns after the clock tree and +0.28 ns after global routing, and it was stopped in
-  the first iteration of the detailed router, which had run over an hour beside seven flows.
-- A first version of the change put the tail select, with its cutoff compare and the late flags,
-  on the pop path of ``sgt_merge_window`` (-0.11 ns at ``fifo_pop_o[1]`` after global routing). The
-  select now comes from registers alone. With it the window had +0.01 ns after the clock tree and
-  -0.00 ns after global routing, and with 0.3 ns of setup reserve in repair +0.13 and +0.09 ns. Both
-  runs were stopped in the first iteration of the detailed router.
-- ``sgt_ctrl`` did not end in two attempts at its present hash (96614021386a). The first was in its
-  fourth detailed routing pass after six hours. In the second the global route left -0.00 ns of
-  setup slack, and the detailed router had 50,290 violations after its first iteration, which took
-  2 hours 22 minutes beside seven flows, and it was stopped. Its best figure is that of its earlier
-  hash in the table.
+- ``sgt_merge`` keeps 0.5 ns of setup slack in reserve in repair (``syn/config_pnr.mk``). A layout
+  at an earlier hash (ff766aa406aa) failed with -0.138 ns at the slow corner on the port path from
+  ``fifo_merge_head_i`` through the head compare and the load select into the window's entries,
+  which met setup after the clock tree and lost 0.14 ns to routing. With the reserve it had +0.37 ns
+  after global routing, and its detailed router began with 40,945 violations and reached none in its
+  sixth iteration.
+- ``sgt_merge_window`` keeps 0.3 ns, after its pop path was left at -0.00 ns by the global route at
+  an earlier hash. It had +0.31 ns after global routing.
+- ``sgt_ctrl`` keeps 0.3 ns. Without the reserve the global route left -0.001 ns on the path from
+  ``special_ctrl_spill_start_i`` through a hold delay cell into the shadow registers, as in the two
+  earlier attempts at this hash, and that run was stopped in the second iteration of its detailed
+  router (50,290 violations after the first). With the reserve it had +0.31 ns after global routing,
+  and its detailed router began with 50,238 violations and reached none in its seventh iteration.
+- ``sgt_stats`` first took the handed-over count through the counter's bank adder, and its global
+  route left 0.028 ns from ``run_start_i`` into the bank of a discard counter. With the count on the
+  flush port it had 0.109 ns after global routing.
 
 Every setting flop of ``sgt_ctrl_rt`` keeps its value through a gate from its own output back to
 its input. With an ideal clock at the fast corner that loop has a hold slack of -0.024 ns, because

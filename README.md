@@ -72,11 +72,10 @@ notes in `doc/verification.rst`, and software sees the block through `sw/sgt_reg
 
 ## Release status
 
-This is not yet release 1.0. Both builds pass `make synth`, and the two-source gate-level top test
-and the reset check from X pass (`make gate_top`), on the present RTL. Still open:
+This is not yet release 1.0. Both builds pass `make synth`, the two-source gate-level top test and
+the reset check from X pass (`make gate_top`), and every unit row of `make pnr` passes, on the
+present RTL. Still open:
 
-- `make pnr` does not pass. Twenty-three of the 26 unit rows have passed at the hash of the present
-  tree, `sgt_merge`, `sgt_merge_window` and `sgt_ctrl` have no routed result at it (known issues).
 - The placed whole build fails setup (`make place_top SYNTH_BUILD=local`, -11.455 ns at the slow
   corner on the RTL of 5db6d5a, without setup repair, and not run since), its setup repair has not
   ended, and the Central placement did not end and was stopped in placement repair.
@@ -170,7 +169,7 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Local build placed by the flow (floorplan, macros and power grid, global placement, placement repair, detailed placement), timed with placement parasitics and an ideal clock, RTL of 5db6d5a | slow and fast setup at least 0; hold printed | setup -11.455 ns slow (37,804 endpoints) and +1.288 ns fast, known issue; hold -0.843 slow and -0.439 fast before the clock tree; 616,636 cells | `make place_top SYNTH_BUILD=local` |
 | Central build placed and timed the same way | slow and fast setup at least 0; hold printed | not ended: floorplan, macro placement and global placement passed, placement repair still running after 66 minutes at 8.3 GB when stopped (known issue) | `make place_top` |
 | Worst setup slack of each changed unit mapped and timed alone, 2 ns port delays, slow corner | >= 0 ns | `sgt_merge_window` +3.461, `sgt_merge` +3.362 (two sources, 89,718 cells) and +3.584 (one source, 32,254 cells), and `sgt_special` +2.43 (from `cfg_spill_period_i`), after the readiness, discard count and special repairs of the RTL of 5db6d5a; earlier: `sgt_merge` +1.239 (16 sources, before the registered entry cutoff and boundary compares), +3.289 (two sources) and +3.299 (one source), `sgt_merge_window` +3.393, `sgt_stats` +2.612 (eight condition groups, before the flush port) and +3.930 (two sources without condition and special groups), `sgt_stats_conditions` +4.493 (two conditions, from the open count port; +4.980 before the flush step of open counts), `sgt_record_assembler` +4.836 (eight sources, from `run_start_i`; +4.919 before the capture port change), `sgt_throttle` +3.877, `sgt_throttle_emu` +3.992 (before the registered release check), `sgt_coinc` +4.841, `sgt_horizon` +4.964, `sgt_link_rx` +5.181 | `make unit_sta UNIT=<module>` |
-| Layout of the 26 unit rows of `syn/pnr_units.txt` (three more rows are taken as their parts, and six rows are reduced, see the known issues): every net routed, router DRC, setup and hold slack at the slow and fast corners | every row passes at the hash of the released RTL | Twenty-three rows passed at the hash of the present tree, with every net routed, no router DRC and no negative slack; `sgt_merge`, `sgt_merge_window` and `sgt_ctrl` have no routed result at it (known issue); the cells, slacks, wall time and hash of each are in `doc/design/layout.rst` | `make pnr PNR_UNITS=<unit>` |
+| Layout of the 26 unit rows of `syn/pnr_units.txt` (three more rows are taken as their parts, and six rows are reduced, see the known issues): every net routed, router DRC, setup and hold slack at the slow and fast corners | every row passes at the hash of the released RTL | All 26 rows passed at the hash of the present tree, with every net routed, no router DRC and no negative slack (worst slow setup 0.009 ns, `sgt_stats_specials`); `sgt_merge`, `sgt_merge_window` and `sgt_ctrl` keep 0.5, 0.3 and 0.3 ns of setup slack in reserve in repair (`syn/config_pnr.mk`), and the macro units 0.4 ns of hold reserve at the SRAM clock pins (`syn/pnr_hold.tcl`); the cells, slacks, wall time and hash of each are in `doc/design/layout.rst` | `make pnr PNR_UNITS=<unit>` |
 | Two-source Central netlist of the present RTL (`sgt_central` with NUM_SOURCES = 2, 496,093 cells, 14 SRAM macros): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
 | Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the two-source Central build | `bash syn/gate_sim.sh <unit>` |
 | Planted faults in the check (55 rows) | every row killed, at most 2 waived | 53 killed, 2 waived (m07, m38) in the clean-clone check of the present tree | `make check` (`make mutants`) |
@@ -251,25 +250,6 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   placement beside other flows. The RTL stages that these families need (the window cutoff from
   registered FIFO counts, a copy of the frontier near each FIFO, a run start register per counter
   group, a copy of the register address for the settings) are not yet made.
-- `make pnr` does not pass on the present RTL. Each row carries a hash of the sources, parameters,
-  synthesis settings and constraints it is synthesized from (`doc/design/layout.rst`, Method).
-  Twenty-three of the 26 unit rows have passed at the hash of the present tree (`sgt_dist`,
-  `sgt_special`, `sgt_link_rx`, `sgt_link_tx_track`, `sgt_cond`, `sgt_ctrl_rt`, `sgt_record_output`,
-  `sgt_skew_fifo`, `sgt_record_capture`, `sgt_record_assembler`, `sgt_coinc_compare`,
-  `sgt_stats_sources`, `sgt_horizon`, `sgt_record_buffer`, `sgt_coinc`, `sgt_stats_conditions`,
-  `sgt_record_log`, `sgt_stats_specials`, `sgt_link_tx`, `sgt_sched`, `sgt_merge_pins`,
-  `sgt_throttle` and `sgt_stats`), with every net routed, no router DRC and no negative slack at
-  either corner. The catch-up's own cutoff for the entries behind a late period's end changed
-  `sgt_merge` and `sgt_merge_window`, and neither has a routed result at the present hash.
-  `sgt_merge` failed at the hash before it with -0.138 ns of slow setup slack on the port path from
-  `fifo_merge_head_i` into the window entries. Its second attempt, with 0.5 ns of setup reserve in
-  repair, had +0.28 ns after global routing, and the window +0.09 ns with 0.3 ns of reserve (-0.00
-  ns without). Both were stopped in the first iteration of the detailed router. `sgt_ctrl` did not
-  end in two attempts at its present hash (six hours in the detailed router in the first, 50,290
-  violations after its first iteration in the second), and its best figure is +0.675 ns at an
-  earlier hash. The Results table of the layout notes keeps the figures of the earlier hashes.
-  The macro units pass since repair keeps a 0.4 ns hold reserve at the SRAM clock pins through the
-  clock tree and global route steps (`syn/pnr_hold.tcl`).
 - Six unit rows of `make pnr` lay their module out at a reduced size, against sixteen sources in the
   Central build and eight in the Local build:
 
