@@ -1403,7 +1403,7 @@ The registered window cutoffs added invariants to ``merge_props.sv`` (group 4) a
 ``merge_window_props.sv`` and changed the window ports in ``merge_window_compare_props.sv``. The
 times of the merge and window rows above come from runs before that change. On the present RTL
 every merge and window task passed in the clean-clone check of ``make check``, whose formal phase
-took 1,295 s on an otherwise idle machine. Beside four to eight layout flows eight tasks reached their
+took 615 s on an otherwise idle machine. Beside four to eight layout flows eight tasks reached their
 240 s limit.
 
 The whole run of 58 tasks took 736 s on two cores with ``dv/formal/run_formal.sh``, on a machine
@@ -1580,7 +1580,7 @@ Cover points
 ~~~~~~~~~~~~
 
 The cover points name what the test plan must reach. Each is a ``cover property`` in the bound checker
-of its unit, listed in ``dv/coverage/cover_points.txt`` (62 points). The check fails when a listed point
+of its unit, listed in ``dv/coverage/cover_points.txt`` (63 points). The check fails when a listed point
 is never hit by any instance in the test run, and when the merged data hold a cover property that is not
 listed, so every cover property of a checker is a listed point. The counts of all instances and of all
 iterations of a generate loop are summed. A cover property that repeats another, or differs from it

@@ -158,9 +158,9 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Cycle from which a counter read shows its event, one cycle early and exactly at the rule, for primitives, late declarations, rejoins, references, raw, accepted, spacing deaths at admission, choke deaths at release, strobes, records, a special sent and the bank of a spill end | shown exactly when e <= a - k of the interface | as the interface in all 27 reads | `make test` (`top counter_latency`) |
 | Decision switch of a COMMIT at a spill start while every enabled source is late | STATUS[1] clear at the specified cycle | as specified, references before the boundary skipped | `make test` (`top commit_all_late`, `decision boundary_late*`) |
 | Formal proofs | all pass | 105 of 105 tasks and the 4 invariant group checks pass in the clean-clone check of the present tree on an idle machine. The check of the same RTL beside layout flows at a load of 10 to 28 had eight tasks at their 240 s limit | `make formal` |
-| Line coverage of `rtl/*.sv` | >= 90% | 99.8% (3,293 of 3,299) | `make coverage` |
-| Branch coverage of `rtl/*.sv` | >= 90% | 98.0% (2,361 of 2,410) | `make coverage` |
-| Test-plan cover points, every cover property of the checkers | all hit | 62 of 62 | `make coverage` |
+| Line coverage of `rtl/*.sv` | >= 90% | 99.8% (3,298 of 3,304) | `make coverage` |
+| Branch coverage of `rtl/*.sv` | >= 90% | 97.7% (2,374 of 2,431) | `make coverage` |
+| Test-plan cover points, every cover property of the checkers | all hit | 63 of 63 | `make coverage` |
 | Central build size after synthesis, before the area work and now (fifteenth synthesis, of the present RTL) | | 2,242,438 cells, 32.18 mm2 before; 1,365,392 cells (156,626 buffers), 24.79 mm2 now (1,364,463 before the discard counts handed over at a run start, 1,329,779 before the catch-up's own cutoff for the entries behind a late period's end), 42 SRAM macros (10 x 1024x64, 32 x 512x64) | `make synth` |
 | Central build timed as mapped before placement, ideal clock, no wire load, fifteenth synthesis | slow and fast setup at least 0; hold printed | setup +2.741 ns slow (on the SRAM read paths), +7.074 fast; hold -0.927 slow (3,084 endpoints) and -0.472 fast (67,658) before the clock tree | `make synth` |
 | Local build timed the same way, twelfth synthesis, present RTL | slow and fast setup at least 0; hold printed | setup +3.309 ns slow (from the merge's reference bounds into a window's entry cutoff register), +7.317 fast; hold -0.927 slow (1,168 endpoints) and -0.472 fast (33,233) before the clock tree | `make synth SYNTH_BUILD=local` |
@@ -173,7 +173,7 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
 | Two-source Central netlist of the present RTL (`sgt_central` with NUM_SOURCES = 2, 496,093 cells, 14 SRAM macros): strobes and lane frames of a shortened latency test at L = 192, replayed in Icarus from X | every strobe at T + L as the model, control outputs known | 230 of 230 strobes and lane frames, control outputs known | `make gate_top` |
 | Control outputs known after reset from X, gate level (Icarus, IHP cell models) | all known | all known in the netlists of `sgt_dist`, `sgt_special`, `sgt_link_rx` and the two-source Central build | `bash syn/gate_sim.sh <unit>` |
 | Planted faults in the check (55 rows) | every row killed, at most 2 waived | 53 killed, 2 waived (m07, m38) in the clean-clone check of the present tree | `make check` (`make mutants`) |
-| Check time in a clean clone on an idle machine with 8 cores and an empty HOME, lint, elab and test, and the whole check | about 10 and 30 minutes | 1,248 s for lint, elab and test (lint 44 s, elab 73 s, test 1,248 s with the phases overlapping) and 2,012 s for the whole check (formal 1,295 s, planted faults 2,009 s), in the clean-clone check of the present tree (empty HOME, default job counts) on an otherwise idle machine with 8 cores (one test ran beside it for its first ten minutes); it gave 417 passed, 0 failed, with 243 tests passed and 10 known issues failing as listed. The whole check exceeds the 30-minute target by about 3.5 minutes, bound by the planted faults (known issue) | `make check` (`build/check.log`) |
+| Check time in a clean clone on an idle machine with 8 cores and an empty HOME, lint, elab and test, and the whole check | about 10 and 30 minutes | 693 s for lint, elab and test (lint 32 s, elab 41 s, test 687 s with the phases overlapping), about 1.5 minutes above the ten-minute aim, and 1,081 s for the whole check (formal 615 s, planted faults 1,081 s), in the clean-clone check of the present tree (empty HOME, default job counts) on an otherwise idle machine with 8 cores; it gave 419 passed, 0 failed, with 245 tests passed and 9 known issues failing as listed | `make check` (`build/check.log`) |
 
 ## Known issues
 
@@ -184,9 +184,6 @@ proves the registered spill-boundary compares of the merge equivalent to the mer
   primitives lie between the model's bounds of the period's cutoff C, because the lower bound takes
   the frontier 64 cycles before the rejoining commit. The counter reads 195, within the model's range
   of 193 to 196.
-- The whole check took 2,012 s in the clean-clone check of the present tree (`make check`), about
-  3.5 minutes above the 30-minute target. The planted faults end last (2,009 s), after the tests
-  (1,248 s) and the proofs (1,295 s).
 - The burst target is missed at L = 192 for two burst shapes after a second design attempt. A burst
   at the link's own rate, and a burst of one primitive per cycle while no second burst is in flight on
   the same link, pass with no late outcome (`top bursts_link_rate` seed 1, `top bursts_apart`). With two
